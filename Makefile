@@ -1,0 +1,62 @@
+# Bluefish-MCD
+
+SHELL := /bin/bash
+ROOT := $(CURDIR)
+BUILD_DIR ?= $(ROOT)/build
+export BUILD_DIR
+PYTHON ?= python3
+
+# Units in the shipped file lists that have no top level yet
+LINT_TOPS ?= bmcd_in bmcd_pfb bmcd_fft
+
+# Testbenches run by make test, as folders under dv/
+TEST_BENCHES ?= unit/common unit/in unit/pfb unit/fft unit/frontend
+
+.PHONY: all lint lint-verilator lint-slang test elab fxp synth mutants mutants-draw clean
+
+all: lint elab test
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for build in s a; do \
+	  for top in $(LINT_TOPS); do \
+	    echo "== verilator lint build $$build $$top"; \
+	    verilator --lint-only -Wall -Irtl/common -Wno-MULTITOP \
+	      -f rtl/bmcd_$$build.f --top-module $$top || exit 1; \
+	  done; \
+	done
+
+lint-slang:
+	@for build in s a; do \
+	  for top in $(LINT_TOPS); do \
+	    echo "== slang build $$build $$top"; \
+	    slang -q --top $$top -Irtl/common -f rtl/bmcd_$$build.f -Wextra --error-limit=50 || exit 1; \
+	  done; \
+	done
+
+test: fxp
+	scripts/run_tests.sh $(TEST_BENCHES)
+
+elab:
+	@for build in s a; do \
+	  for top in $(LINT_TOPS); do \
+	    echo "== yosys elab build $$build $$top"; \
+	    TMPDIR=/tmp scripts/elab.sh rtl/bmcd_$$build.f $$top || exit 1; \
+	  done; \
+	done
+
+fxp:
+	$(PYTHON) dv/fxp/channelizer.py --check
+
+synth:
+	TMPDIR=/tmp scripts/synth.sh
+
+mutants:
+	$(PYTHON) scripts/mutants.py run
+
+mutants-draw:
+	@echo "use: python3 scripts/mutants.py draw UNIT COUNT KIND BENCH TEST"
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,203 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL mutants.
+
+draw UNIT COUNT KIND BENCH TEST   append COUNT new rows for rtl/UNIT (KIND is
+                                  control or data), lines picked with shuf
+run [UNIT ...]                    apply each enabled row to a copy of the
+                                  tree and run its test; a row is killed
+                                  when the test fails after a clean build
+"""
+
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+ENABLED = os.path.join(ROOT, "dv", "mutants", "enabled.txt")
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "bench", "test", "waiver"]
+
+# Fixed operator list, first match on the line wins
+CONTROL_OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!])>(?![>=])", ">="),
+    (r"<=(?=\s*[^\s])(?![^;]*<=)", "<"),
+    (r"\bif \((.*)\)\s*(begin)?\s*$", None),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+]
+DATA_OPERATORS = [
+    (r"(?<![+])\+(?![+:])", "-"),
+    (r"(?<![-])-(?![-:>])", "+"),
+    (r">>>", ">>"),
+    (r"\^", "&"),
+    (r"~", ""),
+    (r"\[(\d+)\]", None),
+]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE, newline="") as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow(row)
+
+
+def eligible(text):
+    stripped = text.strip()
+    if not stripped or stripped.startswith("//") or stripped.startswith("`"):
+        return False
+    skip = ("module ", "input ", "output ", "localparam", "parameter", "wire ", "reg ", "end", "`include")
+    return not stripped.startswith(skip)
+
+
+def mutate(text, kind):
+    operators = CONTROL_OPERATORS if kind == "control" else DATA_OPERATORS
+    for pattern, replacement in operators:
+        match = re.search(pattern, text)
+        if not match:
+            continue
+        if pattern.startswith(r"\bif"):
+            condition = match.group(1)
+            return text[: match.start(1)] + "!(" + condition + ")" + text[match.end(1):]
+        if pattern == r"\[(\d+)\]":
+            index = int(match.group(1))
+            new_index = index + 1 if index == 0 else index - 1
+            return text[: match.start()] + "[%d]" % new_index + text[match.end():]
+        return text[: match.start()] + replacement + text[match.end():]
+    return None
+
+
+def draw(unit, count, kind, bench, test):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    files = sorted(
+        os.path.join("rtl", unit, name)
+        for name in os.listdir(os.path.join(ROOT, "rtl", unit))
+        if name.endswith(".v")
+    )
+    candidates = []
+    for path in files:
+        with open(os.path.join(ROOT, path)) as handle:
+            for number, text in enumerate(handle, start=1):
+                if (path, str(number)) in taken or not eligible(text):
+                    continue
+                if mutate(text.rstrip("\n"), kind) is not None:
+                    candidates.append("%s:%d" % (path, number))
+    if len(candidates) < count:
+        sys.exit("only %d eligible lines in %s" % (len(candidates), unit))
+
+    # Pick lines with shuf
+    picked = subprocess.run(
+        ["shuf", "-n", str(count)], input="\n".join(candidates) + "\n",
+        capture_output=True, text=True, check=True,
+    ).stdout.split()
+    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    for item in picked:
+        path, number = item.rsplit(":", 1)
+        with open(os.path.join(ROOT, path)) as handle:
+            old = handle.read().split("\n")[int(number) - 1]
+        rows.append({
+            "id": str(next_id), "unit": unit, "kind": kind, "file": path, "line": number,
+            "old": old.strip(), "new": mutate(old, kind).strip(), "bench": bench, "test": test,
+            "waiver": "",
+        })
+        print("drew %d %s:%s" % (next_id, path, number))
+        next_id += 1
+    write_table(rows)
+
+
+def run_one(row, work):
+    tree = os.path.join(work, "tree%s" % row["id"])
+    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
+    path = os.path.join(tree, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line gone"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+
+    # Run the named test only
+    bench_dir = os.path.join(tree, "dv", row["bench"])
+    with open(os.path.join(bench_dir, "tests.txt")) as handle:
+        wanted = [line for line in handle if line.split() and line.split()[0] == row["test"]]
+    if not wanted:
+        return "test missing"
+    with open(os.path.join(bench_dir, "tests.txt"), "w") as handle:
+        handle.writelines(wanted)
+    env = dict(os.environ, BUILD_DIR=os.path.join(tree, "build"), JOBS="2")
+    result = subprocess.run(
+        [os.path.join(tree, "scripts", "run_tests.sh"), row["bench"]],
+        cwd=tree, env=env, capture_output=True, text=True,
+    )
+    if "build FAILED" in result.stdout:
+        return "build error"
+    if result.returncode != 0:
+        return "killed"
+    return "survived"
+
+
+def run(units):
+    rows = read_table()
+    with open(ENABLED) as handle:
+        enabled = {line.strip() for line in handle if line.strip() and not line.startswith("#")}
+    if units:
+        enabled &= set(units)
+    selected = [row for row in rows if row["unit"] in enabled]
+    if not selected:
+        sys.exit("no enabled mutants")
+    problems = 0
+    with tempfile.TemporaryDirectory(dir=os.environ.get("TMPDIR", "/tmp")) as work:
+        def task(row):
+            outcome = run_one(row, work)
+            shutil.rmtree(os.path.join(work, "tree%s" % row["id"]), ignore_errors=True)
+            return outcome
+
+        # Run four mutants at a time
+        with concurrent.futures.ThreadPoolExecutor(max_workers=4) as pool:
+            outcomes = list(pool.map(task, selected))
+        for row, outcome in zip(selected, outcomes):
+            waived = outcome == "survived" and row["waiver"]
+            print("mutant %s %s:%s %s%s" % (
+                row["id"], row["file"], row["line"], outcome, " (waived)" if waived else ""))
+            if outcome != "killed" and not waived:
+                problems += 1
+    killed = len(selected) - problems
+    print("%d passed, %d failed" % (killed, problems))
+    return 1 if problems else 0
+
+
+def main():
+    if len(sys.argv) >= 2 and sys.argv[1] == "draw" and len(sys.argv) == 7:
+        draw(sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5], sys.argv[6])
+        return 0
+    if len(sys.argv) >= 2 and sys.argv[1] == "run":
+        return run(sys.argv[2:])
+    print(__doc__)
+    return 2
+
+
+if __name__ == "__main__":
+    sys.exit(main())
