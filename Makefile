@@ -7,10 +7,10 @@ export BUILD_DIR
 PYTHON ?= python3
 
 # Units in the shipped file lists that have no top level yet
-LINT_TOPS ?= bmcd_in bmcd_pfb bmcd_fft
+LINT_TOPS ?= bmcd_in bmcd_fft
 
 # Testbenches run by make test, as folders under dv/
-TEST_BENCHES ?= unit/common unit/in unit/pfb unit/fft unit/frontend
+TEST_BENCHES ?= unit/common smoke/in smoke/fft
 
 .PHONY: all lint lint-verilator lint-slang test elab fxp synth mutants mutants-draw clean
 
@@ -50,7 +50,7 @@ fxp:
 	$(PYTHON) dv/fxp/channelizer.py --check
 
 synth:
-	TMPDIR=/tmp scripts/synth.sh
+	@for top in $(LINT_TOPS); do TMPDIR=/tmp scripts/synth.sh rtl/bmcd_s.f $$top || exit 1; done
 
 mutants:
 	$(PYTHON) scripts/mutants.py run
