@@ -8,22 +8,22 @@ In this page ``rnd(a, s)`` is ``(a + 2^(s-1)) >>> s`` with an arithmetic shift, 
 Beam input
 ----------
 
-``bmcd_in`` takes the 10-bit ADC sample ``x`` of each rail.
+``bmcd_in`` takes the 10-bit ADC sample ``x`` of each rail and delivers the conditioned sample five cycles after it entered the beam port. The stream starts with the first cycle in which ``s_beam_tvalid`` is high after reset. Before that nothing is counted, the DC estimate is held and no tick is passed on. Afterwards a cycle with ``s_beam_tvalid`` low is taken as a zero sample and counted as a beam gap.
 
 DC removal
-  Each rail keeps a 24-bit signed estimate ``d`` in units of ``2^-14`` ADC steps. With ``X = x * 2^14`` the error is ``e = X - d`` (25 bits), and every cycle ``d`` becomes ``d + (e >>> k)``, where ``k`` is the DC shift register (8 to 20). When DC removal is disabled, ``d`` is held at 0. Reset clears ``d``.
+  Each rail keeps a 24-bit signed estimate ``d`` in units of ``2^-14`` ADC steps. With ``X = x * 2^14`` the error is ``e = X - d`` (25 bits), and every cycle ``d`` becomes ``d + (e >>> k)``, where ``k`` is the DC shift register (8 to 20, other values clamped to that range). When DC removal is disabled, ``d`` is held at 0. Reset clears ``d``.
 
 Gain
   ``v = rnd(e, 10)`` keeps four fraction bits (16 bits signed). The gain ``g`` is 16 bits unsigned with 12 fraction bits, so 4096 is unity. The output is ``y = clamp(rnd(v * g, 14), -2047, 2047)``, a 12-bit sample. At unity gain an ADC sample ``x`` with no DC becomes ``4 x``.
 
 Saturation flags
-  An input sample is saturated when either rail is at -512 or 511. An output sample is saturated when either rail was clamped. Each kind is counted in a 32-bit counter that stops at its maximum.
+  An input sample is saturated when either rail is at -512 or 511. An output sample is saturated when either rail was clamped. Each kind is counted in a 32-bit counter that stops at its maximum. An input saturation or beam gap reaches its counter one cycle after the sample entered the beam port, and an output saturation six cycles after. A clear pulse in the same cycle as an event reaching the counter leaves the counter at 1.
 
 Tick mark
   A tick is marked saturated when more than ``SAT_THRESHOLD`` of the 40 beam samples with indices ``m_n - 39`` to ``m_n`` were saturated at the input. The mark travels with the tick's tag.
 
 Power and peak
-  Over a window of ``2^W`` output samples (``W`` from 8 to 20) the unit sums ``y_i^2 + y_q^2`` in a 44-bit accumulator and keeps the largest single ``y_i^2 + y_q^2``. At the end of each window the power register receives ``sum >> W`` and the peak register the largest value, and both start again. Windows run back to back from the end of reset and restart whenever ``W`` is written.
+  Over a window of ``2^W`` output samples (``W`` from 8 to 20) the unit sums ``y_i^2 + y_q^2`` in a 44-bit accumulator and keeps the largest single ``y_i^2 + y_q^2``. At the end of each window the power register receives ``sum >> W`` and the peak register the largest value, and both start again. Windows run back to back from the first valid sample after reset. A restart pulse (written with ``W``) discards the running sums, and the new window opens with the output sample present in the pulse's cycle, or the next valid one.
 
 Polyphase filter
 ----------------

@@ -1,0 +1,305 @@
+// 64-point channelizer FFT
+
+module bmcd_fft (
+    input wire clk,
+    input wire rst_n,
+
+    input wire        s_valid,
+    input wire        s_first,
+    input wire [35:0] s_data_a,
+    input wire [35:0] s_data_b,
+    input wire [25:0] s_tag,
+    input wire        s_saturated,
+    input wire        s_coef_error,
+
+    output wire        m_valid,
+    output wire        m_first,
+    output wire [ 5:0] m_bin_a,
+    output wire [35:0] m_data_a,
+    output wire [ 5:0] m_bin_b,
+    output wire [35:0] m_data_b,
+    output wire [25:0] m_tag,
+    output wire        m_saturated,
+    output wire        m_coef_error
+);
+
+  `include "bmcd_defs.vh"
+
+  localparam integer PointW = 2 * BMCD_FFT_W;
+  localparam integer CountW = 5;
+  localparam integer MarkW = BMCD_TAG_W + 2;
+  localparam [CountW-1:0] LastCount = 5'd31;
+
+  // Input window
+  // A tick is taken only from its first cycle, so a partial tick after
+  // reset is dropped instead of entering the pipeline out of phase.
+  reg input_active_reg;
+  reg [CountW-1:0] input_count_reg;
+  wire input_valid = s_valid && (s_first || input_active_reg);
+  wire [CountW-1:0] input_count = s_first ? {CountW{1'b0}} : input_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      input_active_reg <= 1'b0;
+      input_count_reg  <= {CountW{1'b0}};
+    end else if (input_valid) begin
+      input_active_reg <= input_count != LastCount;
+      input_count_reg  <= input_count + 1'b1;
+    end
+  end
+
+  // Tick marks
+  // The pipeline is longer than the tick spacing, so two ticks can be in
+  // flight and their tags alternate between two holding registers.
+  reg [MarkW-1:0] mark_hold_reg[0:1];
+  reg mark_write_reg;
+  reg mark_read_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mark_hold_reg[0] <= {MarkW{1'b0}};
+      mark_hold_reg[1] <= {MarkW{1'b0}};
+      mark_write_reg   <= 1'b0;
+    end else if (s_valid && s_first) begin
+      mark_hold_reg[mark_write_reg] <= {s_coef_error, s_saturated, s_tag};
+      mark_write_reg <= ~mark_write_reg;
+    end
+  end
+
+  // Stage 0
+  wire stage0_bf1_valid;
+  wire [CountW-1:0] stage0_bf1_count;
+  wire [PointW-1:0] stage0_bf1_a;
+  wire [PointW-1:0] stage0_bf1_b;
+  wire unused_stage0_bf1_next_valid;
+  wire [CountW-1:0] unused_stage0_bf1_next_count;
+
+  bmcd_fft_stage #(
+      .DELAY     (0),
+      .ROTATE_BIT(-1)
+  ) stage0_bf1 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (input_valid),
+      .in_count  (input_count),
+      .in_a      (s_data_a),
+      .in_b      (s_data_b),
+      .next_valid(unused_stage0_bf1_next_valid),
+      .next_count(unused_stage0_bf1_next_count),
+      .out_valid (stage0_bf1_valid),
+      .out_count (stage0_bf1_count),
+      .out_a     (stage0_bf1_a),
+      .out_b     (stage0_bf1_b)
+  );
+
+  wire stage0_bf2_next_valid;
+  wire [CountW-1:0] stage0_bf2_next_count;
+  wire stage0_bf2_valid;
+  wire [CountW-1:0] stage0_bf2_count;
+  wire [PointW-1:0] stage0_bf2_a;
+  wire [PointW-1:0] stage0_bf2_b;
+
+  bmcd_fft_stage #(
+      .DELAY     (16),
+      .ROTATE_BIT(4)
+  ) stage0_bf2 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (stage0_bf1_valid),
+      .in_count  (stage0_bf1_count),
+      .in_a      (stage0_bf1_a),
+      .in_b      (stage0_bf1_b),
+      .next_valid(stage0_bf2_next_valid),
+      .next_count(stage0_bf2_next_count),
+      .out_valid (stage0_bf2_valid),
+      .out_count (stage0_bf2_count),
+      .out_a     (stage0_bf2_a),
+      .out_b     (stage0_bf2_b)
+  );
+
+  wire stage0_rot_valid;
+  wire [CountW-1:0] stage0_rot_count;
+  wire [PointW-1:0] stage0_rot_a;
+  wire [PointW-1:0] stage0_rot_b;
+
+  bmcd_fft_rotator #(
+      .STAGE(0)
+  ) stage0_rot (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_valid(stage0_bf2_next_valid),
+      .load_count(stage0_bf2_next_count),
+      .in_valid  (stage0_bf2_valid),
+      .in_count  (stage0_bf2_count),
+      .in_a      (stage0_bf2_a),
+      .in_b      (stage0_bf2_b),
+      .out_valid (stage0_rot_valid),
+      .out_count (stage0_rot_count),
+      .out_a     (stage0_rot_a),
+      .out_b     (stage0_rot_b)
+  );
+
+  // Stage 1
+  wire stage1_bf1_valid;
+  wire [CountW-1:0] stage1_bf1_count;
+  wire [PointW-1:0] stage1_bf1_a;
+  wire [PointW-1:0] stage1_bf1_b;
+  wire unused_stage1_bf1_next_valid;
+  wire [CountW-1:0] unused_stage1_bf1_next_count;
+
+  bmcd_fft_stage #(
+      .DELAY     (8),
+      .ROTATE_BIT(-1)
+  ) stage1_bf1 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (stage0_rot_valid),
+      .in_count  (stage0_rot_count),
+      .in_a      (stage0_rot_a),
+      .in_b      (stage0_rot_b),
+      .next_valid(unused_stage1_bf1_next_valid),
+      .next_count(unused_stage1_bf1_next_count),
+      .out_valid (stage1_bf1_valid),
+      .out_count (stage1_bf1_count),
+      .out_a     (stage1_bf1_a),
+      .out_b     (stage1_bf1_b)
+  );
+
+  wire stage1_bf2_next_valid;
+  wire [CountW-1:0] stage1_bf2_next_count;
+  wire stage1_bf2_valid;
+  wire [CountW-1:0] stage1_bf2_count;
+  wire [PointW-1:0] stage1_bf2_a;
+  wire [PointW-1:0] stage1_bf2_b;
+
+  bmcd_fft_stage #(
+      .DELAY     (4),
+      .ROTATE_BIT(2)
+  ) stage1_bf2 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (stage1_bf1_valid),
+      .in_count  (stage1_bf1_count),
+      .in_a      (stage1_bf1_a),
+      .in_b      (stage1_bf1_b),
+      .next_valid(stage1_bf2_next_valid),
+      .next_count(stage1_bf2_next_count),
+      .out_valid (stage1_bf2_valid),
+      .out_count (stage1_bf2_count),
+      .out_a     (stage1_bf2_a),
+      .out_b     (stage1_bf2_b)
+  );
+
+  wire stage1_rot_valid;
+  wire [CountW-1:0] stage1_rot_count;
+  wire [PointW-1:0] stage1_rot_a;
+  wire [PointW-1:0] stage1_rot_b;
+
+  bmcd_fft_rotator #(
+      .STAGE(1)
+  ) stage1_rot (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load_valid(stage1_bf2_next_valid),
+      .load_count(stage1_bf2_next_count),
+      .in_valid  (stage1_bf2_valid),
+      .in_count  (stage1_bf2_count),
+      .in_a      (stage1_bf2_a),
+      .in_b      (stage1_bf2_b),
+      .out_valid (stage1_rot_valid),
+      .out_count (stage1_rot_count),
+      .out_a     (stage1_rot_a),
+      .out_b     (stage1_rot_b)
+  );
+
+  // Stage 2
+  wire stage2_bf1_valid;
+  wire [CountW-1:0] stage2_bf1_count;
+  wire [PointW-1:0] stage2_bf1_a;
+  wire [PointW-1:0] stage2_bf1_b;
+  wire unused_stage2_bf1_next_valid;
+  wire [CountW-1:0] unused_stage2_bf1_next_count;
+
+  bmcd_fft_stage #(
+      .DELAY     (2),
+      .ROTATE_BIT(-1)
+  ) stage2_bf1 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (stage1_rot_valid),
+      .in_count  (stage1_rot_count),
+      .in_a      (stage1_rot_a),
+      .in_b      (stage1_rot_b),
+      .next_valid(unused_stage2_bf1_next_valid),
+      .next_count(unused_stage2_bf1_next_count),
+      .out_valid (stage2_bf1_valid),
+      .out_count (stage2_bf1_count),
+      .out_a     (stage2_bf1_a),
+      .out_b     (stage2_bf1_b)
+  );
+
+  wire stage2_bf2_next_valid;
+  wire [CountW-1:0] stage2_bf2_next_count;
+  wire stage2_bf2_valid;
+  wire [CountW-1:0] stage2_bf2_count;
+  wire [PointW-1:0] stage2_bf2_a;
+  wire [PointW-1:0] stage2_bf2_b;
+
+  bmcd_fft_stage #(
+      .DELAY     (1),
+      .ROTATE_BIT(0)
+  ) stage2_bf2 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (stage2_bf1_valid),
+      .in_count  (stage2_bf1_count),
+      .in_a      (stage2_bf1_a),
+      .in_b      (stage2_bf1_b),
+      .next_valid(stage2_bf2_next_valid),
+      .next_count(stage2_bf2_next_count),
+      .out_valid (stage2_bf2_valid),
+      .out_count (stage2_bf2_count),
+      .out_a     (stage2_bf2_a),
+      .out_b     (stage2_bf2_b)
+  );
+
+  // Output marks
+  // Point 2w + path of the last window holds bin bitreverse6(2w + path).
+  wire output_start = stage2_bf2_next_valid && stage2_bf2_next_count == {CountW{1'b0}};
+
+  reg m_first_reg;
+  reg [MarkW-1:0] m_mark_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_first_reg <= 1'b0;
+      m_mark_reg <= {MarkW{1'b0}};
+      mark_read_reg <= 1'b0;
+    end else begin
+      m_first_reg <= output_start;
+      if (output_start) begin
+        m_mark_reg <= mark_hold_reg[mark_read_reg];
+        mark_read_reg <= ~mark_read_reg;
+      end
+    end
+  end
+
+  wire [CountW-1:0] bin_reversed = {
+    stage2_bf2_count[0],
+    stage2_bf2_count[1],
+    stage2_bf2_count[2],
+    stage2_bf2_count[3],
+    stage2_bf2_count[4]
+  };
+
+  assign m_valid = stage2_bf2_valid;
+  assign m_first = m_first_reg;
+  assign m_bin_a = {1'b0, bin_reversed};
+  assign m_bin_b = {1'b1, bin_reversed};
+  assign m_data_a = stage2_bf2_a;
+  assign m_data_b = stage2_bf2_b;
+  assign m_tag = m_mark_reg[BMCD_TAG_W-1:0];
+  assign m_saturated = m_mark_reg[BMCD_TAG_W];
+  assign m_coef_error = m_mark_reg[BMCD_TAG_W+1];
+
+endmodule

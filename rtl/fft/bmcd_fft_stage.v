@@ -1,0 +1,206 @@
+// FFT shuffle and butterfly stage
+
+module bmcd_fft_stage #(
+    parameter integer DELAY = 16,
+    parameter integer ROTATE_BIT = -1
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire        in_valid,
+    input wire [ 4:0] in_count,
+    input wire [35:0] in_a,
+    input wire [35:0] in_b,
+
+    output wire       next_valid,
+    output wire [4:0] next_count,
+
+    output wire        out_valid,
+    output wire [ 4:0] out_count,
+    output wire [35:0] out_a,
+    output wire [35:0] out_b
+);
+
+  `include "bmcd_defs.vh"
+
+  localparam integer PartW = BMCD_FFT_W;
+  localparam integer PointW = 2 * BMCD_FFT_W;
+  localparam integer CountW = 5;
+  localparam integer SumW = PartW + 2;
+  localparam signed [SumW-1:0] PartMax = (1 <<< (PartW - 1)) - 1;
+  localparam signed [SumW-1:0] PartMin = -(1 <<< (PartW - 1));
+  localparam [CountW-1:0] LastCount = 5'd31;
+
+  wire [PointW-1:0] pair_a;
+  wire [PointW-1:0] pair_b;
+
+  generate
+    if (DELAY == 0) begin : g_direct
+      assign next_valid = in_valid;
+      assign next_count = in_count;
+      assign pair_a = in_a;
+      assign pair_b = in_b;
+    end else begin : g_shuffle
+      localparam integer SwapBit = $clog2(DELAY);
+      localparam integer AddrW = (DELAY > 1) ? SwapBit : 1;
+      localparam integer StartIndex = DELAY - 1;
+      localparam [CountW-1:0] StartCount = StartIndex[CountW-1:0];
+
+      // Output window
+      // The window opens DELAY cycles after the input window and runs for
+      // 32 cycles. Ticks are at least 40 cycles apart, so two windows never
+      // overlap.
+      reg window_active_reg;
+      reg [CountW-1:0] window_count_reg;
+      wire window_start = in_valid && in_count == StartCount;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          window_active_reg <= 1'b0;
+          window_count_reg  <= {CountW{1'b0}};
+        end else if (window_start) begin
+          window_active_reg <= 1'b1;
+          window_count_reg  <= {CountW{1'b0}};
+        end else if (window_active_reg) begin
+          window_active_reg <= window_count_reg != LastCount;
+          window_count_reg  <= window_count_reg + 1'b1;
+        end
+      end
+
+      assign next_valid = window_active_reg;
+      assign next_count = window_count_reg;
+
+      // Delay banks
+      // Reads are issued one cycle ahead with the next window count. A bank
+      // word is rewritten in the cycle it is used, after it has been read.
+      wire [PointW-1:0] delayed_b;
+      wire [PointW-1:0] delayed_a;
+      wire in_swap = in_count[SwapBit];
+      wire window_swap = window_count_reg[SwapBit];
+      wire read_enable = window_start || (window_active_reg && window_count_reg != LastCount);
+      wire [AddrW-1:0] write_address = in_count[AddrW-1:0];
+      wire [AddrW-1:0] read_address =
+          window_start ? {AddrW{1'b0}} : window_count_reg[AddrW-1:0] + 1'b1;
+
+      bmcd_fft_delay #(
+          .DEPTH(DELAY),
+          .WIDTH(PointW)
+      ) delay_b (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .write_enable (in_valid),
+          .write_address(write_address),
+          .write_data   (in_b),
+          .read_enable  (read_enable),
+          .read_address (read_address),
+          .read_data    (delayed_b)
+      );
+
+      bmcd_fft_delay #(
+          .DEPTH(DELAY),
+          .WIDTH(PointW)
+      ) delay_a (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .write_enable (in_valid),
+          .write_address(write_address),
+          .write_data   (in_swap ? delayed_b : in_a),
+          .read_enable  (read_enable),
+          .read_address (read_address),
+          .read_data    (delayed_a)
+      );
+
+      assign pair_a = delayed_a;
+      assign pair_b = window_swap ? delayed_b : in_a;
+    end
+  endgenerate
+
+  // Butterfly with optional -j on the lower operand
+  wire rotate;
+
+  generate
+    if (ROTATE_BIT < 0) begin : g_plain
+      assign rotate = 1'b0;
+    end else begin : g_rotate
+      assign rotate = next_count[ROTATE_BIT];
+    end
+  endgenerate
+
+  wire signed [PartW-1:0] a_re = pair_a[PartW-1:0];
+  wire signed [PartW-1:0] a_im = pair_a[PointW-1:PartW];
+  wire signed [PartW-1:0] c_re = pair_b[PartW-1:0];
+  wire signed [PartW-1:0] c_im = pair_b[PointW-1:PartW];
+
+  // Multiplying c by -j gives (c_im, -c_re), folded into the add or subtract
+  wire signed [PartW-1:0] c_for_re = rotate ? c_im : c_re;
+  wire signed [PartW-1:0] c_for_im = rotate ? c_re : c_im;
+
+  function [PartW-1:0] half_round;
+    input signed [PartW-1:0] left;
+    input signed [PartW-1:0] right;
+    input subtract;
+    reg signed [SumW-1:0] total;
+    reg signed [SumW-1:0] halved;
+    begin
+      if (subtract) begin
+        total = $signed({{2{left[PartW-1]}}, left}) - $signed({{2{right[PartW-1]}}, right}) +
+            $signed({{(SumW - 1) {1'b0}}, 1'b1});
+      end else begin
+        total = $signed({{2{left[PartW-1]}}, left}) + $signed({{2{right[PartW-1]}}, right}) +
+            $signed({{(SumW - 1) {1'b0}}, 1'b1});
+      end
+      halved = total >>> 1;
+      if (halved > PartMax) begin
+        half_round = PartMax[PartW-1:0];
+      end else if (halved < PartMin) begin
+        half_round = PartMin[PartW-1:0];
+      end else begin
+        half_round = halved[PartW-1:0];
+      end
+    end
+  endfunction
+
+  wire [PartW-1:0] sum_re = half_round(a_re, c_for_re, 1'b0);
+  wire [PartW-1:0] sum_im = half_round(a_im, c_for_im, rotate);
+  wire [PartW-1:0] diff_re = half_round(a_re, c_for_re, 1'b1);
+  wire [PartW-1:0] diff_im = half_round(a_im, c_for_im, !rotate);
+
+  // Output bank
+  wire bank_clk;
+
+  bmcd_clock_gate bank_gate (
+      .clk        (clk),
+      .enable     (next_valid),
+      .test_enable(1'b0),
+      .gated_clk  (bank_clk)
+  );
+
+  reg [PointW-1:0] out_a_reg;
+  reg [PointW-1:0] out_b_reg;
+  reg [CountW-1:0] out_count_reg;
+
+  always @(posedge bank_clk) begin
+    out_a_reg <= {sum_im, sum_re};
+    out_b_reg <= {diff_im, diff_re};
+  end
+
+  reg out_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg <= 1'b0;
+      out_count_reg <= {CountW{1'b0}};
+    end else begin
+      out_valid_reg <= next_valid;
+      if (next_valid) begin
+        out_count_reg <= next_count;
+      end
+    end
+  end
+
+  assign out_valid = out_valid_reg;
+  assign out_count = out_count_reg;
+  assign out_a = out_a_reg;
+  assign out_b = out_b_reg;
+
+endmodule
