@@ -60,7 +60,7 @@ The prototype filter delays the signal by 511.5 beam samples. The tick taken at 
      - HB1, HB2, RRC
      - ``12 + (2 K1 - 1) + 2 (2 K2 - 1) + 8 S``
 
-``K1`` and ``K2`` are the halfband sizes (``4 K - 1`` taps) and ``S`` the matched filter's half span in symbols. Their values and the resulting ``D_r`` are given in the filter design document. Post subtracts ``D_r`` from the tag of every matched-filter output, so an output's corrected tag names the tick whose input instant it represents.
+``K1`` and ``K2`` are the halfband sizes (``4 K - 1`` taps) and ``S`` the matched filter's half span in symbols. The filter design sets ``K1 = 5``, ``K2 = 4`` and ``S = 8``, so ``D_r`` is 28, 53 and 99 ticks for rate codes 0, 1 and 2. Post subtracts ``D_r`` from the tag of every matched-filter output, so an output's corrected tag names the tick whose input instant it represents.
 
 The on-board symbol epoch is -0.5 cycle. A terminal is perfectly timed when symbol ``j`` of a burst that starts at tick ``b`` of the frame has its pulse centre at beam sample index ``40 b + j T - 0.5``, where ``T`` is the symbol period in cycles. The on-time sample of that symbol is the matched-filter output whose corrected tag equals ``b + j T / 40``. A terminal's timing error is the offset of its pulse centres from these instants, in symbols.
 
