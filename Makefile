@@ -7,10 +7,10 @@ export BUILD_DIR
 PYTHON ?= python3
 
 # Units in the shipped file lists that have no top level yet
-LINT_TOPS ?= bmcd_in bmcd_fft
+LINT_TOPS ?= bmcd_in bmcd_fft bmcd_post
 
 # Testbenches run by make test, as folders under dv/
-TEST_BENCHES ?= unit/common smoke/in smoke/fft
+TEST_BENCHES ?= unit/common smoke/in smoke/fft smoke/post
 
 .PHONY: all lint lint-verilator lint-slang test elab fxp synth mutants mutants-draw clean
 

@@ -82,7 +82,7 @@ One tick occupies 32 consecutive cycles. In cycle ``t`` (0 to 31) of a tick ``da
 bmcd_fft to bmcd_post
 ---------------------
 
-Every cycle with ``valid`` carries two bins of one tick with their bin numbers. The 64 bins of a tick leave in 32 cycles that need not be consecutive, and in an order that is free but must not interleave two ticks.
+Every cycle with ``valid`` carries two bins of one tick with their bin numbers. The 64 bins of a tick leave in 32 cycles that need not be consecutive, and in an order that is free but must not interleave two ticks. ``bin_a`` is always in 0 to 31 and ``bin_b`` in 32 to 63, because post writes the two halves into separate buffers.
 
 .. list-table::
    :header-rows: 1
@@ -131,12 +131,12 @@ Plan to post
      - The descriptor
    * - ``slot_enable``
      - 64
-     - Slot ``s`` is processed in the coming block (from ``bmcd_csr``, which merges the plan's enables with software overrides)
+     - Slot ``s`` is processed in the coming block (from ``bmcd_csr``, which merges the plan's enables with software overrides). Post samples the vector two cycles after it receives the first bin pair of the unit that follows the block
 
 Post to demodulators and monitors
 ---------------------------------
 
-Post has two lanes of identical format. Each lane carries at most one beat per cycle. A beat is either a matched-filter sample of one slot or an opening marker. Post sends the opening marker of a burst ahead of the burst's first on-time sample by 8 symbols of the burst's rate (4 symbols in build A for data bursts, 8 for acquisition bursts in both builds). Samples of a slot are sent in tag order, from its first burst's opening marker until the slot goes idle.
+Post has two lanes of identical format. Each lane carries at most one beat per cycle. A beat is either a matched-filter sample of one slot or an opening marker. Post sends the opening marker of a burst ahead of the burst's first on-time sample by 8 symbols of the burst's rate (4 symbols in build A for data bursts, 8 for acquisition bursts in both builds). Samples of a slot are sent in tag order, from its first burst's opening marker until the slot goes idle. A marker beat carries zero ``data``, ``on_time``, ``saturated`` and ``coef_error``.
 
 .. list-table::
    :header-rows: 1

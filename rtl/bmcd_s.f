@@ -1,4 +1,5 @@
 +incdir+rtl/common
++incdir+rtl/post
 rtl/common/bmcd_clock_gate.v
 rtl/common/bmcd_ram_sp_tile.v
 rtl/common/bmcd_ram_rf_tile.v
@@ -36,3 +37,12 @@ rtl/fft/bmcd_fft_delay.v
 rtl/fft/bmcd_fft_stage.v
 rtl/fft/bmcd_fft_rotator.v
 rtl/fft/bmcd_fft.v
+rtl/post/bmcd_post_adder_tree.v
+rtl/post/bmcd_post_fir.v
+rtl/post/bmcd_post_rotator.v
+rtl/post/bmcd_post_issue.v
+rtl/post/bmcd_post_output.v
+rtl/post/bmcd_post_lane.v
+rtl/post/bmcd_post_corner_turn.v
+rtl/post/bmcd_post_intake.v
+rtl/post/bmcd_post.v

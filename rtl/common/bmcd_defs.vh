@@ -16,7 +16,7 @@ localparam integer BMCD_TICK_W = 18;
 localparam integer BMCD_TAG_W = BMCD_FRAME_W + BMCD_TICK_W;
 localparam integer BMCD_TS_W = 5;
 localparam integer BMCD_LTS_W = 10;
-localparam integer BMCD_LTS_MIN = 12;
+localparam integer BMCD_LTS_MIN = 19;
 localparam integer BMCD_SHIFT_STATES = 8;
 
 // Tag fields, tag = {frame, tick}

@@ -1,0 +1,102 @@
+Interface
+=========
+
+``bmcd_top`` is the block you instantiate. It has one clock, one synchronous active-low reset, the beam input, the frame-start strobe, two AXI4-Stream outputs, an APB4 slave and one interrupt. Builds S and A have the same ports.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - 327.68 MHz, the beam's complex sample rate
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low, also the APB and AXI reset
+   * - ``s_beam_tvalid``
+     - in
+     - 1
+     - Beam sample valid. Expected high in every cycle once the beam runs
+   * - ``s_beam_tdata``
+     - in
+     - 32
+     - I in bits 9:0, Q in bits 25:16, two's complement, other bits ignored
+   * - ``frame_strobe``
+     - in
+     - 1
+     - One-cycle frame-start pulse from the payload time base, synchronous to ``clk``
+   * - ``m_soft_tvalid``, ``m_soft_tready``, ``m_soft_tdata``, ``m_soft_tlast``
+     - out, in, out, out
+     - 1, 1, 64, 1
+     - Soft-burst records to the FEC decoder
+   * - ``m_report_tvalid``, ``m_report_tready``, ``m_report_tdata``, ``m_report_tlast``
+     - out, in, out, out
+     - 1, 1, 64, 1
+     - Timing-report records to the downlink signaling formatter
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``s_apb_paddr``
+     - in
+     - 16
+     - Byte address
+   * - ``s_apb_pwdata``, ``s_apb_pstrb``, ``s_apb_pprot``
+     - in
+     - 32, 4, 3
+     - APB4 write data, strobes and protection
+   * - ``s_apb_pready``, ``s_apb_prdata``, ``s_apb_pslverr``
+     - out
+     - 1, 32, 1
+     - APB4 response
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while any enabled cause is set
+
+The beam has no backpressure, and the block never stalls it. The two outputs follow the AXI4-Stream rules: once ``tvalid`` is high, ``tdata`` and ``tlast`` hold until the cycle in which ``tready`` is high. A stalled output never stalls the datapath. What happens to records that cannot be held is stated with each record format.
+
+Registers and memories
+----------------------
+
+The register map, the memories behind APB, the order in which requests that meet on one memory are served, the reset sweep and the scrubber are described in the register description. The same map is in the C header ``sw/bmcd_regs.h``.
+
+Records
+-------
+
+The soft-burst record format, its erasure causes and the longest decoder stall that loses no record are given in the soft-output description. The timing-report record format is given in the monitor description.
+
+Reset
+-----
+
+There is one reset. It clears all control state, empties the active plan and starts the hardware sweep of the protected memories. Bursts in flight when reset is asserted produce no record. No port accepts a transfer while the logic behind it is in reset.
+
+.. list-table:: Ports during reset and in the first cycle after it
+   :header-rows: 1
+
+   * - Port
+     - During reset
+     - First cycle after reset
+   * - ``s_beam_tdata``
+     - Ignored
+     - Taken, and the beam stream starts with the first valid sample
+   * - ``frame_strobe``
+     - Ignored
+     - Taken. The first strobe starts frame 0
+   * - ``m_soft_tvalid``, ``m_report_tvalid``
+     - Low
+     - Low. No record exists yet
+   * - ``s_apb_pready``, ``s_apb_pslverr``, ``s_apb_prdata``
+     - Low
+     - A transfer may start. Register accesses complete at once, and memory accesses wait until the sweep of that memory ends
+   * - ``irq``
+     - Low
+     - Low

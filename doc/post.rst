@@ -1,0 +1,231 @@
+Slot processing
+===============
+
+``bmcd_post`` turns the FFT output into one matched-filtered stream per slot. It writes every tick into a corner-turn buffer by bin, and two lanes then process the slots in blocks of 8 ticks. Lane 0 serves slots 0 to 31 and lane 1 serves slots 32 to 63. Within a lane a sample passes the phase rotator, halfband 1 (HB1), halfband 2 (HB2) and the root-raised-cosine matched filter (RRC). A slot at rate code 0 uses the RRC only, rate code 1 adds HB1 and rate code 2 adds both halfbands. Every output carries a corrected tag, so downstream units never infer time from arrival order.
+
+In this page ``rnd(a, s)`` and ``satN(a)`` are as defined for the channelizer. I and Q are processed alike unless stated. A tick is named by its raw tag ``(f, n)`` from the FFT stream, frame ``f`` and tick ``n`` within the frame, and ``F`` is the frame length in ticks (``cfg_frame_ticks``).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Direction
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - 1
+     - in
+     - Clock and synchronous active-low reset
+   * - ``s_valid``, ``s_first``, ``s_bin_a``, ``s_data_a``, ``s_bin_b``, ``s_data_b``, ``s_tag``, ``s_saturated``, ``s_coef_error``
+     - as the FFT stream
+     - in
+     - Bins from ``bmcd_fft``
+   * - ``desc_valid``, ``desc``
+     - 1, ``BMCD_DESC_W``
+     - in
+     - Burst descriptors from ``bmcd_plan``
+   * - ``slot_enable``
+     - 64
+     - in
+     - Slots to process in the coming unit
+   * - ``cfg_frame_ticks``
+     - 18
+     - in
+     - ``F = 8 * N_TS * L_TS``
+   * - ``term_req``, ``term_index``, ``term_freq``, ``term_error``
+     - 1, 12, 16, 1
+     - out, out, in, in
+     - Terminal frequency lookup in csr
+   * - ``phase_req``, ``phase_slot``, ``phase_word``
+     - 1, 6, 16
+     - out, out, in
+     - Slot phase lookup in csr
+   * - ``m0_*``, ``m1_*``
+     - as the post stream
+     - out
+     - Lane 0 and lane 1 outputs (``valid``, ``marker``, ``slot``, ``tag``, ``rate``, ``on_time``, ``data``, ``saturated``, ``coef_error``, ``desc``)
+
+The parameter ``MARKER_LEAD_DATA`` sets the marker lead of data bursts in symbols. It is 8 in build S and 4 in build A.
+
+Corner turn
+-----------
+
+Each FFT bin ``X`` is scaled to a 16-bit sample as it is written:
+
+.. code-block:: text
+
+   x = sat16(rnd(X, 2))
+
+The buffer holds two units of 8 ticks by 64 slots. It is made of four one-port RAMs, one per buffer half and per slot half, each of 256 words of 32 bits at address ``8 * k + (bin mod 32)``, where ``k = n mod 8``. Post requires the two bins of every FFT cycle to lie in different slot halves (bit 5 of ``bin_a`` and ``bin_b`` differs). Then the two writes of a cycle go to the two RAMs of the write buffer and the two lane reads go to the two RAMs of the read buffer, so no RAM ever sees two accesses in one cycle.
+
+A new unit starts at the first pair of a tick whose ``n mod 8`` is 0 or is not greater than that of the previous tick. The buffers then swap, and the unit just completed is handed to both lanes. For every tick position ``k`` the buffer also keeps the raw tag, the saturation and coefficient-error marks and a written bit. A position that no tick wrote in the unit (only possible around a re-lock) is processed as an absent sample. The unit's own tag ``(f_U, u)`` is the frame and ``n div 8`` of its first written tick.
+
+Lane schedule
+-------------
+
+At a unit hand-over each lane samples its 32 bits of ``slot_enable``, two cycles after post receives the first bin pair of the following unit, and processes the enabled slots in increasing slot order. Each enabled slot takes one block of 8 beats, one per tick position ``k`` from 0 to 7, plus one beat for an opening marker when the block holds one. Idle slots take no beat, no context access and no datapath clock. A lane therefore needs at most 288 beats plus a few cycles of start-up per 320-cycle unit, and the next unit's hand-over never finds a lane busy in normal operation.
+
+Every stage keeps its part of the slot context in its own RAM, and reads it once and writes it back once per block. Stages not used at the block's rate leave their context untouched. A context word whose slot has not been written since reset reads as zero.
+
+.. list-table:: Slot context
+   :header-rows: 1
+
+   * - Stage
+     - Contents
+     - Bits
+   * - Control
+     - Current descriptor, pending marker time, current rate
+     - 97
+   * - Rotator
+     - NCO phase (22), frequency word (16)
+     - 38
+   * - HB1
+     - Last ``N1 - 1`` input samples
+     - ``32 (N1 - 1)``
+   * - HB2
+     - Last ``N2 - 1`` input samples
+     - ``32 (N2 - 1)``
+   * - RRC
+     - Last ``N3 - 1`` input samples
+     - ``32 (N3 - 1)``
+
+The next descriptor of each slot and its pending bit are held outside the lanes, because plan writes them at any time.
+
+Rotator
+-------
+
+The rotator removes the slot phase and the terminal's frequency offset with one sine-cosine table and one complex multiplier per lane. Its state per slot is the NCO phase ``p`` (22 bits, units of ``2^-22`` turn) and the frequency word ``w_f`` (16 bits signed, units of ``2^-22`` turn per tick). A frequency word of 1 is therefore 1.953 Hz, and the range is about ±64 kHz. The slot phase word ``w_s`` (units of ``2^-16`` turn) is looked up once per block.
+
+For every present sample, in tick order within the block:
+
+.. code-block:: text
+
+   a = (w_s + (p >> 6)) mod 2^16          angle, 2^-16 turn
+   q = ((a + 16) >> 5) mod 2048            angle index, 2^-11 turn
+   C = cosine(q), S = sine(q)
+   y_i = sat16(rnd(x_i * C + x_q * S, 15))
+   y_q = sat16(rnd(x_q * C - x_i * S, 15))
+   p = (p + w_f) mod 2^22                   w_f sign-extended
+
+so that ``y = x * exp(-j 2 pi a / 2^16)`` up to the table. An absent sample does not advance ``p``. The table is a quarter wave ``T[i] = round(32767 * sin(2 pi i / 2048))`` for ``i`` from 0 to 512, rounded to nearest (no entry is a tie). With ``r = q mod 512`` and the quadrant ``q div 512``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quadrant
+     - ``C``
+     - ``S``
+   * - 0
+     - ``T[512 - r]``
+     - ``T[r]``
+   * - 1
+     - ``-T[r]``
+     - ``T[512 - r]``
+   * - 2
+     - ``-T[512 - r]``
+     - ``-T[r]``
+   * - 3
+     - ``T[r]``
+     - ``-T[512 - r]``
+
+When a burst becomes current (see `Bursts`_), ``p`` is set to 0 and ``w_f`` to the burst's frequency word before the block's first sample.
+
+Filters
+-------
+
+The three filters have 16-bit signed coefficients from the filter design, with ``N1 = 4 K1 - 1``, ``N2 = 4 K2 - 1`` and ``N3 = 4 S + 1`` taps and binary points ``B1``, ``B2`` and ``B3`` (``BMCD_HB1_FRAC``, ``BMCD_HB2_FRAC``, ``BMCD_RRC_FRAC``). Every filter is the exact convolution of its input ``v`` with its taps ``h``, followed by one rounding:
+
+.. code-block:: text
+
+   acc  = sum over i = 0..N-1 of  h[i] * v[m - i]      (exact)
+   out  = sat16(rnd(acc, B))
+
+where ``v[m]`` is the newest input. The taps must be symmetric, and the halfband taps must be zero at every even distance from the centre except the centre itself. Post relies on both and multiplies only the other taps, after adding the symmetric pairs. A filter's history runs across blocks and bursts, is kept per slot, and is advanced only by the samples it takes.
+
+Each halfband keeps the output phase that lands on the symbol grid. An output computed when the newest input came from raw tick ``n`` represents tick ``n - 12 - (2 K1 - 1)`` for HB1 and ``n - 12 - (2 K1 - 1) - 2 (2 K2 - 1)`` for HB2. HB1 keeps the outputs that represent an even tick and drops the others. HB2 keeps the outputs that represent a multiple of 4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate code
+     - HB1 input
+     - HB2 input
+     - RRC input
+   * - 0
+     - none
+     - none
+     - every rotated sample
+   * - 1
+     - every rotated sample
+     - none
+     - kept HB1 outputs
+   * - 2
+     - every rotated sample
+     - kept HB1 outputs
+     - kept HB2 outputs
+
+The RRC produces one output per input, so every rate leaves at two samples per symbol. The rate of a sample is the rate of its block, and a block's rate is the slot's current rate when the block starts.
+
+Tags and outputs
+----------------
+
+An RRC output computed when the newest input came from raw tick ``(f, n)`` gets the corrected tag ``(f, n) - D_r``, with the rate's chain delay
+
+.. code-block:: text
+
+   D_0 = 12 + 2 S
+   D_1 = 12 + (2 K1 - 1) + 4 S
+   D_2 = 12 + (2 K1 - 1) + 2 (2 K2 - 1) + 8 S
+
+If ``n < D_r`` the tick becomes ``n - D_r + F`` and the frame ``(f - 1) mod 256``. The output's ``on_time`` is set when the corrected tick is a multiple of 2, 4 or 8 for rate code 0, 1 or 2. Its ``saturated`` and ``coef_error`` are the marks of raw tick ``(f, n)``, and ``rate`` is the block's rate. ``desc`` is zero on samples.
+
+Within a lane, beats leave in the order of their blocks, and within a block in tick order, with the block's marker (if any) just before the first sample it precedes. A slot is open from its marker until the first unit in which ``slot_enable`` for it is clear. Samples of a slot that is not open are dropped, so a slot's stream starts with a marker.
+
+Bursts
+------
+
+Plan writes each slot's next descriptor. A descriptor that arrives while the slot's previous next descriptor is still pending replaces it. The terminal's frequency word is looked up when the descriptor arrives, and a ``term_error`` sets ``BMCD_FLAG_COEF_ERROR`` in the stored descriptor, because the burst will be filtered with a frequency word of zero. Reserved rate code 3 is processed as rate code 2 everywhere, and the descriptor keeps its fields.
+
+For a burst with start ``(f, b)``, rate ``r``, symbol length ``T_r`` of 2, 4 or 8 ticks and marker lead ``M`` (``MARKER_LEAD_DATA`` for data bursts and 8 for synchronization and acquisition bursts), two times are derived, with ``F_r = D_r - 12``:
+
+.. code-block:: text
+
+   switch tick  Q = (f, b) - (M T_r + F_r - 12)
+   marker tick  R = (f, b) + (D_r - M T_r)
+
+Both borrow from or carry into the frame number with ``F`` as above. At the start of every block the lane compares the unit tag ``(f_U, u)`` with these times, where a frame difference is taken modulo 256 as a signed number.
+
+1. If the slot's next descriptor is pending and the unit is not earlier than the unit holding ``Q``, the next descriptor becomes current. The slot's rate becomes ``r``, the NCO restarts with the burst's frequency word and the marker becomes pending.
+2. If a marker is pending and the unit is not earlier than the unit holding ``R``, the block carries the marker. It sits before the beat of tick position ``R mod 8`` when ``R`` lies in this unit, and before beat 0 when ``R`` has already passed.
+
+The marker's ``tag`` is ``(f, b)``, its ``rate`` is ``r`` (after the reserved code is mapped) and its ``desc`` is the descriptor. Its ``data``, ``on_time``, ``saturated`` and ``coef_error`` are zero. The sample after a marker placed by tick position has the corrected tag ``(f, b) - M T_r``, so the marker leads the first on-time sample by ``M`` symbols, and every output from that sample on is filtered entirely at rate ``r``.
+
+A descriptor must reach post at least 8 cycles before post receives the first bin pair of the unit after the one holding its ``Q``. The frame must be long enough that each time lies at most one frame away, which holds when ``F`` exceeds ``M T_r + F_r - 12`` and ``D_r`` at every rate. With the current filters (``D_2 = 99``) that is 140 ticks at rate code 2, so ``N_TS * L_TS`` must be at least 18.
+
+Rate changes
+------------
+
+The old burst's rate must stay until its last matched-filter output and the demodulator's last decision (a lag of at most 16 symbols) have left, and an acquisition burst's rate must stay until its window closes 8 symbols after its planned end. Post changes the rate only at a switch, so the plan must leave enough room between bursts of different rates in one slot. With an old burst ``O`` of rate ``r_O`` whose last symbol is on time at tick ``e = b_O + (len_O - 1) T_(r_O)``, and a new burst ``N`` of rate ``r_N`` starting at ``b_N`` (a multiple of 8, with both ticks counted on one time line across the frame edge), the plan must satisfy
+
+.. code-block:: text
+
+   b_N - e  >=  tail + F_(r_O) + 13 + M_N T_(r_N) + 8 ceil((F_(r_N) - 12) / 8)
+
+with ``tail = 16 T_(r_O)``, or ``8 T_(r_O)`` for an acquisition burst ``O``. The first terms are the old tail and the halfband and RRC delay of the old rate, and the last two are the new burst's marker lead and filter fill. Bursts of one rate need no such guard, but a switch moves the NCO to the new terminal, so the old burst's last outputs within ``F_r`` ticks of the switch see the new frequency word.
+
+The slot must be enabled from the unit holding ``Q`` of its first burst until the unit holding raw tick ``e + tail + F_(r_O) + 12`` of its last one.
+
+Lookups
+-------
+
+``term_req`` is asserted in the cycle after ``desc_valid``, and the word is used ``BMCD_TERM_LATENCY`` cycles later. Each lane looks up its next slot's phase word once per block. When both lanes ask in one cycle lane 0 goes first and lane 1 asks in the next cycle. The word is taken from ``phase_word`` one cycle after ``phase_req``.
+
+Reset and re-lock
+-----------------
+
+Reset clears the corner-turn state, the lane schedules, every pending and open bit and every context valid bit, so every slot restarts with zero histories, a zero NCO and no descriptor. No output is valid during reset or in the first cycle after it. The first unit after reset is handed over at the first swap, with its unwritten tick positions processed as absent samples.
+
+A re-lock can hand a unit to the lanes while they still process the previous one. The lanes then finish the old unit and take the newest pending one, and a unit that was overtaken is not processed. Reads of a buffer that the writer has reached return the new data. This loses or corrupts samples only in the units around a re-lock, whose bursts are erased anyway.

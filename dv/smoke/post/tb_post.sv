@@ -1,0 +1,630 @@
+// Post smoke bench
+
+module tb_post;
+
+  `include "bmcd_defs.vh"
+  `include "bmcd_filter_tables.vh"
+
+  localparam int LEAD_DATA = 8;
+  localparam int FRAME_TICKS = 256;
+  localparam int TERMINALS = 16;
+  localparam int MAX_BURSTS = 64;
+
+  // Filter sizes and delays as the specification gives them
+  localparam int N1 = BMCD_HB1_TAPS;
+  localparam int N2 = BMCD_HB2_TAPS;
+  localparam int N3 = BMCD_RRC_TAPS;
+  localparam int K1 = (N1 + 1) / 4;
+  localparam int K2 = (N2 + 1) / 4;
+  localparam int S = (N3 - 1) / 4;
+  localparam int F0 = 2 * S;
+  localparam int F1 = (2 * K1 - 1) + 4 * S;
+  localparam int F2 = (2 * K1 - 1) + 2 * (2 * K2 - 1) + 8 * S;
+
+  logic   clk = 0;
+  logic   rst_n = 0;
+  longint cycle = 0;
+
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT ports
+  logic s_valid = 0, s_first = 0, s_saturated = 0, s_coef_error = 0;
+  logic [5:0] s_bin_a = 0, s_bin_b = 0;
+  logic [35:0] s_data_a = 0, s_data_b = 0;
+  logic [25:0] s_tag = 0;
+  logic desc_valid = 0;
+  logic [BMCD_DESC_W-1:0] desc = 0;
+  logic [63:0] slot_enable = 0;
+  logic term_req;
+  logic [11:0] term_index;
+  logic [15:0] term_freq;
+  logic term_error;
+  logic phase_req;
+  logic [5:0] phase_slot;
+  logic [15:0] phase_word;
+  logic m_valid[2], m_marker[2], m_on_time[2], m_saturated[2], m_coef_error[2];
+  logic [ 5:0] m_slot[2];
+  logic [25:0] m_tag [2];
+  logic [ 1:0] m_rate[2];
+  logic [31:0] m_data[2];
+  logic [67:0] m_desc[2];
+
+  bmcd_post #(
+      .MARKER_LEAD_DATA(LEAD_DATA)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_valid        (s_valid),
+      .s_first        (s_first),
+      .s_bin_a        (s_bin_a),
+      .s_data_a       (s_data_a),
+      .s_bin_b        (s_bin_b),
+      .s_data_b       (s_data_b),
+      .s_tag          (s_tag),
+      .s_saturated    (s_saturated),
+      .s_coef_error   (s_coef_error),
+      .desc_valid     (desc_valid),
+      .desc           (desc),
+      .slot_enable    (slot_enable),
+      .cfg_frame_ticks(18'(FRAME_TICKS)),
+      .term_req       (term_req),
+      .term_index     (term_index),
+      .term_freq      (term_freq),
+      .term_error     (term_error),
+      .phase_req      (phase_req),
+      .phase_slot     (phase_slot),
+      .phase_word     (phase_word),
+      .m0_valid       (m_valid[0]),
+      .m0_marker      (m_marker[0]),
+      .m0_slot        (m_slot[0]),
+      .m0_tag         (m_tag[0]),
+      .m0_rate        (m_rate[0]),
+      .m0_on_time     (m_on_time[0]),
+      .m0_data        (m_data[0]),
+      .m0_saturated   (m_saturated[0]),
+      .m0_coef_error  (m_coef_error[0]),
+      .m0_desc        (m_desc[0]),
+      .m1_valid       (m_valid[1]),
+      .m1_marker      (m_marker[1]),
+      .m1_slot        (m_slot[1]),
+      .m1_tag         (m_tag[1]),
+      .m1_rate        (m_rate[1]),
+      .m1_on_time     (m_on_time[1]),
+      .m1_data        (m_data[1]),
+      .m1_saturated   (m_saturated[1]),
+      .m1_coef_error  (m_coef_error[1]),
+      .m1_desc        (m_desc[1])
+  );
+
+  bind bmcd_post bmcd_post_checker post_checker (.*);
+
+  // Lookup tables in csr
+  logic [15:0] slot_phase[64];
+  logic [15:0] term_table[TERMINALS];
+  bit term_bad[TERMINALS];
+  logic [15:0] term_pipe[4];
+  logic term_error_pipe[4];
+  logic [11:0] term_index_pipe[4];
+
+  always @(posedge clk) begin
+    phase_word <= phase_req ? slot_phase[phase_slot] : 16'hxxxx;
+    term_pipe[0] <= term_table[term_index%TERMINALS];
+    term_error_pipe[0] <= term_bad[term_index%TERMINALS];
+    for (int i = 1; i < 4; i++) begin
+      term_pipe[i] <= term_pipe[i-1];
+      term_error_pipe[i] <= term_error_pipe[i-1];
+    end
+  end
+
+  assign term_freq  = term_error_pipe[BMCD_TERM_LATENCY-1] ? 16'd0 : term_pipe[BMCD_TERM_LATENCY-1];
+  assign term_error = term_error_pipe[BMCD_TERM_LATENCY-1];
+
+  // Expected output beats
+  typedef struct {
+    bit marker;
+    logic [25:0] tag;
+    logic [1:0] rate;
+    bit on_time;
+    logic [31:0] data;
+    bit saturated;
+    bit coef_error;
+    logic [67:0] desc;
+  } beat_t;
+
+  beat_t expected[64][$];
+  int compared_samples = 0;
+  int compared_markers = 0;
+  int compared_by_rate[3];
+  int errors = 0;
+
+  // Reference arithmetic
+  function automatic longint rnd(longint value, int shift);
+    return (value + (longint'(1) <<< (shift - 1))) >>> shift;
+  endfunction
+
+  function automatic int sat16(longint value);
+    if (value > 32767) return 32767;
+    if (value < -32768) return -32768;
+    return int'(value);
+  endfunction
+
+  int sine_table[513];
+
+  function automatic int ticks_per_symbol(int rate);
+    return rate == 0 ? 2 : rate == 1 ? 4 : 8;
+  endfunction
+
+  function automatic int filter_delay(int rate);
+    return rate == 0 ? F0 : rate == 1 ? F1 : F2;
+  endfunction
+
+  // Burst plan
+  typedef struct {
+    int start;
+    int rate;
+    int kind;
+    int length;
+    int terminal;
+    int lead;
+    int switch_tick;
+    int marker_tick;
+    logic [67:0] desc;
+  } burst_t;
+
+  burst_t bursts[64][$];
+  int sent_count[64];
+  int switched_count[64];
+  int switched_unit[64];
+
+  function automatic logic [67:0] pack_desc(burst_t b, int slot);
+    logic [67:0] d = '0;
+    d[BMCD_DESC_TYPE_LSB+:BMCD_TYPE_W] = 2'(b.kind);
+    d[BMCD_DESC_RATE_LSB+:BMCD_RATE_W] = 2'(b.rate);
+    d[BMCD_DESC_MOD_LSB+:BMCD_MOD_W] = 2'($urandom_range(1));
+    d[BMCD_DESC_LEN_LSB+:BMCD_LEN_W] = 9'(b.length);
+    d[BMCD_DESC_TERMINAL_LSB+:BMCD_TERMINAL_W] = 12'(b.terminal);
+    d[BMCD_DESC_SLOT_LSB+:BMCD_SLOT_W] = 6'(slot);
+    d[BMCD_DESC_TS_LSB+:BMCD_TS_W] = 5'((b.start % FRAME_TICKS) / 128);
+    d[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W] = 8'(b.start / FRAME_TICKS);
+    d[BMCD_DESC_START_LSB+:BMCD_TICK_W] = 18'(b.start % FRAME_TICKS);
+    return d;
+  endfunction
+
+  // Plan bursts with the guard between rates
+  task automatic plan_slot(int slot, int unit_count);
+    int cursor = 8 * $urandom_range(4, 12);
+    int last_end = -1000;
+    int last_rate = -1;
+    int last_kind = 0;
+    int last_switch_unit = -100;
+    int last_marker = -1000;
+    forever begin
+      burst_t b;
+      int tail;
+      int symbol;
+      b.rate = $urandom_range(99) < 10 ? 3 : $urandom_range(2);
+      b.kind = $urandom_range(1, 3);
+      b.length = $urandom_range(4, 40);
+      b.terminal = $urandom_range(TERMINALS - 1);
+      b.lead = (b.kind == BMCD_TYPE_DATA) ? LEAD_DATA : 8;
+      symbol = ticks_per_symbol(b.rate == 3 ? 2 : b.rate);
+      b.start = (cursor + 7) / 8 * 8;
+      if (last_rate >= 0) begin
+        int old_symbol = ticks_per_symbol(last_rate);
+        int fill = filter_delay(b.rate == 3 ? 2 : b.rate) - 12;
+        tail = (last_kind == BMCD_TYPE_ACQ ? 8 : 16) * old_symbol;
+        if ((b.rate == 3 ? 2 : b.rate) != last_rate) begin
+          int guard = tail + filter_delay(
+              last_rate
+          ) + 13 + b.lead * symbol + 8 * ((fill + 7 + 8) / 8 - 1);
+          while (b.start - last_end < guard) b.start += 8;
+        end
+      end
+      b.switch_tick = b.start - (b.lead * symbol + filter_delay(b.rate == 3 ? 2 : b.rate) - 12);
+      b.marker_tick = b.start + (12 + filter_delay(b.rate == 3 ? 2 : b.rate) - b.lead * symbol);
+      while (b.switch_tick / 8 < last_switch_unit + 5 || b.switch_tick <= last_marker + 8 || b.switch_tick < 32) begin
+        b.start += 8;
+        b.switch_tick += 8;
+        b.marker_tick += 8;
+      end
+      if (b.marker_tick / 8 + 8 >= unit_count) break;
+      b.desc = pack_desc(b, slot);
+      bursts[slot].push_back(b);
+      last_end = b.start + (b.length - 1) * symbol;
+      last_rate = b.rate == 3 ? 2 : b.rate;
+      last_kind = b.kind;
+      last_switch_unit = b.switch_tick / 8;
+      last_marker = b.marker_tick;
+      cursor = last_end + symbol * $urandom_range(1, 40);
+    end
+  endtask
+
+  // Slot model state
+  typedef struct {
+    longint i;
+    longint q;
+  } cplx_t;
+
+  int nco_phase[64];
+  int nco_freq[64];
+  int rate_now[64];
+  bit marker_pending[64];
+  int marker_at[64];
+  burst_t current[64];
+  bit open[64];
+  cplx_t hist1[64][$];
+  cplx_t hist2[64][$];
+  cplx_t hist3[64][$];
+
+  longint coef1[N1];
+  longint coef2[N2];
+  longint coef3[N3];
+
+  function automatic cplx_t convolve(int slot, int filter, cplx_t x);
+    cplx_t y;
+    longint acc_i = 0, acc_q = 0;
+    int frac = filter == 0 ? BMCD_HB1_FRAC : filter == 1 ? BMCD_HB2_FRAC : BMCD_RRC_FRAC;
+    if (filter == 0) begin
+      hist1[slot].push_front(x);
+      while (hist1[slot].size() > N1) void'(hist1[slot].pop_back());
+      for (int i = 0; i < hist1[slot].size(); i++) begin
+        acc_i += coef1[i] * hist1[slot][i].i;
+        acc_q += coef1[i] * hist1[slot][i].q;
+      end
+    end else if (filter == 1) begin
+      hist2[slot].push_front(x);
+      while (hist2[slot].size() > N2) void'(hist2[slot].pop_back());
+      for (int i = 0; i < hist2[slot].size(); i++) begin
+        acc_i += coef2[i] * hist2[slot][i].i;
+        acc_q += coef2[i] * hist2[slot][i].q;
+      end
+    end else begin
+      hist3[slot].push_front(x);
+      while (hist3[slot].size() > N3) void'(hist3[slot].pop_back());
+      for (int i = 0; i < hist3[slot].size(); i++) begin
+        acc_i += coef3[i] * hist3[slot][i].i;
+        acc_q += coef3[i] * hist3[slot][i].q;
+      end
+    end
+    y.i = sat16(rnd(acc_i, frac));
+    y.q = sat16(rnd(acc_q, frac));
+    return y;
+  endfunction
+
+  function automatic logic [25:0] tag_of(int absolute);
+    return {8'(absolute / FRAME_TICKS), 18'(absolute % FRAME_TICKS)};
+  endfunction
+
+  // Samples and flags per tick of the unit being modelled
+  logic [35:0] unit_bins[8][64];
+  bit unit_saturated[8];
+  bit unit_coef_error[8];
+  logic [63:0] unit_enable[int];
+
+  task automatic model_unit(int unit);
+    logic [63:0] enable = unit_enable[unit];
+    for (int s = 0; s < 64; s++) open[s] &= enable[s];
+    for (int s = 0; s < 64; s++) begin
+      bit marker_now;
+      int marker_k;
+      bit send;
+      if (!enable[s]) continue;
+
+      // Switch and marker
+      if (switched_count[s] < bursts[s].size() && sent_count[s] > switched_count[s] &&
+          unit >= bursts[s][switched_count[s]].switch_tick / 8) begin
+        burst_t b = bursts[s][switched_count[s]];
+        switched_count[s]++;
+        switched_unit[s] = unit;
+        current[s] = b;
+        rate_now[s] = b.rate == 3 ? 2 : b.rate;
+        nco_phase[s] = 0;
+        nco_freq[s] = term_bad[b.terminal] ? 0 : int'($signed(term_table[b.terminal]));
+        current[s].desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] |= term_bad[b.terminal];
+        marker_pending[s] = 1;
+        marker_at[s] = b.marker_tick;
+      end
+      marker_now = marker_pending[s] && unit >= marker_at[s] / 8;
+      marker_k   = (marker_at[s] / 8 == unit) ? marker_at[s] % 8 : 0;
+      if (marker_now) marker_pending[s] = 0;
+      send = open[s];
+
+      for (int k = 0; k < 8; k++) begin
+        int t = 8 * unit + k;
+        cplx_t x, y;
+        bit have;
+        int rate = rate_now[s];
+        int angle, index, quadrant, offset, c, sn;
+        if (marker_now && k == marker_k) begin
+          beat_t m;
+          m = '{
+              marker: 1,
+              tag: tag_of(current[s].start),
+              rate: 2'(rate),
+              on_time: 0,
+              data: 0,
+              saturated: 0,
+              coef_error: 0,
+              desc: current[s].desc
+          };
+          expected[s].push_back(m);
+          send = 1;
+        end
+
+        // Rotator
+        x.i = longint'(sat16(rnd(longint'($signed(unit_bins[k][s][17:0])), 2)));
+        x.q = longint'(sat16(rnd(longint'($signed(unit_bins[k][s][35:18])), 2)));
+        angle = (slot_phase[s] + (nco_phase[s] >> 6)) & 16'hffff;
+        index = ((angle + 16) >> 5) & 2047;
+        quadrant = index / 512;
+        offset = index % 512;
+        case (quadrant)
+          0: begin
+            c  = sine_table[512-offset];
+            sn = sine_table[offset];
+          end
+          1: begin
+            c  = -sine_table[offset];
+            sn = sine_table[512-offset];
+          end
+          2: begin
+            c  = -sine_table[512-offset];
+            sn = -sine_table[offset];
+          end
+          default: begin
+            c  = sine_table[offset];
+            sn = -sine_table[512-offset];
+          end
+        endcase
+        y.i = sat16(rnd(x.i * c + x.q * sn, 15));
+        y.q = sat16(rnd(x.q * c - x.i * sn, 15));
+        nco_phase[s] = (nco_phase[s] + nco_freq[s]) & ((1 << 22) - 1);
+
+        // Halfbands and matched filter
+        have = 1;
+        if (rate >= 1) begin
+          y = convolve(s, 0, y);
+          have = ((t - 12 - (2 * K1 - 1)) % 2) == 0;
+        end
+        if (have && rate == 2) begin
+          y = convolve(s, 1, y);
+          have = ((t - 12 - (2 * K1 - 1) - 2 * (2 * K2 - 1)) % 4) == 0;
+        end
+        if (have) begin
+          int corrected;
+          y = convolve(s, 2, y);
+          corrected = t - 12 - filter_delay(rate);
+          if (send) begin
+            beat_t o;
+            o = '{
+                marker: 0,
+                tag: tag_of(corrected),
+                rate: 2'(rate),
+                on_time: (corrected % ticks_per_symbol(rate)) == 0,
+                data: {16'(y.q), 16'(y.i)},
+                saturated: unit_saturated[k],
+                coef_error: unit_coef_error[k],
+                desc: 0
+            };
+            expected[s].push_back(o);
+          end
+        end
+      end
+      if (marker_now) open[s] = 1;
+    end
+  endtask
+
+  // Compare every output beat with the model
+  for (genvar lane = 0; lane < 2; lane++) begin : g_monitor
+    always @(posedge clk) begin
+      if (rst_n && m_valid[lane]) begin
+        automatic int s = m_slot[lane];
+        beat_t want;
+        if (s / 32 != lane) begin
+          $display("ERROR lane %0d carried slot %0d", lane, s);
+          errors++;
+        end else if (expected[s].size() == 0) begin
+          $display("ERROR cycle %0d slot %0d: unexpected beat marker=%0d tag=%h", cycle, s,
+                   m_marker[lane], m_tag[lane]);
+          errors++;
+        end else begin
+          want = expected[s].pop_front();
+          if (want.marker != m_marker[lane] || want.tag != m_tag[lane] || want.rate != m_rate[lane] ||
+              want.on_time != m_on_time[lane] || want.data != m_data[lane] ||
+              want.saturated != m_saturated[lane] || want.coef_error != m_coef_error[lane] ||
+              want.desc != m_desc[lane]) begin
+            $display(
+                "ERROR cycle %0d slot %0d: got marker=%0d tag=%h rate=%0d on_time=%0d data=%h sat=%0d coef=%0d",
+                cycle, s, m_marker[lane], m_tag[lane], m_rate[lane], m_on_time[lane], m_data[lane],
+                m_saturated[lane], m_coef_error[lane]);
+            $display(
+                "      expected marker=%0d tag=%h rate=%0d on_time=%0d data=%h sat=%0d coef=%0d",
+                want.marker, want.tag, want.rate, want.on_time, want.data, want.saturated,
+                want.coef_error);
+            errors++;
+          end
+          if (m_marker[lane]) compared_markers++;
+          else begin
+            compared_samples++;
+            compared_by_rate[m_rate[lane]]++;
+          end
+        end
+        if (errors > 10) $fatal(1, "too many mismatches");
+      end
+    end
+  end
+
+  // Watchdog
+  longint limit;
+  always @(posedge clk) begin
+    if (cycle > limit) $fatal(1, "watchdog expired at cycle %0d", cycle);
+  end
+
+  // Stimulus
+  initial begin
+    int unit_total;
+    int enable_percent;
+    int seed;
+    int pair_order[32];
+    if (!$value$plusargs("units=%d", unit_total)) unit_total = 100;
+    if (!$value$plusargs("enable_pct=%d", enable_percent)) enable_percent = 100;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    limit = longint'(unit_total + 4) * 320 + 1000;
+
+    for (int i = 0; i <= 512; i++)
+    sine_table[i] = int'($floor(32767.0 * $sin(2.0 * 3.14159265358979323846 * i / 2048.0) + 0.5));
+    for (int i = 0; i < N1; i++) coef1[i] = longint'(bmcd_hb1_coef(i));
+    for (int i = 0; i < N2; i++) coef2[i] = longint'(bmcd_hb2_coef(i));
+    for (int i = 0; i < N3; i++) coef3[i] = longint'(bmcd_rrc_coef(i));
+    for (int s = 0; s < 64; s++) slot_phase[s] = 16'($urandom);
+    for (int i = 0; i < TERMINALS; i++) begin
+      term_table[i] = 16'($urandom_range(4000) - 2000);
+      term_bad[i]   = $urandom_range(99) < 10;
+    end
+    for (int s = 0; s < 64; s++) begin
+      plan_slot(s, unit_total);
+      nco_phase[s] = 0;
+      nco_freq[s] = 0;
+      rate_now[s] = 0;
+      marker_pending[s] = 0;
+      open[s] = 0;
+      current[s].desc = '0;
+      current[s].start = 0;
+    end
+    for (int u = 0; u < unit_total; u++) begin
+      logic [63:0] e;
+      for (int s = 0; s < 64; s++) e[s] = $urandom_range(99) < enable_percent;
+      unit_enable[u] = e;
+    end
+    $display("INFO planned %0d bursts over %0d units", count_bursts(), unit_total);
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1;
+    repeat (3) @(posedge clk);
+
+    for (int unit = 0; unit < unit_total; unit++) begin
+      // Send descriptors due in this unit
+      for (int s = 0; s < 64; s++) begin
+        automatic int j = sent_count[s];
+        if (j < bursts[s].size() && j <= switched_count[s] && unit <= bursts[s][j].switch_tick / 8 - 2 &&
+            (j == 0 || unit >= switched_unit[s] + 2)) begin
+          if ($test$plusargs("verbose"))
+            $display(
+                "INFO time %0t cycle %0d descriptor slot %0d burst %0d start %0d rate %0d switch unit %0d",
+                $time,
+                cycle,
+                s,
+                j,
+                bursts[s][j].start,
+                bursts[s][j].rate,
+                bursts[s][j].switch_tick / 8
+            );
+          desc_valid <= 1;
+          desc <= bursts[s][j].desc;
+          sent_count[s]++;
+          @(posedge clk);
+        end
+      end
+      desc_valid <= 0;
+
+      // Eight ticks of bins
+      for (int k = 0; k < 8; k++) begin
+        automatic int t = 8 * unit + k;
+        automatic int start = int'(cycle);
+        unit_saturated[k]  = $urandom_range(99) < 5;
+        unit_coef_error[k] = $urandom_range(99) < 5;
+        for (int i = 0; i < 32; i++) pair_order[i] = i;
+        pair_order.shuffle();
+        if (k == 4) slot_enable <= unit_enable[unit];
+        for (int i = 0; i < 32; i++) begin
+          automatic int low = pair_order[i];
+          automatic bit swap = $urandom_range(1);
+          logic [35:0] low_data, high_data;
+          low_data = random_bin();
+          high_data = random_bin();
+          unit_bins[k][low] = low_data;
+          unit_bins[k][low+32] = high_data;
+          s_valid <= 1;
+          s_first <= i == 0;
+          s_bin_a <= swap ? 6'(low + 32) : 6'(low);
+          s_bin_b <= swap ? 6'(low) : 6'(low + 32);
+          s_data_a <= swap ? high_data : low_data;
+          s_data_b <= swap ? low_data : high_data;
+          s_tag <= tag_of(t);
+          s_saturated <= unit_saturated[k];
+          s_coef_error <= unit_coef_error[k];
+          @(posedge clk);
+        end
+        s_valid <= 0;
+        s_first <= 0;
+        while (int'(cycle) - start < 40 - 1) @(posedge clk);
+      end
+
+      // The model follows the same unit
+      model_unit(unit);
+      if (unit % 20 == 0)
+        $display(
+            "INFO unit %0d sent, %0d samples and %0d markers compared",
+            unit,
+            compared_samples,
+            compared_markers
+        );
+    end
+
+    // One more unit hands over the last one, then drain
+    for (int k = 0; k < 8; k++) begin
+      automatic int start = int'(cycle);
+      for (int i = 0; i < 32; i++) begin
+        s_valid <= 1;
+        s_first <= i == 0;
+        s_bin_a <= 6'(i);
+        s_bin_b <= 6'(i + 32);
+        s_tag   <= tag_of(8 * unit_total + k);
+        @(posedge clk);
+      end
+      s_valid <= 0;
+      while (int'(cycle) - start < 40 - 1) @(posedge clk);
+      if (k == 0) slot_enable <= '0;
+    end
+    repeat (400) @(posedge clk);
+
+    for (int s = 0; s < 64; s++) begin
+      if (expected[s].size() != 0) begin
+        $display("ERROR slot %0d: %0d expected beats never came", s, expected[s].size());
+        errors++;
+      end
+    end
+    $display("MEASURE samples_compared %0d", compared_samples);
+    $display("MEASURE markers_compared %0d", compared_markers);
+    for (int r = 0; r < 3; r++)
+    $display("MEASURE samples_compared_rate%0d %0d", r, compared_by_rate[r]);
+    if (compared_samples < 1000 || compared_markers < 10 || compared_by_rate[0] == 0 || compared_by_rate[1] == 0 ||
+        compared_by_rate[2] == 0)
+      $fatal(1, "too little traffic was compared");
+    if (errors != 0) $fatal(1, "%0d mismatches", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  function automatic int count_bursts();
+    int total = 0;
+    for (int s = 0; s < 64; s++) total += bursts[s].size();
+    return total;
+  endfunction
+
+  function automatic logic [35:0] random_bin();
+    int choice = $urandom_range(99);
+    logic [17:0] i, q;
+    if (choice < 2) begin
+      i = 18'h1ffff;
+      q = 18'h20000;
+    end else begin
+      i = 18'($signed($urandom_range(40000)) - 20000);
+      q = 18'($signed($urandom_range(40000)) - 20000);
+    end
+    return {q, i};
+  endfunction
+
+endmodule

@@ -1,0 +1,277 @@
+// Descriptor intake
+
+module bmcd_post_intake #(
+    parameter integer MARKER_LEAD_DATA = 8
+) (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [ 17:0] cfg_frame_ticks,
+    input  wire         desc_valid,
+    input  wire [ 67:0] desc,
+    output wire         term_req,
+    output wire [ 11:0] term_index,
+    input  wire [ 15:0] term_freq,
+    input  wire         term_error,
+    input  wire         lane0_read,
+    input  wire [  4:0] lane0_slot,
+    output wire [134:0] lane0_data,
+    output wire [ 31:0] lane0_pending,
+    input  wire         lane0_clear,
+    input  wire [  4:0] lane0_clear_slot,
+    input  wire         lane1_read,
+    input  wire [  4:0] lane1_slot,
+    output wire [134:0] lane1_data,
+    output wire [ 31:0] lane1_pending,
+    input  wire         lane1_clear,
+    input  wire [  4:0] lane1_clear_slot
+);
+
+  `include "bmcd_defs.vh"
+  `include "bmcd_filter_tables.vh"
+  `include "bmcd_post_defs.vh"
+
+  localparam integer LATENCY = BMCD_TERM_LATENCY;
+  localparam integer TIME_W = BMCD_TICK_W + 2;
+  localparam integer STAGE_W = BMCD_DESC_W + BMCD_RATE_W + POST_UNIT_W + BMCD_FRAME_W + BMCD_TICK_W + BMCD_FRAME_W;
+
+  // Ticks from the burst start back to its switch tick
+  /* verilator lint_off UNUSEDSIGNAL */
+  function signed [TIME_W-1:0] switch_lead;
+    input integer code;
+    input integer lead;
+    integer ticks;
+    begin
+      case (code)
+        0: ticks = lead * 2 + POST_FILTER_DELAY0 - POST_PFB_DELAY;
+        1: ticks = lead * 4 + POST_FILTER_DELAY1 - POST_PFB_DELAY;
+        default: ticks = lead * 8 + POST_FILTER_DELAY2 - POST_PFB_DELAY;
+      endcase
+      switch_lead = ticks[TIME_W-1:0];
+    end
+  endfunction
+
+  // Ticks from the burst start to its marker tick
+  function signed [TIME_W-1:0] marker_offset;
+    input integer code;
+    input integer lead;
+    integer ticks;
+    begin
+      case (code)
+        0: ticks = POST_CHAIN_DELAY0 - lead * 2;
+        1: ticks = POST_CHAIN_DELAY1 - lead * 4;
+        default: ticks = POST_CHAIN_DELAY2 - lead * 8;
+      endcase
+      marker_offset = ticks[TIME_W-1:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Move a time into the frame it falls in
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [BMCD_FRAME_W+BMCD_TICK_W-1:0] wrap;
+    input [BMCD_FRAME_W-1:0] base_frame;
+    input signed [TIME_W-1:0] tick;
+    input [BMCD_TICK_W-1:0] frame_ticks;
+    reg signed [TIME_W-1:0] length;
+    reg signed [TIME_W-1:0] moved;
+    begin
+      length = $signed({2'b00, frame_ticks});
+      if (tick < 0) begin
+        moved = tick + length;
+        wrap  = {base_frame - 1'b1, moved[BMCD_TICK_W-1:0]};
+      end else if (tick >= length) begin
+        moved = tick - length;
+        wrap  = {base_frame + 1'b1, moved[BMCD_TICK_W-1:0]};
+      end else begin
+        wrap = {base_frame, tick[BMCD_TICK_W-1:0]};
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg valid1_reg;
+  reg [BMCD_DESC_W-1:0] desc1_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid1_reg <= 1'b0;
+    end else begin
+      valid1_reg <= desc_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (desc_valid) begin
+      desc1_reg <= desc;
+    end
+  end
+
+  assign term_req   = valid1_reg;
+  assign term_index = desc1_reg[BMCD_DESC_TERMINAL_LSB+:BMCD_TERMINAL_W];
+
+  // Switch and marker times
+  wire [BMCD_TYPE_W-1:0] burst_type = desc1_reg[BMCD_DESC_TYPE_LSB+:BMCD_TYPE_W];
+  wire [BMCD_RATE_W-1:0] coded_rate = desc1_reg[BMCD_DESC_RATE_LSB+:BMCD_RATE_W];
+  wire [BMCD_RATE_W-1:0] rate = (coded_rate == 2'd3) ? BMCD_RATE_1024 : coded_rate;
+  wire data_burst = burst_type == BMCD_TYPE_DATA;
+  wire [BMCD_FRAME_W-1:0] frame = desc1_reg[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W];
+  wire [BMCD_TICK_W-1:0] start = desc1_reg[BMCD_DESC_START_LSB+:BMCD_TICK_W];
+  localparam signed [TIME_W-1:0] BACK_DATA0 = switch_lead(0, MARKER_LEAD_DATA);
+  localparam signed [TIME_W-1:0] BACK_DATA1 = switch_lead(1, MARKER_LEAD_DATA);
+  localparam signed [TIME_W-1:0] BACK_DATA2 = switch_lead(2, MARKER_LEAD_DATA);
+  localparam signed [TIME_W-1:0] BACK_OTHER0 = switch_lead(0, 8);
+  localparam signed [TIME_W-1:0] BACK_OTHER1 = switch_lead(1, 8);
+  localparam signed [TIME_W-1:0] BACK_OTHER2 = switch_lead(2, 8);
+  localparam signed [TIME_W-1:0] AHEAD_DATA0 = marker_offset(0, MARKER_LEAD_DATA);
+  localparam signed [TIME_W-1:0] AHEAD_DATA1 = marker_offset(1, MARKER_LEAD_DATA);
+  localparam signed [TIME_W-1:0] AHEAD_DATA2 = marker_offset(2, MARKER_LEAD_DATA);
+  localparam signed [TIME_W-1:0] AHEAD_OTHER0 = marker_offset(0, 8);
+  localparam signed [TIME_W-1:0] AHEAD_OTHER1 = marker_offset(1, 8);
+  localparam signed [TIME_W-1:0] AHEAD_OTHER2 = marker_offset(2, 8);
+  reg signed [TIME_W-1:0] back;
+  reg signed [TIME_W-1:0] ahead;
+
+  always @(*) begin
+    case ({
+      data_burst, rate
+    })
+      {
+        1'b1, BMCD_RATE_4096
+      } : begin
+        back  = BACK_DATA0;
+        ahead = AHEAD_DATA0;
+      end
+      {
+        1'b1, BMCD_RATE_2048
+      } : begin
+        back  = BACK_DATA1;
+        ahead = AHEAD_DATA1;
+      end
+      {
+        1'b1, BMCD_RATE_1024
+      } : begin
+        back  = BACK_DATA2;
+        ahead = AHEAD_DATA2;
+      end
+      {
+        1'b0, BMCD_RATE_4096
+      } : begin
+        back  = BACK_OTHER0;
+        ahead = AHEAD_OTHER0;
+      end
+      {
+        1'b0, BMCD_RATE_2048
+      } : begin
+        back  = BACK_OTHER1;
+        ahead = AHEAD_OTHER1;
+      end
+      default: begin
+        back  = BACK_OTHER2;
+        ahead = AHEAD_OTHER2;
+      end
+    endcase
+  end
+
+  wire signed [TIME_W-1:0] start_wide = $signed({2'b00, start});
+  wire [BMCD_FRAME_W+BMCD_TICK_W-1:0] switch_time = wrap(frame, start_wide - back, cfg_frame_ticks);
+  wire [BMCD_FRAME_W+BMCD_TICK_W-1:0] marker_time = wrap(
+      frame, start_wide + ahead, cfg_frame_ticks
+  );
+
+  // The switch is kept as a unit
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_switch_tick = ^switch_time[2:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Wait for the frequency word
+  reg [LATENCY:1] valid_pipe_reg;
+  reg [STAGE_W-1:0] stage_pipe_reg[1:LATENCY];
+  integer stage;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_pipe_reg <= {LATENCY{1'b0}};
+    end else begin
+      valid_pipe_reg <= {valid_pipe_reg[LATENCY-1:1], valid1_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    stage_pipe_reg[1] <= {marker_time, switch_time[BMCD_FRAME_W+BMCD_TICK_W-1:3], rate, desc1_reg};
+    for (stage = 2; stage <= LATENCY; stage = stage + 1) begin
+      stage_pipe_reg[stage] <= stage_pipe_reg[stage-1];
+    end
+  end
+
+  // Store the record for the slot's lane
+  wire write = valid_pipe_reg[LATENCY];
+  wire [STAGE_W-1:0] staged = stage_pipe_reg[LATENCY];
+  reg [BMCD_DESC_W-1:0] stored_desc;
+
+  always @(*) begin
+    stored_desc = staged[BMCD_DESC_W-1:0];
+    stored_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] = stored_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] |
+        term_error;
+  end
+
+  wire [BMCD_SLOT_W-1:0] write_slot = stored_desc[BMCD_DESC_SLOT_LSB+:BMCD_SLOT_W];
+  wire [NEXT_W-1:0] record = {
+    staged[STAGE_W-1:BMCD_DESC_W+BMCD_RATE_W],
+    term_freq,
+    staged[BMCD_DESC_W+:BMCD_RATE_W],
+    stored_desc
+  };
+
+  bmcd_ram_1r1w #(
+      .DEPTH     (POST_LANE_SLOTS),
+      .WIDTH     (NEXT_W),
+      .OUTPUT_REG(1)
+  ) lane0_ram (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .read_enable  (lane0_read),
+      .read_address (lane0_slot),
+      .read_data    (lane0_data),
+      .write_enable (write & ~write_slot[5]),
+      .write_address(write_slot[4:0]),
+      .write_data   (record)
+  );
+
+  bmcd_ram_1r1w #(
+      .DEPTH     (POST_LANE_SLOTS),
+      .WIDTH     (NEXT_W),
+      .OUTPUT_REG(1)
+  ) lane1_ram (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .read_enable  (lane1_read),
+      .read_address (lane1_slot),
+      .read_data    (lane1_data),
+      .write_enable (write & write_slot[5]),
+      .write_address(write_slot[4:0]),
+      .write_data   (record)
+  );
+
+  // Pending bits, a new descriptor wins over a clear
+  reg [BMCD_SLOTS-1:0] pending_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_reg <= {BMCD_SLOTS{1'b0}};
+    end else begin
+      if (lane0_clear) begin
+        pending_reg[{1'b0, lane0_clear_slot}] <= 1'b0;
+      end
+      if (lane1_clear) begin
+        pending_reg[{1'b1, lane1_clear_slot}] <= 1'b0;
+      end
+      if (write) begin
+        pending_reg[write_slot] <= 1'b1;
+      end
+    end
+  end
+
+  assign lane0_pending = pending_reg[31:0];
+  assign lane1_pending = pending_reg[63:32];
+
+endmodule

@@ -1,0 +1,425 @@
+// Lane block schedule
+
+module bmcd_post_issue (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         unit_start,
+    input  wire         unit_buffer,
+    input  wire [  7:0] unit_frame,
+    input  wire [ 14:0] unit_index,
+    input  wire [ 31:0] unit_enable,
+    input  wire [ 15:0] tick_written,
+    input  wire [415:0] tick_tag,
+    input  wire [ 15:0] tick_saturated,
+    input  wire [ 15:0] tick_coef_error,
+    output wire         ct_read,
+    output wire         ct_buffer,
+    output wire [  7:0] ct_address,
+    output wire         next_read,
+    output wire [  4:0] next_slot,
+    input  wire [134:0] next_data,
+    input  wire [ 31:0] next_pending,
+    output wire         next_clear,
+    output wire [  4:0] next_clear_slot,
+    input  wire         phase_turn,
+    output wire         phase_request,
+    output wire [  4:0] phase_slot,
+    input  wire [ 15:0] phase_word,
+    output wire [ 40:0] beat_info,
+    output wire [ 15:0] beat_phase,
+    output wire         beat_restart,
+    output wire [ 15:0] beat_freq,
+    output wire         marker_push,
+    output wire [ 69:0] marker_record
+);
+
+  `include "bmcd_defs.vh"
+  `include "bmcd_filter_tables.vh"
+  `include "bmcd_post_defs.vh"
+
+  localparam integer SLOT_W = POST_LANE_SLOT_W;
+
+  // Time order of (frame, unit) pairs within half the frame counter
+  function not_before;
+    input [BMCD_FRAME_W-1:0] frame;
+    input [POST_UNIT_W-1:0] unit;
+    input [BMCD_FRAME_W-1:0] limit_frame;
+    input [POST_UNIT_W-1:0] limit_unit;
+    reg [BMCD_FRAME_W-1:0] difference;
+    begin
+      difference = frame - limit_frame;
+      if (difference == {BMCD_FRAME_W{1'b0}}) begin
+        not_before = unit >= limit_unit;
+      end else begin
+        not_before = ~difference[BMCD_FRAME_W-1];
+      end
+    end
+  endfunction
+
+  // Lowest set bit
+  function [SLOT_W-1:0] lowest;
+    input [POST_LANE_SLOTS-1:0] mask;
+    integer index;
+    begin
+      lowest = {SLOT_W{1'b0}};
+      for (index = POST_LANE_SLOTS - 1; index >= 0; index = index - 1) begin
+        if (mask[index]) begin
+          lowest = index[SLOT_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // Unit state
+  reg active_reg;
+  reg buffer_reg;
+  reg [BMCD_FRAME_W-1:0] frame_reg;
+  reg [POST_UNIT_W-1:0] index_reg;
+  reg [POST_LANE_SLOTS-1:0] remaining_reg;
+  reg [POST_LANE_SLOTS-1:0] open_reg;
+  reg held_reg;
+  reg held_buffer_reg;
+  reg [BMCD_FRAME_W-1:0] held_frame_reg;
+  reg [POST_UNIT_W-1:0] held_index_reg;
+  reg [POST_LANE_SLOTS-1:0] held_enable_reg;
+
+  // Prefetch state
+  reg fetch1_reg;
+  reg fetch2_reg;
+  reg [SLOT_W-1:0] fetch1_slot_reg;
+  reg [SLOT_W-1:0] fetch2_slot_reg;
+  reg pending1_reg;
+  reg pending2_reg;
+  reg control_valid1_reg;
+  reg control_valid2_reg;
+  reg [POST_LANE_SLOTS-1:0] control_valid_reg;
+  reg phase_need_reg;
+  reg phase_wait_reg;
+  reg phase_ready_reg;
+
+  // Prepared block
+  reg prep_valid_reg;
+  reg prep_write_reg;
+  reg [SLOT_W-1:0] prep_slot_reg;
+  reg [BMCD_RATE_W-1:0] prep_rate_reg;
+  reg prep_restart_reg;
+  reg [BMCD_FREQ_W-1:0] prep_freq_reg;
+  reg [15:0] prep_phase_reg;
+  reg prep_marker_reg;
+  reg [2:0] prep_marker_tick_reg;
+  reg [MARKER_W-1:0] prep_marker_record_reg;
+  reg [CONTROL_W-1:0] prep_control_reg;
+
+  // Block being issued
+  reg block_valid_reg;
+  reg [SLOT_W-1:0] block_slot_reg;
+  reg [BMCD_RATE_W-1:0] block_rate_reg;
+  reg block_restart_reg;
+  reg [BMCD_FREQ_W-1:0] block_freq_reg;
+  reg [15:0] block_phase_reg;
+  reg block_marker_reg;
+  reg [2:0] block_marker_tick_reg;
+  reg [MARKER_W-1:0] block_marker_record_reg;
+  reg block_open_reg;
+  reg block_started_reg;
+  reg block_marker_done_reg;
+  reg [2:0] tick_reg;
+
+  wire [CONTROL_W-1:0] control_data;
+  wire fetch_start;
+  wire [SLOT_W-1:0] fetch_slot;
+  wire block_take;
+  wire block_end;
+  wire emit_marker;
+  wire finished;
+  wire take_new;
+  wire take_held;
+
+  // Start a unit, or hold it while the previous one is still running
+  assign finished = active_reg & (remaining_reg == {POST_LANE_SLOTS{1'b0}}) & ~fetch1_reg & ~fetch2_reg &
+      ~prep_valid_reg & ~block_valid_reg & ~fetch_start;
+  assign take_new = unit_start & (~active_reg | finished);
+  assign take_held = held_reg & ~unit_start & (~active_reg | finished);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_reg      <= 1'b0;
+      buffer_reg      <= 1'b0;
+      frame_reg       <= {BMCD_FRAME_W{1'b0}};
+      index_reg       <= {POST_UNIT_W{1'b0}};
+      remaining_reg   <= {POST_LANE_SLOTS{1'b0}};
+      held_reg        <= 1'b0;
+      held_buffer_reg <= 1'b0;
+      held_frame_reg  <= {BMCD_FRAME_W{1'b0}};
+      held_index_reg  <= {POST_UNIT_W{1'b0}};
+      held_enable_reg <= {POST_LANE_SLOTS{1'b0}};
+    end else begin
+      if (take_new) begin
+        active_reg    <= 1'b1;
+        buffer_reg    <= unit_buffer;
+        frame_reg     <= unit_frame;
+        index_reg     <= unit_index;
+        remaining_reg <= unit_enable;
+        held_reg      <= 1'b0;
+      end else if (take_held) begin
+        active_reg    <= 1'b1;
+        buffer_reg    <= held_buffer_reg;
+        frame_reg     <= held_frame_reg;
+        index_reg     <= held_index_reg;
+        remaining_reg <= held_enable_reg;
+        held_reg      <= 1'b0;
+      end else begin
+        if (finished) begin
+          active_reg <= 1'b0;
+        end
+        if (unit_start) begin
+          held_reg        <= 1'b1;
+          held_buffer_reg <= unit_buffer;
+          held_frame_reg  <= unit_frame;
+          held_index_reg  <= unit_index;
+          held_enable_reg <= unit_enable;
+        end
+        if (fetch_start) begin
+          remaining_reg[fetch_slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Prefetch the next enabled slot
+  assign fetch_slot = lowest(remaining_reg);
+  assign fetch_start = active_reg & (remaining_reg != {POST_LANE_SLOTS{1'b0}}) & ~fetch1_reg & ~fetch2_reg &
+      ~prep_valid_reg & ~prep_write_reg;
+
+  assign next_read = fetch_start;
+  assign next_slot = fetch_slot;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch1_reg         <= 1'b0;
+      fetch2_reg         <= 1'b0;
+      fetch1_slot_reg    <= {SLOT_W{1'b0}};
+      fetch2_slot_reg    <= {SLOT_W{1'b0}};
+      pending1_reg       <= 1'b0;
+      pending2_reg       <= 1'b0;
+      control_valid1_reg <= 1'b0;
+      control_valid2_reg <= 1'b0;
+    end else begin
+      fetch1_reg         <= fetch_start;
+      fetch2_reg         <= fetch1_reg;
+      fetch1_slot_reg    <= fetch_slot;
+      fetch2_slot_reg    <= fetch1_slot_reg;
+      pending1_reg       <= next_pending[fetch_slot];
+      pending2_reg       <= pending1_reg;
+      control_valid1_reg <= control_valid_reg[fetch_slot];
+      control_valid2_reg <= control_valid1_reg;
+    end
+  end
+
+  // Phase word lookup on this lane's turn
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phase_need_reg  <= 1'b0;
+      phase_wait_reg  <= 1'b0;
+      phase_ready_reg <= 1'b0;
+      prep_phase_reg  <= 16'd0;
+    end else begin
+      if (fetch_start) begin
+        phase_need_reg  <= 1'b1;
+        phase_ready_reg <= 1'b0;
+      end else if (phase_request) begin
+        phase_need_reg <= 1'b0;
+      end
+      phase_wait_reg <= phase_request;
+      if (phase_wait_reg) begin
+        prep_phase_reg  <= phase_word;
+        phase_ready_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign phase_request = phase_need_reg & phase_turn;
+  assign phase_slot = phase_need_reg ? (fetch2_reg ? fetch2_slot_reg : fetch1_slot_reg) : prep_slot_reg;
+
+  // Control context, one read and one write per block
+  bmcd_ram_sp #(
+      .DEPTH     (POST_LANE_SLOTS),
+      .WIDTH     (CONTROL_W),
+      .OUTPUT_REG(1)
+  ) control_ram (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (fetch_start | prep_write_reg),
+      .write     (prep_write_reg),
+      .address   (prep_write_reg ? prep_slot_reg : fetch_slot),
+      .write_data(prep_control_reg),
+      .read_data (control_data)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      control_valid_reg <= {POST_LANE_SLOTS{1'b0}};
+    end else if (prep_write_reg) begin
+      control_valid_reg[prep_slot_reg] <= 1'b1;
+    end
+  end
+
+  // Decide switch and marker for the block
+  wire [CONTROL_W-1:0] control = control_valid2_reg ? control_data : {CONTROL_W{1'b0}};
+  wire switch_now = pending2_reg & not_before(
+      frame_reg,
+      index_reg,
+      next_data[NEXT_SWITCH_FRAME_LSB+:BMCD_FRAME_W],
+      next_data[NEXT_SWITCH_UNIT_LSB+:POST_UNIT_W]
+  );
+  wire [BMCD_DESC_W-1:0] current_desc = switch_now ? next_data[NEXT_DESC_LSB+:BMCD_DESC_W] :
+      control[CONTROL_DESC_LSB+:BMCD_DESC_W];
+  wire [BMCD_RATE_W-1:0] current_rate = switch_now ? next_data[NEXT_RATE_LSB+:BMCD_RATE_W] :
+      control[CONTROL_RATE_LSB+:BMCD_RATE_W];
+  wire marker_pending = switch_now | control[CONTROL_PENDING];
+  wire [BMCD_TICK_W-1:0] marker_tick = switch_now ? next_data[NEXT_MARKER_TICK_LSB+:BMCD_TICK_W] :
+      control[CONTROL_MARKER_TICK_LSB+:BMCD_TICK_W];
+  wire [BMCD_FRAME_W-1:0] marker_frame = switch_now ? next_data[NEXT_MARKER_FRAME_LSB+:BMCD_FRAME_W] :
+      control[CONTROL_MARKER_FRAME_LSB+:BMCD_FRAME_W];
+  wire [POST_UNIT_W-1:0] marker_unit = marker_tick[BMCD_TICK_W-1:3];
+  wire marker_now = marker_pending & not_before(frame_reg, index_reg, marker_frame, marker_unit);
+  wire marker_here = (marker_frame == frame_reg) & (marker_unit == index_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prep_valid_reg <= 1'b0;
+      prep_write_reg <= 1'b0;
+      prep_slot_reg  <= {SLOT_W{1'b0}};
+    end else begin
+      prep_write_reg <= fetch2_reg;
+      if (fetch2_reg) begin
+        prep_valid_reg <= 1'b1;
+        prep_slot_reg  <= fetch2_slot_reg;
+      end else if (block_take) begin
+        prep_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fetch2_reg) begin
+      prep_rate_reg <= current_rate;
+      prep_restart_reg <= switch_now;
+      prep_freq_reg <= next_data[NEXT_FREQ_LSB+:BMCD_FREQ_W];
+      prep_marker_reg <= marker_now;
+      prep_marker_tick_reg <= marker_here ? marker_tick[2:0] : 3'd0;
+      prep_marker_record_reg <= {current_rate, current_desc};
+      prep_control_reg <= {
+        marker_frame, marker_tick, marker_pending & ~marker_now, current_rate, current_desc
+      };
+    end
+  end
+
+  assign next_clear = fetch2_reg & switch_now;
+  assign next_clear_slot = fetch2_slot_reg;
+
+  // Issue beats, one block after another
+  assign emit_marker = block_valid_reg & block_marker_reg & ~block_marker_done_reg &
+      (tick_reg == block_marker_tick_reg);
+  assign block_end = block_valid_reg & ~emit_marker & (tick_reg == 3'd7);
+  assign block_take = prep_valid_reg & ~prep_write_reg & phase_ready_reg & (~block_valid_reg | block_end);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      block_valid_reg       <= 1'b0;
+      block_started_reg     <= 1'b0;
+      block_marker_done_reg <= 1'b0;
+      tick_reg              <= 3'd0;
+      open_reg              <= {POST_LANE_SLOTS{1'b0}};
+    end else begin
+      if (block_take) begin
+        block_valid_reg       <= 1'b1;
+        block_started_reg     <= 1'b0;
+        block_marker_done_reg <= 1'b0;
+        tick_reg              <= 3'd0;
+      end else if (block_end) begin
+        block_valid_reg <= 1'b0;
+      end else if (block_valid_reg) begin
+        block_started_reg <= 1'b1;
+        if (emit_marker) begin
+          block_marker_done_reg <= 1'b1;
+        end else begin
+          tick_reg <= tick_reg + 3'd1;
+        end
+      end
+      if (take_new) begin
+        open_reg <= open_reg & unit_enable;
+      end else if (take_held) begin
+        open_reg <= open_reg & held_enable_reg;
+      end else if (emit_marker) begin
+        open_reg[block_slot_reg] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (block_take) begin
+      block_slot_reg          <= prep_slot_reg;
+      block_rate_reg          <= prep_rate_reg;
+      block_restart_reg       <= prep_restart_reg;
+      block_freq_reg          <= prep_freq_reg;
+      block_phase_reg         <= prep_phase_reg;
+      block_marker_reg        <= prep_marker_reg;
+      block_marker_tick_reg   <= prep_marker_tick_reg;
+      block_marker_record_reg <= prep_marker_record_reg;
+      block_open_reg          <= open_reg[prep_slot_reg];
+    end
+  end
+
+  // Beat information, two cycles behind the corner-turn read
+  wire [3:0] tick_slot = {buffer_reg, tick_reg};
+  reg [INFO_W-1:0] beat;
+
+  always @(*) begin
+    beat = {INFO_W{1'b0}};
+    if (block_valid_reg) begin
+      beat[INFO_BEAT] = 1'b1;
+      beat[INFO_SAMPLE] = ~emit_marker & tick_written[tick_slot];
+      beat[INFO_FIRST] = ~block_started_reg;
+      beat[INFO_LAST] = block_end;
+      beat[INFO_MARKER] = emit_marker;
+      beat[INFO_SEND] = block_open_reg | block_marker_done_reg;
+      beat[INFO_SATURATED] = tick_saturated[tick_slot];
+      beat[INFO_COEF_ERROR] = tick_coef_error[tick_slot];
+      beat[INFO_RATE_LSB+:BMCD_RATE_W] = block_rate_reg;
+      beat[INFO_SLOT_LSB+:SLOT_W] = block_slot_reg;
+      beat[INFO_TAG_LSB+:BMCD_TAG_W] = tick_tag[tick_slot*BMCD_TAG_W+:BMCD_TAG_W];
+    end
+  end
+
+  reg [INFO_W-1:0] beat1_reg;
+  reg [INFO_W-1:0] beat2_reg;
+  reg [32:0] settings1_reg;
+  reg [32:0] settings2_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat1_reg <= {INFO_W{1'b0}};
+      beat2_reg <= {INFO_W{1'b0}};
+    end else begin
+      beat1_reg <= beat;
+      beat2_reg <= beat1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    settings1_reg <= {block_restart_reg, block_freq_reg, block_phase_reg};
+    settings2_reg <= settings1_reg;
+  end
+
+  assign ct_read = block_valid_reg & ~emit_marker & tick_written[tick_slot];
+  assign ct_buffer = buffer_reg;
+  assign ct_address = {tick_reg, block_slot_reg};
+  assign beat_info = beat2_reg;
+  assign beat_phase = settings2_reg[15:0];
+  assign beat_freq = settings2_reg[31:16];
+  assign beat_restart = settings2_reg[32];
+  assign marker_push = emit_marker;
+  assign marker_record = block_marker_record_reg;
+
+endmodule
