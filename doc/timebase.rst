@@ -6,7 +6,7 @@ Every cycle of ``clk`` carries one beam sample, so time inside the block is coun
 Frame structure
 ---------------
 
-A frame holds ``N_TS`` time slots (1 to 32) of ``L_TS`` units each, and a unit is 320 cycles, one symbol at 1.024 Msymbol/s. The channelizer produces one tick every 40 cycles, so a unit is 8 ticks and a frame is ``8 * N_TS * L_TS`` ticks. ``L_TS`` is 10 bits wide and must be at least the minimum given under `Minimum time-slot length`_.
+A frame holds ``N_TS`` time slots (1 to 32) of ``L_TS`` units each, and a unit is 320 cycles, one symbol at 1.024 Msymbol/s. The channelizer produces one tick every 40 cycles, so a unit is 8 ticks and a frame is ``8 * N_TS * L_TS`` ticks. ``L_TS`` is 10 bits wide and must be at least 19 units, the minimum that the plan description derives from the issue offset and the filter latencies.
 
 .. list-table:: Symbol grids
    :header-rows: 1

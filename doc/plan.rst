@@ -1,0 +1,275 @@
+Plan and time base
+==================
+
+``bmcd_plan`` counts frames, time slots and ticks from the frame-start strobe, holds the control of the two plan banks, checks every plan that you commit, and issues one burst descriptor for every planned burst. It also works out which slots post must process in each block. The plan banks themselves, their SECDED protection and the register interface are in ``bmcd_csr`` (see the register description). The frame structure, ticks, tags and the strobe rules are given in the time base description and are not repeated here.
+
+Plan entries
+------------
+
+A plan bank holds one 32-bit entry for every slot ``s`` (0 to 63) and time slot ``t`` (0 to 31), at entry address ``64 t + s``. Entries of time slots at or above ``N_TS`` are neither checked nor issued.
+
+.. list-table:: Plan entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 1:0
+     - type
+     - 0 empty, 1 data, 2 synchronization, 3 acquisition
+   * - 3:2
+     - rate
+     - Rate code of the time base (3 is reserved)
+   * - 5:4
+     - modulation
+     - 0 QPSK, 1 8PSK (2 and 3 are reserved)
+   * - 13:6
+     - length
+     - Burst length in symbols minus one (1 to 256 symbols)
+   * - 25:14
+     - terminal
+     - Terminal number
+   * - 31:26
+     - reserved
+     - Must be zero
+
+Every burst starts at the first tick of its time slot, tick ``8 L_TS t`` of the frame. A burst of length ``n`` at rate code ``r`` covers ``n << (r + 1)`` ticks. Bursts of monitor type (synchronization and acquisition) also need a monitor context from 8 symbols before their start until their result is written. The plan allows for that with a monitor window, which runs from 8 symbols before the start to ``BMCD_MONITOR_TAIL`` ticks after the end for synchronization bursts, and to 8 symbols plus ``BMCD_MONITOR_TAIL`` ticks after the end for acquisition bursts. ``BMCD_MONITOR_TAIL`` is 8 ticks.
+
+Time base
+---------
+
+The time base keeps, for the sample at the beam port, the cycle within the tick (0 to 39), the tick within the unit (0 to 7), the unit within the time slot (0 to ``L_TS`` - 1), the time slot (0 to ``N_TS`` - 1), the tick index within the frame and the 8-bit frame number. It drives ``tick_last`` and ``tick_tag`` to ``bmcd_in`` aligned with the beam port. ``tick_last`` is registered one cycle ahead and gated by the strobe input, because a strobe that re-locks in the cycle of sample 31 must suppress that tick. This is the only path from an input to an output of ``bmcd_plan``. The rest of the plan acts on registered copies of the time-base events, so a frame start, a cutoff or an issue point takes effect one cycle after the cycle that the time base names.
+
+The frame settings ``N_TS`` and ``L_TS`` are double-buffered together with the plan. You write them in ``FRAME_CFG`` alongside the shadow bank, they are checked with it, and they take effect at the frame start at which the plan becomes active. After reset the active settings are the reset values of ``FRAME_CFG``.
+
+Until the first strobe after reset the time base is unlocked. No tick is taken, no descriptor is issued and every slot enable is low. The first strobe starts frame 0. The strobe rules of the time base description then apply, and each missing, early and late strobe is counted and raises its interrupt. A missing strobe starts the next frame on time (flywheel), so the issue schedule does not change.
+
+Descriptor issue
+----------------
+
+Plan issues the descriptors of time slot ``t + 1`` during time slot ``t``, starting in the first cycle of unit ``BMCD_ISSUE_OFFSET`` of time slot ``t``. ``BMCD_ISSUE_OFFSET`` is 1 unit. At that point it reads the 64 entries of time slot ``t + 1`` from the bank in force, one per cycle in slot order, and issues a descriptor for every entry that is not empty. The descriptors of time slot 0 of frame ``f + 1`` are issued during the last time slot of frame ``f`` and carry frame number ``f + 1``. With ``N_TS`` = 1 every issue is of this kind.
+
+.. list-table:: Descriptor fields
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - type, rate, modulation, terminal
+     - From the entry
+   * - length
+     - The entry's length field plus one (1 to 256)
+   * - slot, time slot
+     - Of the entry
+   * - frame
+     - Frame number of the frame the burst belongs to
+   * - start
+     - ``8 L_TS t``, the burst's first tick within its frame
+   * - flags
+     - ``BMCD_FLAG_*`` as below
+
+An entry whose read fails SECDED decoding with an uncorrectable error is issued with flags ``PLAN_ERROR`` and ``ERASE``, whatever its type field says, so you get a header-only erasure record for that slot and time slot. Its other fields are the raw data bits. A correctable error is corrected in flight and counted, and the scrubber repairs the memory. A descriptor with ``ERASE`` set asks for an erasure record only. The downstream units never process samples for it, and plan does not enable its slot.
+
+Commit and cutoff
+-----------------
+
+You write the shadow bank and ``FRAME_CFG``, then write 1 to ``PLAN_COMMIT``. The commit is pending from the next cycle, and the checker starts at once. While a commit is pending, and from the cutoff at which it is taken until the next frame start, writes to the shadow bank, ``FRAME_CFG`` and ``PLAN_COMMIT`` are refused with PSLVERR. Reads of the shadow bank remain possible.
+
+The cutoff is the cycle in which issue of the next frame's time slot 0 begins, which is the first cycle of unit ``BMCD_ISSUE_OFFSET`` of the last time slot. A commit is taken at the cutoff if its check has passed by the cycle before. Plan then reads the new bank for every later issue, and the next frame start makes the swap visible. At that frame start the shadow and active banks exchange their roles, the new frame settings take effect, ``COMMIT_DONE`` is raised and the lock is released. The shadow then holds the plan that was active before, and the active plan repeats every frame until the next commit is taken.
+
+A commit whose check is still running at the cutoff waits for the next cutoff. So does a commit pending at a cutoff that falls during an erasure run (see `Re-lock`_). A commit that fails its check is dropped at once. The active plan stays in force, the lock is released, ``COMMIT_REJECTED`` is raised and ``PLAN_STATUS`` holds the cause and the location of the first entry at fault.
+
+.. list-table:: Commit timing
+   :header-rows: 1
+
+   * - Commit written
+     - First frame under the new plan
+   * - Check passes before the cutoff of frame ``f``
+     - ``f + 1``
+   * - In the cutoff cycle of frame ``f``, or with its check unfinished at that cutoff
+     - ``f + 2`` or later
+   * - Before the first strobe after reset
+     - 1 or later, because frame 0 has no cutoff before it
+
+Checker
+-------
+
+The checker reads the whole shadow bank on every commit, one entry per cycle, slot by slot and within a slot time slot by time slot, using the settings in ``FRAME_CFG``. A pass takes ``64 N_TS`` reads plus a few cycles. It takes precedence over nothing else on the shadow bank, so APB reads and the reset sweep can stretch it. It rejects a plan for the causes below.
+
+.. list-table:: Reject causes
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+     - Rule
+   * - 0
+     - malformed
+     - Reserved bits set in any entry. For a non-empty entry also rate code 3, a reserved modulation, or a burst longer than its time slot (``n << (r + 1)`` above ``8 L_TS``)
+   * - 1
+     - uncorrectable
+     - An entry read with an uncorrectable SECDED error
+   * - 2
+     - monitor overload
+     - More than 8 monitor windows touching one time slot, as counted below
+   * - 3
+     - rate guard
+     - Two consecutive bursts of one slot at different rates closer than ``BMCD_RATE_GUARD`` ticks, or than the build A gap where that is larger
+   * - 4
+     - build A gap
+     - In build A, two consecutive bursts of one slot at the same rate closer than ``8 T_max / 40 + BMCD_PRE_FINISH`` ticks, where ``T_max`` is the longer of the two symbol periods
+
+The gap between two bursts of one slot is the start tick of the later one minus the first tick after the earlier one. Empty entries between them add to the gap. The check also works across the frame edge, because the plan repeats. Each slot's last burst is checked against its own first burst of the next frame, with the gap running through the frame end. It is also checked against the active plan's last burst in that slot, because the active plan's last frame comes just before the new plan's first. The active plan's end gaps and rates are kept from its own check.
+
+Monitor demand is counted per time slot. A monitor window always reaches back into the time slot before its own, because every burst starts on a time-slot boundary, and it spills into the time slot after if the burst's length plus the window's tail exceeds the time slot. Each window is counted once in every time slot it touches. Time-slot numbers wrap modulo ``N_TS``, which adds the plan's own spill from its last time slot to its time slot 0 and its own reach-back into its last time slot. For the frame edge at which the plan takes over, the checker also replaces the plan's own spill into time slot 0 by the active plan's spill, and the plan's own reach-back into its last time slot by the active plan's last time slot without its own reach-back. Both sums must be at most 8 as well.
+
+Note that two neighbouring time slots therefore share the eight contexts. Eight synchronization bursts in time slot 4 are rejected if time slot 3 already holds one.
+
+.. list-table:: Checker constants
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Meaning
+   * - ``BMCD_MONITOR_TAIL``
+     - 8 ticks
+     - Monitor context release after a window ends
+   * - ``BMCD_RATE_GUARD``
+     - ``close(old) + open(new) + 8`` ticks
+     - Gap between bursts of different rates in one slot, with ``close`` for a data burst, from the enable intervals below
+   * - ``BMCD_PRE_FINISH``
+     - 16 ticks
+     - Time the build A demodulator needs after a burst, build A only
+
+The rate guard is the old burst's processing tail for a data burst plus the new burst's fill plus one block, so the two enable intervals of the slot never share a block. The guard stated in the post description replaces it when that description fixes the halfband switch-over.
+
+Enable intervals
+----------------
+
+Post processes a slot in blocks of 8 ticks, one unit. Block ``k`` holds ticks ``8 k`` to ``8 k + 7`` of the time base (tags before post subtracts the chain delay). A burst of ticks ``b`` to ``e - 1`` (corrected tags) enables its slot from the block that holds tick ``b - open(r)`` to the block that holds tick ``e - 1 + close(r, type)``.
+
+.. list-table:: Enable margins in ticks
+   :header-rows: 1
+
+   * - Rate code
+     - ``open``
+     - ``close``, data
+     - ``close``, acquisition
+     - ``close``, synchronization
+   * - 0
+     - 20
+     - 60
+     - 44
+     - 28
+   * - 1
+     - 61
+     - 117
+     - 85
+     - 53
+   * - 2
+     - 139
+     - 227
+     - 163
+     - 99
+
+``open`` is the 8-symbol opening lead plus the chain delay ``D_r`` minus 24 ticks, which is where the filters after the FFT must start to be full at the opening marker. ``close`` is ``D_r`` plus 16 symbols of decisions for data bursts (the longest lag ``L``), 8 symbols for acquisition bursts and nothing for synchronization bursts. The slot's enable is the union of the intervals of its bursts, so a slot with back-to-back bursts stays enabled.
+
+``plan_slot_enable`` for block ``k`` is presented from the third cycle of time-base unit ``k + 1`` to the second cycle of unit ``k + 2``, and post takes it when it starts that block. A re-lock and a reset clear every interval. ``bmcd_csr`` merges ``plan_slot_enable`` with the overrides into ``slot_enable``.
+
+Minimum time-slot length
+------------------------
+
+A descriptor must reach post, and its interval must be in the enable state, before the block in which its slot opens. Issue of time slot ``t + 1`` ends within unit ``BMCD_ISSUE_OFFSET`` of time slot ``t``, and the widest ``open`` is 18 units at 1.024 Msymbol/s. So ``L_TS`` must be at least ``BMCD_ISSUE_OFFSET + 18 = 19`` units, and a write of a smaller value to ``FRAME_CFG`` is refused with PSLVERR.
+
+Re-lock
+-------
+
+A re-lock cuts the current frame and starts a new frame with the next frame number. Plan then issues erasure-only descriptors (flags ``RELOCK`` and ``ERASE``) for every entry of the cut frame that was not yet issued and for every entry of the new frame's time slot 0, so every planned burst still gets exactly one record. This erasure run reads the bank in force one entry per cycle, in issue order, starting from the first entry not yet issued, and issues a descriptor for every entry that is not empty (with ``PLAN_ERROR`` as well for an uncorrectable one). Entries that were in the read pipeline at the re-lock are issued as erasures too.
+
+``frame_relock`` pulses two cycles after the strobe that re-locks. Descriptors presented before that cycle belong to bursts in flight, and the downstream units give those an erasure record when they see ``frame_relock``. Every descriptor of the cut frame or of the new frame's time slot 0 presented from that cycle on is an erasure. If the re-lock falls after the cutoff, the new frame's time slot 0 was already issued under the new frame number, and those descriptors are treated as bursts in flight in the same way.
+
+A normal issue point that arrives while an erasure run is active joins the run, so that time slot is issued as erasures too. After a re-lock early in a long frame the run lasts up to 2,048 cycles, so you can lose the new frame's time slot 1 as well. A re-lock during a run extends the run to the newest frame's time slot 0. A cutoff during a run takes no commit.
+
+Reset
+-----
+
+``rst_n`` clears all control state. After it the time base is unlocked, no commit is pending, the active plan is empty, the active settings are the reset values of ``FRAME_CFG``, and bank 0 is active. ``bmcd_csr`` clears both banks by its sweep, and issue reads of a bank under the sweep return empty entries.
+
+.. list-table:: Ports during reset and in the first cycle after it
+   :header-rows: 1
+
+   * - Port
+     - Value
+   * - ``tick_last``
+     - Low until the first strobe
+   * - ``tick_tag``
+     - Zero until the first tick
+   * - ``desc_valid``
+     - Low. The first descriptor comes at the first cutoff after a commit is taken
+   * - ``frame_relock``
+     - Low
+   * - ``plan_slot_enable``
+     - All low
+   * - ``frame_strobe``
+     - Ignored during reset. A strobe in the first cycle after reset starts frame 0
+
+Ports
+-----
+
+.. list-table:: bmcd_plan ports
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Direction
+     - Meaning
+   * - ``frame_strobe``
+     - 1
+     - in
+     - Frame-start strobe
+   * - ``tick_last``, ``tick_tag``
+     - 1, 26
+     - out
+     - Time base to ``bmcd_in``
+   * - ``desc_valid``, ``desc``
+     - 1, ``BMCD_DESC_W``
+     - out
+     - Descriptor stream to post
+   * - ``frame_relock``
+     - 1
+     - out
+     - One-cycle pulse two cycles after a re-lock strobe
+   * - ``plan_slot_enable``
+     - 64
+     - out
+     - Plan's slot enables, to ``bmcd_csr``
+   * - ``cfg_n_ts``, ``cfg_l_ts``
+     - 6, 10
+     - in
+     - Shadow frame settings from ``FRAME_CFG``
+   * - ``commit_request``
+     - 1
+     - in
+     - One-cycle pulse when ``PLAN_COMMIT`` is accepted
+   * - ``shadow_bank``, ``issue_bank``
+     - 1, 1
+     - out
+     - Bank software sees as shadow, bank that issue reads
+   * - ``issue_req``, ``issue_address``
+     - 1, 11
+     - out
+     - Issue read of the bank in force, answered three cycles later
+   * - ``issue_data``, ``issue_error``
+     - 32, 1
+     - in
+     - Corrected entry and uncorrectable flag
+   * - ``check_req``, ``check_address``, ``check_grant``
+     - 1, 11, 1
+     - out, out, in
+     - Checker read of the shadow bank, taken when granted and answered three cycles later
+   * - ``check_data``, ``check_error``
+     - 32, 1
+     - in
+     - Corrected entry and uncorrectable flag
+   * - ``status_*``, ``event_*``
+     -
+     - out
+     - Status levels and one-cycle event pulses for ``bmcd_csr``

@@ -1,0 +1,436 @@
+Registers and memories
+======================
+
+``bmcd_csr`` is an APB4 slave with a 32-bit data bus and a 16-bit byte address. It holds the control and status registers of every unit, the two plan banks, the coefficient memory, the terminal frequency table and the slot phase table. The plan banks, the coefficient memory and the terminal table are SECDED protected, cleared by a hardware sweep after reset and repaired by a background scrubber. The C header ``sw/bmcd_regs.h`` gives the same map.
+
+APB transfers
+-------------
+
+Address bits 1:0 are ignored and PPROT is accepted but not used. A register access completes in its first access cycle, with no wait state. A read returns the value the register held in the setup cycle, and a write takes effect at the end of the access cycle. A table access holds PREADY low until the memory has served it (see `Access order`_). PSLVERR is asserted with PREADY for the cases below, and a refused write changes nothing.
+
+.. list-table:: Refused transfers
+   :header-rows: 1
+
+   * - Transfer
+     - Outcome
+   * - Any access to an address not listed in the map
+     - PSLVERR, read data 0
+   * - A write to a read-only register
+     - PSLVERR
+   * - A table write with PSTRB other than 4'b1111
+     - PSLVERR
+   * - A write to the shadow bank, ``FRAME_CFG`` or ``PLAN_COMMIT`` while the shadow is locked
+     - PSLVERR
+   * - ``FRAME_CFG`` with ``N_TS`` outside 1 to 32 or ``L_TS`` below 19
+     - PSLVERR
+   * - ``IN_CFG`` with ``DC_SHIFT`` outside 8 to 20
+     - PSLVERR
+   * - A table read that fails SECDED decoding with an uncorrectable error
+     - PSLVERR, read data is the raw data bits
+
+Register writes honour PSTRB byte by byte. The checks above are made on the merged value.
+
+Address map
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Range
+     - Contents
+   * - 0x0000 to 0x00FF
+     - Block registers
+   * - 0x0100 to 0x01FF
+     - ``bmcd_in`` registers
+   * - 0x0200 to 0x02FF
+     - Slot enables
+   * - 0x0300 to 0x0FFF
+     - Reserved for the other units, PSLVERR
+   * - 0x1000 to 0x10FF
+     - Slot phase table, 64 words
+   * - 0x2000 to 0x27FF
+     - Coefficient memory, 512 words
+   * - 0x4000 to 0x5FFF
+     - Plan shadow bank, 2,048 words
+   * - 0x8000 to 0xBFFF
+     - Terminal frequency table, 4,096 words
+
+Block registers
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x424D4344
+     - Block identifier
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - 0x00000100 (S), 0x00000101 (A)
+     - Bit 0 set in build A, bits 15:8 version 1
+   * - 0x008
+     - ``FRAME_CFG``
+     - RW, locked
+     - 0x00400010
+     - ``N_TS`` in 5:0, ``L_TS`` in 25:16. Shadow settings, committed with the plan
+   * - 0x00C
+     - ``FRAME_ACTIVE``
+     - RO
+     - 0x00400010
+     - Settings of the current frame, same layout
+   * - 0x010
+     - ``PLAN_COMMIT``
+     - WO, locked
+     - 0
+     - Write bit 0 as 1 to commit the shadow bank. Reads return 0
+   * - 0x014
+     - ``PLAN_STATUS``
+     - RO
+     - 0
+     - See below
+   * - 0x018
+     - ``TIME_STATUS``
+     - RO
+     - 0
+     - Bit 0 locked, bit 1 last expected strobe missing, frame number in 15:8, time slot in 20:16
+   * - 0x020
+     - ``INT_STATUS``
+     - W1C
+     - 0
+     - Interrupt causes, see below
+   * - 0x024
+     - ``INT_ENABLE``
+     - RW
+     - 0
+     - Same layout. ``irq`` is high while any enabled cause is set
+   * - 0x028
+     - ``ECC_INJECT``
+     - RW
+     - 0
+     - Bit 0 inverts data bit 0 and bit 1 inverts data bit 1 of every codeword that APB writes to a SECDED table
+   * - 0x080
+     - ``SCRUB_PERIOD``
+     - RW
+     - 0x1000
+     - Cycles between scrubber reads in 15:0, 0 stops the scrubber
+   * - 0x084
+     - ``MEM_STATUS``
+     - RO
+     - 1
+     - Bit 0 reset sweep in progress
+   * - 0x088
+     - ``COEF_ERROR_ROW``
+     - RO
+     - 0
+     - Last uncorrectable coefficient codeword, row in 4:0 and codeword in 9:8
+   * - 0x08C
+     - ``PLAN_ERROR_ADDRESS``
+     - RO
+     - 0
+     - Last uncorrectable plan entry, entry address in 10:0 and physical bank in bit 11
+   * - 0x090
+     - ``TERM_ERROR_ADDRESS``
+     - RO
+     - 0
+     - Last uncorrectable terminal word, terminal in 11:0
+
+.. list-table:: PLAN_STATUS
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``PENDING``
+     - A commit is pending
+   * - 1
+     - ``PASSED``
+     - The pending commit passed its check and waits for a cutoff
+   * - 2
+     - ``LOCKED``
+     - The shadow bank, ``FRAME_CFG`` and ``PLAN_COMMIT`` refuse writes
+   * - 3
+     - ``TAKEN``
+     - A commit was taken at the cutoff and the swap waits for the frame start
+   * - 4
+     - ``ACTIVE_BANK``
+     - Physical bank active as software sees it
+   * - 5
+     - ``ERASING``
+     - An erasure run is active
+   * - 12:8
+     - ``REJECT_CAUSE``
+     - Causes of the last rejected commit, bit order as in the plan description
+   * - 26:16
+     - ``REJECT_ENTRY``
+     - Entry address of the first entry at fault in the last rejected commit
+
+.. list-table:: Interrupt causes
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - ``COMMIT_DONE``
+     - A committed plan becomes active at a frame start
+   * - 1
+     - ``COMMIT_REJECTED``
+     - A commit fails its check
+   * - 2
+     - ``STROBE_MISSING``
+     - An expected strobe did not come
+   * - 3
+     - ``STROBE_EARLY``
+     - A strobe re-locked early
+   * - 4
+     - ``STROBE_LATE``
+     - A strobe re-locked late
+   * - 5
+     - ``PLAN_UNCORRECTABLE``
+     - An uncorrectable plan entry was read by issue, checker or scrubber
+   * - 6
+     - ``COEF_UNCORRECTABLE``
+     - An uncorrectable coefficient codeword was read by pfb or the scrubber
+   * - 7
+     - ``TERM_UNCORRECTABLE``
+     - An uncorrectable terminal word was read by post or the scrubber
+   * - 8
+     - ``ECC_CORRECTED``
+     - Any read corrected a single-bit error
+   * - 9
+     - ``SWEEP_DONE``
+     - The reset sweep finished
+
+Bits 31:16 are kept for the other units and read 0. A cause set by hardware in the same cycle as your write of 1 to it stays set.
+
+Event counters
+--------------
+
+Every counter is 32 bits wide, counts each event once and stops at 0xFFFFFFFF. Any write clears it, and an event in the same cycle as the clearing write leaves it at 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x040
+     - ``CNT_STROBE_MISSING``
+     - Expected strobes that did not come
+   * - 0x044
+     - ``CNT_STROBE_EARLY``
+     - Early re-locks
+   * - 0x048
+     - ``CNT_STROBE_LATE``
+     - Late re-locks
+   * - 0x04C
+     - ``CNT_COMMIT_DONE``
+     - Plans that became active
+   * - 0x050
+     - ``CNT_COMMIT_REJECTED``
+     - Commits that failed their check
+   * - 0x054
+     - ``CNT_DESCRIPTORS``
+     - Descriptors issued, erasures included
+   * - 0x058
+     - ``CNT_RELOCK_ERASURES``
+     - Descriptors issued by erasure runs
+   * - 0x05C
+     - ``CNT_PLAN_CORRECTED``
+     - Plan reads that corrected a single-bit error
+   * - 0x060
+     - ``CNT_PLAN_UNCORRECTABLE``
+     - Plan reads with an uncorrectable error
+   * - 0x064
+     - ``CNT_COEF_CORRECTED``
+     - Coefficient row reads that corrected at least one codeword
+   * - 0x068
+     - ``CNT_COEF_UNCORRECTABLE``
+     - Coefficient row reads with at least one uncorrectable codeword
+   * - 0x06C
+     - ``CNT_TERM_CORRECTED``
+     - Terminal reads that corrected a single-bit error
+   * - 0x070
+     - ``CNT_TERM_UNCORRECTABLE``
+     - Terminal reads with an uncorrectable error
+
+Reads by every agent count, the scrubber and APB included.
+
+bmcd_in registers
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x100
+     - ``IN_CFG``
+     - RW
+     - 0x00000C01
+     - ``DC_ENABLE`` in bit 0, ``DC_SHIFT`` in 12:8
+   * - 0x104
+     - ``IN_GAIN``
+     - RW
+     - 0x00001000
+     - ``GAIN`` in 15:0, 4096 is unity
+   * - 0x108
+     - ``IN_SAT_THRESHOLD``
+     - RW
+     - 0x00000008
+     - Saturated samples per tick in 5:0
+   * - 0x10C
+     - ``IN_POWER``
+     - RW
+     - 0x00000010
+     - ``WINDOW`` in 4:0. Writing bit 8 as 1 restarts the power window and bit 8 reads 0
+   * - 0x110
+     - ``IN_SATURATED``
+     - RO, clear on write
+     - 0
+     - Saturated input samples
+   * - 0x114
+     - ``OUT_SATURATED``
+     - RO, clear on write
+     - 0
+     - Saturated output samples
+   * - 0x118
+     - ``BEAM_GAPS``
+     - RO, clear on write
+     - 0
+     - Cycles without a beam sample
+   * - 0x11C
+     - ``POWER``
+     - RO
+     - 0
+     - Mean power of the last window in 22:0
+   * - 0x120
+     - ``PEAK``
+     - RO
+     - 0
+     - Peak power of the last window in 22:0
+
+The three counters are kept in ``bmcd_in``. A write to one of them sends a one-cycle clear pulse, and the clear-versus-event rule of the event counters applies.
+
+Slot enables
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x200, 0x204
+     - ``SLOT_FORCE_ON``
+     - RW
+     - 0
+     - Slots 31:0 and 63:32 processed whatever the plan says
+   * - 0x208, 0x20C
+     - ``SLOT_FORCE_OFF``
+     - RW
+     - 0
+     - Slots 31:0 and 63:32 never processed
+   * - 0x210, 0x214
+     - ``SLOT_ENABLE``
+     - RO
+     - 0
+     - The ``slot_enable`` vector as it is driven now
+
+``slot_enable`` is ``(plan_slot_enable | SLOT_FORCE_ON) & ~SLOT_FORCE_OFF``, registered once, so it lags the plan's vector by one cycle. Force off wins.
+
+Tables
+------
+
+Every table word is read and written as one 32-bit APB word. Unused upper bits read 0 and are ignored on write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Word
+     - Contents
+     - Protection
+   * - Slot phase
+     - Slot ``s``
+     - Phase word in 15:0, units of 2^-16 turn
+     - None (flops)
+   * - Coefficient
+     - ``n`` from 0 to 511
+     - ``h[n]`` in 15:0, two's complement
+     - SECDED per codeword of 4 coefficients
+   * - Plan shadow bank
+     - ``64 t + s``
+     - Plan entry as in the plan description
+     - SECDED per entry
+   * - Terminal frequency
+     - Terminal ``m``
+     - Signed frequency word in 15:0
+     - SECDED per word
+
+The prototype is symmetric, so only ``h[0]`` to ``h[511]`` are stored and ``h[1023 - n]`` reads as ``h[n]``. Row ``p`` of the coefficient memory holds the 16 coefficients of branch ``p``. Each row is 4 codewords of 4 coefficients, and codeword ``c`` of row ``p`` holds ``h[64 k + p]`` for ``k`` from ``4 c`` to ``4 c + 3``. Writing one coefficient reads the row, corrects it, replaces the coefficient, and writes the row back with new check bits. A double-bit error in a codeword zeroes its 4 coefficients on the row port, asserts ``coef_error`` with that row, captures the row in ``COEF_ERROR_ROW`` and raises ``COEF_UNCORRECTABLE``. It does so on every read until you rewrite all four coefficients of that codeword. Rewrite all four, because a write encodes the codeword again from the data as read, so a single rewrite leaves the other three coefficients as they were corrupted.
+
+Write the shadow bank and commit it to change the plan. The active bank cannot be read or written through APB.
+
+Access order
+------------
+
+Each memory has one port, and requests that meet on it are served in the fixed order below. A request that loses waits, and APB waits with PREADY low. The unit read ports have no handshake and always win, so APB and the scrubber use the cycles they leave free. ``bmcd_pfb`` leaves 8 of every 40 cycles free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Order, first served first
+   * - Plan bank
+     - Reset sweep, issue, APB, checker, scrubber
+   * - Coefficient memory
+     - ``coef_req``, reset sweep, APB, scrubber
+   * - Terminal table
+     - ``term_req``, reset sweep, APB, scrubber
+   * - Slot phase table
+     - ``phase_req`` and a write never meet, because the table has a read port and a write port. An APB read waits for a cycle without ``phase_req``
+
+A read returns the word as written by the last write served before it. So a unit read in the cycle between the two halves of a coefficient write returns the old row, and a read in any later cycle returns the new one. The scrubber writes a corrected word back only if no other write reached that memory between its read and its write-back. Otherwise it drops the write-back and repairs the word on its next pass.
+
+Reset sweep and scrubber
+------------------------
+
+After reset the sweep writes zero, which is a valid codeword, to every word of both plan banks, the coefficient memory, the terminal table and the phase table. ``MEM_STATUS`` bit 0 is set during the sweep, ``SWEEP_DONE`` is raised at its end, and it takes about 4,100 cycles while the unit ports are idle. Until the sweep of a memory ends, its unit read port returns zero with no error flag, issue reads of a plan bank return empty entries, and APB accesses to it wait. Register accesses are served at once.
+
+The scrubber reads one word every ``SCRUB_PERIOD`` cycles, visiting plan bank 0, plan bank 1, the coefficient rows and the terminal table in turn. A word with a single-bit error is written back corrected. A word with an uncorrectable error is counted, raises its interrupt and has its address captured, and is left as it is.
+
+Reset
+-----
+
+.. list-table:: Ports during reset and in the first cycle after it
+   :header-rows: 1
+
+   * - Port
+     - Value
+   * - ``PREADY``, ``PSLVERR``, ``PRDATA``
+     - Low during reset. A transfer may start in the first cycle after reset
+   * - ``irq``
+     - Low
+   * - ``slot_enable``
+     - All low
+   * - ``coef_row``, ``coef_error``
+     - Zero until the coefficient sweep ends
+   * - ``term_freq``, ``term_error``, ``phase_word``
+     - Zero until the sweep of each table ends
+   * - ``cfg_*`` to ``bmcd_in``
+     - The reset values of the registers. The clear and restart pulses are low

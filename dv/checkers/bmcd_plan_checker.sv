@@ -1,0 +1,71 @@
+// Plan invariants
+
+module bmcd_plan_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        frame_start,
+    input logic        cutoff,
+    input logic        shadow_bank,
+    input logic        issue_bank,
+    input logic        pending,
+    input logic        taken,
+    input logic        desc_valid,
+    input logic [67:0] desc
+);
+
+  `include "bmcd_defs.vh"
+
+  logic seen_reg;
+  logic [18:0] last_key_reg;
+
+  wire [7:0] frame = desc[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W];
+  wire [10:0] position = {desc[BMCD_DESC_TS_LSB+:BMCD_TS_W], desc[BMCD_DESC_SLOT_LSB+:BMCD_SLOT_W]};
+  wire [7:0] frame_step = frame - last_key_reg[18:11];
+  wire [3:0] flags = desc[BMCD_DESC_FLAGS_LSB+:BMCD_DESC_FLAGS_W];
+
+  // Track the last issued entry
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seen_reg <= 1'b0;
+      last_key_reg <= '0;
+    end else if (desc_valid) begin
+      seen_reg <= 1'b1;
+      last_key_reg <= {frame, position};
+    end
+  end
+
+  // Swaps only at frame start and cutoff
+  assert property (@(posedge clk) disable iff (!rst_n) (shadow_bank != $past(
+      shadow_bank
+  )) |-> $past(
+      frame_start
+  ))
+  else $error("shadow bank changed outside a frame start");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (issue_bank != $past(
+      issue_bank
+  )) |-> $past(
+      cutoff
+  ))
+  else $error("issue bank changed outside a cutoff");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(pending && taken))
+  else $error("commit pending while the previous one waits for its frame start");
+
+  // Entries leave in issue order, so none is issued twice
+  assert property (@(posedge clk) disable iff (!rst_n) (desc_valid && seen_reg) |->
+      ((frame_step == 8'd0) ? (position > last_key_reg[10:0]) : (frame_step < 8'd4)))
+  else
+    $error(
+        "descriptor for frame %0d entry %0d is not after frame %0d entry %0d",
+        frame,
+        position,
+        last_key_reg[18:11],
+        last_key_reg[10:0]
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid && (flags[BMCD_FLAG_RELOCK] ||
+      flags[BMCD_FLAG_PLAN_ERROR]) |-> flags[BMCD_FLAG_ERASE])
+  else $error("erasure flag missing");
+
+endmodule
