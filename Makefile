@@ -7,10 +7,10 @@ export BUILD_DIR
 PYTHON ?= python3
 
 # Units in the shipped file lists that have no top level yet
-LINT_TOPS ?= bmcd_in bmcd_fft bmcd_post
+LINT_TOPS ?= bmcd_in bmcd_pfb bmcd_fft bmcd_post bmcd_plan bmcd_csr
 
 # Testbenches run by make test, as folders under dv/
-TEST_BENCHES ?= unit/common smoke/in smoke/fft smoke/post
+TEST_BENCHES ?= unit/common model/check unit/in unit/pfb unit/fft unit/frontend smoke/in smoke/pfb smoke/fft smoke/post smoke/plan smoke/csr
 
 .PHONY: all lint lint-verilator lint-slang test elab fxp synth mutants mutants-draw clean
 

@@ -178,7 +178,7 @@ Post has two lanes of identical format. Each lane carries at most one beat per c
 Coefficient row port
 --------------------
 
-``bmcd_pfb`` reads the prototype from ``bmcd_csr`` one branch at a time. A request of branch ``p`` (0 to 31) in cycle ``c`` returns the 16 coefficients ``h[64 k + p]``, ``k`` from 0 to 15, with ``h[p]`` in the low 16 bits, in cycle ``c + BMCD_COEF_LATENCY``. Branch ``63 - p`` uses the same row reversed. A row whose codeword failed SECDED decoding returns zeros for the coefficients of that codeword, and ``coef_error`` is asserted with the data.
+``bmcd_pfb`` reads the prototype from ``bmcd_csr`` one branch at a time. A request of branch ``p`` (0 to 31) in cycle ``c`` returns the 16 coefficients ``h[64 k + p]``, ``k`` from 0 to 15, with ``h[p]`` in the low 16 bits, in cycle ``c + BMCD_COEF_LATENCY``. Branch ``63 - p`` uses the same row reversed. A row is four SECDED codewords, and codeword ``c`` holds ``h[64 k + p]`` for ``k`` from ``4 c`` to ``4 c + 3``. A codeword that fails decoding returns zeros for its four coefficients, and ``coef_error`` is asserted with the data.
 
 .. list-table::
    :header-rows: 1

@@ -9,6 +9,9 @@ rtl/common/bmcd_secded_enc.v
 rtl/common/bmcd_secded_dec.v
 rtl/common/bmcd_saturate.v
 rtl/common/bmcd_round_shift.v
+rtl/common/bmcd_counter.v
+rtl/common/bmcd_fifo.v
+rtl/common/bmcd_fifo2.v
 rtl/macros/bmcd_fakeram_model.v
 rtl/macros/bmcd_fakeregfile_model.v
 rtl/macros/fakeram7_2048x39.v
@@ -32,6 +35,11 @@ rtl/macros/fakeregfile_32x46.v
 rtl/in/bmcd_in_counter.v
 rtl/in/bmcd_in_power.v
 rtl/in/bmcd_in.v
+rtl/pfb/bmcd_pfb_bank.v
+rtl/pfb/bmcd_pfb_buffer.v
+rtl/pfb/bmcd_pfb_branch.v
+rtl/pfb/bmcd_pfb_reorder.v
+rtl/pfb/bmcd_pfb.v
 rtl/fft/bmcd_fft_twiddle.v
 rtl/fft/bmcd_fft_delay.v
 rtl/fft/bmcd_fft_stage.v
@@ -46,3 +54,24 @@ rtl/post/bmcd_post_lane.v
 rtl/post/bmcd_post_corner_turn.v
 rtl/post/bmcd_post_intake.v
 rtl/post/bmcd_post.v
+rtl/plan/bmcd_plan_timebase.v
+rtl/plan/bmcd_plan_issue.v
+rtl/plan/bmcd_plan_enable.v
+rtl/plan/bmcd_plan_check.v
+rtl/plan/bmcd_plan.v
+rtl/csr/bmcd_csr_ecc_ram.v
+rtl/csr/bmcd_csr_coef_ram.v
+rtl/csr/bmcd_csr_regs_read.v
+rtl/csr/bmcd_csr.v
+rtl/vv/bmcd_vv_cordic.v
+rtl/vv/bmcd_vv_power_table.v
+rtl/vv/bmcd_vv_quarter_table.v
+rtl/vv/bmcd_vv_front.v
+rtl/vv/bmcd_vv_back.v
+rtl/vv/bmcd_vv_lane.v
+rtl/vv/bmcd_vv.v
+rtl/soft/bmcd_soft_llr.v
+rtl/soft/bmcd_soft_pack.v
+rtl/soft/bmcd_soft_out.v
+rtl/soft/bmcd_soft.v
+rtl/top/bmcd_top.v

@@ -1,0 +1,145 @@
+Front-end verification
+======================
+
+The channelizer front end (``bmcd_in``, ``bmcd_pfb`` and ``bmcd_fft``) is checked against a transaction-level reference model in ``dv/model/bmcd_model_pkg.sv``. The model is written from the arithmetic in the channelizer page and reproduces every output bit. The later top-level model reuses the same classes.
+
+Reference model
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Contents
+   * - ``bmcd_in_model``
+     - DC loop, gain, clamp, input and output saturation, tick mark over the last 40 beam samples
+   * - ``bmcd_power_model``
+     - Power and peak over ``2^W`` output samples, with ``W`` clamped to 8 to 20
+   * - ``bmcd_pfb_model``
+     - 1,024-sample history, branch outputs ``v_p`` from a row table and the FFT order ``u`` for a tick
+   * - ``bmcd_fft_model``
+     - Radix-2^2 stages with the specified rounding, saturation and twiddle order, output by bin
+   * - ``bmcd_coef_rom``
+     - Coefficient row port with ``BMCD_COEF_LATENCY`` cycles, fault spans that zero part of a row and assert ``coef_error``, loading from a hex file or a windowed sinc
+
+The model is checked against floating point in ``dv/model/check``. The FFT is compared with a double-precision DFT, and the polyphase order with a direct filter-and-mix sum over the whole prototype.
+
+Testbenches
+-----------
+
+Every bench has a generator, a driver, a monitor and a scoreboard as plain classes, drives and samples on the falling clock edge, and stops on a cycle watchdog. Output latency is not assumed. The scoreboards match outputs in order and check that the latency stays constant. Reset is applied for 4 cycles at the start, and traffic begins in the first cycle after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Check
+     - Figure
+   * - ``model/check``
+     - Random FFT inputs at ``2^16``, tones in all 64 bins, rounding corners, random polyphase history
+     - FFT within 4 LSB of the DFT (RMS at most 1.2 LSB), tones leak at most 4 LSB, polyphase order equals the direct sum
+     - ``fft_model_max_error_lsb``, ``fft_model_rms_error_lsb``
+   * - ``unit/in`` ``random``, ``gain``, ``dc``
+     - Random ADC samples with -512 and 511, random gain up to 65535, constant DC with noise, random configuration
+     - Every output sample, tick flag, tag and mark bit for bit
+     - ``in_clamped_samples``
+   * - ``unit/in`` ``gaps``
+     - One beam cycle in three without ``s_beam_tvalid``
+     - Gaps enter as zero samples, gap counter
+     -
+   * - ``unit/in`` ``ticks``
+     - Each 40-sample tick window holds ``SAT_THRESHOLD - 1``, ``SAT_THRESHOLD``, ``SAT_THRESHOLD + 1``, 0 or 40 saturated samples
+     - Tick mark at both sides of the threshold
+     - ``in_tick_marks``
+   * - ``unit/in`` ``counters``
+     - Sparse events with a clear in a quiet span, then an event in every cycle with clear pulses
+     - Counts after quiet spans, and a count of exactly 1 after a clear amid continuous events
+     - ``in_*_clear_drops``
+   * - ``unit/in`` ``power``
+     - Windows of ``W`` from 8 to 10, restarts with ``W`` from 0 to 10
+     - Power and peak of every window, first window from the end of reset
+     - ``in_power_windows_compared``
+   * - ``unit/in`` ``reset``
+     - Three resets in mid-traffic with a new configuration each time
+     - DC estimate, counters and windows start again
+     -
+   * - ``unit/pfb`` ``random``, ``scaled``
+     - Random 12-bit samples, random full-range or scaled coefficients, every shift state
+     - Every ``u[r]`` bit for bit, tag and saturation mark, latency at most 80
+     - ``pfb_latency_cycles``, ``pfb_saturated_points``
+   * - ``unit/pfb`` ``fullscale``, ``mixed``
+     - Samples at -2048, -2047 and 2047, alone or in bursts
+     - As above, with ``sat18`` reached
+     - ``pfb_saturated_points``
+   * - ``unit/pfb`` ``restart``, ``close_restart``
+     - Tick field jumps to 0 with a new frame, 40 to 71 samples after the previous tick (32 to 71 in ``close_restart``)
+     - As above across the jump
+     - ``pfb_restarts``
+   * - ``unit/pfb`` ``coef_error``
+     - Spans of about 20 ticks in which one row reads back with 4 or 16 coefficients zeroed and ``coef_error`` set
+     - ``m_coef_error`` with the ticks that used the row, and their outputs with the zeroed taps
+     - ``pfb_faulty_ticks``
+   * - ``unit/pfb`` ``reset``, ``directed_start``
+     - Three resets in mid-traffic, a late first ``s_valid`` and a directed first tick
+     - Samples before reset taken as zero, no output before the first tick
+     -
+   * - ``unit/fft`` ``random``, ``gaps``
+     - Random 18-bit points, ticks 40 cycles apart or with random gaps
+     - All 64 bins once per tick, bit for bit, tag and flags, constant latency
+     - ``fft_latency_cycles``
+   * - ``unit/fft`` ``tones``
+     - Full-scale tones of amplitude ``2^17`` and ``2^17 - 1`` in every bin, two phases
+     - As above
+     -
+   * - ``unit/fft`` ``corners``
+     - -2^17 and 2^17 - 1 patterns that meet the -j rotation and the twiddles
+     - As above
+     -
+   * - ``unit/fft`` ``reset``
+     - Reset in mid-tick
+     - No output of the broken tick, next tick from the first cycle after reset
+     -
+   * - ``unit/frontend`` ``random``
+     - Random beam through ``bmcd_in``, ``bmcd_pfb`` and ``bmcd_fft`` with the prototype file
+     - Every bin of every tick bit for bit against the chained model
+     -
+   * - ``unit/frontend`` ``rejection``
+     - RRC-shaped random QPSK at 4.096 Msymbol/s in slots 19, 20 and 21, then in slots 19 and 21 only after a reset
+     - Both runs bit for bit, and slot 20 filtered by a floating-point RRC (roll-off 0.25, 2 samples per symbol)
+     - ``adjacent_slot_rejection_db``, which must be at least 50
+
+The rejection is the power of slot 20 with all three carriers, less the leakage, over the leakage with the neighbours alone. Both carriers and the receive filter are Kaiser-windowed RRC pulses over 24 symbols each side. The first 120 ticks of each run are left out. The bench loads ``dv/tests/cases/coef/prototype_h0_511.hex``. If the file is missing, it uses a Kaiser-windowed sinc with a 4.096 MHz cutoff and says so in its log.
+
+Running the tests
+-----------------
+
+Run a bench with the test script, giving your own build folder:
+
+.. code-block:: text
+
+   BUILD_DIR=build JOBS=2 scripts/run_tests.sh model/check unit/in unit/pfb unit/fft unit/frontend
+
+Each run ends with ``TEST PASSED`` and prints its figures on ``MEASURE`` lines. A run takes a few seconds.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - ``adjacent_slot_rejection_db``
+     - 62.2 and 62.4 (two seeds)
+   * - ``pfb_latency_cycles``
+     - 38
+   * - ``fft_latency_cycles``
+     - 41
+   * - ``fft_model_max_error_lsb``
+     - 3.1 and 3.3
+
+Coverage gaps
+-------------
+
+The 32-bit counters are never driven to their maximum, so saturation at ``2^32 - 1`` is not simulated. Power windows above ``W = 10`` are not run, and ``W`` above 20 is not clamped in any test. Configuration is changed only under reset, because the latency from a configuration port to the samples it affects is not specified.

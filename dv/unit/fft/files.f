@@ -1,0 +1,16 @@
+rtl/common/bmcd_clock_gate.v
+rtl/common/bmcd_ram_1r1w.v
+rtl/common/bmcd_ram_rf_tile.v
+rtl/common/bmcd_ram_sp.v
+rtl/common/bmcd_ram_sp_tile.v
+rtl/common/bmcd_round_shift.v
+rtl/common/bmcd_saturate.v
+rtl/common/bmcd_secded_dec.v
+rtl/common/bmcd_secded_enc.v
+rtl/fft/bmcd_fft.v
+rtl/fft/bmcd_fft_delay.v
+rtl/fft/bmcd_fft_rotator.v
+rtl/fft/bmcd_fft_stage.v
+rtl/fft/bmcd_fft_twiddle.v
+dv/model/bmcd_model_pkg.sv
+dv/unit/fft/tb_bmcd_fft.sv

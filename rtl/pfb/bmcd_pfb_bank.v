@@ -1,0 +1,50 @@
+// Sample buffer bank
+
+module bmcd_pfb_bank #(
+    parameter integer DEPTH  = 64,
+    parameter integer WIDTH  = 24,
+    parameter integer ADDR_W = 6
+) (
+    input  wire              clk,
+    input  wire              write_enable,
+    input  wire [ADDR_W-1:0] write_address,
+    input  wire [ WIDTH-1:0] write_data,
+    input  wire [ADDR_W-1:0] read_address_a,
+    output wire [ WIDTH-1:0] read_data_a,
+    input  wire [ADDR_W-1:0] read_address_b,
+    output wire [ WIDTH-1:0] read_data_b
+);
+
+  wire [DEPTH*WIDTH-1:0] words;
+  genvar word;
+
+  // Word registers, each on its own gated clock
+  generate
+    for (word = 0; word < DEPTH; word = word + 1) begin : g_word
+      localparam [ADDR_W-1:0] WORD_ADDRESS = word;
+      wire             word_write;
+      wire             word_clk;
+      reg  [WIDTH-1:0] word_reg;
+
+      assign word_write = write_enable & (write_address == WORD_ADDRESS);
+
+      bmcd_clock_gate gate (
+          .clk        (clk),
+          .enable     (word_write),
+          .test_enable(1'b0),
+          .gated_clk  (word_clk)
+      );
+
+      always @(posedge word_clk) begin
+        word_reg <= write_data;
+      end
+
+      assign words[word*WIDTH+:WIDTH] = word_reg;
+    end
+  endgenerate
+
+  // Two read ports
+  assign read_data_a = words[read_address_a*WIDTH+:WIDTH];
+  assign read_data_b = words[read_address_b*WIDTH+:WIDTH];
+
+endmodule

@@ -1,0 +1,176 @@
+// Polyphase sample buffer
+
+module bmcd_pfb_buffer (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         write_valid,
+    input  wire [ 23:0] write_data,
+    output wire [  4:0] write_bank,
+    output wire [  5:0] write_address,
+    input  wire         address_valid,
+    input  wire [  4:0] address_row,
+    input  wire [  4:0] newest_bank,
+    input  wire [  5:0] newest_address,
+    input  wire [ 10:0] fill,
+    input  wire         read_valid,
+    output wire [383:0] taps_forward,
+    output wire [383:0] taps_reverse
+);
+
+  `include "bmcd_defs.vh"
+
+  localparam integer SAMPLE_W = 2 * BMCD_IN_W;
+  localparam integer TAPS = BMCD_BRANCH_TAPS;
+  localparam integer BANKS = TAPS + 1;
+  localparam integer BANK_W = 5;
+  localparam integer ADDRESS_W = BMCD_PHASE_W;
+  localparam integer TAP_W = 4;
+  localparam [BANK_W-1:0] BANK_COUNT = BANKS[BANK_W-1:0];
+  localparam [BANK_W-1:0] LAST_BANK = BANK_COUNT - 1'b1;
+  localparam [ADDRESS_W-1:0] LAST_ADDRESS = {ADDRESS_W{1'b1}};
+
+  reg  [        BANK_W-1:0] write_bank_reg;
+  reg  [     ADDRESS_W-1:0] write_address_reg;
+
+  reg  [     ADDRESS_W-1:0] address_forward_reg;
+  reg  [     ADDRESS_W-1:0] address_reverse_reg;
+  reg  [        BANK_W-1:0] base_forward_reg;
+  reg  [        BANK_W-1:0] base_reverse_reg;
+  reg  [          TAPS-1:0] mask_forward_reg;
+  reg  [          TAPS-1:0] mask_reverse_reg;
+
+  wire [     ADDRESS_W-1:0] branch_forward;
+  wire [     ADDRESS_W-1:0] branch_reverse;
+  wire                      borrow_forward;
+  wire                      borrow_reverse;
+  wire [        BANK_W-1:0] base_forward;
+  wire [        BANK_W-1:0] base_reverse;
+  wire [          TAPS-1:0] mask_forward;
+  wire [          TAPS-1:0] mask_reverse;
+  wire                      address_clk;
+
+  wire [BANKS*SAMPLE_W-1:0] bank_data_forward;
+  wire [BANKS*SAMPLE_W-1:0] bank_data_reverse;
+  wire [ TAPS*SAMPLE_W-1:0] taps_forward_next;
+  wire [ TAPS*SAMPLE_W-1:0] taps_reverse_next;
+  reg  [ TAPS*SAMPLE_W-1:0] taps_forward_reg;
+  reg  [ TAPS*SAMPLE_W-1:0] taps_reverse_reg;
+  wire                      taps_clk;
+
+  genvar bank;
+  genvar tap;
+
+  // Advance the write pointer
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_bank_reg    <= {BANK_W{1'b0}};
+      write_address_reg <= {ADDRESS_W{1'b0}};
+    end else if (write_valid) begin
+      write_address_reg <= write_address_reg + 1'b1;
+      if (write_address_reg == LAST_ADDRESS) begin
+        write_bank_reg <= (write_bank_reg == LAST_BANK) ? {BANK_W{1'b0}} : write_bank_reg + 1'b1;
+      end
+    end
+  end
+
+  assign write_bank = write_bank_reg;
+  assign write_address = write_address_reg;
+
+  // Locate tap 0 of branches p and 63 - p
+  assign branch_forward = {1'b0, address_row};
+  assign branch_reverse = {1'b1, ~address_row};
+  assign borrow_forward = newest_address < branch_forward;
+  assign borrow_reverse = newest_address < branch_reverse;
+  assign base_forward = (borrow_forward && newest_bank == 0) ? LAST_BANK : newest_bank - borrow_forward;
+  assign base_reverse = (borrow_reverse && newest_bank == 0) ? LAST_BANK : newest_bank - borrow_reverse;
+
+  // Zero the taps older than reset
+  generate
+    for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_mask
+      localparam [TAP_W-1:0] TAP_INDEX = tap;
+      assign mask_forward[tap] = {1'b0, TAP_INDEX, branch_forward} < fill;
+      assign mask_reverse[tap] = {1'b0, TAP_INDEX, branch_reverse} < fill;
+    end
+  endgenerate
+
+  // Register the read addresses
+  bmcd_clock_gate address_gate (
+      .clk        (clk),
+      .enable     (address_valid),
+      .test_enable(1'b0),
+      .gated_clk  (address_clk)
+  );
+
+  always @(posedge address_clk) begin
+    address_forward_reg <= newest_address - branch_forward;
+    address_reverse_reg <= newest_address - branch_reverse;
+    base_forward_reg    <= base_forward;
+    base_reverse_reg    <= base_reverse;
+    mask_forward_reg    <= mask_forward;
+    mask_reverse_reg    <= mask_reverse;
+  end
+
+  // Banks
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      localparam [BANK_W-1:0] BANK_INDEX = bank;
+
+      bmcd_pfb_bank #(
+          .DEPTH (BMCD_BRANCHES),
+          .WIDTH (SAMPLE_W),
+          .ADDR_W(ADDRESS_W)
+      ) samples (
+          .clk           (clk),
+          .write_enable  (write_valid && write_bank_reg == BANK_INDEX),
+          .write_address (write_address_reg),
+          .write_data    (write_data),
+          .read_address_a(address_forward_reg),
+          .read_data_a   (bank_data_forward[bank*SAMPLE_W+:SAMPLE_W]),
+          .read_address_b(address_reverse_reg),
+          .read_data_b   (bank_data_reverse[bank*SAMPLE_W+:SAMPLE_W])
+      );
+    end
+  endgenerate
+
+  // Rotate the banks onto taps
+  // Tap k of a branch sits k banks below its tap 0, modulo 17.
+  generate
+    for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_tap
+      localparam [BANK_W-1:0] TAP_OFFSET = tap;
+      wire [BANK_W-1:0] select_forward;
+      wire [BANK_W-1:0] select_reverse;
+
+      if (tap == 0) begin : g_base
+        assign select_forward = base_forward_reg;
+        assign select_reverse = base_reverse_reg;
+      end else begin : g_below
+        assign select_forward = (base_forward_reg >= TAP_OFFSET) ? base_forward_reg - TAP_OFFSET :
+            base_forward_reg + BANK_COUNT - TAP_OFFSET;
+        assign select_reverse = (base_reverse_reg >= TAP_OFFSET) ? base_reverse_reg - TAP_OFFSET :
+            base_reverse_reg + BANK_COUNT - TAP_OFFSET;
+      end
+
+      assign taps_forward_next[tap*SAMPLE_W+:SAMPLE_W] =
+          bank_data_forward[select_forward*SAMPLE_W+:SAMPLE_W] & {SAMPLE_W{mask_forward_reg[tap]}};
+      assign taps_reverse_next[tap*SAMPLE_W+:SAMPLE_W] =
+          bank_data_reverse[select_reverse*SAMPLE_W+:SAMPLE_W] & {SAMPLE_W{mask_reverse_reg[tap]}};
+    end
+  endgenerate
+
+  // Register the taps
+  bmcd_clock_gate taps_gate (
+      .clk        (clk),
+      .enable     (read_valid),
+      .test_enable(1'b0),
+      .gated_clk  (taps_clk)
+  );
+
+  always @(posedge taps_clk) begin
+    taps_forward_reg <= taps_forward_next;
+    taps_reverse_reg <= taps_reverse_next;
+  end
+
+  assign taps_forward = taps_forward_reg;
+  assign taps_reverse = taps_reverse_reg;
+
+endmodule
