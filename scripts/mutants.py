@@ -2,7 +2,8 @@
 """Draw and run one-line RTL mutants.
 
 draw UNIT COUNT KIND BENCH TEST   append COUNT new rows for rtl/UNIT (KIND is
-                                  control or data), lines picked with shuf
+                                  control or data), lines picked with shuf;
+                                  TEST "all" runs every test of the bench
 run [UNIT ...]                    apply each enabled row to a copy of the
                                   tree and run its test; a row is killed
                                   when the test fails after a clean build
@@ -30,7 +31,6 @@ CONTROL_OPERATORS = [
     (r"\|\|", "&&"),
     (r"(?<![<>=!])<(?![<=])", "<="),
     (r"(?<![<>=!])>(?![>=])", ">="),
-    (r"<=(?=\s*[^\s])(?![^;]*<=)", "<"),
     (r"\bif \((.*)\)\s*(begin)?\s*$", None),
     (r"1'b1", "1'b0"),
     (r"1'b0", "1'b1"),
@@ -65,7 +65,8 @@ def eligible(text):
     stripped = text.strip()
     if not stripped or stripped.startswith("//") or stripped.startswith("`"):
         return False
-    skip = ("module ", "input ", "output ", "localparam", "parameter", "wire ", "reg ", "end", "`include")
+    skip = ("module ", "input ", "output ", "localparam", "parameter", "wire ", "reg ", "end",
+            "`include", "for (", "begin", "integer ", "genvar ")
     return not stripped.startswith(skip)
 
 
@@ -141,12 +142,13 @@ def run_one(row, work):
 
     # Run the named test only
     bench_dir = os.path.join(tree, "dv", row["bench"])
-    with open(os.path.join(bench_dir, "tests.txt")) as handle:
-        wanted = [line for line in handle if line.split() and line.split()[0] == row["test"]]
-    if not wanted:
-        return "test missing"
-    with open(os.path.join(bench_dir, "tests.txt"), "w") as handle:
-        handle.writelines(wanted)
+    if row["test"] != "all":
+        with open(os.path.join(bench_dir, "tests.txt")) as handle:
+            wanted = [line for line in handle if line.split() and line.split()[0] == row["test"]]
+        if not wanted:
+            return "test missing"
+        with open(os.path.join(bench_dir, "tests.txt"), "w") as handle:
+            handle.writelines(wanted)
     env = dict(os.environ, BUILD_DIR=os.path.join(tree, "build"), JOBS="2")
     result = subprocess.run(
         [os.path.join(tree, "scripts", "run_tests.sh"), row["bench"]],
