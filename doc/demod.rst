@@ -1,0 +1,268 @@
+Burst demodulator (build S)
+===========================
+
+``bmcd_vv`` demodulates the data bursts of synchronized terminals. It takes the on-time sample of every symbol from post, converts it to angle and magnitude, estimates the carrier phase of each symbol with a sliding-block Viterbi-and-Viterbi estimator, removes the phase ambiguity by unwrapping, decides the symbol, decodes it differentially and sends the derotated symbols to ``bmcd_soft``. It also estimates Es/N0 for every burst. The method follows the Viterbi-and-Viterbi phase estimator for preambleless bursts described in *Modulation and Synchronization Technique for MF-TDMA System*, section 3.
+
+Every figure below is exact integer arithmetic. A reference model that follows this page reproduces every bit of the output stream. In the formulas ``>>`` is an arithmetic shift right (floor), ``mod`` returns a value in ``[0, m)``, and ``round(x)`` is ``floor(x + 0.5)``. No intermediate value overflows the widths used by the RTL.
+
+Symbols and bursts
+------------------
+
+The unit reads both lanes of the post stream (see the stream definitions). Only beats with ``on_time`` asserted are used, and every on-time sample of a slot is one *symbol* of that slot, whether or not it belongs to a burst. A slot's symbols are numbered in arrival order. Samples that are not on time are ignored.
+
+A burst is known only from its opening marker. A marker whose descriptor has type data and neither the plan-error, relock nor erase flag is held as the slot's *pending* burst. The burst starts at the first on-time sample of the slot whose tag equals the descriptor's frame number and start tick. That symbol is symbol ``s``, the differential reference, and the burst holds the ``len`` symbols ``s`` to ``e = s + len - 1``, with ``len`` from 1 to 256. Markers of synchronization, acquisition and empty bursts are ignored.
+
+A data marker with the plan-error, relock or erase flag set is not demodulated. It is forwarded at once as an erase beat, and ``bmcd_soft`` turns it into a header-only record.
+
+The modulation of the burst sets ``M`` (4 for QPSK, 8 for 8PSK) and ``B = log2 M`` bits per symbol.
+
+Polar conversion
+----------------
+
+Every symbol ``j`` with I and Q of 16 bits is converted by the vectoring CORDIC ``cordic(I, Q)``:
+
+.. code-block:: text
+
+   if x0 < 0:  x = -x0, y = -y0, z = 32768
+   else:       x =  x0, y =  y0, z = 0
+   for i = 0 .. 13:
+     if y >= 0:  x, y, z = x + (y >> i), y - (x >> i), (z + T[i]) mod 65536
+     else:       x, y, z = x - (y >> i), y + (x >> i), (z - T[i]) mod 65536
+   return angle z (units of 2^-16 turn) and magnitude x
+
+   T[0..13] = 8192 4836 2555 1297 651 326 163 81 41 20 10 5 3 1
+
+``T[i]`` is ``round(65536 atan(2^-i) / (2 pi))``. The three updates of one iteration all use the values from before it. The magnitude carries the CORDIC gain of about 1.6468.
+
+The symbol is kept as angle ``a_j = ((z + 8) >> 4) mod 4096`` (units of 2^-12 turn) and magnitude ``m_j = x >> 2`` (15 bits).
+
+Phase estimate
+--------------
+
+The M-th power unit vector of symbol ``j`` is taken from a 256-entry table:
+
+.. code-block:: text
+
+   p_j = (((M a_j) mod 4096 + 8) >> 4) mod 256
+   u_j = (UC[p_j], US[p_j])
+   UC[i] = round(1023 cos(2 pi i / 256)),  US[i] = round(1023 sin(2 pi i / 256))
+
+For symbol ``k`` of a burst that spans ``s`` to ``e`` the window sum is
+
+.. code-block:: text
+
+   (SX_k, SY_k) = sum of u_j over j = max(s, k - L) .. min(e, k + L)
+
+where ``L`` is the half window, 0 to 16. Only the burst's own symbols enter the sum, and the window is truncated at both burst edges. ``SX`` and ``SY`` are exact integers of 17 bits.
+
+The argument of the sum is ``A_k = angle of cordic(SX_k, SY_k)`` in units of 2^-16 turn, with the same CORDIC as above. A zero sum gives ``A_k = 0``.
+
+Unwrapping
+----------
+
+The estimate of symbol ``k`` is ``A_k / M`` plus an unknown multiple of ``1/M`` turn. The unit picks the candidate nearest the previous symbol's estimate ``phi_(k-1)``. With ``w = 14`` for QPSK and ``w = 13`` for 8PSK:
+
+.. code-block:: text
+
+   prev  = 0 if k = s, else phi_(k-1)
+   D     = ((A_k >> (16 - w)) - prev) mod 2^w
+   d     = D - 2^w if D >= 2^(w-1), else D
+   phi_k = (prev + d) mod 65536
+
+The step ``d`` lies in ``[-2^(w-1), 2^(w-1))``, so an estimate exactly half an ambiguity step away from the previous one is taken on the negative side. The first symbol of a burst starts from ``prev = 0``.
+
+Decision and differential decoding
+----------------------------------
+
+.. code-block:: text
+
+   t_k = (a_k - (((phi_k + 8) >> 4) mod 4096)) mod 4096      derotated angle
+   c_k = ((t_k M + 2048) >> 12) mod M                        hard decision
+   n_k = (c_k - c_(k-1)) mod M,  for k > s                   differential symbol
+   g_k = n_k xor (n_k >> 1)                                  Gray bits
+
+Symbol ``c`` stands for the angle ``c / M`` turn. The first symbol of a burst gives ``c_s`` and no data. Symbol ``k > s`` carries the ``B`` bits of ``g_k``, bit ``B - 1`` first.
+
+Derotated symbol
+----------------
+
+The derotated symbol is rebuilt from the magnitude with a 1,024-entry table:
+
+.. code-block:: text
+
+   q_k = ((t_k + 2) >> 2) mod 1024
+   X_k = (m_k C[q_k] + 1024) >> 11
+   Y_k = (m_k S[q_k] + 1024) >> 11
+   C[i] = round(2047 cos(2 pi i / 1024)),  S[i] = round(2047 sin(2 pi i / 1024))
+
+``X_k`` and ``Y_k`` are 16-bit signed values. ``bmcd_soft`` receives ``(X_k, Y_k)`` and ``(X_(k-1), Y_(k-1))`` for every data symbol.
+
+The RTL holds ``UC`` and ``US``, and ``C`` for the first quarter turn, as constant tables generated from these formulas by ``dv/fxp/gen_vv_tables.py``. Run it with ``--check`` to confirm that the tables in ``rtl/vv`` match a fresh run.
+
+Es/N0 estimate
+--------------
+
+Each symbol of the burst, the reference symbol included, is rotated onto its decision. For QPSK ``r = c_k`` and for 8PSK ``r = c_k >> 1`` quarter turns are removed first:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``r``
+     - ``(x, y)``
+   * - 0
+     - ``(X_k, Y_k)``
+   * - 1
+     - ``(Y_k, -X_k)``
+   * - 2
+     - ``(-X_k, -Y_k)``
+   * - 3
+     - ``(-Y_k, X_k)``
+
+For QPSK, and for 8PSK with ``c_k`` even, ``(u_k, v_k) = (x, y)``. For 8PSK with ``c_k`` odd the remaining eighth turn is removed with ``u_k = (181 (x + y)) >> 8`` and ``v_k = (181 (y - x)) >> 8``.
+
+Over the burst the unit forms ``SU = sum of u_k`` and ``SV = sum of v_k^2``, both over ``k = s .. e``, and ``N = len``. The Es/N0 code is
+
+.. code-block:: text
+
+   code = 0                           if SU <= 0
+   code = 255                         else if SV = 0
+   Q    = 2 lg(SU) - lg(N) - lg(SV) - 32
+   code = min(255, max(0, 40 + ((771 Q) >> 11)))   otherwise
+
+The function ``lg(x)`` for ``x >= 1`` is a logarithm in units of 1/32 octave. With ``P`` the position of the leading one of ``x`` (``P = floor(log2 x)``):
+
+.. code-block:: text
+
+   f     = (x >> (P - 5)) mod 32   if P >= 5
+   f     = (x << (5 - P)) mod 32   if P < 5
+   lg(x) = 32 P + F[f]
+   F[0..31] = 0 1 3 4 5 7 8 9 10 11 13 14 15 16 17 18
+              19 20 21 22 22 23 24 25 26 27 27 28 29 30 31 31
+
+``F[f]`` is ``round(32 log2(1 + f / 32))``. The code estimates ``SU^2 / (2 N SV)`` in steps of 0.25 dB, with code 40 at 0 dB. Note that a carrier without signal still gives a finite code, because decisions follow the noise. For Gaussian noise alone the expected estimate is about 2.4 dB for QPSK and 8.7 dB for 8PSK. Set the no-signal threshold of ``bmcd_soft`` between this floor and the lowest wanted Es/N0.
+
+The close beat also carries the number of the burst's symbols whose tick was marked saturated (0 to 256), and whether any of its on-time samples carried the coefficient-error mark.
+
+Fixed lag
+---------
+
+The decision for symbol ``k`` needs symbols up to ``k + L``. The unit decides one symbol for every symbol it receives, at a lag of exactly ``L`` symbols, across burst boundaries and gaps alike. So the output rate always equals the input rate, and a burst's last ``L`` decisions are made while the following symbols of the slot arrive, whether they belong to the next burst or to no burst. Post keeps a slot enabled for at least ``L`` symbols after each burst. Until these symbols have arrived the burst stays open, and its record is late but not lost.
+
+Each decision leaves within 64 cycles of the on-time sample of symbol ``k + L``.
+
+Output stream to soft
+---------------------
+
+The stream has two lanes, each carrying the slots of the matching input lane, with at most one beat per lane per cycle. There is no backpressure. The beats of one slot form the sequence open, ``len - 1`` symbol beats, close for every burst, in order of ``k``. Bursts of one slot never overlap in the stream. An erase beat is independent of that sequence and may arrive between any two beats. The order of beats of different slots is free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``valid``
+     - 1
+     - A beat is present
+   * - ``kind``
+     - 2
+     - 0 symbol, 1 open, 2 close, 3 erase
+   * - ``slot``
+     - 6
+     - Slot number
+   * - ``modulation``
+     - 2
+     - Modulation of the burst, on every beat but erase
+   * - ``current``
+     - 32
+     - ``{Y_k, X_k}``, on a symbol beat
+   * - ``previous``
+     - 32
+     - ``{Y_(k-1), X_(k-1)}``, on a symbol beat
+   * - ``decision``
+     - 3
+     - ``g_k``, the Gray bits of the differential symbol, on a symbol beat
+   * - ``last``
+     - 1
+     - Symbol ``k = e``, on a symbol beat
+   * - ``desc``
+     - ``BMCD_DESC_W``
+     - Descriptor of the burst, on open and erase beats
+   * - ``esn0``
+     - 8
+     - Es/N0 code, on a close beat
+   * - ``marked``
+     - 9
+     - Symbols of the burst with the saturation mark, on a close beat
+   * - ``coef_error``
+     - 1
+     - A symbol of the burst carried the coefficient-error mark, on a close beat
+
+Fields that a beat does not use are zero. ``bmcd_pre`` drives the same stream in build A.
+
+Ports
+-----
+
+.. code-block:: text
+
+   bmcd_vv
+     input                   s0_valid, s1_valid       post lanes 0 and 1
+     input                   s0_marker, s1_marker
+     input  [5:0]            s0_slot, s1_slot
+     input  [25:0]           s0_tag, s1_tag
+     input  [1:0]            s0_rate, s1_rate
+     input                   s0_on_time, s1_on_time
+     input  [31:0]           s0_data, s1_data
+     input                   s0_saturated, s1_saturated
+     input                   s0_coef_error, s1_coef_error
+     input  [BMCD_DESC_W-1:0] s0_desc, s1_desc
+     input  [4:0]            cfg_half_window          L, values above 16 read as 16
+     input                   stat_clear_bursts        one-cycle clear pulses
+     input                   stat_clear_erased
+     input                   stat_clear_missed
+     output [31:0]           stat_bursts
+     output [31:0]           stat_erased
+     output [31:0]           stat_missed
+     output                  m0_valid, m1_valid       stream to soft, lanes 0 and 1
+     output [1:0]            m0_kind, m1_kind
+     output [5:0]            m0_slot, m1_slot
+     output [1:0]            m0_modulation, m1_modulation
+     output [31:0]           m0_current, m1_current
+     output [31:0]           m0_previous, m1_previous
+     output [2:0]            m0_decision, m1_decision
+     output                  m0_last, m1_last
+     output [BMCD_DESC_W-1:0] m0_desc, m1_desc
+     output [7:0]            m0_esn0, m1_esn0
+     output [8:0]            m0_marked, m1_marked
+     output                  m0_coef_error, m1_coef_error
+
+``s0_rate`` and ``s1_rate`` are not used, because the on-time flag already marks the symbols.
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - Counter
+     - Counts
+   * - ``stat_bursts``
+     - Data bursts started (first symbol received)
+   * - ``stat_erased``
+     - Erase beats sent
+   * - ``stat_missed``
+     - Pending data bursts dropped because a new marker arrived for the slot before their first symbol
+
+Counters are 32 bits, stop at their maximum, and a clear pulse in the same cycle as an increment leaves the counter at 1.
+
+Limits
+------
+
+The design relies on the following, which the plan and post guarantee:
+
+- Lane 0 carries only slots 0 to 31 and lane 1 only slots 32 to 63. The lane bit is a parameter (``LANE_BIT``, default 5).
+- The on-time samples of one slot arrive in runs (the blocks of post). Two runs of the same slot are at least 64 cycles apart.
+- The starts of two data bursts in one slot are at least ``max(L, 12)`` symbols apart, and a burst's marker arrives at least 2 symbols before its first symbol. At 1.024 Msymbol/s with the smallest time slot (12 symbols) this limits ``L`` to 12.
+- ``cfg_half_window`` changes only while no slot has a burst open, because the window length of a slot in progress would change under it.
+
+Reset
+-----
+
+Reset clears every slot's context valid bit and pending marker, so after reset every slot starts with an empty window and no burst. Bursts in progress at reset produce no further beats. The output lanes are idle from the cycle reset is asserted. A marker or sample in the first cycle after reset is accepted.

@@ -1,0 +1,266 @@
+Soft output
+===========
+
+``bmcd_soft`` turns the demodulator's symbol stream into soft-burst records for the FEC decoder. For every data symbol it forms max-log log-likelihood ratios (LLRs) of the differentially decoded, Gray-mapped bits, scales them and saturates them to 8 bits. The LLRs of each slot are packed into 64-bit words and written to the slot's part of the LLR buffer. When a burst closes, its record is queued, and records leave on the 64-bit AXI4-Stream output in the order in which the bursts closed. A burst that cannot be delivered in full is replaced by a header-only erasure record with its cause.
+
+The arithmetic uses the notation of the demodulator page: ``>>`` is an arithmetic shift right, and ``mod`` returns a value in ``[0, m)``.
+
+LLR arithmetic
+--------------
+
+A symbol beat gives the current symbol ``(X1, Y1)``, the previous symbol ``(X0, Y0)`` and the modulation. The metric of symbol ``(X, Y)`` against constellation point ``q`` (angle ``q / M`` turn) is ``mu(X, Y, q)``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point ``q``
+     - QPSK
+     - 8PSK
+   * - 0
+     - ``X``
+     - ``X``
+   * - 1
+     - ``Y``
+     - ``h(X + Y)``
+   * - 2
+     - ``-X``
+     - ``Y``
+   * - 3
+     - ``-Y``
+     - ``h(Y - X)``
+   * - 4
+     -
+     - ``-X``
+   * - 5
+     -
+     - ``h(-X - Y)``
+   * - 6
+     -
+     - ``-Y``
+   * - 7
+     -
+     - ``h(X - Y)``
+
+where ``h(z) = (181 z) >> 8``. Every pair of points ``(p, q)`` for the previous and current symbols gets the metric ``P(p, q) = mu(X0, Y0, p) + mu(X1, Y1, q)`` and stands for the differential symbol ``n = (q - p) mod M`` with Gray bits ``G = n xor (n >> 1)``. There are 16 pairs for QPSK and 64 for 8PSK. For bit ``j`` (0 to ``B - 1``):
+
+.. code-block:: text
+
+   LLR_j    = max P(p, q) over pairs with bit j of G = 0
+            - max P(p, q) over pairs with bit j of G = 1
+   llr_j    = min(127, max(-127, (LLR_j S + 2048) >> 12))
+
+``S`` is the 12-bit unsigned scale register ``cfg_llr_scale``. A positive ``llr_j`` favours a 0 bit. The symbol's LLRs are emitted in the order ``j = B - 1`` down to 0, matching the bit order of the demodulator. ``LLR_j`` fits 19 bits signed.
+
+The demodulator's hard decision is not used. Its Gray bits agree with the signs of the LLRs except where metrics tie.
+
+Packing and buffer
+------------------
+
+The LLRs of a burst are numbered from 0 in the order above. LLR ``i`` is placed in byte ``i mod 8`` of word ``i / 8`` of the burst (byte 0 in bits 7 to 0). Each slot collects its bytes in a packing register and writes a word to the buffer only when it is full, or at the close of the burst, where the unused bytes of the last word are zero. A burst of ``len`` symbols has ``(len - 1) B`` LLRs and ``ceil((len - 1) B / 8)`` words.
+
+The packing registers, write pointers and open-burst headers of the 32 slots of a lane are held in one two-port memory per lane, with a valid bit per slot in flops, so a slot that has not been written since reset reads as empty. Beats of one slot can follow each other in consecutive cycles, and the last two context writes are forwarded to a read that is still in flight.
+
+The LLR buffer holds 128 words for each of the 64 slots (524,288 bits in two banks of 4,096 words) and works as one first-in first-out queue per slot. The 128 words hold one maximum-length 8PSK burst (255 data symbols, 765 LLRs, 96 words) and 32 words of the same slot's next burst while the first one drains. Even-numbered words of a slot sit in bank 0 and odd ones in bank 1. The output reads consecutive words of a slot, so it alternates banks. A buffer write waits in an eight-word write queue while the output reads its bank, until the queue holds four words, and from then on the write takes the bank and the read waits. This is needed because both lanes together can complete up to 0.75 words per cycle for a short time when all slots close in the same block.
+
+A word that finds its slot's 128 words occupied is not written, and the burst is marked as overflowed. Its words already written are released when it closes, and its record becomes a header-only record with cause overflow.
+
+A word of a record with LLRs is released when its LLR beat is transferred at the output, not when it is read from the buffer. The space test of a word completed by a beat that arrives at the input in cycle *t* sees every LLR beat transferred up to cycle *t* + 7, and none transferred later.
+
+Records
+-------
+
+A record is queued when its burst closes, or at once for an erase beat. Records enter the record queue in the order of their close and erase beats at the input of ``bmcd_soft``. Beats of lanes 0 and 1 in the same cycle are taken lane 0 first. The record queue holds 256 records apart from the LLR buffer, so a header-only record never waits for buffer space. A record keeps its place in the queue until its ``tlast`` beat is transferred, so the count includes the record being sent. A close or erase beat that arrives in cycle *t* finds the queue full when 256 records are queued and not completed by a ``tlast`` transfer up to cycle *t* + 7. That record is dropped. Its buffer words are released, ``stat_dropped`` counts it and ``stat_drop_event`` pulses for one cycle. Two records dropped in the same cycle give one pulse.
+
+Every record is two header beats, followed by the LLR beats of a record without a cause. ``tlast`` is asserted on the last beat.
+
+.. list-table:: Header beat 0
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 5:0
+     - Slot
+   * - 7:6
+     - Rate code
+   * - 9:8
+     - Modulation
+   * - 18:10
+     - Length in symbols, 1 to 256
+   * - 23:19
+     - Time slot
+   * - 31:24
+     - Frame number
+   * - 43:32
+     - Terminal
+   * - 46:44
+     - Cause (``BMCD_CAUSE_*``)
+   * - 47
+     - Zero
+   * - 55:48
+     - Es/N0 code
+   * - 59:56
+     - Descriptor flags, with bit 2 also set when a symbol carried the coefficient-error mark
+   * - 63:60
+     - Zero
+
+.. list-table:: Header beat 1
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 17:0
+     - Start tick
+   * - 27:18
+     - Number of LLRs that follow, 0 for a header-only record
+   * - 31:28
+     - Zero
+   * - 40:32
+     - Symbols with the saturation mark
+   * - 63:41
+     - Zero
+
+LLR beat ``w`` carries word ``w`` of the burst.
+
+Causes
+------
+
+A record made from an erase beat takes the fields of its descriptor, Es/N0 code 0, mark count 0 and the cause plan error (4) when the plan-error flag is set, else relock (5) when the relock flag is set, else plan error.
+
+A closed burst gets the first cause that applies, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Code
+     - Condition
+   * - saturation
+     - 3
+     - Symbols with the saturation mark exceed ``cfg_sat_threshold``
+   * - no signal
+     - 2
+     - Es/N0 code below ``cfg_esn0_threshold``
+   * - overflow
+     - 1
+     - A word of the burst found the slot's buffer full
+   * - none
+     - 0
+     - Otherwise, and the record carries its LLRs
+
+Decoder stall
+-------------
+
+``m_soft_tready`` low never stalls the datapath. While the output waits, the LLR buffer and the record queue fill, and their limits turn into erasure records and dropped records.
+
+No record is dropped while ``m_soft_tready`` stays low for at most ``2 * L_TS * 320`` cycles (7,680 cycles at the smallest ``L_TS`` of 12) from a moment when the record queue is empty. Within any window that long each slot can close at most four bursts, so the 64 slots close at most 256, which the queue holds. During a longer stall records are dropped and counted.
+
+A burst gets an overflow erasure rather than its LLRs when its own slot still holds undelivered words and the sum exceeds 128 words. With ``m_soft_tready`` high the output sends close to one word per cycle, which at full load is more than three times the rate at which LLR words are written. Each record also costs five cycles in the output sequencer besides its beats. When every slot ends a maximum-length 8PSK burst in the same block and the next maximum-length burst follows at once, the slot drained last peaks at 127 of its 128 words, so no overflow occurs, but with a margin of one word.
+
+Ports
+-----
+
+Lane 0 must carry only the slots whose bit ``LANE_BIT`` (a parameter, default 5) is clear and lane 1 only the others, as the demodulator guarantees, because each lane keeps the context of its own 32 slots.
+
+.. code-block:: text
+
+   bmcd_soft
+     input                    s0_valid, s1_valid          stream from the demodulator, lanes 0 and 1
+     input  [1:0]             s0_kind, s1_kind
+     input  [5:0]             s0_slot, s1_slot
+     input  [1:0]             s0_modulation, s1_modulation
+     input  [31:0]            s0_current, s1_current
+     input  [31:0]            s0_previous, s1_previous
+     input  [2:0]             s0_decision, s1_decision
+     input                    s0_last, s1_last
+     input  [BMCD_DESC_W-1:0] s0_desc, s1_desc
+     input  [7:0]             s0_esn0, s1_esn0
+     input  [8:0]             s0_marked, s1_marked
+     input                    s0_coef_error, s1_coef_error
+     input  [11:0]            cfg_llr_scale
+     input  [7:0]             cfg_esn0_threshold
+     input  [8:0]             cfg_sat_threshold
+     input                    stat_clear_records          one-cycle clear pulses, one per counter
+     input                    stat_clear_overflow
+     input                    stat_clear_no_signal
+     input                    stat_clear_saturation
+     input                    stat_clear_plan_error
+     input                    stat_clear_relock
+     input                    stat_clear_dropped
+     output [31:0]            stat_records
+     output [31:0]            stat_overflow
+     output [31:0]            stat_no_signal
+     output [31:0]            stat_saturation
+     output [31:0]            stat_plan_error
+     output [31:0]            stat_relock
+     output [31:0]            stat_dropped
+     output                   stat_drop_event
+     output                   m_soft_tvalid
+     input                    m_soft_tready
+     output [63:0]            m_soft_tdata
+     output                   m_soft_tlast
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - Counter
+     - Counts
+   * - ``stat_records``
+     - Records queued
+   * - ``stat_overflow``
+     - Records queued with cause overflow
+   * - ``stat_no_signal``
+     - Records queued with cause no signal
+   * - ``stat_saturation``
+     - Records queued with cause saturation
+   * - ``stat_plan_error``
+     - Records queued with cause plan error
+   * - ``stat_relock``
+     - Records queued with cause relock
+   * - ``stat_dropped``
+     - Records dropped because the record queue was full
+
+Counters behave as in the demodulator.
+
+Reset
+-----
+
+Reset empties the record queue and every slot's buffer and packing register. ``m_soft_tvalid`` is low from the cycle reset is asserted until a record is ready after reset. A record that was partly sent when reset came is cut off, so the decoder must drop a record whose ``tlast`` it has not seen when reset is asserted. Bursts open at reset produce no record.
+
+Verification
+------------
+
+The testbench in ``dv/smoke/soft`` drives both input lanes with bursts on up to 64 slots (QPSK and 8PSK, 1 to 256 symbols, erase beats with every flag combination, and closes with the saturation and no-signal causes), four symbols per slot in every 320-cycle block unless a test says otherwise. It computes every LLR, header field, cause, overflow, drop and counter from this page and compares every output beat bit for bit. The space and queue tests use the transfer times it sees at the output with the seven-cycle rule above. Run it with ``scripts/run_tests.sh smoke/soft``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Traffic and ``m_soft_tready``
+     - Result
+   * - ``steady``
+     - 300 blocks, ready high, counters cleared halfway
+     - 692 records, no overflow, no drop
+   * - ``random_ready``
+     - Ready high in 60% of cycles
+     - 453 records, no overflow
+   * - ``slow_ready``
+     - Ready high in 12% of cycles, bursts of 120 to 256 symbols
+     - 358 records, 34 overflow erasures
+   * - ``stall_overflow``
+     - Ready low for up to 12,000 cycles at a time, long bursts
+     - 414 records, 74 overflow erasures, 10 drops
+   * - ``stall_drop``
+     - Ready low for up to 30,000 cycles, bursts of 1 to 8 symbols
+     - 591 records, 5,999 drops
+   * - ``full_load``
+     - Every slot ends a 256-symbol 8PSK burst in the same block, three times, ready high
+     - 192 records, no overflow, peak 127 words in one slot
+   * - ``reset``
+     - Reset in mid-block with records queued and bursts open, a beat in the first cycle after it
+     - Records before the reset match up to the cut, all records after it match
+   * - ``short_bursts``
+     - Bursts of 1 to 4 symbols, ready 60%, scale 4,095
+     - 6,638 records, 2,219 drops
+   * - ``dense_slots``
+     - Four slots per lane with 60 symbols per block, ready 10%
+     - 390 records, 253 overflow erasures

@@ -1,0 +1,92 @@
+// Soft output checker
+
+module bmcd_soft_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s0_valid,
+    input logic [ 1:0] s0_kind,
+    input logic        s1_valid,
+    input logic [ 1:0] s1_kind,
+    input logic        record_push0,
+    input logic        record_push1,
+    input logic        dropped0,
+    input logic        dropped1,
+    input logic        stage_overrun,
+    input logic        write_overrun,
+    input logic [ 8:0] queue_count,
+    input logic [ 8:0] record_count,
+    input logic        m_soft_tvalid,
+    input logic        m_soft_tready,
+    input logic [63:0] m_soft_tdata,
+    input logic        m_soft_tlast
+);
+
+  // Input to record push, LLR pipeline plus packer
+  localparam int PIPELINE = 10;
+
+  int closes = 0;
+  int records = 0;
+
+  // Count bursts closed or erased against records queued or dropped
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      closes  <= 0;
+      records <= 0;
+    end else begin
+      closes <= closes + int'(s0_valid && s0_kind[1]) + int'(s1_valid && s1_kind[1]);
+      records <= records + int'(record_push0) + int'(record_push1) + int'(dropped0) + int'(dropped1);
+    end
+  end
+
+  // Output holds while stalled
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_soft_tvalid && !m_soft_tready |=> m_soft_tvalid && $stable(
+      m_soft_tdata
+  ) && $stable(
+      m_soft_tlast
+  ))
+  else $error("soft output changed while stalled");
+
+  // Nothing is offered in reset
+  assert property (@(posedge clk) !rst_n |-> !m_soft_tvalid)
+  else $error("soft output valid in reset");
+
+  // Queues never overflow
+  assert property (@(posedge clk) disable iff (!rst_n) !stage_overrun && !write_overrun)
+  else $error("soft staging or write queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 9'd256 && record_count <= 9'd256)
+  else $error("soft record queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= record_count)
+  else $error("soft record queue holds records it does not count");
+
+  // One record per closed burst, within the pipeline delay
+  assert property (@(posedge clk) disable iff (!rst_n) records <= closes)
+  else $error("soft queued more records than bursts closed");
+
+  assert property (@(posedge clk) disable iff (!rst_n) closes - records <= 2 * PIPELINE)
+  else $error("soft lost a record");
+
+endmodule
+
+bind bmcd_soft bmcd_soft_checker soft_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s0_valid     (s0_valid),
+    .s0_kind      (s0_kind),
+    .s1_valid     (s1_valid),
+    .s1_kind      (s1_kind),
+    .record_push0 (record_push[0]),
+    .record_push1 (record_push[1]),
+    .dropped0     (dropped[0]),
+    .dropped1     (dropped[1]),
+    .stage_overrun(out.stage_overrun),
+    .write_overrun(out.write_overrun),
+    .queue_count  (out.queue_count_reg),
+    .record_count (record_count_reg),
+    .m_soft_tvalid(m_soft_tvalid),
+    .m_soft_tready(m_soft_tready),
+    .m_soft_tdata (m_soft_tdata),
+    .m_soft_tlast (m_soft_tlast)
+);

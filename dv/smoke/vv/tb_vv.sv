@@ -1,0 +1,582 @@
+// Demodulator smoke bench
+
+`timescale 1ns / 1ps
+
+module tb_vv;
+
+  `include "bmcd_defs.vh"
+
+  localparam int LANES = 2;
+  localparam int SLOTS_PER_LANE = 4;
+  localparam int PERIOD = 320;
+  localparam int TRAILER = 24;
+
+  bit clk = 0;
+  bit rst_n = 0;
+  always #1 clk = ~clk;
+
+  // Stimulus per lane
+  logic                   s_valid     [LANES];
+  logic                   s_marker    [LANES];
+  logic [            5:0] s_slot      [LANES];
+  logic [           25:0] s_tag       [LANES];
+  logic                   s_on_time   [LANES];
+  logic [           31:0] s_data      [LANES];
+  logic                   s_saturated [LANES];
+  logic                   s_coef      [LANES];
+  logic [BMCD_DESC_W-1:0] s_desc      [LANES];
+  logic [            4:0] half_window;
+
+  wire                    m_valid     [LANES];
+  wire  [            1:0] m_kind      [LANES];
+  wire  [            5:0] m_slot      [LANES];
+  wire  [            1:0] m_mod       [LANES];
+  wire  [           31:0] m_current   [LANES];
+  wire  [           31:0] m_previous  [LANES];
+  wire  [            2:0] m_decision  [LANES];
+  wire                    m_last      [LANES];
+  wire  [BMCD_DESC_W-1:0] m_desc      [LANES];
+  wire  [            7:0] m_esn0      [LANES];
+  wire  [            8:0] m_marked    [LANES];
+  wire                    m_coef      [LANES];
+  wire  [           31:0] stat_bursts;
+  wire  [           31:0] stat_erased;
+  wire  [           31:0] stat_missed;
+
+  bmcd_vv dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s0_valid         (s_valid[0]),
+      .s0_marker        (s_marker[0]),
+      .s0_slot          (s_slot[0]),
+      .s0_tag           (s_tag[0]),
+      .s0_rate          (2'd0),
+      .s0_on_time       (s_on_time[0]),
+      .s0_data          (s_data[0]),
+      .s0_saturated     (s_saturated[0]),
+      .s0_coef_error    (s_coef[0]),
+      .s0_desc          (s_desc[0]),
+      .s1_valid         (s_valid[1]),
+      .s1_marker        (s_marker[1]),
+      .s1_slot          (s_slot[1]),
+      .s1_tag           (s_tag[1]),
+      .s1_rate          (2'd0),
+      .s1_on_time       (s_on_time[1]),
+      .s1_data          (s_data[1]),
+      .s1_saturated     (s_saturated[1]),
+      .s1_coef_error    (s_coef[1]),
+      .s1_desc          (s_desc[1]),
+      .cfg_half_window  (half_window),
+      .stat_clear_bursts(1'b0),
+      .stat_clear_erased(1'b0),
+      .stat_clear_missed(1'b0),
+      .stat_bursts      (stat_bursts),
+      .stat_erased      (stat_erased),
+      .stat_missed      (stat_missed),
+      .m0_valid         (m_valid[0]),
+      .m0_kind          (m_kind[0]),
+      .m0_slot          (m_slot[0]),
+      .m0_modulation    (m_mod[0]),
+      .m0_current       (m_current[0]),
+      .m0_previous      (m_previous[0]),
+      .m0_decision      (m_decision[0]),
+      .m0_last          (m_last[0]),
+      .m0_desc          (m_desc[0]),
+      .m0_esn0          (m_esn0[0]),
+      .m0_marked        (m_marked[0]),
+      .m0_coef_error    (m_coef[0]),
+      .m1_valid         (m_valid[1]),
+      .m1_kind          (m_kind[1]),
+      .m1_slot          (m_slot[1]),
+      .m1_modulation    (m_mod[1]),
+      .m1_current       (m_current[1]),
+      .m1_previous      (m_previous[1]),
+      .m1_decision      (m_decision[1]),
+      .m1_last          (m_last[1]),
+      .m1_desc          (m_desc[1]),
+      .m1_esn0          (m_esn0[1]),
+      .m1_marked        (m_marked[1]),
+      .m1_coef_error    (m_coef[1])
+  );
+
+  // One on-time sample as the bench sent it
+  typedef struct {
+    int i;
+    int q;
+    bit saturated;
+    bit coef;
+  } symbol_t;
+
+  // One planned burst
+  typedef struct {
+    int start;
+    int length;
+    bit eight;
+    logic [BMCD_DESC_W-1:0] desc;
+  } burst_t;
+
+  symbol_t symbols[64][$];
+  burst_t bursts[64][$];
+  string expected[64][$];
+  string observed[64][$];
+  int erase_expected;
+  int erase_observed;
+
+  // Reference arithmetic
+  int angle_step[14] = '{8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
+
+  function automatic void cordic(input longint x0, input longint y0, output int angle,
+                                 output longint magnitude);
+    longint x, y, z, xn, yn;
+    if (x0 < 0) begin
+      x = -x0;
+      y = -y0;
+      z = 32768;
+    end else begin
+      x = x0;
+      y = y0;
+      z = 0;
+    end
+    for (int i = 0; i < 14; i++) begin
+      if (y >= 0) begin
+        xn = x + (y >>> i);
+        yn = y - (x >>> i);
+        z  = z + angle_step[i];
+      end else begin
+        xn = x - (y >>> i);
+        yn = y + (x >>> i);
+        z  = z - angle_step[i];
+      end
+      x = xn;
+      y = yn;
+    end
+    angle = int'(((z % 65536) + 65536) % 65536);
+    magnitude = x;
+  endfunction
+
+  function automatic int round_real(real value);
+    return int'($floor(value + 0.5));
+  endfunction
+
+  function automatic int modulo(longint value, longint base);
+    return int'(((value % base) + base) % base);
+  endfunction
+
+  function automatic int log_code(longint value);
+    int table_f[32] = '{
+        0,
+        1,
+        3,
+        4,
+        5,
+        7,
+        8,
+        9,
+        10,
+        11,
+        13,
+        14,
+        15,
+        16,
+        17,
+        18,
+        19,
+        20,
+        21,
+        22,
+        22,
+        23,
+        24,
+        25,
+        26,
+        27,
+        27,
+        28,
+        29,
+        30,
+        31,
+        31
+    };
+    int position = 0;
+    int fraction;
+    for (int b = 0; b < 63; b++) if (value >= (longint'(1) << b)) position = b;
+    if (position >= 5) fraction = int'((value >> (position - 5)) % 32);
+    else fraction = int'((value << (5 - position)) % 32);
+    return 32 * position + table_f[fraction];
+  endfunction
+
+  function automatic string symbol_text(int slot, int x1, int y1, int x0, int y0, int gray,
+                                        bit last, int eight);
+    return $sformatf(
+        "S slot=%0d mod=%0d cur=(%0d,%0d) prev=(%0d,%0d) gray=%0d last=%0d",
+        slot,
+        eight,
+        x1,
+        y1,
+        x0,
+        y0,
+        gray,
+        last
+    );
+  endfunction
+
+  // Expected beats of one burst
+  task automatic model_burst(int slot, burst_t burst, int half);
+    int m = burst.eight ? 8 : 4;
+    int w = burst.eight ? 13 : 14;
+    int s = burst.start;
+    int e = burst.start + burst.length - 1;
+    int a[$], mag[$];
+    int phi_previous, c_previous, x_previous, y_previous;
+    longint su, sv;
+    int marked, coef;
+    int code;
+    expected[slot].push_back($sformatf("O slot=%0d mod=%0d desc=%h", slot, burst.eight, burst.desc
+                             ));
+    for (int j = s; j <= e; j++) begin
+      int angle;
+      longint magnitude;
+      cordic(symbols[slot][j].i, symbols[slot][j].q, angle, magnitude);
+      a.push_back(((angle + 8) >> 4) % 4096);
+      mag.push_back(int'(magnitude >>> 2));
+    end
+    su = 0;
+    sv = 0;
+    marked = 0;
+    coef = 0;
+    for (int k = s; k <= e; k++) begin
+      longint sx = 0, sy = 0;
+      int arg, phi, previous, d_raw, d, t, c, n, g, q, x, y, r, xr, yr, u, v;
+      longint unused_magnitude;
+      int lo = (k - half > s) ? k - half : s;
+      int hi = (k + half < e) ? k + half : e;
+      for (int j = lo; j <= hi; j++) begin
+        int p = ((((m * a[j-s]) % 4096) + 8) >> 4) % 256;
+        sx += round_real(1023.0 * $cos(2.0 * 3.14159265358979 * p / 256.0));
+        sy += round_real(1023.0 * $sin(2.0 * 3.14159265358979 * p / 256.0));
+      end
+      cordic(sx, sy, arg, unused_magnitude);
+      previous = (k == s) ? 0 : phi_previous;
+      d_raw = modulo((arg >> (16 - w)) - previous, 1 << w);
+      d = (d_raw >= (1 << (w - 1))) ? d_raw - (1 << w) : d_raw;
+      phi = modulo(previous + d, 65536);
+      t = modulo(a[k-s] - (((phi + 8) >> 4) % 4096), 4096);
+      c = ((t * m + 2048) >> 12) % m;
+      n = modulo(c - c_previous, m);
+      g = n ^ (n >> 1);
+      q = ((t + 2) >> 2) % 1024;
+      x = int'((longint'(mag[k-s]) *
+                round_real(2047.0 * $cos(2.0 * 3.14159265358979 * q / 1024.0)) + 1024) >>> 11);
+      y = int'((longint'(mag[k-s]) *
+                round_real(2047.0 * $sin(2.0 * 3.14159265358979 * q / 1024.0)) + 1024) >>> 11);
+      if (k > s)
+        expected[slot].push_back(symbol_text(
+                                 slot, x, y, x_previous, y_previous, g, k == e, burst.eight));
+      r = burst.eight ? (c >> 1) : c;
+      case (r)
+        0: begin
+          xr = x;
+          yr = y;
+        end
+        1: begin
+          xr = y;
+          yr = -x;
+        end
+        2: begin
+          xr = -x;
+          yr = -y;
+        end
+        default: begin
+          xr = -y;
+          yr = x;
+        end
+      endcase
+      if (burst.eight && (c % 2 == 1)) begin
+        u = (181 * (xr + yr)) >>> 8;
+        v = (181 * (yr - xr)) >>> 8;
+      end else begin
+        u = xr;
+        v = yr;
+      end
+      su += u;
+      sv += longint'(v) * v;
+      marked += symbols[slot][k].saturated;
+      coef |= symbols[slot][k].coef;
+      phi_previous = phi;
+      c_previous   = c;
+      x_previous   = x;
+      y_previous   = y;
+    end
+    if (su <= 0) code = 0;
+    else if (sv == 0) code = 255;
+    else begin
+      int ratio = 2 * log_code(su) - log_code(burst.length) - log_code(sv) - 32;
+      code = 40 + ((771 * ratio) >>> 11);
+      if (code < 0) code = 0;
+      if (code > 255) code = 255;
+    end
+    expected[slot].push_back(
+        $sformatf(
+        "C slot=%0d mod=%0d esn0=%0d marked=%0d coef=%0d", slot, burst.eight, code, marked, coef));
+  endtask
+
+  // Bursts whose marker was sent, by slot
+  burst_t sent[64][$];
+
+  // Decision latency from the on-time sample of symbol k + L
+  int cycle = 0;
+  int sample_cycle[64][$];
+  int opened[64];
+  int decided[64];
+  int max_latency = 0;
+
+  function automatic void note_decision(int slot, bit open);
+    int k;
+    if (open) begin
+      decided[slot] = sent[slot][opened[slot]].start;
+      opened[slot]++;
+    end else begin
+      decided[slot]++;
+    end
+    k = decided[slot] + int'(half_window);
+    if (k < sample_cycle[slot].size() && cycle - sample_cycle[slot][k] > max_latency)
+      max_latency = cycle - sample_cycle[slot][k];
+  endfunction
+
+  // Capture the output stream
+  always @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (rst_n && m_valid[lane]) begin
+        automatic int slot = m_slot[lane];
+        automatic int eight = (m_mod[lane] == BMCD_MOD_8PSK);
+        if (m_kind[lane] == 2'd0 || m_kind[lane] == 2'd1) note_decision(slot, m_kind[lane] == 2'd1);
+        case (m_kind[lane])
+          2'd0:
+          observed[slot].push_back(symbol_text(
+                                   slot,
+                                   $signed(
+                                       m_current[lane][15:0]
+                                   ),
+                                   $signed(
+                                       m_current[lane][31:16]
+                                   ),
+                                   $signed(
+                                       m_previous[lane][15:0]
+                                   ),
+                                   $signed(
+                                       m_previous[lane][31:16]
+                                   ),
+                                   m_decision[lane],
+                                   m_last[lane],
+                                   eight
+                                   ));
+          2'd1:
+          observed[slot].push_back($sformatf("O slot=%0d mod=%0d desc=%h", slot, eight, m_desc[lane]
+                                   ));
+          2'd2:
+          observed[slot].push_back($sformatf(
+                                   "C slot=%0d mod=%0d esn0=%0d marked=%0d coef=%0d",
+                                   slot,
+                                   eight,
+                                   m_esn0[lane],
+                                   m_marked[lane],
+                                   m_coef[lane]
+                                   ));
+          default: erase_observed++;
+        endcase
+      end
+    end
+  end
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > 3_000_000) $fatal(1, "watchdog expired at cycle %0d", cycle);
+  end
+
+  function automatic logic [BMCD_DESC_W-1:0] make_desc(int slot, int length, bit eight,
+                                                       int start_tick, bit erase);
+    logic [BMCD_DESC_W-1:0] desc = '0;
+    desc[BMCD_DESC_TYPE_LSB+:BMCD_TYPE_W] = BMCD_TYPE_DATA;
+    desc[BMCD_DESC_MOD_LSB+:BMCD_MOD_W] = eight ? BMCD_MOD_8PSK : BMCD_MOD_QPSK;
+    desc[BMCD_DESC_LEN_LSB+:BMCD_LEN_W] = length[8:0];
+    desc[BMCD_DESC_TERMINAL_LSB+:BMCD_TERMINAL_W] = $urandom_range(0, 4095);
+    desc[BMCD_DESC_SLOT_LSB+:BMCD_SLOT_W] = slot[5:0];
+    desc[BMCD_DESC_TS_LSB+:BMCD_TS_W] = $urandom_range(0, 31);
+    desc[BMCD_DESC_START_LSB+:BMCD_TICK_W] = start_tick[17:0];
+    if (erase) desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_PLAN_ERROR] = 1'b1;
+    return desc;
+  endfunction
+
+  function automatic int gaussian(int sigma);
+    int sum = 0;
+    for (int i = 0; i < 12; i++) sum += $urandom_range(0, 4095);
+    return ((sum - 6 * 4096) * sigma) / 4096;
+  endfunction
+
+  initial begin
+    int half;
+    int blocks;
+    int noise;
+    int next_start[64];
+    int burst_index[64];
+    real phase[64];
+    int lane_slots[LANES][SLOTS_PER_LANE];
+
+    if (!$value$plusargs("half=%d", half)) half = 8;
+    if (!$value$plusargs("blocks=%d", blocks)) blocks = 200;
+    if (!$value$plusargs("noise=%d", noise)) noise = 600;
+    half_window = half[4:0];
+    $display("INFO half window %0d, %0d blocks, noise %0d", half, blocks, noise);
+
+    for (int lane = 0; lane < LANES; lane++) begin
+      s_valid[lane]  = 0;
+      s_marker[lane] = 0;
+      for (int k = 0; k < SLOTS_PER_LANE; k++) lane_slots[lane][k] = lane * 32 + 3 * k + 1;
+    end
+
+    // Plan the bursts of every slot
+    for (int slot = 0; slot < 64; slot++) begin
+      automatic int position = $urandom_range(2, 10);
+      phase[slot] = $urandom_range(0, 6283) / 1000.0;
+      burst_index[slot] = 0;
+      while (position < blocks * 4 - 300) begin
+        burst_t burst;
+        int spacing;
+        burst.start  = position;
+        burst.length = ($urandom_range(0, 9) == 0) ? $urandom_range(1, 3) : $urandom_range(4, 80);
+        burst.eight  = $urandom_range(0, 1);
+        burst.desc   = make_desc(slot, burst.length, burst.eight, 2 * burst.start, 1'b0);
+        bursts[slot].push_back(burst);
+        spacing = burst.length + $urandom_range(0, 12);
+        if (spacing < 12) spacing = 12;
+        if (spacing < half) spacing = half;
+        position += spacing;
+      end
+    end
+
+    repeat (5) @(posedge clk);
+    rst_n = 1;
+    @(posedge clk);
+
+    // Send blocks of 8 samples, 4 symbols, per slot
+    for (int block = 0; block < blocks; block++) begin
+      if (block % 50 == 0) $display("INFO block %0d of %0d", block, blocks);
+      for (int beat = 0; beat < PERIOD; beat++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          automatic int k = beat / 10;
+          automatic int offset = beat % 10;
+          s_valid[lane]  = 0;
+          s_marker[lane] = 0;
+          if (k < SLOTS_PER_LANE) begin
+            automatic int slot = lane_slots[lane][k];
+            if (offset == 0 && burst_index[slot] < bursts[slot].size() &&
+                bursts[slot][burst_index[slot]].start <= block * 4 + 8) begin
+              automatic burst_t burst = bursts[slot][burst_index[slot]];
+              s_valid[lane] = 1;
+              s_marker[lane] = 1;
+              s_slot[lane] = slot[5:0];
+              s_tag[lane] = {8'd0, 18'(2 * burst.start)};
+              s_desc[lane] = burst.desc;
+              burst_index[slot]++;
+              if ($urandom_range(0, 15) == 0) begin
+                s_desc[lane] = make_desc(slot, 5, 1'b0, 0, 1'b1);
+                erase_expected++;
+              end else begin
+                model_pending(slot, burst);
+              end
+            end else if (offset >= 1 && offset <= 8) begin
+              automatic int tick = block * 8 + offset - 1;
+              automatic bit on_time = (tick % 2 == 0);
+              s_valid[lane] = 1;
+              s_slot[lane] = slot[5:0];
+              s_tag[lane] = {8'd0, 18'(tick)};
+              s_on_time[lane] = on_time;
+              s_saturated[lane] = ($urandom_range(0, 19) == 0);
+              s_coef[lane] = ($urandom_range(0, 199) == 0);
+              s_desc[lane] = '0;
+              if (on_time) begin
+                automatic int points = 8;
+                automatic int point = $urandom_range(0, points - 1);
+                automatic real angle = phase[slot] + 2.0 * 3.14159265358979 * point / points;
+                symbol_t symbol;
+                phase[slot] += 0.004;
+                symbol.i = round_real(6000.0 * $cos(angle)) + gaussian(noise);
+                symbol.q = round_real(6000.0 * $sin(angle)) + gaussian(noise);
+                symbol.saturated = s_saturated[lane];
+                symbol.coef = s_coef[lane];
+                symbols[slot].push_back(symbol);
+                sample_cycle[slot].push_back(cycle);
+                s_data[lane] = {16'(symbol.q), 16'(symbol.i)};
+              end else begin
+                s_data[lane] = {16'(gaussian(noise)), 16'(gaussian(noise))};
+              end
+            end
+          end
+        end
+        @(posedge clk);
+      end
+    end
+    for (int lane = 0; lane < LANES; lane++) s_valid[lane] = 0;
+    repeat (200) @(posedge clk);
+    check_results(half);
+  end
+
+  function automatic void model_pending(int slot, burst_t burst);
+    sent[slot].push_back(burst);
+  endfunction
+
+  task automatic check_results(int half);
+    int errors = 0;
+    int checked_bursts = 0;
+    int checked_beats = 0;
+    for (int slot = 0; slot < 64; slot++) begin
+      foreach (sent[slot][b]) begin
+        burst_t burst = sent[slot][b];
+        if (burst.start + burst.length - 1 + half < symbols[slot].size()) begin
+          model_burst(slot, burst, half);
+          checked_bursts++;
+        end
+      end
+      for (int i = 0; i < expected[slot].size(); i++) begin
+        if (i >= observed[slot].size()) begin
+          $display("ERROR slot %0d missing beat %0d: %s", slot, i, expected[slot][i]);
+          errors++;
+          break;
+        end
+        if (observed[slot][i] != expected[slot][i]) begin
+          if (errors < 10) begin
+            $display("ERROR slot %0d beat %0d", slot, i);
+            $display("   expected %s", expected[slot][i]);
+            $display("   observed %s", observed[slot][i]);
+          end
+          errors++;
+        end
+        checked_beats++;
+      end
+      if (observed[slot].size() > expected[slot].size() + 1 + 2 * half) begin
+        $display("ERROR slot %0d has %0d extra beats", slot,
+                 observed[slot].size() - expected[slot].size());
+        errors++;
+      end
+    end
+    if (erase_observed != erase_expected) begin
+      $display("ERROR %0d erase beats, expected %0d", erase_observed, erase_expected);
+      errors++;
+    end
+    $display("MEASURE bursts_checked %0d", checked_bursts);
+    $display("MEASURE beats_checked %0d", checked_beats);
+    $display("MEASURE max_decision_latency %0d cycles", max_latency);
+    if (max_latency > 64) $fatal(1, "a decision left %0d cycles after symbol k + L", max_latency);
+    $display("MEASURE erase_beats %0d", erase_observed);
+    $display("MEASURE stat_bursts %0d stat_erased %0d stat_missed %0d", stat_bursts, stat_erased,
+             stat_missed);
+    if (checked_bursts == 0) $fatal(1, "no burst was checked");
+    if (stat_missed != 0) $fatal(1, "missed counter is %0d", stat_missed);
+    if (stat_erased != erase_expected) $fatal(1, "erased counter is %0d", stat_erased);
+    if (errors != 0) $fatal(1, "%0d mismatches", errors);
+    $display("TEST PASSED");
+    $finish;
+  endtask
+
+endmodule

@@ -1,0 +1,302 @@
+// Soft-burst buffer and output
+
+module bmcd_soft_out (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         record_push0,
+    input  wire [135:0] record_data0,
+    input  wire         record_push1,
+    input  wire [135:0] record_data1,
+    input  wire         word_push0,
+    input  wire [ 12:0] word_address0,
+    input  wire [ 63:0] word_data0,
+    input  wire         word_push1,
+    input  wire [ 12:0] word_address1,
+    input  wire [ 63:0] word_data1,
+    output wire         m_soft_tvalid,
+    input  wire         m_soft_tready,
+    output wire [ 63:0] m_soft_tdata,
+    output wire         m_soft_tlast,
+    output reg          release_valid,
+    output reg  [  5:0] release_slot,
+    output reg  [  7:0] release_pointer,
+    output reg          record_done
+);
+
+  localparam integer RECORD_W = 136;
+  localparam integer QUEUE_DEPTH = 256;
+  localparam integer WORD_W = 13 + 64;
+  localparam integer OUT_W = 1 + 1 + 6 + 8 + 64;
+
+  // Stage records into the queue
+  wire [RECORD_W-1:0] stage_head;
+  wire                stage_empty;
+  wire                stage_pop = ~stage_empty;
+  reg  [         7:0] queue_write_reg;
+  reg  [         7:0] queue_read_reg;
+  reg  [         8:0] queue_count_reg;
+  wire                queue_pop;
+  wire [RECORD_W-1:0] queue_read;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [         3:0] stage_count;
+  wire                stage_overrun;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bmcd_fifo2 #(
+      .WIDTH(RECORD_W),
+      .DEPTH(8)
+  ) stage_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push0     (record_push0),
+      .push0_data(record_data0),
+      .push1     (record_push1),
+      .push1_data(record_data1),
+      .pop       (stage_pop),
+      .head      (stage_head),
+      .empty     (stage_empty),
+      .count     (stage_count),
+      .overrun   (stage_overrun)
+  );
+
+  bmcd_ram_1r1w #(
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH(RECORD_W)
+  ) queue_ram (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .read_enable  (queue_pop),
+      .read_address (queue_read_reg),
+      .read_data    (queue_read),
+      .write_enable (stage_pop),
+      .write_address(queue_write_reg),
+      .write_data   (stage_head)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queue_write_reg <= 8'd0;
+      queue_read_reg  <= 8'd0;
+      queue_count_reg <= 9'd0;
+    end else begin
+      queue_write_reg <= queue_write_reg + {7'd0, stage_pop};
+      queue_read_reg  <= queue_read_reg + {7'd0, queue_pop};
+      queue_count_reg <= queue_count_reg + {8'd0, stage_pop} - {8'd0, queue_pop};
+    end
+  end
+
+  // Words waiting for a free bank
+  wire [WORD_W-1:0] write_head;
+  wire              write_empty;
+  wire [       3:0] write_count;
+  wire              drain_wanted;
+  wire              drain_read;
+  wire [      12:0] drain_address;
+  wire              write_bank = write_head[64];
+  wire              bank_conflict = drain_wanted & (drain_address[0] == write_bank);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire              write_overrun;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A read wins a bank unless the write queue is half full. Both lanes can
+  // write faster than every other cycle for a while when all slots close
+  // together, and a read that always won would let the queue overflow.
+  wire              write_urgent = (write_count >= 4'd4);
+  wire              write_go = ~write_empty & (~bank_conflict | write_urgent);
+
+  assign drain_read = drain_wanted & ~(write_go & (drain_address[0] == write_bank));
+
+  bmcd_fifo2 #(
+      .WIDTH(WORD_W),
+      .DEPTH(8)
+  ) write_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push0     (word_push0),
+      .push0_data({word_address0, word_data0}),
+      .push1     (word_push1),
+      .push1_data({word_address1, word_data1}),
+      .pop       (write_go),
+      .head      (write_head),
+      .empty     (write_empty),
+      .count     (write_count),
+      .overrun   (write_overrun)
+  );
+
+  // LLR buffer, even words of a slot in bank 0
+  wire [63:0] bank_read[0:1];
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+      wire bank_read_now = drain_read & (drain_address[0] == bank);
+      wire bank_write_now = write_go & (write_bank == bank);
+
+      bmcd_ram_sp #(
+          .DEPTH(4096),
+          .WIDTH(64)
+      ) buffer_ram (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .enable    (bank_read_now | bank_write_now),
+          .write     (bank_write_now),
+          .address   (bank_read_now ? drain_address[12:1] : write_head[76:65]),
+          .write_data(write_head[63:0]),
+          .read_data (bank_read[bank])
+      );
+    end
+  endgenerate
+
+  // Drain records to the output
+  localparam [2:0] DR_IDLE = 3'd0;
+  localparam [2:0] DR_WAIT = 3'd1;
+  localparam [2:0] DR_TAKE = 3'd2;
+  localparam [2:0] DR_HEAD0 = 3'd3;
+  localparam [2:0] DR_HEAD1 = 3'd4;
+  localparam [2:0] DR_FLUSH = 3'd5;
+  localparam [2:0] DR_WORDS = 3'd6;
+
+  reg [2:0] drain_state_reg;
+  reg [RECORD_W-1:0] record_reg;
+  reg [6:0] word_index_reg;
+  reg [1:0] pipe_valid_reg;
+  reg [1:0] pipe_last_reg;
+  reg [1:0] pipe_bank_reg;
+  reg [5:0] pipe_slot_reg[0:1];
+  reg [7:0] pipe_pointer_reg[0:1];
+  wire [3:0] out_count;
+  wire out_empty;
+  reg out_push;
+  reg [OUT_W-1:0] out_data;
+  wire [OUT_W-1:0] out_head;
+  wire [9:0] record_llrs = record_reg[64+27:64+18];
+  wire [6:0] record_words = record_llrs[9:3] + {6'd0, record_llrs[2:0] != 3'd0};
+  wire [5:0] record_slot = record_reg[5:0];
+  wire [7:0] record_start = record_reg[135:128];
+  wire [7:0] word_pointer = record_start + {1'b0, word_index_reg};
+  wire [3:0] out_pending = out_count + {3'd0, pipe_valid_reg[0]} + {3'd0, pipe_valid_reg[1]};
+  wire last_word = (word_index_reg + 7'd1 == record_words);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire out_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign queue_pop = (drain_state_reg == DR_IDLE) & (queue_count_reg != 9'd0) & (out_pending < 4'd5);
+  assign drain_wanted = (drain_state_reg == DR_WORDS) & (out_pending < 4'd6);
+  assign drain_address = {record_slot, word_pointer[6:0]};
+
+  // Words reach the buffer after their record enters the queue, so a record
+  // waits before its first read until the write queue has emptied once.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain_state_reg <= DR_IDLE;
+      word_index_reg  <= 7'd0;
+      pipe_valid_reg  <= 2'd0;
+      pipe_last_reg   <= 2'd0;
+    end else begin
+      pipe_valid_reg <= {pipe_valid_reg[0], drain_read};
+      pipe_last_reg  <= {pipe_last_reg[0], drain_read & last_word};
+      case (drain_state_reg)
+        DR_IDLE: begin
+          if (queue_pop) begin
+            drain_state_reg <= DR_WAIT;
+          end
+        end
+        DR_WAIT:  drain_state_reg <= DR_TAKE;
+        DR_TAKE:  drain_state_reg <= DR_HEAD0;
+        DR_HEAD0: drain_state_reg <= DR_HEAD1;
+        DR_HEAD1: begin
+          word_index_reg <= 7'd0;
+          if (record_words == 7'd0) begin
+            drain_state_reg <= DR_IDLE;
+          end else if (write_empty) begin
+            drain_state_reg <= DR_WORDS;
+          end else begin
+            drain_state_reg <= DR_FLUSH;
+          end
+        end
+        DR_FLUSH: begin
+          if (write_empty) begin
+            drain_state_reg <= DR_WORDS;
+          end
+        end
+        default: begin
+          if (drain_read) begin
+            word_index_reg <= word_index_reg + 7'd1;
+            if (last_word) begin
+              drain_state_reg <= DR_IDLE;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    pipe_bank_reg       <= {pipe_bank_reg[0], drain_address[0]};
+    pipe_slot_reg[0]    <= record_slot;
+    pipe_slot_reg[1]    <= pipe_slot_reg[0];
+    pipe_pointer_reg[0] <= word_pointer + 8'd1;
+    pipe_pointer_reg[1] <= pipe_pointer_reg[0];
+    if (drain_state_reg == DR_TAKE) begin
+      record_reg <= queue_read;
+    end
+  end
+
+  always @(*) begin
+    out_push = 1'b0;
+    out_data = {OUT_W{1'b0}};
+    if (pipe_valid_reg[1]) begin
+      out_push = 1'b1;
+      out_data = {
+        pipe_last_reg[1], 1'b1, pipe_slot_reg[1], pipe_pointer_reg[1], bank_read[pipe_bank_reg[1]]
+      };
+    end else if (drain_state_reg == DR_HEAD0) begin
+      out_push = 1'b1;
+      out_data = {2'b00, 14'd0, record_reg[63:0]};
+    end else if (drain_state_reg == DR_HEAD1) begin
+      out_push = 1'b1;
+      out_data = {record_words == 7'd0, 1'b0, 14'd0, record_reg[127:64]};
+    end
+  end
+
+  bmcd_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(8)
+  ) out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (out_push),
+      .push_data(out_data),
+      .pop      (m_soft_tready),
+      .head     (out_head),
+      .empty    (out_empty),
+      .full     (out_full),
+      .count    (out_count)
+  );
+
+  // No transfer is offered while in reset
+  assign m_soft_tvalid = rst_n & ~out_empty;
+  assign m_soft_tdata  = out_head[63:0];
+  assign m_soft_tlast  = out_head[OUT_W-1];
+
+  // Release words and records as they leave
+  wire transfer = m_soft_tvalid & m_soft_tready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      release_valid <= 1'b0;
+      record_done   <= 1'b0;
+    end else begin
+      release_valid <= transfer & out_head[OUT_W-2];
+      record_done   <= transfer & out_head[OUT_W-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (transfer) begin
+      release_slot    <= out_head[64+8+:6];
+      release_pointer <= out_head[64+:8];
+    end
+  end
+
+endmodule

@@ -1,0 +1,525 @@
+// Viterbi-and-Viterbi window and sums
+
+module bmcd_vv_front #(
+    parameter integer LANE_BIT = 5,
+    parameter integer DESC_W   = 68
+) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire       [       4:0] cfg_half_window,
+    input  wire                    s_valid,
+    input  wire       [       5:0] s_slot,
+    input  wire       [      25:0] s_tag,
+    input  wire       [      11:0] s_angle,
+    input  wire       [      14:0] s_magnitude,
+    input  wire                    s_saturated,
+    input  wire                    s_coef_error,
+    input  wire                    marker_valid,
+    input  wire       [       5:0] marker_slot,
+    input  wire       [DESC_W-1:0] marker_desc,
+    output reg                     m_valid,
+    output reg        [       5:0] m_slot,
+    output reg        [      11:0] m_angle,
+    output reg        [      14:0] m_magnitude,
+    output reg                     m_eight,
+    output reg                     m_first,
+    output reg                     m_last,
+    output reg                     m_saturated,
+    output reg                     m_coef_error,
+    output reg signed [      16:0] m_sum_x,
+    output reg signed [      16:0] m_sum_y,
+    output reg                     m_open_valid,
+    output reg        [DESC_W-1:0] m_open_desc,
+    output reg                     started,
+    output reg                     missed,
+    output wire                    overrun
+);
+
+  `include "bmcd_defs.vh"
+
+  // Descriptor width must match the shared definitions
+  generate
+    if (DESC_W != BMCD_DESC_W) begin : g_bad_desc_w
+      bmcd_desc_width_mismatch mismatch ();
+    end
+  endgenerate
+
+  localparam integer MAX_HALF = 16;
+  localparam integer WINDOW = 2 * MAX_HALF + 1;
+  localparam integer SUM_W = 17;
+  localparam integer FIFO_W = 6 + BMCD_TAG_W + 12 + 15 + 2;
+  localparam integer FIFO_DEPTH = 32;
+
+  // Window entry fields
+  localparam integer ENTRY_W = 35;
+  localparam integer E_ANGLE = 0;
+  localparam integer E_MAGNITUDE = 12;
+  localparam integer E_DATA = 27;
+  localparam integer E_FIRST = 28;
+  localparam integer E_LAST = 29;
+  localparam integer E_ID = 30;
+  localparam integer E_EIGHT = 32;
+  localparam integer E_SATURATED = 33;
+  localparam integer E_COEF = 34;
+
+  // Context word fields
+  localparam integer WINDOW_W = WINDOW * ENTRY_W;
+  localparam integer C_DECIDE_X = WINDOW_W;
+  localparam integer C_DECIDE_Y = C_DECIDE_X + SUM_W;
+  localparam integer C_ARRIVE_X = C_DECIDE_Y + SUM_W;
+  localparam integer C_ARRIVE_Y = C_ARRIVE_X + SUM_W;
+  localparam integer C_ID = C_ARRIVE_Y + SUM_W;
+  localparam integer C_PENDING_VALID = C_ID + 2;
+  localparam integer C_PENDING_DESC = C_PENDING_VALID + 1;
+  localparam integer C_REMAINING = C_PENDING_DESC + BMCD_DESC_W;
+  localparam integer C_ARRIVE_EIGHT = C_REMAINING + BMCD_LEN_W;
+  localparam integer C_ARRIVE_DESC = C_ARRIVE_EIGHT + 1;
+  localparam integer CONTEXT_W = C_ARRIVE_DESC + BMCD_DESC_W;
+
+  localparam [1:0] ST_RUN = 2'd0;
+  localparam [1:0] ST_WAIT = 2'd1;
+  localparam [1:0] ST_LOAD = 2'd2;
+
+  // Slot number within the lane
+  function [4:0] slot_index;
+    input [5:0] slot;
+    integer bit_number;
+    integer out_bit;
+    begin
+      slot_index = 5'd0;
+      out_bit = 0;
+      for (bit_number = 0; bit_number < 6; bit_number = bit_number + 1) begin
+        if (bit_number != LANE_BIT) begin
+          slot_index[out_bit] = slot[bit_number];
+          out_bit = out_bit + 1;
+        end
+      end
+    end
+  endfunction
+
+  // M-th power vectors
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [7:0] power_index;
+    input [9:0] angle;
+    input eight;
+    reg [11:0] multiple;
+    reg [11:0] rounded;
+    begin
+      multiple = eight ? {angle[8:0], 3'b000} : {angle[9:0], 2'b00};
+      rounded = multiple + 12'd8;
+      power_index = rounded[11:4];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Symbol queue
+  wire [FIFO_W-1:0] fifo_head;
+  wire              fifo_empty;
+  wire              fifo_full;
+  wire              pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [       5:0] fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bmcd_fifo #(
+      .WIDTH(FIFO_W),
+      .DEPTH(FIFO_DEPTH)
+  ) symbol_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (s_valid),
+      .push_data({s_coef_error, s_saturated, s_magnitude, s_angle, s_tag, s_slot}),
+      .pop      (pop),
+      .head     (fifo_head),
+      .empty    (fifo_empty),
+      .full     (fifo_full),
+      .count    (fifo_count)
+  );
+
+  assign overrun = s_valid & fifo_full;
+
+  // Head register with both power vectors
+  // The table lookups sit here, ahead of the step, to keep them out of the
+  // running-sum loop.
+  reg                      head_valid_reg;
+  reg         [FIFO_W-1:0] head_reg;
+  reg signed  [      10:0] head_cos4_reg;
+  reg signed  [      10:0] head_sin4_reg;
+  reg signed  [      10:0] head_cos8_reg;
+  reg signed  [      10:0] head_sin8_reg;
+  wire                     step;
+  wire signed [      10:0] fifo_cos4;
+  wire signed [      10:0] fifo_sin4;
+  wire signed [      10:0] fifo_cos8;
+  wire signed [      10:0] fifo_sin8;
+  wire        [       9:0] fifo_angle = fifo_head[6+BMCD_TAG_W+:10];
+
+  assign pop = ~fifo_empty & (~head_valid_reg | step);
+
+  bmcd_vv_power_table quad_table (
+      .index (power_index(fifo_angle[9:0], 1'b0)),
+      .cosine(fifo_cos4),
+      .sine  (fifo_sin4)
+  );
+
+  bmcd_vv_power_table eight_table (
+      .index (power_index(fifo_angle[9:0], 1'b1)),
+      .cosine(fifo_cos8),
+      .sine  (fifo_sin8)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid_reg <= 1'b0;
+    end else if (pop) begin
+      head_valid_reg <= 1'b1;
+    end else if (step) begin
+      head_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop) begin
+      head_reg      <= fifo_head;
+      head_cos4_reg <= fifo_cos4;
+      head_sin4_reg <= fifo_sin4;
+      head_cos8_reg <= fifo_cos8;
+      head_sin8_reg <= fifo_sin8;
+    end
+  end
+
+  wire       [            5:0] head_slot = head_reg[5:0];
+  wire       [ BMCD_TAG_W-1:0] head_tag = head_reg[6+:BMCD_TAG_W];
+  wire       [           11:0] head_angle = head_reg[6+BMCD_TAG_W+:12];
+  wire       [           14:0] head_magnitude = head_reg[18+BMCD_TAG_W+:15];
+  wire                         head_saturated = head_reg[33+BMCD_TAG_W];
+  wire                         head_coef = head_reg[34+BMCD_TAG_W];
+  wire       [            4:0] head_index = slot_index(head_slot);
+
+  // Active context
+  reg        [            1:0] state_reg;
+  reg                          active_reg;
+  reg        [            5:0] active_slot_reg;
+  reg        [   WINDOW_W-1:0] window_reg;
+  reg signed [      SUM_W-1:0] decide_x_reg;
+  reg signed [      SUM_W-1:0] decide_y_reg;
+  reg signed [      SUM_W-1:0] arrive_x_reg;
+  reg signed [      SUM_W-1:0] arrive_y_reg;
+  reg        [            1:0] id_reg;
+  reg                          pending_valid_reg;
+  reg        [BMCD_DESC_W-1:0] pending_desc_reg;
+  reg        [ BMCD_LEN_W-1:0] remaining_reg;
+  reg                          arrive_eight_reg;
+  reg        [BMCD_DESC_W-1:0] arrive_desc_reg;
+
+  reg        [           31:0] context_valid_reg;
+  reg        [           31:0] holding_valid_reg;
+  reg                          load_valid_reg;
+  reg                          holding_taken_reg;
+
+  wire                         run_state = (state_reg == ST_RUN);
+  wire                         head_ready = run_state & head_valid_reg;
+  wire                         same_slot = active_reg & (head_slot == active_slot_reg);
+  assign step = head_ready & same_slot;
+  wire write_back = head_ready & active_reg & ~same_slot;
+  wire read_issue = head_ready & ~active_reg;
+
+  // Context memory
+  wire [CONTEXT_W-1:0] context_write = {
+    arrive_desc_reg,
+    arrive_eight_reg,
+    remaining_reg,
+    pending_desc_reg,
+    pending_valid_reg,
+    id_reg,
+    arrive_y_reg,
+    arrive_x_reg,
+    decide_y_reg,
+    decide_x_reg,
+    window_reg
+  };
+  wire [CONTEXT_W-1:0] context_read;
+
+  bmcd_ram_sp #(
+      .DEPTH(32),
+      .WIDTH(CONTEXT_W)
+  ) context_ram (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (write_back | read_issue),
+      .write     (write_back),
+      .address   (write_back ? slot_index(active_slot_reg) : head_index),
+      .write_data(context_write),
+      .read_data (context_read)
+  );
+
+  // Markers waiting for their slot
+  wire [BMCD_DESC_W-1:0] holding_read;
+  wire [            4:0] marker_index = slot_index(marker_slot);
+
+  bmcd_ram_1r1w #(
+      .DEPTH(32),
+      .WIDTH(BMCD_DESC_W)
+  ) holding_ram (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .read_enable  (read_issue),
+      .read_address (head_index),
+      .read_data    (holding_read),
+      .write_enable (marker_valid),
+      .write_address(marker_index),
+      .write_data   (marker_desc)
+  );
+
+  // Half window
+  wire [4:0] half = (cfg_half_window > MAX_HALF[4:0]) ? MAX_HALF[4:0] : cfg_half_window;
+
+  // Classify the arriving symbol
+  wire [BMCD_TICK_W-1:0] pending_start = pending_desc_reg[BMCD_DESC_START_LSB+:BMCD_TICK_W];
+  wire [BMCD_FRAME_W-1:0] pending_frame = pending_desc_reg[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W];
+  wire [BMCD_LEN_W-1:0] pending_length = pending_desc_reg[BMCD_DESC_LEN_LSB+:BMCD_LEN_W];
+  wire pending_eight = (pending_desc_reg[BMCD_DESC_MOD_LSB+:BMCD_MOD_W] == BMCD_MOD_8PSK);
+  wire starts = pending_valid_reg & (head_tag == {pending_frame, pending_start});
+  wire continues = ~starts & (remaining_reg != {BMCD_LEN_W{1'b0}});
+  wire [1:0] new_id = starts ? id_reg + 2'd1 : id_reg;
+
+  reg [ENTRY_W-1:0] entry_new;
+  always @(*) begin
+    entry_new = {ENTRY_W{1'b0}};
+    entry_new[E_ANGLE+:12] = head_angle;
+    entry_new[E_MAGNITUDE+:15] = head_magnitude;
+    entry_new[E_DATA] = starts | continues;
+    entry_new[E_FIRST] = starts;
+    entry_new[E_LAST] = starts ? (pending_length == 9'd1) : (remaining_reg == 9'd1);
+    entry_new[E_ID+:2] = new_id;
+    entry_new[E_EIGHT] = starts ? pending_eight : arrive_eight_reg;
+    entry_new[E_SATURATED] = head_saturated;
+    entry_new[E_COEF] = head_coef;
+    if (!(starts | continues)) begin
+      entry_new[E_LAST]  = 1'b0;
+      entry_new[E_EIGHT] = 1'b0;
+    end
+  end
+
+  // Pick the decided and the leaving symbols
+  wire [ENTRY_W-1:0] window_entry[0:WINDOW-1];
+  genvar position;
+  generate
+    for (position = 0; position < WINDOW; position = position + 1) begin : g_entry
+      assign window_entry[position] = window_reg[position*ENTRY_W+:ENTRY_W];
+    end
+  endgenerate
+
+  wire [5:0] decide_position = {1'b0, half} - 6'd1;
+  wire [5:0] leave_position = {half, 1'b0};
+  wire [ENTRY_W-1:0] entry_decide = (half == 5'd0) ? entry_new : window_entry[decide_position];
+  wire [ENTRY_W-1:0] entry_leave = window_entry[leave_position];
+
+  // Vector of the arriving symbol
+  wire signed [10:0] new_cos = entry_new[E_EIGHT] ? head_cos8_reg : head_cos4_reg;
+  wire signed [10:0] new_sin = entry_new[E_EIGHT] ? head_sin8_reg : head_sin4_reg;
+
+  // Vector of the symbol that leaves at the next step
+  // It is looked up one step ahead, from the entry that the shift will move
+  // to the leave position, or from the window as it is loaded.
+  wire [ENTRY_W-1:0] loaded_entry[0:WINDOW-1];
+  generate
+    for (position = 0; position < WINDOW; position = position + 1) begin : g_loaded
+      assign loaded_entry[position] = context_read[position*ENTRY_W+:ENTRY_W];
+    end
+  endgenerate
+
+  wire [5:0] before_leave = leave_position - 6'd1;
+  wire [ENTRY_W-1:0] leave_source = (state_reg == ST_LOAD) ? loaded_entry[leave_position]
+      : window_entry[before_leave];
+  wire signed [10:0] source_cos;
+  wire signed [10:0] source_sin;
+  reg signed [10:0] leave_cos_reg;
+  reg signed [10:0] leave_sin_reg;
+
+  bmcd_vv_power_table leave_table (
+      .index (power_index(leave_source[E_ANGLE+:10], leave_source[E_EIGHT])),
+      .cosine(source_cos),
+      .sine  (source_sin)
+  );
+
+  always @(posedge clk) begin
+    if (state_reg == ST_LOAD || (step && half != 5'd0)) begin
+      leave_cos_reg <= source_cos;
+      leave_sin_reg <= source_sin;
+    end else if (step) begin
+      leave_cos_reg <= new_cos;
+      leave_sin_reg <= new_sin;
+    end
+  end
+
+  // Update the running sums
+  wire decide_data = entry_decide[E_DATA];
+  wire decide_first = decide_data & entry_decide[E_FIRST];
+  wire add_decide = entry_new[E_DATA] & decide_data & (entry_new[E_ID+:2] == entry_decide[E_ID+:2]);
+  wire add_arrive = entry_new[E_DATA] & ~add_decide;
+  wire remove_decide = entry_leave[E_DATA] & decide_data & (entry_leave[E_ID+:2] == entry_decide[E_ID+:2]);
+
+  wire signed [SUM_W-1:0] base_decide_x = decide_first ? arrive_x_reg : decide_x_reg;
+  wire signed [SUM_W-1:0] base_decide_y = decide_first ? arrive_y_reg : decide_y_reg;
+  wire signed [SUM_W-1:0] base_arrive_x = decide_first ? {SUM_W{1'b0}} : arrive_x_reg;
+  wire signed [SUM_W-1:0] base_arrive_y = decide_first ? {SUM_W{1'b0}} : arrive_y_reg;
+  wire signed [SUM_W-1:0] new_x = {{(SUM_W - 11) {new_cos[10]}}, new_cos};
+  wire signed [SUM_W-1:0] new_y = {{(SUM_W - 11) {new_sin[10]}}, new_sin};
+  wire signed [SUM_W-1:0] leave_x = {{(SUM_W - 11) {leave_cos_reg[10]}}, leave_cos_reg};
+  wire signed [SUM_W-1:0] leave_y = {{(SUM_W - 11) {leave_sin_reg[10]}}, leave_sin_reg};
+  wire signed [SUM_W-1:0] decide_x_next = base_decide_x + (add_decide ? new_x : {SUM_W{1'b0}})
+      - (remove_decide ? leave_x : {SUM_W{1'b0}});
+  wire signed [SUM_W-1:0] decide_y_next = base_decide_y + (add_decide ? new_y : {SUM_W{1'b0}})
+      - (remove_decide ? leave_y : {SUM_W{1'b0}});
+  wire signed [SUM_W-1:0] arrive_x_next = base_arrive_x + (add_arrive ? new_x : {SUM_W{1'b0}});
+  wire signed [SUM_W-1:0] arrive_y_next = base_arrive_y + (add_arrive ? new_y : {SUM_W{1'b0}});
+
+  // Descriptor of a burst whose first decision this is
+  wire [BMCD_DESC_W-1:0] open_desc = (half == 5'd0) ? pending_desc_reg : arrive_desc_reg;
+
+  // Sequence the context
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg         <= ST_RUN;
+      active_reg        <= 1'b0;
+      active_slot_reg   <= 6'd0;
+      context_valid_reg <= 32'd0;
+      load_valid_reg    <= 1'b0;
+      holding_taken_reg <= 1'b0;
+    end else begin
+      case (state_reg)
+        ST_RUN: begin
+          if (write_back) begin
+            active_reg <= 1'b0;
+            context_valid_reg[slot_index(active_slot_reg)] <= 1'b1;
+          end else if (read_issue) begin
+            state_reg         <= ST_WAIT;
+            load_valid_reg    <= context_valid_reg[head_index];
+            holding_taken_reg <= holding_valid_reg[head_index];
+          end
+        end
+        ST_WAIT: begin
+          state_reg <= ST_LOAD;
+        end
+        default: begin
+          state_reg       <= ST_RUN;
+          active_reg      <= 1'b1;
+          active_slot_reg <= head_slot;
+        end
+      endcase
+    end
+  end
+
+  // Markers set and loads clear the holding flags, and a marker wins
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      holding_valid_reg <= 32'd0;
+    end else begin
+      if (read_issue) begin
+        holding_valid_reg[head_index] <= 1'b0;
+      end
+      if (marker_valid) begin
+        holding_valid_reg[marker_index] <= 1'b1;
+      end
+    end
+  end
+
+  // Load or step the active context
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_valid_reg <= 1'b0;
+      remaining_reg     <= {BMCD_LEN_W{1'b0}};
+    end else if (state_reg == ST_LOAD) begin
+      if (holding_taken_reg) begin
+        pending_valid_reg <= 1'b1;
+      end else begin
+        pending_valid_reg <= load_valid_reg & context_read[C_PENDING_VALID];
+      end
+      remaining_reg <= load_valid_reg ? context_read[C_REMAINING+:BMCD_LEN_W] : {BMCD_LEN_W{1'b0}};
+    end else if (step) begin
+      if (starts) begin
+        pending_valid_reg <= 1'b0;
+        remaining_reg     <= pending_length - 9'd1;
+      end else if (continues) begin
+        remaining_reg <= remaining_reg - 9'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state_reg == ST_LOAD) begin
+      if (load_valid_reg) begin
+        window_reg       <= context_read[WINDOW_W-1:0];
+        decide_x_reg     <= context_read[C_DECIDE_X+:SUM_W];
+        decide_y_reg     <= context_read[C_DECIDE_Y+:SUM_W];
+        arrive_x_reg     <= context_read[C_ARRIVE_X+:SUM_W];
+        arrive_y_reg     <= context_read[C_ARRIVE_Y+:SUM_W];
+        id_reg           <= context_read[C_ID+:2];
+        arrive_eight_reg <= context_read[C_ARRIVE_EIGHT];
+        arrive_desc_reg  <= context_read[C_ARRIVE_DESC+:BMCD_DESC_W];
+      end else begin
+        window_reg       <= {WINDOW_W{1'b0}};
+        decide_x_reg     <= {SUM_W{1'b0}};
+        decide_y_reg     <= {SUM_W{1'b0}};
+        arrive_x_reg     <= {SUM_W{1'b0}};
+        arrive_y_reg     <= {SUM_W{1'b0}};
+        id_reg           <= 2'd0;
+        arrive_eight_reg <= 1'b0;
+        arrive_desc_reg  <= {BMCD_DESC_W{1'b0}};
+      end
+      if (holding_taken_reg) begin
+        pending_desc_reg <= holding_read;
+      end else if (load_valid_reg) begin
+        pending_desc_reg <= context_read[C_PENDING_DESC+:BMCD_DESC_W];
+      end else begin
+        pending_desc_reg <= {BMCD_DESC_W{1'b0}};
+      end
+    end else if (step) begin
+      window_reg   <= {window_reg[WINDOW_W-ENTRY_W-1:0], entry_new};
+      decide_x_reg <= decide_x_next;
+      decide_y_reg <= decide_y_next;
+      arrive_x_reg <= arrive_x_next;
+      arrive_y_reg <= arrive_y_next;
+      id_reg       <= new_id;
+      if (starts) begin
+        arrive_eight_reg <= pending_eight;
+        arrive_desc_reg  <= pending_desc_reg;
+      end
+    end
+  end
+
+  // Decision token
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_valid      <= 1'b0;
+      m_open_valid <= 1'b0;
+      started      <= 1'b0;
+      missed       <= 1'b0;
+    end else begin
+      m_valid <= step & decide_data;
+      m_open_valid <= step & decide_first;
+      started <= step & starts;
+      missed       <= (state_reg == ST_LOAD) & holding_taken_reg & load_valid_reg & context_read[C_PENDING_VALID];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (step & decide_data) begin
+      m_slot       <= head_slot;
+      m_angle      <= entry_decide[E_ANGLE+:12];
+      m_magnitude  <= entry_decide[E_MAGNITUDE+:15];
+      m_eight      <= entry_decide[E_EIGHT];
+      m_first      <= entry_decide[E_FIRST];
+      m_last       <= entry_decide[E_LAST];
+      m_saturated  <= entry_decide[E_SATURATED];
+      m_coef_error <= entry_decide[E_COEF];
+      m_sum_x      <= decide_x_next;
+      m_sum_y      <= decide_y_next;
+    end
+    if (step & decide_first) begin
+      m_open_desc <= open_desc;
+    end
+  end
+
+endmodule
