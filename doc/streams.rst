@@ -275,7 +275,7 @@ The ports below are fixed. Every unit also has ``clk`` and the synchronous activ
 
 A cycle with ``s_beam_tvalid`` low is taken as a zero sample and counted as a beam gap. A counter's clear pulse in the same cycle as an increment leaves the counter at 1, so the event of that cycle is kept. Counters stop at their maximum.
 
-``bmcd_pfb`` takes the shift state from the tick field of ``s_tick_tag`` and produces no tick before the first ``s_tick_last`` after reset. Each tick's 32 output cycles are consecutive. Its latency from ``s_tick_last`` to ``m_first`` is a constant of at most 80 cycles. ``bmcd_fft`` accepts ticks of 32 consecutive cycles at least 40 cycles apart, has a constant latency, and presents every bin of a tick exactly once with the tick's tag and flags.
+``bmcd_pfb`` takes the shift state from the tick field of ``s_tick_tag`` and produces no tick before the first ``s_tick_last`` after reset. Only cycles with ``s_valid`` high count as samples. A tick whose newest sample comes less than 32 samples after the previous tick's newest sample cannot be scheduled and is dropped, with no output. Each tick's 32 output cycles are consecutive. Its latency from ``s_tick_last`` to ``m_first`` is a constant of at most 80 cycles. ``bmcd_fft`` accepts ticks of 32 consecutive cycles at least 40 cycles apart, has a constant latency, and presents every bin of a tick exactly once with the tick's tag and flags. A tick starts with ``s_first``. Beats with ``s_valid`` high that do not belong to a tick started after reset, such as the rest of a tick cut by reset, are ignored.
 
 Post lookups in csr
 -------------------

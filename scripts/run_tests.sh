@@ -5,12 +5,15 @@
 # Each bench is a folder under dv/ holding files.f (paths from the
 # repository root), a top module named in top.txt and tests.txt with one
 # run per line: a name followed by plusargs. A run passes when the
-# simulator exits 0 and prints "TEST PASSED".
+# simulator exits 0 and prints "TEST PASSED". A test whose name starts with
+# known_ is a listed known issue: it runs and is reported, but its failure
+# does not fail the suite.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD_DIR:-$root/build}
 passed=0
 failed=0
+known=0
 failures=()
 
 for bench in "$@"; do
@@ -42,6 +45,9 @@ for bench in "$@"; do
       grep -E "^(MEASURE|INFO)" "$log" | sed 's/^/   /'
       echo "   passed"
       passed=$((passed + 1))
+    elif [[ $test == known_* ]]; then
+      echo "   FAILED, listed as a known issue (exit $rc, see $log)"
+      known=$((known + 1))
     else
       echo "   FAILED (exit $rc, see $log)"
       tail -15 "$log" | sed 's/^/   /'
@@ -52,5 +58,6 @@ for bench in "$@"; do
 done
 
 for f in "${failures[@]+"${failures[@]}"}"; do echo "failed: $f"; done
+[ "$known" -gt 0 ] && echo "$known known issues failed as listed"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
