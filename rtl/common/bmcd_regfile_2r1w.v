@@ -1,6 +1,6 @@
-// Sample buffer bank
+// Two-read one-write register file
 
-module bmcd_pfb_bank #(
+module bmcd_regfile_2r1w #(
     parameter integer DEPTH  = 64,
     parameter integer WIDTH  = 24,
     parameter integer ADDR_W = 6

@@ -1,7 +1,7 @@
 rtl/common/bmcd_clock_gate.v
 rtl/common/bmcd_saturate.v
 rtl/common/bmcd_round_shift.v
-rtl/pfb/bmcd_pfb_bank.v
+rtl/common/bmcd_regfile_2r1w.v
 rtl/pfb/bmcd_pfb_buffer.v
 rtl/pfb/bmcd_pfb_branch.v
 rtl/pfb/bmcd_pfb_reorder.v

@@ -115,7 +115,7 @@ module bmcd_pfb_buffer (
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       localparam [BANK_W-1:0] BANK_INDEX = bank;
 
-      bmcd_pfb_bank #(
+      bmcd_regfile_2r1w #(
           .DEPTH (BMCD_BRANCHES),
           .WIDTH (SAMPLE_W),
           .ADDR_W(ADDRESS_W)
