@@ -1,0 +1,154 @@
+Burst demodulator (build A)
+===========================
+
+``bmcd_pre`` demodulates the data bursts of terminals that are not yet synchronized to the on-board symbol clock. Such a burst may start up to 4 symbols early or late. Each burst opens with a preamble and a unique word. The unit measures the fractional timing on the preamble with the tone method of the timing monitors, finds the whole-symbol offset with a streaming unique-word correlator, interpolates the two-sample-per-symbol stream with a cubic Farrow interpolator at the measured instant, and tracks the carrier phase with a second-order decision-directed loop that starts from the phase of the unique word. It has the ports of ``bmcd_vv`` and sends ``bmcd_soft`` the same stream, so build A differs from build S only in this unit. The timing method follows *Clock and Carrier Synchronization in FDMA-TDM Satellite Systems*, and the burst structure follows *Modulation and Synchronization Technique for MF-TDMA System*.
+
+Every figure below is exact integer arithmetic, and a reference model that follows this page reproduces every bit of the output stream. In the formulas ``>>`` is an arithmetic shift right (floor), ``mod`` returns a value in ``[0, m)`` and ``sat16(x)`` clamps ``x`` to ``[-32768, 32767]``. No intermediate value overflows the widths used by the RTL.
+
+Burst format
+------------
+
+A build A data burst holds three parts, sent back to back at the burst's rate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Symbols
+     - Content
+   * - Preamble
+     - 24
+     - ``+a, -a, +a, ...`` with ``a`` the point at angle 0
+   * - Unique word
+     - 32
+     - ``U[0..31]``, QPSK points at angle ``(2 u + 1) / 8`` turn
+   * - Data
+     - ``len``
+     - Differentially encoded QPSK or 8PSK, point ``c`` at angle ``c / M`` turn, the first symbol being the differential reference
+
+The unique word, as the values ``u`` of its symbols in order, is
+
+.. code-block:: text
+
+   0 3 1 0 0 2 0 0 0 3 1 2 3 0 3 2 1 2 1 3 0 3 1 3 0 1 0 0 0 1 2 3
+
+Its aperiodic autocorrelation at shifts of 1 to 8 symbols, and its correlation with the preamble that precedes it, stay at or below 5.7 against a peak of 64 (-21 dB).
+
+The descriptor's length counts the data symbols only, as in build S (1 to 256). A burst planned at tick ``b`` therefore occupies ``56 + len`` symbols from ``b`` on the plan's symbol grid, and up to 4 symbols more when it arrives late. The plan must fit ``56 + len + 4`` symbols into the time slot, and it must leave at least 8 symbols between the planned end of one burst and the planned start of the next in the same slot, so that two bursts never overlap on the air. The unit needs no time after a burst beyond that gap, because it acquires the next burst while it still sends the decisions of the previous one.
+
+Symbol pairs
+------------
+
+The unit reads both lanes of the post stream. Every sample of a slot is used, on time or not. An on-time sample and the sample after it form a *pair*. An on-time sample that is not followed by a sample of the same slot with ``on_time`` clear is paired with a zero sample, and a sample with ``on_time`` clear that follows no on-time sample of its slot is ignored. The pair carries the saturation and coefficient-error marks of its on-time sample.
+
+A marker whose descriptor has type data and none of the plan-error, relock or erase flags becomes the slot's *pending* burst. Pair 0 of the burst is the pair whose on-time sample has a tag equal to the descriptor's frame number and start tick. The pairs that follow it in the slot are numbered 1, 2 and so on. With ``x[2 j]`` the on-time sample of pair ``j`` and ``x[2 j + 1]`` the other, sample ``x[n]`` lies ``n / 2`` symbols after the planned start. A pending burst replaced by a new marker before its pair 0 arrives is dropped and counted as missed.
+
+A data marker with the plan-error, relock or erase flag set is forwarded at once as an erase beat, as in build S. Markers of other burst types are ignored.
+
+Fractional timing
+-----------------
+
+Pairs 6 to 15 lie inside the preamble for every offset from -4 to +4 symbols, with a margin of 2 symbols for the matched filter's edges. Over these 20 samples the unit forms the two tone sums of the timing monitors
+
+.. code-block:: text
+
+   P = sum over n = 12 .. 31 of x[n] * exp(-j pi n / 2)
+   Q = sum over n = 12 .. 31 of x[n] * exp(+j pi n / 2)
+
+which need only sign changes and swaps of I and Q. ``P`` and ``Q`` have 22-bit parts. They are reduced and multiplied as
+
+.. code-block:: text
+
+   Pr = P >> 6,  Qr = Q >> 6                          (each part, 16 bits)
+   WI = Pr_I Qr_I + Pr_Q Qr_Q
+   WQ = Pr_Q Qr_I - Pr_I Qr_Q
+   Z  = angle of cordic24(WI >> 9, WQ >> 9)           (units of 2^-16 turn)
+   R  = (-((Z + 64) >> 7)) mod 512
+
+``cordic24`` is the vectoring CORDIC of the build S demodulator page (section Polar conversion) on inputs of 24 bits, and it returns angle 0 when both inputs are zero. The timing fraction of the burst is ``F = R`` for ``R < 256`` and ``F = R - 512`` otherwise, in units of 2^-9 symbol. It lies in ``[-0.5, 0.5)`` symbol, measured from the planned grid and positive when the terminal is late. In samples the instant of symbol ``k`` is ``2 k + F / 256``.
+
+Unique-word search
+------------------
+
+For symbol ``k`` the correlator takes the sample nearest the instant, ``y_k = x[2 k + h]``, so it needs no interpolation. The step ``h`` is +1 for ``R`` from 128 to 255, -1 for ``R`` from 256 to 383 and 0 otherwise. For each whole offset ``d`` from -4 to +4 it forms
+
+.. code-block:: text
+
+   C_d = sum over i = 0 .. 31 of y_(24 + d + i) * conj(V[U[i]])
+   V[0] = 1 + j,  V[1] = -1 + j,  V[2] = -1 - j,  V[3] = 1 - j
+
+with 22-bit parts. Each ``C_d`` has the magnitude
+
+.. code-block:: text
+
+   mag(C) = max(|C_I| + (|C_Q| >> 1), |C_Q| + (|C_I| >> 1))
+
+and the offset ``D`` is the ``d`` with the largest magnitude, the smallest ``d`` winning a tie. The unique-word phase ``theta0`` is the angle of ``cordic24(C_D)`` in units of 2^-16 turn, with the parts sign-extended to 24 bits. A terminal whose burst starts ``delta`` symbols after the planned start, with ``-4.5 <= delta < 4.5``, gives ``D + F / 512 = delta`` and ``D = round(delta)`` in the absence of noise.
+
+Data symbol ``i`` of the burst (``i`` from 0 to ``len - 1``, with 0 the differential reference) is symbol ``k = 56 + D + i`` on the planned grid.
+
+Interpolation
+-------------
+
+With ``B = -1`` for ``R >= 256`` and ``B = 0`` otherwise, and ``mu = R mod 256``, each part of data symbol ``k`` is interpolated from the four samples ``x_(-1) .. x_2 = x[2 k + B - 1] .. x[2 k + B + 2]`` by a cubic Lagrange Farrow structure:
+
+.. code-block:: text
+
+   D3 = -x_(-1) + 3 x_0 - 3 x_1 + x_2
+   D2 = 3 x_(-1) - 6 x_0 + 3 x_1
+   D1 = -2 x_(-1) - 3 x_0 + 6 x_1 - x_2
+   H3 = (D3 mu) >> 8
+   H2 = ((H3 + D2) mu) >> 8
+   H1 = ((H2 + D1) mu) >> 8
+   z  = sat16(x_0 + ((5461 H1 + 16384) >> 15))
+
+I and Q are interpolated alike. The interpolated symbol ``(z_I, z_Q)`` is converted to angle ``a_k`` (12 bits) and magnitude ``m_k`` (15 bits) exactly as in the polar conversion of the build S demodulator.
+
+Phase tracking
+--------------
+
+The loop keeps a phase ``phi`` of 22 bits (units of 2^-22 turn) and a frequency ``nu`` of 16 bits, signed (units of 2^-22 turn per symbol). At the differential reference ``phi = theta0 * 64`` and ``nu = 0``. With ``M`` = 4 and ``b = 10`` for QPSK, and ``M`` = 8 and ``b = 9`` for 8PSK, every data symbol in order gives
+
+.. code-block:: text
+
+   t   = (a_k - (phi >> 10)) mod 4096                  derotated angle
+   c   = ((t M + 2048) >> 12) mod M                    hard decision
+   e   = t mod 2^b, less 2^b if that is 2^(b-1) or more   phase error, 2^-12 turn
+   nu  = clamp(nu + 4 e, -32768, 32767)
+   phi = (phi + 128 e + nu) mod 2^22                   with the new nu
+
+The proportional gain is 2^-3 and the integral gain 2^-8 per symbol, which gives a damping factor of 1 and a noise bandwidth of about 0.035 of the symbol rate. The loop follows a residual frequency of 1e-3 of the symbol rate with a peak phase error of about 6 degrees.
+
+Decisions and output
+--------------------
+
+From ``t_k``, ``c_k`` and ``m_k`` the unit forms the differential symbol ``n_k``, the Gray bits ``g_k``, the derotated symbol ``(X_k, Y_k)`` and the Es/N0 code of the burst exactly as the build S demodulator does in its sections Decision and differential decoding, Derotated symbol and Es/N0 estimate, with ``s`` the reference symbol and ``e`` the last data symbol. The close beat's ``marked`` counts the data symbols whose pair carried the saturation mark, and its ``coef_error`` is set when any of them carried the coefficient-error mark.
+
+The output stream and its order are those of the build S demodulator (section Output stream to soft): open, ``len - 1`` symbol beats and close for every burst, with erase beats in between, and fields a beat does not use set to zero. The counters are those of ``bmcd_vv``. ``stat_bursts`` counts bursts whose pair 0 arrived, ``stat_erased`` erase beats and ``stat_missed`` pending bursts replaced before their pair 0.
+
+Ports
+-----
+
+The ports are those of ``bmcd_vv``, with the same parameters (``LANE_BIT``, ``DESC_W``). ``cfg_half_window`` and ``s0_rate``, ``s1_rate`` are not used, because the loop gains are fixed and the pairs need no rate.
+
+Timing inside the unit
+----------------------
+
+Each lane keeps one context word per slot in a one-port RAM (``bmcd_ram_sp``, 32 words) with a valid bit per slot in flops. A lane pairs the samples, queues pairs and markers, and loads a slot's context when the head of the queue belongs to another slot, writing the previous one back. A change of slot costs 3 cycles and every pair or marker 1 cycle, so a fully loaded lane at 4.096 Msymbol/s needs at most 32 x (4 + 3 + 1) = 256 of every 320 cycles. The context word holds the pending, acquiring and sending descriptors, the pair count, the tone sums, the nine correlator sums and the peak, and the last 12 pairs.
+
+The interpolator runs 11 pairs behind the newest pair, so data symbol ``k`` is interpolated when pair ``k + 11`` arrives. This lag lets the whole offset settle, because the last candidate ``d = 4`` is complete two pairs after pair 60, before the earliest reference symbol (``k = 52``) is interpolated. ``R`` and ``theta0`` are computed by one CORDIC per lane and kept per slot in flops. The last data symbol of a burst is interpolated at pair ``66 + D + len``, which is at most 15 symbols after the planned last symbol, so the slot must stay enabled that long. The data close margin of the plan (16 symbols) covers it. The phase loop, decisions and sums run per data symbol on a second, small per-slot state held in flops behind ``bmcd_ram_1r1w``.
+
+Limits
+------
+
+The design relies on the following, which the plan and post guarantee:
+
+- Lane 0 carries only slots 0 to 31 and lane 1 only slots 32 to 63 (``LANE_BIT``, default 5).
+- Post blocks hold whole pairs and at most 4 of them, and two blocks of one slot are at least 64 cycles apart, so pair 21 of a burst reaches the unit well after ``R`` has been computed from pair 15.
+- A burst's marker arrives before its pair 0. Post's lead of 4 symbols in build A is more than enough.
+- Bursts of one slot are planned at least ``56 + len + 8`` symbols apart, start to start.
+
+Reset
+-----
+
+Reset clears every slot's context valid bit, the queues and the per-slot flops, so after reset every slot starts with no pending or running burst. Bursts in progress at reset produce no further beats. The output lanes are idle from the cycle reset is asserted, and a marker or sample in the first cycle after reset is accepted.

@@ -1,0 +1,184 @@
+// Timing fraction and unique-word phase
+
+module bmcd_pre_burst #(
+    parameter integer LANE_BIT = 5
+) (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        s_valid,
+    input  wire        s_unique,
+    input  wire [ 5:0] s_slot,
+    input  wire [87:0] s_vector,
+    input  wire [ 4:0] fraction_index,
+    output wire [ 8:0] fraction,
+    input  wire [ 4:0] phase_index,
+    input  wire        phase_take,
+    output wire [15:0] start_phase,
+    output wire        phase_stale
+);
+
+  localparam integer SUM_W = 22;
+  localparam integer ANGLE_IN_W = 24;
+  localparam integer SIDE_W = 8;
+
+  // Slot number within the lane
+  function [4:0] slot_index;
+    input [5:0] slot;
+    integer bit_number;
+    integer out_bit;
+    begin
+      slot_index = 5'd0;
+      out_bit = 0;
+      for (bit_number = 0; bit_number < 6; bit_number = bit_number + 1) begin
+        if (bit_number != LANE_BIT) begin
+          slot_index[out_bit] = slot[bit_number];
+          out_bit = out_bit + 1;
+        end
+      end
+    end
+  endfunction
+
+  // Stage 1, reduce and multiply the tone sums
+  wire signed [SUM_W-1:0] p_i = s_vector[0+:SUM_W];
+  wire signed [SUM_W-1:0] p_q = s_vector[SUM_W+:SUM_W];
+  wire signed [SUM_W-1:0] q_i = s_vector[2*SUM_W+:SUM_W];
+  wire signed [SUM_W-1:0] q_q = s_vector[3*SUM_W+:SUM_W];
+  wire signed [     15:0] p_i_short = p_i[SUM_W-1:6];
+  wire signed [     15:0] p_q_short = p_q[SUM_W-1:6];
+  wire signed [     15:0] q_i_short = q_i[SUM_W-1:6];
+  wire signed [     15:0] q_q_short = q_q[SUM_W-1:6];
+
+  reg                     valid1_reg;
+  reg                     unique1_reg;
+  reg         [      5:0] slot1_reg;
+  reg signed  [     31:0] ii1_reg;
+  reg signed  [     31:0] qq1_reg;
+  reg signed  [     31:0] qi1_reg;
+  reg signed  [     31:0] iq1_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid1_reg <= 1'b0;
+    end else begin
+      valid1_reg <= s_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_valid) begin
+      unique1_reg <= s_unique;
+      slot1_reg   <= s_slot;
+      if (s_unique) begin
+        ii1_reg <= {{(32 - SUM_W) {p_i[SUM_W-1]}}, p_i};
+        qq1_reg <= 32'd0;
+        qi1_reg <= {{(32 - SUM_W) {p_q[SUM_W-1]}}, p_q};
+        iq1_reg <= 32'd0;
+      end else begin
+        ii1_reg <= p_i_short * q_i_short;
+        qq1_reg <= p_q_short * q_q_short;
+        qi1_reg <= p_q_short * q_i_short;
+        iq1_reg <= p_i_short * q_q_short;
+      end
+    end
+  end
+
+  // Stage 2, product with the conjugate
+  wire signed [          32:0] product_i = {ii1_reg[31], ii1_reg} + {qq1_reg[31], qq1_reg};
+  wire signed [          32:0] product_q = {qi1_reg[31], qi1_reg} - {iq1_reg[31], iq1_reg};
+
+  reg                          valid2_reg;
+  reg         [    SIDE_W-1:0] side2_reg;
+  reg signed  [ANGLE_IN_W-1:0] x2_reg;
+  reg signed  [ANGLE_IN_W-1:0] y2_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid2_reg <= 1'b0;
+    end else begin
+      valid2_reg <= valid1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid1_reg) begin
+      if (unique1_reg) begin
+        x2_reg <= ii1_reg[ANGLE_IN_W-1:0];
+        y2_reg <= qi1_reg[ANGLE_IN_W-1:0];
+      end else begin
+        x2_reg <= product_i[32:9];
+        y2_reg <= product_q[32:9];
+      end
+      side2_reg <= {1'b0, unique1_reg, slot1_reg};
+    end
+  end
+
+  // Stage 3 onwards, angle
+  wire                angle_valid;
+  wire [        15:0] angle;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ANGLE_IN_W:0] angle_magnitude;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [  SIDE_W-1:0] angle_side;
+  wire                zero_input = (x2_reg == {ANGLE_IN_W{1'b0}}) & (y2_reg == {ANGLE_IN_W{1'b0}});
+
+  bmcd_vv_cordic #(
+      .IN_W  (ANGLE_IN_W),
+      .SIDE_W(SIDE_W)
+  ) angle_cordic (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_valid    (valid2_reg),
+      .s_x        (x2_reg),
+      .s_y        (y2_reg),
+      .s_side     ({zero_input, side2_reg[6:0]}),
+      .m_valid    (angle_valid),
+      .m_angle    (angle),
+      .m_magnitude(angle_magnitude),
+      .m_side     (angle_side)
+  );
+
+  // Results per slot
+  wire [15:0] angle_result = angle_side[7] ? 16'd0 : angle;
+  wire [16:0] angle_rounded = {1'b0, angle_result} + 17'd64;
+  wire [ 8:0] fraction_code = 9'd0 - angle_rounded[15:7];
+  wire [ 4:0] result_index = slot_index(angle_side[5:0]);
+
+  reg  [ 8:0] fraction_reg                                  [0:31];
+  reg  [15:0] phase_reg                                     [0:31];
+  reg  [31:0] fresh_reg;
+
+  always @(posedge clk) begin
+    if (angle_valid) begin
+      if (angle_side[6]) begin
+        phase_reg[result_index] <= angle_result;
+      end else begin
+        fraction_reg[result_index] <= fraction_code;
+      end
+    end
+  end
+
+  // A phase read before it was written means the lag is too short
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fresh_reg <= 32'd0;
+    end else begin
+      if (phase_take) begin
+        fresh_reg[phase_index] <= 1'b0;
+      end
+      if (angle_valid && angle_side[6]) begin
+        fresh_reg[result_index] <= 1'b1;
+      end
+    end
+  end
+
+  assign fraction = fraction_reg[fraction_index];
+  assign start_phase = phase_reg[phase_index];
+  assign phase_stale = phase_take & ~fresh_reg[phase_index];
+
+  // Bits the unit does not use
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_bits = ^{angle_rounded[16], angle_rounded[6:0], side2_reg[7], q_i[5:0], q_q[5:0],
+      product_i[8:0], product_q[8:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
