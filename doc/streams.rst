@@ -132,6 +132,9 @@ Plan to post
    * - ``slot_enable``
      - 64
      - Slot ``s`` is processed in the coming block (from ``bmcd_csr``, which merges the plan's enables with software overrides). Post samples the vector two cycles after it receives the first bin pair of the unit that follows the block
+   * - ``frame_relock``
+     - 1
+     - One-cycle pulse two cycles after a strobe that re-locks (see `Re-lock`_)
 
 Post to demodulators and monitors
 ---------------------------------
@@ -174,6 +177,33 @@ Post has two lanes of identical format. Each lane carries at most one beat per c
    * - ``desc``
      - ``BMCD_DESC_W``
      - Descriptor of the burst, on a marker
+
+Re-lock
+-------
+
+``bmcd_plan`` pulses ``frame_relock`` for one cycle, two cycles after a strobe that re-locks. Every descriptor that post received before that cycle belongs to a burst in flight, and each of them must still yield exactly one record. Post settles them per slot and the demodulator and ``bmcd_soft`` finish the job.
+
+Post marks every slot that holds a current or a pending next descriptor and flushes the marked slots at the next unit hand-over, in slot order, whether or not ``slot_enable`` selects them. A flush block carries no samples. It sends at most one marker and closes the slot, so the slot's samples stop until a new opening marker. The flush handles the current descriptor first and a pending next descriptor on a second pass.
+
+.. list-table:: Flush markers
+   :header-rows: 1
+
+   * - Descriptor in post
+     - Marker flags added
+     - Meaning downstream
+   * - Pending next descriptor, never switched
+     - ``RELOCK`` and ``ERASE``
+     - The burst was never opened. Forward an erase beat
+   * - Current descriptor whose opening marker is still pending
+     - ``RELOCK`` and ``ERASE``
+     - The burst was never opened. Forward an erase beat
+   * - Current descriptor whose opening marker was sent
+     - ``RELOCK`` only
+     - Abort. If the slot's pending or open burst has this descriptor (same frame and start), drop it without a close and forward one erase beat for it. Otherwise the burst has already closed, so ignore the marker
+
+The abort marker travels in the slot's lane behind every beat that post sent for the slot before it, so it never overtakes the burst's opening marker. A relock record is made by ``bmcd_soft`` from the erase beat. If the erase beat names a burst that ``bmcd_soft`` holds open, ``bmcd_soft`` releases the burst's buffer words and packing register and queues only the header-only record with cause relock.
+
+Descriptors that arrive with ``ERASE`` set (erasure runs after a re-lock and uncorrectable plan entries) are never stored as a slot's next descriptor. Post queues them per lane, up to 32, and sends each as a marker in the next cycle in which its lane has no other beat. These markers carry the descriptor unchanged and may arrive at any point of a slot's stream. Plan issues at most 32 descriptors per lane in 64 cycles, and during an erasure run every slot enable is low, so the queue drains faster than it fills. With ``SLOT_FORCE_ON`` set for every slot of a lane during an erasure run, the queue can overflow, and a record is then lost.
 
 Coefficient row port
 --------------------
@@ -275,7 +305,7 @@ The ports below are fixed. Every unit also has ``clk`` and the synchronous activ
 
 A cycle with ``s_beam_tvalid`` low is taken as a zero sample and counted as a beam gap. A counter's clear pulse in the same cycle as an increment leaves the counter at 1, so the event of that cycle is kept. Counters stop at their maximum.
 
-``bmcd_pfb`` takes the shift state from the tick field of ``s_tick_tag`` and produces no tick before the first ``s_tick_last`` after reset. Only cycles with ``s_valid`` high count as samples. A tick whose newest sample comes less than 32 samples after the previous tick's newest sample cannot be scheduled and is dropped, with no output. Each tick's 32 output cycles are consecutive. Its latency from ``s_tick_last`` to ``m_first`` is a constant of at most 80 cycles. ``bmcd_fft`` accepts ticks of 32 consecutive cycles at least 40 cycles apart, has a constant latency, and presents every bin of a tick exactly once with the tick's tag and flags. A tick starts with ``s_first``. Beats with ``s_valid`` high that do not belong to a tick started after reset, such as the rest of a tick cut by reset, are ignored.
+``bmcd_pfb`` takes the shift state from the tick field of ``s_tick_tag`` and produces no tick before the first ``s_tick_last`` after reset. Only cycles with ``s_valid`` high count as samples. A tick needs 32 cycles of the branch schedule. A tick whose ``s_tick_last`` comes less than 32 cycles after that of the previous tick that was taken cannot be scheduled and is dropped, with no output. In the assembled block ``s_valid`` is high in every cycle once the beam runs, so cycles and samples agree there. Each tick's 32 output cycles are consecutive. Its latency from ``s_tick_last`` to ``m_first`` is a constant of at most 80 cycles. ``bmcd_fft`` accepts ticks of 32 consecutive cycles at least 40 cycles apart, has a constant latency, and presents every bin of a tick exactly once with the tick's tag and flags. A tick starts with ``s_first``. Beats with ``s_valid`` high that do not belong to a tick started after reset, such as the rest of a tick cut by reset, are ignored.
 
 Post lookups in csr
 -------------------
