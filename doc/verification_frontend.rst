@@ -80,6 +80,14 @@ Every bench has a generator, a driver, a monitor and a scoreboard as plain class
      - Spans of about 20 ticks in which one row reads back with 4 or 16 coefficients zeroed and ``coef_error`` set
      - ``m_coef_error`` with the ticks that used the row, and their outputs with the zeroed taps
      - ``pfb_faulty_ticks``
+   * - ``unit/pfb`` ``gaps``
+     - Random samples with ``s_valid`` low in about 20% of cycles, in runs of 1 to 3 cycles and now and then 20 to 120
+     - As ``random``, with only cycles with ``s_valid`` high taken as samples
+     - ``pfb_gap_cycles``
+   * - ``unit/pfb`` ``close_drop``, ``known_close_drop_gaps``
+     - Ticks 32 samples apart, 33 to 71 samples apart, and runs of ticks 1 to 31 samples after the last kept tick, the next kept tick at least 32 samples after every one of them. The ``known_`` runs add ``s_valid`` gaps in 15% or 30% of cycles
+     - No output for a tick that came too close, every other tick bit for bit
+     - ``pfb_dropped_ticks``, ``pfb_min_spacing_ticks``
    * - ``unit/pfb`` ``reset``, ``directed_start``
      - Three resets in mid-traffic, a late first ``s_valid`` and a directed first tick
      - Samples before reset taken as zero, no output before the first tick
@@ -100,6 +108,10 @@ Every bench has a generator, a driver, a monitor and a scoreboard as plain class
      - Reset in mid-tick
      - No output of the broken tick, next tick from the first cycle after reset
      -
+   * - ``unit/fft`` ``reset_tail``
+     - Reset of 1 to 6 cycles at a random pair of a tick. The rest of the tick follows with ``s_valid`` high and ``s_first`` low, either driven on through reset or held over it, and the next tick starts at its gap or in the cycle after the last tail beat
+     - No output with the cut tick's tag or without ``m_first``, and the following ticks bit for bit at the same latency
+     - ``fft_cut_ticks``, ``fft_tail_beats``
    * - ``unit/frontend`` ``random``
      - Random beam through ``bmcd_in``, ``bmcd_pfb`` and ``bmcd_fft`` with the prototype file
      - Every bin of every tick bit for bit against the chained model
@@ -108,6 +120,8 @@ Every bench has a generator, a driver, a monitor and a scoreboard as plain class
      - RRC-shaped random QPSK at 4.096 Msymbol/s in slots 19, 20 and 21, then in slots 19 and 21 only after a reset
      - Both runs bit for bit, and slot 20 filtered by a floating-point RRC (roll-off 0.25, 2 samples per symbol)
      - ``adjacent_slot_rejection_db``, which must be at least 50
+
+The ``known_close_drop_gaps`` runs fail at present and are listed as known issues. With ``s_valid`` gaps, ``bmcd_pfb`` outputs ticks that come fewer than 32 samples but at least 32 cycles after the previous tick, while every tick it should keep is bit exact.
 
 The rejection is the power of slot 20 with all three carriers, less the leakage, over the leakage with the neighbours alone. Both carriers and the receive filter are Kaiser-windowed RRC pulses over 24 symbols each side. The first 120 ticks of each run are left out. The bench loads ``dv/tests/cases/coef/prototype_h0_511.hex``. If the file is missing, it uses a Kaiser-windowed sinc with a 4.096 MHz cutoff and says so in its log.
 

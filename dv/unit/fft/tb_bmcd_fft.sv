@@ -39,6 +39,8 @@ package bmcd_fft_tb_pkg;
     bit saturated;
     bit coef_error;
     int gap;
+    int number;
+    bit cut;
     int x_re[POINTS];
     int x_im[POINTS];
     longint start_cycle;
@@ -157,6 +159,7 @@ package bmcd_fft_tb_pkg;
       tick.saturated = 1'($urandom);
       tick.coef_error = 1'($urandom);
       tick.gap = (mode == "gaps" || $urandom % 4 == 0) ? pick(40, 90) : 40;
+      tick.number = count;
       count++;
       return tick;
     endfunction
@@ -169,11 +172,15 @@ package bmcd_fft_tb_pkg;
     int position;
     fft_tick sent[$];
     longint cycle;
+    bit tail_through_reset;
+    bit tail_then_next;
+    int tail_beats;
 
     function new(virtual bmcd_fft_if vif);
       this.vif = vif;
       position = -1;
       cycle = 0;
+      tail_beats = 0;
     endfunction
 
     function void idle();
@@ -188,29 +195,53 @@ package bmcd_fft_tb_pkg;
       current  = null;
     endfunction
 
+    function void take(fft_generator generator);
+      current  = generator.next();
+      position = 0;
+    endfunction
+
+    function void drive_beat(bit first);
+      vif.s_valid <= 1'b1;
+      vif.s_first <= first;
+      vif.s_data_a <= {18'(current.u_im[position]), 18'(current.u_re[position])};
+      vif.s_data_b <= {18'(current.u_im[position+PAIRS]), 18'(current.u_re[position+PAIRS])};
+      vif.s_tag <= current.tag;
+      vif.s_saturated <= current.saturated;
+      vif.s_coef_error <= current.coef_error;
+    endfunction
+
+    // Rest of a tick cut by reset, sent on as if its source had not been reset
+    function void drive_tail(bit in_reset);
+      if (in_reset && !tail_through_reset) begin
+        idle();
+        return;
+      end
+      if (position < PAIRS) begin
+        drive_beat(in_reset && position == 0);
+        if (!in_reset) tail_beats++;
+      end else idle();
+      position++;
+      if (position >= (tail_then_next ? PAIRS : current.gap)) current = null;
+    endfunction
+
     // One clock edge, with a new tick taken from the generator when due
     function void drive(fft_generator generator, bit in_reset);
       cycle++;
+      if (current != null && current.cut) begin
+        drive_tail(in_reset);
+        return;
+      end
       if (in_reset) begin
         idle();
         return;
       end
-      if (current == null) begin
-        current  = generator.next();
-        position = 0;
-      end
+      if (current == null) take(generator);
       if (position < PAIRS) begin
         if (position == 0) begin
           current.start_cycle = cycle;
           sent.push_back(current);
         end
-        vif.s_valid <= 1'b1;
-        vif.s_first <= (position == 0);
-        vif.s_data_a <= {18'(current.u_im[position]), 18'(current.u_re[position])};
-        vif.s_data_b <= {18'(current.u_im[position+PAIRS]), 18'(current.u_re[position+PAIRS])};
-        vif.s_tag <= current.tag;
-        vif.s_saturated <= current.saturated;
-        vif.s_coef_error <= current.coef_error;
+        drive_beat(position == 0);
       end else begin
         idle();
         vif.s_tag <= 26'($urandom);
@@ -300,6 +331,7 @@ package bmcd_fft_tb_pkg;
     int compared;
     int errors;
     int worst_errors_shown;
+    bit cut_tags[bit [25:0]];
 
     function new();
       model = new();
@@ -319,6 +351,11 @@ package bmcd_fft_tb_pkg;
 
     function void compare(fft_result result);
       fft_tick tick;
+      if (cut_tags.exists(result.tag)) begin
+        $display("ERROR: output for tick %h, which reset cut", result.tag);
+        errors++;
+        return;
+      end
       if (expected.size() == 0) begin
         $display("ERROR: output tick with tag %h that was never sent", result.tag);
         errors++;
@@ -369,9 +406,18 @@ package bmcd_fft_tb_pkg;
     longint cycle;
     int reset_cycles;
     int in_reset_count;
+    int cut_tick[$];
+    int cut_position[$];
+    int cut_length[$];
+    bit cut_through[$];
+    int cuts_done;
+    int cut_left;
+    string tail_next;
 
     function new(virtual bmcd_fft_if vif, string mode);
       this.vif = vif;
+      cuts_done = 0;
+      cut_left = 0;
       generator = new(mode);
       driver = new(vif);
       monitor = new(vif);
@@ -380,9 +426,54 @@ package bmcd_fft_tb_pkg;
       in_reset_count = 1;
     endfunction
 
+    // Reset cuts at chosen ticks, spread over the run
+    function void plan_cuts(int count, int ticks, string next_style);
+      int length;
+      bit through;
+      tail_next = next_style;
+      for (int i = 1; i <= count; i++) begin
+        length  = 1 + int'($urandom % 6);
+        through = 1'($urandom);
+        cut_tick.push_back(ticks * i / (count + 1) + int'($urandom % 4));
+        cut_length.push_back(length);
+        cut_through.push_back(through);
+        cut_position.push_back(
+            through ? int'($urandom % (PAIRS - length)) : int'($urandom % PAIRS));
+      end
+    endfunction
+
+    // Assert reset when the planned tick reaches its cut position
+    function bit cut_reset();
+      fft_tick tick;
+      if (cut_left > 0) begin
+        cut_left--;
+        return 1;
+      end
+      if (cut_tick.size() == 0) return 0;
+      if (driver.current == null) driver.take(generator);
+      tick = driver.current;
+      if (tick.cut || tick.number != cut_tick[0] || driver.position != cut_position[0]) return 0;
+      tick.cut = 1;
+      scoreboard.cut_tags[tick.tag] = 1;
+      driver.tail_through_reset = cut_through[0];
+      driver.tail_then_next = (tail_next == "next") || (tail_next == "mixed" && $urandom % 2 == 0);
+      cut_left = cut_length[0] - 1;
+      $display("INFO cut tick %0d (tag %h) at pair %0d by %0d reset cycles, tail %0s reset, %0s",
+               tick.number, tick.tag, cut_position[0], cut_length[0],
+               cut_through[0] ? "driven through" : "held over",
+               driver.tail_then_next ? "next tick right after it" : "next tick at its gap");
+      void'(cut_tick.pop_front());
+      void'(cut_position.pop_front());
+      void'(cut_length.pop_front());
+      void'(cut_through.pop_front());
+      cuts_done++;
+      return 1;
+    endfunction
+
     // Called at every falling edge
     function void step(bit reset_request);
       cycle++;
+      if (!reset_request && cut_reset()) reset_request = 1;
 
       // Sample outputs
       if (in_reset_count >= 2 && vif.m_valid) begin
@@ -396,7 +487,7 @@ package bmcd_fft_tb_pkg;
       if (reset_request) begin
         vif.rst_n <= 1'b0;
         if (in_reset_count == 0) begin
-          driver.abort();
+          if (driver.current == null || !driver.current.cut) driver.abort();
           monitor.flush();
           scoreboard.expected.delete();
           driver.sent.delete();
@@ -449,6 +540,8 @@ module tb_bmcd_fft;
   int ticks;
   int reset_at;
   int reset_length;
+  int cuts;
+  string tail_next;
   longint cycle;
   longint watchdog;
 
@@ -456,12 +549,19 @@ module tb_bmcd_fft;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
     if (!$value$plusargs("ticks=%d", ticks)) ticks = 400;
+    if (!$value$plusargs("cuts=%d", cuts)) cuts = 4;
+    if (!$value$plusargs("tail_next=%s", tail_next)) tail_next = "mixed";
+    if (!(mode inside {"random", "tones", "corners", "gaps", "reset", "reset_tail"}))
+      $fatal(1, "fft: unknown mode %s", mode);
+    if (!(tail_next inside {"gap", "next", "mixed"}))
+      $fatal(1, "fft: unknown tail_next %s", tail_next);
     void'($urandom(seed));
     reset_at = (mode == "reset") ? 40 * (ticks / 3) + int'($urandom % 40) : -1;
     reset_length = 1 + int'($urandom % 6);
     watchdog = longint'(ticks) * 100 + 2000;
     $display("INFO fft bench, mode %s, seed %0d, %0d ticks", mode, seed, ticks);
     env = new(bus, mode);
+    if (mode == "reset_tail") env.plan_cuts(cuts, ticks, tail_next);
     bus.rst_n = 1'b0;
     bus.s_valid = 1'b0;
     bus.s_first = 1'b0;
@@ -478,8 +578,20 @@ module tb_bmcd_fft;
     if (env.scoreboard.compared >= ticks) begin
       if (env.scoreboard.errors + env.monitor.errors != 0)
         $fatal(1, "fft: %0d errors", env.scoreboard.errors + env.monitor.errors);
+      if (mode == "reset_tail" && (env.cuts_done != cuts || env.driver.tail_beats == 0))
+        $fatal(
+            1,
+            "fft: %0d of %0d cuts made, %0d tail beats driven",
+            env.cuts_done,
+            cuts,
+            env.driver.tail_beats
+        );
       $display("MEASURE fft_latency_cycles %0d", env.scoreboard.latency);
       $display("MEASURE fft_ticks_compared %0d", env.scoreboard.compared);
+      if (mode == "reset_tail") begin
+        $display("MEASURE fft_cut_ticks %0d", env.cuts_done);
+        $display("MEASURE fft_tail_beats %0d", env.driver.tail_beats);
+      end
       $display("TEST PASSED");
       $finish;
     end

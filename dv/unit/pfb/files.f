@@ -8,7 +8,7 @@ rtl/common/bmcd_saturate.v
 rtl/common/bmcd_secded_dec.v
 rtl/common/bmcd_secded_enc.v
 rtl/pfb/bmcd_pfb.v
-rtl/pfb/bmcd_pfb_bank.v
+rtl/common/bmcd_regfile_2r1w.v
 rtl/pfb/bmcd_pfb_branch.v
 rtl/pfb/bmcd_pfb_buffer.v
 rtl/pfb/bmcd_pfb_reorder.v

@@ -27,6 +27,7 @@ package bmcd_pfb_tb_pkg;
   localparam int PAIRS = 32;
   localparam int FAULT_MARGIN = 160;
   localparam int MAX_LATENCY = 80;
+  localparam int MIN_SPACING = 32;
 
   // State of a row for one tick
   typedef enum int {
@@ -58,11 +59,22 @@ package bmcd_pfb_tb_pkg;
     int start_delay;
     bit started;
     bit directed_done;
+    int gap_percent;
+    int gap_left;
+    int gap_cycles;
+    bit drop;
+    int since_kept;
+    int dropped;
+    int tight_kept;
 
-    function new(string mode);
+    function new(string mode, int gap_percent);
       this.mode = mode;
+      this.gap_percent = gap_percent;
       frame_ticks = 8 * (2 + int'($urandom % 4));
       restarts = 0;
+      gap_cycles = 0;
+      dropped = 0;
+      tight_kept = 0;
       restart_stream();
     endfunction
 
@@ -78,6 +90,8 @@ package bmcd_pfb_tb_pkg;
       until_tick = pick(0, 120);
       start_delay = pick(0, 12);
       started = 0;
+      gap_left = 0;
+      drop = 0;
 
       // Directed start for a first run, from plusargs
       if (!directed_done) begin
@@ -98,10 +112,56 @@ package bmcd_pfb_tb_pkg;
       endcase
     endfunction
 
+    // Cycle with s_valid low, in short runs and now and then a long one
+    function bit take_gap();
+      if (gap_percent == 0) return 0;
+      if (gap_left == 0 && $urandom % 100 < gap_percent)
+        gap_left = ($urandom % 400 == 0) ? pick(20, 120) : pick(1, 3);
+      if (gap_left == 0) return 0;
+      gap_left--;
+      gap_cycles++;
+      return 1;
+    endfunction
+
+    function void advance_tag();
+      tick++;
+      if (tick == frame_ticks) begin
+        tick  = 0;
+        frame = (frame + 1) % 256;
+      end
+    endfunction
+
+    // Spacing to the next tick in samples, with runs of ticks too close to be kept
+    function void schedule_close();
+      int spacing;
+      if (!drop) since_kept = 0;
+      if (since_kept < MIN_SPACING - 1 && $urandom % 3 == 0) begin
+        spacing = pick(1, MIN_SPACING - 1 - since_kept);
+      end else begin
+        case ($urandom % 4)
+          0, 1: spacing = MIN_SPACING;
+          2: spacing = pick(MIN_SPACING + 1, 40);
+          default: spacing = pick(41, 71);
+        endcase
+      end
+
+      // Both readings of the rule agree here, because a kept tick is never less
+      // than 32 samples after any earlier tick, dropped or not.
+      since_kept += spacing;
+      drop = since_kept < MIN_SPACING;
+      if (!drop && spacing == MIN_SPACING) tight_kept++;
+      until_tick = spacing - 1;
+      advance_tag();
+    endfunction
+
     // Next tick, with a jump to tick 0 of a new frame now and then
     function void schedule_next();
       bit jump;
       int low;
+      if (mode == "close_drop") begin
+        schedule_close();
+        return;
+      end
       low  = (mode == "close") ? 32 : 40;
       jump = (mode == "restart" || mode == "close") && ($urandom % 5 == 0);
       if (jump) begin
@@ -110,11 +170,7 @@ package bmcd_pfb_tb_pkg;
         until_tick = pick(low, 71) - 1;
         restarts++;
       end else begin
-        tick++;
-        if (tick == frame_ticks) begin
-          tick  = 0;
-          frame = (frame + 1) % 256;
-        end
+        advance_tag();
         until_tick = 39;
       end
     endfunction
@@ -126,6 +182,9 @@ package bmcd_pfb_tb_pkg;
     bmcd_pfb_model model;
     bmcd_coef_rom rom;
     pfb_tick sent[$];
+    bit [25:0] dropped_tags[$];
+    string dropped_notes[$];
+    longint kept_cycle;
 
     function new(virtual bmcd_pfb_if vif, bmcd_coef_rom rom);
       this.vif = vif;
@@ -206,6 +265,10 @@ package bmcd_pfb_tb_pkg;
         return;
       end
       generator.started = 1;
+      if (generator.take_gap()) begin
+        idle();
+        return;
+      end
       y_i = generator.sample_value();
       y_q = generator.sample_value();
       last = (generator.until_tick == 0);
@@ -217,8 +280,19 @@ package bmcd_pfb_tb_pkg;
       vif.s_tick_last <= last;
       vif.s_tick_tag <= last ? tag : 26'($urandom);
       vif.s_tick_saturated <= last ? saturated : 1'($urandom);
-      if (last) begin
+      if (last && generator.drop) begin
+        dropped_tags.push_back(tag);
+        dropped_notes.push_back($sformatf(
+                                "%0d samples and %0d cycles after the last kept tick",
+                                generator.since_kept,
+                                cycle - kept_cycle
+                                ));
+        generator.dropped++;
+      end else if (last) begin
         sent.push_back(expect_tick(generator.tick, tag, saturated, cycle));
+        kept_cycle = cycle;
+      end
+      if (last) begin
         generator.ticks_sent++;
         generator.schedule_next();
       end else generator.until_tick--;
@@ -295,6 +369,7 @@ package bmcd_pfb_tb_pkg;
     int saturated_points;
     int faulty_ticks;
     int shift_seen[8];
+    string dropped[bit [25:0]];
 
     function new();
       latency = -1;
@@ -316,6 +391,10 @@ package bmcd_pfb_tb_pkg;
       bit used_faulty;
       bit match_clean;
       bit match_alt;
+      if (dropped.exists(result.tag)) begin
+        report($sformatf("output for tick %h, which came %0s", result.tag, dropped[result.tag]));
+        return;
+      end
       if (expected.size() == 0) begin
         report($sformatf("output tick with tag %h that was never sent", result.tag));
         return;
@@ -379,7 +458,7 @@ package bmcd_pfb_tb_pkg;
     int in_reset_count;
 
     function new(virtual bmcd_pfb_if vif, virtual bmcd_coef_if coef_vif, string mode,
-                 string coef_mode, int fault_count);
+                 string coef_mode, int fault_count, int gap_percent);
       this.vif = vif;
       rom = new(coef_vif);
       if (coef_mode == "scaled") rom.fill_random(2048);
@@ -388,7 +467,7 @@ package bmcd_pfb_tb_pkg;
           rom.fill_windowed_sinc(4.096e6, 9.0);
       end else rom.fill_random(32768);
       add_faults(fault_count);
-      generator = new(mode);
+      generator = new(mode, gap_percent);
       driver = new(vif, rom);
       monitor = new(vif);
       scoreboard = new();
@@ -430,6 +509,8 @@ package bmcd_pfb_tb_pkg;
           monitor.done.delete();
           scoreboard.expected.delete();
           driver.sent.delete();
+          driver.dropped_tags.delete();
+          driver.dropped_notes.delete();
           driver.model.reset();
           generator.restart_stream();
         end
@@ -440,6 +521,11 @@ package bmcd_pfb_tb_pkg;
       end
       driver.drive(generator, reset_request, cycle);
       while (driver.sent.size() > 0) scoreboard.expected.push_back(driver.sent.pop_front());
+      foreach (driver.dropped_tags[i]) begin
+        scoreboard.dropped[driver.dropped_tags[i]] = driver.dropped_notes[i];
+      end
+      driver.dropped_tags.delete();
+      driver.dropped_notes.delete();
     endfunction
   endclass
 
@@ -482,6 +568,7 @@ module tb_bmcd_pfb;
   int seed;
   int ticks;
   int faults;
+  int gap_percent;
   int reset_count;
   longint reset_at[$];
   int reset_length[$];
@@ -495,6 +582,9 @@ module tb_bmcd_pfb;
     if (!$value$plusargs("coef=%s", coef_mode)) coef_mode = "full";
     if (!$value$plusargs("ticks=%d", ticks)) ticks = 300;
     if (!$value$plusargs("faults=%d", faults)) faults = 0;
+    if (!$value$plusargs("gap_percent=%d", gap_percent)) gap_percent = 0;
+    if (!(mode inside {"random", "fullscale", "mixed", "restart", "close", "reset", "close_drop"}))
+      $fatal(1, "pfb: unknown mode %s", mode);
     void'($urandom(seed));
     reset_count = (mode == "reset") ? 3 : 0;
     for (int i = 0; i < reset_count; i++) begin
@@ -502,9 +592,11 @@ module tb_bmcd_pfb;
       reset_length.push_back(1 + int'($urandom % 6));
     end
     watchdog = longint'(ticks) * 60 + 4000;
-    $display("INFO pfb bench, mode %s, coefficients %s, %0d faults, seed %0d, %0d ticks", mode,
-             coef_mode, faults, seed, ticks);
-    env = new(bus, coef, mode, coef_mode, faults);
+    if (mode == "close_drop" || gap_percent > 0) watchdog = longint'(ticks) * 200 + 4000;
+    $display(
+        "INFO pfb bench, mode %s, coefficients %s, %0d faults, %0d%% gaps, seed %0d, %0d ticks",
+        mode, coef_mode, faults, gap_percent, seed, ticks);
+    env = new(bus, coef, mode, coef_mode, faults, gap_percent);
     bus.rst_n = 1'b0;
     bus.s_valid = 1'b0;
     bus.s_tick_last = 1'b0;
@@ -528,11 +620,24 @@ module tb_bmcd_pfb;
       if (faults > 0 && env.scoreboard.faulty_ticks == 0)
         $fatal(1, "pfb: no tick used a faulty row");
       if (env.scoreboard.latency > MAX_LATENCY) $fatal(1, "pfb: latency above %0d", MAX_LATENCY);
+      if (gap_percent > 0 && env.generator.gap_cycles == 0) $fatal(1, "pfb: no gap was driven");
+      if (mode == "close_drop" && (env.generator.dropped == 0 || env.generator.tight_kept == 0))
+        $fatal(
+            1,
+            "pfb: %0d ticks dropped and %0d kept at the minimum spacing",
+            env.generator.dropped,
+            env.generator.tight_kept
+        );
       $display("MEASURE pfb_latency_cycles %0d", env.scoreboard.latency);
       $display("MEASURE pfb_ticks_compared %0d", env.scoreboard.compared);
       $display("MEASURE pfb_saturated_points %0d", env.scoreboard.saturated_points);
       $display("MEASURE pfb_restarts %0d", env.generator.restarts);
       $display("MEASURE pfb_faulty_ticks %0d", env.scoreboard.faulty_ticks);
+      if (mode == "close_drop") begin
+        $display("MEASURE pfb_dropped_ticks %0d", env.generator.dropped);
+        $display("MEASURE pfb_min_spacing_ticks %0d", env.generator.tight_kept);
+      end
+      if (gap_percent > 0) $display("MEASURE pfb_gap_cycles %0d", env.generator.gap_cycles);
       $display("TEST PASSED");
       $finish;
     end
