@@ -84,10 +84,10 @@ Every bench has a generator, a driver, a monitor and a scoreboard as plain class
      - Random samples with ``s_valid`` low in about 20% of cycles, in runs of 1 to 3 cycles and now and then 20 to 120
      - As ``random``, with only cycles with ``s_valid`` high taken as samples
      - ``pfb_gap_cycles``
-   * - ``unit/pfb`` ``close_drop``, ``known_close_drop_gaps``
-     - Ticks 32 samples apart, 33 to 71 samples apart, and runs of ticks 1 to 31 samples after the last kept tick, the next kept tick at least 32 samples after every one of them. The ``known_`` runs add ``s_valid`` gaps in 15% or 30% of cycles
-     - No output for a tick that came too close, every other tick bit for bit
-     - ``pfb_dropped_ticks``, ``pfb_min_spacing_ticks``
+   * - ``unit/pfb`` ``close_drop``, ``close_drop_gaps``
+     - Ticks 1 to 31 samples after the last tick taken, ticks exactly 31 or 32 cycles after it, also after a dropped tick, and ticks 33 to 71 samples apart. The ``close_drop_gaps`` runs add ``s_valid`` gaps in 15% or 30% of cycles, and a gap now and then stretches a tick that is close in samples to 32 cycles or more
+     - No output for a tick whose ``s_tick_last`` came less than 32 cycles after that of the last tick taken, every other tick bit for bit. A run fails if it drove no dropped tick or no tick kept at exactly 32 cycles, and a ``close_drop_gaps`` run also fails if no tick fewer than 32 samples after the last tick taken was kept
+     - ``pfb_dropped_ticks``, ``pfb_min_spacing_ticks``, ``pfb_sample_close_kept_ticks``
    * - ``unit/pfb`` ``reset``, ``directed_start``
      - Three resets in mid-traffic, a late first ``s_valid`` and a directed first tick
      - Samples before reset taken as zero, no output before the first tick
@@ -120,8 +120,6 @@ Every bench has a generator, a driver, a monitor and a scoreboard as plain class
      - RRC-shaped random QPSK at 4.096 Msymbol/s in slots 19, 20 and 21, then in slots 19 and 21 only after a reset
      - Both runs bit for bit, and slot 20 filtered by a floating-point RRC (roll-off 0.25, 2 samples per symbol)
      - ``adjacent_slot_rejection_db``, which must be at least 50
-
-The ``known_close_drop_gaps`` runs fail at present and are listed as known issues. With ``s_valid`` gaps, ``bmcd_pfb`` outputs ticks that come fewer than 32 samples but at least 32 cycles after the previous tick, while every tick it should keep is bit exact.
 
 The rejection is the power of slot 20 with all three carriers, less the leakage, over the leakage with the neighbours alone. Both carriers and the receive filter are Kaiser-windowed RRC pulses over 24 symbols each side. The first 120 ticks of each run are left out. The bench loads ``dv/tests/cases/coef/prototype_h0_511.hex``. If the file is missing, it uses a Kaiser-windowed sinc with a 4.096 MHz cutoff and says so in its log.
 

@@ -62,10 +62,14 @@ package bmcd_pfb_tb_pkg;
     int gap_percent;
     int gap_left;
     int gap_cycles;
-    bit drop;
+    int forced_gap;
+    bit hold_gaps;
+    bit have_kept;
+    longint kept_cycle;
     int since_kept;
     int dropped;
     int tight_kept;
+    int stretched_kept;
 
     function new(string mode, int gap_percent);
       this.mode = mode;
@@ -75,6 +79,7 @@ package bmcd_pfb_tb_pkg;
       gap_cycles = 0;
       dropped = 0;
       tight_kept = 0;
+      stretched_kept = 0;
       restart_stream();
     endfunction
 
@@ -91,7 +96,10 @@ package bmcd_pfb_tb_pkg;
       start_delay = pick(0, 12);
       started = 0;
       gap_left = 0;
-      drop = 0;
+      forced_gap = 0;
+      hold_gaps = 0;
+      have_kept = 0;
+      since_kept = 0;
 
       // Directed start for a first run, from plusargs
       if (!directed_done) begin
@@ -114,7 +122,12 @@ package bmcd_pfb_tb_pkg;
 
     // Cycle with s_valid low, in short runs and now and then a long one
     function bit take_gap();
-      if (gap_percent == 0) return 0;
+      if (forced_gap > 0) begin
+        forced_gap--;
+        gap_cycles++;
+        return 1;
+      end
+      if (gap_percent == 0 || hold_gaps) return 0;
       if (gap_left == 0 && $urandom % 100 < gap_percent)
         gap_left = ($urandom % 400 == 0) ? pick(20, 120) : pick(1, 3);
       if (gap_left == 0) return 0;
@@ -131,35 +144,58 @@ package bmcd_pfb_tb_pkg;
       end
     endfunction
 
-    // Spacing to the next tick in samples, with runs of ticks too close to be kept
-    function void schedule_close();
-      int spacing;
-      if (!drop) since_kept = 0;
-      if (since_kept < MIN_SPACING - 1 && $urandom % 3 == 0) begin
-        spacing = pick(1, MIN_SPACING - 1 - since_kept);
-      end else begin
-        case ($urandom % 4)
-          0, 1: spacing = MIN_SPACING;
-          2: spacing = pick(MIN_SPACING + 1, 40);
-          default: spacing = pick(41, 71);
-        endcase
-      end
+    // Check a tick at this cycle against the last tick taken
+    function bit too_close(longint cycle);
+      return have_kept && cycle - kept_cycle < MIN_SPACING;
+    endfunction
 
-      // Both readings of the rule agree here, because a kept tick is never less
-      // than 32 samples after any earlier tick, dropped or not.
-      since_kept += spacing;
-      drop = since_kept < MIN_SPACING;
-      if (!drop && spacing == MIN_SPACING) tight_kept++;
+    // Pick the spacing to the next tick, around the 32-cycle limit
+    function void schedule_close(longint cycle);
+      int cycles;
+      int spacing;
+      int target;
+      cycles = have_kept ? int'(cycle - kept_cycle) : MIN_SPACING;
+      if (!have_kept) since_kept = 0;
+      hold_gaps  = 0;
+      forced_gap = 0;
+
+      case ($urandom % 8)
+        // Place it close in samples, gaps decide the cycles
+        0, 1: begin
+          if (since_kept < MIN_SPACING - 1) spacing = pick(1, MIN_SPACING - 1 - since_kept);
+          else spacing = pick(1, 8);
+        end
+
+        // Stretch a close tick to 32 cycles or more with a gap
+        2: begin
+          if (gap_percent > 0 && since_kept < MIN_SPACING - 1) begin
+            spacing = pick(1, MIN_SPACING - 1 - since_kept);
+            forced_gap = MIN_SPACING - cycles - spacing;
+            if (forced_gap < 0) forced_gap = 0;
+            forced_gap += pick(0, 2);
+          end else spacing = MIN_SPACING;
+        end
+
+        // Land exactly 31 or 32 cycles after the last tick taken
+        3, 4: begin
+          target = MIN_SPACING - int'($urandom % 2);
+          hold_gaps = 1;
+          spacing = (target > cycles) ? target - cycles : MIN_SPACING;
+        end
+
+        5: spacing = pick(MIN_SPACING + 1, 40);
+        default: spacing = pick(41, 71);
+      endcase
       until_tick = spacing - 1;
       advance_tag();
     endfunction
 
     // Next tick, with a jump to tick 0 of a new frame now and then
-    function void schedule_next();
+    function void schedule_next(longint cycle);
       bit jump;
       int low;
       if (mode == "close_drop") begin
-        schedule_close();
+        schedule_close(cycle);
         return;
       end
       low  = (mode == "close") ? 32 : 40;
@@ -184,7 +220,6 @@ package bmcd_pfb_tb_pkg;
     pfb_tick sent[$];
     bit [25:0] dropped_tags[$];
     string dropped_notes[$];
-    longint kept_cycle;
 
     function new(virtual bmcd_pfb_if vif, bmcd_coef_rom rom);
       this.vif = vif;
@@ -254,6 +289,8 @@ package bmcd_pfb_tb_pkg;
       int y_q;
       bit last;
       bit saturated;
+      bit drop;
+      int cycles;
       bit [25:0] tag;
       if (in_reset) begin
         idle();
@@ -275,26 +312,36 @@ package bmcd_pfb_tb_pkg;
       tag = {8'(generator.frame), 18'(generator.tick)};
       saturated = 1'($urandom);
       model.push(y_i, y_q);
+      generator.since_kept++;
       vif.s_valid <= 1'b1;
       vif.s_data <= {12'(y_q), 12'(y_i)};
       vif.s_tick_last <= last;
       vif.s_tick_tag <= last ? tag : 26'($urandom);
       vif.s_tick_saturated <= last ? saturated : 1'($urandom);
-      if (last && generator.drop) begin
-        dropped_tags.push_back(tag);
-        dropped_notes.push_back($sformatf(
-                                "%0d samples and %0d cycles after the last kept tick",
-                                generator.since_kept,
-                                cycle - kept_cycle
-                                ));
-        generator.dropped++;
-      end else if (last) begin
-        sent.push_back(expect_tick(generator.tick, tag, saturated, cycle));
-        kept_cycle = cycle;
+
+      // Apply the drop rule in cycles, count the cases near its edge
+      if (last) begin
+        drop   = generator.too_close(cycle);
+        cycles = int'(cycle - generator.kept_cycle);
+        if (drop) begin
+          dropped_tags.push_back(tag);
+          dropped_notes.push_back(
+              $sformatf(
+              "%0d samples and %0d cycles after the last kept tick", generator.since_kept, cycles));
+          generator.dropped++;
+        end else begin
+          if (generator.have_kept && cycles == MIN_SPACING) generator.tight_kept++;
+          if (generator.have_kept && generator.since_kept < MIN_SPACING) generator.stretched_kept++;
+          sent.push_back(expect_tick(generator.tick, tag, saturated, cycle));
+          generator.have_kept  = 1;
+          generator.kept_cycle = cycle;
+          generator.since_kept = 0;
+        end
       end
+
       if (last) begin
         generator.ticks_sent++;
-        generator.schedule_next();
+        generator.schedule_next(cycle);
       end else generator.until_tick--;
     endfunction
   endclass
@@ -628,6 +675,10 @@ module tb_bmcd_pfb;
             env.generator.dropped,
             env.generator.tight_kept
         );
+      if (mode == "close_drop" && gap_percent > 0 && env.generator.stretched_kept == 0)
+        $fatal(1, "pfb: no tick kept less than %0d samples after the last kept tick", MIN_SPACING);
+      if (mode != "close_drop" && env.generator.dropped != 0)
+        $fatal(1, "pfb: %0d ticks dropped outside close_drop", env.generator.dropped);
       $display("MEASURE pfb_latency_cycles %0d", env.scoreboard.latency);
       $display("MEASURE pfb_ticks_compared %0d", env.scoreboard.compared);
       $display("MEASURE pfb_saturated_points %0d", env.scoreboard.saturated_points);
@@ -636,6 +687,7 @@ module tb_bmcd_pfb;
       if (mode == "close_drop") begin
         $display("MEASURE pfb_dropped_ticks %0d", env.generator.dropped);
         $display("MEASURE pfb_min_spacing_ticks %0d", env.generator.tight_kept);
+        $display("MEASURE pfb_sample_close_kept_ticks %0d", env.generator.stretched_kept);
       end
       if (gap_percent > 0) $display("MEASURE pfb_gap_cycles %0d", env.generator.gap_cycles);
       $display("TEST PASSED");
