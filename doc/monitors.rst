@@ -1,35 +1,440 @@
 Timing monitors and reports
 ===========================
 
-Terminals correct their transmit clocks from the timing errors that the block measures on board. This page states the measurement that ``bmcd_tmon`` makes and the reports that ``bmcd_rpt`` forms from it. Neither unit is built yet, so the rules below are the specification that their design and tests will follow.
+Terminals correct their transmit clocks from the timing errors that the block measures on board. ``bmcd_tmon`` measures every synchronization and acquisition burst with one of eight time-shared monitor contexts, and ``bmcd_rpt`` averages the synchronization measurements of each terminal over a correction period and sends the timing reports on ``m_report_*``. The method is the tone-based timing detector of *Clock and Carrier Synchronization in FDMA/TDM Satellite Systems*, applied to the matched-filter output at two samples per symbol.
+
+Every figure below is exact integer arithmetic, so a reference model that follows this page reproduces every bit of the measurement stream and of the report stream. ``>>`` is an arithmetic shift right (floor), ``mod`` returns a value in ``[0, m)``, and ``wrap16(x)`` is ``x mod 65536`` read as a 16-bit two's complement number.
 
 Synchronization pattern
 -----------------------
 
-Synchronization and acquisition bursts carry a pattern of symbols that alternates in sign every symbol (+a, -a, +a, -a, and so on). After the matched filter the pattern is the cosine ``a cos(pi (t - tau) / T)``, whose energy lies in two tones at plus and minus half the symbol rate. A 0.25 roll-off passes both tones, and the energy per symbol equals that of random data. An acquisition burst ends in a unique word of 32 symbols, given in the register description.
+Synchronization and acquisition bursts carry symbols that alternate in sign, ``+a, -a, +a, -a`` from the burst's first symbol on. After the matched filter the pattern is ``a cos(pi (t - tau) / T)``, whose energy lies in two tones at plus and minus half the symbol rate. An acquisition burst ends in a 32-symbol unique word instead of the pattern. Symbol ``i`` of the word (0 sent first) is ``+a`` when bit ``i`` of ``BMCD_UNIQUE_WORD = 0x2D766F08`` is 0 and ``-a`` when it is 1. The word was chosen by a random search for the lowest partial correlation against itself and the preceding pattern. At any shift of 1 to 16 symbols the correlation is at most 4 of 32.
 
-The bound on the RMS timing error of one burst of ``N`` pattern symbols at ``Es/N0`` is ``1 / (2 pi * 0.5 * sqrt(2 N Es/N0))`` of a symbol. For 128 symbols at 10 dB this is 0.63% of a symbol, so a single burst can meet the 1% limit of the requirements, and the limit applies to every burst.
+The bound on the RMS timing error of one burst of ``m`` pattern symbols at ``Es/N0`` is ``1 / (2 pi * 0.5 * sqrt(2 m Es/N0))`` of a symbol. For 128 symbols at 10 dB this is 0.63% of a symbol, so a single burst can meet the 1% limit of the requirements, and the limit applies to every burst.
 
 Measurement
 -----------
 
-A monitor context takes the two matched-filter samples per symbol ``r_n`` (``n`` counts half symbols from the burst's first on-time sample) of the pattern part of the burst and forms the two tone sums
+A context takes the samples of its slot and numbers them by their position ``n`` in half symbols from the burst's first on-time sample. For a sample with tag ``(f, t)``, a burst that starts at ``(f_b, b)`` with rate code ``r``, and the frame length ``F`` (``cfg_frame_ticks``):
 
 .. code-block:: text
 
-   P = sum r_n * exp(-j pi n / 2)
-   Q = sum r_n * exp(+j pi n / 2)
+   w = 0 if f = f_b,  -1 if f = (f_b - 1) mod 256,  +1 if f = (f_b + 1) mod 256
+   n = (t - b + w F) >> r
 
-The timing fraction is ``tau / T = -arg(P * conj(Q)) / (2 pi)``, which lies in ``(-0.5, 0.5]`` of a symbol and is positive when the terminal is late. The carrier phase is ``(arg P + arg Q) / 2``, and the residual frequency is the change of the carrier phase between the first and the second half of the pattern. The angles come from one pipelined CORDIC shared by the eight contexts. A burst whose ``|P| + |Q|`` is below a programmable fraction of the expected magnitude is reported missed with cause no signal.
+A sample whose frame is none of the three is ignored. The measured region of a burst of ``len`` symbols starts at symbol ``s0`` and holds ``m`` symbols. It is split into halves of ``h = m >> 1`` and ``m - h`` symbols.
 
-Acquisition bursts open their context 8 symbols before the planned start and close it 8 symbols after the planned end. A streaming correlator over the unique word tracks the peak across the ±8-symbol window, and the whole-symbol offset is the peak position. The fraction is then measured on the pattern at that offset. A peak below a programmable fraction of the window energy flags the burst as outside the window. The slot stays enabled, at the burst's rate, until the window has closed.
+.. list-table:: Measured region
+   :header-rows: 1
+
+   * - Burst type
+     - ``s0``
+     - ``m``
+     - Context closes at
+   * - Synchronization
+     - 0
+     - ``len``
+     - ``n = 2 len - 1``
+   * - Acquisition
+     - 8
+     - ``len - 48``
+     - ``n = 2 len + 14``
+
+The acquisition region keeps 8 symbols away from the unique word and from the burst start for any offset of up to 8 symbols, so it holds pattern only. An acquisition burst must be at least 64 symbols long, and a shorter one gives a result flagged outside the window.
+
+Every sample with ``2 s0 <= n < 2 (s0 + m)`` is added to the tone sums of the first half when ``n < 2 (s0 + h)`` and of the second half otherwise, with the 16-bit I and Q taken as signed integers:
+
+.. list-table:: Tone sums
+   :header-rows: 1
+
+   * - ``n mod 4``
+     - Update
+   * - 0
+     - ``E += r_n``
+   * - 1
+     - ``O += r_n``
+   * - 2
+     - ``E -= r_n``
+   * - 3
+     - ``O -= r_n``
+
+``E1``, ``O1``, ``E2`` and ``O2`` are complex sums of 24 bits per rail, and ``E = E1 + E2``, ``O = O1 + O2``. The tone sums ``P = sum r_n exp(-j pi n / 2)`` and ``Q = sum r_n exp(+j pi n / 2)`` follow without a multiplier:
+
+.. code-block:: text
+
+   P = (E_I + O_Q) + j (E_Q - O_I)
+   Q = (E_I - O_Q) + j (E_Q + O_I)
+
+``P1``, ``Q1`` and ``P2``, ``Q2`` are formed the same way from the half sums.
+
+CORDIC
+------
+
+One pipelined vectoring CORDIC serves all eight contexts. It takes signed ``x`` and ``y`` of 26 bits, works on 28 bits and returns the angle ``A`` in units of 2^-16 turn and the magnitude ``M``:
+
+.. code-block:: text
+
+   if x0 < 0:  x = -x0, y = -y0, z = 32768
+   else:       x =  x0, y =  y0, z = 0
+   for i = 0 .. 13:
+     if y >= 0:  x, y, z = x + (y >> i), y - (x >> i), (z + T[i]) mod 65536
+     else:       x, y, z = x - (y >> i), y + (x >> i), (z - T[i]) mod 65536
+   A = z,  M = x
+
+   T[0..13] = 8192 4836 2555 1297 651 326 163 81 41 20 10 5 3 1
+
+The three updates of an iteration use the values from before it. ``M`` carries the CORDIC gain of about 1.6468. A job takes 15 cycles, and one job can start every cycle.
+
+Results
+-------
+
+A burst's results are:
+
+.. code-block:: text
+
+   fraction  = wrap16(A(Q) - A(P))                                   2^-16 symbol
+   D         = wrap16((A(P2) + A(Q2)) - (A(P1) + A(Q1)))
+   frequency = sat16((D * R(m) + 2048) >> 12)   for m >= 16, else 0    2^-20 cycle per symbol
+   R(m)      = round(65536 / m)
+   level     = M(P) + M(Q)
+
+The fraction is the timing error, positive when the terminal is late. The code -32768 stands for half a symbol, early or late alike. ``D`` is twice the change of carrier phase between the half centres, which lie ``m / 2`` symbols apart, so the frequency is unambiguous up to ``1 / (2 m)`` cycle per symbol (0.0039 for 128 symbols). A pattern of amplitude ``a`` on the rails gives a level of about ``3.29 a m``. A burst is reported missed with cause no signal when ``level < m * cfg_signal_level``.
+
+Unique word
+-----------
+
+A context of an acquisition burst also correlates its on-time samples with the unique word at the 17 whole-symbol offsets ``d`` from -8 to 8. With ``k = n / 2`` for an on-time sample and ``j = k - (len - 40)``, every on-time sample with ``0 <= j <= 47`` updates each candidate ``c = d + 8`` for which ``0 <= j - c <= 31``:
+
+.. code-block:: text
+
+   C[c] += r_k    when bit (j - c) of BMCD_UNIQUE_WORD is 0
+   C[c] -= r_k    when it is 1
+
+Each ``C[c]`` is complex with 22 bits per rail. The CORDIC gives ``M(C[c])`` for every candidate. The peak ``c*`` is the lowest index with the largest magnitude, and ``M_before`` and ``M_after`` are the magnitudes of its neighbours. A neighbour beyond the ends counts as ``M(C[c*]) >> 1``, because the peak of a burst just inside the window edge has no neighbour there. The peak alone cannot tell a burst half a symbol late from one half a symbol early, so the whole-symbol offset is decided with the fraction:
+
+.. code-block:: text
+
+   d* = c* - 8
+   offset = d* + 1   if M_after > M_before  and fraction < -24576
+            d* - 1   if M_after <= M_before and fraction >  24576
+            d*       otherwise
+
+The peak can fall on the wrong whole symbol only when the burst lies nearly half a symbol off the grid, and then the larger neighbour shows the side reliably. Closer to the grid the neighbours are too alike to decide, so the fraction must exceed three eighths of a symbol before the offset moves.
+
+The burst is flagged outside the window when ``M(C[c*]) * m < cfg_uw_threshold * level``, when the offset lies outside -8 to 8, or when the burst is shorter than 64 symbols. An in-window burst gives ``M(C[c*]) * m / level`` between about 10 and 16, and a burst whose word lies outside the window about 2. The burst's timing is ``offset + fraction``.
+
+Jobs and latency
+----------------
+
+A context closes when it sees a sample of its slot at or beyond its closing position. Closed contexts are served in increasing context order, and each issues its CORDIC jobs in consecutive cycles: the 17 candidates ``C[0]`` to ``C[16]`` for an acquisition burst, then ``P1``, ``Q1``, ``P2``, ``Q2``, ``P`` and ``Q``. A context closed by a re-lock or a time-out, or an acquisition burst shorter than 64 symbols, issues one empty job. The result beat appears on ``m_meas_*`` 21 cycles after the last job is issued. Eight acquisition bursts that close together are all written within 210 cycles, well inside ``BMCD_MONITOR_TAIL``.
 
 Contexts
 --------
 
-There are eight contexts. A context is allocated from an 8-bit free mask at the burst's opening marker and freed when its result is written, so a context never holds two bursts. If no context is free, the burst is reported missed with cause no monitor, and the count of such bursts is kept.
+There are eight contexts. An opening marker of a synchronization or acquisition burst takes the lowest context whose bit in the 8-bit free mask is set, and it is free again in the cycle in which its result beat is on ``m_meas_*``, so a context never holds two bursts. When both lanes bring a marker in one cycle lane 0 is served first. Two contexts can hold bursts of one slot at once, because a burst's marker arrives before the previous burst's context has closed. Each context takes only the samples of its own region.
+
+A marker is not given a context, and its burst is reported missed at once, in these cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Cause
+   * - ``PLAN_ERROR`` flag set
+     - plan error (4)
+   * - ``RELOCK`` flag set, ``PLAN_ERROR`` clear
+     - relock (5)
+   * - ``ERASE`` flag alone
+     - plan error (4)
+   * - No context free
+     - no monitor (6)
+
+``frame_relock`` closes every open context, and its burst is reported missed with cause relock. A context that sees no beat of its slot for 1,024 cycles is closed the same way, because its stream has stopped (a re-lock or a slot forced off). The ``COEF_ERROR`` flag and the sample marks do not change the measurement. Markers of data and empty bursts are ignored.
+
+Measurement stream
+------------------
+
+``bmcd_tmon`` sends one beat on ``m_meas_*`` for every synchronization and acquisition marker it receives, at most one beat per cycle and without backpressure. Context results go first. Markers reported missed at once wait in a queue of 8 and leave in cycles without a result. Fields a beat does not use are zero, and so are the offset, fraction and frequency of a missed burst and of an acquisition burst flagged outside the window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``m_meas_valid``
+     - 1
+     - A beat is present
+   * - ``m_meas_type``
+     - 2
+     - Burst type, 2 synchronization or 3 acquisition
+   * - ``m_meas_cause``
+     - 3
+     - 0 measured, or the cause of a miss (``BMCD_CAUSE_*``)
+   * - ``m_meas_outside``
+     - 1
+     - Acquisition burst flagged outside the window
+   * - ``m_meas_terminal``
+     - 12
+     - Terminal of the descriptor
+   * - ``m_meas_frame``
+     - 8
+     - Frame number of the descriptor
+   * - ``m_meas_slot``, ``m_meas_time_slot``
+     - 6, 5
+     - Slot and time slot of the descriptor
+   * - ``m_meas_offset``
+     - 5
+     - Whole-symbol offset of an acquisition burst, signed
+   * - ``m_meas_fraction``
+     - 16
+     - Fraction, signed, 2^-16 symbol
+   * - ``m_meas_frequency``
+     - 16
+     - Residual frequency, signed, 2^-20 cycle per symbol
 
 Reports
 -------
 
-``bmcd_rpt`` keeps two accumulator banks of 4,096 terminals, one for each of two alternating correction periods. A measurement goes to the bank of the period that holds its own burst's frame. For each terminal and period the bank holds the first fraction, the sum of wrapped differences of later fractions from it, the sum of residual frequencies, the measurement count and the missed count. A wrapped difference is reduced to ``(-0.5, 0.5]`` of a symbol before it is added, so fractions near the wrap average correctly. When a period closes, its bank is drained through the list of terminals touched in that period, and one report leaves for every terminal that had a synchronization burst planned in it. The average is the first fraction plus the sum of differences times a reciprocal from a table, wrapped again. Acquisition results leave at once, one record per acquisition burst.
+``bmcd_rpt`` keeps two banks of 4,096 accumulator entries, one entry per terminal, each behind ``bmcd_ram_sp``. The banks alternate by correction period. The first ``frame_start`` after reset opens a period in bank 0. A period holds ``cfg_period_frames`` frames (0 reads as 1 and values above 128 as 128, sampled when the period opens), and the ``frame_start`` after its last frame opens the next period in the other bank.
+
+.. list-table:: Accumulator entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:0
+     - First fraction of the period
+   * - 39:16
+     - Sum of the wrapped differences of later fractions from the first, signed
+   * - 63:40
+     - Sum of residual frequencies, signed
+   * - 71:64
+     - Measurement count
+   * - 79:72
+     - Missed count
+   * - 82:80
+     - Cause of the last miss
+
+A synchronization beat goes to the bank whose period holds its own frame: the open period when ``(frame - first) mod 256`` does not exceed the frames it has run, else the closed period under the same rule, as long as its drain has not started. Any other beat is late. It is dropped and counted in ``stat_late``. Each beat costs one read-modify-write of its terminal's entry:
+
+.. code-block:: text
+
+   measured, count = 0:         first = fraction, sum_d = 0, sum_f = frequency, count = 1
+   measured, 0 < count < 255:   sum_d += wrap16(fraction - first), sum_f += frequency, count += 1
+   measured, count = 255:       no change
+   missed:                      missed = min(missed + 1, 255), cause = the beat's cause
+
+An entry found with zero counts is new in the period, and its terminal is appended to the bank's touched list (4,096 words of 12 bits behind ``bmcd_ram_sp``). Beats wait in an input queue of 32. A beat that finds it full is lost and counted in ``stat_lost``, and beats for a bank that is still draining wait at the head of the queue.
+
+Drain
+-----
+
+The closed bank is drained from 8,192 cycles after the ``frame_start`` that closed its period, so every synchronization measurement must reach ``bmcd_rpt`` within that time after its period ends. The drain reads the touched list in order, two cycles per terminal. For each terminal it reads the entry, writes it back as zero and forms the averages with a reciprocal table ``Rc(c) = round(65536 / c)`` for ``c`` from 1 to 255:
+
+.. code-block:: text
+
+   fraction  = wrap16(first + ((sum_d * Rc(count) + 32768) >> 16))
+   frequency = sat16((sum_f * Rc(count) + 32768) >> 16)
+
+A terminal with only misses is reported with count 0, fraction 0 and frequency 0. The drain then empties the list, and the bank is ready for its next period. A period must therefore last at least 16,448 cycles (three frames of the shortest length are enough). If it is shorter, beats of the new period wait for the drain and can fill the input queue.
+
+After reset ``bmcd_rpt`` writes zero to every entry of both banks, which takes 4,096 cycles. Beats wait in the input queue until the sweep has ended.
+
+Report records
+--------------
+
+Each record is two beats on ``m_report_*``, and ``tlast`` is asserted on the second. A drained terminal gives a timing report. Every acquisition beat gives an acquisition record at once, without a bank. Records wait in a queue of 16 records. A record that finds it full is dropped, ``stat_dropped`` counts it and ``stat_drop_event`` pulses for one cycle. When the drain and an acquisition beat offer a record in one cycle the drain goes first.
+
+.. list-table:: Beat 0
+   :header-rows: 1
+
+   * - Bits
+     - Timing report
+     - Acquisition record
+   * - 1:0
+     - 1
+     - 2
+   * - 13:2
+     - Terminal
+     - Terminal
+   * - 21:14
+     - First frame of the period
+     - Frame of the burst
+   * - 24:22
+     - Cause of the last miss, 0 without misses
+     - Cause
+   * - 25
+     - 0
+     - Outside the window
+   * - 31:26
+     - 0
+     - 0
+   * - 39:32
+     - Measurement count
+     - Slot in 37:32
+   * - 47:40
+     - Missed count
+     - Time slot in 44:40
+   * - 63:48
+     - Average fraction
+     - Fraction
+
+.. list-table:: Beat 1
+   :header-rows: 1
+
+   * - Bits
+     - Timing report
+     - Acquisition record
+   * - 15:0
+     - Average residual frequency
+     - Residual frequency
+   * - 20:16
+     - 0
+     - Whole-symbol offset, signed
+   * - 63:21
+     - 0
+     - 0
+
+Reports of a period leave in the order of their terminals' first beats in it. The output follows the AXI4-Stream rules, and a stalled formatter never stalls the drain or the monitors.
+
+Ports
+-----
+
+.. code-block:: text
+
+   bmcd_tmon
+     input                    clk, rst_n
+     input                    s0_valid, s1_valid          post lanes 0 and 1
+     input                    s0_marker, s1_marker
+     input  [5:0]             s0_slot, s1_slot
+     input  [25:0]            s0_tag, s1_tag
+     input  [1:0]             s0_rate, s1_rate
+     input                    s0_on_time, s1_on_time
+     input  [31:0]            s0_data, s1_data
+     input                    s0_saturated, s1_saturated
+     input                    s0_coef_error, s1_coef_error
+     input  [BMCD_DESC_W-1:0] s0_desc, s1_desc
+     input                    frame_relock                from bmcd_plan
+     input  [17:0]            cfg_frame_ticks             F = 8 N_TS L_TS
+     input  [15:0]            cfg_signal_level
+     input  [5:0]             cfg_uw_threshold
+     output                   m_meas_valid                to bmcd_rpt
+     output [1:0]             m_meas_type
+     output [2:0]             m_meas_cause
+     output                   m_meas_outside
+     output [11:0]            m_meas_terminal
+     output [7:0]             m_meas_frame
+     output [5:0]             m_meas_slot
+     output [4:0]             m_meas_time_slot
+     output [4:0]             m_meas_offset
+     output [15:0]            m_meas_fraction
+     output [15:0]            m_meas_frequency
+     input                    stat_clear_measured, stat_clear_no_monitor,
+                              stat_clear_no_signal, stat_clear_outside, stat_clear_lost
+     output [31:0]            stat_measured, stat_no_monitor, stat_no_signal,
+                              stat_outside, stat_lost
+
+   bmcd_rpt
+     input                    clk, rst_n
+     input                    s_meas_*                    as m_meas_* of bmcd_tmon
+     input                    frame_start                 one-cycle pulse at every frame start, re-locks included
+     input  [7:0]             frame_number                number of the frame that starts, with frame_start
+     input  [7:0]             cfg_period_frames
+     output                   m_report_tvalid
+     input                    m_report_tready
+     output [63:0]            m_report_tdata
+     output                   m_report_tlast
+     input                    stat_clear_dropped, stat_clear_late, stat_clear_lost
+     output [31:0]            stat_dropped, stat_late, stat_lost
+     output                   stat_drop_event             one-cycle pulse per dropped report
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - Counter
+     - Counts
+   * - ``stat_measured``
+     - Beats with cause 0
+   * - ``stat_no_monitor``
+     - Markers that found no free context
+   * - ``stat_no_signal``
+     - Beats with cause no signal
+   * - ``stat_outside``
+     - Acquisition beats flagged outside the window
+   * - ``stat_lost`` (tmon)
+     - Missed markers lost because the miss queue was full
+   * - ``stat_dropped``
+     - Records dropped because the report queue was full
+   * - ``stat_late``
+     - Synchronization beats that found no open or undrained period
+   * - ``stat_lost`` (rpt)
+     - Beats lost because the input queue was full
+
+Counters are 32 bits, stop at their maximum, and a clear pulse in the same cycle as an increment leaves the counter at 1.
+
+.. list-table:: Configuration
+   :header-rows: 1
+
+   * - Input
+     - Reset value
+     - Meaning
+   * - ``cfg_signal_level``
+     - 64
+     - Least level per measured symbol, in units of the level above
+   * - ``cfg_uw_threshold``
+     - 6
+     - Least unique-word peak, in units of the level per symbol
+   * - ``cfg_period_frames``
+     - 4
+     - Frames per correction period
+
+Verification
+------------
+
+The designer smoke benches drive the units from behavioural code written from this page. Run them with ``scripts/run_tests.sh smoke/tmon smoke/rpt``. The checkers ``bmcd_tmon_checker`` and ``bmcd_rpt_checker`` are bound in both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Result
+   * - ``smoke/tmon/sweep``
+     - 96 synchronization bursts of 128 symbols at Es/N0 10 dB with offsets swept across a symbol, rate code 0, every beat bit exact against the model, then 8 noise-free bursts
+     - RMS 0.637% of a symbol (bound 0.63%), noise-free error at most 0.30%
+   * - ``smoke/tmon/sweep_rate1``
+     - The same with 32 bursts at rate code 1
+     - RMS 0.615%
+   * - ``smoke/tmon/acquisition``, ``acquisition_long``
+     - 48 and 160 acquisition bursts, offsets within ±8.5 symbols and at 11 and -12 symbols, one burst too short
+     - whole symbol right in 40 of 40 and 134 of 134, outside flagged in 8 of 8 and 26 of 26
+   * - ``smoke/tmon/rules``
+     - Nine bursts at once, erased markers, a re-lock in mid-burst, a stopped stream and a noise-only burst
+     - one no-monitor miss, causes as stated, one no-signal miss
+   * - ``smoke/rpt/periods``
+     - Six periods of three frames, random causes, measurements of a closed period before its drain and one after it, random ``tready``
+     - 167 of 167 reports bit exact, 5 late beats counted
+   * - ``smoke/rpt/wrap``
+     - Terminals within 0.0015 symbol of the ±0.5 wrap
+     - averages within 0.0013 symbol of the truth
+   * - ``smoke/rpt/stall``
+     - ``tready`` held low for a frame of every period
+     - 59 records dropped and counted, the others in order
+
+The per-burst figures come from samples built in the bench (the raised-cosine pattern at two samples per symbol with white noise), not from the channelizer.
+
+Limits
+------
+
+The design relies on the following, which plan and post guarantee:
+
+- Lane 0 carries only slots 0 to 31 and lane 1 only slots 32 to 63, and the samples of a slot arrive in tag order.
+- A lane carries at most one marker in any 8 cycles.
+- A slot's stream never pauses for more than 1,000 cycles while one of its bursts has a context.
+- At most two contexts hold bursts of one slot, and no sample lies in the measured regions or unique-word windows of two of them.
+
+Reset
+-----
+
+Reset clears the free mask, every context, the miss queue, the CORDIC valid bits, the period state, the queues and the counters. Bursts with a context at reset give no beat. ``m_meas_valid`` and ``m_report_tvalid`` are low during reset and in the first cycle after it, and a marker or measurement in the first cycle after reset is taken.

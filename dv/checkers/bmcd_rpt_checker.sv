@@ -1,0 +1,80 @@
+// Report checker
+
+module bmcd_rpt_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s_meas_valid,
+    input logic        meas_full,
+    input logic [ 1:0] state_reg,
+    input logic        work_bank_reg,
+    input logic        drain_active_reg,
+    input logic        drain_bank_reg,
+    input logic        sweep_reg,
+    input logic        meas_pop,
+    input logic        m_report_tvalid,
+    input logic        m_report_tready,
+    input logic [63:0] m_report_tdata,
+    input logic        m_report_tlast
+);
+
+  int beats;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beats <= 0;
+    end else if (m_report_tvalid && m_report_tready) begin
+      beats <= beats + 1;
+    end
+  end
+
+  // AXI4-Stream holds a stalled beat
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_report_tvalid && !m_report_tready |=> m_report_tvalid && $stable(
+      m_report_tdata
+  ) && $stable(
+      m_report_tlast
+  ))
+  else $error("rpt output changed while stalled");
+
+  assert property (@(posedge clk) !rst_n |=> !m_report_tvalid)
+  else $error("rpt output valid after a reset cycle");
+
+  // Records are two beats, the second with tlast
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_report_tvalid |-> m_report_tlast == beats[0])
+  else $error("rpt tlast on beat %0d", beats);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_report_tvalid && !m_report_tlast |-> m_report_tdata[1:0] inside {2'd1, 2'd2})
+  else $error("rpt record kind %0d", m_report_tdata[1:0]);
+
+  // A bank is never drained and updated at once
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(drain_active_reg && state_reg != 2'd0 && work_bank_reg == drain_bank_reg))
+  else $error("rpt updated bank %0d while draining it", drain_bank_reg);
+
+  // Nothing is taken before the sweep ends
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_reg |-> !meas_pop && !drain_active_reg)
+  else $error("rpt used a bank during the reset sweep");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(s_meas_valid && meas_full))
+  else $error("rpt input queue overflow");
+
+endmodule
+
+bind bmcd_rpt bmcd_rpt_checker rpt_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .s_meas_valid    (s_meas_valid),
+    .meas_full       (meas_full),
+    .state_reg       (state_reg),
+    .work_bank_reg   (work_bank_reg),
+    .drain_active_reg(drain_active_reg),
+    .drain_bank_reg  (drain_bank_reg),
+    .sweep_reg       (sweep_reg),
+    .meas_pop        (meas_pop),
+    .m_report_tvalid (m_report_tvalid),
+    .m_report_tready (m_report_tready),
+    .m_report_tdata  (m_report_tdata),
+    .m_report_tlast  (m_report_tlast)
+);

@@ -1,0 +1,117 @@
+// Monitor checker
+
+module bmcd_tmon_checker #(
+    parameter int CONTEXTS = 8
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic [CONTEXTS-1:0] load0,
+    input logic [CONTEXTS-1:0] load1,
+    input logic [CONTEXTS-1:0] busy,
+    input logic [CONTEXTS-1:0] free_context,
+    input logic [         1:0] monitor_marker,
+    input logic                miss_pop,
+    input logic [         3:0] miss_count,
+    input logic [         1:0] miss_lost,
+    input logic                result_valid,
+    input logic                m_meas_valid,
+    input logic [         1:0] m_meas_type
+);
+
+  // Longest context life: 272 symbols at 320 cycles plus the time-out and the tail
+  localparam int MAX_AGE = 100_000;
+
+  int markers;
+  int delivered;
+  int lost;
+  int age[CONTEXTS];
+
+  // Count markers in and beats out
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      markers   <= 0;
+      delivered <= 0;
+      lost      <= 0;
+    end else begin
+      markers   <= markers + int'(monitor_marker[0]) + int'(monitor_marker[1]);
+      delivered <= delivered + int'(result_valid) + int'(miss_pop && !result_valid);
+      lost      <= lost + int'(miss_lost);
+    end
+  end
+
+  // Age every busy context
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < CONTEXTS; index++) begin
+      if (!rst_n || !busy[index]) begin
+        age[index] <= 0;
+      end else begin
+        age[index] <= age[index] + 1;
+      end
+    end
+  end
+
+  // A context is loaded only while free
+  assert property (@(posedge clk) disable iff (!rst_n) ((load0 | load1) & busy) == '0)
+  else $error("tmon loaded a busy context, %b over %b", load0 | load1, busy);
+
+  assert property (@(posedge clk) disable iff (!rst_n) (load0 & load1) == '0)
+  else $error("tmon gave one context to both lanes");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(load0) && $onehot0(load1))
+  else $error("tmon loaded two contexts for one marker");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(free_context))
+  else $error("tmon freed two contexts in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (free_context & ~busy) == '0)
+  else $error("tmon freed a context that held no burst");
+
+  // Every monitor burst is in a context, in the miss queue, lost or delivered
+  assert property (@(posedge clk) disable iff (!rst_n) markers == delivered + $countones(
+      busy
+  ) + int'(miss_count) + lost)
+  else
+    $error(
+        "tmon burst accounting broken: %0d markers, %0d out, %0d busy, %0d queued, %0d lost",
+        markers,
+        delivered,
+        $countones(
+            busy
+        ),
+        miss_count,
+        lost
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n) lost == 0)
+  else $error("tmon lost a missed marker");
+
+  // Every context is released in bounded time
+  for (genvar index = 0; index < CONTEXTS; index++) begin : g_age
+    assert property (@(posedge clk) disable iff (!rst_n) age[index] < MAX_AGE)
+    else $error("tmon context %0d held for %0d cycles", index, age[index]);
+  end
+
+  // Only monitor bursts leave, and nothing in reset
+  assert property (@(posedge clk) disable iff (!rst_n) m_meas_valid |-> m_meas_type[1])
+  else $error("tmon beat of type %0d", m_meas_type);
+
+  assert property (@(posedge clk) !rst_n |=> !m_meas_valid)
+  else $error("tmon beat valid after a reset cycle");
+
+endmodule
+
+bind bmcd_tmon bmcd_tmon_checker tmon_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .load0         (load0),
+    .load1         (load1),
+    .busy          (busy),
+    .free_context  (free_context),
+    .monitor_marker(monitor_marker),
+    .miss_pop      (miss_pop),
+    .miss_count    (miss_count),
+    .miss_lost     (miss_lost),
+    .result_valid  (result_valid),
+    .m_meas_valid  (m_meas_valid),
+    .m_meas_type   (m_meas_type)
+);

@@ -1,0 +1,364 @@
+// Report smoke bench
+
+`timescale 1ns / 1ps
+
+module tb_rpt;
+
+  `include "bmcd_defs.vh"
+
+  localparam int FRAME_CYCLES = 6000;
+  localparam int PERIOD_FRAMES = 3;
+  localparam int FIRST_FRAME = 250;
+  localparam int TERMINALS = 24;
+  localparam int WATCHDOG = 2_000_000;
+
+  bit clk = 0;
+  bit rst_n = 0;
+  always #1 clk = ~clk;
+
+  logic        meas_valid = 0;
+  logic [ 1:0] meas_type;
+  logic [ 2:0] meas_cause;
+  logic        meas_outside;
+  logic [11:0] meas_terminal;
+  logic [ 7:0] meas_frame;
+  logic [ 5:0] meas_slot;
+  logic [ 4:0] meas_time_slot;
+  logic [ 4:0] meas_offset;
+  logic [15:0] meas_fraction;
+  logic [15:0] meas_frequency;
+  logic        frame_start = 0;
+  logic [ 7:0] frame_number = 0;
+  logic        tready = 1;
+  wire         tvalid;
+  wire  [63:0] tdata;
+  wire         tlast;
+  wire  [31:0] stat_dropped;
+  wire  [31:0] stat_late;
+  wire  [31:0] stat_lost;
+  wire         stat_drop_event;
+
+  bmcd_rpt dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_meas_valid      (meas_valid),
+      .s_meas_type       (meas_type),
+      .s_meas_cause      (meas_cause),
+      .s_meas_outside    (meas_outside),
+      .s_meas_terminal   (meas_terminal),
+      .s_meas_frame      (meas_frame),
+      .s_meas_slot       (meas_slot),
+      .s_meas_time_slot  (meas_time_slot),
+      .s_meas_offset     (meas_offset),
+      .s_meas_fraction   (meas_fraction),
+      .s_meas_frequency  (meas_frequency),
+      .frame_start       (frame_start),
+      .frame_number      (frame_number),
+      .cfg_period_frames (8'(PERIOD_FRAMES)),
+      .m_report_tvalid   (tvalid),
+      .m_report_tready   (tready),
+      .m_report_tdata    (tdata),
+      .m_report_tlast    (tlast),
+      .stat_clear_dropped(1'b0),
+      .stat_clear_late   (1'b0),
+      .stat_clear_lost   (1'b0),
+      .stat_dropped      (stat_dropped),
+      .stat_late         (stat_late),
+      .stat_lost         (stat_lost),
+      .stat_drop_event   (stat_drop_event)
+  );
+
+  // Accumulator of one terminal in one period, as the monitor description states it
+  typedef struct {
+    int first;
+    longint differences;
+    longint frequencies;
+    int count;
+    int missed;
+    int cause;
+  } entry_t;
+
+  entry_t periods[int][int];
+  int order[int][$];
+  logic [127:0] expected_reports[$];
+  logic [127:0] expected_acquisitions[$];
+  int terminal_list[TERMINALS];
+  int terminal_timing[TERMINALS];
+  int frame_index = -1;
+  int expected_late = 0;
+  int received_reports = 0;
+  int received_acquisitions = 0;
+  int drop_events = 0;
+  int failures = 0;
+  int spread = 800;
+  bit strict = 1;
+  int worst_error = 0;
+  int expected_pushed = 0;
+
+  function automatic int wrap16(longint value);
+    longint low = value & 65535;
+    return int'(low >= 32768 ? low - 65536 : low);
+  endfunction
+
+  function automatic void accumulate(int period, int terminal, int cause, int fraction,
+                                     int frequency);
+    entry_t entry;
+    if (!periods[period].exists(terminal)) begin
+      entry = '{0, 0, 0, 0, 0, 0};
+      order[period].push_back(terminal);
+    end else begin
+      entry = periods[period][terminal];
+    end
+    if (cause != 0) begin
+      entry.missed = entry.missed == 255 ? 255 : entry.missed + 1;
+      entry.cause  = cause;
+    end else if (entry.count == 0) begin
+      entry.first = fraction & 65535;
+      entry.differences = 0;
+      entry.frequencies = frequency;
+      entry.count = 1;
+    end else if (entry.count < 255) begin
+      entry.differences += wrap16(fraction - entry.first);
+      entry.frequencies += frequency;
+      entry.count += 1;
+    end
+    periods[period][terminal] = entry;
+  endfunction
+
+  // Close a period into its expected reports
+  function automatic void close_period(int period);
+    int first_frame = (FIRST_FRAME + period * PERIOD_FRAMES) % 256;
+    foreach (order[period][index]) begin
+      int terminal = order[period][index];
+      entry_t entry = periods[period][terminal];
+      longint reciprocal = entry.count == 0 ? 0 : (131072 + entry.count) / (2 * entry.count);
+      longint mean = (entry.differences * reciprocal + 32768) >>> 16;
+      longint frequency = (entry.frequencies * reciprocal + 32768) >>> 16;
+      int fraction = int'((entry.first + mean) & 65535);
+      if (frequency > 32767) frequency = 32767;
+      if (frequency < -32768) frequency = -32768;
+      expected_pushed++;
+      expected_reports.push_back({
+                                 48'd0,
+                                 16'(frequency),
+                                 16'(fraction),
+                                 8'(entry.missed),
+                                 8'(entry.count),
+                                 6'd0,
+                                 1'b0,
+                                 3'(entry.cause),
+                                 8'(first_frame),
+                                 12'(terminal),
+                                 2'd1
+                                 });
+    end
+  endfunction
+
+  task automatic send(int kind, int cause, int terminal, int frame, int fraction, int frequency);
+    @(posedge clk);
+    meas_valid <= 1;
+    meas_type <= kind[1:0];
+    meas_cause <= cause[2:0];
+    meas_outside <= 0;
+    meas_terminal <= terminal[11:0];
+    meas_frame <= frame[7:0];
+    meas_slot <= 6'(terminal);
+    meas_time_slot <= 5'(terminal);
+    meas_offset <= kind == BMCD_TYPE_ACQ ? 5'(terminal % 17 - 8) : 5'd0;
+    meas_fraction <= kind == BMCD_TYPE_ACQ || cause == 0 ? fraction[15:0] : 16'd0;
+    meas_frequency <= kind == BMCD_TYPE_ACQ || cause == 0 ? frequency[15:0] : 16'd0;
+    @(posedge clk);
+    meas_valid <= 0;
+  endtask
+
+  // One synchronization or acquisition beat for a frame
+  task automatic send_random(int frame);
+    int pick = $urandom_range(0, TERMINALS - 1);
+    int terminal = terminal_list[pick];
+    int fraction = wrap16(terminal_timing[pick] + $signed($urandom_range(0, 2 * spread)) - spread);
+    int frequency = $urandom_range(0, 2000) - 1000;
+    int roll = $urandom_range(0, 9);
+    int period = frame / PERIOD_FRAMES;
+    if (roll == 0) begin
+      expected_acquisitions.push_back({
+                                      43'd0,
+                                      5'(terminal % 17 - 8),
+                                      16'(frequency),
+                                      16'(fraction),
+                                      3'd0,
+                                      5'(terminal),
+                                      2'd0,
+                                      6'(terminal),
+                                      6'd0,
+                                      1'b0,
+                                      3'd0,
+                                      8'((FIRST_FRAME + frame) % 256),
+                                      12'(terminal),
+                                      2'd2
+                                      });
+      send(BMCD_TYPE_ACQ, 0, terminal, (FIRST_FRAME + frame) % 256, fraction, frequency);
+    end else begin
+      int cause = (roll == 1) ? BMCD_CAUSE_NO_SIGNAL : (roll == 2) ? BMCD_CAUSE_NO_MONITOR : 0;
+      accumulate(period, terminal, cause, fraction, frequency);
+      send(BMCD_TYPE_SYNC, cause, terminal, (FIRST_FRAME + frame) % 256, fraction, frequency);
+    end
+  endtask
+
+  // Frame strobes and traffic
+  task automatic run_frame(int late_beats, bit very_late);
+    frame_index++;
+    @(posedge clk);
+    frame_start  <= 1;
+    frame_number <= 8'((FIRST_FRAME + frame_index) % 256);
+    @(posedge clk);
+    frame_start <= 0;
+    if (frame_index % PERIOD_FRAMES == 0 && frame_index > 0) begin
+      $display("INFO period %0d opened at frame %0d", frame_index / PERIOD_FRAMES, frame_index);
+    end
+    for (int cycle = 0; cycle < FRAME_CYCLES - 200; cycle += 100) begin
+      if (late_beats > 0 && frame_index > 0) begin
+        send_random(frame_index - 1);
+        late_beats--;
+        if (late_beats == 0 && frame_index % PERIOD_FRAMES == 0)
+          close_period(frame_index / PERIOD_FRAMES - 1);
+      end else if (cycle < FRAME_CYCLES - 800) begin
+        send_random(frame_index);
+      end else begin
+        repeat (2) @(posedge clk);
+      end
+      repeat (96) @(posedge clk);
+      if (very_late && cycle == 4000 && frame_index >= PERIOD_FRAMES) begin
+        very_late = 0;
+        expected_late++;
+        send(BMCD_TYPE_SYNC, 0, terminal_list[0],
+             (FIRST_FRAME + frame_index - PERIOD_FRAMES - 1) % 256, 0, 0);
+      end
+    end
+    while (cycles % FRAME_CYCLES != 0) @(posedge clk);
+  endtask
+
+  int cycles = 0;
+  always @(posedge clk) cycles <= cycles + 1;
+
+  // Collect records
+  logic [127:0] record;
+  bit second_beat = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && stat_drop_event) drop_events++;
+    if (rst_n && tvalid && tready) begin
+      if (!second_beat) begin
+        record[63:0] = tdata;
+        second_beat  = 1;
+      end else begin
+        record[127:64] = tdata;
+        second_beat = 0;
+        if (record[1:0] == 2'd2) begin
+          logic [127:0] expected;
+          expected = expected_acquisitions.pop_front();
+          while (!strict && record !== expected && expected_acquisitions.size() > 0) begin
+            expected = expected_acquisitions.pop_front();
+          end
+          received_acquisitions++;
+          if (record !== expected) begin
+            $display("ERROR acquisition record %h, expected %h", record, expected);
+            failures++;
+          end
+        end else begin
+          logic [127:0] expected;
+          expected = expected_reports.pop_front();
+          while (!strict && record !== expected && expected_reports.size() > 0) begin
+            expected = expected_reports.pop_front();
+          end
+          received_reports++;
+          foreach (terminal_list[index]) begin
+            if (terminal_list[index] == record[13:2] && record[39:32] != 0) begin
+              int error;
+              error = wrap16(record[63:48] - terminal_timing[index]);
+              if (error < 0) error = -error;
+              if (error > worst_error) worst_error = error;
+            end
+          end
+          if (record !== expected) begin
+            $display("ERROR report %h, expected %h", record, expected);
+            failures++;
+          end
+        end
+      end
+    end
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "watchdog expired");
+  end
+
+  initial begin
+    string test;
+    int count;
+    int seed;
+    int expected_total;
+    if (!$value$plusargs("test=%s", test)) test = "periods";
+    if (!$value$plusargs("periods=%d", count)) count = 4;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("spread=%d", spread)) spread = 800;
+    void'($urandom(seed));
+    foreach (terminal_list[index]) begin
+      terminal_list[index]   = 64 * index + $urandom_range(0, 63);
+      terminal_timing[index] = (index < 6) ? 32767 - index * 50 : $urandom_range(0, 65535);
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1;
+    $display("INFO test %s, %0d periods", test, count);
+
+    // No burst can finish within the reset sweep
+    repeat (4200) @(posedge clk);
+    if (test == "stall") strict = 0;
+    fork
+      forever begin
+        @(posedge clk);
+        if (test == "stall") tready <= (frame_index % PERIOD_FRAMES == 1) ? 1'b0 : 1'b1;
+        else tready <= ($urandom_range(0, 9) < 7);
+      end
+    join_none
+    for (int period = 0; period < count; period++) begin
+      for (int frame = 0; frame < PERIOD_FRAMES; frame++) begin
+        run_frame(frame == 0 ? 8 : 0, frame == 2);
+      end
+      $display("INFO period %0d sent, %0d reports and %0d acquisition records received", period,
+               received_reports, received_acquisitions);
+    end
+    for (int frame = 0; frame < PERIOD_FRAMES + 2; frame++) run_frame(8, 0);
+    tready <= 1;
+    repeat (20000) @(posedge clk);
+    expected_total = expected_pushed;
+    $display("MEASURE reports %0d of %0d expected, dropped %0d", received_reports, expected_total,
+             stat_dropped);
+    $display("MEASURE worst report error %0.4f symbol around terminals spread by %0.4f symbol",
+             worst_error / 65536.0, spread / 65536.0);
+    if (strict && worst_error > spread) begin
+      $display("ERROR average outside the spread of its readings");
+      failures++;
+    end
+    $display("MEASURE acquisition records %0d, late beats %0d, lost beats %0d",
+             received_acquisitions, stat_late, stat_lost);
+    if (stat_late != expected_late) begin
+      $display("ERROR %0d late beats counted, %0d sent", stat_late, expected_late);
+      failures++;
+    end
+    if (stat_lost != 0 || drop_events != stat_dropped) failures++;
+    if (strict && (stat_dropped != 0 || received_reports != expected_total)) begin
+      $display("ERROR reports missing");
+      failures++;
+    end
+    if (!strict && (stat_dropped == 0 || received_reports + received_acquisitions + stat_dropped <
+                    expected_total + received_acquisitions)) begin
+      $display("ERROR stall test dropped nothing or lost records");
+      failures++;
+    end
+    if (failures != 0) $fatal(1, "%0d failures", failures);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

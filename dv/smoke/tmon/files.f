@@ -1,0 +1,9 @@
+rtl/common/bmcd_fifo2.v
+rtl/common/bmcd_counter.v
+rtl/tmon/bmcd_tmon_cordic.v
+rtl/tmon/bmcd_tmon_context.v
+rtl/tmon/bmcd_tmon_correlator.v
+rtl/tmon/bmcd_tmon_result.v
+rtl/tmon/bmcd_tmon.v
+dv/checkers/bmcd_tmon_checker.sv
+dv/smoke/tmon/tb_tmon.sv

@@ -1,0 +1,558 @@
+// Timing monitors
+
+module bmcd_tmon #(
+    parameter integer DESC_W = 68
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              s0_valid,
+    input  wire              s0_marker,
+    input  wire [       5:0] s0_slot,
+    input  wire [      25:0] s0_tag,
+    input  wire [       1:0] s0_rate,
+    input  wire              s0_on_time,
+    input  wire [      31:0] s0_data,
+    input  wire              s0_saturated,
+    input  wire              s0_coef_error,
+    input  wire [DESC_W-1:0] s0_desc,
+    input  wire              s1_valid,
+    input  wire              s1_marker,
+    input  wire [       5:0] s1_slot,
+    input  wire [      25:0] s1_tag,
+    input  wire [       1:0] s1_rate,
+    input  wire              s1_on_time,
+    input  wire [      31:0] s1_data,
+    input  wire              s1_saturated,
+    input  wire              s1_coef_error,
+    input  wire [DESC_W-1:0] s1_desc,
+    input  wire              frame_relock,
+    input  wire [      17:0] cfg_frame_ticks,
+    input  wire [      15:0] cfg_signal_level,
+    input  wire [       5:0] cfg_uw_threshold,
+    output reg               m_meas_valid,
+    output reg  [       1:0] m_meas_type,
+    output reg  [       2:0] m_meas_cause,
+    output reg               m_meas_outside,
+    output reg  [      11:0] m_meas_terminal,
+    output reg  [       7:0] m_meas_frame,
+    output reg  [       5:0] m_meas_slot,
+    output reg  [       4:0] m_meas_time_slot,
+    output reg  [       4:0] m_meas_offset,
+    output reg  [      15:0] m_meas_fraction,
+    output reg  [      15:0] m_meas_frequency,
+    input  wire              stat_clear_measured,
+    input  wire              stat_clear_no_monitor,
+    input  wire              stat_clear_no_signal,
+    input  wire              stat_clear_outside,
+    input  wire              stat_clear_lost,
+    output wire [      31:0] stat_measured,
+    output wire [      31:0] stat_no_monitor,
+    output wire [      31:0] stat_no_signal,
+    output wire [      31:0] stat_outside,
+    output wire [      31:0] stat_lost
+);
+
+  `include "bmcd_defs.vh"
+
+  localparam integer CONTEXTS = 8;
+  localparam integer EO_W = 24;
+  localparam integer C_W = 22;
+  localparam integer CORDIC_W = 26;
+  localparam integer MISS_W = 36;
+  localparam integer MISS_DEPTH = 8;
+  localparam [4:0] JOB_FIRST_TONE = 5'd17;
+  localparam [4:0] JOB_Q = 5'd22;
+  localparam [4:0] JOB_RELOCK = 5'd23;
+  localparam [4:0] JOB_SHORT = 5'd24;
+
+  // Register the lanes
+  reg [         1:0] beat_valid_reg;
+  reg [         1:0] beat_marker_reg;
+  reg [        11:0] beat_slot_reg;
+  reg [        51:0] beat_tag_reg;
+  reg [         3:0] beat_rate_reg;
+  reg [         1:0] beat_on_time_reg;
+  reg [        63:0] beat_data_reg;
+  reg [2*DESC_W-1:0] beat_desc_reg;
+  reg                relock_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_valid_reg <= 2'b00;
+      relock_reg     <= 1'b0;
+    end else begin
+      beat_valid_reg <= {s1_valid, s0_valid};
+      relock_reg     <= frame_relock;
+    end
+  end
+
+  always @(posedge clk) begin
+    beat_marker_reg  <= {s1_marker, s0_marker};
+    beat_slot_reg    <= {s1_slot, s0_slot};
+    beat_tag_reg     <= {s1_tag, s0_tag};
+    beat_rate_reg    <= {s1_rate, s0_rate};
+    beat_on_time_reg <= {s1_on_time, s0_on_time};
+    beat_data_reg    <= {s1_data, s0_data};
+    beat_desc_reg    <= {s1_desc, s0_desc};
+  end
+
+  // Classify markers
+  wire    [CONTEXTS-1:0] busy;
+  wire    [CONTEXTS-1:0] free = ~busy;
+  reg     [         1:0] monitor_marker;
+  reg     [         1:0] erased_marker;
+  reg     [         2:0] erased_cause   [0:1];
+  reg     [  MISS_W-1:0] miss_record    [0:1];
+
+  integer                lane;
+
+  // Rate, modulation, length and start of a marker are read by the contexts
+  /* verilator lint_off UNUSEDSIGNAL */
+  always @(*) begin
+    for (lane = 0; lane < 2; lane = lane + 1) begin : classify
+      reg [DESC_W-1:0] desc;
+      reg [1:0] kind;
+      reg [3:0] flags;
+      desc = beat_desc_reg[lane*DESC_W+:DESC_W];
+      kind = desc[BMCD_DESC_TYPE_LSB+:BMCD_TYPE_W];
+      flags = desc[BMCD_DESC_FLAGS_LSB+:BMCD_DESC_FLAGS_W];
+      monitor_marker[lane] = beat_valid_reg[lane] && beat_marker_reg[lane] &&
+                             (kind == BMCD_TYPE_SYNC || kind == BMCD_TYPE_ACQ);
+      erased_marker[lane] = flags[BMCD_FLAG_PLAN_ERROR] || flags[BMCD_FLAG_RELOCK] ||
+                            flags[BMCD_FLAG_ERASE];
+      erased_cause[lane] = (!flags[BMCD_FLAG_PLAN_ERROR] && flags[BMCD_FLAG_RELOCK]) ?
+                           BMCD_CAUSE_RELOCK : BMCD_CAUSE_PLAN_ERROR;
+      miss_record[lane] = {
+        kind,
+        erased_marker[lane] ? erased_cause[lane] : BMCD_CAUSE_NO_MONITOR,
+        desc[BMCD_DESC_TERMINAL_LSB+:BMCD_TERMINAL_W],
+        desc[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W],
+        desc[BMCD_DESC_SLOT_LSB+:BMCD_SLOT_W],
+        desc[BMCD_DESC_TS_LSB+:BMCD_TS_W]
+      };
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Give each lane the lowest free context, lane 0 first
+  function [CONTEXTS:0] lowest;
+    input [CONTEXTS-1:0] mask;
+    integer bit_index;
+    begin
+      lowest = {(CONTEXTS + 1) {1'b0}};
+      for (bit_index = CONTEXTS - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+        if (mask[bit_index]) begin
+          lowest = {1'b1, {CONTEXTS{1'b0}}} | ({{CONTEXTS{1'b0}}, 1'b1} << bit_index);
+        end
+      end
+    end
+  endfunction
+
+  wire want0 = monitor_marker[0] && !erased_marker[0];
+  wire want1 = monitor_marker[1] && !erased_marker[1];
+  wire [CONTEXTS:0] pick0 = lowest(free);
+  wire [CONTEXTS-1:0] load0 = want0 ? pick0[CONTEXTS-1:0] : {CONTEXTS{1'b0}};
+  wire [CONTEXTS:0] pick1 = lowest(free & ~load0);
+  wire [CONTEXTS-1:0] load1 = want1 ? pick1[CONTEXTS-1:0] : {CONTEXTS{1'b0}};
+  wire [CONTEXTS-1:0] load = load0 | load1;
+  wire starved0 = want0 && !pick0[CONTEXTS];
+  wire starved1 = want1 && !pick1[CONTEXTS];
+
+  // Queue the misses that need no context
+  wire miss_request0 = (monitor_marker[0] && erased_marker[0]) || starved0;
+  wire miss_request1 = (monitor_marker[1] && erased_marker[1]) || starved1;
+  wire [MISS_W-1:0] miss_head;
+  wire miss_empty;
+  wire [3:0] miss_count;
+  wire miss_pop;
+  wire miss_overrun;
+  wire [4:0] miss_room = MISS_DEPTH[4:0] - {1'b0, miss_count};
+  wire miss_push0 = miss_request0 && (miss_room != 5'd0);
+  wire miss_push1 = miss_request1 && (miss_room > {4'd0, miss_push0});
+  wire [         1:0] miss_lost = {1'b0, miss_request0 && !miss_push0} +
+                                  {1'b0, miss_request1 && !miss_push1};
+
+  bmcd_fifo2 #(
+      .WIDTH(MISS_W),
+      .DEPTH(MISS_DEPTH)
+  ) miss_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push0     (miss_push0),
+      .push0_data(miss_record[0]),
+      .push1     (miss_push1),
+      .push1_data(miss_record[1]),
+      .pop       (miss_pop),
+      .head      (miss_head),
+      .empty     (miss_empty),
+      .count     (miss_count),
+      .overrun   (miss_overrun)
+  );
+
+  // Contexts
+  wire [       CONTEXTS-1:0] done;
+  wire [       CONTEXTS-1:0] aborted;
+  wire [       CONTEXTS-1:0] too_short;
+  wire [       CONTEXTS-1:0] acquisition;
+  wire [       CONTEXTS-1:0] context_lane;
+  wire [     9*CONTEXTS-1:0] measured;
+  wire [    12*CONTEXTS-1:0] terminal;
+  wire [     8*CONTEXTS-1:0] frame;
+  wire [     6*CONTEXTS-1:0] slot;
+  wire [     5*CONTEXTS-1:0] time_slot;
+  wire [8*EO_W*CONTEXTS-1:0] sums;
+  wire [       CONTEXTS-1:0] correlate;
+  wire [     6*CONTEXTS-1:0] correlate_index;
+  wire [    32*CONTEXTS-1:0] correlate_data;
+  reg  [       CONTEXTS-1:0] free_context;
+
+  genvar context_index;
+  generate
+    for (
+        context_index = 0; context_index < CONTEXTS; context_index = context_index + 1
+    ) begin : g_context
+      wire from_lane1 = load1[context_index];
+
+      bmcd_tmon_context #(
+          .DESC_W(DESC_W),
+          .EO_W  (EO_W)
+      ) monitor (
+          .clk(clk),
+          .rst_n(rst_n),
+          .cfg_frame_ticks(cfg_frame_ticks),
+          .load(load[context_index]),
+          .load_tag(from_lane1 ? beat_tag_reg[51:26] : beat_tag_reg[25:0]),
+          .load_rate(from_lane1 ? beat_rate_reg[3:2] : beat_rate_reg[1:0]),
+          .load_desc(from_lane1 ? beat_desc_reg[2*DESC_W-1:DESC_W] : beat_desc_reg[DESC_W-1:0]),
+          .free_context(free_context[context_index]),
+          .relock(relock_reg),
+          .beat_valid(beat_valid_reg),
+          .beat_marker(beat_marker_reg),
+          .beat_slot(beat_slot_reg),
+          .beat_tag(beat_tag_reg),
+          .beat_data(beat_data_reg),
+          .beat_on_time(beat_on_time_reg),
+          .busy(busy[context_index]),
+          .done(done[context_index]),
+          .aborted(aborted[context_index]),
+          .too_short(too_short[context_index]),
+          .acquisition(acquisition[context_index]),
+          .lane(context_lane[context_index]),
+          .measured(measured[context_index*9+:9]),
+          .terminal(terminal[context_index*12+:12]),
+          .frame(frame[context_index*8+:8]),
+          .slot(slot[context_index*6+:6]),
+          .time_slot(time_slot[context_index*5+:5]),
+          .sums(sums[context_index*8*EO_W+:8*EO_W]),
+          .correlate(correlate[context_index]),
+          .correlate_index(correlate_index[context_index*6+:6]),
+          .correlate_data(correlate_data[context_index*32+:32])
+      );
+    end
+  endgenerate
+
+  // Schedule closed contexts onto the CORDIC
+  reg schedule_active_reg;
+  reg [2:0] schedule_context_reg;
+  reg [4:0] schedule_job_reg;
+  reg [CONTEXTS-1:0] scheduled_reg;
+
+  wire [CONTEXTS:0] next_pick = lowest(done & ~scheduled_reg);
+  wire [2:0] next_context = encode(next_pick[CONTEXTS-1:0]);
+  wire schedule_last = (schedule_job_reg >= JOB_Q);
+  wire [         4:0] next_job = aborted[next_context] ? JOB_RELOCK :
+                                 too_short[next_context] ? JOB_SHORT :
+                                 acquisition[next_context] ? 5'd0 : JOB_FIRST_TONE;
+
+  function [2:0] encode;
+    input [CONTEXTS-1:0] one_hot;
+    integer bit_index;
+    begin
+      encode = 3'd0;
+      for (bit_index = 0; bit_index < CONTEXTS; bit_index = bit_index + 1) begin
+        if (one_hot[bit_index]) begin
+          encode = bit_index[2:0];
+        end
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      schedule_active_reg  <= 1'b0;
+      schedule_context_reg <= 3'd0;
+      schedule_job_reg     <= 5'd0;
+      scheduled_reg        <= {CONTEXTS{1'b0}};
+    end else begin
+      if (!schedule_active_reg || schedule_last) begin
+        schedule_active_reg <= next_pick[CONTEXTS];
+        if (next_pick[CONTEXTS]) begin
+          schedule_context_reg <= next_context;
+          schedule_job_reg     <= next_job;
+        end
+      end else begin
+        schedule_job_reg <= schedule_job_reg + 5'd1;
+      end
+      scheduled_reg <= (scheduled_reg | (next_pick[CONTEXTS] && (!schedule_active_reg || schedule_last) ?
+                                         next_pick[CONTEXTS-1:0] : {CONTEXTS{1'b0}})) & ~free_context;
+    end
+  end
+
+  // Job stage 0, operands
+  wire [   C_W-1:0] correlation_i;
+  wire [   C_W-1:0] correlation_q;
+  wire              candidate_job = (schedule_job_reg < JOB_FIRST_TONE);
+  wire [8*EO_W-1:0] job_sums = sums[schedule_context_reg*8*EO_W+:8*EO_W];
+
+  bmcd_tmon_correlator #(
+      .CONTEXTS(CONTEXTS),
+      .C_W     (C_W)
+  ) correlator (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .load           (load),
+      .correlate      (correlate),
+      .lane           (context_lane),
+      .correlate_index(correlate_index),
+      .correlate_data (correlate_data),
+      .read_context   (schedule_context_reg),
+      .read_candidate (candidate_job ? schedule_job_reg : 5'd0),
+      .read_i         (correlation_i),
+      .read_q         (correlation_q)
+  );
+
+  reg                   job_valid_reg;
+  reg        [     7:0] job_side_reg;
+  reg                   job_tone_q_reg;
+  reg signed [EO_W-1:0] first_reg      [0:3];
+  reg signed [EO_W-1:0] second_reg     [0:3];
+
+  integer               part;
+  integer               rail;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_valid_reg <= 1'b0;
+    end else begin
+      job_valid_reg <= schedule_active_reg;
+    end
+  end
+
+  // Parts are E_I, E_Q, O_I, O_Q of one half
+  always @(posedge clk) begin
+    if (schedule_active_reg) begin
+      job_side_reg <= {schedule_context_reg, schedule_job_reg};
+      job_tone_q_reg <= (schedule_job_reg == 5'd18) || (schedule_job_reg == 5'd20) ||
+                        (schedule_job_reg == JOB_Q);
+      for (part = 0; part < 4; part = part + 1) begin
+        first_reg[part]  <= {EO_W{1'b0}};
+        second_reg[part] <= {EO_W{1'b0}};
+      end
+      case (schedule_job_reg)
+        5'd17, 5'd18, 5'd21, 5'd22: begin
+          first_reg[0] <= job_sums[0*EO_W+:EO_W];
+          first_reg[1] <= job_sums[1*EO_W+:EO_W];
+          first_reg[2] <= job_sums[2*EO_W+:EO_W];
+          first_reg[3] <= job_sums[3*EO_W+:EO_W];
+          if (schedule_job_reg >= 5'd21) begin
+            second_reg[0] <= job_sums[4*EO_W+:EO_W];
+            second_reg[1] <= job_sums[5*EO_W+:EO_W];
+            second_reg[2] <= job_sums[6*EO_W+:EO_W];
+            second_reg[3] <= job_sums[7*EO_W+:EO_W];
+          end
+        end
+        5'd19, 5'd20: begin
+          first_reg[0] <= job_sums[4*EO_W+:EO_W];
+          first_reg[1] <= job_sums[5*EO_W+:EO_W];
+          first_reg[2] <= job_sums[6*EO_W+:EO_W];
+          first_reg[3] <= job_sums[7*EO_W+:EO_W];
+        end
+        JOB_RELOCK, JOB_SHORT: ;
+        default: begin
+          first_reg[0] <= {{(EO_W - C_W) {correlation_i[C_W-1]}}, correlation_i};
+          first_reg[1] <= {{(EO_W - C_W) {correlation_q[C_W-1]}}, correlation_q};
+        end
+      endcase
+    end
+  end
+
+  // Job stage 1, add the halves
+  reg                 sum_valid_reg;
+  reg        [   7:0] sum_side_reg;
+  reg                 sum_tone_q_reg;
+  reg signed [EO_W:0] total_reg      [0:3];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sum_valid_reg <= 1'b0;
+    end else begin
+      sum_valid_reg <= job_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (job_valid_reg) begin
+      sum_side_reg   <= job_side_reg;
+      sum_tone_q_reg <= job_tone_q_reg;
+      for (rail = 0; rail < 4; rail = rail + 1) begin
+        total_reg[rail] <= {first_reg[rail][EO_W-1], first_reg[rail]} +
+                           {second_reg[rail][EO_W-1], second_reg[rail]};
+      end
+    end
+  end
+
+  // P = (E_I + O_Q, E_Q - O_I), Q = (E_I - O_Q, E_Q + O_I)
+  wire signed [CORDIC_W-1:0] e_i = {total_reg[0][EO_W], total_reg[0]};
+  wire signed [CORDIC_W-1:0] e_q = {total_reg[1][EO_W], total_reg[1]};
+  wire signed [CORDIC_W-1:0] o_i = {total_reg[2][EO_W], total_reg[2]};
+  wire signed [CORDIC_W-1:0] o_q = {total_reg[3][EO_W], total_reg[3]};
+  wire signed [CORDIC_W-1:0] tone_x = sum_tone_q_reg ? e_i - o_q : e_i + o_q;
+  wire signed [CORDIC_W-1:0] tone_y = sum_tone_q_reg ? e_q + o_i : e_q - o_i;
+
+  wire                       cordic_valid;
+  wire        [        15:0] cordic_angle;
+  wire        [  CORDIC_W:0] cordic_magnitude;
+  wire        [         7:0] cordic_side;
+
+  bmcd_tmon_cordic #(
+      .IN_W  (CORDIC_W),
+      .SIDE_W(8)
+  ) cordic (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_valid    (sum_valid_reg),
+      .s_x        (tone_x),
+      .s_y        (tone_y),
+      .s_side     (sum_side_reg),
+      .m_valid    (cordic_valid),
+      .m_angle    (cordic_angle),
+      .m_magnitude(cordic_magnitude),
+      .m_side     (cordic_side)
+  );
+
+  // Collect results
+  wire        result_valid;
+  wire [ 2:0] result_context;
+  wire [ 2:0] result_cause;
+  wire        result_outside;
+  wire [ 4:0] result_offset;
+  wire [15:0] result_fraction;
+  wire [15:0] result_frequency;
+
+  bmcd_tmon_result #(
+      .CONTEXTS(CONTEXTS),
+      .MAG_W   (CORDIC_W + 1)
+  ) result (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_signal_level   (cfg_signal_level),
+      .cfg_uw_threshold   (cfg_uw_threshold),
+      .s_valid            (cordic_valid),
+      .s_context          (cordic_side[7:5]),
+      .s_job              (cordic_side[4:0]),
+      .s_angle            (cordic_angle),
+      .s_magnitude        (cordic_magnitude),
+      .context_measured   (measured),
+      .context_acquisition(acquisition),
+      .m_valid            (result_valid),
+      .m_context          (result_context),
+      .m_cause            (result_cause),
+      .m_outside          (result_outside),
+      .m_offset           (result_offset),
+      .m_fraction         (result_fraction),
+      .m_frequency        (result_frequency)
+  );
+
+  // Results go out first, misses fill the gaps
+  assign miss_pop = !result_valid && !miss_empty;
+
+  always @(*) begin
+    free_context = {CONTEXTS{1'b0}};
+    if (result_valid) begin
+      free_context[result_context] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      m_meas_valid <= 1'b0;
+    end else begin
+      m_meas_valid <= result_valid || !miss_empty;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (result_valid) begin
+      m_meas_type      <= acquisition[result_context] ? BMCD_TYPE_ACQ : BMCD_TYPE_SYNC;
+      m_meas_cause     <= result_cause;
+      m_meas_outside   <= result_outside;
+      m_meas_terminal  <= terminal[result_context*12+:12];
+      m_meas_frame     <= frame[result_context*8+:8];
+      m_meas_slot      <= slot[result_context*6+:6];
+      m_meas_time_slot <= time_slot[result_context*5+:5];
+      m_meas_offset    <= result_offset;
+      m_meas_fraction  <= result_fraction;
+      m_meas_frequency <= result_frequency;
+    end else if (!miss_empty) begin
+      {m_meas_type, m_meas_cause, m_meas_terminal, m_meas_frame, m_meas_slot, m_meas_time_slot} <= miss_head;
+      m_meas_outside <= 1'b0;
+      m_meas_offset <= 5'd0;
+      m_meas_fraction <= 16'd0;
+      m_meas_frequency <= 16'd0;
+    end
+  end
+
+  // Counters
+  wire [1:0] count_measured = {
+    1'b0, result_valid && result_cause == BMCD_CAUSE_NONE && !result_outside
+  };
+  wire [1:0] count_no_monitor = {1'b0, starved0} + {1'b0, starved1};
+  wire [1:0] count_no_signal = {1'b0, result_valid && result_cause == BMCD_CAUSE_NO_SIGNAL};
+  wire [1:0] count_outside = {1'b0, result_valid && result_outside};
+
+  bmcd_counter measured_counter (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (stat_clear_measured),
+      .increment(count_measured),
+      .count    (stat_measured)
+  );
+
+  bmcd_counter no_monitor_counter (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (stat_clear_no_monitor),
+      .increment(count_no_monitor),
+      .count    (stat_no_monitor)
+  );
+
+  bmcd_counter no_signal_counter (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (stat_clear_no_signal),
+      .increment(count_no_signal),
+      .count    (stat_no_signal)
+  );
+
+  bmcd_counter outside_counter (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (stat_clear_outside),
+      .increment(count_outside),
+      .count    (stat_outside)
+  );
+
+  bmcd_counter lost_counter (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (stat_clear_lost),
+      .increment(miss_lost),
+      .count    (stat_lost)
+  );
+
+  // Marks and the overrun flag are not used by the monitors
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused = s0_saturated ^ s0_coef_error ^ s1_saturated ^ s1_coef_error ^ miss_overrun;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,222 @@
+// Monitor context
+
+module bmcd_tmon_context #(
+    parameter integer DESC_W = 68,
+    parameter integer EO_W   = 24
+) (
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire [        17:0] cfg_frame_ticks,
+    input  wire                load,
+    input  wire [        25:0] load_tag,
+    input  wire [         1:0] load_rate,
+    input  wire [  DESC_W-1:0] load_desc,
+    input  wire                free_context,
+    input  wire                relock,
+    input  wire [         1:0] beat_valid,
+    input  wire [         1:0] beat_marker,
+    input  wire [        11:0] beat_slot,
+    input  wire [        51:0] beat_tag,
+    input  wire [        63:0] beat_data,
+    input  wire [         1:0] beat_on_time,
+    output wire                busy,
+    output wire                done,
+    output wire                aborted,
+    output wire                too_short,
+    output wire                acquisition,
+    output wire                lane,
+    output wire [         8:0] measured,
+    output wire [        11:0] terminal,
+    output wire [         7:0] frame,
+    output wire [         5:0] slot,
+    output wire [         4:0] time_slot,
+    output wire [4*2*EO_W-1:0] sums,
+    output wire                correlate,
+    output wire [         5:0] correlate_index,
+    output wire [        31:0] correlate_data
+);
+
+  `include "bmcd_defs.vh"
+
+  localparam integer POS_W = 19;
+  localparam integer IDLE_LIMIT = 1023;
+  localparam integer ACQ_MIN_LEN = 64;
+
+  // Descriptor fields held for the burst
+  reg busy_reg;
+  reg done_reg;
+  reg abort_reg;
+  reg short_reg;
+  reg acquisition_reg;
+  reg [1:0] rate_reg;
+  reg [5:0] slot_reg;
+  reg [4:0] time_slot_reg;
+  reg [11:0] terminal_reg;
+  reg [7:0] frame_reg;
+  reg [17:0] start_reg;
+  reg [8:0] measured_reg;
+  reg [POS_W-1:0] low_reg;
+  reg [POS_W-1:0] middle_reg;
+  reg [POS_W-1:0] high_reg;
+  reg [POS_W-1:0] close_reg;
+  reg [POS_W-1:0] window_reg;
+  reg [9:0] idle_reg;
+
+  wire [1:0] desc_type = load_desc[BMCD_DESC_TYPE_LSB+:BMCD_TYPE_W];
+  wire [8:0] desc_len = load_desc[BMCD_DESC_LEN_LSB+:BMCD_LEN_W];
+  wire desc_acq = (desc_type == BMCD_TYPE_ACQ);
+  wire desc_short = desc_acq && (desc_len < ACQ_MIN_LEN[8:0]);
+  wire [8:0] desc_measured = desc_acq ? (desc_short ? 9'd0 : desc_len - 9'd48) : desc_len;
+  wire [POS_W-1:0] desc_low = desc_acq ? 19'd16 : 19'd0;
+  wire [POS_W-1:0] desc_half = {10'd0, desc_measured[8:1], 1'b0};
+  wire [POS_W-1:0] desc_span = {9'd0, desc_measured, 1'b0};
+  wire [POS_W-1:0] len_twice = {9'd0, desc_len, 1'b0};
+
+  // Pick the lane of the slot
+  wire my_lane = slot_reg[5];
+  wire in_valid = beat_valid[my_lane];
+  wire in_marker = beat_marker[my_lane];
+  wire [5:0] in_slot = beat_slot[my_lane*6+:6];
+  wire [25:0] in_tag = beat_tag[my_lane*26+:26];
+  wire [31:0] in_data = beat_data[my_lane*32+:32];
+  wire in_on_time = beat_on_time[my_lane];
+  wire in_slot_beat = busy_reg && in_valid && (in_slot == slot_reg);
+
+  wire [7:0] in_frame = in_tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W];
+  wire [17:0] in_tick = in_tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W];
+  wire same_frame = (in_frame == frame_reg);
+  wire frame_before = (in_frame == frame_reg - 8'd1);
+  wire frame_after = (in_frame == frame_reg + 8'd1);
+  wire [POS_W-1:0] tick_delta = {1'b0, in_tick} - {1'b0, start_reg};
+  wire [POS_W-1:0]       frame_shift = frame_before ? -{1'b0, cfg_frame_ticks} :
+                                       frame_after ? {1'b0, cfg_frame_ticks} : {POS_W{1'b0}};
+
+  // Stage B, offset in ticks
+  reg hit_reg;
+  reg [POS_W-1:0] delta_reg;
+  reg [31:0] data_reg;
+  reg on_time_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hit_reg <= 1'b0;
+    end else begin
+      hit_reg <= in_slot_beat && !in_marker && !done_reg && (same_frame || frame_before || frame_after);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_slot_beat) begin
+      delta_reg   <= tick_delta + frame_shift;
+      data_reg    <= in_data;
+      on_time_reg <= in_on_time;
+    end
+  end
+
+  // Stage C, position in half symbols
+  wire signed [POS_W-1:0] position = $signed(delta_reg) >>> rate_reg;
+  wire signed [POS_W-1:0] symbol = position >>> 1;
+  wire signed [POS_W-1:0] window_index = symbol - $signed(window_reg);
+  wire in_region = hit_reg && (position >= $signed(low_reg)) && (position < $signed(high_reg));
+  wire second_half = (position >= $signed(middle_reg));
+  wire closing = hit_reg && (position >= $signed(close_reg));
+  wire                    in_window = hit_reg && acquisition_reg && !short_reg && on_time_reg &&
+                          (window_index >= 0) && (window_index <= 47);
+
+  // Tone sums, E and O per half
+  reg signed [EO_W-1:0] sum_i_reg[0:3];
+  reg signed [EO_W-1:0] sum_q_reg[0:3];
+  wire [1:0] sum_index = {second_half, position[0]};
+  wire signed [EO_W-1:0] sample_i = {{(EO_W - 16) {data_reg[15]}}, data_reg[15:0]};
+  wire signed [EO_W-1:0] sample_q = {{(EO_W - 16) {data_reg[31]}}, data_reg[31:16]};
+  wire signed [EO_W-1:0] term_i = position[1] ? -sample_i : sample_i;
+  wire signed [EO_W-1:0] term_q = position[1] ? -sample_q : sample_q;
+
+  integer index;
+
+  always @(posedge clk) begin
+    if (load) begin
+      for (index = 0; index < 4; index = index + 1) begin
+        sum_i_reg[index] <= {EO_W{1'b0}};
+        sum_q_reg[index] <= {EO_W{1'b0}};
+      end
+    end else if (in_region && !done_reg) begin
+      sum_i_reg[sum_index] <= sum_i_reg[sum_index] + term_i;
+      sum_q_reg[sum_index] <= sum_q_reg[sum_index] + term_q;
+    end
+  end
+
+  // Burst fields, loaded at the marker
+  always @(posedge clk) begin
+    if (load) begin
+      acquisition_reg <= desc_acq;
+      short_reg       <= desc_short;
+      rate_reg        <= load_rate;
+      slot_reg        <= load_desc[BMCD_DESC_SLOT_LSB+:BMCD_SLOT_W];
+      time_slot_reg   <= load_desc[BMCD_DESC_TS_LSB+:BMCD_TS_W];
+      terminal_reg    <= load_desc[BMCD_DESC_TERMINAL_LSB+:BMCD_TERMINAL_W];
+      frame_reg       <= load_tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W];
+      start_reg       <= load_tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W];
+      measured_reg    <= desc_measured;
+      low_reg         <= desc_low;
+      middle_reg      <= desc_low + desc_half;
+      high_reg        <= desc_low + desc_span;
+      close_reg       <= desc_acq ? len_twice + 19'd14 : len_twice - 19'd1;
+      window_reg      <= {9'd0, desc_len} - 19'd40;
+    end
+  end
+
+  // Slot of the load comes from the descriptor, the lane from its top bit
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg  <= 1'b0;
+      done_reg  <= 1'b0;
+      abort_reg <= 1'b0;
+      idle_reg  <= 10'd0;
+    end else if (load) begin
+      busy_reg  <= 1'b1;
+      done_reg  <= 1'b0;
+      abort_reg <= 1'b0;
+      idle_reg  <= 10'd0;
+    end else if (free_context) begin
+      busy_reg <= 1'b0;
+      done_reg <= 1'b0;
+    end else if (busy_reg && !done_reg) begin
+      if (relock || idle_reg == IDLE_LIMIT[9:0]) begin
+        done_reg  <= 1'b1;
+        abort_reg <= 1'b1;
+      end else if (closing) begin
+        done_reg <= 1'b1;
+      end
+      idle_reg <= in_slot_beat ? 10'd0 : idle_reg + 10'd1;
+    end
+  end
+
+  assign busy = busy_reg;
+  assign done = done_reg;
+  assign aborted = abort_reg;
+  assign too_short = short_reg;
+  assign acquisition = acquisition_reg;
+  assign lane = my_lane;
+  assign measured = measured_reg;
+  assign terminal = terminal_reg;
+  assign frame = frame_reg;
+  assign slot = slot_reg;
+  assign time_slot = time_slot_reg;
+  assign correlate = in_window && !done_reg;
+  assign correlate_index = window_index[5:0];
+  assign correlate_data = data_reg;
+
+  genvar part;
+  generate
+    for (part = 0; part < 4; part = part + 1) begin : g_sums
+      assign sums[part*2*EO_W+:2*EO_W] = {sum_q_reg[part], sum_i_reg[part]};
+    end
+  endgenerate
+
+  // Rate, modulation, frame, start and flags come from the marker beat
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DESC_W-1:0] unused_desc = load_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
