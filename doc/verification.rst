@@ -1,0 +1,485 @@
+Top-level verification
+======================
+
+The top-level testbench drives the beam port with the sum of many terminal models, drives the frame strobe and the APB port, and collects the soft-burst and timing-report streams. A scoreboard compares every soft-burst record with a transaction-level model of the whole path. The model reuses the channelizer classes of the front end (``dv/model``) and adds the slot-path classes in ``dv/model/slot``, all written from the specification pages. The terminal models also keep every symbol they send, so the scoreboard counts symbol errors against the transmitted data as well as against the model.
+
+Terminal and beam models
+------------------------
+
+The classes are in ``dv/top`` and are compiled through ``dv/top/bmcd_top_pkg.sv`` with ``+incdir+dv/top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Contents
+   * - ``bmcd_terminal``
+     - Terminal number, timing offset in symbols, frequency offset in Hz and RMS amplitude. It creates bursts with a random carrier phase and converts an Es/N0 to an amplitude for a given noise level.
+   * - ``bmcd_burst``
+     - Slot, rate code, modulation, type, length, frame, start tick, offsets and amplitude. It draws the symbols and keeps them with the Gray bits of every differential symbol.
+   * - ``bmcd_pulse``, ``bmcd_pulse_bank``
+     - Root-raised-cosine pulses (roll-off 0.25, ±12 symbols, Kaiser window with beta 5) sampled at the beam rate, one table per symbol period and per 1/256 of a cycle, built on first use
+   * - ``bmcd_beam``
+     - Sum of all active bursts mixed to their slots, complex AWGN, rounding and clipping to the 10-bit ADC range, one sample per call
+
+Data bursts carry random differential symbols. Symbol 0 is the reference, and symbol ``k`` is symbol ``k - 1`` advanced by the differential symbol whose Gray bits were drawn, so the record of a burst holds the bits that the soft output must deliver. Synchronization bursts alternate between the points 0 and ``M / 2`` on every symbol, starting with 0. Acquisition bursts end in the 32 symbols of the unique word of the monitor description (bit ``i`` is symbol ``i``, a set bit sends ``M / 2``).
+
+The pulse centre of symbol ``j`` of a burst starting at tick ``b`` of frame ``f`` lies at beam cycle ``40 (f F + b) + j T - 0.5 + tau T``, where ``F`` is the frame length in ticks, ``T`` the symbol period in cycles and ``tau`` the timing offset. Cycle 0 of the beam model is the first frame start. The carrier phase is referred to the first pulse centre, and the slot mixer uses the absolute beam cycle, which agrees with the channelizer because every frame is a multiple of 64 cycles. Each pulse is scaled to an energy of ``T`` samples, so a burst of amplitude ``A`` has a mean power of ``A^2`` and an Es/N0 of ``A^2 T / sigma^2`` against complex noise of variance ``sigma^2`` per sample. The ADC quantization adds 1/6 to ``sigma^2``.
+
+Slot-path reference model
+-------------------------
+
+The classes are in ``dv/model/slot`` and are compiled through ``bmcd_slot_pkg.sv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Contents
+   * - ``bmcd_post_model``
+     - Corner-turn scaling, rotator with the quarter-wave table, NCO, HB1, HB2 and RRC with their kept phases, corrected tags, ``on_time``, switch and marker times, opening markers and open slots. It takes one unit of 8 ticks with the slot enables and returns the beats of each lane in order.
+   * - ``bmcd_vv_model``
+     - Vectoring CORDIC, M-th power table, window sums truncated at the burst edges, unwrapping, decisions, differential decoding, rebuilt symbols and the Es/N0 code with its logarithm table. It returns the open, symbol, close and erase beats of each slot.
+   * - ``bmcd_soft_model``
+     - Max-log LLRs with the 8PSK half-angle metric, scaling and saturation, byte packing and the two header beats with the cause rules
+   * - ``bmcd_desc_fields``
+     - Packing and unpacking of burst descriptors
+
+The check bench of these models (``dv/model/slot/check``) joins them into one path with three classes of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Contents
+   * - ``bmcd_plan_table``, ``bmcd_plan_model``
+     - Plan entries in the register layout, one table per frame from the frame it takes effect, descriptors as plan issues them and the enable interval of each burst from the enable margins of the plan description
+   * - ``bmcd_path_model``
+     - One beam sample per call through ``bmcd_in``, ``bmcd_pfb``, ``bmcd_fft``, descriptor issue one unit into each time slot, slot enables, post, the demodulator and soft output. Cycle 0 is the first frame start, and the expected records collect in ``records``.
+   * - ``bmcd_bit_scoreboard``
+     - Hard decisions of each record scored against the bits the terminal sent
+
+All three models are bit exact to their pages. The demodulator model decides a burst once its last symbol has arrived, so it reproduces the beats of each slot in order but not their timing. The soft model does not model buffer space, so the scoreboard supplies the overflow and queue-full decisions from the counters it reads.
+
+Running the tests
+-----------------
+
+.. code-block:: text
+
+   BUILD_DIR=build JOBS=2 scripts/run_tests.sh top_stim model/slot/check
+
+A run of both benches takes about 80 s.
+
+``top_stim`` checks the terminal models against the specification without RTL. The generated beam passes through the bit-exact channelizer model, a floating-point halfband chain that keeps the phases of the filter description, and a floating-point matched filter. The on-time outputs are taken at the corrected ticks ``b + j T / 40``. Each test places nine probe terminals (three rates, timing offsets of 0, +5% and -5% of a symbol) and one terminal with a residual frequency of 2,048 Hz among data bursts in all other slots, with slot 0 and slot 32 among the probes.
+
+The timing offset is measured by evaluating the matched filter at fractional delays and taking the delay of least error vector magnitude against the sent symbols. The error vanishes where the combined pulse has no intersymbol interference, which is at the true offset for a symmetric pulse, so the estimate carries no data-dependent bias.
+
+``model/slot/check`` runs the generator through ``bmcd_path_model`` with a new plan in every frame and scores every record against the sent bits. Every slot keeps one rate, so no rate guard is needed, and the slot phase words are random. The table below lists its runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Stimulus
+   * - ``clean_1``, ``clean_2``
+     - Random lengths, offsets up to ±5% and residual frequency up to 1e-3 of the symbol rate, no noise. ``clean_2`` uses ``L = 8`` and forces every slot on.
+   * - ``nco_sparse``
+     - Per-terminal frequency words up to ±10,000 (±19.5 kHz), bursts with two empty time slots between them
+   * - ``ser``
+     - Full-length bursts at 9.0 dB (QPSK) and 14.3 dB (8PSK) with residual frequency
+   * - ``known_min_time_slot``
+     - As ``clean_1`` with ``L_TS`` of 19
+   * - ``known_nco_back_to_back``
+     - Frequency words with bursts in consecutive time slots
+
+The two runs marked ``known_`` fail as the post description stands. With ``L_TS`` below 23 the switch of a rate code 2 burst falls in the unit of the previous burst's marker, so that marker is never sent and the previous burst gets no record. A switch also restarts the NCO phase while the previous burst's last symbols are still in the filters, which gives symbol errors without noise even when both bursts come from the same terminal.
+
+Limits
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Limit
+     - Reason
+   * - Timing offset error, zero to ±5% offset, every rate
+     - 1% of a symbol
+     - Requirement on the symbol grid
+   * - On-time EVM of a zero-offset terminal without noise
+     - 1.5%
+     - The floor of the generator pulse against the windowed matched filter is about 1.05%. An epoch error of one beam cycle at 4.096 Msymbol/s (1.25% of a symbol) raises the EVM to about 2.2%, and an error of one tick to more than 40%.
+   * - Carrier phase of the on-time samples, without noise
+     - 0.01 rad
+     - The chain is linear phase, so any larger error is a mixer or epoch error
+   * - Residual frequency measured from the phase slope, without noise
+     - 2% of the set value
+     -
+   * - MER pooled over the zero-offset probes, with noise
+     - Es/N0 ± 0.5 dB
+     - Three probes of 732 symbols in all give a spread of 0.16 dB
+   * - ADC clipping of a loaded beam at 160 steps RMS
+     - 2 in 10^5 samples
+     -
+   * - Symbol errors without noise, model path
+     - 0
+     -
+   * - Loss against differentially encoded M-PSK theory at a symbol error rate near 1e-2
+     - 1.0 dB for QPSK, 1.5 dB for 8PSK
+     - Requirement
+
+Results
+-------
+
+These figures were measured with the runs listed in ``tests.txt`` of each bench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Timing offset error, all rates and offsets, two seeds
+     - at most 0.0002 symbol
+   * - On-time EVM at zero offset, rate codes 0, 1 and 2
+     - 0.97 to 1.10% (MER 39.1 to 40.3 dB)
+   * - Carrier phase error without noise
+     - at most 0.0005 rad, 0.004 rad with the residual frequency
+   * - Residual frequency of 2,048 Hz measured
+     - 2,042 to 2,043 Hz
+   * - Pooled MER at Es/N0 of 15 and 8 dB
+     - 14.95 and 8.05 dB
+   * - Beam RMS over 200,000 cycles, 64 slots at 20 steps RMS
+     - 160.0 (expected 160.0), 1 clipped sample in 400,000
+   * - Generator speed, fully loaded beam
+     - 200,000 cycles in about 20 s
+   * - Model path symbol errors without noise (50,298 symbols, offsets up to ±5%, residual frequency up to 1e-3 of the symbol rate)
+     - 0
+   * - Model path loss at a symbol error rate near 1e-2, QPSK at 9.0 dB and 8PSK at 14.3 dB
+     - 0.14 dB and 0.40 dB
+   * - Mean Es/N0 code at 9.0 and 14.3 dB
+     - 9.05 and 14.28 dB
+   * - Model path speed
+     - About 120,000 cycles of a loaded beam in 5.2 s
+
+Test plan
+---------
+
+The status is one of: passing, failing (the run exists and shows a fault), written (built but not yet run at the top level) and not yet written. Runs marked "model" use the slot-path model in place of RTL and become top-level runs once the top level builds.
+
+Use cases
+^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 30 14 12
+
+   * - Item
+     - Stimulus
+     - Check
+     - Figure
+     - Status
+   * - Fully loaded synchronized beam
+     - 64 slots with random rate, modulation and length, offsets within ±5%, residual frequency up to 1e-3 of the symbol rate, AWGN, 200,000 cycles
+     - Every record bit for bit against the model, one record per planned burst, post sample count equal to the model, no overflow count
+     - Records, symbols
+     - Model passing, top level not yet written
+   * - Symbol error rate
+     - As above at 9.0 dB (QPSK) and 14.3 dB (8PSK), full-length bursts
+     - Loss against theory at most 1.0 and 1.5 dB
+     - ``loss_db``
+     - Model passing, top level not yet written
+   * - Timing measurement
+     - 128-symbol synchronization bursts at 10 dB, offsets swept over one symbol including the ±0.5 wrap
+     - RMS error of single measurements at most 1%
+     - RMS error
+     - Not yet written
+   * - Acquisition window
+     - Acquisition bursts with whole offsets from -8 to +8 symbols and outside the window
+     - Right whole symbol inside the window, flag outside
+     - Hits, flags
+     - Not yet written
+   * - Closed timing loop
+     - 256 terminal models with phase-locked clocks, phase shifters, round-trip delay and Doppler drift, correction periods of a few frames
+     - Every terminal within 5% of a symbol after three corrections and from then on
+     - Worst offset per period
+     - Not yet written
+   * - Plan changed every frame
+     - Random plans committed at random points of the frame
+     - One record per planned burst, made under its own frame's plan
+     - Commits, records
+     - Not yet written
+   * - Power at partial load
+     - Beams at full and 25% slot occupancy for the gate-level activity run
+     - Dynamic power at 25% at most 45% of full load
+     - Power ratio
+     - Not yet written
+   * - Build A preamble bursts
+     - Preamble and unique-word bursts with offsets up to ±4 symbols
+     - Use case 1 within a further 1 dB
+     - ``loss_db``
+     - Not yet written
+   * - Saturated input
+     - Bursts driven past the ADC range in one slot
+     - Erasure record with cause saturation, input and output saturation counters
+     - Counters
+     - Not yet written
+   * - Empty carriers
+     - Planned data bursts with no terminal transmitting
+     - Erasure record with cause no signal
+     - Es/N0 codes of empty bursts
+     - Not yet written
+   * - Decoder stall
+     - ``m_soft_tready`` low for 7,680 cycles and for longer, then high
+     - No record lost in the first case, overflow erasures and drop counters in the second, clean recovery
+     - Counters
+     - Not yet written
+
+Invariants and corner cases
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 30 14 12
+
+   * - Item
+     - Stimulus
+     - Check
+     - Figure
+     - Status
+   * - One record per planned burst
+     - Every full-load run
+     - Count of records per slot, frame and time slot equal to 1
+     - Records
+     - Model passing for ``L_TS`` of 23
+   * - One record per burst at the minimum time slot
+     - Back-to-back bursts in every slot with ``L_TS`` of 19 (``known_min_time_slot``)
+     - As above
+     - Records
+     - Model failing (rate code 2 bursts lose their marker)
+   * - Plan swaps only at frame start
+     - Commits at random cycles
+     - Bound checker on the active bank
+     -
+     - Not yet written
+   * - One burst per monitor context, every synchronization burst measured or reported missed
+     - Monitor load up to and past eight contexts
+     - Bound checker on the free mask, report count per planned burst
+     -
+     - Not yet written
+   * - Back-to-back bursts with per-terminal frequency words
+     - Random NCO words, bursts in consecutive time slots (``known_nco_back_to_back``), and with two empty time slots between bursts (``nco_sparse``)
+     - No symbol error without noise
+     - Symbol errors
+     - Model passing when sparse, failing back to back
+   * - Rate change in a slot across a frame edge
+     - Last time slot at one rate, time slot 0 at another, with and without the guard
+     - Bit exact with the guard, commit rejected without it
+     -
+     - Not yet written
+   * - Burst ending on the frame's last symbol
+     - Full-length bursts in the last time slot of every slot
+     - Record bit for bit, no lost decision
+     -
+     - Not yet written
+   * - Phase estimate at the ambiguity boundary
+     - Symbols whose window estimate lies exactly half an ambiguity step from the previous one, directed into the demodulator
+     - Candidate taken on the negative side, decisions against the model
+     -
+     - Not yet written
+   * - All eight monitors busy when an acquisition burst arrives
+     - Eight synchronization windows open, then an acquisition burst, after an early strobe
+     - Missed report with cause no monitor and its count
+     -
+     - Not yet written
+   * - Coefficient double-bit error during traffic
+     - Two bits flipped in one coefficient codeword while bursts run
+     - Coefficient-error flag in the header of every burst in flight, row captured, interrupt
+     -
+     - Not yet written
+   * - Reset in mid-traffic
+     - Reset at random cycles of a loaded beam, then a beam sample, a strobe and an APB access in the first cycle after it
+     - No record for the cleared plan, the next committed plan runs bit for bit
+     -
+     - Not yet written
+
+Design review rows
+^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 40 14
+
+   * - Row
+     - Stimulus
+     - Check
+     - Status
+   * - 1
+     - Commits in the last time slot of a frame, at the cutoff cycle and one cycle either side, with a different burst in every slot's time slot 0
+     - Every planned burst gives one record under its own frame's plan
+     - Not yet written
+   * - 2
+     - Zero-offset terminal at every rate (``top_stim``), then through the RTL
+     - On-time EVM at most 1.5% and timing error at most 1% of a symbol, then records against the model
+     - Generator passing, top level not yet written
+   * - 3
+     - Rate change across a frame edge with and without the guard
+     - Bit exact with it, commit rejected without it
+     - Not yet written
+   * - 4
+     - Reset in mid-traffic and an access in the first cycle after it
+     - No record for the cleared plan
+     - Not yet written
+   * - 5
+     - Timing sweep across the ±0.5 symbol wrap
+     - Report RMS at most 1%
+     - Not yet written
+   * - 6
+     - Cross-edge monitor overload, all monitors busy
+     - Commit rejected, missed report with its count
+     - Not yet written
+   * - 7
+     - Minimum time-slot length with back-to-back bursts in every slot, acquisition bursts at -8 and +8 symbols
+     - One record per burst, acquisition hits
+     - Model failing at ``L_TS`` of 19
+   * - 8
+     - All bursts ending on one symbol, including the frame's last
+     - No lost decision, no overflow count
+     - Not yet written
+   * - 9
+     - Synchronization bursts at both sides of a correction-period edge
+     - Every burst counted once
+     - Not yet written
+   * - 10
+     - Full-load 8PSK at maximum length with ``m_soft_tready`` high
+     - No overflow erasure
+     - Not yet written
+   * - 11
+     - Full and 25% occupancy beams for the activity run
+     - Per-unit power, then the 45% ratio
+     - Not yet written
+   * - 12
+     - Timing sweep on single synchronization bursts
+     - Per-burst RMS at most 1%
+     - Not yet written
+   * - 13
+     - Closed loop with 256 terminal models
+     - Within 5% after three corrections
+     - Not yet written
+   * - 14
+     - A plan whose own frame edge breaks the rate guard or overloads the monitors
+     - Commit rejected
+     - Not yet written
+   * - 15
+     - Early and late strobe with every slot planned
+     - Erasure records with cause relock for the cut frame and the new time slot 0
+     - Not yet written
+   * - 16
+     - Acquisition burst 7 symbols late with ``L`` of 4
+     - Unique word found, context freed
+     - Not yet written
+   * - 17
+     - Double-bit error in a shadow entry, overwrite, commit
+     - Commit accepted after the overwrite, rejected before it
+     - Not yet written
+   * - 18
+     - Build A bursts 8 symbols apart at offsets of -4 and +4 symbols
+     - Both bursts decoded
+     - Not yet written
+
+Post unit bench
+---------------
+
+The post unit bench in ``dv/unit/post`` drives ``bmcd_post`` alone and compares both lanes beat for beat with ``bmcd_post_model``. Every field of every beat is compared (marker, slot, tag, rate, ``on_time``, data, marks and descriptor), and the beats of each lane must arrive in the model's order. The bench takes the model's expected beats for a unit at the cycle in which it hands that unit to the DUT.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Job
+   * - ``bmcd_post_generator``
+     - Burst plan per slot and time slot, descriptors, rate guards and the slot enables of every unit
+   * - ``bmcd_post_stream_driver``
+     - FFT stream with one tick every 40 cycles, 32 pairs in random order with 8 random gap cycles, ``bin_a`` from 0 to 31 and ``bin_b`` from 32 to 63, tags as in the time base, noise on every input while ``s_valid`` is low
+   * - ``bmcd_post_desc_driver``
+     - Descriptors of time slot ``t + 1`` from the first pair of unit 1 of time slot ``t`` (plus ``+issue_delay``), one a cycle in slot order
+   * - ``bmcd_post_lookup``
+     - Terminal and phase tables, with answers only in the cycle the latency names and noise in every other cycle. It also checks that ``term_req`` follows each descriptor by one cycle with its terminal.
+   * - ``bmcd_post_monitor``, ``bmcd_post_scoreboard``
+     - Lane sampling, comparison, and the accounting of markers and on-time samples per planned burst
+
+The slot enables are the plan's enable intervals, from the block holding ``b - open`` to the block holding ``e - 1 + close``. The value for a unit is driven from the start of the following unit and held for the whole unit. Traffic starts in the first cycle after every reset, with a bin pair and, when the plan has one, a descriptor in that cycle. During reset all inputs carry noise with random valid bits, which must be ignored.
+
+Apart from the model, the scoreboard checks the stream definitions: every planned burst gets exactly one marker and all of its on-time samples at its own rate. The rate-change tests plan twelve slots with one burst of each rate pair (data bursts in lane 0, acquisition bursts in lane 1), and the rest of the slots at random.
+
+You run the bench, and its build A variant with a data marker lead of 4, with:
+
+.. code-block:: text
+
+   BUILD_DIR=build JOBS=2 scripts/run_tests.sh unit/post unit/post/lead4
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``rate0_full``, ``rate1_full``, ``rate2_full``
+     - One rate in all 64 slots and every time slot, random types and lengths
+   * - ``mixed``
+     - Random rates, including reserved code 3, with the rate guard and 20% empty time slots
+   * - ``rate_guard``, ``rate_no_guard``
+     - The six rate pairs with the smallest gap that meets the guard, and with the new burst in the next time slot
+   * - ``idle_interleaved``
+     - Half of the slots idle, sparse bursts in the others, and random enables of slots without a burst
+   * - ``words``
+     - Random frequency and phase words
+   * - ``marks``
+     - Saturation marks on 30% of the ticks, coefficient-error marks on 20%, ``term_error`` on 25% of the terminals and full-scale bins
+   * - ``reset``
+     - Reset for 5 cycles in mid-traffic, then a new plan
+   * - ``min_time_slot_rate01``, ``late_issue``
+     - ``L_TS`` of 19 with rate codes 0 and 1, and descriptors issued 160 cycles late
+   * - ``scoreboard_self_check``
+     - One lane 0 beat corrupted in the monitor, which must give exactly one mismatch
+
+Results
+~~~~~~~
+
+The 16 passing runs compare 334,204 samples at rate code 0, 216,064 at rate code 1, 121,312 at rate code 2 and 5,791 markers, with no mismatch. The suite takes about a minute.
+
+Without the guard the new burst is complete and the old one keeps its marker, but it loses the on-time samples that fall after the switch. The post description does not state this outcome, which the model and the DUT agree on.
+
+.. list-table:: On-time samples of the old burst without the guard
+   :header-rows: 1
+
+   * - Old rate code
+     - New rate code
+     - Delivered
+   * - 0
+     - 1
+     - 50 of 96
+   * - 0
+     - 2
+     - 10 of 96
+   * - 1
+     - 0
+     - 29 of 48
+   * - 1
+     - 2
+     - 0 of 48
+   * - 2
+     - 0
+     - 9 of 24
+   * - 2
+     - 1
+     - 4 of 24
+
+Known issues
+~~~~~~~~~~~~
+
+Three runs fail as the post description stands, although the DUT matches the model beat for beat in all of them. ``known_min_time_slot_rate2`` runs back-to-back bursts at rate code 2 with ``L_TS`` of 19. The next burst's switch falls in an earlier unit than the previous burst's marker, so the previous burst never gets a marker and none of its samples leave. Every burst but the last of each slot is lost. This needs ``L_TS`` of at least 23. In build A (``lead4/known_mixed`` and ``lead4/known_rate2_full``) a data burst at rate code 2 followed by a synchronization or acquisition burst loses its marker in the same way up to ``L_TS`` of 26.
+
+A switch also restarts the NCO while the previous burst is still in the filters. With bursts in consecutive time slots and ``L_TS`` of 24, the on-time samples whose filter inputs reach the switch unit are 22% of the previous burst at rate code 0, 54% at rate code 1 and all of it at rate code 2.
+
+After a rate change in an open slot the corrected tags step back, because the new rate has a longer chain delay. The tests count this (up to 6 steps per run) and do not fail on it.
+
+The bench does not yet cover re-lock, erase descriptors, descriptor replacement, phase words that change during traffic, or a first unit after reset with unwritten tick positions.

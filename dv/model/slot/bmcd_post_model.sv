@@ -1,0 +1,485 @@
+// Slot processing reference model
+
+// One beat of a post lane
+class bmcd_post_beat;
+  bit marker;
+  int slot;
+  bit [BMCD_TAG_W-1:0] tag;
+  int rate;
+  bit on_time;
+  int data_i;
+  int data_q;
+  bit saturated;
+  bit coef_error;
+  bit [BMCD_DESC_W-1:0] desc;
+
+  function string describe();
+    if (marker)
+      return $sformatf(
+          "marker slot %0d tag %0d:%0d rate %0d desc %h",
+          slot,
+          tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W],
+          tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W],
+          rate,
+          desc
+      );
+    return $sformatf(
+        "sample slot %0d tag %0d:%0d rate %0d on_time %0d data (%0d, %0d) marks %0d%0d",
+        slot,
+        tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W],
+        tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W],
+        rate,
+        on_time,
+        data_i,
+        data_q,
+        saturated,
+        coef_error
+    );
+  endfunction
+
+  function bit same(bmcd_post_beat other);
+    return marker == other.marker && slot == other.slot && tag == other.tag &&
+        rate == other.rate && on_time == other.on_time && data_i == other.data_i &&
+        data_q == other.data_q && saturated == other.saturated &&
+        coef_error == other.coef_error && desc == other.desc;
+  endfunction
+endclass
+
+// Eight ticks of FFT output as the corner turn holds them
+class bmcd_post_unit;
+  int x_re[BMCD_UNIT_TICKS][BMCD_SLOTS];
+  int x_im[BMCD_UNIT_TICKS][BMCD_SLOTS];
+  bit written[BMCD_UNIT_TICKS];
+  bit [BMCD_TAG_W-1:0] tag[BMCD_UNIT_TICKS];
+  bit saturated[BMCD_UNIT_TICKS];
+  bit coef_error[BMCD_UNIT_TICKS];
+  bit [BMCD_SLOTS-1:0] slot_enable;
+
+  function new();
+    foreach (written[k]) written[k] = 0;
+    slot_enable = '0;
+  endfunction
+endclass
+
+// Fields of a burst descriptor
+class bmcd_desc_fields;
+  static function int kind(bit [BMCD_DESC_W-1:0] desc);
+    return int'(desc[BMCD_DESC_TYPE_LSB+:BMCD_TYPE_W]);
+  endfunction
+  static function int rate(bit [BMCD_DESC_W-1:0] desc);
+    return int'(desc[BMCD_DESC_RATE_LSB+:BMCD_RATE_W]);
+  endfunction
+  static function int modulation(bit [BMCD_DESC_W-1:0] desc);
+    return int'(desc[BMCD_DESC_MOD_LSB+:BMCD_MOD_W]);
+  endfunction
+  static function int length(bit [BMCD_DESC_W-1:0] desc);
+    return int'(desc[BMCD_DESC_LEN_LSB+:BMCD_LEN_W]);
+  endfunction
+  static function int terminal(bit [BMCD_DESC_W-1:0] desc);
+    return int'(desc[BMCD_DESC_TERMINAL_LSB+:BMCD_TERMINAL_W]);
+  endfunction
+  static function int slot(bit [BMCD_DESC_W-1:0] desc);
+    return int'(desc[BMCD_DESC_SLOT_LSB+:BMCD_SLOT_W]);
+  endfunction
+  static function int time_slot(bit [BMCD_DESC_W-1:0] desc);
+    return int'(desc[BMCD_DESC_TS_LSB+:BMCD_TS_W]);
+  endfunction
+  static function int frame(bit [BMCD_DESC_W-1:0] desc);
+    return int'(desc[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W]);
+  endfunction
+  static function int start(bit [BMCD_DESC_W-1:0] desc);
+    return int'(desc[BMCD_DESC_START_LSB+:BMCD_TICK_W]);
+  endfunction
+  static function int flags(bit [BMCD_DESC_W-1:0] desc);
+    return int'(desc[BMCD_DESC_FLAGS_LSB+:BMCD_DESC_FLAGS_W]);
+  endfunction
+
+  static function bit [BMCD_DESC_W-1:0] pack(int kind, int rate, int modulation, int length,
+                                             int terminal, int slot, int time_slot, int frame,
+                                             int start, int flags);
+    bit [BMCD_DESC_W-1:0] desc;
+    desc = '0;
+    desc[BMCD_DESC_TYPE_LSB+:BMCD_TYPE_W] = kind;
+    desc[BMCD_DESC_RATE_LSB+:BMCD_RATE_W] = rate;
+    desc[BMCD_DESC_MOD_LSB+:BMCD_MOD_W] = modulation;
+    desc[BMCD_DESC_LEN_LSB+:BMCD_LEN_W] = length;
+    desc[BMCD_DESC_TERMINAL_LSB+:BMCD_TERMINAL_W] = terminal;
+    desc[BMCD_DESC_SLOT_LSB+:BMCD_SLOT_W] = slot;
+    desc[BMCD_DESC_TS_LSB+:BMCD_TS_W] = time_slot;
+    desc[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W] = frame;
+    desc[BMCD_DESC_START_LSB+:BMCD_TICK_W] = start;
+    desc[BMCD_DESC_FLAGS_LSB+:BMCD_DESC_FLAGS_W] = flags;
+    return desc;
+  endfunction
+endclass
+
+// Filter with its own history, newest sample at index 0
+class bmcd_fir;
+  int taps[];
+  int fraction;
+  int history_re[];
+  int history_im[];
+
+  function new(int taps[], int fraction);
+    this.taps = taps;
+    this.fraction = fraction;
+    history_re = new[taps.size()];
+    history_im = new[taps.size()];
+    foreach (history_re[i]) begin
+      history_re[i] = 0;
+      history_im[i] = 0;
+    end
+  endfunction
+
+  function void step(int in_re, int in_im, output int out_re, output int out_im);
+    longint acc_re;
+    longint acc_im;
+    for (int i = history_re.size() - 1; i > 0; i--) begin
+      history_re[i] = history_re[i-1];
+      history_im[i] = history_im[i-1];
+    end
+    history_re[0] = in_re;
+    history_im[0] = in_im;
+    acc_re = 0;
+    acc_im = 0;
+    foreach (taps[i]) begin
+      acc_re += longint'(taps[i]) * history_re[i];
+      acc_im += longint'(taps[i]) * history_im[i];
+    end
+    out_re = int'(bmcd_sat(bmcd_rnd(acc_re, fraction), 16));
+    out_im = int'(bmcd_sat(bmcd_rnd(acc_im, fraction), 16));
+  endfunction
+endclass
+
+// Context of one slot
+class bmcd_post_slot;
+  bit [BMCD_DESC_W-1:0] next_desc;
+  bit next_pending;
+  int next_frequency;
+  bit [BMCD_DESC_W-1:0] current_desc;
+  bit current_valid;
+  bit marker_pending;
+  bit open;
+  int rate;
+  int phase;
+  int frequency;
+  bmcd_fir hb1;
+  bmcd_fir hb2;
+  bmcd_fir rrc;
+
+  function new(int hb1_taps[], int hb2_taps[], int rrc_taps[]);
+    next_desc = '0;
+    next_pending = 0;
+    next_frequency = 0;
+    current_desc = '0;
+    current_valid = 0;
+    marker_pending = 0;
+    open = 0;
+    rate = 0;
+    phase = 0;
+    frequency = 0;
+    hb1 = new(hb1_taps, BMCD_HB1_FRAC);
+    hb2 = new(hb2_taps, BMCD_HB2_FRAC);
+    rrc = new(rrc_taps, BMCD_RRC_FRAC);
+  endfunction
+endclass
+
+class bmcd_post_model;
+  int frame_ticks;
+  int marker_lead_data;
+  int term_frequency[1 << BMCD_TERMINAL_W];
+  bit term_error[1 << BMCD_TERMINAL_W];
+  int slot_phase[BMCD_SLOTS];
+  bmcd_post_slot slots[BMCD_SLOTS];
+  int sine[513];
+  int hb1[];
+  int hb2[];
+  int rrc[];
+  int markers;
+  int samples;
+
+  function new(int frame_ticks, int marker_lead_data = 8);
+    this.frame_ticks = frame_ticks;
+    this.marker_lead_data = marker_lead_data;
+    foreach (term_frequency[t]) begin
+      term_frequency[t] = 0;
+      term_error[t] = 0;
+    end
+    foreach (slot_phase[s]) slot_phase[s] = 0;
+    for (int i = 0; i <= 512; i++)
+      sine[i] = int'($floor(32767.0 * $sin(2.0 * 3.14159265358979323846 * i / 2048.0) + 0.5));
+    hb1 = new[BMCD_HB1_TAPS];
+    hb2 = new[BMCD_HB2_TAPS];
+    rrc = new[BMCD_RRC_TAPS];
+    for (int i = 0; i < BMCD_HB1_TAPS; i++) hb1[i] = bmcd_hb1_coef(i);
+    for (int i = 0; i < BMCD_HB2_TAPS; i++) hb2[i] = bmcd_hb2_coef(i);
+    for (int i = 0; i < BMCD_RRC_TAPS; i++) rrc[i] = bmcd_rrc_coef(i);
+    reset();
+  endfunction
+
+  function void reset();
+    foreach (slots[s]) slots[s] = new(hb1, hb2, rrc);
+    markers = 0;
+    samples = 0;
+  endfunction
+
+  // Chain delay in ticks, reserved rate 3 as rate 2
+  static function int chain_delay(int rate);
+    case (rate)
+      0: return BMCD_CHAIN_DELAY_4096;
+      1: return BMCD_CHAIN_DELAY_2048;
+      default: return BMCD_CHAIN_DELAY_1024;
+    endcase
+  endfunction
+
+  static function int effective_rate(int rate);
+    return (rate > 2) ? 2 : rate;
+  endfunction
+
+  // Tag arithmetic with the frame length, tags as frame * F + tick
+  function longint tag_value(bit [BMCD_TAG_W-1:0] tag);
+    return longint'(tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W]) * frame_ticks +
+        tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W];
+  endfunction
+
+  function bit [BMCD_TAG_W-1:0] tag_shift(int frame, int tick, int delta);
+    longint period;
+    longint value;
+    bit [BMCD_TAG_W-1:0] tag;
+    period = longint'(256) * frame_ticks;
+    value = ((longint'(frame) * frame_ticks + tick + delta) % period + period) % period;
+    tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W] = BMCD_FRAME_W'(value / frame_ticks);
+    tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W] = BMCD_TICK_W'(value % frame_ticks);
+    return tag;
+  endfunction
+
+  // Signed unit distance from a to b, frame difference taken modulo 256
+  function int unit_compare(bit [BMCD_TAG_W-1:0] a, bit [BMCD_TAG_W-1:0] b);
+    int frames;
+    int unit_a;
+    int unit_b;
+    frames = int'(a[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W]) - int'(b[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W]);
+    frames = ((frames % 256) + 256) % 256;
+    if (frames >= 128) frames -= 256;
+    unit_a = int'(a[BMCD_TAG_TICK_LSB+:BMCD_TICK_W]) / BMCD_UNIT_TICKS;
+    unit_b = int'(b[BMCD_TAG_TICK_LSB+:BMCD_TICK_W]) / BMCD_UNIT_TICKS;
+    if (frames != 0) return frames;
+    return unit_a - unit_b;
+  endfunction
+
+  function int marker_lead(bit [BMCD_DESC_W-1:0] desc);
+    return (bmcd_desc_fields::kind(desc) == BMCD_TYPE_DATA) ? marker_lead_data : 8;
+  endfunction
+
+  // Switch tick Q and marker tick R of a descriptor
+  function bit [BMCD_TAG_W-1:0] switch_tag(bit [BMCD_DESC_W-1:0] desc);
+    int rate;
+    int symbol_ticks;
+    rate = effective_rate(bmcd_desc_fields::rate(desc));
+    symbol_ticks = 2 << rate;
+    return tag_shift(
+        bmcd_desc_fields::frame(
+            desc
+        ),
+        bmcd_desc_fields::start(
+            desc
+        ),
+        -(marker_lead(
+            desc
+        ) * symbol_ticks + chain_delay(
+            rate) - 12 - 12)
+    );
+  endfunction
+
+  function bit [BMCD_TAG_W-1:0] marker_tag(bit [BMCD_DESC_W-1:0] desc);
+    int rate;
+    int symbol_ticks;
+    rate = effective_rate(bmcd_desc_fields::rate(desc));
+    symbol_ticks = 2 << rate;
+    return tag_shift(
+        bmcd_desc_fields::frame(
+            desc
+        ),
+        bmcd_desc_fields::start(
+            desc
+        ),
+        chain_delay(
+            rate
+        ) - marker_lead(
+            desc) * symbol_ticks
+    );
+  endfunction
+
+  // Descriptor from plan, frequency word looked up at once
+  function void write_descriptor(bit [BMCD_DESC_W-1:0] desc);
+    bmcd_post_slot state;
+    int terminal;
+    state = slots[bmcd_desc_fields::slot(desc)];
+    terminal = bmcd_desc_fields::terminal(desc);
+    state.next_desc = desc;
+    state.next_pending = 1;
+    state.next_frequency = term_error[terminal] ? 0 : term_frequency[terminal];
+    if (term_error[terminal]) state.next_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] = 1'b1;
+  endfunction
+
+  // Rotator for one sample, advances the NCO
+  function void rotate(bmcd_post_slot state, int word, int x_i, int x_q, output int y_i,
+                       output int y_q);
+    int angle;
+    int index;
+    int quadrant;
+    int r;
+    longint cosine;
+    longint sine_value;
+    angle = (word + (state.phase >> 6)) % 65536;
+    index = ((angle + 16) >> 5) % 2048;
+    quadrant = index / 512;
+    r = index % 512;
+    case (quadrant)
+      0: begin
+        cosine = sine[512-r];
+        sine_value = sine[r];
+      end
+      1: begin
+        cosine = -sine[r];
+        sine_value = sine[512-r];
+      end
+      2: begin
+        cosine = -sine[512-r];
+        sine_value = -sine[r];
+      end
+      default: begin
+        cosine = sine[r];
+        sine_value = -sine[512-r];
+      end
+    endcase
+    y_i = int'(bmcd_sat(bmcd_rnd(x_i * cosine + x_q * sine_value, 15), 16));
+    y_q = int'(bmcd_sat(bmcd_rnd(x_q * cosine - x_i * sine_value, 15), 16));
+    state.phase = (state.phase + state.frequency) & ((1 << 22) - 1);
+  endfunction
+
+  // Process a unit, beats of each lane in order
+  function void process_unit(bmcd_post_unit unit, ref bmcd_post_beat lane[2][$]);
+    bit [BMCD_TAG_W-1:0] unit_tag;
+    bit found;
+    found = 0;
+    for (int k = 0; k < BMCD_UNIT_TICKS; k++)
+    if (unit.written[k] && !found) begin
+      unit_tag = unit.tag[k];
+      found = 1;
+    end
+    if (!found) return;
+    for (int s = 0; s < BMCD_SLOTS; s++) begin
+      if (!unit.slot_enable[s]) begin
+        slots[s].open = 0;
+        continue;
+      end
+      block(s, unit, unit_tag, lane[s/32]);
+    end
+  endfunction
+
+  function void block(int s, bmcd_post_unit unit, bit [BMCD_TAG_W-1:0] unit_tag,
+                      ref bmcd_post_beat beats[$]);
+    bmcd_post_slot state;
+    bit [BMCD_TAG_W-1:0] due;
+    int marker_position;
+    int rate;
+    int word;
+    int x_i;
+    int x_q;
+    int y_i;
+    int y_q;
+    int v_i;
+    int v_q;
+    int out_i;
+    int out_q;
+    int tick;
+    int frame;
+    bit filtered;
+    bmcd_post_beat beat;
+    state = slots[s];
+    marker_position = -1;
+
+    // Next descriptor becomes current at its switch unit
+    if (state.next_pending && unit_compare(unit_tag, switch_tag(state.next_desc)) >= 0) begin
+      state.current_desc = state.next_desc;
+      state.current_valid = 1;
+      state.next_pending = 0;
+      state.rate = effective_rate(bmcd_desc_fields::rate(state.current_desc));
+      state.phase = 0;
+      state.frequency = state.next_frequency;
+      state.marker_pending = 1;
+    end
+
+    // Marker at its tick position, or first if already passed
+    if (state.marker_pending) begin
+      due = marker_tag(state.current_desc);
+      if (unit_compare(unit_tag, due) > 0) marker_position = 0;
+      else if (unit_compare(unit_tag, due) == 0)
+        marker_position = int'(due[BMCD_TAG_TICK_LSB+:BMCD_TICK_W]) % BMCD_UNIT_TICKS;
+      if (marker_position >= 0) state.marker_pending = 0;
+    end
+
+    rate = state.rate;
+    word = slot_phase[s];
+    for (int k = 0; k < BMCD_UNIT_TICKS; k++) begin
+      if (k == marker_position) begin
+        beat = new();
+        beat.marker = 1;
+        beat.slot = s;
+        beat.tag = tag_shift(
+            bmcd_desc_fields::frame(
+                state.current_desc
+            ),
+            bmcd_desc_fields::start(
+                state.current_desc
+            ),
+            0
+        );
+        beat.rate = effective_rate(bmcd_desc_fields::rate(state.current_desc));
+        beat.desc = state.current_desc;
+        beats.push_back(beat);
+        state.open = 1;
+        markers++;
+      end
+      if (!unit.written[k]) continue;
+
+      // Corner-turn scaling and rotation
+      x_i = int'(bmcd_sat(bmcd_rnd(unit.x_re[k][s], 2), 16));
+      x_q = int'(bmcd_sat(bmcd_rnd(unit.x_im[k][s], 2), 16));
+      rotate(state, word, x_i, x_q, y_i, y_q);
+      tick = int'(unit.tag[k][BMCD_TAG_TICK_LSB+:BMCD_TICK_W]);
+      frame = int'(unit.tag[k][BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W]);
+
+      // Halfbands at the phases that land on the symbol grid
+      filtered = 1;
+      v_i = y_i;
+      v_q = y_q;
+      if (rate >= 1) begin
+        state.hb1.step(v_i, v_q, v_i, v_q);
+        filtered = (((tick - 12 - BMCD_HB1_DELAY) % 2) + 2) % 2 == 0;
+      end
+      if (rate >= 2 && filtered) begin
+        state.hb2.step(v_i, v_q, v_i, v_q);
+        filtered = (((tick - 12 - BMCD_HB1_DELAY - 2 * BMCD_HB2_DELAY) % 4) + 4) % 4 == 0;
+      end
+      if (!filtered) continue;
+
+      state.rrc.step(v_i, v_q, out_i, out_q);
+      if (!state.open) continue;
+      beat = new();
+      beat.slot = s;
+      beat.tag = tag_shift(frame, tick, -chain_delay(rate));
+      beat.rate = rate;
+      beat.on_time = (beat.tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W] % (2 << rate)) == 0;
+      beat.data_i = out_i;
+      beat.data_q = out_q;
+      beat.saturated = unit.saturated[k];
+      beat.coef_error = unit.coef_error[k];
+      beat.desc = '0;
+      beats.push_back(beat);
+      samples++;
+    end
+  endfunction
+
+endclass

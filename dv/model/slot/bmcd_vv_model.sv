@@ -1,0 +1,418 @@
+// Burst demodulator reference model
+
+typedef enum int {
+  BMCD_VV_SYMBOL = 0,
+  BMCD_VV_OPEN   = 1,
+  BMCD_VV_CLOSE  = 2,
+  BMCD_VV_ERASE  = 3
+} bmcd_vv_kind_e;
+
+// One beat of the demodulator to soft stream
+class bmcd_vv_beat;
+  bmcd_vv_kind_e kind;
+  int slot;
+  int modulation;
+  int current_x;
+  int current_y;
+  int previous_x;
+  int previous_y;
+  int decision;
+  bit last;
+  bit [BMCD_DESC_W-1:0] desc;
+  int esn0;
+  int marked;
+  bit coef_error;
+
+  function new();
+    kind = BMCD_VV_SYMBOL;
+    slot = 0;
+    modulation = 0;
+    current_x = 0;
+    current_y = 0;
+    previous_x = 0;
+    previous_y = 0;
+    decision = 0;
+    last = 0;
+    desc = '0;
+    esn0 = 0;
+    marked = 0;
+    coef_error = 0;
+  endfunction
+
+  function bit same(bmcd_vv_beat other);
+    return kind == other.kind && slot == other.slot && modulation == other.modulation &&
+        current_x == other.current_x && current_y == other.current_y &&
+        previous_x == other.previous_x && previous_y == other.previous_y &&
+        decision == other.decision && last == other.last && desc == other.desc &&
+        esn0 == other.esn0 && marked == other.marked && coef_error == other.coef_error;
+  endfunction
+
+  function string describe();
+    case (kind)
+      BMCD_VV_OPEN: return $sformatf("open slot %0d mod %0d desc %h", slot, modulation, desc);
+      BMCD_VV_CLOSE:
+      return $sformatf(
+          "close slot %0d esn0 %0d marked %0d coef %0d", slot, esn0, marked, coef_error
+      );
+      BMCD_VV_ERASE: return $sformatf("erase slot %0d desc %h", slot, desc);
+      default:
+      return $sformatf(
+          "symbol slot %0d (%0d, %0d) prev (%0d, %0d) g %0d last %0d",
+          slot,
+          current_x,
+          current_y,
+          previous_x,
+          previous_y,
+          decision,
+          last
+      );
+    endcase
+  endfunction
+endclass
+
+// Vectoring CORDIC and the tables of the demodulator
+class bmcd_vv_math;
+  static int atan_table[14] = '{8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
+  static
+  int
+  log_table[32] = '{
+      0,
+      1,
+      3,
+      4,
+      5,
+      7,
+      8,
+      9,
+      10,
+      11,
+      13,
+      14,
+      15,
+      16,
+      17,
+      18,
+      19,
+      20,
+      21,
+      22,
+      22,
+      23,
+      24,
+      25,
+      26,
+      27,
+      27,
+      28,
+      29,
+      30,
+      31,
+      31
+  };
+
+  // Angle in 2^-16 turn and magnitude with the CORDIC gain
+  static function void cordic(longint x0, longint y0, output int angle, output longint magnitude);
+    longint x;
+    longint y;
+    longint x_next;
+    longint y_next;
+    int z;
+    if (x0 < 0) begin
+      x = -x0;
+      y = -y0;
+      z = 32768;
+    end else begin
+      x = x0;
+      y = y0;
+      z = 0;
+    end
+    for (int i = 0; i < 14; i++) begin
+      if (y >= 0) begin
+        x_next = x + (y >>> i);
+        y_next = y - (x >>> i);
+        z = (z + atan_table[i]) % 65536;
+      end else begin
+        x_next = x - (y >>> i);
+        y_next = y + (x >>> i);
+        z = (z - atan_table[i] + 65536) % 65536;
+      end
+      x = x_next;
+      y = y_next;
+    end
+    angle = z;
+    magnitude = x;
+  endfunction
+
+  static function int round_value(real value);
+    return int'($floor(value + 0.5));
+  endfunction
+
+  // Logarithm in 1/32 octave
+  static function longint lg(longint value);
+    int position;
+    int fraction;
+    position = 0;
+    while ((value >> (position + 1)) != 0) position++;
+    if (position >= 5) fraction = int'((value >> (position - 5)) % 32);
+    else fraction = int'((value << (5 - position)) % 32);
+    return 32 * position + log_table[fraction];
+  endfunction
+endclass
+
+// A data burst being gathered in one slot
+class bmcd_vv_burst;
+  bit [BMCD_DESC_W-1:0] desc;
+  int length;
+  int points;
+  int angle[$];
+  int magnitude[$];
+  int marked;
+  bit coef_error;
+endclass
+
+class bmcd_vv_slot;
+  bit [BMCD_DESC_W-1:0] pending_desc;
+  bit pending;
+  bmcd_vv_burst burst;
+  longint symbols;
+endclass
+
+class bmcd_vv_model;
+  int half_window;
+  bmcd_vv_slot slots[BMCD_SLOTS];
+  int unit_cos[256];
+  int unit_sin[256];
+  int rebuild_cos[1024];
+  int rebuild_sin[1024];
+  int stat_bursts;
+  int stat_erased;
+  int stat_missed;
+
+  function new(int half_window = 16);
+    real pi;
+    pi = 3.14159265358979323846;
+    this.half_window = (half_window > 16) ? 16 : half_window;
+    for (int i = 0; i < 256; i++) begin
+      unit_cos[i] = bmcd_vv_math::round_value(1023.0 * $cos(2.0 * pi * i / 256.0));
+      unit_sin[i] = bmcd_vv_math::round_value(1023.0 * $sin(2.0 * pi * i / 256.0));
+    end
+    for (int i = 0; i < 1024; i++) begin
+      rebuild_cos[i] = bmcd_vv_math::round_value(2047.0 * $cos(2.0 * pi * i / 1024.0));
+      rebuild_sin[i] = bmcd_vv_math::round_value(2047.0 * $sin(2.0 * pi * i / 1024.0));
+    end
+    reset();
+  endfunction
+
+  function void reset();
+    foreach (slots[s]) begin
+      slots[s] = new();
+      slots[s].pending = 0;
+      slots[s].burst = null;
+      slots[s].symbols = 0;
+    end
+    stat_bursts = 0;
+    stat_erased = 0;
+    stat_missed = 0;
+  endfunction
+
+  // One post beat in, demodulator beats out in slot order
+  function void put(bmcd_post_beat beat, ref bmcd_vv_beat out[$]);
+    bmcd_vv_slot state;
+    bmcd_vv_beat erase;
+    int flags;
+    state = slots[beat.slot];
+    if (beat.marker) begin
+      if (bmcd_desc_fields::kind(beat.desc) != BMCD_TYPE_DATA) return;
+      flags = bmcd_desc_fields::flags(beat.desc);
+      if (flags[BMCD_FLAG_PLAN_ERROR] || flags[BMCD_FLAG_RELOCK] || flags[BMCD_FLAG_ERASE]) begin
+        erase = new();
+        erase.kind = BMCD_VV_ERASE;
+        erase.slot = beat.slot;
+        erase.desc = beat.desc;
+        out.push_back(erase);
+        stat_erased++;
+        return;
+      end
+      if (state.pending) stat_missed++;
+      state.pending_desc = beat.desc;
+      state.pending = 1;
+      return;
+    end
+    if (!beat.on_time) return;
+    state.symbols++;
+
+    // Start the pending burst on its own first symbol
+    if (state.pending && beat.tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W] == bmcd_desc_fields::frame(
+            state.pending_desc
+        ) && beat.tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W] == bmcd_desc_fields::start(
+            state.pending_desc
+        )) begin
+      if (state.burst != null)
+        $fatal(1, "vv model: slot %0d starts a burst while one is open", beat.slot);
+      state.burst = new();
+      state.burst.desc = state.pending_desc;
+      state.burst.length = bmcd_desc_fields::length(state.pending_desc);
+      state.burst.points = (bmcd_desc_fields::modulation(state.pending_desc) == BMCD_MOD_8PSK) ? 8 :
+          4;
+      state.burst.marked = 0;
+      state.burst.coef_error = 0;
+      state.pending = 0;
+      stat_bursts++;
+    end
+    if (state.burst == null) return;
+
+    // Polar form of the symbol
+    begin
+      int z;
+      longint magnitude;
+      bmcd_vv_math::cordic(bmcd_sext(beat.data_i, 16), bmcd_sext(beat.data_q, 16), z, magnitude);
+      state.burst.angle.push_back(((z + 8) >> 4) % 4096);
+      state.burst.magnitude.push_back(int'(magnitude >> 2));
+    end
+    state.burst.marked += beat.saturated;
+    state.burst.coef_error |= beat.coef_error;
+    if (state.burst.angle.size() == state.burst.length) begin
+      finish(beat.slot, state.burst, out);
+      state.burst = null;
+    end
+  endfunction
+
+  // Decisions of a whole burst
+  function void finish(int slot, bmcd_vv_burst burst, ref bmcd_vv_beat out[$]);
+    int m;
+    int w;
+    int length;
+    int unit_index[];
+    longint sum_x;
+    longint sum_y;
+    int big_angle;
+    longint unused;
+    int previous;
+    int phi;
+    int step;
+    int derotated;
+    int decision[];
+    int x[];
+    int y[];
+    int q;
+    int quarter;
+    longint u;
+    longint v;
+    longint rx;
+    longint ry;
+    longint sum_u;
+    longint sum_v;
+    int difference;
+    bmcd_vv_beat beat;
+
+    m = burst.points;
+    w = (m == 8) ? 13 : 14;
+    length = burst.length;
+    unit_index = new[length];
+    decision = new[length];
+    x = new[length];
+    y = new[length];
+    foreach (unit_index[j]) unit_index[j] = ((((m * burst.angle[j]) % 4096) + 8) >> 4) % 256;
+
+    previous = 0;
+    sum_u = 0;
+    sum_v = 0;
+    for (int k = 0; k < length; k++) begin
+      // Window sum truncated at the burst edges
+      sum_x = 0;
+      sum_y = 0;
+      for (int j = k - half_window; j <= k + half_window; j++)
+      if (j >= 0 && j < length) begin
+        sum_x += unit_cos[unit_index[j]];
+        sum_y += unit_sin[unit_index[j]];
+      end
+      if (sum_x == 0 && sum_y == 0) big_angle = 0;
+      else bmcd_vv_math::cordic(sum_x, sum_y, big_angle, unused);
+
+      // Nearest candidate to the previous estimate
+      step = ((big_angle >> (16 - w)) - previous) % (1 << w);
+      if (step < 0) step += 1 << w;
+      if (step >= (1 << (w - 1))) step -= 1 << w;
+      phi = ((previous + step) % 65536 + 65536) % 65536;
+      previous = phi;
+
+      derotated = ((burst.angle[k] - (((phi + 8) >> 4) % 4096)) % 4096 + 4096) % 4096;
+      decision[k] = ((derotated * m + 2048) >> 12) % m;
+      q = ((derotated + 2) >> 2) % 1024;
+      x[k] = int'((longint'(burst.magnitude[k]) * rebuild_cos[q] + 1024) >>> 11);
+      y[k] = int'((longint'(burst.magnitude[k]) * rebuild_sin[q] + 1024) >>> 11);
+
+      // Rotate onto the decision for the Es/N0 sums
+      quarter = (m == 8) ? decision[k] >> 1 : decision[k];
+      case (quarter)
+        0: begin
+          rx = x[k];
+          ry = y[k];
+        end
+        1: begin
+          rx = y[k];
+          ry = -x[k];
+        end
+        2: begin
+          rx = -x[k];
+          ry = -y[k];
+        end
+        default: begin
+          rx = -y[k];
+          ry = x[k];
+        end
+      endcase
+      if (m == 8 && decision[k] % 2 == 1) begin
+        u = (181 * (rx + ry)) >>> 8;
+        v = (181 * (ry - rx)) >>> 8;
+      end else begin
+        u = rx;
+        v = ry;
+      end
+      sum_u += u;
+      sum_v += v * v;
+    end
+
+    // Open, symbols, close
+    beat = new();
+    beat.kind = BMCD_VV_OPEN;
+    beat.slot = slot;
+    beat.modulation = bmcd_desc_fields::modulation(burst.desc);
+    beat.desc = burst.desc;
+    out.push_back(beat);
+    for (int k = 1; k < length; k++) begin
+      difference = ((decision[k] - decision[k-1]) % m + m) % m;
+      beat = new();
+      beat.kind = BMCD_VV_SYMBOL;
+      beat.slot = slot;
+      beat.modulation = bmcd_desc_fields::modulation(burst.desc);
+      beat.current_x = x[k];
+      beat.current_y = y[k];
+      beat.previous_x = x[k-1];
+      beat.previous_y = y[k-1];
+      beat.decision = difference ^ (difference >> 1);
+      beat.last = (k == length - 1);
+      out.push_back(beat);
+    end
+    beat = new();
+    beat.kind = BMCD_VV_CLOSE;
+    beat.slot = slot;
+    beat.modulation = bmcd_desc_fields::modulation(burst.desc);
+    beat.esn0 = esn0_code(sum_u, sum_v, length);
+    beat.marked = burst.marked;
+    beat.coef_error = burst.coef_error;
+    out.push_back(beat);
+  endfunction
+
+  static function int esn0_code(longint sum_u, longint sum_v, int length);
+    longint q;
+    longint code;
+    if (sum_u <= 0) return 0;
+    if (sum_v == 0) return 255;
+    q = 2 * bmcd_vv_math::lg(sum_u) - bmcd_vv_math::lg(length) - bmcd_vv_math::lg(sum_v) - 32;
+    code = 40 + ((771 * q) >>> 11);
+    if (code < 0) code = 0;
+    if (code > 255) code = 255;
+    return int'(code);
+  endfunction
+endclass
