@@ -1,0 +1,241 @@
+// Slot-path reference chain fed with the driven beam
+
+// One beam cycle as the block saw it
+typedef struct {
+  longint edge_index;
+  bit reset;
+  bit valid;
+  bit [31:0] data;
+} bmcd_beam_cycle_t;
+
+// A model record with the reset epoch it belongs to
+class bmcd_model_record;
+  int epoch;
+  bmcd_soft_record record;
+
+  function string key();
+    return $sformatf("%0d:%0d/%0d/%0d", epoch, record.frame, record.time_slot, record.slot);
+  endfunction
+endclass
+
+class bmcd_chain;
+  bmcd_schedule schedule;
+  bmcd_in_model front;
+  bmcd_pfb_model pfb;
+  bmcd_fft_model fft;
+  bmcd_post_model post;
+  bmcd_vv_model vv;
+  bmcd_soft_model packer;
+  bmcd_post_unit unit;
+  int last_position;
+  bit unit_open;
+  bmcd_frame frame;
+  int frame_index;
+  int epoch;
+  bit in_reset;
+  bmcd_beam_cycle_t queue[$];
+  int lag;
+  mailbox #(bmcd_model_record) records;
+  int prototype[BMCD_PROTO_TAPS/2];
+  int half_window;
+  int llr_scale;
+  int esn0_threshold;
+  int sat_threshold;
+  longint ticks;
+  longint descriptors;
+  bit coef_error_mark;
+
+  function new(bmcd_schedule schedule, int lag, int half_window, int llr_scale,
+               int esn0_threshold, int sat_threshold);
+    this.schedule = schedule;
+    this.lag = lag;
+    this.half_window = half_window;
+    this.llr_scale = llr_scale;
+    this.esn0_threshold = esn0_threshold;
+    this.sat_threshold = sat_threshold;
+    records = new();
+    front = new();
+    pfb = new();
+    fft = new();
+    post = new(BMCD_UNIT_TICKS, 8);
+    vv = new(half_window);
+    packer = new(llr_scale, esn0_threshold, sat_threshold);
+    foreach (prototype[i]) prototype[i] = 0;
+    ticks = 0;
+    descriptors = 0;
+    epoch = 0;
+    in_reset = 0;
+    coef_error_mark = 0;
+    reset_state();
+  endfunction
+
+  // Register reset values of bmcd_in
+  function void reset_state();
+    front.reset();
+    front.dc_enable = 1;
+    front.dc_shift = 12;
+    front.gain = 4096;
+    front.sat_threshold = 8;
+    pfb.reset();
+    post.reset();
+    vv.reset();
+    packer.reset();
+    unit = new();
+    unit.slot_enable = '1;
+    unit_open = 0;
+    last_position = -1;
+    frame = null;
+    frame_index = -1;
+  endfunction
+
+  function void load_prototype(int h[BMCD_PROTO_TAPS/2]);
+    prototype = h;
+    foreach (h[i]) pfb.coef[i] = h[i];
+    pfb.load_rows();
+  endfunction
+
+  // Zero one codeword of a row as a double-bit error does
+  function void zero_codeword(int row, int codeword);
+    for (int k = 4 * codeword; k < 4 * codeword + 4; k++) pfb.rows[row][k] = 0;
+    coef_error_mark = 1;
+  endfunction
+
+  function void restore_rows();
+    pfb.load_rows();
+    coef_error_mark = 0;
+  endfunction
+
+  function void push(bmcd_beam_cycle_t cycle);
+    queue.push_back(cycle);
+    while (queue.size() > lag) step(queue.pop_front());
+  endfunction
+
+  function void drain();
+    while (queue.size() > 0) step(queue.pop_front());
+  endfunction
+
+  // Frame of the schedule that holds an edge, walking forward
+  function void locate(longint edge_index);
+    if (frame_index < 0) begin
+      for (int i = 0; i < schedule.frames.size(); i++)
+        if (schedule.frames[i].epoch == epoch) begin
+          frame_index = i;
+          break;
+        end
+      if (frame_index < 0) return;
+    end
+    while (frame_index + 1 < schedule.frames.size() &&
+           schedule.frames[frame_index+1].epoch == epoch &&
+           schedule.frames[frame_index+1].start <= edge_index)
+      frame_index++;
+    frame = schedule.frames[frame_index];
+    if (frame.epoch != epoch || frame.start > edge_index) frame = null;
+  endfunction
+
+  // Descriptors of one time slot of a frame, in slot order
+  function void issue(bmcd_plan_bank plan, int frame_number, int t);
+    bit [31:0] e;
+    bit [BMCD_DESC_W-1:0] desc;
+    for (int s = 0; s < BMCD_SLOTS; s++) begin
+      e = plan.entry[t][s];
+      if (bmcd_entry::kind(e) == BMCD_TYPE_EMPTY) continue;
+      desc = bmcd_desc_fields::pack(bmcd_entry::kind(e), bmcd_entry::rate(e),
+                                    bmcd_entry::modulation(e), bmcd_entry::length(e),
+                                    bmcd_entry::terminal(e), s, t, frame_number % 256,
+                                    BMCD_UNIT_TICKS * plan.l_ts * t, 0);
+      post.write_descriptor(desc);
+      descriptors++;
+    end
+  endfunction
+
+  // Hand a unit to the post model and run the demodulator and packer on its beats
+  function void flush_unit();
+    bmcd_post_beat lanes[2][$];
+    bmcd_vv_beat demod[$];
+    bmcd_soft_record out[$];
+    bmcd_model_record labelled;
+    if (!unit_open) return;
+    post.process_unit(unit, lanes);
+    for (int l = 0; l < 2; l++) foreach (lanes[l][b]) vv.put(lanes[l][b], demod);
+    foreach (demod[d]) packer.put(demod[d], out);
+    foreach (out[r]) begin
+      labelled = new();
+      labelled.epoch = epoch;
+      labelled.record = out[r];
+      void'(records.try_put(labelled));
+    end
+    unit = new();
+    unit.slot_enable = '1;
+    unit_open = 0;
+  endfunction
+
+  function void step(bmcd_beam_cycle_t cycle);
+    bmcd_in_sample conditioned;
+    longint index;
+    bit tick_last;
+    int tick;
+    int position;
+    bit [BMCD_TAG_W-1:0] tag;
+    int t;
+
+    // Every reset pulse starts a new epoch, as in the schedule
+    if (cycle.reset) begin
+      if (!in_reset) begin
+        epoch++;
+        reset_state();
+      end
+      in_reset = 1;
+      return;
+    end
+    in_reset = 0;
+
+    // Time base from the schedule's frames
+    locate(cycle.edge_index);
+    tick_last = 0;
+    tag = '0;
+    tick = 0;
+    if (frame != null) begin
+      index = cycle.edge_index - frame.start;
+      tick = int'(index / BMCD_TICK_CYCLES);
+      tick_last = (index % BMCD_TICK_CYCLES) == BMCD_TICK_POINT && tick < frame.plan.frame_ticks();
+      if (frame.stop >= 0 && cycle.edge_index >= frame.stop) tick_last = 0;
+      tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W] = 8'(frame.tag_frame());
+      tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W] = 18'(tick);
+
+      // Issue of the next time slot one unit into each time slot
+      if (index % BMCD_UNIT_CYCLES == 0 &&
+          (index / BMCD_UNIT_CYCLES) % frame.plan.l_ts == ISSUE_OFFSET) begin
+        t = int'(index / BMCD_UNIT_CYCLES) / frame.plan.l_ts;
+        if (t < frame.plan.n_ts - 1) issue(frame.plan, frame.number, t + 1);
+        else if (t == frame.plan.n_ts - 1) begin
+          if (!frame.next_known)
+            $fatal(1, "chain: commit decision of frame %0d unresolved at its cutoff", frame.number);
+          issue(frame.next_plan, frame.number + 1, 0);
+        end
+      end
+    end
+
+    conditioned = front.step(cycle.valid, cycle.data, tick_last, tag);
+    pfb.push(conditioned.y_i, conditioned.y_q);
+    if (!tick_last) return;
+
+    // Channelizer tick into the corner turn
+    ticks++;
+    pfb.tick(tick);
+    fft.run(pfb.u_i, pfb.u_q);
+    position = tick % BMCD_UNIT_TICKS;
+    if (unit_open && position <= last_position) flush_unit();
+    for (int s = 0; s < BMCD_SLOTS; s++) begin
+      unit.x_re[position][s] = fft.x_re[s];
+      unit.x_im[position][s] = fft.x_im[s];
+    end
+    unit.written[position] = 1;
+    unit.tag[position] = tag;
+    unit.saturated[position] = conditioned.tick_saturated;
+    unit.coef_error[position] = coef_error_mark;
+    unit_open = 1;
+    last_position = position;
+    post.frame_ticks = frame.plan.frame_ticks();
+    if (position == BMCD_UNIT_TICKS - 1) flush_unit();
+  endfunction
+endclass

@@ -1,0 +1,432 @@
+// Top-level environment
+
+// Model handles for the bound top checker
+class bmcd_top_expect;
+  static bmcd_schedule schedule;
+
+  // Data burst planned for a record key, -1 when no model is attached
+  static function int planned(int epoch, int tag_frame, int t, int s, longint edge_index);
+    bmcd_frame frame;
+    if (schedule == null) return -1;
+    frame = schedule.find(epoch, tag_frame, edge_index);
+    if (frame == null) return 0;
+    return frame.plan.data_burst(t, s);
+  endfunction
+
+  // Frame starts in an interval of edges, and commits that became active there
+  static function int swaps_between(int epoch, longint after, longint upto);
+    int count;
+    if (schedule == null) return -1;
+    count = 0;
+    foreach (schedule.frames[i])
+      if (schedule.frames[i].epoch == epoch && schedule.frames[i].start > after &&
+          schedule.frames[i].start <= upto &&
+          schedule.frames[i].plan.generation != schedule.frames[i].previous_generation &&
+          schedule.frames[i].number > 0)
+        count++;
+    return count;
+  endfunction
+
+  static function int epoch();
+    return (schedule == null) ? 0 : schedule.epoch;
+  endfunction
+endclass
+
+// Stimulus settings of the beam
+class bmcd_beam_settings;
+  real noise_rms;
+  real esn0_db;
+  real psk8_extra_db;
+  real max_timing_offset;
+  real max_frequency_ratio;
+  real saturate_gain;
+  bit empty_slot[BMCD_SLOTS];
+
+  function new();
+    noise_rms = 40.0;
+    esn0_db = 20.0;
+    psk8_extra_db = 0.0;
+    max_timing_offset = 0.05;
+    max_frequency_ratio = 1e-3;
+    saturate_gain = 1.0;
+    foreach (empty_slot[s]) empty_slot[s] = 0;
+  endfunction
+endclass
+
+class bmcd_env;
+  virtual bmcd_top_if vif;
+  bmcd_apb_driver apb;
+  bmcd_registers regs;
+  bmcd_schedule schedule;
+  bmcd_strobe_driver strobe;
+  bmcd_decoder decoder;
+  bmcd_soft_monitor monitor;
+  bmcd_chain chain;
+  bmcd_scoreboard scoreboard;
+  bmcd_plan_generator generator;
+  bmcd_beam beam;
+  bmcd_beam_settings settings;
+  bmcd_terminal terminals[int];
+  bmcd_frame planned_frames[$];
+  int prototype[BMCD_PROTO_TAPS/2];
+
+  longint edge_index;
+  longint reset_from;
+  longint reset_to;
+  bit drove_reset;
+  bit drove_strobe;
+  bit drove_valid;
+  bit [31:0] drove_data;
+  bit beam_valid;
+  bit in_reset;
+  longint watchdog;
+  int errors;
+  longint bursts_sent;
+
+  function new(virtual bmcd_top_if vif, int lag, int half_window, int llr_scale,
+               int esn0_threshold, int sat_threshold);
+    this.vif = vif;
+    apb = new(vif);
+    regs = new(apb);
+    schedule = new();
+    strobe = new();
+    decoder = new(vif);
+    monitor = new(vif);
+    chain = new(schedule, lag, half_window, llr_scale, esn0_threshold, sat_threshold);
+    scoreboard = new(schedule);
+    generator = new();
+    settings = new();
+    beam = new(2, 0.0);
+    bmcd_top_expect::schedule = schedule;
+    edge_index = 0;
+    reset_from = 0;
+    reset_to = 20;
+    drove_reset = 1;
+    drove_strobe = 0;
+    drove_valid = 0;
+    drove_data = '0;
+    beam_valid = 1;
+    in_reset = 0;
+    watchdog = 1000000;
+    errors = 0;
+    bursts_sent = 0;
+  endfunction
+
+  // Prototype from the committed coefficient file
+  function void read_prototype(string path);
+    logic [15:0] words[BMCD_PROTO_TAPS/2];
+    foreach (words[i]) words[i] = 16'hxxxx;
+    $readmemh(path, words);
+    foreach (words[i]) begin
+      if ($isunknown(words[i])) $fatal(1, "env: %s has no word %0d", path, i);
+      prototype[i] = bmcd_sext(words[i], BMCD_COEF_W);
+    end
+    chain.load_prototype(prototype);
+    $display("INFO prototype read from %s", path);
+  endfunction
+
+  function bmcd_terminal terminal(int number);
+    bmcd_terminal item;
+    real symbol_rate;
+    if (terminals.exists(number)) return terminals[number];
+    item = new(number);
+    item.timing_offset = settings.max_timing_offset * (2.0 * ($urandom % 10001) / 10000.0 - 1.0);
+    // The residual is set per burst below, since it is a fraction of the burst's symbol rate
+    item.frequency_offset = 0.0;
+    terminals[number] = item;
+    return item;
+  endfunction
+
+  // Put the bursts of a frame on the beam at their planned place
+  function void place_frame(bmcd_plan_bank plan, int number, longint start);
+    bmcd_terminal source;
+    bmcd_burst burst;
+    bit [31:0] e;
+    longint first;
+    longint tick;
+    int period;
+    real level;
+    for (int t = 0; t < plan.n_ts; t++)
+      for (int s = 0; s < BMCD_SLOTS; s++) begin
+        e = plan.entry[t][s];
+        if (bmcd_entry::kind(e) == BMCD_TYPE_EMPTY) continue;
+        if (bmcd_entry::kind(e) == BMCD_TYPE_ACQ && bmcd_entry::length(e) < 32) continue;
+        source = terminal(bmcd_entry::terminal(e));
+        period = bmcd_burst::symbol_cycles(bmcd_entry::rate(e));
+        level = bmcd_terminal::amplitude_for(
+            settings.esn0_db +
+                ((bmcd_entry::modulation(e) == BMCD_MOD_8PSK) ? settings.psk8_extra_db : 0.0),
+            bmcd_entry::rate(e), settings.noise_rms);
+        source.amplitude = settings.empty_slot[s] ? 0.0 : level * settings.saturate_gain;
+        first = start + longint'(t) * plan.l_ts * BMCD_UNIT_CYCLES;
+        tick = first / BMCD_TICK_CYCLES;
+        burst = source.make_burst(s, bmcd_entry::rate(e), bmcd_entry::modulation(e),
+                                  bmcd_entry::kind(e), bmcd_entry::length(e), 0, int'(tick), 0);
+        burst.timing_offset += real'(first % BMCD_TICK_CYCLES) / period;
+        burst.frequency_offset = settings.max_frequency_ratio * (327.68e6 / period) *
+            (2.0 * ($urandom % 10001) / 10000.0 - 1.0);
+        burst.fill();
+        if (bmcd_entry::kind(e) == BMCD_TYPE_DATA)
+          scoreboard.add_sent(burst, schedule.epoch, number, t);
+        if (burst.amplitude == 0.0) continue;
+        beam.add(burst);
+        bursts_sent++;
+      end
+  endfunction
+
+  // Once a frame's cutoff has settled the next plan, place the next frame's bursts
+  function void plan_ahead();
+    bmcd_frame frame;
+    bmcd_strobe_e kind;
+    int shift;
+    int next;
+    longint start;
+    frame = schedule.current;
+    if (frame == null || edge_index < frame.cutoff() || !frame.next_known) return;
+    foreach (planned_frames[i]) if (planned_frames[i] == frame) return;
+    planned_frames.push_back(frame);
+    next = frame.number + 1;
+    kind = strobe.plan_kind.exists(next) ? strobe.plan_kind[next] : STROBE_ON_TIME;
+    shift = strobe.plan_shift.exists(next) ? strobe.plan_shift[next] : 0;
+    start = frame.expected_end();
+    case (kind)
+      STROBE_EARLY: place_frame(frame.next_plan, next, start - shift);
+      STROBE_LATE: place_frame(frame.next_plan, next + 1, start + shift);
+      default: place_frame(frame.next_plan, next, start);
+    endcase
+  endfunction
+
+  function void collect();
+    bmcd_frame frame;
+    bmcd_record record;
+    bmcd_model_record model;
+    while (schedule.new_frames.try_get(frame)) begin
+      scoreboard.add_frame(frame);
+      if (frame.relock && schedule.frames.size() > 1)
+        scoreboard.frame_cut(schedule.frames[schedule.frames.size()-2]);
+    end
+    while (monitor.records.try_get(record)) scoreboard.put_record(record);
+    while (chain.records.try_get(model)) scoreboard.put_model(model);
+  endfunction
+
+  // Clock loop: time base, beam, strobe and reset, in one place so their order is fixed
+  task run_clock();
+    vif.rst_n <= 1'b0;
+    vif.frame_strobe <= 1'b0;
+    vif.s_beam_tvalid <= 1'b0;
+    vif.s_beam_tdata <= '0;
+    apb.idle();
+    forever begin
+      @(posedge vif.clk);
+      edge_index = vif.cycle + 1;
+      if (edge_index > watchdog) $fatal(1, "env: watchdog at edge %0d", edge_index);
+
+      // Edge just passed, with what was driven for it
+      if (!drove_reset) begin
+        if (!in_reset) begin
+          scoreboard.epoch_reset(schedule.epoch);
+          schedule.apply_reset(edge_index);
+          monitor.epoch = schedule.epoch;
+        end
+        in_reset = 1;
+      end else begin
+        in_reset = 0;
+        schedule.step(edge_index, drove_strobe);
+      end
+      chain.push('{edge_index: edge_index, reset: !drove_reset, valid: drove_valid, data: drove_data});
+      plan_ahead();
+      collect();
+
+      // Inputs for the coming edge
+      drove_reset = !(edge_index + 1 >= reset_from && edge_index + 1 < reset_to);
+      if (beam.now != edge_index + 1) $fatal(1, "env: beam at %0d for edge %0d", beam.now, edge_index + 1);
+      drove_strobe = drove_reset && strobe.drive(edge_index + 1, schedule);
+      drove_data = beam.next_word();
+      drove_valid = beam_valid;
+      vif.rst_n <= drove_reset;
+      vif.frame_strobe <= drove_strobe;
+      vif.s_beam_tvalid <= drove_valid;
+      vif.s_beam_tdata <= drove_data;
+    end
+  endtask
+
+  task start();
+    fork
+      run_clock();
+      decoder.run_forever();
+      monitor.run_forever();
+    join_none
+  endtask
+
+  // Reset low on edges from..to-1; returns right before the first edge out of reset
+  task reset(longint from, int cycles);
+    reset_from = from;
+    reset_to = from + cycles;
+    wait_until(reset_to);
+  endtask
+
+  task wait_edges(int count);
+    repeat (count) @(posedge vif.clk);
+  endtask
+
+  // Return right after the edge before target, so a drive lands on target
+  task wait_until(longint target);
+    if (vif.cycle + 1 >= target - 1)
+      $fatal(1, "env: edge %0d already passed (now %0d)", target, vif.cycle + 1);
+    while (vif.cycle + 1 < target - 1) @(posedge vif.clk);
+  endtask
+
+  // Load the prototype, check identity, program the beam front end
+  task bring_up();
+    bit [31:0] data;
+    regs.check_identity();
+    regs.wait_sweep();
+    regs.write_coefficients(prototype);
+    apb.read(TABLE_COEF + 4 * 511, data);
+    if (bmcd_sext(data[15:0], 16) != prototype[511]) begin
+      $display("ERROR: coefficient 511 reads %0d, wrote %0d", bmcd_sext(data[15:0], 16),
+               prototype[511]);
+      errors++;
+    end
+    apb.write(REG_INT_ENABLE, 32'h3FF);
+    $display("INFO bring-up done at edge %0d", vif.cycle + 1);
+  endtask
+
+  // Write a whole shadow plan and its settings; refused writes are counted
+  task write_plan(bmcd_plan_bank plan, output int refused);
+    bit rejected;
+    refused = 0;
+    apb.write(REG_FRAME_CFG, bmcd_registers::frame_cfg(plan.n_ts, plan.l_ts));
+    for (int t = 0; t < PLAN_TIME_SLOTS; t++)
+      for (int s = 0; s < BMCD_SLOTS; s++) begin
+        if (plan.broken[t][s]) apb.write(REG_ECC_INJECT, 32'h3);
+        regs.write_plan_entry(t, s, plan.entry[t][s], rejected);
+        if (plan.broken[t][s]) apb.write(REG_ECC_INJECT, 32'h0);
+        refused += rejected;
+      end
+  endtask
+
+  // Commit, with the check outcome from the model
+  task commit(bmcd_plan_bank plan, output bmcd_check_result result);
+    bmcd_apb_result access;
+    regs.commit(access);
+    if (access.slverr) begin
+      $display("ERROR: commit of plan %0d refused at edge %0d", plan.generation,
+               access.access_cycle);
+      errors++;
+      result = null;
+      return;
+    end
+    result = schedule.commit(plan, access.access_cycle);
+    $display("INFO commit of %s at edge %0d, expected %s", plan.describe(), access.access_cycle,
+             result.passed() ? "to pass" : $sformatf("reject causes %02b", result.causes));
+  endtask
+
+  // Wait for the check to end and compare the verdict with the model
+  task await_verdict(bmcd_check_result result, bmcd_plan_bank plan);
+    bit [31:0] status;
+    int tries;
+    tries = 0;
+    forever begin
+      regs.plan_status(status);
+      if (!status[PLAN_PENDING] || status[PLAN_PASSED] || status[PLAN_TAKEN]) break;
+      tries++;
+      if (tries > 64 * plan.n_ts + 400) $fatal(1, "env: commit check never ended");
+    end
+    if (result.passed() && !status[PLAN_PENDING] && !status[PLAN_TAKEN] &&
+        status[12:8] != 0) begin
+      $display("ERROR: plan %0d rejected with causes %05b, the model passes it", plan.generation,
+               status[12:8]);
+      errors++;
+    end
+    if (!result.passed()) begin
+      if (status[PLAN_PENDING]) begin
+        $display("ERROR: plan %0d still pending after its check, model rejects it",
+                 plan.generation);
+        errors++;
+      end
+      if (32'(status[12:8]) != 32'(result.causes)) begin
+        $display("ERROR: plan %0d reject causes %05b, model gives %05b", plan.generation,
+                 status[12:8], result.causes[4:0]);
+        errors++;
+      end
+      if (result.causes == (1 << CAUSE_MALFORMED) && int'(status[26:16]) != result.first_entry) begin
+        $display("ERROR: plan %0d first faulty entry %0d, model gives %0d", plan.generation,
+                 status[26:16], result.first_entry);
+        errors++;
+      end
+    end
+  endtask
+
+  // Read PLAN_STATUS after the cutoff and settle the commit decision
+  task settle_cutoff();
+    bit [31:0] status;
+    bmcd_frame frame;
+    frame = schedule.current;
+    wait_until(frame.cutoff() + 4);
+    regs.plan_status(status);
+    if (schedule.current != frame) $fatal(1, "env: frame ended before its cutoff was settled");
+    schedule.resolve(status[PLAN_TAKEN], $sformatf("frame %0d", frame.number));
+  endtask
+
+  // Status registers against the model, away from frame edges
+  task check_status();
+    bit [31:0] status;
+    bit [31:0] active;
+    longint start;
+    longint finish;
+    int commits;
+    start = vif.cycle + 1;
+    commits = schedule.commits_done;
+    regs.plan_status(status);
+    apb.read(REG_FRAME_ACTIVE, active);
+    finish = vif.cycle + 1;
+    if (schedule.current == null || schedule.current.start >= start - 2) return;
+    if (commits != schedule.commits_done) return;
+    if (status[PLAN_ACTIVE_BANK] != (schedule.commits_done % 2)) begin
+      $display("ERROR: active bank %0d after %0d swaps", status[PLAN_ACTIVE_BANK],
+               schedule.commits_done);
+      errors++;
+    end
+    if (active != bmcd_registers::frame_cfg(schedule.active.n_ts, schedule.active.l_ts)) begin
+      $display("ERROR: FRAME_ACTIVE %08h, model has N_TS %0d L_TS %0d", active,
+               schedule.active.n_ts, schedule.active.l_ts);
+      errors++;
+    end
+  endtask
+
+  // Time-base counters against the model
+  task check_counters();
+    int value;
+    regs.read_counter(REG_CNT_STROBE_MISSING, value);
+    compare("CNT_STROBE_MISSING", value, schedule.missing);
+    regs.read_counter(REG_CNT_STROBE_EARLY, value);
+    compare("CNT_STROBE_EARLY", value, schedule.early);
+    regs.read_counter(REG_CNT_STROBE_LATE, value);
+    compare("CNT_STROBE_LATE", value, schedule.late);
+    regs.read_counter(REG_CNT_COMMIT_DONE, value);
+    compare("CNT_COMMIT_DONE", value, schedule.commits_done);
+    regs.read_counter(REG_CNT_COMMIT_REJECTED, value);
+    compare("CNT_COMMIT_REJECTED", value, schedule.commits_rejected);
+  endtask
+
+  function void compare(string name, int value, int expected);
+    $display("MEASURE %s %0d expected %0d", name, value, expected);
+    if (value != expected) begin
+      $display("ERROR: %s is %0d, model gives %0d", name, value, expected);
+      errors++;
+    end
+  endfunction
+
+  // Let the pipeline and the model empty, then score
+  task finish(longint horizon, bit need_model);
+    wait_edges(chain.lag + 20000);
+    chain.drain();
+    collect();
+    scoreboard.final_check(horizon, need_model);
+  endtask
+
+  function int total_errors();
+    return errors + apb.errors + monitor.errors + scoreboard.errors + schedule.errors;
+  endfunction
+endclass

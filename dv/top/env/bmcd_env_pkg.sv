@@ -1,0 +1,19 @@
+// Top-level testbench environment
+
+package bmcd_env_pkg;
+
+  import bmcd_model_pkg::*;
+  import bmcd_top_pkg::*;
+  import bmcd_slot_pkg::*;
+
+  `include "bmcd_defs.vh"
+
+  `include "bmcd_apb.sv"
+  `include "bmcd_plan_rules.sv"
+  `include "bmcd_schedule.sv"
+  `include "bmcd_soft_port.sv"
+  `include "bmcd_chain.sv"
+  `include "bmcd_record_scoreboard.sv"
+  `include "bmcd_env.sv"
+
+endpackage

@@ -1,0 +1,282 @@
+// Record scoreboard
+
+// One planned data burst and what it may produce
+class bmcd_expect;
+  string key;
+  bmcd_frame frame;
+  int time_slot;
+  int slot;
+  bit [31:0] entry;
+  bmcd_burst burst;
+  int allowed;
+  bit compare;
+  bit optional;
+  bit coef_flag;
+  int count;
+  bmcd_record record;
+  bmcd_model_record model;
+  bit compared;
+
+  function bit allows(int cause);
+    return allowed[cause];
+  endfunction
+endclass
+
+class bmcd_scoreboard;
+  bmcd_schedule schedule;
+  bmcd_expect expects[string];
+  bmcd_model_record orphans[string];
+  bmcd_burst sent[string];
+  int errors;
+  int records;
+  int erasures[8];
+  int compared;
+  int model_only;
+  longint symbols[2];
+  longint symbol_errors[2];
+  longint bit_errors;
+  // Causes every burst may also end with, beyond none
+  int extra_causes;
+  // Time slots at the start of a re-locked frame whose bursts may be erased
+  int relock_slots;
+  bit compare_enabled;
+  bit coef_flag_allowed;
+  int max_errors_shown;
+
+  function new(bmcd_schedule schedule);
+    this.schedule = schedule;
+    errors = 0;
+    records = 0;
+    compared = 0;
+    model_only = 0;
+    foreach (erasures[c]) erasures[c] = 0;
+    symbols = '{0, 0};
+    symbol_errors = '{0, 0};
+    bit_errors = 0;
+    extra_causes = 0;
+    relock_slots = 2;
+    compare_enabled = 1;
+    coef_flag_allowed = 0;
+    if (!$value$plusargs("errors_shown=%d", max_errors_shown)) max_errors_shown = 40;
+  endfunction
+
+  function void error(string text);
+    errors++;
+    if (errors <= max_errors_shown) $display("ERROR: scoreboard: %s", text);
+  endfunction
+
+  static function string key_of(int epoch, int frame_number, int t, int s);
+    return $sformatf("%0d:%0d/%0d/%0d", epoch, frame_number, t, s);
+  endfunction
+
+  function void add_sent(bmcd_burst burst, int epoch, int frame_number, int t);
+    sent[key_of(epoch, frame_number, t, burst.slot)] = burst;
+  endfunction
+
+  // Expectations of a frame once its plan is fixed
+  function void add_frame(bmcd_frame frame);
+    bmcd_expect item;
+    bmcd_plan_bank plan;
+    plan = frame.plan;
+    for (int t = 0; t < plan.n_ts; t++)
+      for (int s = 0; s < BMCD_SLOTS; s++) begin
+        if (!plan.data_burst(t, s)) continue;
+        item = new();
+        item.key = key_of(frame.epoch, frame.number, t, s);
+        item.frame = frame;
+        item.time_slot = t;
+        item.slot = s;
+        item.entry = plan.entry[t][s];
+        item.burst = sent.exists(item.key) ? sent[item.key] : null;
+        item.allowed = 1 << BMCD_CAUSE_NONE;
+        item.allowed |= extra_causes;
+        item.compare = compare_enabled;
+        item.optional = 0;
+        item.coef_flag = coef_flag_allowed;
+        item.count = 0;
+        item.compared = 0;
+        if (frame.relock && t < relock_slots) begin
+          item.allowed |= 1 << BMCD_CAUSE_RELOCK;
+          item.compare = 0;
+        end
+        expects[item.key] = item;
+      end
+  endfunction
+
+  // A frame cut by a re-lock may end any of its bursts with an erasure
+  function void frame_cut(bmcd_frame frame);
+    foreach (expects[k]) begin
+      if (expects[k].frame != frame) continue;
+      expects[k].allowed |= 1 << BMCD_CAUSE_RELOCK;
+      expects[k].compare = 0;
+    end
+  endfunction
+
+  // Bursts open at a reset never give a record after it
+  function void epoch_reset(int epoch);
+    foreach (expects[k])
+      if (expects[k].frame.epoch == epoch && expects[k].count == 0) expects[k].optional = 1;
+  endfunction
+
+  // Relax the expectations of bursts that overlap an interval of beam edges
+  function void relax(longint from_edge, longint to_edge, int causes, bit stop_compare,
+                      bit may_miss, bit coef_flag);
+    longint first;
+    longint last;
+    foreach (expects[k]) begin
+      first = expects[k].frame.slot_start(expects[k].time_slot);
+      last = first + longint'(bmcd_entry::length(expects[k].entry)) *
+          bmcd_burst::symbol_cycles(bmcd_entry::rate(expects[k].entry)) + 40000;
+      if (last < from_edge || first - 8000 > to_edge) continue;
+      expects[k].allowed |= causes;
+      if (stop_compare) expects[k].compare = 0;
+      if (may_miss) expects[k].optional = 1;
+      if (coef_flag) expects[k].coef_flag = 1;
+    end
+  endfunction
+
+  function bmcd_expect lookup(int epoch, int tag_frame, int t, int s, longint edge_index);
+    bmcd_frame frame;
+    string key;
+    frame = schedule.find(epoch, tag_frame, edge_index);
+    if (frame == null) return null;
+    key = key_of(epoch, frame.number, t, s);
+    return expects.exists(key) ? expects[key] : null;
+  endfunction
+
+  // A record from the block
+  function void put_record(bmcd_record record);
+    bmcd_expect item;
+    bmcd_plan_bank plan;
+    bit [31:0] e;
+    int bits;
+    records++;
+    erasures[record.cause]++;
+    item = lookup(record.epoch, record.frame, record.time_slot, record.slot, record.first_edge);
+    if (item == null) begin
+      error($sformatf("record for no planned data burst: %s", record.describe()));
+      return;
+    end
+    item.count++;
+    if (item.count > 1) begin
+      error($sformatf("second record for one burst: %s", record.describe()));
+      return;
+    end
+    item.record = record;
+    plan = item.frame.plan;
+    e = item.entry;
+    bits = (bmcd_entry::modulation(e) == BMCD_MOD_8PSK) ? 3 : 2;
+
+    // Header against the plan of the burst's own frame
+    if (record.rate != bmcd_entry::rate(e) || record.modulation != bmcd_entry::modulation(e) ||
+        record.length != bmcd_entry::length(e) || record.terminal != bmcd_entry::terminal(e) ||
+        record.start != plan.slot_ticks() * item.time_slot)
+      error($sformatf("header does not match plan %0d entry %08h: %s", plan.generation, e,
+                      record.describe()));
+    if (!item.allows(record.cause))
+      error($sformatf("cause %0d not expected: %s", record.cause, record.describe()));
+    if (record.cause == BMCD_CAUSE_NONE && record.llr_count != (record.length - 1) * bits)
+      error($sformatf("LLR count %0d, expected %0d: %s", record.llr_count,
+                      (record.length - 1) * bits, record.describe()));
+    if (record.cause == BMCD_CAUSE_NONE && !item.coef_flag && record.flags != 0)
+      error($sformatf("flags set on a clean burst: %s", record.describe()));
+    if (record.cause == BMCD_CAUSE_RELOCK && (record.flags & (1 << BMCD_FLAG_RELOCK)) == 0 &&
+        (record.flags & (1 << BMCD_FLAG_ERASE)) == 0)
+      error($sformatf("re-lock erasure without its flag: %s", record.describe()));
+
+    if (record.cause == BMCD_CAUSE_NONE) count_symbols(item);
+    try_compare(item);
+  endfunction
+
+  // A record from the reference chain
+  function void put_model(bmcd_model_record model);
+    bmcd_expect item;
+    item = lookup(model.epoch, model.record.frame, model.record.time_slot, model.record.slot, -1);
+    if (item == null) begin
+      model_only++;
+      return;
+    end
+    item.model = model;
+    try_compare(item);
+  endfunction
+
+  // Every beat bit for bit once both records are in; the model also decides the cause
+  function void try_compare(bmcd_expect item);
+    if (item.compared || item.record == null || item.model == null || !item.compare) return;
+    item.compared = 1;
+    // The model has no buffer, so an allowed overflow erasure is not compared
+    if (item.record.cause == BMCD_CAUSE_OVERFLOW && item.allows(BMCD_CAUSE_OVERFLOW)) return;
+    compared++;
+    if (item.record.beats.size() != item.model.record.beats.size()) begin
+      error($sformatf("%0d beats, model gives %0d (cause %0d): %s", item.record.beats.size(),
+                      item.model.record.beats.size(), item.model.record.cause,
+                      item.record.describe()));
+      return;
+    end
+    foreach (item.record.beats[i])
+      if (item.record.beats[i] != item.model.record.beats[i]) begin
+        error($sformatf("beat %0d is %h, model gives %h: %s", i, item.record.beats[i],
+                        item.model.record.beats[i], item.record.describe()));
+        return;
+      end
+  endfunction
+
+  // Hard decisions from the LLR signs against the sent Gray bits
+  function void count_symbols(bmcd_expect item);
+    int bits;
+    int index;
+    int modulation;
+    bit wrong;
+    if (item.burst == null) return;
+    modulation = bmcd_entry::modulation(item.entry);
+    bits = item.burst.bits_per_symbol();
+    index = 0;
+    for (int k = 1; k < item.burst.length; k++) begin
+      wrong = 0;
+      for (int j = bits - 1; j >= 0; j--) begin
+        if ((item.record.llr(index) < 0) != item.burst.bits[k][j]) begin
+          wrong = 1;
+          bit_errors++;
+        end
+        index++;
+      end
+      symbols[modulation]++;
+      symbol_errors[modulation] += wrong;
+    end
+  endfunction
+
+  // Exactly one record for every burst whose frame ended before the horizon
+  function void final_check(longint horizon, bit need_model);
+    int missing;
+    int unchecked;
+    missing = 0;
+    unchecked = 0;
+    foreach (expects[k]) begin
+      if (expects[k].frame.slot_start(expects[k].time_slot) > horizon) continue;
+      if (expects[k].count == 0 && !expects[k].optional) begin
+        missing++;
+        error($sformatf("no record for burst %s, entry %08h of plan %0d", k, expects[k].entry,
+                        expects[k].frame.plan.generation));
+      end
+      if (need_model && expects[k].compare && expects[k].record != null && !expects[k].compared)
+      begin
+        unchecked++;
+        error($sformatf("record %s has no model record to compare with", k));
+      end
+    end
+    $display("MEASURE records %0d compared %0d missing %0d unchecked %0d model_only %0d", records,
+             compared, missing, unchecked, model_only);
+    $display("MEASURE erasures overflow %0d no_signal %0d saturation %0d plan_error %0d relock %0d",
+             erasures[BMCD_CAUSE_OVERFLOW], erasures[BMCD_CAUSE_NO_SIGNAL],
+             erasures[BMCD_CAUSE_SATURATION], erasures[BMCD_CAUSE_PLAN_ERROR],
+             erasures[BMCD_CAUSE_RELOCK]);
+  endfunction
+
+  function int expected_count(longint horizon);
+    int count;
+    count = 0;
+    foreach (expects[k])
+      if (expects[k].frame.slot_start(expects[k].time_slot) <= horizon) count++;
+    return count;
+  endfunction
+endclass

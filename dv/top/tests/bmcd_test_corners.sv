@@ -1,0 +1,134 @@
+// Corner-case tests
+
+// Rate change in a slot across a frame edge, without the guard and with it
+class bmcd_test_rate_edge extends bmcd_test;
+  function new(bmcd_env env);
+    super.new(env, "rate_edge");
+  endfunction
+
+  virtual task body();
+    bmcd_plan_bank first;
+    bmcd_plan_bank plan;
+    int cause;
+    bit passed;
+    int changed;
+    env.settings.noise_rms = 10.0;
+    env.settings.esn0_db = 20.0;
+    env.beam.noise_rms = env.settings.noise_rms;
+    first = env.generator.valid_plan(env.schedule.active, 4, 32, 100, 0, 0, 1);
+    start_traffic(first);
+
+    // Without the guard the commit is rejected and the active plan runs on
+    plan = env.generator.broken_plan(env.schedule.active, BREAK_RATE_GUARD_EDGE, 4, 32, cause);
+    write_shadow(plan);
+    commit_plan(plan, passed);
+    if (passed) fail("model passes a rate change without its guard");
+    next_frame();
+
+    // With quiet time slots ahead of the new rate the change is taken
+    plan = env.generator.valid_plan(env.schedule.active, 4, 32, 100, 0, 0, 1);
+    changed = 0;
+    for (int s = 0; s < BMCD_SLOTS; s++)
+      if (plan.slot_rate(s) != bmcd_plan_generator::last_rate(env.schedule.active, s)) changed++;
+    $display("MEASURE rate_changes %0d slots", changed);
+    if (changed == 0) fail("no slot changes rate");
+    write_shadow(plan);
+    commit_plan(plan, passed);
+    if (!passed) fail("model rejects a guarded rate change");
+    while (env.schedule.busy()) next_frame();
+    next_frame();
+    next_frame();
+    env.check_counters();
+    env.finish(env.schedule.current.start, 1);
+  endtask
+endclass
+
+// Coefficient double-bit error during traffic, then its repair
+class bmcd_test_coef_error extends bmcd_test;
+  function new(bmcd_env env);
+    super.new(env, "coef_error");
+  endfunction
+
+  // Row and codeword that hold h[n]
+  static function void location(int n, output int row, output int codeword);
+    int branch;
+    int k;
+    branch = n % BMCD_BRANCHES;
+    k = n / BMCD_BRANCHES;
+    if (branch >= BMCD_COEF_ROWS) begin
+      branch = BMCD_BRANCHES - 1 - branch;
+      k = (BMCD_PROTO_TAPS - 1 - n) / BMCD_BRANCHES;
+    end
+    row = branch;
+    codeword = k / 4;
+  endfunction
+
+  virtual task body();
+    bmcd_plan_bank first;
+    longint broken_at;
+    longint repaired_at;
+    bit [31:0] data;
+    int n;
+    int row;
+    int codeword;
+    int flagged;
+    int clean;
+    longint begin_edge;
+    longint end_edge;
+    env.settings.noise_rms = 10.0;
+    env.settings.esn0_db = 20.0;
+    env.beam.noise_rms = env.settings.noise_rms;
+    first = env.generator.valid_plan(env.schedule.active, 4, 24, 100, 0, 0, 0);
+    start_traffic(first);
+    next_frame();
+
+    // Rewrite one coefficient with two data bits inverted
+    env.wait_edges(5000);
+    n = $urandom % (BMCD_PROTO_TAPS / 2);
+    location(n, row, codeword);
+    env.apb.write(REG_ECC_INJECT, 32'h3);
+    env.apb.write(TABLE_COEF + 4 * n, 32'(env.prototype[n]) & 32'hFFFF);
+    env.apb.write(REG_ECC_INJECT, 32'h0);
+    broken_at = env.vif.cycle + 1;
+    $display("INFO h[%0d] broken at edge %0d, row %0d codeword %0d", n, broken_at, row, codeword);
+    env.scoreboard.relax(broken_at, broken_at + 2 * first.frame_cycles(), 0, 1, 0, 1);
+
+    env.wait_edges(int'(first.frame_cycles()));
+    env.apb.read(REG_COEF_ERROR_ROW, data);
+    if (int'(data[4:0]) != row || int'(data[9:8]) != codeword)
+      fail($sformatf("COEF_ERROR_ROW %08h, expected row %0d codeword %0d", data, row, codeword));
+    env.apb.read(REG_INT_STATUS, data);
+    if (!data[INT_COEF_UNCORRECTABLE]) fail("COEF_UNCORRECTABLE not raised");
+    env.apb.read(REG_CNT_COEF_UNCORRECTABLE, data);
+    $display("MEASURE coef_uncorrectable_reads %0d", data);
+    if (data == 0) fail("no uncorrectable coefficient read counted");
+
+    // Repair, and let the filters flush before bursts are compared again
+    env.apb.write(TABLE_COEF + 4 * n, 32'(env.prototype[n]) & 32'hFFFF);
+    repaired_at = env.vif.cycle + 1;
+    $display("INFO h[%0d] repaired at edge %0d", n, repaired_at);
+    repeat (3) next_frame();
+    env.finish(env.schedule.current.start, 0);
+
+    // Bursts wholly inside the error carry the flag, bursts well after it do not
+    flagged = 0;
+    clean = 0;
+    foreach (env.scoreboard.expects[k]) begin
+      if (env.scoreboard.expects[k].record == null) continue;
+      begin_edge = env.scoreboard.expects[k].frame.slot_start(env.scoreboard.expects[k].time_slot);
+      end_edge = begin_edge + first.slot_ticks() * BMCD_TICK_CYCLES;
+      if (begin_edge > broken_at + 4000 && end_edge < repaired_at) begin
+        if ((env.scoreboard.expects[k].record.flags & (1 << BMCD_FLAG_COEF_ERROR)) == 0)
+          fail($sformatf("burst %s inside the error has no coefficient flag", k));
+        flagged++;
+      end
+      if (begin_edge > repaired_at + 8000) begin
+        if ((env.scoreboard.expects[k].record.flags & (1 << BMCD_FLAG_COEF_ERROR)) != 0)
+          fail($sformatf("burst %s after the repair has the coefficient flag", k));
+        clean++;
+      end
+    end
+    $display("MEASURE coef_flagged %0d clean_after %0d", flagged, clean);
+    if (flagged == 0 || clean == 0) fail("the error window or the repair had no bursts to check");
+  endtask
+endclass

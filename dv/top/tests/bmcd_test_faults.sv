@@ -1,0 +1,145 @@
+// Reset, bad input, decoder stall and strobe tests
+
+// Reset in mid-traffic, then an APB access and a beam sample in the first cycle after it
+class bmcd_test_reset_traffic extends bmcd_test;
+  function new(bmcd_env env);
+    super.new(env, "reset_traffic");
+  endfunction
+
+  virtual task body();
+    bmcd_plan_bank first;
+    bmcd_plan_bank second;
+    bmcd_apb_result access;
+    longint at;
+    int records_before;
+    env.settings.noise_rms = 10.0;
+    env.settings.esn0_db = 20.0;
+    env.beam.noise_rms = env.settings.noise_rms;
+    first = env.generator.valid_plan(env.schedule.active, 4, 24, 100, 0, 0, 0);
+    start_traffic(first);
+    next_frame();
+
+    // Reset somewhere inside a frame while records are leaving
+    at = env.schedule.current.start + 1000 + $urandom % int'(first.frame_cycles() - 2000);
+    env.wait_until(at - 1);
+    records_before = env.monitor.received;
+    $display("INFO reset at edge %0d, %0d records so far", at, records_before);
+    env.strobe.first_strobe = at + 8;
+    env.reset(at, 8);
+
+    // First cycle after reset: setup phase of a register read, the beam is valid
+    env.apb.transfer(0, REG_ID, 0, 0, access);
+    if (access.slverr || access.data != BMCD_ID_VALUE || access.waits != 0)
+      fail($sformatf("ID read after reset gave %08h, PSLVERR %0d, %0d waits", access.data,
+                     access.slverr, access.waits));
+    if (access.access_cycle != at + 9)
+      fail($sformatf("first access completed at edge %0d, expected %0d", access.access_cycle, at + 9));
+    $display("INFO first read after reset done at edge %0d", access.access_cycle);
+    shadow_image = new();
+
+    // Nothing is planned until a new commit, so any record now is an error
+    env.regs.wait_sweep();
+    env.regs.write_coefficients(env.prototype);
+    env.check_status();
+    second = env.generator.valid_plan(env.schedule.active, 4, 24, 100, 0, 0, 0);
+    write_shadow(second);
+    begin
+      bit passed;
+      commit_plan(second, passed);
+      if (!passed) fail("plan after reset rejected by the model");
+    end
+    while (env.schedule.busy()) next_frame();
+    next_frame();
+    next_frame();
+    env.check_counters();
+    env.finish(env.schedule.current.start, 1);
+  endtask
+endclass
+
+// Saturated input, empty carriers and a decoder that stalls
+class bmcd_test_bad_input extends bmcd_test;
+  function new(bmcd_env env);
+    super.new(env, "bad_input");
+  endfunction
+
+  virtual task body();
+    bmcd_plan_bank first;
+    longint stall_from;
+    int limit;
+    int empties;
+    env.settings.noise_rms = 10.0;
+    env.settings.esn0_db = 20.0;
+    env.beam.noise_rms = env.settings.noise_rms;
+    empties = 0;
+    for (int s = 0; s < BMCD_SLOTS; s += 1 + $urandom % 12) begin
+      env.settings.empty_slot[s] = 1;
+      empties++;
+    end
+    $display("MEASURE empty_slots %0d", empties);
+    first = env.generator.valid_plan(env.schedule.active, 4, 24, 100, 0, 0, 0);
+    start_traffic(first);
+    next_frame();
+
+    // One frame of input far above the ADC range
+    env.settings.saturate_gain = 40.0;
+    next_frame();
+    env.settings.saturate_gain = 1.0;
+    next_frame();
+
+    // Decoder stall at the stated limit loses no record
+    limit = 2 * first.l_ts * BMCD_UNIT_CYCLES;
+    stall_from = env.vif.cycle + 2;
+    env.scoreboard.relax(stall_from, stall_from + limit, 1 << BMCD_CAUSE_OVERFLOW, 0, 0, 0);
+    env.decoder.configure(READY_STALL, 50, limit, 4 * limit);
+    env.wait_edges(limit + 100);
+    env.decoder.configure(READY_ALWAYS);
+    next_frame();
+
+    // A stall three times as long may drop records
+    stall_from = env.vif.cycle + 2;
+    env.scoreboard.relax(stall_from, stall_from + 3 * limit, 1 << BMCD_CAUSE_OVERFLOW, 0, 1, 0);
+    env.decoder.configure(READY_STALL, 50, 3 * limit, 8 * limit);
+    env.wait_edges(3 * limit + 100);
+    env.decoder.configure(READY_RANDOM, 30);
+    next_frame();
+    env.decoder.configure(READY_ALWAYS);
+    next_frame();
+    $display("MEASURE longest_tready_low %0d", env.decoder.longest_low);
+    check_front_end();
+    env.check_counters();
+    env.finish(env.schedule.current.start, 1);
+    if (env.scoreboard.erasures[BMCD_CAUSE_SATURATION] == 0) fail("no saturation erasure");
+    if (env.scoreboard.erasures[BMCD_CAUSE_NO_SIGNAL] == 0) fail("no no-signal erasure");
+  endtask
+endclass
+
+// Strobes on time, missing, early and late
+class bmcd_test_strobe extends bmcd_test;
+  function new(bmcd_env env);
+    super.new(env, "strobe");
+  endfunction
+
+  virtual task body();
+    bmcd_plan_bank first;
+    bit [31:0] data;
+    env.settings.noise_rms = 10.0;
+    env.settings.esn0_db = 20.0;
+    env.beam.noise_rms = env.settings.noise_rms;
+    first = env.generator.valid_plan(env.schedule.active, 4, 24, 100, 0, 0, 0);
+    env.strobe.set(3, STROBE_MISSING);
+    // Early and late strobes fall after the cutoff so the next frame's plan is already fixed
+    env.strobe.set(5, STROBE_EARLY, 1000 + $urandom % 2000);
+    env.strobe.set(8, STROBE_LATE, 500 + $urandom % 2000);
+    start_traffic(first);
+    for (int f = 0; f < 10; f++) begin
+      next_frame();
+      env.apb.read(REG_TIME_STATUS, data);
+      if (!data[0]) fail("TIME_STATUS not locked");
+    end
+    env.apb.read(REG_INT_STATUS, data);
+    if (!data[INT_STROBE_MISSING] || !data[INT_STROBE_EARLY] || !data[INT_STROBE_LATE])
+      fail($sformatf("INT_STATUS %08h lacks a strobe cause", data));
+    env.check_counters();
+    env.finish(env.schedule.current.start, 1);
+  endtask
+endclass

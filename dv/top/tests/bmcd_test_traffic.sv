@@ -1,0 +1,74 @@
+// Loaded-beam tests
+
+// Every slot and time slot busy with random rate, modulation and length
+class bmcd_test_full_load extends bmcd_test;
+  int cycles;
+  int n_ts;
+  int l_ts;
+  bit full_length;
+
+  function new(bmcd_env env, string name = "full_load");
+    super.new(env, name);
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 200000;
+    if (!$value$plusargs("n_ts=%d", n_ts)) n_ts = 8;
+    if (!$value$plusargs("l_ts=%d", l_ts)) l_ts = 24;
+    full_length = 0;
+  endfunction
+
+  virtual function void setup();
+    env.settings.noise_rms = 10.0;
+    env.settings.esn0_db = 20.0;
+  endfunction
+
+  virtual task body();
+    bmcd_plan_bank plan;
+    longint horizon;
+    setup();
+    env.beam.noise_rms = env.settings.noise_rms;
+    plan = env.generator.valid_plan(env.schedule.active, n_ts, l_ts, 100, 0, 0, full_length);
+    $display("INFO %s", plan.describe());
+    start_traffic(plan);
+    run_until(traffic_start + cycles);
+    horizon = traffic_start + cycles - plan.slot_ticks() * BMCD_TICK_CYCLES;
+    check_front_end();
+    env.check_counters();
+    env.finish(horizon, 1);
+    $display("MEASURE traffic_cycles %0d expected_bursts %0d", cycles,
+             env.scoreboard.expected_count(horizon));
+    if (env.scoreboard.compared == 0) fail("no record was compared with the model");
+    report_ser(1.0, 1.5, 0);
+  endtask
+endclass
+
+// Symbol error rate near 1e-2 against theory
+class bmcd_test_ser extends bmcd_test_full_load;
+  real esn0;
+
+  function new(bmcd_env env);
+    super.new(env, "ser");
+    if (!$value$plusargs("esn0=%f", esn0)) esn0 = 7.3;
+    full_length = 1;
+  endfunction
+
+  virtual function void setup();
+    env.settings.noise_rms = 40.0;
+    env.settings.esn0_db = esn0;
+    // 8PSK runs this much higher so both modulations sit near 1e-2
+    env.settings.psk8_extra_db = 5.3;
+  endfunction
+
+  virtual task body();
+    super.body();
+    report_ser(1.0, 1.5, 1);
+  endtask
+endclass
+
+// Smallest time slot, full-length bursts back to back, each ending on its last symbol
+class bmcd_test_min_slot extends bmcd_test_full_load;
+  function new(bmcd_env env);
+    super.new(env, "min_slot");
+    l_ts = 19;
+    n_ts = 4;
+    full_length = 1;
+  endfunction
+endclass

@@ -1,0 +1,76 @@
+// Top-level tests
+
+package bmcd_tests_pkg;
+
+  import bmcd_model_pkg::*;
+  import bmcd_top_pkg::*;
+  import bmcd_slot_pkg::*;
+  import bmcd_env_pkg::*;
+
+  `include "bmcd_defs.vh"
+
+  `include "bmcd_test_base.sv"
+  `include "bmcd_test_traffic.sv"
+  `include "bmcd_test_plans.sv"
+  `include "bmcd_test_corners.sv"
+  `include "bmcd_test_faults.sv"
+
+  // Test by name
+  function automatic bmcd_test create(string name, bmcd_env env);
+    bmcd_test_full_load full_load;
+    bmcd_test_ser ser;
+    bmcd_test_min_slot min_slot;
+    bmcd_test_plan_rewrite plan_rewrite;
+    bmcd_test_checker_rules checker_rules;
+    bmcd_test_rate_edge rate_edge;
+    bmcd_test_coef_error coef_error;
+    bmcd_test_reset_traffic reset_traffic;
+    bmcd_test_bad_input bad_input;
+    bmcd_test_strobe strobe;
+    case (name)
+      "full_load": begin
+        full_load = new(env);
+        return full_load;
+      end
+      "ser": begin
+        ser = new(env);
+        return ser;
+      end
+      "min_slot": begin
+        min_slot = new(env);
+        return min_slot;
+      end
+      "plan_rewrite": begin
+        plan_rewrite = new(env);
+        return plan_rewrite;
+      end
+      "checker_rules": begin
+        checker_rules = new(env);
+        return checker_rules;
+      end
+      "rate_edge": begin
+        rate_edge = new(env);
+        return rate_edge;
+      end
+      "coef_error": begin
+        coef_error = new(env);
+        return coef_error;
+      end
+      "reset_traffic": begin
+        reset_traffic = new(env);
+        return reset_traffic;
+      end
+      "bad_input": begin
+        bad_input = new(env);
+        return bad_input;
+      end
+      "strobe": begin
+        strobe = new(env);
+        return strobe;
+      end
+      default: $fatal(1, "tests: unknown test %s", name);
+    endcase
+    return null;
+  endfunction
+
+endpackage
