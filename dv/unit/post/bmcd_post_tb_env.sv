@@ -1,0 +1,193 @@
+// Post unit bench environment
+
+class bmcd_post_env;
+  localparam int DRAIN_CYCLES = 1500;
+
+  virtual bmcd_post_tb_if vif;
+  bmcd_post_config cfg;
+  bmcd_post_random rng;
+  bmcd_post_generator gen;
+  bmcd_post_stream_driver stream;
+  bmcd_post_desc_driver descriptors;
+  bmcd_post_lookup lookup;
+  bmcd_post_scoreboard scoreboard;
+  bmcd_post_monitor monitor;
+  bmcd_post_model model;
+  bmcd_post_beat lane_beats[2][$];
+  longint cycle;
+  bit reset_low_last;
+  int units_done;
+  int restarts;
+
+  function new(virtual bmcd_post_tb_if vif, int marker_lead_data);
+    this.vif = vif;
+    cfg = new(marker_lead_data);
+    rng = new(cfg.seed);
+    gen = new(cfg, rng);
+    stream = new(vif, cfg, rng, gen);
+    descriptors = new(vif, cfg, rng, gen);
+    lookup = new(vif, cfg, rng);
+    scoreboard = new(gen);
+    monitor = new(vif, scoreboard);
+    monitor.inject = cfg.inject;
+    model = new(cfg.frame_ticks(), marker_lead_data);
+    lookup.load(model);
+    cycle = 0;
+    reset_low_last = 1;
+    units_done = 0;
+    restarts = 0;
+  endfunction
+
+  function void start_traffic();
+    gen.plan(rng.below(256), rng.below(cfg.n_ts));
+    scoreboard.new_plan();
+    model.reset();
+    stream.start();
+    descriptors.clear();
+    lookup.clear();
+  endfunction
+
+  // Inputs during reset are noise with random valid bits, and must be ignored
+  function void drive_reset_cycle();
+    vif.rst_n = 1'b0;
+    stream.drive_idle();
+    vif.s_valid = 1'(rng.next());
+    vif.s_first = 1'(rng.next());
+    vif.desc_valid = 1'(rng.next());
+    vif.desc = {rng.next(), rng.next()};
+    vif.slot_enable = rng.next();
+    vif.term_freq = 16'(rng.next());
+    vif.term_error = 1'(rng.next());
+    vif.phase_word = 16'(rng.next());
+  endfunction
+
+  function void hand_over(bmcd_post_unit unit);
+    int frame_units;
+    model.process_unit(unit, lane_beats);
+    scoreboard.add_expected(lane_beats);
+    units_done++;
+    frame_units = cfg.n_ts * cfg.l_ts;
+    if ((stream.started_unit - 1) % frame_units == 0)
+      $display(
+          "INFO cycle %0d: unit %0d handed over, %0d + %0d beats compared, %0d errors",
+          cycle,
+          units_done,
+          scoreboard.compared[0],
+          scoreboard.compared[1],
+          scoreboard.errors
+      );
+  endfunction
+
+  function void drive_traffic_cycle();
+    bmcd_post_burst burst;
+    vif.rst_n = 1'b1;
+    stream.step();
+    if (stream.done_unit != null) hand_over(stream.done_unit);
+    if (stream.unit_started) descriptors.unit_started(stream.started_unit, cycle);
+    burst = descriptors.step(cycle);
+    if (burst != null) model.write_descriptor(burst.desc);
+    lookup.step(cycle, burst != null, (burst != null) ? burst.terminal : 0);
+  endfunction
+
+  task next_cycle();
+    @(negedge vif.clk);
+    cycle++;
+    if (cycle > cfg.max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
+
+    // Skip the first cycle, whose state is the random initial one
+    if (cycle > 1) monitor.sample(cycle, reset_low_last);
+  endtask
+
+  task run_reset(int length);
+    for (int i = 0; i < length; i++) begin
+      next_cycle();
+      if (i == 0) begin
+        scoreboard.flush();
+        stream.stop();
+        descriptors.clear();
+        lookup.clear();
+      end
+      drive_reset_cycle();
+      reset_low_last = 1;
+    end
+  endtask
+
+  task run();
+    int drain;
+    int marked;
+    int complete;
+    cfg.show();
+    run_reset(8);
+
+    // Traffic starts in the first cycle after reset
+    drain = 0;
+    while (drain < DRAIN_CYCLES) begin
+      next_cycle();
+      if (cycle == 9 || (restarts > 0 && reset_low_last)) start_traffic();
+      reset_low_last = 0;
+      if (cfg.reset_cycle > 0 && cycle == cfg.reset_cycle && restarts == 0) begin
+        $display("INFO cycle %0d: reset in mid-traffic for %0d cycles", cycle, cfg.reset_length);
+        restarts++;
+        scoreboard.flush();
+        stream.stop();
+        descriptors.clear();
+        lookup.clear();
+        drive_reset_cycle();
+        reset_low_last = 1;
+        run_reset(cfg.reset_length - 1);
+        continue;
+      end
+      drive_traffic_cycle();
+      if (!stream.active) drain++;
+    end
+    report();
+  endtask
+
+  function void report();
+    int marked;
+    int complete;
+    int switched;
+    int followed;
+    scoreboard.check_drained();
+    foreach (gen.pairs[i]) begin
+      bmcd_post_rate_pair pair;
+      pair = gen.pairs[i];
+      $display(
+          "MEASURE pair slot %0d rate %0d to %0d gap %0d guard %0d: old on-time %0d of %0d markers %0d, new on-time %0d of %0d markers %0d",
+          pair.old_burst.slot, pair.old_burst.rate, pair.new_burst.rate, pair.gap, pair.guard,
+          pair.old_burst.on_time, pair.old_burst.length, pair.old_burst.markers,
+          pair.new_burst.on_time, pair.new_burst.length, pair.new_burst.markers);
+    end
+    scoreboard.check_bursts(cfg.require_markers, cfg.mode != "noguard", marked, complete);
+    if (lookup.errors > 0) scoreboard.fail($sformatf("%0d lookup timing errors", lookup.errors));
+    if (monitor.quiet_errors > 0)
+      scoreboard.fail($sformatf("%0d beats in or right after reset", monitor.quiet_errors));
+    if (scoreboard.unmatched_markers > 0)
+      $display("INFO %0d markers matched no planned burst", scoreboard.unmatched_markers);
+    $display("MEASURE samples_rate0 %0d", scoreboard.samples[0]);
+    $display("MEASURE samples_rate1 %0d", scoreboard.samples[1]);
+    $display("MEASURE samples_rate2 %0d", scoreboard.samples[2]);
+    $display("MEASURE on_time_rate0 %0d rate1 %0d rate2 %0d", scoreboard.on_time[0],
+             scoreboard.on_time[1], scoreboard.on_time[2]);
+    $display("MEASURE markers %0d", scoreboard.markers);
+    $display("MEASURE beats_lane0 %0d beats_lane1 %0d", scoreboard.compared[0],
+             scoreboard.compared[1]);
+    $display("MEASURE bursts %0d with_one_marker %0d complete %0d", gen.bursts.size(), marked,
+             complete);
+    $display("MEASURE lookups term %0d phase %0d descriptors %0d", lookup.term_lookups,
+             lookup.phase_lookups, descriptors.issued);
+    switched = gen.switched_on_time(followed);
+    $display("MEASURE on_time_after_next_switch %0d of %0d in bursts followed by another",
+             switched, followed);
+    $display("MEASURE tag_steps_back %0d", scoreboard.order_steps_back);
+    $display("MEASURE dropped_by_reset %0d", scoreboard.dropped_by_reset);
+    $display("MEASURE cycles %0d units_done %0d", cycle, units_done);
+    if (scoreboard.compared[0] + scoreboard.compared[1] == 0)
+      scoreboard.fail("no beat was compared");
+    if (cfg.inject > 0) begin
+      if (scoreboard.errors != 1)
+        $fatal(1, "corrupted beat gave %0d errors, not 1", scoreboard.errors);
+      $display("INFO the corrupted beat was caught and nothing else failed");
+    end else if (scoreboard.errors > 0) $fatal(1, "%0d errors", scoreboard.errors);
+  endfunction
+endclass

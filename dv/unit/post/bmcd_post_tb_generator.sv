@@ -1,0 +1,319 @@
+// Burst plan, descriptors and slot enables
+
+class bmcd_post_burst;
+  int slot;
+  int kind;
+  int rate;
+  int modulation;
+  int length;
+  int terminal;
+  int time_slot;
+  longint start;
+  bit [BMCD_DESC_W-1:0] desc;
+  int markers;
+  int on_time;
+
+  function int effective_rate();
+    return (rate > 2) ? 2 : rate;
+  endfunction
+
+  function int symbol_ticks();
+    return 2 << effective_rate();
+  endfunction
+
+  function longint last_symbol();
+    return start + longint'(length - 1) * symbol_ticks();
+  endfunction
+
+  function string describe();
+    return $sformatf(
+        "slot %0d ts %0d kind %0d rate %0d length %0d start %0d",
+        slot,
+        time_slot,
+        kind,
+        rate,
+        length,
+        start
+    );
+  endfunction
+endclass
+
+// Two bursts of one slot at different rates
+class bmcd_post_rate_pair;
+  bmcd_post_burst old_burst;
+  bmcd_post_burst new_burst;
+  longint gap;
+  longint guard;
+endclass
+
+class bmcd_post_generator;
+  bmcd_post_config cfg;
+  bmcd_post_random rng;
+  int frame_ticks;
+  int frame_origin;
+  int first_ts;
+  longint first_tick;
+  longint end_tick;
+  bmcd_post_burst bursts[$];
+  bmcd_post_burst issue_list[int][$];
+  bmcd_post_rate_pair pairs[$];
+  bit [BMCD_SLOTS-1:0] enables[longint];
+
+  function new(bmcd_post_config cfg, bmcd_post_random rng);
+    this.cfg = cfg;
+    this.rng = rng;
+    frame_ticks = cfg.frame_ticks();
+  endfunction
+
+  // Timing constants of the post and plan descriptions
+  static function int chain_delay(int rate);
+    case (rate)
+      0: return BMCD_CHAIN_DELAY_4096;
+      1: return BMCD_CHAIN_DELAY_2048;
+      default: return BMCD_CHAIN_DELAY_1024;
+    endcase
+  endfunction
+
+  function int marker_lead(int kind);
+    return (kind == BMCD_TYPE_DATA) ? cfg.marker_lead_data : 8;
+  endfunction
+
+  function int open_ticks(int kind, int rate);
+    return marker_lead(kind) * (2 << rate) + chain_delay(rate) - 24;
+  endfunction
+
+  static function int close_ticks(int kind, int rate);
+    case (kind)
+      BMCD_TYPE_DATA: return chain_delay(rate) + 16 * (2 << rate);
+      BMCD_TYPE_ACQ: return chain_delay(rate) + 8 * (2 << rate);
+      default: return chain_delay(rate);
+    endcase
+  endfunction
+
+  function longint rate_guard(int old_kind, int old_rate, int new_kind, int new_rate);
+    int tail;
+    int fill;
+    tail = ((old_kind == BMCD_TYPE_ACQ) ? 8 : 16) * (2 << old_rate);
+    fill = 8 * ((chain_delay(new_rate) - 24 + 7) / 8);
+    return tail + chain_delay(old_rate) - 12 + 13 + marker_lead(new_kind) * (2 << new_rate) + fill;
+  endfunction
+
+  function int capacity(int rate);
+    int symbols;
+    symbols = BMCD_UNIT_TICKS * cfg.l_ts / (2 << rate);
+    return (symbols > BMCD_MAX_BURST) ? BMCD_MAX_BURST : symbols;
+  endfunction
+
+  function int last_ts();
+    return first_ts + cfg.frames * cfg.n_ts;
+  endfunction
+
+  // Tag of an absolute tick counted from the origin frame
+  function bit [BMCD_TAG_W-1:0] tag_of(longint tick);
+    bit [BMCD_TAG_W-1:0] tag;
+    tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W] = BMCD_FRAME_W'(frame_origin + tick / frame_ticks);
+    tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W]   = BMCD_TICK_W'(tick % frame_ticks);
+    return tag;
+  endfunction
+
+  // Absolute tick of a tag, assuming it lies within 128 frames after the origin
+  function longint tick_of(bit [BMCD_TAG_W-1:0] tag);
+    int frames;
+    frames = (int'(tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W]) - frame_origin + 512) % 256;
+    if (frames >= 192) frames -= 256;
+    return longint'(frames) * frame_ticks + tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W];
+  endfunction
+
+  function int random_kind();
+    int draw;
+    draw = rng.below(100);
+    if (draw < 70) return BMCD_TYPE_DATA;
+    if (draw < 85) return BMCD_TYPE_SYNC;
+    return BMCD_TYPE_ACQ;
+  endfunction
+
+  function int random_length(int rate);
+    if (rng.percent(60)) return capacity(rate);
+    return rng.range(1, capacity(rate));
+  endfunction
+
+  function bmcd_post_burst add_burst(int slot, int time_slot, int kind, int rate, int length);
+    bmcd_post_burst burst;
+    int effective;
+    longint first_unit;
+    longint last_unit;
+    burst = new();
+    burst.slot = slot;
+    burst.kind = kind;
+    burst.rate = rate;
+    burst.modulation = rng.below(2);
+    burst.length = length;
+    burst.terminal = rng.below(1 << BMCD_TERMINAL_W);
+    burst.time_slot = time_slot;
+    burst.start = longint'(BMCD_UNIT_TICKS) * cfg.l_ts * time_slot;
+    burst.desc = bmcd_desc_fields::pack(
+        kind,
+        rate,
+        burst.modulation,
+        length,
+        burst.terminal,
+        slot,
+        time_slot % cfg.n_ts,
+        (frame_origin + time_slot / cfg.n_ts) % 256,
+        BMCD_UNIT_TICKS * cfg.l_ts * (time_slot % cfg.n_ts),
+        0
+    );
+    bursts.push_back(burst);
+    issue_list[time_slot].push_back(burst);
+
+    // Enable from the opening block to the closing block
+    effective = burst.effective_rate();
+    first_unit = (burst.start - open_ticks(kind, effective)) / BMCD_UNIT_TICKS;
+    last_unit = (burst.start + longint'(length) * burst.symbol_ticks() - 1 +
+                 close_ticks(kind, effective)) / BMCD_UNIT_TICKS;
+    for (longint unit = first_unit; unit <= last_unit; unit++) begin
+      if (!enables.exists(unit)) enables[unit] = '0;
+      enables[unit][slot] = 1'b1;
+    end
+    return burst;
+  endfunction
+
+  // Random bursts in one slot, with the rate guard wherever the rate changes
+  function void plan_slot(int slot, int empty_pct, int fixed_rate, int from_ts);
+    bmcd_post_burst previous;
+    int rate;
+    int kind;
+    int effective;
+    longint start;
+    previous = null;
+    for (int time_slot = from_ts; time_slot <= last_ts(); time_slot++) begin
+      if (rng.percent(empty_pct)) continue;
+      if (fixed_rate >= 0) rate = fixed_rate;
+      else if (cfg.max_rate == 3 && rng.percent(5)) rate = 3;
+      else rate = rng.below((cfg.max_rate < 2) ? cfg.max_rate + 1 : 3);
+      effective = (rate > 2) ? 2 : rate;
+      kind = random_kind();
+      start = longint'(BMCD_UNIT_TICKS) * cfg.l_ts * time_slot;
+      if (previous != null && previous.effective_rate() != effective)
+        if (start - previous.last_symbol() < rate_guard(
+                previous.kind, previous.effective_rate(), kind, effective
+            ))
+          continue;
+      previous = add_burst(slot, time_slot, kind, rate, random_length(effective));
+    end
+  endfunction
+
+  // Old and new rates for each directed slot
+  function void plan_pairs(bit with_guard);
+    int rates[6][2] = '{'{0, 1}, '{0, 2}, '{1, 0}, '{1, 2}, '{2, 0}, '{2, 1}};
+    bmcd_post_rate_pair pair;
+    int slot;
+    int kind;
+    int time_slot;
+    longint start;
+    for (int lane = 0; lane < 2; lane++)
+    for (int i = 0; i < 6; i++) begin
+      slot = 32 * lane + 5 * i + 2;
+      kind = (lane == 0) ? BMCD_TYPE_DATA : BMCD_TYPE_ACQ;
+      pair = new();
+      pair.old_burst = add_burst(slot, first_ts + 1, kind, rates[i][0], capacity(rates[i][0]));
+      time_slot = first_ts + 2;
+      pair.guard = rate_guard(kind, rates[i][0], BMCD_TYPE_DATA, rates[i][1]);
+      if (with_guard) begin
+        start = longint'(BMCD_UNIT_TICKS) * cfg.l_ts * time_slot;
+        while (start - pair.old_burst.last_symbol() < pair.guard) begin
+          time_slot++;
+          start = longint'(BMCD_UNIT_TICKS) * cfg.l_ts * time_slot;
+        end
+      end
+      pair.new_burst =
+          add_burst(slot, time_slot, BMCD_TYPE_DATA, rates[i][1], capacity(rates[i][1]));
+      pair.gap = pair.new_burst.start - pair.old_burst.last_symbol();
+      pairs.push_back(pair);
+    end
+  endfunction
+
+  function bit is_pair_slot(int slot);
+    foreach (pairs[i]) if (pairs[i].old_burst.slot == slot) return 1;
+    return 0;
+  endfunction
+
+  function void plan(int frame_origin, int first_ts);
+    bit used[BMCD_SLOTS];
+    longint last_unit;
+    this.frame_origin = frame_origin;
+    this.first_ts = first_ts;
+    first_tick = longint'(BMCD_UNIT_TICKS) * (cfg.l_ts * first_ts + BMCD_ISSUE_OFFSET);
+    bursts.delete();
+    issue_list.delete();
+    pairs.delete();
+    enables.delete();
+
+    case (cfg.mode)
+      "rate":
+      for (int s = 0; s < BMCD_SLOTS; s++) plan_slot(s, cfg.empty_pct, cfg.rate, first_ts + 1);
+      "idle": begin
+        foreach (used[s]) used[s] = rng.percent(50);
+        for (int s = 0; s < BMCD_SLOTS; s++)
+        if (used[s]) plan_slot(s, cfg.empty_pct, -1, first_ts + 1);
+
+        // Software overrides open idle slots that have no burst
+        for (
+            longint unit = first_tick / 8;
+            unit < first_tick / 8 + cfg.frames * cfg.n_ts * cfg.l_ts;
+            unit++
+        )
+        if (rng.percent(30)) begin
+          if (!enables.exists(unit)) enables[unit] = '0;
+          enables[unit][rng.below(BMCD_SLOTS)] = 1'b1;
+        end
+      end
+      "guard", "noguard": begin
+        plan_pairs(cfg.mode == "guard");
+        for (int s = 0; s < BMCD_SLOTS; s++)
+        if (!is_pair_slot(s)) plan_slot(s, cfg.empty_pct, -1, first_ts + 1);
+      end
+      default: for (int s = 0; s < BMCD_SLOTS; s++) plan_slot(s, cfg.empty_pct, -1, first_ts + 1);
+    endcase
+
+    // Stop at a unit start after the last enabled block
+    last_unit = first_tick / 8 + cfg.frames * cfg.n_ts * cfg.l_ts;
+    foreach (enables[unit]) if (unit + 2 > last_unit) last_unit = unit + 2;
+    end_tick = last_unit * 8;
+    $display("INFO plan: %0d bursts from frame %0d time slot %0d, stream ticks %0d to %0d",
+             bursts.size(), frame_origin, first_ts, first_tick, end_tick);
+  endfunction
+
+  // On-time samples whose filter inputs reach the unit of the next burst's switch, where the
+  // NCO already runs with the next terminal's word
+  function int switched_on_time(output int total);
+    bmcd_post_burst slot_list[BMCD_SLOTS][$];
+    bmcd_post_burst old_burst;
+    bmcd_post_burst new_burst;
+    longint switch_unit_start;
+    int count;
+    count = 0;
+    total = 0;
+    foreach (bursts[i]) slot_list[bursts[i].slot].push_back(bursts[i]);
+    foreach (slot_list[s])
+    for (int i = 0; i + 1 < slot_list[s].size(); i++) begin
+      old_burst = slot_list[s][i];
+      new_burst = slot_list[s][i+1];
+      if (new_burst.start < old_burst.start) continue;
+      switch_unit_start = new_burst.start - (marker_lead(new_burst.kind) * new_burst.symbol_ticks()
+                                             + chain_delay(new_burst.effective_rate()) - 24);
+      switch_unit_start = switch_unit_start - switch_unit_start % BMCD_UNIT_TICKS;
+      total += old_burst.length;
+      for (int j = 0; j < old_burst.length; j++)
+      if (old_burst.start + longint'(j) * old_burst.symbol_ticks() + chain_delay(
+              old_burst.effective_rate()
+          ) >= switch_unit_start)
+        count++;
+    end
+    return count;
+  endfunction
+
+  function bit [BMCD_SLOTS-1:0] enable_of(longint unit);
+    return enables.exists(unit) ? enables[unit] : '0;
+  endfunction
+endclass

@@ -1,0 +1,144 @@
+// Lane beat comparison and burst accounting
+
+class bmcd_post_scoreboard;
+  bmcd_post_generator gen;
+  bmcd_post_beat expected[2][$];
+  bmcd_post_burst slot_bursts[BMCD_SLOTS][$];
+  longint last_tick[BMCD_SLOTS];
+  bit have_last[BMCD_SLOTS];
+  int errors;
+  int compared[2];
+  int samples[3];
+  int on_time[3];
+  int markers;
+  int unmatched_markers;
+  int order_steps_back;
+  int dropped_by_reset;
+  int max_errors;
+
+  function new(bmcd_post_generator gen);
+    this.gen = gen;
+    errors   = 0;
+    foreach (compared[l]) compared[l] = 0;
+    foreach (samples[r]) begin
+      samples[r] = 0;
+      on_time[r] = 0;
+    end
+    markers = 0;
+    unmatched_markers = 0;
+    order_steps_back = 0;
+    dropped_by_reset = 0;
+    max_errors = 10;
+  endfunction
+
+  // Index the plan by slot for the accounting
+  function void new_plan();
+    foreach (slot_bursts[s]) begin
+      slot_bursts[s].delete();
+      have_last[s] = 0;
+    end
+    foreach (gen.bursts[i]) slot_bursts[gen.bursts[i].slot].push_back(gen.bursts[i]);
+  endfunction
+
+  function void add_expected(ref bmcd_post_beat lane_beats[2][$]);
+    foreach (lane_beats[l]) begin
+      foreach (lane_beats[l][i]) expected[l].push_back(lane_beats[l][i]);
+      lane_beats[l].delete();
+    end
+  endfunction
+
+  function void fail(string text);
+    errors++;
+    $display("ERROR %s", text);
+    if (errors >= max_errors) $fatal(1, "too many mismatches");
+  endfunction
+
+  function void check(int lane, bmcd_post_beat beat, longint cycle);
+    bmcd_post_beat want;
+    if (expected[lane].size() == 0) begin
+      fail($sformatf("cycle %0d lane %0d: unexpected %s", cycle, lane, beat.describe()));
+      return;
+    end
+    want = expected[lane].pop_front();
+    compared[lane]++;
+    if (!want.same(beat))
+      fail($sformatf(
+           "cycle %0d lane %0d beat %0d\n  got  %s\n  want %s",
+           cycle,
+           lane,
+           compared[lane],
+           beat.describe(),
+           want.describe()
+           ));
+    account(beat);
+  endfunction
+
+  // Credit markers and on-time samples to the planned bursts
+  function void account(bmcd_post_beat beat);
+    longint tick;
+    bmcd_post_burst burst;
+    bit found;
+    tick  = gen.tick_of(beat.tag);
+    found = 0;
+    if (beat.marker) begin
+      markers++;
+      foreach (slot_bursts[beat.slot][i]) begin
+        burst = slot_bursts[beat.slot][i];
+        if (burst.start == tick && !found) begin
+          burst.markers++;
+          found = 1;
+        end
+      end
+      if (!found) unmatched_markers++;
+      return;
+    end
+
+    if (beat.rate > 2) return;
+    samples[beat.rate]++;
+    if (have_last[beat.slot] && tick <= last_tick[beat.slot]) order_steps_back++;
+    have_last[beat.slot] = 1;
+    last_tick[beat.slot] = tick;
+    if (!beat.on_time) return;
+    on_time[beat.rate]++;
+    foreach (slot_bursts[beat.slot][i]) begin
+      burst = slot_bursts[beat.slot][i];
+      if (burst.effective_rate() == beat.rate && tick >= burst.start &&
+          tick <= burst.last_symbol() && (tick - burst.start) % burst.symbol_ticks() == 0)
+        burst.on_time++;
+    end
+  endfunction
+
+  function void flush();
+    foreach (expected[l]) begin
+      dropped_by_reset += expected[l].size();
+      expected[l].delete();
+    end
+  endfunction
+
+  // Every planned burst gets one marker and all of its on-time samples at its rate
+  function void check_bursts(bit require_markers, bit require_complete, output int marked,
+                             output int complete);
+    marked   = 0;
+    complete = 0;
+    foreach (gen.bursts[i]) begin
+      if (gen.bursts[i].markers == 1) marked++;
+      else if (require_markers)
+        fail($sformatf("%s has %0d markers", gen.bursts[i].describe(), gen.bursts[i].markers));
+      if (gen.bursts[i].on_time == gen.bursts[i].length) complete++;
+      else if (require_complete)
+        fail($sformatf(
+             "%s has %0d of its on-time samples", gen.bursts[i].describe(), gen.bursts[i].on_time));
+    end
+  endfunction
+
+  function void check_drained();
+    foreach (expected[l])
+    if (expected[l].size() > 0)
+      fail($sformatf(
+           "lane %0d: %0d expected beats never came, first %s",
+           l,
+           expected[l].size(),
+           expected[l][0].describe()
+           ));
+  endfunction
+endclass

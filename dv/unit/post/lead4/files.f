@@ -1,0 +1,2 @@
+-GMARKER_LEAD_DATA=4
+-f dv/unit/post/files.f
