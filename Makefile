@@ -7,10 +7,10 @@ export BUILD_DIR
 PYTHON ?= python3
 
 # Units in the shipped file lists that have no top level yet
-LINT_TOPS ?= bmcd_in bmcd_pfb bmcd_fft bmcd_post bmcd_plan bmcd_csr
+LINT_TOPS ?= bmcd_top
 
 # Testbenches run by make test, as folders under dv/
-TEST_BENCHES ?= unit/common model/check unit/in unit/pfb unit/fft unit/frontend smoke/in smoke/pfb smoke/fft smoke/post smoke/plan smoke/csr
+TEST_BENCHES ?= unit/common model/check unit/in unit/pfb unit/fft unit/frontend unit/post unit/post/lead4 smoke/in smoke/pfb smoke/fft smoke/post smoke/vv smoke/soft smoke/pre smoke/plan smoke/csr smoke/tmon smoke/rpt smoke/top top_stim model/slot/check
 
 .PHONY: all lint lint-verilator lint-slang test elab fxp synth mutants mutants-draw clean
 
@@ -36,7 +36,7 @@ lint-slang:
 	done
 
 test: fxp
-	scripts/run_tests.sh $(TEST_BENCHES)
+	PARALLEL=$${PARALLEL:-4} JOBS=$${JOBS:-2} scripts/run_tests.sh $(TEST_BENCHES)
 
 elab:
 	@for build in s a; do \
@@ -48,6 +48,9 @@ elab:
 
 fxp:
 	$(PYTHON) dv/fxp/channelizer.py --check
+	$(PYTHON) dv/fxp/gen_vv_tables.py --check
+	$(PYTHON) dv/fxp/gen_post_sine.py --check
+	$(PYTHON) dv/fxp/gen_fft_twiddle.py --check
 
 synth:
 	@for top in $(LINT_TOPS); do TMPDIR=/tmp scripts/synth.sh rtl/bmcd_s.f $$top || exit 1; done

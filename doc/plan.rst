@@ -42,7 +42,7 @@ The time base keeps, for the sample at the beam port, the cycle within the tick 
 
 The frame settings ``N_TS`` and ``L_TS`` are double-buffered together with the plan. You write them in ``FRAME_CFG`` alongside the shadow bank, they are checked with it, and they take effect at the frame start at which the plan becomes active. After reset the active settings are the reset values of ``FRAME_CFG``.
 
-Until the first strobe after reset the time base is unlocked. No tick is taken, no descriptor is issued and every slot enable is low. The first strobe starts frame 0. The strobe rules of the time base description then apply, and each missing, early and late strobe is counted and raises its interrupt. A missing strobe starts the next frame on time (flywheel), so the issue schedule does not change.
+Until the first strobe after reset the time base is unlocked. No tick is taken, no descriptor is issued and every slot enable is low. The first strobe starts frame 0. If a commit has passed its check by then, frame 0 already runs at that commit's ``N_TS`` and ``L_TS``, and the plan itself follows at frame 1. Otherwise frame 0 runs at the reset values of ``FRAME_CFG``. Commit your first plan and wait for ``PASSED`` before you start the strobe, because a frame longer than the strobe period is cut by every strobe before its cutoff and no commit is ever taken. The strobe rules of the time base description then apply, and each missing, early and late strobe is counted and raises its interrupt. A missing strobe starts the next frame on time (flywheel), so the issue schedule does not change.
 
 Descriptor issue
 ----------------
@@ -112,7 +112,7 @@ The checker reads the whole shadow bank on every commit, one entry per cycle, sl
      - More than 8 monitor windows touching one time slot, as counted below
    * - 3
      - rate guard
-     - Two consecutive bursts of one slot at different rates closer than ``BMCD_RATE_GUARD`` ticks, or than the build A gap where that is larger
+     - Two consecutive bursts of one slot at different rates closer than the rate guard below, or than the build A gap where that is larger
    * - 4
      - build A gap
      - In build A, two consecutive bursts of one slot at the same rate closer than ``8 T_max / 40 + BMCD_PRE_FINISH`` ticks, where ``T_max`` is the longer of the two symbol periods
@@ -132,14 +132,33 @@ Note that two neighbouring time slots therefore share the eight contexts. Eight 
    * - ``BMCD_MONITOR_TAIL``
      - 8 ticks
      - Monitor context release after a window ends
-   * - ``BMCD_RATE_GUARD``
-     - ``close(old) + open(new) + 8`` ticks
-     - Gap between bursts of different rates in one slot, with ``close`` for a data burst, from the enable intervals below
    * - ``BMCD_PRE_FINISH``
      - 16 ticks
      - Time the build A demodulator needs after a burst, build A only
 
-The rate guard is the old burst's processing tail for a data burst plus the new burst's fill plus one block, so the two enable intervals of the slot never share a block. The guard stated in the post description replaces it when that description fixes the halfband switch-over.
+The rate guard is the switch-over rule of the slot processing description (section Rate changes), applied exactly. Measured from the old burst's last on-time symbol ``e``, the new burst must start no earlier than ``e + tail + F_(r_O) + 13 + M_N T_(r_N) + 8 ceil((F_(r_N) - 12) / 8)``. Here ``tail`` is 16 symbols of the old rate, or 8 symbols for an old acquisition burst, ``F_r = D_r - 12`` and ``M_N`` is the new burst's marker lead (4 symbols for a data burst in build A, otherwise 8). Because the checker measures gaps from the first tick after the old burst, it subtracts one old symbol period from this figure.
+
+.. list-table:: Rate guard after an old data or synchronization burst, in ticks from ``e``, marker lead 8
+   :header-rows: 1
+
+   * - Old rate code
+     - New rate code 0
+     - New rate code 1
+     - New rate code 2
+   * - 0
+     -
+     - 125
+     - 205
+   * - 1
+     - 142
+     -
+     - 262
+   * - 2
+     - 252
+     - 292
+     -
+
+An old acquisition burst needs 8 symbols of its rate less, and a build A data burst as the new burst needs 4 symbols of its rate less.
 
 Enable intervals
 ----------------
@@ -172,7 +191,14 @@ Post processes a slot in blocks of 8 ticks, one unit. Block ``k`` holds ticks ``
 
 ``open`` is the 8-symbol opening lead plus the chain delay ``D_r`` minus 24 ticks, which is where the filters after the FFT must start to be full at the opening marker. ``close`` is ``D_r`` plus 16 symbols of decisions for data bursts (the longest lag ``L``), 8 symbols for acquisition bursts and nothing for synchronization bursts. The slot's enable is the union of the intervals of its bursts, so a slot with back-to-back bursts stays enabled.
 
-``plan_slot_enable`` for block ``k`` is presented from the third cycle of time-base unit ``k + 1`` to the second cycle of unit ``k + 2``, and post takes it when it starts that block. A re-lock and a reset clear every interval. ``bmcd_csr`` merges ``plan_slot_enable`` with the overrides into ``slot_enable``.
+``plan_slot_enable`` for block ``k`` is presented from the third cycle of time-base unit ``k + 1`` to the second cycle of unit ``k + 2``, and post takes it when it starts that block. A re-lock and a reset clear every interval. ``bmcd_csr`` merges ``plan_slot_enable`` with the overrides into ``slot_enable``, one cycle later, so ``slot_enable`` for block ``k`` is valid from the fourth cycle of unit ``k + 1`` to the third cycle of unit ``k + 2``. Post samples it two cycles after it receives the first bin pair of unit ``k + 1``, which the front end delivers a fixed 115 cycles after the unit starts at the beam port (measured by the top-level smoke bench). Any latency from 1 to 320 cycles would work.
+
+These intervals cover what post needs. Post switches a slot to a burst in the unit holding ``Q = b - (M T_r + D_r - 24)``, and ``open`` equals ``8 T_r + D_r - 24``, so the interval opens exactly there for a marker lead of 8 and one to two units early for the 4-symbol lead of build A data bursts. Post needs the slot until raw tick ``e + tail + D_r``, with ``e`` the last on-time symbol. The interval closes at the block holding ``e + T_r - 1 + close``, which is ``T_r - 1`` ticks later than needed for data bursts (tail of 16 symbols) and for acquisition bursts held until 8 symbols after their planned end. A synchronization burst needs no decision tail, because the demodulator ignores it and the monitor takes its last sample at ``e + T_r / 2``.
+
+Late descriptors
+----------------
+
+Post reads a slot's next descriptor when it prefetches the slot's block and clears the pending bit three cycles later if the block switches to it. A descriptor that arrived in between would lose its pending bit. Issue excludes this. The descriptor of time slot ``t + 1`` reaches post between about 7 and 75 cycles into time-base unit ``L_TS t + 1``. The only switch it could meet in its slot is that of time slot ``t``'s burst, which post makes in the block holding ``Q``, at least 3 units (20 ticks at 4.096 Msymbol/s, rounded up) before the burst's start and therefore processed before time-base unit ``L_TS t - 1`` ends. The window is thus at least one unit plus the front-end latency ahead of the descriptor. Its own switch comes at least one unit after it arrives, because ``L_TS`` is at least ``BMCD_ISSUE_OFFSET + 18``. Post also ignores a clear when a descriptor for the slot was stored after the read, and the bound checker flags that case outside a re-lock flush.
 
 Minimum time-slot length
 ------------------------
@@ -237,6 +263,10 @@ Ports
      - 1
      - out
      - One-cycle pulse two cycles after a re-lock strobe
+   * - ``frame_ticks``
+     - 18
+     - out
+     - ``8 N_TS L_TS`` of the active settings, registered, to post
    * - ``plan_slot_enable``
      - 64
      - out

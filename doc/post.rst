@@ -27,6 +27,10 @@ Ports
      - 1, ``BMCD_DESC_W``
      - in
      - Burst descriptors from ``bmcd_plan``
+   * - ``frame_relock``
+     - 1
+     - in
+     - One-cycle re-lock pulse from ``bmcd_plan``
    * - ``slot_enable``
      - 64
      - in
@@ -187,7 +191,7 @@ Within a lane, beats leave in the order of their blocks, and within a block in t
 Bursts
 ------
 
-Plan writes each slot's next descriptor. A descriptor that arrives while the slot's previous next descriptor is still pending replaces it. The terminal's frequency word is looked up when the descriptor arrives, and a ``term_error`` sets ``BMCD_FLAG_COEF_ERROR`` in the stored descriptor, because the burst will be filtered with a frequency word of zero. Reserved rate code 3 is processed as rate code 2 everywhere, and the descriptor keeps its fields.
+Plan writes each slot's next descriptor. A descriptor that arrives while the slot's previous next descriptor is still pending replaces it. A descriptor with the erase flag is not stored. It waits in its lane's erasure queue (32 entries) and leaves as a marker in the first cycle in which the lane has no other beat, with its tag and desc as for any marker. If a descriptor for a slot is stored between the slot's prefetch read and the clear of its pending bit, the clear is dropped, so the new descriptor stays pending. The terminal's frequency word is looked up when the descriptor arrives, and a ``term_error`` sets ``BMCD_FLAG_COEF_ERROR`` in the stored descriptor, because the burst will be filtered with a frequency word of zero. Reserved rate code 3 is processed as rate code 2 everywhere, and the descriptor keeps its fields.
 
 For a burst with start ``(f, b)``, rate ``r``, symbol length ``T_r`` of 2, 4 or 8 ticks and marker lead ``M`` (``MARKER_LEAD_DATA`` for data bursts and 8 for synchronization and acquisition bursts), two times are derived, with ``F_r = D_r - 12``:
 
@@ -227,5 +231,7 @@ Reset and re-lock
 -----------------
 
 Reset clears the corner-turn state, the lane schedules, every pending and open bit and every context valid bit, so every slot restarts with zero histories, a zero NCO and no descriptor. No output is valid during reset or in the first cycle after it. The first unit after reset is handed over at the first swap, with its unwritten tick positions processed as absent samples.
+
+At ``frame_relock`` every slot that holds a descriptor is marked for a flush, which runs at the next unit hand-over whatever ``slot_enable`` says. A flush block reads the slot's context and next descriptor as usual but sends no sample and closes the slot. It sends the current descriptor as a marker with ``RELOCK`` set, and with ``ERASE`` as well if its opening marker was still pending, and empties the context. If a next descriptor is pending and there was no current one, it sends that with ``RELOCK`` and ``ERASE`` and clears it. A slot that had both gets a second flush block at the following hand-over. The stream definitions give the meaning of these markers downstream.
 
 A re-lock can hand a unit to the lanes while they still process the previous one. The lanes then finish the old unit and take the newest pending one, and a unit that was overtaken is not processed. Reads of a buffer that the writer has reached return the new data. This loses or corrupts samples only in the units around a re-lock, whose bursts are erased anyway.

@@ -36,7 +36,7 @@ rtl/macros/fakeregfile_32x46.v
 rtl/in/bmcd_in_counter.v
 rtl/in/bmcd_in_power.v
 rtl/in/bmcd_in.v
-rtl/pfb/bmcd_pfb_bank.v
+rtl/common/bmcd_regfile_2r1w.v
 rtl/pfb/bmcd_pfb_buffer.v
 rtl/pfb/bmcd_pfb_branch.v
 rtl/pfb/bmcd_pfb_reorder.v
@@ -64,6 +64,13 @@ rtl/csr/bmcd_csr_ecc_ram.v
 rtl/csr/bmcd_csr_coef_ram.v
 rtl/csr/bmcd_csr_regs_read.v
 rtl/csr/bmcd_csr.v
+rtl/vv/bmcd_vv_cordic.v
+rtl/vv/bmcd_vv_quarter_table.v
+rtl/pre/bmcd_pre_burst.v
+rtl/pre/bmcd_pre_front.v
+rtl/pre/bmcd_pre_farrow.v
+rtl/pre/bmcd_pre_back.v
+rtl/pre/bmcd_pre_lane.v
 rtl/pre/bmcd_pre.v
 rtl/soft/bmcd_soft_llr.v
 rtl/soft/bmcd_soft_pack.v

@@ -35,7 +35,7 @@ rtl/macros/fakeregfile_32x46.v
 rtl/in/bmcd_in_counter.v
 rtl/in/bmcd_in_power.v
 rtl/in/bmcd_in.v
-rtl/pfb/bmcd_pfb_bank.v
+rtl/common/bmcd_regfile_2r1w.v
 rtl/pfb/bmcd_pfb_buffer.v
 rtl/pfb/bmcd_pfb_branch.v
 rtl/pfb/bmcd_pfb_reorder.v

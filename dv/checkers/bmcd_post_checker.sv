@@ -68,6 +68,30 @@ module bmcd_post_checker (
   descriptor_known :
   assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> !$isunknown(desc));
 
+  // Plan's issue offset keeps descriptors out of the window between a slot's
+  // prefetch read and its switch. The intake guards the window anyway, so this
+  // only flags a plan timing that relies on the guard.
+  switch_window_lane0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(intake.lane0_clear && intake.lane0_dirty_reg && !lane0.issue.flush2_reg))
+  else $error("descriptor for lane 0 slot %0d arrived during its switch", intake.lane0_clear_slot);
+
+  switch_window_lane1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(intake.lane1_clear && intake.lane1_dirty_reg && !lane1.issue.flush2_reg))
+  else $error("descriptor for lane 1 slot %0d arrived during its switch", intake.lane1_clear_slot);
+
+  // Erasure-only markers never overflow their queue
+  erase_queue_lane0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(lane0.output_stage.erase_push && lane0.output_stage.erase_fifo.full))
+  else $error("lane 0 erasure queue overflow");
+
+  erase_queue_lane1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(lane1.output_stage.erase_push && lane1.output_stage.erase_fifo.full))
+  else $error("lane 1 erasure queue overflow");
+
   // A descriptor should not replace one that is still pending
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -27,14 +27,17 @@ module bmcd_plan_check #(
 
   localparam integer TICK_W = BMCD_TICK_W;
   localparam integer GAP_W = 10;
-  localparam integer TAIL_W = 1 + BMCD_RATE_W + GAP_W;
+  localparam integer TAIL_W = 1 + 1 + BMCD_RATE_W + GAP_W;
   localparam integer TAG_W = 1 + 1 + 1 + BMCD_TS_W + BMCD_SLOT_W;
   localparam integer LEAD_SYMBOLS = 8;
   localparam integer DECISION_SYMBOLS = 16;
-  localparam integer FILTER_START = 24;
   localparam integer MONITOR_TAIL = BMCD_MONITOR_TAIL;
   localparam integer PRE_FINISH = BMCD_PRE_FINISH;
   localparam integer MONITOR_LIMIT = 8;
+  localparam integer MARKER_LEAD_DATA = (BUILD_A != 0) ? 4 : 8;
+  localparam integer ACQ_TAIL_SYMBOLS = 8;
+  localparam integer PFB_DELAY = 12;
+  localparam integer FILL_START = 12;
 
   localparam [2:0] CAUSE_MALFORMED = 3'd0;
   localparam [2:0] CAUSE_UNCORRECTABLE = 3'd1;
@@ -48,32 +51,65 @@ module bmcd_plan_check #(
   localparam [2:0] STATE_FINAL = 3'd3;
   localparam [2:0] STATE_DONE = 3'd4;
 
-  // Gap needed between two bursts of one slot, in ticks
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Filter delay after the FFT at one rate, in ticks
+  function integer filter_delay;
+    input [1:0] rate;
+    begin
+      case (rate)
+        BMCD_RATE_4096: filter_delay = BMCD_CHAIN_DELAY_4096 - PFB_DELAY;
+        BMCD_RATE_2048: filter_delay = BMCD_CHAIN_DELAY_2048 - PFB_DELAY;
+        default: filter_delay = BMCD_CHAIN_DELAY_1024 - PFB_DELAY;
+      endcase
+    end
+  endfunction
+
+  // Rate guard from the end of the old burst, for a new burst with an 8-symbol marker lead
+  // The switch-over rule counts from the old burst's last on-time symbol,
+  // one symbol period before the tick that ends the burst here.
+  function [8:0] required_guard;
+    input [1:0] old_rate;
+    input old_acq;
+    input [1:0] new_rate;
+    integer old_period;
+    integer new_period;
+    integer tail;
+    integer fill;
+    integer guard;
+    begin
+      old_period = 2 << old_rate;
+      new_period = 2 << new_rate;
+      tail = (old_acq ? ACQ_TAIL_SYMBOLS : DECISION_SYMBOLS) * old_period;
+      fill = 8 * ((filter_delay(new_rate) - FILL_START + 7) / 8);
+      guard = tail + filter_delay(old_rate) + 13 + LEAD_SYMBOLS * new_period + fill - old_period;
+      required_guard = (old_rate != new_rate) ? guard[8:0] : 9'd0;
+    end
+  endfunction
+
+  // Shorter marker lead of data bursts, in ticks
+  function [8:0] lead_credit;
+    input [1:0] new_rate;
+    input new_data;
+    integer credit;
+    begin
+      credit = new_data ? (LEAD_SYMBOLS - MARKER_LEAD_DATA) * (2 << new_rate) : 0;
+      lead_credit = credit[8:0];
+    end
+  endfunction
+
+  // Build A gap between bursts, in ticks
   function [8:0] required_gap;
     input [1:0] old_rate;
     input [1:0] new_rate;
-    integer guard;
-    integer gap;
-    integer old_close;
-    integer new_open;
     integer longest;
+    integer gap;
     begin
-      case (old_rate)
-        BMCD_RATE_4096: old_close = DECISION_SYMBOLS * 2 + BMCD_CHAIN_DELAY_4096;
-        BMCD_RATE_2048: old_close = DECISION_SYMBOLS * 4 + BMCD_CHAIN_DELAY_2048;
-        default: old_close = DECISION_SYMBOLS * 8 + BMCD_CHAIN_DELAY_1024;
-      endcase
-      case (new_rate)
-        BMCD_RATE_4096: new_open = LEAD_SYMBOLS * 2 + BMCD_CHAIN_DELAY_4096 - FILTER_START;
-        BMCD_RATE_2048: new_open = LEAD_SYMBOLS * 4 + BMCD_CHAIN_DELAY_2048 - FILTER_START;
-        default: new_open = LEAD_SYMBOLS * 8 + BMCD_CHAIN_DELAY_1024 - FILTER_START;
-      endcase
       longest = 2 << ((old_rate > new_rate) ? old_rate : new_rate);
-      guard = (old_rate != new_rate) ? old_close + new_open + BMCD_UNIT_TICKS : 0;
       gap = (BUILD_A != 0) ? LEAD_SYMBOLS * longest + PRE_FINISH : 0;
-      required_gap = (guard > gap) ? guard[8:0] : gap[8:0];
+      required_gap = gap[8:0];
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   reg     [            2:0] state_reg;
   reg     [  BMCD_TS_W-1:0] walk_ts_reg;
@@ -90,10 +126,12 @@ module bmcd_plan_check #(
   reg     [     TICK_W-1:0] ts_start_reg;
   reg                       prev_valid_reg;
   reg     [            1:0] prev_rate_reg;
+  reg                       prev_acq_reg;
   reg     [     TICK_W-1:0] prev_end_reg;
   reg     [     TICK_W-1:0] prev_limit_reg       [             0:2];
   reg                       first_valid_reg;
   reg     [            1:0] first_rate_reg;
+  reg                       first_data_reg;
   reg     [     TICK_W-1:0] first_start_reg;
   reg                       slot_valid_reg;
   reg     [BMCD_SLOT_W-1:0] slot_reg;
@@ -101,10 +139,12 @@ module bmcd_plan_check #(
   reg     [     TAIL_W-1:0] slot_tail_reg;
   reg                       slot_last_valid_reg;
   reg     [            1:0] slot_last_rate_reg;
+  reg                       slot_last_acq_reg;
   reg     [     TICK_W-1:0] slot_last_end_reg;
   reg     [     TICK_W-1:0] slot_last_limit_reg  [             0:2];
   reg                       slot_first_valid_reg;
   reg     [            1:0] slot_first_rate_reg;
+  reg                       slot_first_data_reg;
   reg     [     TICK_W-1:0] slot_first_start_reg;
   reg     [     TICK_W-1:0] slot_frame_end_reg;
   reg     [            4:0] fault_reg;
@@ -249,18 +289,30 @@ module bmcd_plan_check #(
   wire [TICK_W-1:0] burst_end = ts_start + {6'd0, length_ticks};
   wire prev_valid = ~entry_first & prev_valid_reg;
   wire first_valid = ~entry_first & first_valid_reg;
-  wire gap_short = burst & prev_valid & (ts_start < prev_limit_reg[entry_rate]);
+  wire entry_data = entry_type == BMCD_TYPE_DATA;
+  wire entry_acq = entry_type == BMCD_TYPE_ACQ;
+  wire [TICK_W-1:0] credited_start = ts_start + {9'd0, lead_credit(entry_rate, entry_data)};
+  wire [TICK_W-1:0] gap_limit = prev_end_reg + {9'd0, required_gap(prev_rate_reg, entry_rate)};
+  wire guard_short = burst & prev_valid & (prev_rate_reg != entry_rate) &
+      (credited_start < prev_limit_reg[entry_rate]);
+  wire gap_short = burst & prev_valid & (ts_start < gap_limit);
   wire [4:0] prev_index = (entry_ts == 5'd0) ? n_ts[4:0] - 1'b1 : entry_ts - 1'b1;
   wire [4:0] next_index = entry_last ? 5'd0 : entry_ts + 1'b1;
-  wire [TICK_W-1:0] limit_0 = burst_end + {9'd0, required_gap(entry_rate, BMCD_RATE_4096)};
-  wire [TICK_W-1:0] limit_1 = burst_end + {9'd0, required_gap(entry_rate, BMCD_RATE_2048)};
-  wire [TICK_W-1:0] limit_2 = burst_end + {9'd0, required_gap(entry_rate, BMCD_RATE_1024)};
+  wire [TICK_W-1:0] limit_0 = burst_end + {9'd0, required_guard(
+      entry_rate, entry_acq, BMCD_RATE_4096
+  )};
+  wire [TICK_W-1:0] limit_1 = burst_end + {9'd0, required_guard(
+      entry_rate, entry_acq, BMCD_RATE_2048
+  )};
+  wire [TICK_W-1:0] limit_2 = burst_end + {9'd0, required_guard(
+      entry_rate, entry_acq, BMCD_RATE_1024
+  )};
   wire [4:0] entry_fault;
 
   assign entry_fault[CAUSE_MALFORMED] = entry_valid & ~check_error & bad_fields;
   assign entry_fault[CAUSE_UNCORRECTABLE] = entry_valid & check_error;
   assign entry_fault[CAUSE_OVERLOAD] = 1'b0;
-  assign entry_fault[CAUSE_GUARD] = gap_short & (prev_rate_reg != entry_rate);
+  assign entry_fault[CAUSE_GUARD] = guard_short | (gap_short & (prev_rate_reg != entry_rate));
   assign entry_fault[CAUSE_GAP] = gap_short & (prev_rate_reg == entry_rate);
 
   // Slot state and monitor demand
@@ -269,9 +321,11 @@ module bmcd_plan_check #(
       ts_start_reg <= {TICK_W{1'b0}};
       prev_valid_reg <= 1'b0;
       prev_rate_reg <= 2'd0;
+      prev_acq_reg <= 1'b0;
       prev_end_reg <= {TICK_W{1'b0}};
       first_valid_reg <= 1'b0;
       first_rate_reg <= 2'd0;
+      first_data_reg <= 1'b0;
       first_start_reg <= {TICK_W{1'b0}};
       reach_reg <= 7'd0;
       spill_reg <= 7'd0;
@@ -292,6 +346,7 @@ module bmcd_plan_check #(
       if (burst) begin
         prev_valid_reg <= 1'b1;
         prev_rate_reg <= entry_rate;
+        prev_acq_reg <= entry_acq;
         prev_end_reg <= burst_end;
         prev_limit_reg[0] <= limit_0;
         prev_limit_reg[1] <= limit_1;
@@ -302,6 +357,7 @@ module bmcd_plan_check #(
       if (burst & ~first_valid) begin
         first_valid_reg <= 1'b1;
         first_rate_reg  <= entry_rate;
+        first_data_reg  <= entry_data;
         first_start_reg <= ts_start;
       end else begin
         first_valid_reg <= first_valid;
@@ -345,9 +401,11 @@ module bmcd_plan_check #(
       slot_tail_reg <= {TAIL_W{1'b0}};
       slot_last_valid_reg <= 1'b0;
       slot_last_rate_reg <= 2'd0;
+      slot_last_acq_reg <= 1'b0;
       slot_last_end_reg <= {TICK_W{1'b0}};
       slot_first_valid_reg <= 1'b0;
       slot_first_rate_reg <= 2'd0;
+      slot_first_data_reg <= 1'b0;
       slot_first_start_reg <= {TICK_W{1'b0}};
       slot_frame_end_reg <= {TICK_W{1'b0}};
       for (limit_index = 0; limit_index < 3; limit_index = limit_index + 1) begin
@@ -362,12 +420,14 @@ module bmcd_plan_check #(
         slot_frame_end_reg <= ts_start + {5'd0, ts_ticks};
         slot_last_valid_reg <= burst | prev_valid;
         slot_last_rate_reg <= burst ? entry_rate : prev_rate_reg;
+        slot_last_acq_reg <= burst ? entry_acq : prev_acq_reg;
         slot_last_end_reg <= burst ? burst_end : prev_end_reg;
         slot_last_limit_reg[0] <= burst ? limit_0 : prev_limit_reg[0];
         slot_last_limit_reg[1] <= burst ? limit_1 : prev_limit_reg[1];
         slot_last_limit_reg[2] <= burst ? limit_2 : prev_limit_reg[2];
         slot_first_valid_reg <= burst | first_valid;
         slot_first_rate_reg <= first_valid ? first_rate_reg : entry_rate;
+        slot_first_data_reg <= first_valid ? first_data_reg : entry_data;
         slot_first_start_reg <= first_valid ? first_start_reg : ts_start;
       end
     end
@@ -375,19 +435,28 @@ module bmcd_plan_check #(
 
   // Frame-edge checks of one slot
   wire tail_valid = slot_tail_reg[TAIL_W-1];
+  wire tail_acq = slot_tail_reg[TAIL_W-2];
   wire [1:0] tail_rate = slot_tail_reg[GAP_W+:BMCD_RATE_W];
   wire [GAP_W-1:0] tail_gap = slot_tail_reg[GAP_W-1:0];
   wire [TICK_W:0] wrap_reach = {1'b0, slot_frame_end_reg} + {1'b0, slot_first_start_reg};
   wire [  TICK_W:0]     cross_reach = {{(TICK_W - GAP_W + 1) {1'b0}}, tail_gap} +
       {1'b0, slot_first_start_reg};
-  wire [TICK_W:0] cross_need = {
-    {(TICK_W - 8) {1'b0}}, required_gap(tail_rate, slot_first_rate_reg)
+  wire [8:0] first_credit = lead_credit(slot_first_rate_reg, slot_first_data_reg);
+  wire [TICK_W:0] wrap_credited = wrap_reach + {{(TICK_W - 8) {1'b0}}, first_credit};
+  wire [TICK_W:0] cross_credited = cross_reach + {{(TICK_W - 8) {1'b0}}, first_credit};
+  wire [TICK_W:0] wrap_gap_limit = {1'b0, slot_last_end_reg} + {{(TICK_W - 8) {1'b0}}, required_gap(
+      slot_last_rate_reg, slot_first_rate_reg
+  )};
+  wire [TICK_W:0] cross_guard = {
+    {(TICK_W - 8) {1'b0}}, required_guard(tail_rate, tail_acq, slot_first_rate_reg)
   };
+  wire [TICK_W:0] cross_gap = {{(TICK_W - 8) {1'b0}}, required_gap(tail_rate, slot_first_rate_reg)};
   wire [TICK_W-1:0] end_gap = slot_frame_end_reg - slot_last_end_reg;
-  wire                  wrap_short = slot_valid_reg & slot_last_valid_reg &
-      (wrap_reach < {1'b0, slot_last_limit_reg[slot_first_rate_reg]});
-  wire                  cross_short = slot_valid_reg & tail_valid & slot_first_valid_reg &
-      (cross_reach < cross_need);
+  wire wrap_check = slot_valid_reg & slot_last_valid_reg;
+  wire cross_check = slot_valid_reg & tail_valid & slot_first_valid_reg;
+  wire wrap_short = wrap_check & ((wrap_credited < {1'b0, slot_last_limit_reg[slot_first_rate_reg]}) |
+      (wrap_reach < wrap_gap_limit));
+  wire cross_short = cross_check & ((cross_credited < cross_guard) | (cross_reach < cross_gap));
   wire [4:0] slot_fault;
 
   assign slot_fault[CAUSE_MALFORMED] = 1'b0;
@@ -406,6 +475,7 @@ module bmcd_plan_check #(
   /* verilator lint_on UNUSEDSIGNAL */
   assign tail_write_data = {
     slot_last_valid_reg,
+    slot_last_acq_reg,
     slot_last_rate_reg,
     (end_gap > {{(TICK_W - GAP_W) {1'b0}}, {GAP_W{1'b1}}}) ? {GAP_W{1'b1}} : end_gap[GAP_W-1:0]
   };

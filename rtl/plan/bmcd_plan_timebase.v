@@ -9,6 +9,9 @@ module bmcd_plan_timebase #(
     input  wire        settings_swap,
     input  wire [ 5:0] swap_n_ts,
     input  wire [ 9:0] swap_l_ts,
+    input  wire        early_settings,
+    input  wire [ 5:0] early_n_ts,
+    input  wire [ 9:0] early_l_ts,
     output wire        tick_last,
     output wire [25:0] tick_tag,
     output reg         locked_reg,
@@ -47,6 +50,7 @@ module bmcd_plan_timebase #(
   reg  [  BMCD_LTS_W-1:0] unit_reg;
   reg  [ BMCD_TICK_W-1:0] tick_reg;
   reg                     tick_due_reg;
+  reg  [             5:0] since_tick_reg;
 
   wire                    expected;
   wire                    relock;
@@ -88,7 +92,19 @@ module bmcd_plan_timebase #(
   assign phase_next = tick_end ? 6'd0 : phase + 1'b1;
 
   // Tick output, cancelled by a re-lock strobe
-  assign tick_last = tick_due_reg & ~frame_strobe;
+  // A tick closer than 40 cycles to the previous one is dropped, because the
+  // FFT cannot take it. Only tick 0 after a re-lock can be that close.
+  assign tick_last = tick_due_reg & ~frame_strobe & (since_tick_reg >= LAST_PHASE);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      since_tick_reg <= LAST_PHASE;
+    end else if (tick_last) begin
+      since_tick_reg <= 6'd0;
+    end else if (since_tick_reg != LAST_PHASE) begin
+      since_tick_reg <= since_tick_reg + 1'b1;
+    end
+  end
   assign tick_tag = {frame_reg, tick_reg};
 
   // Counters
@@ -149,7 +165,9 @@ module bmcd_plan_timebase #(
 
   // Frame settings, loaded at every frame start
   // A re-lock loads them in its own cycle, because the counters of the
-  // strobe cycle never compare against the settings.
+  // strobe cycle never compare against the settings. Frame 0 takes the
+  // settings of a commit that has already passed, because a frame run at
+  // the reset settings would be cut by the next strobe before its cutoff.
   always @(posedge clk) begin
     if (!rst_n) begin
       n_ts_reg <= N_TS_RESET;
@@ -157,6 +175,9 @@ module bmcd_plan_timebase #(
     end else if ((frame_end | relock) & settings_swap) begin
       n_ts_reg <= swap_n_ts;
       l_ts_reg <= swap_l_ts;
+    end else if (first_strobe & early_settings) begin
+      n_ts_reg <= early_n_ts;
+      l_ts_reg <= early_l_ts;
     end
   end
 

@@ -4,6 +4,7 @@ rtl/common/bmcd_ram_sp.v
 rtl/common/bmcd_ram_1r1w.v
 rtl/common/bmcd_ram_sp_tile.v
 rtl/common/bmcd_ram_rf_tile.v
+rtl/common/bmcd_fifo.v
 rtl/macros/bmcd_fakeram_model.v
 rtl/macros/bmcd_fakeregfile_model.v
 rtl/post/bmcd_post_adder_tree.v

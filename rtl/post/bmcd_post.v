@@ -16,6 +16,7 @@ module bmcd_post #(
     input  wire        s_coef_error,
     input  wire        desc_valid,
     input  wire [67:0] desc,
+    input  wire        frame_relock,
     input  wire [63:0] slot_enable,
     input  wire [17:0] cfg_frame_ticks,
     output wire        term_req,
@@ -72,6 +73,8 @@ module bmcd_post #(
   wire [1:0] phase_request;
   wire [9:0] lane_phase_slot;
   reg phase_turn_reg;
+  wire [1:0] erase_push;
+  wire [69:0] erase_record;
 
   // Corner turn
   bmcd_post_corner_turn corner_turn (
@@ -128,7 +131,10 @@ module bmcd_post #(
       .lane1_data      (next_data[NEXT_W+:NEXT_W]),
       .lane1_pending   (next_pending[63:32]),
       .lane1_clear     (next_clear[1]),
-      .lane1_clear_slot(next_clear_slot[9:5])
+      .lane1_clear_slot(next_clear_slot[9:5]),
+      .lane0_erase     (erase_push[0]),
+      .lane1_erase     (erase_push[1]),
+      .erase_record    (erase_record)
   );
 
   // Phase lookups alternate between the lanes
@@ -155,6 +161,9 @@ module bmcd_post #(
       .unit_frame     (unit_frame),
       .unit_index     (unit_index),
       .unit_enable    (slot_enable[31:0]),
+      .frame_relock   (frame_relock),
+      .erase_push     (erase_push[0]),
+      .erase_record   (erase_record),
       .tick_written   (tick_written),
       .tick_tag       (tick_tag),
       .tick_saturated (tick_saturated),
@@ -196,6 +205,9 @@ module bmcd_post #(
       .unit_frame     (unit_frame),
       .unit_index     (unit_index),
       .unit_enable    (slot_enable[63:32]),
+      .frame_relock   (frame_relock),
+      .erase_push     (erase_push[1]),
+      .erase_record   (erase_record),
       .tick_written   (tick_written),
       .tick_tag       (tick_tag),
       .tick_saturated (tick_saturated),

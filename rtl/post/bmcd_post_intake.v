@@ -23,7 +23,10 @@ module bmcd_post_intake #(
     output wire [134:0] lane1_data,
     output wire [ 31:0] lane1_pending,
     input  wire         lane1_clear,
-    input  wire [  4:0] lane1_clear_slot
+    input  wire [  4:0] lane1_clear_slot,
+    output wire         lane0_erase,
+    output wire         lane1_erase,
+    output wire [ 69:0] erase_record
 );
 
   `include "bmcd_defs.vh"
@@ -215,6 +218,13 @@ module bmcd_post_intake #(
   end
 
   wire [BMCD_SLOT_W-1:0] write_slot = stored_desc[BMCD_DESC_SLOT_LSB+:BMCD_SLOT_W];
+  wire erase_only = stored_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE];
+  wire store = write & ~erase_only;
+
+  // Erasure-only descriptors bypass the slot and leave as markers
+  assign lane0_erase  = write & erase_only & ~write_slot[5];
+  assign lane1_erase  = write & erase_only & write_slot[5];
+  assign erase_record = {staged[BMCD_DESC_W+:BMCD_RATE_W], stored_desc};
   wire [NEXT_W-1:0] record = {
     staged[STAGE_W-1:BMCD_DESC_W+BMCD_RATE_W],
     term_freq,
@@ -232,7 +242,7 @@ module bmcd_post_intake #(
       .read_enable  (lane0_read),
       .read_address (lane0_slot),
       .read_data    (lane0_data),
-      .write_enable (write & ~write_slot[5]),
+      .write_enable (store & ~write_slot[5]),
       .write_address(write_slot[4:0]),
       .write_data   (record)
   );
@@ -247,10 +257,48 @@ module bmcd_post_intake #(
       .read_enable  (lane1_read),
       .read_address (lane1_slot),
       .read_data    (lane1_data),
-      .write_enable (write & write_slot[5]),
+      .write_enable (store & write_slot[5]),
       .write_address(write_slot[4:0]),
       .write_data   (record)
   );
+
+  // Track stores that land between a lane's read and its clear
+  // A descriptor stored after the read was not seen by the lane, so the
+  // clear that follows must leave its pending bit alone.
+  reg [4:0] lane0_read_slot_reg;
+  reg [4:0] lane1_read_slot_reg;
+  reg lane0_read_reg;
+  reg lane1_read_reg;
+  reg lane0_dirty_reg;
+  reg lane1_dirty_reg;
+  wire lane0_hit = store & ~write_slot[5];
+  wire lane1_hit = store & write_slot[5];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lane0_read_reg <= 1'b0;
+      lane1_read_reg <= 1'b0;
+      lane0_dirty_reg <= 1'b0;
+      lane1_dirty_reg <= 1'b0;
+      lane0_read_slot_reg <= 5'd0;
+      lane1_read_slot_reg <= 5'd0;
+    end else begin
+      lane0_read_reg <= lane0_read;
+      lane1_read_reg <= lane1_read;
+      if (lane0_read) begin
+        lane0_read_slot_reg <= lane0_slot;
+        lane0_dirty_reg <= lane0_hit & (write_slot[4:0] == lane0_slot);
+      end else if (lane0_read_reg) begin
+        lane0_dirty_reg <= lane0_dirty_reg | (lane0_hit & (write_slot[4:0] == lane0_read_slot_reg));
+      end
+      if (lane1_read) begin
+        lane1_read_slot_reg <= lane1_slot;
+        lane1_dirty_reg <= lane1_hit & (write_slot[4:0] == lane1_slot);
+      end else if (lane1_read_reg) begin
+        lane1_dirty_reg <= lane1_dirty_reg | (lane1_hit & (write_slot[4:0] == lane1_read_slot_reg));
+      end
+    end
+  end
 
   // Pending bits, a new descriptor wins over a clear
   reg [BMCD_SLOTS-1:0] pending_reg;
@@ -259,13 +307,13 @@ module bmcd_post_intake #(
     if (!rst_n) begin
       pending_reg <= {BMCD_SLOTS{1'b0}};
     end else begin
-      if (lane0_clear) begin
+      if (lane0_clear & ~lane0_dirty_reg) begin
         pending_reg[{1'b0, lane0_clear_slot}] <= 1'b0;
       end
-      if (lane1_clear) begin
+      if (lane1_clear & ~lane1_dirty_reg) begin
         pending_reg[{1'b1, lane1_clear_slot}] <= 1'b0;
       end
-      if (write) begin
+      if (store) begin
         pending_reg[write_slot] <= 1'b1;
       end
     end

@@ -8,6 +8,7 @@ module bmcd_post_issue (
     input  wire [  7:0] unit_frame,
     input  wire [ 14:0] unit_index,
     input  wire [ 31:0] unit_enable,
+    input  wire         frame_relock,
     input  wire [ 15:0] tick_written,
     input  wire [415:0] tick_tag,
     input  wire [ 15:0] tick_saturated,
@@ -82,6 +83,7 @@ module bmcd_post_issue (
   reg [BMCD_FRAME_W-1:0] held_frame_reg;
   reg [POST_UNIT_W-1:0] held_index_reg;
   reg [POST_LANE_SLOTS-1:0] held_enable_reg;
+  reg [POST_LANE_SLOTS-1:0] flush_reg;
 
   // Prefetch state
   reg fetch1_reg;
@@ -92,6 +94,8 @@ module bmcd_post_issue (
   reg pending2_reg;
   reg control_valid1_reg;
   reg control_valid2_reg;
+  reg flush1_reg;
+  reg flush2_reg;
   reg [POST_LANE_SLOTS-1:0] control_valid_reg;
   reg phase_need_reg;
   reg phase_wait_reg;
@@ -106,6 +110,7 @@ module bmcd_post_issue (
   reg [BMCD_FREQ_W-1:0] prep_freq_reg;
   reg [15:0] prep_phase_reg;
   reg prep_marker_reg;
+  reg prep_flush_reg;
   reg [2:0] prep_marker_tick_reg;
   reg [MARKER_W-1:0] prep_marker_record_reg;
   reg [CONTROL_W-1:0] prep_control_reg;
@@ -118,6 +123,7 @@ module bmcd_post_issue (
   reg [BMCD_FREQ_W-1:0] block_freq_reg;
   reg [15:0] block_phase_reg;
   reg block_marker_reg;
+  reg block_flush_reg;
   reg [2:0] block_marker_tick_reg;
   reg [MARKER_W-1:0] block_marker_record_reg;
   reg block_open_reg;
@@ -159,14 +165,14 @@ module bmcd_post_issue (
         buffer_reg    <= unit_buffer;
         frame_reg     <= unit_frame;
         index_reg     <= unit_index;
-        remaining_reg <= unit_enable;
+        remaining_reg <= unit_enable | flush_reg;
         held_reg      <= 1'b0;
       end else if (take_held) begin
         active_reg    <= 1'b1;
         buffer_reg    <= held_buffer_reg;
         frame_reg     <= held_frame_reg;
         index_reg     <= held_index_reg;
-        remaining_reg <= held_enable_reg;
+        remaining_reg <= held_enable_reg | flush_reg;
         held_reg      <= 1'b0;
       end else begin
         if (finished) begin
@@ -204,6 +210,8 @@ module bmcd_post_issue (
       pending2_reg       <= 1'b0;
       control_valid1_reg <= 1'b0;
       control_valid2_reg <= 1'b0;
+      flush1_reg         <= 1'b0;
+      flush2_reg         <= 1'b0;
     end else begin
       fetch1_reg         <= fetch_start;
       fetch2_reg         <= fetch1_reg;
@@ -213,6 +221,8 @@ module bmcd_post_issue (
       pending2_reg       <= pending1_reg;
       control_valid1_reg <= control_valid_reg[fetch_slot];
       control_valid2_reg <= control_valid1_reg;
+      flush1_reg         <= flush_reg[fetch_slot];
+      flush2_reg         <= flush1_reg;
     end
   end
 
@@ -266,12 +276,34 @@ module bmcd_post_issue (
 
   // Decide switch and marker for the block
   wire [CONTROL_W-1:0] control = control_valid2_reg ? control_data : {CONTROL_W{1'b0}};
-  wire switch_now = pending2_reg & not_before(
+  wire switch_due = pending2_reg & not_before(
       frame_reg,
       index_reg,
       next_data[NEXT_SWITCH_FRAME_LSB+:BMCD_FRAME_W],
       next_data[NEXT_SWITCH_UNIT_LSB+:POST_UNIT_W]
   );
+  wire switch_now = switch_due & ~flush2_reg;
+
+  // Flush after a re-lock, the current descriptor first and the next one on a later pass
+  wire [BMCD_DESC_W-1:0] control_desc = control[CONTROL_DESC_LSB+:BMCD_DESC_W];
+  wire [BMCD_DESC_W-1:0] waiting_desc = next_data[NEXT_DESC_LSB+:BMCD_DESC_W];
+  wire control_held = control_desc[BMCD_DESC_TYPE_LSB+:BMCD_TYPE_W] != BMCD_TYPE_EMPTY;
+  wire flush_current = flush2_reg & control_held;
+  wire flush_next = flush2_reg & ~control_held & pending2_reg;
+  wire flush_again = flush_current & pending2_reg;
+  wire flush_erase = flush_next | control[CONTROL_PENDING];
+  reg [BMCD_DESC_W-1:0] flush_desc;
+
+  always @(*) begin
+    flush_desc = flush_current ? control_desc : waiting_desc;
+    flush_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
+    flush_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = flush_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] |
+        flush_erase;
+  end
+
+  wire [BMCD_RATE_W-1:0] flush_rate = flush_current ? control[CONTROL_RATE_LSB+:BMCD_RATE_W] :
+      next_data[NEXT_RATE_LSB+:BMCD_RATE_W];
+
   wire [BMCD_DESC_W-1:0] current_desc = switch_now ? next_data[NEXT_DESC_LSB+:BMCD_DESC_W] :
       control[CONTROL_DESC_LSB+:BMCD_DESC_W];
   wire [BMCD_RATE_W-1:0] current_rate = switch_now ? next_data[NEXT_RATE_LSB+:BMCD_RATE_W] :
@@ -306,22 +338,41 @@ module bmcd_post_issue (
       prep_rate_reg <= current_rate;
       prep_restart_reg <= switch_now;
       prep_freq_reg <= next_data[NEXT_FREQ_LSB+:BMCD_FREQ_W];
-      prep_marker_reg <= marker_now;
-      prep_marker_tick_reg <= marker_here ? marker_tick[2:0] : 3'd0;
-      prep_marker_record_reg <= {current_rate, current_desc};
-      prep_control_reg <= {
-        marker_frame, marker_tick, marker_pending & ~marker_now, current_rate, current_desc
-      };
+      prep_flush_reg <= flush2_reg;
+      if (flush2_reg) begin
+        prep_marker_reg <= flush_current | flush_next;
+        prep_marker_tick_reg <= 3'd0;
+        prep_marker_record_reg <= {flush_rate, flush_desc};
+        prep_control_reg <= {marker_frame, marker_tick, 1'b0, current_rate, {BMCD_DESC_W{1'b0}}};
+      end else begin
+        prep_marker_reg <= marker_now;
+        prep_marker_tick_reg <= marker_here ? marker_tick[2:0] : 3'd0;
+        prep_marker_record_reg <= {current_rate, current_desc};
+        prep_control_reg <= {
+          marker_frame, marker_tick, marker_pending & ~marker_now, current_rate, current_desc
+        };
+      end
     end
   end
 
-  assign next_clear = fetch2_reg & switch_now;
+  // Slots left to flush
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_reg <= {POST_LANE_SLOTS{1'b0}};
+    end else if (frame_relock) begin
+      flush_reg <= flush_reg | control_valid_reg | next_pending;
+    end else if (fetch2_reg & flush2_reg & ~flush_again) begin
+      flush_reg[fetch2_slot_reg] <= 1'b0;
+    end
+  end
+
+  assign next_clear = fetch2_reg & (switch_now | flush_next);
   assign next_clear_slot = fetch2_slot_reg;
 
   // Issue beats, one block after another
   assign emit_marker = block_valid_reg & block_marker_reg & ~block_marker_done_reg &
       (tick_reg == block_marker_tick_reg);
-  assign block_end = block_valid_reg & ~emit_marker & (tick_reg == 3'd7);
+  assign block_end = block_valid_reg & ~emit_marker & ((tick_reg == 3'd7) | block_flush_reg);
   assign block_take = prep_valid_reg & ~prep_write_reg & phase_ready_reg & (~block_valid_reg | block_end);
 
   always @(posedge clk) begin
@@ -351,7 +402,9 @@ module bmcd_post_issue (
         open_reg <= open_reg & unit_enable;
       end else if (take_held) begin
         open_reg <= open_reg & held_enable_reg;
-      end else if (emit_marker) begin
+      end else if (block_take & prep_flush_reg) begin
+        open_reg[prep_slot_reg] <= 1'b0;
+      end else if (emit_marker & ~block_flush_reg) begin
         open_reg[block_slot_reg] <= 1'b1;
       end
     end
@@ -365,9 +418,10 @@ module bmcd_post_issue (
       block_freq_reg          <= prep_freq_reg;
       block_phase_reg         <= prep_phase_reg;
       block_marker_reg        <= prep_marker_reg;
+      block_flush_reg         <= prep_flush_reg;
       block_marker_tick_reg   <= prep_marker_tick_reg;
       block_marker_record_reg <= prep_marker_record_reg;
-      block_open_reg          <= open_reg[prep_slot_reg];
+      block_open_reg          <= open_reg[prep_slot_reg] & ~prep_flush_reg;
     end
   end
 
@@ -379,11 +433,11 @@ module bmcd_post_issue (
     beat = {INFO_W{1'b0}};
     if (block_valid_reg) begin
       beat[INFO_BEAT] = 1'b1;
-      beat[INFO_SAMPLE] = ~emit_marker & tick_written[tick_slot];
+      beat[INFO_SAMPLE] = ~emit_marker & ~block_flush_reg & tick_written[tick_slot];
       beat[INFO_FIRST] = ~block_started_reg;
       beat[INFO_LAST] = block_end;
       beat[INFO_MARKER] = emit_marker;
-      beat[INFO_SEND] = block_open_reg | block_marker_done_reg;
+      beat[INFO_SEND] = ~block_flush_reg & (block_open_reg | block_marker_done_reg);
       beat[INFO_SATURATED] = tick_saturated[tick_slot];
       beat[INFO_COEF_ERROR] = tick_coef_error[tick_slot];
       beat[INFO_RATE_LSB+:BMCD_RATE_W] = block_rate_reg;
@@ -412,7 +466,7 @@ module bmcd_post_issue (
     settings2_reg <= settings1_reg;
   end
 
-  assign ct_read = block_valid_reg & ~emit_marker & tick_written[tick_slot];
+  assign ct_read = block_valid_reg & ~emit_marker & ~block_flush_reg & tick_written[tick_slot];
   assign ct_buffer = buffer_reg;
   assign ct_address = {tick_reg, block_slot_reg};
   assign beat_info = beat2_reg;

@@ -10,6 +10,8 @@ module bmcd_post_output #(
     input  wire [31:0] in_data,
     input  wire        marker_push,
     input  wire [69:0] marker_record,
+    input  wire        erase_push,
+    input  wire [69:0] erase_record,
     output reg         m_valid,
     output reg         m_marker,
     output reg  [ 5:0] m_slot,
@@ -26,8 +28,9 @@ module bmcd_post_output #(
   `include "bmcd_filter_tables.vh"
   `include "bmcd_post_defs.vh"
 
-  localparam integer FIFO_DEPTH = 8;
-  localparam integer FIFO_W = 3;
+  localparam integer FIFO_DEPTH = 16;
+  localparam integer FIFO_W = 4;
+  localparam integer ERASE_DEPTH = 32;
 
   wire data_clk;
   wire in_beat = in_info[INFO_BEAT];
@@ -40,12 +43,15 @@ module bmcd_post_output #(
   reg [FIFO_W-1:0] read_pointer_reg;
   wire [MARKER_W-1:0] marker_data;
   wire pop = in_beat & in_info[INFO_MARKER];
+  wire erase_empty;
+  wire erase_send;
+  wire [MARKER_W-1:0] erase_head;
 
   bmcd_clock_gate gate (
-      .clk        (clk),
-      .enable     (~rst_n | in_beat | info1_reg[INFO_BEAT] | info2_reg[INFO_BEAT] | m_valid),
+      .clk(clk),
+      .enable     (~rst_n | in_beat | info1_reg[INFO_BEAT] | info2_reg[INFO_BEAT] | m_valid | ~erase_empty),
       .test_enable(1'b0),
-      .gated_clk  (data_clk)
+      .gated_clk(data_clk)
   );
 
   // Marker records wait here while their bubble runs through the filters
@@ -77,6 +83,24 @@ module bmcd_post_output #(
       end
     end
   end
+
+  // Erasure-only markers wait for a cycle without a lane beat
+  /* verilator lint_off PINCONNECTEMPTY */
+  bmcd_fifo #(
+      .WIDTH(MARKER_W),
+      .DEPTH(ERASE_DEPTH)
+  ) erase_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (erase_push),
+      .push_data(erase_record),
+      .pop      (erase_send),
+      .head     (erase_head),
+      .empty    (erase_empty),
+      .full     (),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Subtract the chain delay, borrowing from the frame number
   wire [ BMCD_RATE_W-1:0] rate1 = info1_reg[INFO_RATE_LSB+:BMCD_RATE_W];
@@ -130,7 +154,10 @@ module bmcd_post_output #(
     endcase
   end
 
-  wire [BMCD_DESC_W-1:0] marker_desc = marker_data[MARKER_DESC_LSB+:BMCD_DESC_W];
+  assign erase_send = ~is_marker & ~is_sample & ~erase_empty;
+
+  wire [MARKER_W-1:0] marker_source = erase_send ? erase_head : marker_data;
+  wire [BMCD_DESC_W-1:0] marker_desc = marker_source[MARKER_DESC_LSB+:BMCD_DESC_W];
   wire [BMCD_TAG_W-1:0] marker_tag = {
     marker_desc[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W], marker_desc[BMCD_DESC_START_LSB+:BMCD_TICK_W]
   };
@@ -140,16 +167,17 @@ module bmcd_post_output #(
       m_valid  <= 1'b0;
       m_marker <= 1'b0;
     end else begin
-      m_valid  <= is_marker | is_sample;
-      m_marker <= is_marker;
+      m_valid  <= is_marker | is_sample | erase_send;
+      m_marker <= is_marker | erase_send;
     end
   end
 
   always @(posedge data_clk) begin
-    m_slot <= {LANE[0], info2_reg[INFO_SLOT_LSB+:POST_LANE_SLOT_W]};
-    if (is_marker) begin
+    m_slot <= erase_send ? {LANE[0], erase_head[BMCD_DESC_SLOT_LSB+:POST_LANE_SLOT_W]} :
+        {LANE[0], info2_reg[INFO_SLOT_LSB+:POST_LANE_SLOT_W]};
+    if (is_marker | erase_send) begin
       m_tag        <= marker_tag;
-      m_rate       <= marker_data[MARKER_RATE_LSB+:BMCD_RATE_W];
+      m_rate       <= marker_source[MARKER_RATE_LSB+:BMCD_RATE_W];
       m_on_time    <= 1'b0;
       m_data       <= {POST_SAMPLE_W{1'b0}};
       m_saturated  <= 1'b0;

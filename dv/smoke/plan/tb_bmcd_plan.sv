@@ -3,6 +3,7 @@
 module tb_bmcd_plan;
 
   `include "bmcd_defs.vh"
+  `include "bmcd_filter_tables.vh"
 
   localparam int WATCHDOG = 3_000_000;
 
@@ -16,6 +17,7 @@ module tb_bmcd_plan;
   logic        desc_valid;
   logic [67:0] desc;
   logic        frame_relock;
+  logic [17:0] frame_ticks;
   logic [63:0] plan_slot_enable;
   logic [ 5:0] cfg_n_ts = 6'd16;
   logic [ 9:0] cfg_l_ts = 10'd64;
@@ -65,6 +67,7 @@ module tb_bmcd_plan;
       .desc_valid           (desc_valid),
       .desc                 (desc),
       .frame_relock         (frame_relock),
+      .frame_ticks          (frame_ticks),
       .plan_slot_enable     (plan_slot_enable),
       .cfg_n_ts             (cfg_n_ts),
       .cfg_l_ts             (cfg_l_ts),
@@ -316,6 +319,22 @@ module tb_bmcd_plan;
     end
   endtask
 
+  // Rate guard from the old burst's last on-time symbol, as the slot processing rules give it
+  function automatic int guard_ticks(int old_rate, bit old_acq, int new_rate);
+    int filter[3];
+    int old_period;
+    int new_period;
+    int lead;
+    filter[0] = BMCD_CHAIN_DELAY_4096 - 12;
+    filter[1] = BMCD_CHAIN_DELAY_2048 - 12;
+    filter[2] = BMCD_CHAIN_DELAY_1024 - 12;
+    old_period = 2 << old_rate;
+    new_period = 2 << new_rate;
+    lead = 8;
+    return (old_acq ? 8 : 16) * old_period + filter[old_rate] + 13 + lead * new_period +
+        8 * ((filter[new_rate] - 12 + 7) / 8);
+  endfunction
+
   task automatic commit(int n, int l, output logic passed, output logic [4:0] cause);
     cfg_n_ts = 6'(n);
     cfg_l_ts = 10'(l);
@@ -503,6 +522,28 @@ module tb_bmcd_plan;
       check_frame(cut_frame + 1, plan_b, 3, 19, 0, 1);
       check_frame(cut_frame + 2, plan_b, 3, 19, 0, 0);
       $display("MEASURE relock_erasures %0d", desc_relock);
+    end
+
+    // Rate guard at its boundary, old burst at 4.096 and new one at 1.024 Msymbol/s
+    for (int length = 51; length >= 50; length--) begin
+      int last_symbol;
+      int need;
+      bit allowed;
+      last_symbol = 2 * (length - 1);
+      need = guard_ticks(0, 0, 2);
+      allowed = (2 * 19 * 8 - last_symbol) >= need;
+      for (int i = 0; i < 2048; i++) plan_c[i] = 32'h0;
+      plan_c[0*64+9] = entry(1, 0, 0, length, 9);
+      plan_c[2*64+9] = entry(1, 2, 0, 5, 9);
+      load_shadow(plan_c);
+      commit(4, 19, passed, cause);
+      if (passed != allowed || (!allowed && !cause[3])) begin
+        errors++;
+        $display("ERROR: length %0d with guard %0d ticks: passed %0d cause %b", length, need,
+                 passed, cause);
+      end else
+        $display("INFO: rate guard of %0d ticks, length %0d %s", need, length,
+                 passed ? "passes" : "rejected");
     end
 
     $display("MEASURE ticks %0d", ticks_seen);

@@ -35,6 +35,7 @@ module tb_post;
   logic [25:0] s_tag = 0;
   logic desc_valid = 0;
   logic [BMCD_DESC_W-1:0] desc = 0;
+  logic frame_relock = 0;
   logic [63:0] slot_enable = 0;
   logic term_req;
   logic [11:0] term_index;
@@ -66,6 +67,7 @@ module tb_post;
       .s_coef_error   (s_coef_error),
       .desc_valid     (desc_valid),
       .desc           (desc),
+      .frame_relock   (frame_relock),
       .slot_enable    (slot_enable),
       .cfg_frame_ticks(18'(FRAME_TICKS)),
       .term_req       (term_req),
