@@ -75,3 +75,10 @@ rtl/soft/bmcd_soft_pack.v
 rtl/soft/bmcd_soft_out.v
 rtl/soft/bmcd_soft.v
 rtl/top/bmcd_top.v
+rtl/tmon/bmcd_tmon_cordic.v
+rtl/tmon/bmcd_tmon_context.v
+rtl/tmon/bmcd_tmon_correlator.v
+rtl/tmon/bmcd_tmon_result.v
+rtl/tmon/bmcd_tmon.v
+rtl/rpt/bmcd_rpt_drain.v
+rtl/rpt/bmcd_rpt.v
