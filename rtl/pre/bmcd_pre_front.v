@@ -194,6 +194,10 @@ module bmcd_pre_front #(
   };
   wire [CONTEXT_W-1:0] context_read;
 
+  // Select the address with active_reg, not write_back. The two agree on every
+  // access, and the queue compare then stays off the macro address fanout.
+  wire [4:0] context_address = active_reg ? slot_index(active_slot_reg) : head_index;
+
   bmcd_ram_sp #(
       .DEPTH     (32),
       .WIDTH     (CONTEXT_W),
@@ -203,7 +207,7 @@ module bmcd_pre_front #(
       .rst_n     (rst_n),
       .enable    (write_back | read_issue),
       .write     (write_back),
-      .address   (write_back ? slot_index(active_slot_reg) : head_index),
+      .address   (context_address),
       .write_data(context_write),
       .read_data (context_read)
   );

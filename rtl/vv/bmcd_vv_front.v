@@ -240,6 +240,10 @@ module bmcd_vv_front #(
   };
   wire [CONTEXT_W-1:0] context_read;
 
+  // Select the address with active_reg, not write_back. The two agree on every
+  // access, and the head compare then stays off the macro address fanout.
+  wire [4:0] context_address = active_reg ? slot_index(active_slot_reg) : head_index;
+
   bmcd_ram_sp #(
       .DEPTH(32),
       .WIDTH(CONTEXT_W)
@@ -248,7 +252,7 @@ module bmcd_vv_front #(
       .rst_n     (rst_n),
       .enable    (write_back | read_issue),
       .write     (write_back),
-      .address   (write_back ? slot_index(active_slot_reg) : head_index),
+      .address   (context_address),
       .write_data(context_write),
       .read_data (context_read)
   );
