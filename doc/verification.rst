@@ -483,3 +483,130 @@ A switch also restarts the NCO while the previous burst is still in the filters.
 After a rate change in an open slot the corrected tags step back, because the new rate has a longer chain delay. The tests count this (up to 6 steps per run) and do not fail on it.
 
 The bench does not yet cover re-lock, erase descriptors, descriptor replacement, phase words that change during traffic, or a first unit after reset with unwritten tick positions.
+
+Monitor bench
+-------------
+
+The monitor bench in ``dv/unit/tmon`` drives ``bmcd_tmon`` alone through its two post lanes and compares every beat on ``m_meas_*`` with the monitor model in ``dv/model/mon``. The monitor description makes the measurement exact, so every field of every beat must match bit for bit, and the counters must match at the end of each run. Beats are matched to bursts by frame, slot and time slot, because results and immediate misses may leave in any order that the description allows. The bound checker ``bmcd_tmon_checker`` is compiled into the bench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Contents
+   * - ``bmcd_mon_math``
+     - Vectoring CORDIC of 14 iterations with its 26-bit input and 28-bit range checks, ``wrap16``, ``sat16`` and ``R(m)``
+   * - ``bmcd_mon_context``
+     - One burst: the half-symbol position of each tag across frame edges, the measured region and its halves, the tone sums, the 17 unique-word sums, the closing position and the result with the no-signal, peak, neighbour and outside rules
+   * - ``bmcd_mon_model``
+     - Eight contexts taken lowest first, flagged markers, no-monitor misses, the expected beat of every burst and the counters
+   * - ``bmcd_tmon_burst``, ``bmcd_tmon_stream``
+     - Planned bursts with their terminal signal, and the matched-filter samples of each slot
+   * - ``bmcd_tmon_env``
+     - Lane schedule, drive, scoreboard, counter checks and the figures of each test
+
+The model does not time the CORDIC. It frees a context in the cycle in which the DUT's beat for that burst appears, and the scoreboard checks that every result beat leaves within 210 cycles of the sample that closed its context.
+
+Samples
+~~~~~~~
+
+The samples are built at two samples per symbol. A terminal sends its symbols through a floating-point root-raised-cosine pulse (roll-off 0.25, ±12 symbols, Kaiser window with beta 5), delayed by the set timing offset and turned by a random carrier phase and a residual frequency of up to 5e-4 cycle per symbol. Complex white noise is added over the whole slot stream for the Es/N0 of the run, computed from the pulse energy at two samples per symbol. The sum is rounded to 16 bits and filtered with the 33 taps of ``bmcd_rrc_coef`` exactly as post computes its matched filter, with rounding at binary point 15 and saturation to 16 bits. The pattern amplitude at the filter output is 80, which is a carrier of 16 ADC steps RMS after the slot gain of about 20 and the corner-turn scaling of 1/4.
+
+Each unit of 8 ticks lasts 320 cycles. In every unit each lane sends one block per slot in slot order, holding the slot's samples of that unit, and an opening marker goes just before the sample 8 symbols ahead of a burst's first on-time sample. Markers on one lane are at least 8 cycles apart. An idle cycle precedes 10% of the beats, except in the ``contexts`` and ``reset`` tests, where markers of the two lanes must meet in one cycle. Idle cycles carry random data, tags and descriptors with ``valid`` low, and the saturation and coefficient-error marks are random on every beat. The frame number starts at 250, so tags cross frame edges and the frame number wraps.
+
+Figures
+~~~~~~~
+
+The timing error of a burst is ``fraction / 65536`` minus the set offset, wrapped to ±0.5 symbol. The RMS is taken over single bursts, and its one-sided 95% upper bound is ``RMS / (1 - 1.645 / sqrt(2 N))`` for ``N`` bursts, so 256 bursts tell an RMS of 0.93% from 1%. An acquisition burst inside the window has the right whole symbol when it is not flagged and ``offset + fraction / 65536`` lies within a quarter symbol of the set offset. The frequency error is the reported frequency in 2^-20 cycle per symbol minus the set one.
+
+Running the bench
+~~~~~~~~~~~~~~~~~
+
+.. code-block:: text
+
+   BUILD_DIR=build JOBS=2 scripts/run_tests.sh unit/tmon
+
+The suite takes under a minute, build included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass condition
+   * - ``sweep_rate0``, ``sweep_rate1``, ``sweep_rate2``
+     - 256 synchronization bursts of 128 symbols at Es/N0 10 dB at one rate, in 8 slots of both lanes, offsets on a grid of 1/64 symbol from -0.5 to +0.5
+     - Every beat bit exact, timing RMS and its upper bound at most 1%, frequency RMS at most ``1 / (8 m)``
+   * - ``sweep_noise_free``
+     - As ``sweep_rate0`` with 64 bursts at 60 dB
+     - As above
+   * - ``acquisition``
+     - 160 acquisition bursts of 64 to 128 symbols at all three rates, offsets within ±8.4 symbols with half of the fractions within 0.06 of half a symbol
+     - Every beat bit exact, right whole symbol in every burst
+   * - ``known_acquisition_outside``
+     - As ``acquisition`` with 20% of the bursts 10.5 to 16 symbols off, and one burst of 60 symbols
+     - Every beat bit exact, every burst outside the window flagged, counters as described
+   * - ``contexts``
+     - Eight bursts open when an acquisition and a synchronization marker arrive in one cycle, two contexts in one slot with an acquisition marker finding all eight busy, flagged, data and empty markers, then recovery
+     - Every beat bit exact, three no-monitor misses at the stated bursts, causes of the flagged markers, no beat for data and empty markers
+   * - ``no_signal``
+     - Synchronization bursts at rate code 1 on empty carriers, with noise and with all-zero samples, among measured bursts, then a clear of every counter
+     - Four no-signal misses at the stated bursts, counters zero after the clear
+   * - ``reset``
+     - Reset for 8 cycles with eight open contexts and a no-monitor miss just queued, then new bursts with markers on both lanes in the first cycle after reset
+     - No beat for bursts from before the reset, counters zero after it, every later beat bit exact
+   * - ``scoreboard_self_check``
+     - One sample corrupted in the model's view only
+     - Exactly one mismatch
+
+Every test also checks that ``stat_lost`` stays zero and that no beat appears during reset or in the first cycle after it.
+
+Results
+~~~~~~~
+
+All beats of the passing tests match the model. The per-burst bound of the monitor description is 0.63% at these conditions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate code
+     - Bursts
+     - Timing RMS
+     - Upper bound
+     - Mean
+     - Worst burst
+     - Frequency RMS
+   * - 0
+     - 256
+     - 0.676%
+     - 0.729%
+     - 0.116%
+     - 2.00%
+     - 9.9e-5
+   * - 1
+     - 256
+     - 0.675%
+     - 0.728%
+     - 0.119%
+     - 1.88%
+     - 1.03e-4
+   * - 2
+     - 256
+     - 0.687%
+     - 0.741%
+     - 0.108%
+     - 1.71%
+     - 9.8e-5
+
+Over the 768 bursts the RMS is 0.679%. Without noise the RMS is 0.227%, with a mean of 0.142% and a worst burst of 0.378%. The model reproduces these errors bit for bit, so they belong to the measurement as described and not to its implementation. Acquisition bursts inside the window gave the right whole symbol in 160 of 160, with a timing RMS of 1.26%. Result beats left at most 100 cycles after their close.
+
+Known issues
+~~~~~~~~~~~~
+
+``known_acquisition_outside`` fails for two reasons, and in both the DUT matches the model.
+
+Some acquisition bursts far outside the window are not flagged and are reported with a false whole-symbol offset. In this run 22 of 28 outside bursts were flagged (the 60-symbol burst among them). The six others lay between 11.85 and 15.68 symbols off, early and late, at all three rates and with lengths from 65 to 98 symbols, and each was reported 17 to 21 symbols from its set offset. For example, a burst of 65 symbols at rate code 0 set 15.68 symbols early was reported at +4 symbols, and one of 85 symbols set 11.85 symbols late at -8. The unique word of such a burst only partly overlaps the correlator span, and its correlation at that shift reaches the threshold of 6, where the description expects a ratio of about 2. The requirement that offsets outside the window are flagged is therefore not met by the method as described.
+
+``stat_measured`` does not count acquisition beats flagged outside the window, although they carry cause 0 and the counter table counts every beat with cause 0. The run ends with 138 where 160 is expected, and the difference is exactly the 22 flagged beats.
+
+The bench does not yet cover ``frame_relock``, the 1,024-cycle time-out, a full miss queue, a counter clear in the cycle of an increment, or an acquisition burst without signal, for which the description does not say whether the beat is flagged outside.

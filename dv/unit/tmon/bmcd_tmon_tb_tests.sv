@@ -1,0 +1,343 @@
+// Monitor bench tests, included in the environment class
+
+static int ALL_SLOTS[8] = '{3, 9, 17, 30, 32, 40, 51, 63};
+
+// Error of a fraction against the set offset, wrapped to half a symbol
+static function real wrapped_error(int fraction, real timing_offset);
+  real deviation;
+  deviation = fraction / 65536.0 - timing_offset;
+  deviation -= $floor(deviation + 0.5);
+  return deviation;
+endfunction
+
+// Synchronization bursts with offsets swept across a symbol at one rate
+task automatic test_sweep();
+  int rate;
+  int count;
+  int lengths[3] = '{40, 72, 144};
+  real deviation;
+  real sum;
+  real square_sum;
+  real frequency_square_sum;
+  real rms;
+  real upper;
+  real mean;
+  real frequency_rms;
+  real worst;
+  int measured;
+  string label;
+  string suffix;
+  bmcd_tmon_burst burst;
+  if (!$value$plusargs("rate=%d", rate)) rate = 0;
+  if (!$value$plusargs("bursts=%d", count)) count = 256;
+  $display("INFO sweep rate %0d, %0d bursts of 128 symbols at Es/N0 %0.1f dB, level %0.0f", rate,
+           count, esn0_db, level);
+  start(lengths[rate], 4);
+
+  // Offsets on a grid of 1/64 symbol from -0.5, permuted over slots and time slots
+  for (int index = 0; index < count; index++) begin
+    burst = plan(
+        ALL_SLOTS[index%8],
+        rate,
+        BMCD_TYPE_SYNC,
+        128,
+        index / 8,
+        -0.5 + ((index * 29) % 64) / 64.0
+    );
+    burst.expect_cause = BMCD_CAUSE_NONE;
+  end
+  play();
+  check_outcomes();
+  check_counters();
+
+  // Timing and frequency figures
+  sum = 0.0;
+  square_sum = 0.0;
+  frequency_square_sum = 0.0;
+  worst = 0.0;
+  measured = 0;
+  foreach (bursts[b]) begin
+    if (bursts[b].seen == null || bursts[b].seen.cause != BMCD_CAUSE_NONE) continue;
+    deviation = wrapped_error(bursts[b].seen.fraction, bursts[b].timing_offset);
+    sum += deviation;
+    square_sum += deviation * deviation;
+    if (deviation > worst) worst = deviation;
+    if (-deviation > worst) worst = -deviation;
+    frequency_square_sum += (bursts[b].seen.frequency / 1048576.0 - bursts[b].frequency) ** 2;
+    measured++;
+  end
+  if (measured != count) error($sformatf("%0d of %0d bursts measured", measured, count));
+  if (measured == 0) $fatal(1, "sweep: nothing measured");
+  rms = $sqrt(square_sum / measured);
+  mean = sum / measured;
+  upper = rms / (1.0 - 1.645 / $sqrt(2.0 * measured));
+  frequency_rms = $sqrt(frequency_square_sum / measured);
+  $display("INFO rate %0d, %0d bursts measured", rate, measured);
+  // Figures of the self check are not results, and noise-free figures get their own names
+  label = (inject > 0) ? "INFO" : "MEASURE";
+  suffix = (esn0_db > 30.0) ? "_noise_free" : "";
+  $display("%s tmon_timing_rms_percent%s %0.3f", label, suffix, 100.0 * rms);
+  $display("%s tmon_timing_rms_upper95_percent%s %0.3f", label, suffix, 100.0 * upper);
+  $display("%s tmon_timing_mean_percent%s %0.3f", label, suffix, 100.0 * mean);
+  $display("%s tmon_timing_worst_percent%s %0.3f", label, suffix, 100.0 * worst);
+  $display("%s tmon_frequency_rms_cycles_per_symbol%s %0.6f", label, suffix, frequency_rms);
+  if (rms > 0.01) error($sformatf("timing RMS %0.3f%% above 1%%", 100.0 * rms));
+  if (upper > 0.01) error($sformatf("timing RMS upper bound %0.3f%% above 1%%", 100.0 * upper));
+  if (frequency_rms > 1.0 / (8 * 128))
+    error($sformatf("frequency RMS %0.6f beyond 1/(8 m)", frequency_rms));
+endtask
+
+// Acquisition bursts inside and outside the window, at all three rates
+task automatic test_acquisition();
+  int count;
+  int rates[8] = '{0, 1, 2, 0, 1, 2, 0, 1};
+  real timing_offset;
+  real fraction;
+  real deviation;
+  real square_sum;
+  int whole;
+  int window_count;
+  int window_right;
+  int outside_count;
+  int outside_flag_count;
+  int outside_percent;
+  int short_burst;
+  bmcd_tmon_burst burst;
+  if (!$value$plusargs("bursts=%d", count)) count = 96;
+  if (!$value$plusargs("outside_percent=%d", outside_percent)) outside_percent = 0;
+  if (!$value$plusargs("short=%d", short_burst)) short_burst = 0;
+  $display("INFO acquisition, %0d bursts at Es/N0 %0.1f dB, %0d%% outside the window", count,
+           esn0_db, outside_percent);
+  start(176, 2);
+  for (int index = 0; index < count; index++) begin
+    if ($urandom % 100 < outside_percent) begin
+      timing_offset = 10.5 + ($urandom % 5501) / 1000.0;
+      if ($urandom % 2) timing_offset = -timing_offset;
+    end else begin
+      do begin
+        whole = int'($urandom % 17) - 8;
+        if ($urandom % 2) fraction = ($urandom % 1000) / 1000.0 - 0.5;
+        else fraction = (($urandom % 2) ? 1.0 : -1.0) * (0.44 + ($urandom % 600) / 10000.0);
+        timing_offset = whole + fraction;
+      end while (timing_offset > 8.4 || timing_offset < -8.4);
+    end
+    burst = plan(
+        ALL_SLOTS[index%8],
+        rates[index%8],
+        BMCD_TYPE_ACQ,
+        64 + $urandom % 65,
+        index / 8,
+        timing_offset
+    );
+    if (index == 5 && short_burst) burst.length = 60;
+    burst.expect_cause   = BMCD_CAUSE_NONE;
+    burst.expect_outside = (burst.length < 64 || timing_offset > 8.4 || timing_offset < -8.4);
+  end
+  play();
+  check_outcomes();
+  check_counters();
+
+  // Whole symbol right when offset plus fraction lies within a quarter symbol of the set offset
+  window_count = 0;
+  window_right = 0;
+  outside_count = 0;
+  outside_flag_count = 0;
+  square_sum = 0.0;
+  foreach (bursts[b]) begin
+    if (bursts[b].seen == null) continue;
+    if (bursts[b].expect_outside) begin
+      outside_count++;
+      if (bursts[b].seen.outside) outside_flag_count++;
+      continue;
+    end
+    window_count++;
+    deviation = bursts[b].seen.offset + bursts[b].seen.fraction / 65536.0 -
+      bursts[b].timing_offset;
+    if (!bursts[b].seen.outside && deviation < 0.25 && deviation > -0.25) begin
+      window_right++;
+      square_sum += deviation * deviation;
+    end else begin
+      error($sformatf(
+            "acquisition offset %0d fraction %0d outside %0d for %s",
+            bursts[b].seen.offset,
+            bursts[b].seen.fraction,
+            bursts[b].seen.outside,
+            bursts[b].describe()
+            ));
+    end
+  end
+  $display("MEASURE tmon_acq_whole_symbol_right %0d of %0d", window_right, window_count);
+  $display("MEASURE tmon_acq_outside_flagged %0d of %0d", outside_flag_count, outside_count);
+  if (window_right > 0)
+    $display(
+        "MEASURE tmon_acq_timing_rms_percent %0.3f", 100.0 * $sqrt(square_sum / window_right)
+    );
+  if (window_count == 0 || outside_count == 0 && outside_percent > 0)
+    error("acquisition run without the planned kinds of burst");
+endtask
+
+// Eight busy contexts, two contexts in one slot, flagged and data markers
+task automatic test_contexts();
+  bmcd_tmon_burst burst;
+  int kinds[2] = '{BMCD_TYPE_SYNC, BMCD_TYPE_ACQ};
+  gap_percent = 0;
+  $display("INFO contexts, rate 0, markers in lock-step on both lanes");
+  start(40, 8);
+
+  // Eight bursts, then a ninth and tenth marker in the same unit
+  foreach (ALL_SLOTS[index]) begin
+    burst = plan(ALL_SLOTS[index], 0, kinds[index%2], 128, 0, 0.02 * index - 0.07);
+    burst.expect_cause = BMCD_CAUSE_NONE;
+  end
+  burst = plan(31, 0, BMCD_TYPE_ACQ, 96, 0, 0.1);
+  burst.expect_cause = BMCD_CAUSE_NO_MONITOR;
+  burst = plan(52, 0, BMCD_TYPE_SYNC, 128, 0, -0.1);
+  burst.expect_cause = BMCD_CAUSE_NONE;
+
+  // Slot 52 comes before slot 63 in lane 1, so slot 63 finds no context
+  by_key[bursts[7].key()].expect_cause = BMCD_CAUSE_NO_MONITOR;
+
+  // Full time slots, so the next markers arrive while these contexts are open
+  foreach (LANE0_SLOTS[index]) begin
+    if (index >= 2) continue;
+    burst = plan(LANE0_SLOTS[index], 0, BMCD_TYPE_SYNC, 160, 1, 0.03);
+    burst.expect_cause = BMCD_CAUSE_NONE;
+    burst = plan(LANE1_SLOTS[index], 0, BMCD_TYPE_SYNC, 160, 1, -0.03);
+    burst.expect_cause = BMCD_CAUSE_NONE;
+  end
+  foreach (LANE0_SLOTS[index]) begin
+    if (index >= 2) continue;
+    burst = plan(LANE0_SLOTS[index], 0, BMCD_TYPE_ACQ, 128, 2, 1.3);
+    burst.expect_cause = BMCD_CAUSE_NONE;
+    burst = plan(LANE1_SLOTS[index], 0, BMCD_TYPE_SYNC, 128, 2, 0.25);
+    burst.expect_cause = BMCD_CAUSE_NONE;
+  end
+  burst = plan(17, 0, BMCD_TYPE_ACQ, 128, 2, -2.2);
+  burst.expect_cause = BMCD_CAUSE_NO_MONITOR;
+
+  // Flagged markers and a data marker
+  burst = plan(3, 0, BMCD_TYPE_SYNC, 128, 3, 0.0);
+  burst.flags[BMCD_FLAG_ERASE] = 1'b1;
+  burst.expect_cause = BMCD_CAUSE_PLAN_ERROR;
+  burst = plan(9, 0, BMCD_TYPE_SYNC, 128, 3, 0.0);
+  burst.flags[BMCD_FLAG_RELOCK] = 1'b1;
+  burst.expect_cause = BMCD_CAUSE_RELOCK;
+  burst = plan(32, 0, BMCD_TYPE_ACQ, 128, 3, 0.0);
+  burst.flags[BMCD_FLAG_PLAN_ERROR] = 1'b1;
+  burst.flags[BMCD_FLAG_RELOCK] = 1'b1;
+  burst.expect_cause = BMCD_CAUSE_PLAN_ERROR;
+  burst = plan(40, 0, BMCD_TYPE_SYNC, 128, 3, 0.0);
+  burst.flags[BMCD_FLAG_RELOCK] = 1'b1;
+  burst.flags[BMCD_FLAG_ERASE] = 1'b1;
+  burst.expect_cause = BMCD_CAUSE_RELOCK;
+  burst = plan(17, 0, BMCD_TYPE_SYNC, 128, 3, 0.0);
+  burst.flags[BMCD_FLAG_COEF_ERROR] = 1'b1;
+  burst.expect_cause = BMCD_CAUSE_NONE;
+  burst = plan(30, 0, BMCD_TYPE_DATA, 128, 3, 0.0);
+  burst = plan(51, 0, BMCD_TYPE_EMPTY, 128, 3, 0.0);
+
+  // Recovery on every slot
+  foreach (ALL_SLOTS[index]) begin
+    burst = plan(ALL_SLOTS[index], 0, kinds[(index+1)%2], 128, 4, 0.4 - 0.1 * index);
+    burst.expect_cause = BMCD_CAUSE_NONE;
+  end
+  play();
+  check_outcomes();
+  check_counters();
+  $display("MEASURE tmon_no_monitor_misses %0d", vif.stat_no_monitor);
+  if (model.no_monitor != 3)
+    error($sformatf("%0d no-monitor misses, stated 3", model.no_monitor));
+endtask
+
+// Empty carriers with and without noise among measured bursts
+task automatic test_no_signal();
+  bmcd_tmon_burst burst;
+  $display("INFO no signal, rate 1");
+  start(72, 4);
+  for (int time_slot = 0; time_slot < 2; time_slot++) begin
+    foreach (ALL_SLOTS[index]) begin
+      burst = plan(
+          ALL_SLOTS[index],
+          1,
+          (index % 4 == 3) ? BMCD_TYPE_ACQ : BMCD_TYPE_SYNC,
+          128,
+          time_slot,
+          0.1 * index - 0.35
+      );
+      burst.expect_cause = BMCD_CAUSE_NONE;
+      if ((index == 0 || index == 2 || index == 4) && time_slot == 0 ||
+        index == 2 && time_slot == 1) begin
+        burst.level = 0.0;
+        burst.expect_cause = BMCD_CAUSE_NO_SIGNAL;
+      end
+    end
+  end
+
+  // Slot 17 carries nothing at all, the others noise
+  streams[17].noise_rms = 0.0;
+  play();
+  check_outcomes();
+  check_counters();
+  $display("MEASURE tmon_no_signal_misses %0d", vif.stat_no_signal);
+  if (model.no_signal != 4) error($sformatf("%0d no-signal misses, stated 4", model.no_signal));
+
+  // Clear every counter
+  vif.stat_clear = '1;
+  idle(2);
+  model.measured = 0;
+  model.no_signal = 0;
+  model.outside = 0;
+  model.no_monitor = 0;
+  check_counters();
+endtask
+
+// Reset with open contexts and a queued miss, then traffic from the first cycle
+task automatic test_reset();
+  bmcd_tmon_burst burst;
+  int kinds[2] = '{BMCD_TYPE_SYNC, BMCD_TYPE_ACQ};
+  gap_percent = 0;
+  $display("INFO reset in mid-traffic, rate 0");
+  start(40, 4);
+  for (int time_slot = 0; time_slot < 3; time_slot++)
+    foreach (ALL_SLOTS[index])
+      void'(plan(
+          ALL_SLOTS[index],
+          0,
+          kinds[(index+time_slot)%2],
+          128,
+          time_slot,
+          ($urandom % 1000) / 1000.0 - 0.5
+      ));
+  burst   = plan(31, 0, BMCD_TYPE_ACQ, 128, 1, 0.0);
+  cut_key = burst.key();
+  play();
+  if (stop_cycle < 0) $fatal(1, "reset: the cut marker never left");
+  $display("INFO reset at cycle %0d with %0d open contexts, %0d beats so far", cycle,
+           model.open_contexts(), beats);
+  if (model.open_contexts() != 8) error("reset: contexts not all open at the cut");
+  stop_cycle = -1;
+  cut_key = -1;
+  clear_segment();
+  by_key.delete();
+  reset_dut(8);
+
+  // Bursts again, with markers on both lanes in the first cycle after reset
+  frame0 = 100;
+  for (int time_slot = 0; time_slot < 3; time_slot++) begin
+    foreach (ALL_SLOTS[index]) begin
+      burst = plan(
+          ALL_SLOTS[index],
+          0,
+          kinds[(index+time_slot+1)%2],
+          128,
+          time_slot,
+          ($urandom % 1000) / 1000.0 - 0.5
+      );
+      burst.expect_cause = BMCD_CAUSE_NONE;
+      burst.expect_outside = 0;
+    end
+  end
+  play();
+  check_outcomes();
+  check_counters();
+endtask
