@@ -83,6 +83,9 @@ Every stage keeps its part of the slot context in its own RAM, and reads it once
    * - Control
      - Current descriptor, pending marker time, current rate
      - 97
+   * - Frequency word
+     - Pending bit, next word (16), its time ``W`` (26), release time of the current burst (26)
+     - 69
    * - Rotator
      - NCO phase (22), frequency word (16)
      - 38
@@ -135,7 +138,7 @@ so that ``y = x * exp(-j 2 pi a / 2^16)`` up to the table. An absent sample does
      - ``T[r]``
      - ``-T[512 - r]``
 
-When a burst becomes current (see `Bursts`_), ``p`` is set to 0 and ``w_f`` to the burst's frequency word before the block's first sample.
+The phase ``p`` is never reset by a burst. Only the word ``w_f`` changes, at the word time ``W`` of `Bursts`_, so the sample at tick ``W`` is still rotated by a phase built from the old word and every increment from that sample on uses the new one. Back-to-back bursts of one terminal therefore see exactly the rotation of a single long burst.
 
 Filters
 -------
@@ -186,7 +189,7 @@ An RRC output computed when the newest input came from raw tick ``(f, n)`` gets 
 
 If ``n < D_r`` the tick becomes ``n - D_r + F`` and the frame ``(f - 1) mod 256``. The output's ``on_time`` is set when the corrected tick is a multiple of 2, 4 or 8 for rate code 0, 1 or 2. Its ``saturated`` and ``coef_error`` are the marks of raw tick ``(f, n)``, and ``rate`` is the block's rate. ``desc`` is zero on samples.
 
-Within a lane, beats leave in the order of their blocks, and within a block in tick order, with the block's marker (if any) just before the first sample it precedes. A slot is open from its marker until the first unit in which ``slot_enable`` for it is clear. Samples of a slot that is not open are dropped, so a slot's stream starts with a marker.
+Within a lane, beats leave in the order of their blocks, and within a block in tick order, with the block's marker (if any) just before the first sample it precedes. A slot is open from its marker until the first unit in which ``slot_enable`` for it is clear, or until a switch that changes its rate. Samples of a slot that is not open are dropped, so a slot's stream starts with a marker. Because the new rate's chain delay differs, closing the slot at a rate change keeps every slot's samples in strictly increasing tag order. The first sample after the new marker has the tag ``(f, b) - M T_r``, which is later than any old-rate sample sent before the switch.
 
 Bursts
 ------
@@ -202,8 +205,60 @@ For a burst with start ``(f, b)``, rate ``r``, symbol length ``T_r`` of 2, 4 or 
 
 Both borrow from or carry into the frame number with ``F`` as above. At the start of every block the lane compares the unit tag ``(f_U, u)`` with these times, where a frame difference is taken modulo 256 as a signed number.
 
-1. If the slot's next descriptor is pending and the unit is not earlier than the unit holding ``Q``, the next descriptor becomes current. The slot's rate becomes ``r``, the NCO restarts with the burst's frequency word and the marker becomes pending.
-2. If a marker is pending and the unit is not earlier than the unit holding ``R``, the block carries the marker. It sits before the beat of tick position ``R mod 8`` when ``R`` lies in this unit, and before beat 0 when ``R`` has already passed.
+1. If the slot's next descriptor is pending, the unit is not earlier than the unit holding ``Q``, and the slot owes neither a marker nor a frequency word from an earlier block, the next descriptor becomes current. The slot's rate becomes ``r`` (the slot closes if that changes the rate), the marker becomes pending and the word is scheduled as below.
+2. Otherwise, if a word is pending and the unit is not earlier than the unit holding ``W``, the block takes the word from tick position ``W mod 8`` when ``W`` lies in this unit, and from beat 0 when ``W`` has already passed.
+3. If a marker is pending and the unit is not earlier than the unit holding ``R``, the block carries the marker. It sits before the beat of tick position ``R mod 8`` when ``R`` lies in this unit, and before beat 0 when ``R`` has already passed.
+
+A switch can therefore come later than ``Q``, but a pending marker or word is never lost to the next descriptor. With ``L_TS`` of 19 and back-to-back bursts at rate code 2, the next switch waits for the previous marker, and the switch still comes well before the next burst's own marker, because two markers of a slot are at least 120 ticks apart. Plan issues the following descriptor only after it.
+
+Two more times are derived for every burst, the boundary ``B`` half a symbol ahead of its first symbol and the release ``E`` after the newest input of the output half a symbol after its last symbol ``e``:
+
+.. code-block:: text
+
+   boundary  B = (f, b) + 12 - T_r / 2
+   release   E = (f, b) + (len - 1) T_r + T_r / 2 + D_r
+
+At a switch from an old burst with release ``E_O`` to a new burst with boundary ``B_N`` the word time is ``W = min(B_N, E_O)``. If the unit holding ``B_N`` or ``E_O`` is earlier than the switch unit, or the slot holds no old burst, the switch block takes the new word from beat 0. Otherwise the word is pending until the unit holding ``W``. The outcome is as follows.
+
+.. list-table:: Word changes at a switch
+   :header-rows: 1
+
+   * - Case
+     - Word time
+     - Effect
+   * - Different rates with the rate guard
+     - The switch unit, because ``E_O`` lies at least 16 ticks before ``Q``
+     - None. Every old output up to ``e + tail`` and every new output from the marker on is rotated with its own word
+   * - Same rate, gap ``b_N - e_O`` of at least ``2 F_r + M T_r + T_r / 2``
+     - ``E_O``, at or before the new burst's first input
+     - None
+   * - Same rate, gap above ``F_r + T_r``
+     - ``E_O``
+     - None on the old burst. The new burst's marker-lead outputs see the step in their pulse tails
+   * - Same rate, shorter gap (back-to-back bursts)
+     - ``B_N``, midway between the centres of the two neighbouring symbols
+     - Only the pulse tails that cross ``B_N`` see the frequency step
+   * - Same terminal
+     - any
+     - None, because the word does not change and the phase is continuous
+
+For bursts of different terminals the frequency step ``df`` turns the tails that cross ``B_N`` by a phase that grows from zero at ``B_N``. Measured on a raised-cosine chain (roll-off 0.25, span 8 symbols) against the same bursts without a step, the RMS error in units of the symbol amplitude is as below. It scales with ``df``, so it falls by 20 dB per decade.
+
+.. list-table:: Frequency-step error at ``df`` = 0.01 of the symbol rate
+   :header-rows: 1
+
+   * - Symbol
+     - Error
+   * - Last of the old burst, first of the new burst
+     - -44 dB
+   * - Second from the boundary
+     - -51 dB
+   * - Third from the boundary
+     - -60 dB
+   * - Fourth and further
+     - below -67 dB
+
+Note that acquisition monitors and build A take samples up to 8 or 4 symbols beyond a burst's planned end. For a back-to-back successor at the same rate those samples see the new word as well. With the rate guard they do not.
 
 The marker's ``tag`` is ``(f, b)``, its ``rate`` is ``r`` (after the reserved code is mapped) and its ``desc`` is the descriptor. Its ``data``, ``on_time``, ``saturated`` and ``coef_error`` are zero. The sample after a marker placed by tick position has the corrected tag ``(f, b) - M T_r``, so the marker leads the first on-time sample by ``M`` symbols, and every output from that sample on is filtered entirely at rate ``r``.
 
@@ -218,9 +273,29 @@ The old burst's rate must stay until its last matched-filter output and the demo
 
    b_N - e  >=  tail + F_(r_O) + 13 + M_N T_(r_N) + 8 ceil((F_(r_N) - 12) / 8)
 
-with ``tail = 16 T_(r_O)``, or ``8 T_(r_O)`` for an acquisition burst ``O``. The first terms are the old tail and the halfband and RRC delay of the old rate, and the last two are the new burst's marker lead and filter fill. Bursts of one rate need no such guard, but a switch moves the NCO to the new terminal, so the old burst's last outputs within ``F_r`` ticks of the switch see the new frequency word.
+with ``tail = 16 T_(r_O)``, or ``8 T_(r_O)`` for an acquisition burst ``O``. The first terms are the old tail and the halfband and RRC delay of the old rate, and the last two are the new burst's marker lead and filter fill. Bursts of one rate need no such guard, and the word change between them is described in `Bursts`_.
 
-The slot must be enabled from the unit holding ``Q`` of its first burst until the unit holding raw tick ``e + tail + F_(r_O) + 12`` of its last one.
+Plans without the guard are rejected by the plan checker, so this case is reached only by forcing a plan. The switch then comes at the unit holding ``Q`` (later if the old marker is still pending) and closes the slot. The old burst keeps its marker but gets none of its on-time samples whose newest input comes at or after the switch unit, and the demodulator will take the new burst's first symbols as the rest of the old one. If the switch was delayed, the new burst's first outputs after its marker are partly filtered over the old rate's histories. The new burst is otherwise complete.
+
+Post needs a slot enabled from the unit holding ``Q`` of a burst that follows an idle slot until the unit holding raw tick ``e + c + D_r`` of a burst that is followed by an idle slot, where ``c`` is the span after ``e`` that the downstream units use.
+
+.. list-table:: Enable tail after the last symbol
+   :header-rows: 1
+
+   * - Burst type
+     - ``c``
+     - Used by
+   * - Data
+     - ``16 T_r``
+     - Decisions at the fixed lag of the demodulator
+   * - Synchronization
+     - ``T_r / 2``
+     - The monitor's last sample
+   * - Acquisition
+     - ``8 T_r``
+     - The unique-word window
+
+A marker or word still owed when the enable ends is taken in the slot's next enabled block. The phase does not advance while the slot is idle.
 
 Lookups
 -------
@@ -232,6 +307,6 @@ Reset and re-lock
 
 Reset clears the corner-turn state, the lane schedules, every pending and open bit and every context valid bit, so every slot restarts with zero histories, a zero NCO and no descriptor. No output is valid during reset or in the first cycle after it. The first unit after reset is handed over at the first swap, with its unwritten tick positions processed as absent samples.
 
-At ``frame_relock`` every slot that holds a descriptor is marked for a flush, which runs at the next unit hand-over whatever ``slot_enable`` says. A flush block reads the slot's context and next descriptor as usual but sends no sample and closes the slot. It sends the current descriptor as a marker with ``RELOCK`` set, and with ``ERASE`` as well if its opening marker was still pending, and empties the context. If a next descriptor is pending and there was no current one, it sends that with ``RELOCK`` and ``ERASE`` and clears it. A slot that had both gets a second flush block at the following hand-over. The stream definitions give the meaning of these markers downstream.
+At ``frame_relock`` every slot whose context has been written since reset, or whose next descriptor is pending, is marked for a flush. A marked slot gets a flush block in place of its next block, whatever ``slot_enable`` says, so a slot already fetched for the unit in progress is flushed in that unit. A flush block reads the slot's context and next descriptor as usual but sends no sample and closes the slot. It sends the current descriptor as a marker with ``RELOCK`` set, and with ``ERASE`` as well if its opening marker was still pending. It then clears the current descriptor, the pending marker and any pending word. The rate, the NCO phase and word and the filter histories are kept. If a next descriptor is pending and there was no current one, it sends that with ``RELOCK`` and ``ERASE`` and clears it. A slot that had both gets a second flush block at the following hand-over. A marked slot without either sends nothing. The stream definitions give the meaning of these markers downstream.
 
 A re-lock can hand a unit to the lanes while they still process the previous one. The lanes then finish the old unit and take the newest pending one, and a unit that was overtaken is not processed. Reads of a buffer that the writer has reached return the new data. This loses or corrupts samples only in the units around a re-lock, whose bursts are erased anyway.

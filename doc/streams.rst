@@ -139,7 +139,7 @@ Plan to post
 Post to demodulators and monitors
 ---------------------------------
 
-Post has two lanes of identical format. Each lane carries at most one beat per cycle. A beat is either a matched-filter sample of one slot or an opening marker. Post sends the opening marker of a burst ahead of the burst's first on-time sample by 8 symbols of the burst's rate (4 symbols in build A for data bursts, 8 for acquisition bursts in both builds). Samples of a slot are sent in tag order, from its first burst's opening marker until the slot goes idle. A marker beat carries zero ``data``, ``on_time``, ``saturated`` and ``coef_error``.
+Post has two lanes of identical format. Each lane carries at most one beat per cycle. A beat is either a matched-filter sample of one slot or an opening marker. Post sends the opening marker of a burst ahead of the burst's first on-time sample by 8 symbols of the burst's rate (4 symbols in build A for data bursts, 8 for acquisition bursts in both builds). Samples of a slot are sent in tag order, from its first burst's opening marker until the slot goes idle. A switch that changes the slot's rate closes the slot until the new burst's marker. A marker beat carries zero ``data``, ``on_time``, ``saturated`` and ``coef_error``.
 
 .. list-table::
    :header-rows: 1

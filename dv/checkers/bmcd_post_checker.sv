@@ -19,24 +19,11 @@ module bmcd_post_checker (
     input logic        m1_valid,
     input logic        m1_marker,
     input logic [ 5:0] m1_slot,
-    input logic [25:0] m1_tag
+    input logic [25:0] m1_tag,
+    input logic        frame_relock
 );
 
   `include "bmcd_defs.vh"
-
-  // Pending next descriptors, as the intake sees them
-  logic dut_clear0;
-  logic dut_clear1;
-  logic [4:0] dut_clear_slot0;
-  logic [4:0] dut_clear_slot1;
-  assign dut_clear0 = lane0.next_clear;
-  assign dut_clear1 = lane1.next_clear;
-  assign dut_clear_slot0 = lane0.next_clear_slot;
-  assign dut_clear_slot1 = lane1.next_clear_slot;
-
-  logic [63:0] pending;
-  logic [ 5:0] desc_slot;
-  assign desc_slot = desc[BMCD_DESC_SLOT_LSB+:BMCD_SLOT_W];
 
   // The two bins of a cycle go to different corner-turn banks
   bins_split :
@@ -92,17 +79,80 @@ module bmcd_post_checker (
       !(lane1.output_stage.erase_push && lane1.output_stage.erase_fifo.full))
   else $error("lane 1 erasure queue overflow");
 
-  // A descriptor should not replace one that is still pending
+  // Pending state of the slot a descriptor was written for, one cycle on
+  logic erase_cleared;
+  logic stored_reg;
+  logic erased_reg;
+  logic [5:0] written_slot_reg;
+  logic pending_before_reg;
+  assign erase_cleared = (intake.lane0_clear && {1'b0, intake.lane0_clear_slot} == intake.write_slot) ||
+      (intake.lane1_clear && {1'b1, intake.lane1_clear_slot} == intake.write_slot);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending <= '0;
+      stored_reg <= 1'b0;
+      erased_reg <= 1'b0;
     end else begin
-      if (dut_clear0) pending[{1'b0, dut_clear_slot0}] <= 1'b0;
-      if (dut_clear1) pending[{1'b1, dut_clear_slot1}] <= 1'b0;
-      if (desc_valid) pending[desc_slot] <= 1'b1;
-      descriptor_not_replaced :
-      assert (!(desc_valid && pending[desc_slot]))
-      else $error("descriptor for slot %0d replaces a pending one", desc_slot);
+      stored_reg <= intake.store;
+      erased_reg <= intake.write && intake.erase_only && !erase_cleared;
+    end
+    written_slot_reg   <= intake.write_slot;
+    pending_before_reg <= intake.pending_reg[intake.write_slot];
+  end
+
+  // A stored descriptor is pending next cycle, whatever clear met it
+  descriptor_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) stored_reg |-> intake.pending_reg[written_slot_reg])
+  else $error("descriptor for slot %0d was stored but is not pending", written_slot_reg);
+
+  // An erasure-only descriptor leaves the slot's next descriptor alone
+  erase_keeps_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      erased_reg |-> intake.pending_reg[written_slot_reg] == pending_before_reg)
+  else $error("erasure-only descriptor changed the pending state of slot %0d", written_slot_reg);
+
+  // Replacing a pending descriptor is allowed, and seen
+  descriptor_replaced :
+  cover property (@(posedge clk) disable iff (!rst_n) intake.store && intake.pending_reg[intake.write_slot]);
+
+  // Samples of a slot leave in tag order, except around a re-lock
+  longint last_tag[64];
+  bit have_last[64];
+  int relock_quiet;
+
+  function automatic longint tag_value(logic [25:0] tag);
+    return longint'(tag[25:18]) * cfg_frame_ticks + tag[17:0];
+  endfunction
+
+  function automatic bit steps_back(longint value, longint last);
+    longint period;
+    longint difference;
+    period = 256 * longint'(cfg_frame_ticks);
+    difference = ((value - last) % period + period) % period;
+    return difference == 0 || difference >= period / 2;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame_relock || relock_quiet > 0) begin
+      foreach (have_last[s]) have_last[s] <= 1'b0;
+      relock_quiet <= frame_relock ? 1024 : (rst_n && relock_quiet > 0) ? relock_quiet - 1 : 0;
+    end else begin
+      if (m0_valid && !m0_marker) begin
+        if (have_last[m0_slot])
+          samples_in_order_lane0 :
+          assert (!steps_back(tag_value(m0_tag), last_tag[m0_slot]))
+          else $error("slot %0d sample tag %h is not after the previous one", m0_slot, m0_tag);
+        have_last[m0_slot] <= 1'b1;
+        last_tag[m0_slot]  <= tag_value(m0_tag);
+      end
+      if (m1_valid && !m1_marker) begin
+        if (have_last[m1_slot])
+          samples_in_order_lane1 :
+          assert (!steps_back(tag_value(m1_tag), last_tag[m1_slot]))
+          else $error("slot %0d sample tag %h is not after the previous one", m1_slot, m1_tag);
+        have_last[m1_slot] <= 1'b1;
+        last_tag[m1_slot]  <= tag_value(m1_tag);
+      end
     end
   end
 

@@ -67,6 +67,7 @@ module bmcd_post #(
   wire [1:0] next_read;
   wire [9:0] next_slot;
   wire [2*NEXT_W-1:0] next_data;
+  wire [2*TIMES_W-1:0] next_times;
   wire [63:0] next_pending;
   wire [1:0] next_clear;
   wire [9:0] next_clear_slot;
@@ -123,12 +124,14 @@ module bmcd_post #(
       .lane0_read      (next_read[0]),
       .lane0_slot      (next_slot[4:0]),
       .lane0_data      (next_data[0+:NEXT_W]),
+      .lane0_times     (next_times[0+:TIMES_W]),
       .lane0_pending   (next_pending[31:0]),
       .lane0_clear     (next_clear[0]),
       .lane0_clear_slot(next_clear_slot[4:0]),
       .lane1_read      (next_read[1]),
       .lane1_slot      (next_slot[9:5]),
       .lane1_data      (next_data[NEXT_W+:NEXT_W]),
+      .lane1_times     (next_times[TIMES_W+:TIMES_W]),
       .lane1_pending   (next_pending[63:32]),
       .lane1_clear     (next_clear[1]),
       .lane1_clear_slot(next_clear_slot[9:5]),
@@ -175,6 +178,7 @@ module bmcd_post #(
       .next_read      (next_read[0]),
       .next_slot      (next_slot[4:0]),
       .next_data      (next_data[0+:NEXT_W]),
+      .next_times     (next_times[0+:TIMES_W]),
       .next_pending   (next_pending[31:0]),
       .next_clear     (next_clear[0]),
       .next_clear_slot(next_clear_slot[4:0]),
@@ -219,6 +223,7 @@ module bmcd_post #(
       .next_read      (next_read[1]),
       .next_slot      (next_slot[9:5]),
       .next_data      (next_data[NEXT_W+:NEXT_W]),
+      .next_times     (next_times[TIMES_W+:TIMES_W]),
       .next_pending   (next_pending[63:32]),
       .next_clear     (next_clear[1]),
       .next_clear_slot(next_clear_slot[9:5]),

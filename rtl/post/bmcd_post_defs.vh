@@ -53,6 +53,22 @@ localparam integer NEXT_MARKER_TICK_LSB = NEXT_SWITCH_FRAME_LSB + BMCD_FRAME_W;
 localparam integer NEXT_MARKER_FRAME_LSB = NEXT_MARKER_TICK_LSB + BMCD_TICK_W;
 localparam integer NEXT_W = NEXT_MARKER_FRAME_LSB + BMCD_FRAME_W;
 
+// Next-descriptor word times, LSB first
+localparam integer TIMES_BOUNDARY_TICK_LSB = 0;
+localparam integer TIMES_BOUNDARY_FRAME_LSB = TIMES_BOUNDARY_TICK_LSB + BMCD_TICK_W;
+localparam integer TIMES_RELEASE_TICK_LSB = TIMES_BOUNDARY_FRAME_LSB + BMCD_FRAME_W;
+localparam integer TIMES_RELEASE_FRAME_LSB = TIMES_RELEASE_TICK_LSB + BMCD_TICK_W;
+localparam integer TIMES_W = TIMES_RELEASE_FRAME_LSB + BMCD_FRAME_W;
+
+// Frequency word context record, LSB first
+localparam integer WORD_PENDING = 0;
+localparam integer WORD_FREQ_LSB = WORD_PENDING + 1;
+localparam integer WORD_TICK_LSB = WORD_FREQ_LSB + BMCD_FREQ_W;
+localparam integer WORD_FRAME_LSB = WORD_TICK_LSB + BMCD_TICK_W;
+localparam integer WORD_RELEASE_TICK_LSB = WORD_FRAME_LSB + BMCD_FRAME_W;
+localparam integer WORD_RELEASE_FRAME_LSB = WORD_RELEASE_TICK_LSB + BMCD_TICK_W;
+localparam integer WORD_W = WORD_RELEASE_FRAME_LSB + BMCD_FRAME_W;
+
 // Control context record, LSB first
 localparam integer CONTROL_DESC_LSB = 0;
 localparam integer CONTROL_RATE_LSB = CONTROL_DESC_LSB + BMCD_DESC_W;

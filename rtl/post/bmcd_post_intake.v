@@ -16,12 +16,14 @@ module bmcd_post_intake #(
     input  wire [  4:0] lane0_slot,
     output wire [134:0] lane0_data,
     output wire [ 31:0] lane0_pending,
+    output wire [ 51:0] lane0_times,
     input  wire         lane0_clear,
     input  wire [  4:0] lane0_clear_slot,
     input  wire         lane1_read,
     input  wire [  4:0] lane1_slot,
     output wire [134:0] lane1_data,
     output wire [ 31:0] lane1_pending,
+    output wire [ 51:0] lane1_times,
     input  wire         lane1_clear,
     input  wire [  4:0] lane1_clear_slot,
     output wire         lane0_erase,
@@ -36,6 +38,8 @@ module bmcd_post_intake #(
   localparam integer LATENCY = BMCD_TERM_LATENCY;
   localparam integer TIME_W = BMCD_TICK_W + 2;
   localparam integer STAGE_W = BMCD_DESC_W + BMCD_RATE_W + POST_UNIT_W + BMCD_FRAME_W + BMCD_TICK_W + BMCD_FRAME_W;
+  localparam integer OFFSET_W = BMCD_LEN_W + 4;
+  localparam integer TIME_PAIR_W = BMCD_FRAME_W + BMCD_TICK_W;
 
   // Ticks from the burst start back to its switch tick
   /* verilator lint_off UNUSEDSIGNAL */
@@ -206,6 +210,59 @@ module bmcd_post_intake #(
     end
   end
 
+  // Word boundary ahead of the burst and release after its last output
+  wire [BMCD_LEN_W-1:0] length_less = desc1_reg[BMCD_DESC_LEN_LSB+:BMCD_LEN_W] - 1'b1;
+  localparam integer RELEASE_BASE0 = 1 + POST_CHAIN_DELAY0;
+  localparam integer RELEASE_BASE1 = 2 + POST_CHAIN_DELAY1;
+  localparam integer RELEASE_BASE2 = 4 + POST_CHAIN_DELAY2;
+  localparam integer BOUNDARY0 = POST_PFB_DELAY - 1;
+  localparam integer BOUNDARY1 = POST_PFB_DELAY - 2;
+  localparam integer BOUNDARY2 = POST_PFB_DELAY - 4;
+  reg [OFFSET_W-1:0] release_offset;
+  reg signed [TIME_W-1:0] boundary_offset;
+
+  always @(*) begin
+    case (rate)
+      BMCD_RATE_4096: begin
+        release_offset  = {3'd0, length_less, 1'b0} + RELEASE_BASE0[OFFSET_W-1:0];
+        boundary_offset = BOUNDARY0[TIME_W-1:0];
+      end
+      BMCD_RATE_2048: begin
+        release_offset  = {2'd0, length_less, 2'b00} + RELEASE_BASE1[OFFSET_W-1:0];
+        boundary_offset = BOUNDARY1[TIME_W-1:0];
+      end
+      default: begin
+        release_offset  = {1'd0, length_less, 3'b000} + RELEASE_BASE2[OFFSET_W-1:0];
+        boundary_offset = BOUNDARY2[TIME_W-1:0];
+      end
+    endcase
+  end
+
+  wire [TIME_PAIR_W-1:0] boundary_time = wrap(frame, start_wide + boundary_offset, cfg_frame_ticks);
+  reg [OFFSET_W-1:0] release_offset1_reg;
+  reg [TIMES_W-1:0] times_pipe_reg[2:LATENCY];
+  reg [TIME_PAIR_W-1:0] boundary1_reg;
+
+  // Add the release offset one stage later
+  wire [BMCD_FRAME_W-1:0] frame_stage1 = stage_pipe_reg[1][BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W];
+  wire [BMCD_TICK_W-1:0] start_stage1 = stage_pipe_reg[1][BMCD_DESC_START_LSB+:BMCD_TICK_W];
+  wire signed [TIME_W-1:0] release_wide = $signed(
+      {2'b00, start_stage1}
+  ) + $signed(
+      {{(TIME_W - OFFSET_W) {1'b0}}, release_offset1_reg}
+  );
+  wire [TIME_PAIR_W-1:0] release_time = wrap(frame_stage1, release_wide, cfg_frame_ticks);
+  integer time_stage;
+
+  always @(posedge clk) begin
+    release_offset1_reg <= release_offset;
+    boundary1_reg <= boundary_time;
+    times_pipe_reg[2] <= {release_time, boundary1_reg};
+    for (time_stage = 3; time_stage <= LATENCY; time_stage = time_stage + 1) begin
+      times_pipe_reg[time_stage] <= times_pipe_reg[time_stage-1];
+    end
+  end
+
   // Store the record for the slot's lane
   wire write = valid_pipe_reg[LATENCY];
   wire [STAGE_W-1:0] staged = stage_pipe_reg[LATENCY];
@@ -225,6 +282,7 @@ module bmcd_post_intake #(
   assign lane0_erase  = write & erase_only & ~write_slot[5];
   assign lane1_erase  = write & erase_only & write_slot[5];
   assign erase_record = {staged[BMCD_DESC_W+:BMCD_RATE_W], stored_desc};
+  wire [TIMES_W-1:0] times_record = times_pipe_reg[LATENCY];
   wire [NEXT_W-1:0] record = {
     staged[STAGE_W-1:BMCD_DESC_W+BMCD_RATE_W],
     term_freq,
@@ -249,6 +307,21 @@ module bmcd_post_intake #(
 
   bmcd_ram_1r1w #(
       .DEPTH     (POST_LANE_SLOTS),
+      .WIDTH     (TIMES_W),
+      .OUTPUT_REG(1)
+  ) lane0_times_ram (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .read_enable  (lane0_read),
+      .read_address (lane0_slot),
+      .read_data    (lane0_times),
+      .write_enable (store & ~write_slot[5]),
+      .write_address(write_slot[4:0]),
+      .write_data   (times_record)
+  );
+
+  bmcd_ram_1r1w #(
+      .DEPTH     (POST_LANE_SLOTS),
       .WIDTH     (NEXT_W),
       .OUTPUT_REG(1)
   ) lane1_ram (
@@ -260,6 +333,21 @@ module bmcd_post_intake #(
       .write_enable (store & write_slot[5]),
       .write_address(write_slot[4:0]),
       .write_data   (record)
+  );
+
+  bmcd_ram_1r1w #(
+      .DEPTH     (POST_LANE_SLOTS),
+      .WIDTH     (TIMES_W),
+      .OUTPUT_REG(1)
+  ) lane1_times_ram (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .read_enable  (lane1_read),
+      .read_address (lane1_slot),
+      .read_data    (lane1_times),
+      .write_enable (store & write_slot[5]),
+      .write_address(write_slot[4:0]),
+      .write_data   (times_record)
   );
 
   // Track stores that land between a lane's read and its clear

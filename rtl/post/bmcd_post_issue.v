@@ -19,6 +19,7 @@ module bmcd_post_issue (
     output wire         next_read,
     output wire [  4:0] next_slot,
     input  wire [134:0] next_data,
+    input  wire [ 51:0] next_times,
     input  wire [ 31:0] next_pending,
     output wire         next_clear,
     output wire [  4:0] next_clear_slot,
@@ -28,7 +29,7 @@ module bmcd_post_issue (
     input  wire [ 15:0] phase_word,
     output wire [ 40:0] beat_info,
     output wire [ 15:0] beat_phase,
-    output wire         beat_restart,
+    output wire         beat_word,
     output wire [ 15:0] beat_freq,
     output wire         marker_push,
     output wire [ 69:0] marker_record
@@ -53,6 +54,23 @@ module bmcd_post_issue (
         not_before = unit >= limit_unit;
       end else begin
         not_before = ~difference[BMCD_FRAME_W-1];
+      end
+    end
+  endfunction
+
+  // Time order of (frame, tick) pairs
+  function tick_not_before;
+    input [BMCD_FRAME_W-1:0] frame;
+    input [BMCD_TICK_W-1:0] tick;
+    input [BMCD_FRAME_W-1:0] limit_frame;
+    input [BMCD_TICK_W-1:0] limit_tick;
+    reg [BMCD_FRAME_W-1:0] difference;
+    begin
+      difference = frame - limit_frame;
+      if (difference == {BMCD_FRAME_W{1'b0}}) begin
+        tick_not_before = tick >= limit_tick;
+      end else begin
+        tick_not_before = ~difference[BMCD_FRAME_W-1];
       end
     end
   endfunction
@@ -106,8 +124,11 @@ module bmcd_post_issue (
   reg prep_write_reg;
   reg [SLOT_W-1:0] prep_slot_reg;
   reg [BMCD_RATE_W-1:0] prep_rate_reg;
-  reg prep_restart_reg;
+  reg prep_word_take_reg;
+  reg [2:0] prep_word_tick_reg;
   reg [BMCD_FREQ_W-1:0] prep_freq_reg;
+  reg prep_close_reg;
+  reg [WORD_W-1:0] prep_word_reg;
   reg [15:0] prep_phase_reg;
   reg prep_marker_reg;
   reg prep_flush_reg;
@@ -119,7 +140,8 @@ module bmcd_post_issue (
   reg block_valid_reg;
   reg [SLOT_W-1:0] block_slot_reg;
   reg [BMCD_RATE_W-1:0] block_rate_reg;
-  reg block_restart_reg;
+  reg block_word_take_reg;
+  reg [2:0] block_word_tick_reg;
   reg [BMCD_FREQ_W-1:0] block_freq_reg;
   reg [15:0] block_phase_reg;
   reg block_marker_reg;
@@ -132,6 +154,7 @@ module bmcd_post_issue (
   reg [2:0] tick_reg;
 
   wire [CONTROL_W-1:0] control_data;
+  wire [WORD_W-1:0] word_data;
   wire fetch_start;
   wire [SLOT_W-1:0] fetch_slot;
   wire block_take;
@@ -266,6 +289,20 @@ module bmcd_post_issue (
       .read_data (control_data)
   );
 
+  bmcd_ram_sp #(
+      .DEPTH     (POST_LANE_SLOTS),
+      .WIDTH     (WORD_W),
+      .OUTPUT_REG(1)
+  ) word_ram (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (fetch_start | prep_write_reg),
+      .write     (prep_write_reg),
+      .address   (prep_write_reg ? prep_slot_reg : fetch_slot),
+      .write_data(prep_word_reg),
+      .read_data (word_data)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
       control_valid_reg <= {POST_LANE_SLOTS{1'b0}};
@@ -275,8 +312,12 @@ module bmcd_post_issue (
   end
 
   // Decide switch and marker for the block
+  // A pending descriptor waits while the current burst still owes its marker
+  // or the slot still owes a frequency word, so neither is ever overwritten.
   wire [CONTROL_W-1:0] control = control_valid2_reg ? control_data : {CONTROL_W{1'b0}};
-  wire switch_due = pending2_reg & not_before(
+  wire [WORD_W-1:0] word_context = control_valid2_reg ? word_data : {WORD_W{1'b0}};
+  wire word_pending = word_context[WORD_PENDING];
+  wire switch_due = pending2_reg & ~control[CONTROL_PENDING] & ~word_pending & not_before(
       frame_reg,
       index_reg,
       next_data[NEXT_SWITCH_FRAME_LSB+:BMCD_FRAME_W],
@@ -317,6 +358,49 @@ module bmcd_post_issue (
   wire marker_now = marker_pending & not_before(frame_reg, index_reg, marker_frame, marker_unit);
   wire marker_here = (marker_frame == frame_reg) & (marker_unit == index_reg);
 
+  // Frequency word of a pending switch
+  wire [BMCD_FRAME_W-1:0] word_frame = word_context[WORD_FRAME_LSB+:BMCD_FRAME_W];
+  wire [BMCD_TICK_W-1:0] word_tick = word_context[WORD_TICK_LSB+:BMCD_TICK_W];
+  wire word_due = word_pending & not_before(
+      frame_reg, index_reg, word_frame, word_tick[BMCD_TICK_W-1:3]
+  );
+  wire word_here = (word_frame == frame_reg) & (word_tick[BMCD_TICK_W-1:3] == index_reg);
+
+  // New word at the earlier of the boundary and the old burst's release
+  wire [BMCD_FRAME_W-1:0] boundary_frame = next_times[TIMES_BOUNDARY_FRAME_LSB+:BMCD_FRAME_W];
+  wire [BMCD_TICK_W-1:0] boundary_tick = next_times[TIMES_BOUNDARY_TICK_LSB+:BMCD_TICK_W];
+  wire [BMCD_FRAME_W-1:0] release_frame = word_context[WORD_RELEASE_FRAME_LSB+:BMCD_FRAME_W];
+  wire [BMCD_TICK_W-1:0] release_tick = word_context[WORD_RELEASE_TICK_LSB+:BMCD_TICK_W];
+  wire boundary_passed = ~not_before(
+      boundary_frame, boundary_tick[BMCD_TICK_W-1:3], frame_reg, index_reg
+  );
+  wire release_passed = ~not_before(
+      release_frame, release_tick[BMCD_TICK_W-1:3], frame_reg, index_reg
+  );
+  wire release_first = ~tick_not_before(release_frame, release_tick, boundary_frame, boundary_tick);
+  wire word_at_once = ~control_held | boundary_passed | release_passed;
+  wire [BMCD_FREQ_W-1:0] next_freq = next_data[NEXT_FREQ_LSB+:BMCD_FREQ_W];
+  wire rate_change = current_rate != control[CONTROL_RATE_LSB+:BMCD_RATE_W];
+  reg [WORD_W-1:0] word_update;
+
+  always @(*) begin
+    word_update = word_context;
+    if (flush2_reg) begin
+      word_update[WORD_PENDING] = 1'b0;
+      word_update[WORD_RELEASE_TICK_LSB+:BMCD_TICK_W] = {BMCD_TICK_W{1'b0}};
+      word_update[WORD_RELEASE_FRAME_LSB+:BMCD_FRAME_W] = {BMCD_FRAME_W{1'b0}};
+    end else if (switch_now) begin
+      word_update[WORD_PENDING] = ~word_at_once;
+      word_update[WORD_FREQ_LSB+:BMCD_FREQ_W] = next_freq;
+      word_update[WORD_TICK_LSB+:BMCD_TICK_W] = release_first ? release_tick : boundary_tick;
+      word_update[WORD_FRAME_LSB+:BMCD_FRAME_W] = release_first ? release_frame : boundary_frame;
+      word_update[WORD_RELEASE_TICK_LSB+:BMCD_TICK_W] = next_times[TIMES_RELEASE_TICK_LSB+:BMCD_TICK_W];
+      word_update[WORD_RELEASE_FRAME_LSB+:BMCD_FRAME_W] = next_times[TIMES_RELEASE_FRAME_LSB+:BMCD_FRAME_W];
+    end else if (word_due) begin
+      word_update[WORD_PENDING] = 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       prep_valid_reg <= 1'b0;
@@ -335,10 +419,19 @@ module bmcd_post_issue (
 
   always @(posedge clk) begin
     if (fetch2_reg) begin
-      prep_rate_reg <= current_rate;
-      prep_restart_reg <= switch_now;
-      prep_freq_reg <= next_data[NEXT_FREQ_LSB+:BMCD_FREQ_W];
+      prep_rate_reg  <= current_rate;
+      prep_word_reg  <= word_update;
+      prep_close_reg <= switch_now & rate_change;
       prep_flush_reg <= flush2_reg;
+      if (switch_now) begin
+        prep_word_take_reg <= word_at_once;
+        prep_word_tick_reg <= 3'd0;
+        prep_freq_reg <= next_freq;
+      end else begin
+        prep_word_take_reg <= word_due & ~flush2_reg;
+        prep_word_tick_reg <= word_here ? word_tick[2:0] : 3'd0;
+        prep_freq_reg <= word_context[WORD_FREQ_LSB+:BMCD_FREQ_W];
+      end
       if (flush2_reg) begin
         prep_marker_reg <= flush_current | flush_next;
         prep_marker_tick_reg <= 3'd0;
@@ -402,7 +495,7 @@ module bmcd_post_issue (
         open_reg <= open_reg & unit_enable;
       end else if (take_held) begin
         open_reg <= open_reg & held_enable_reg;
-      end else if (block_take & prep_flush_reg) begin
+      end else if (block_take & (prep_flush_reg | prep_close_reg)) begin
         open_reg[prep_slot_reg] <= 1'b0;
       end else if (emit_marker & ~block_flush_reg) begin
         open_reg[block_slot_reg] <= 1'b1;
@@ -414,14 +507,15 @@ module bmcd_post_issue (
     if (block_take) begin
       block_slot_reg          <= prep_slot_reg;
       block_rate_reg          <= prep_rate_reg;
-      block_restart_reg       <= prep_restart_reg;
+      block_word_take_reg     <= prep_word_take_reg;
+      block_word_tick_reg     <= prep_word_tick_reg;
       block_freq_reg          <= prep_freq_reg;
       block_phase_reg         <= prep_phase_reg;
       block_marker_reg        <= prep_marker_reg;
       block_flush_reg         <= prep_flush_reg;
       block_marker_tick_reg   <= prep_marker_tick_reg;
       block_marker_record_reg <= prep_marker_record_reg;
-      block_open_reg          <= open_reg[prep_slot_reg] & ~prep_flush_reg;
+      block_open_reg          <= open_reg[prep_slot_reg] & ~prep_flush_reg & ~prep_close_reg;
     end
   end
 
@@ -450,6 +544,7 @@ module bmcd_post_issue (
   reg [INFO_W-1:0] beat2_reg;
   reg [32:0] settings1_reg;
   reg [32:0] settings2_reg;
+  wire word_now = block_word_take_reg & (tick_reg >= block_word_tick_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -462,7 +557,7 @@ module bmcd_post_issue (
   end
 
   always @(posedge clk) begin
-    settings1_reg <= {block_restart_reg, block_freq_reg, block_phase_reg};
+    settings1_reg <= {word_now, block_freq_reg, block_phase_reg};
     settings2_reg <= settings1_reg;
   end
 
@@ -472,7 +567,7 @@ module bmcd_post_issue (
   assign beat_info = beat2_reg;
   assign beat_phase = settings2_reg[15:0];
   assign beat_freq = settings2_reg[31:16];
-  assign beat_restart = settings2_reg[32];
+  assign beat_word = settings2_reg[32];
   assign marker_push = emit_marker;
   assign marker_record = block_marker_record_reg;
 

@@ -25,6 +25,7 @@ module bmcd_post_lane #(
     output wire         next_read,
     output wire [  4:0] next_slot,
     input  wire [134:0] next_data,
+    input  wire [ 51:0] next_times,
     input  wire [ 31:0] next_pending,
     output wire         next_clear,
     output wire [  4:0] next_clear_slot,
@@ -50,7 +51,7 @@ module bmcd_post_lane #(
 
   wire [INFO_W-1:0] issue_info;
   wire [15:0] issue_phase;
-  wire issue_restart;
+  wire issue_word;
   wire [BMCD_FREQ_W-1:0] issue_freq;
   wire marker_push;
   wire [MARKER_W-1:0] marker_record;
@@ -83,6 +84,7 @@ module bmcd_post_lane #(
       .next_read      (next_read),
       .next_slot      (next_slot),
       .next_data      (next_data),
+      .next_times     (next_times),
       .next_pending   (next_pending),
       .next_clear     (next_clear),
       .next_clear_slot(next_clear_slot),
@@ -92,7 +94,7 @@ module bmcd_post_lane #(
       .phase_word     (phase_word),
       .beat_info      (issue_info),
       .beat_phase     (issue_phase),
-      .beat_restart   (issue_restart),
+      .beat_word      (issue_word),
       .beat_freq      (issue_freq),
       .marker_push    (marker_push),
       .marker_record  (marker_record)
@@ -100,15 +102,15 @@ module bmcd_post_lane #(
 
   // Rotator
   bmcd_post_rotator rotator (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .in_info      (issue_info),
-      .in_data      (ct_data),
-      .block_phase  (issue_phase),
-      .block_restart(issue_restart),
-      .block_freq   (issue_freq),
-      .out_info     (rotator_info),
-      .out_data     (rotator_data)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_info    (issue_info),
+      .in_data    (ct_data),
+      .block_phase(issue_phase),
+      .beat_word  (issue_word),
+      .block_freq (issue_freq),
+      .out_info   (rotator_info),
+      .out_data   (rotator_data)
   );
 
   // Halfbands

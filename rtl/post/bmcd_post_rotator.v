@@ -6,7 +6,7 @@ module bmcd_post_rotator (
     input  wire [40:0] in_info,
     input  wire [31:0] in_data,
     input  wire [15:0] block_phase,
-    input  wire        block_restart,
+    input  wire        beat_word,
     input  wire [15:0] block_freq,
     output wire [40:0] out_info,
     output wire [31:0] out_data
@@ -49,8 +49,9 @@ module bmcd_post_rotator (
   reg [POST_SAMPLE_W-1:0] out_data_reg;
 
   reg [15:0] phase_reg;
-  reg restart_reg;
   reg [BMCD_FREQ_W-1:0] freq_reg;
+  reg word1_reg;
+  reg word2_reg;
   reg valid1_reg;
   reg valid2_reg;
   reg [POST_LANE_SLOTS-1:0] context_valid_reg;
@@ -94,35 +95,35 @@ module bmcd_post_rotator (
     data2_reg  <= data1_reg;
     valid1_reg <= context_valid_reg[in_info[INFO_SLOT_LSB+:POST_LANE_SLOT_W]];
     valid2_reg <= valid1_reg;
+    word1_reg  <= beat_word;
+    word2_reg  <= word1_reg;
   end
 
   // Block settings, taken with the first beat
   // They move on in two steps, because the next block's first beat arrives
   // while the last beats of this one are still in the entry registers.
   reg [15:0] phase1_reg;
-  reg restart1_reg;
   reg [BMCD_FREQ_W-1:0] freq1_reg;
 
   always @(posedge data_clk) begin
     if (read_now) begin
-      phase1_reg   <= block_phase;
-      restart1_reg <= block_restart;
-      freq1_reg    <= block_freq;
+      phase1_reg <= block_phase;
+      freq1_reg  <= block_freq;
     end
     if (info1_reg[INFO_BEAT] & info1_reg[INFO_FIRST]) begin
-      phase_reg   <= phase1_reg;
-      restart_reg <= restart1_reg;
-      freq_reg    <= freq1_reg;
+      phase_reg <= phase1_reg;
+      freq_reg  <= freq1_reg;
     end
   end
 
-  // Advance the NCO
+  // Advance the NCO, phase continuous when a new word takes over
   wire beat2 = info2_reg[INFO_BEAT];
   wire first2 = info2_reg[INFO_FIRST];
   wire [NCO_W-1:0] stored_phase = valid2_reg ? context_data[NCO_W-1:0] : {NCO_W{1'b0}};
   wire [BMCD_FREQ_W-1:0] stored_freq = valid2_reg ? context_data[NCO_W+:BMCD_FREQ_W] : {BMCD_FREQ_W{1'b0}};
-  wire [     NCO_W-1:0] phase_now = first2 ? (restart_reg ? {NCO_W{1'b0}} : stored_phase) : nco_phase_reg;
-  wire [BMCD_FREQ_W-1:0] freq_now = first2 ? (restart_reg ? freq_reg : stored_freq) : nco_freq_reg;
+  wire [NCO_W-1:0] phase_now = first2 ? stored_phase : nco_phase_reg;
+  wire [BMCD_FREQ_W-1:0] freq_held = first2 ? stored_freq : nco_freq_reg;
+  wire [BMCD_FREQ_W-1:0] freq_now = word2_reg ? freq_reg : freq_held;
   wire [NCO_W-1:0] freq_wide = {{(NCO_W - BMCD_FREQ_W) {freq_now[BMCD_FREQ_W-1]}}, freq_now};
   reg [15:0] angle_reg;
 

@@ -9,6 +9,7 @@ module tb_post;
   localparam int FRAME_TICKS = 256;
   localparam int TERMINALS = 16;
   localparam int MAX_BURSTS = 64;
+  localparam int MIN_SPACING = 8 * 19;
 
   // Filter sizes and delays as the specification gives them
   localparam int N1 = BMCD_HB1_TAPS;
@@ -135,6 +136,18 @@ module tb_post;
   } beat_t;
 
   beat_t expected[64][$];
+
+  typedef struct {
+    int slot;
+    logic [25:0] tag;
+    logic [1:0] rate;
+    logic [67:0] desc;
+  } erase_t;
+
+  erase_t erase_expected[$];
+  int erase_sent = 0;
+  int sent_total = 0;
+  int erase_in_idle = 0;
   int compared_samples = 0;
   int compared_markers = 0;
   int compared_by_rate[3];
@@ -175,9 +188,10 @@ module tb_post;
   } burst_t;
 
   burst_t bursts[64][$];
-  int sent_count[64];
-  int switched_count[64];
+  int send_index[64];
+  int next_index[64];
   int switched_unit[64];
+  bit marked[64][$];
 
   function automatic logic [67:0] pack_desc(burst_t b, int slot);
     logic [67:0] d = '0;
@@ -193,19 +207,19 @@ module tb_post;
     return d;
   endfunction
 
-  // Plan bursts with the guard between rates
+  // Plan bursts at least a minimum time slot apart, with the guard between rates
   task automatic plan_slot(int slot, int unit_count);
     int cursor = 8 * $urandom_range(4, 12);
     int last_end = -1000;
     int last_rate = -1;
     int last_kind = 0;
-    int last_switch_unit = -100;
-    int last_marker = -1000;
+    int last_start = -1000;
     forever begin
       burst_t b;
       int tail;
       int symbol;
-      b.rate = $urandom_range(99) < 10 ? 3 : $urandom_range(2);
+      if (last_rate >= 0 && $urandom_range(99) < 60) b.rate = last_rate;
+      else b.rate = $urandom_range(99) < 10 ? 3 : $urandom_range(2);
       b.kind = $urandom_range(1, 3);
       b.length = $urandom_range(4, 40);
       b.terminal = $urandom_range(TERMINALS - 1);
@@ -223,9 +237,10 @@ module tb_post;
           while (b.start - last_end < guard) b.start += 8;
         end
       end
+      while (b.start < last_start + MIN_SPACING) b.start += 8;
       b.switch_tick = b.start - (b.lead * symbol + filter_delay(b.rate == 3 ? 2 : b.rate) - 12);
       b.marker_tick = b.start + (12 + filter_delay(b.rate == 3 ? 2 : b.rate) - b.lead * symbol);
-      while (b.switch_tick / 8 < last_switch_unit + 5 || b.switch_tick <= last_marker + 8 || b.switch_tick < 32) begin
+      while (b.switch_tick < 32) begin
         b.start += 8;
         b.switch_tick += 8;
         b.marker_tick += 8;
@@ -233,12 +248,12 @@ module tb_post;
       if (b.marker_tick / 8 + 8 >= unit_count) break;
       b.desc = pack_desc(b, slot);
       bursts[slot].push_back(b);
+      marked[slot].push_back(0);
       last_end = b.start + (b.length - 1) * symbol;
       last_rate = b.rate == 3 ? 2 : b.rate;
       last_kind = b.kind;
-      last_switch_unit = b.switch_tick / 8;
-      last_marker = b.marker_tick;
-      cursor = last_end + symbol * $urandom_range(1, 40);
+      last_start = b.start;
+      cursor = $urandom_range(1) ? last_end + symbol : last_end + symbol * $urandom_range(1, 40);
     end
   endtask
 
@@ -254,10 +269,27 @@ module tb_post;
   bit marker_pending[64];
   int marker_at[64];
   burst_t current[64];
+  int current_index[64];
+  bit have_current[64];
+  bit context_valid[64];
   bit open[64];
+  bit word_pending[64];
+  int word_value[64];
+  int word_time[64];
+  int release_time[64];
+  bit flush_flag[64];
   cplx_t hist1[64][$];
   cplx_t hist2[64][$];
   cplx_t hist3[64][$];
+
+  // Coverage of the switch rules
+  int switches_delayed = 0;
+  int switches_before_marker = 0;
+  int words_mid_block = 0;
+  int words_at_once = 0;
+  int rate_closes = 0;
+  int flush_markers = 0;
+  int erase_markers = 0;
 
   longint coef1[N1];
   longint coef2[N2];
@@ -304,6 +336,56 @@ module tb_post;
   bit unit_coef_error[8];
   logic [63:0] unit_enable[int];
 
+  function automatic int frequency_of(burst_t b);
+    return term_bad[b.terminal] ? 0 : int'($signed(term_table[b.terminal]));
+  endfunction
+
+  // Flush block after a re-lock, current descriptor first
+  function automatic void flush_block(int s);
+    beat_t m;
+    logic [67:0] d = '0;
+    int r = 0;
+    context_valid[s] = 1;
+    if (have_current[s]) begin
+      d = current[s].desc;
+      d[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
+      if (marker_pending[s]) begin
+        d[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
+        marked[s][current_index[s]] = 1;
+      end
+      r = rate_now[s];
+    end else if (next_index[s] >= 0) begin
+      burst_t b = bursts[s][next_index[s]];
+      d = b.desc;
+      d[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] |= term_bad[b.terminal];
+      d[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
+      d[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
+      marked[s][next_index[s]] = 1;
+      r = b.rate == 3 ? 2 : b.rate;
+      next_index[s] = -1;
+    end
+    if (have_current[s] || d[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK]) begin
+      m = '{
+          marker: 1,
+          tag: {d[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W], d[BMCD_DESC_START_LSB+:BMCD_TICK_W]},
+          rate: 2'(r),
+          on_time: 0,
+          data: 0,
+          saturated: 0,
+          coef_error: 0,
+          desc: d
+      };
+      expected[s].push_back(m);
+      flush_markers++;
+    end
+    flush_flag[s] = have_current[s] && next_index[s] >= 0;
+    have_current[s] = 0;
+    marker_pending[s] = 0;
+    word_pending[s] = 0;
+    release_time[s] = 0;
+    open[s] = 0;
+  endfunction
+
   task automatic model_unit(int unit);
     logic [63:0] enable = unit_enable[unit];
     for (int s = 0; s < 64; s++) open[s] &= enable[s];
@@ -311,25 +393,62 @@ module tb_post;
       bit marker_now;
       int marker_k;
       bit send;
+      bit take_word;
+      int word_k;
+      if (flush_flag[s]) begin
+        flush_block(s);
+        continue;
+      end
       if (!enable[s]) continue;
+      context_valid[s] = 1;
+      take_word = 0;
+      word_k = 0;
 
-      // Switch and marker
-      if (switched_count[s] < bursts[s].size() && sent_count[s] > switched_count[s] &&
-          unit >= bursts[s][switched_count[s]].switch_tick / 8) begin
-        burst_t b = bursts[s][switched_count[s]];
-        switched_count[s]++;
-        switched_unit[s] = unit;
-        current[s] = b;
-        rate_now[s] = b.rate == 3 ? 2 : b.rate;
-        nco_phase[s] = 0;
-        nco_freq[s] = term_bad[b.terminal] ? 0 : int'($signed(term_table[b.terminal]));
-        current[s].desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] |= term_bad[b.terminal];
-        marker_pending[s] = 1;
-        marker_at[s] = b.marker_tick;
+      // Switch once no marker and no word is owed
+      if (next_index[s] >= 0 && unit >= bursts[s][next_index[s]].switch_tick / 8) begin
+        burst_t b = bursts[s][next_index[s]];
+        int new_rate = b.rate == 3 ? 2 : b.rate;
+        int symbol = ticks_per_symbol(new_rate);
+        int boundary = b.start + 12 - symbol / 2;
+        if (marker_pending[s] || word_pending[s]) begin
+          switches_delayed++;
+          if (marker_pending[s]) switches_before_marker++;
+        end else begin
+          if (new_rate != rate_now[s]) begin
+            open[s] = 0;
+            rate_closes++;
+          end
+          if (!have_current[s] || boundary / 8 < unit || release_time[s] / 8 < unit) begin
+            take_word = 1;
+            words_at_once++;
+          end else begin
+            word_pending[s] = 1;
+            word_time[s] = release_time[s] < boundary ? release_time[s] : boundary;
+          end
+          word_value[s] = frequency_of(b);
+          release_time[s] = b.start + (b.length - 1) * symbol + symbol / 2 + 12 + filter_delay(new_rate);
+          next_index[s] = -1;
+          current_index[s] = send_index[s] - 1;
+          switched_unit[s] = unit;
+          current[s] = b;
+          have_current[s] = 1;
+          rate_now[s] = new_rate;
+          current[s].desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] |= term_bad[b.terminal];
+          marker_pending[s] = 1;
+          marker_at[s] = b.marker_tick;
+        end
+      end else if (word_pending[s] && unit >= word_time[s] / 8) begin
+        take_word = 1;
+        word_k = (word_time[s] / 8 == unit) ? word_time[s] % 8 : 0;
+        if (word_k != 0) words_mid_block++;
+        word_pending[s] = 0;
       end
       marker_now = marker_pending[s] && unit >= marker_at[s] / 8;
       marker_k   = (marker_at[s] / 8 == unit) ? marker_at[s] % 8 : 0;
-      if (marker_now) marker_pending[s] = 0;
+      if (marker_now) begin
+        marker_pending[s] = 0;
+        marked[s][current_index[s]] = 1;
+      end
       send = open[s];
 
       for (int k = 0; k < 8; k++) begin
@@ -354,7 +473,7 @@ module tb_post;
           send = 1;
         end
 
-        // Rotator
+        // Rotator, the new word from tick position word_k on
         x.i = longint'(sat16(rnd(longint'($signed(unit_bins[k][s][17:0])), 2)));
         x.q = longint'(sat16(rnd(longint'($signed(unit_bins[k][s][35:18])), 2)));
         angle = (slot_phase[s] + (nco_phase[s] >> 6)) & 16'hffff;
@@ -381,6 +500,7 @@ module tb_post;
         endcase
         y.i = sat16(rnd(x.i * c + x.q * sn, 15));
         y.q = sat16(rnd(x.q * c - x.i * sn, 15));
+        if (take_word && k >= word_k) nco_freq[s] = word_value[s];
         nco_phase[s] = (nco_phase[s] + nco_freq[s]) & ((1 << 22) - 1);
 
         // Halfbands and matched filter
@@ -417,6 +537,11 @@ module tb_post;
     end
   endtask
 
+  // Mark every slot that holds a descriptor for a flush
+  function automatic void relock();
+    for (int s = 0; s < 64; s++) flush_flag[s] = context_valid[s] || next_index[s] >= 0;
+  endfunction
+
   // Compare every output beat with the model
   for (genvar lane = 0; lane < 2; lane++) begin : g_monitor
     always @(posedge clk) begin
@@ -426,6 +551,23 @@ module tb_post;
         if (s / 32 != lane) begin
           $display("ERROR lane %0d carried slot %0d", lane, s);
           errors++;
+        end else if (m_marker[lane] && m_desc[lane][BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] &&
+                     !m_desc[lane][BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK]) begin
+          int found[$];
+          found = erase_expected.find_first_index(e) with (e.desc == m_desc[lane] && e.slot == s);
+          if (found.size() == 0) begin
+            $display("ERROR cycle %0d slot %0d: unexpected erase marker %h", cycle, s, m_desc[lane]);
+            errors++;
+          end else if (erase_expected[found[0]].tag != m_tag[lane] ||
+                       erase_expected[found[0]].rate != m_rate[lane] || m_data[lane] != 0 ||
+                       m_on_time[lane] || m_saturated[lane] || m_coef_error[lane]) begin
+            $display("ERROR cycle %0d slot %0d: erase marker with tag %h rate %0d", cycle, s,
+                     m_tag[lane], m_rate[lane]);
+            errors++;
+          end else begin
+            erase_expected.delete(found[0]);
+            erase_markers++;
+          end
         end else if (expected[s].size() == 0) begin
           $display("ERROR cycle %0d slot %0d: unexpected beat marker=%0d tag=%h", cycle, s,
                    m_marker[lane], m_tag[lane]);
@@ -469,11 +611,15 @@ module tb_post;
     int enable_percent;
     int seed;
     int pair_order[32];
+    int relock_unit;
+    int erase_pct;
     if (!$value$plusargs("units=%d", unit_total)) unit_total = 100;
+    if (!$value$plusargs("relock_unit=%d", relock_unit)) relock_unit = -1;
+    if (!$value$plusargs("erase_pct=%d", erase_pct)) erase_pct = 0;
     if (!$value$plusargs("enable_pct=%d", enable_percent)) enable_percent = 100;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    limit = longint'(unit_total + 4) * 320 + 1000;
+    limit = longint'(unit_total + 4) * 400 + 1000;
 
     for (int i = 0; i <= 512; i++)
     sine_table[i] = int'($floor(32767.0 * $sin(2.0 * 3.14159265358979323846 * i / 2048.0) + 0.5));
@@ -492,6 +638,14 @@ module tb_post;
       rate_now[s] = 0;
       marker_pending[s] = 0;
       open[s] = 0;
+      send_index[s] = 0;
+      next_index[s] = -1;
+      switched_unit[s] = -100;
+      have_current[s] = 0;
+      context_valid[s] = 0;
+      word_pending[s] = 0;
+      release_time[s] = 0;
+      flush_flag[s] = 0;
       current[s].desc = '0;
       current[s].start = 0;
     end
@@ -507,15 +661,19 @@ module tb_post;
     repeat (3) @(posedge clk);
 
     for (int unit = 0; unit < unit_total; unit++) begin
-      // Send descriptors due in this unit
+      // Send descriptors due in this unit, skipping bursts whose time has passed
       for (int s = 0; s < 64; s++) begin
-        automatic int j = sent_count[s];
-        if (j < bursts[s].size() && j <= switched_count[s] && unit <= bursts[s][j].switch_tick / 8 - 2 &&
-            (j == 0 || unit >= switched_unit[s] + 2)) begin
+        while (send_index[s] < bursts[s].size() && next_index[s] < 0 &&
+               unit > bursts[s][send_index[s]].switch_tick / 8 - 2) begin
+          marked[s][send_index[s]] = 1;
+          send_index[s]++;
+        end
+        if (send_index[s] < bursts[s].size() && next_index[s] < 0 && !flush_flag[s] &&
+            unit >= switched_unit[s] + 2 && (relock_unit < 0 || unit < relock_unit || unit > relock_unit + 2)) begin
+          automatic int j = send_index[s];
           if ($test$plusargs("verbose"))
             $display(
-                "INFO time %0t cycle %0d descriptor slot %0d burst %0d start %0d rate %0d switch unit %0d",
-                $time,
+                "INFO cycle %0d descriptor slot %0d burst %0d start %0d rate %0d switch unit %0d",
                 cycle,
                 s,
                 j,
@@ -525,9 +683,36 @@ module tb_post;
             );
           desc_valid <= 1;
           desc <= bursts[s][j].desc;
-          sent_count[s]++;
+          next_index[s] = j;
+          send_index[s]++;
+          sent_total++;
           @(posedge clk);
         end
+      end
+
+      // Erasure-only descriptors for random slots
+      if ($urandom_range(99) < erase_pct) begin
+        automatic int slot = $urandom_range(63);
+        automatic burst_t b;
+        automatic erase_t e;
+        b.kind = $urandom_range(3);
+        b.rate = $urandom_range(3);
+        b.length = $urandom_range(1, 256);
+        b.terminal = $urandom_range(TERMINALS - 1);
+        b.start = $urandom_range(FRAME_TICKS - 1) + FRAME_TICKS * $urandom_range(1);
+        e.desc = pack_desc(b, slot);
+        e.desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
+        e.desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_PLAN_ERROR] = 1'($urandom_range(1));
+        desc_valid <= 1;
+        desc <= e.desc;
+        e.desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] |= term_bad[b.terminal];
+        e.slot = slot;
+        e.tag = tag_of(b.start);
+        e.rate = 2'(b.rate == 3 ? 2 : b.rate);
+        erase_expected.push_back(e);
+        erase_sent++;
+        if (unit > 0 && !unit_enable[unit-1][slot]) erase_in_idle++;
+        @(posedge clk);
       end
       desc_valid <= 0;
 
@@ -564,6 +749,15 @@ module tb_post;
         while (int'(cycle) - start < 40 - 1) @(posedge clk);
       end
 
+      // Re-lock while the lanes are idle, so the flush runs at the next hand-over
+      if (unit == relock_unit) begin
+        frame_relock <= 1;
+        @(posedge clk);
+        frame_relock <= 0;
+        relock();
+        $display("INFO unit %0d: re-lock, %0d slots marked for a flush", unit, count_flush());
+      end
+
       // The model follows the same unit
       model_unit(unit);
       if (unit % 20 == 0)
@@ -598,8 +792,32 @@ module tb_post;
         errors++;
       end
     end
+    if (erase_expected.size() != 0) begin
+      $display("ERROR %0d erase markers never came", erase_expected.size());
+      errors++;
+    end
+
+    // Every burst sent gets its marker, and every burst planned is sent or skipped
+    for (int s = 0; s < 64; s++)
+    for (int j = 0; j < bursts[s].size(); j++)
+    if (!marked[s][j] && j < send_index[s]) begin
+      $display("ERROR slot %0d burst %0d (start %0d rate %0d) got no marker", s, j, bursts[s][j].start,
+               bursts[s][j].rate);
+      errors++;
+    end
     $display("MEASURE samples_compared %0d", compared_samples);
     $display("MEASURE markers_compared %0d", compared_markers);
+    $display("MEASURE bursts_sent %0d", sent_total);
+    $display("MEASURE switches_delayed %0d before_previous_marker %0d", switches_delayed,
+             switches_before_marker);
+    $display("MEASURE words_at_switch %0d words_mid_block %0d rate_closes %0d", words_at_once,
+             words_mid_block, rate_closes);
+    $display("MEASURE relock_flush_markers %0d", flush_markers);
+    $display("MEASURE erase_markers %0d of %0d, %0d in idle slots", erase_markers, erase_sent,
+             erase_in_idle);
+    if (relock_unit >= 0 && flush_markers == 0) $fatal(1, "the re-lock flushed no burst");
+    if (erase_pct > 0 && (erase_markers == 0 || (enable_percent < 100 && erase_in_idle == 0)))
+      $fatal(1, "too few erase markers were checked");
     for (int r = 0; r < 3; r++)
     $display("MEASURE samples_compared_rate%0d %0d", r, compared_by_rate[r]);
     if (compared_samples < 1000 || compared_markers < 10 || compared_by_rate[0] == 0 || compared_by_rate[1] == 0 ||
@@ -609,6 +827,12 @@ module tb_post;
     $display("TEST PASSED");
     $finish;
   end
+
+  function automatic int count_flush();
+    int total = 0;
+    for (int s = 0; s < 64; s++) total += flush_flag[s];
+    return total;
+  endfunction
 
   function automatic int count_bursts();
     int total = 0;
