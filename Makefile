@@ -6,8 +6,8 @@ BUILD_DIR ?= $(ROOT)/build
 export BUILD_DIR
 PYTHON ?= python3
 
-# Units in the shipped file lists that have no top level yet
-LINT_TOPS ?= bmcd_top bmcd_tmon bmcd_rpt
+# Top levels linted, elaborated and synthesized
+LINT_TOPS ?= bmcd_top
 
 # Testbenches run by make test, as folders under dv/
 TEST_BENCHES ?= unit/common model/check unit/in unit/pfb unit/fft unit/frontend unit/post unit/post/lead4 smoke/in smoke/pfb smoke/fft smoke/post smoke/vv smoke/soft smoke/pre smoke/plan smoke/csr smoke/tmon smoke/rpt unit/tmon smoke/top top_stim model/slot/check

@@ -44,8 +44,12 @@ Address map
      - ``bmcd_in`` registers
    * - 0x0200 to 0x02FF
      - Slot enables
-   * - 0x0300 to 0x0FFF
-     - Reserved for the other units, PSLVERR
+   * - 0x0300 to 0x03FF
+     - Demodulator and ``bmcd_soft`` registers
+   * - 0x0400 to 0x04FF
+     - ``bmcd_tmon`` and ``bmcd_rpt`` registers
+   * - 0x0500 to 0x0FFF
+     - Reserved, PSLVERR
    * - 0x1000 to 0x10FF
      - Slot phase table, 64 words
    * - 0x2000 to 0x27FF
@@ -209,8 +213,14 @@ Block registers
    * - 9
      - ``SWEEP_DONE``
      - The reset sweep finished
+   * - 16
+     - ``REPORT_DROPPED``
+     - ``bmcd_rpt`` dropped a report record because its queue was full
+   * - 17
+     - ``RECORD_DROPPED``
+     - ``bmcd_soft`` dropped a soft-burst record because its queue was full
 
-Bits 31:16 are kept for the other units and read 0. A cause set by hardware in the same cycle as your write of 1 to it stays set.
+Bits 15:10 and 31:18 of ``INT_STATUS`` and ``INT_ENABLE`` read 0 and ignore writes. A cause set by hardware in the same cycle as your write of 1 to it stays set.
 
 Event counters
 --------------
@@ -324,6 +334,165 @@ bmcd_in registers
 
 The three counters are kept in ``bmcd_in``. A write to one of them sends a one-cycle clear pulse, and the clear-versus-event rule of the event counters applies.
 
+Demodulator and soft output registers
+-------------------------------------
+
+These registers drive the demodulator (``bmcd_vv`` in build S, ``bmcd_pre`` in build A) and ``bmcd_soft``. Their meaning is given in the demodulator and soft-output descriptions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x300
+     - ``DEMOD_CFG``
+     - RW
+     - 0x00000010
+     - ``HALF_WINDOW`` (``L``) in 4:0. Values above 16 act as 16
+   * - 0x304
+     - ``SOFT_LLR_SCALE``
+     - RW
+     - 0x00000400
+     - ``SCALE`` in 11:0, 4096 would be unity
+   * - 0x308
+     - ``SOFT_ESN0_THRESHOLD``
+     - RW
+     - 0
+     - Es/N0 code in 7:0 below which a burst gets cause no signal. 0 turns the test off
+   * - 0x30C
+     - ``SOFT_SAT_THRESHOLD``
+     - RW
+     - 0x00000100
+     - Marked symbols in 8:0 above which a burst gets cause saturation. 256 turns the test off
+   * - 0x340
+     - ``DEMOD_BURSTS``
+     - RO, clear on write
+     - 0
+     - Data bursts started
+   * - 0x344
+     - ``DEMOD_ERASED``
+     - RO, clear on write
+     - 0
+     - Erase beats sent to ``bmcd_soft``
+   * - 0x348
+     - ``DEMOD_MISSED``
+     - RO, clear on write
+     - 0
+     - Pending data bursts replaced before their first symbol
+   * - 0x34C
+     - ``SOFT_RECORDS``
+     - RO, clear on write
+     - 0
+     - Records queued
+   * - 0x350
+     - ``SOFT_OVERFLOW``
+     - RO, clear on write
+     - 0
+     - Records queued with cause overflow
+   * - 0x354
+     - ``SOFT_NO_SIGNAL``
+     - RO, clear on write
+     - 0
+     - Records queued with cause no signal
+   * - 0x358
+     - ``SOFT_SATURATION``
+     - RO, clear on write
+     - 0
+     - Records queued with cause saturation
+   * - 0x35C
+     - ``SOFT_PLAN_ERROR``
+     - RO, clear on write
+     - 0
+     - Records queued with cause plan error
+   * - 0x360
+     - ``SOFT_RELOCK``
+     - RO, clear on write
+     - 0
+     - Records queued with cause relock
+   * - 0x364
+     - ``SOFT_DROPPED``
+     - RO, clear on write
+     - 0
+     - Records dropped because the record queue was full
+
+The reset of ``HALF_WINDOW`` is the longest lag, which the enable margins of the plan already allow for. Change it only while no burst is open. The reset thresholds turn both erasure tests off, so set ``SOFT_ESN0_THRESHOLD`` above the noise floor given in the demodulator description before you rely on the no-signal cause.
+
+Monitor and report registers
+----------------------------
+
+These registers drive ``bmcd_tmon`` and ``bmcd_rpt``, whose measurement and report rules are given in the monitor description.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x400
+     - ``TMON_SIGNAL_LEVEL``
+     - RW
+     - 0x00000040
+     - Least level per measured symbol in 15:0 (``cfg_signal_level``)
+   * - 0x404
+     - ``TMON_UW_THRESHOLD``
+     - RW
+     - 0x00000006
+     - Least unique-word peak in 5:0 (``cfg_uw_threshold``)
+   * - 0x408
+     - ``RPT_PERIOD_FRAMES``
+     - RW
+     - 0x00000004
+     - Frames per correction period in 7:0. 0 acts as 1 and values above 128 as 128
+   * - 0x440
+     - ``TMON_MEASURED``
+     - RO, clear on write
+     - 0
+     - Measurement beats with cause 0 that are not flagged outside the window
+   * - 0x444
+     - ``TMON_NO_MONITOR``
+     - RO, clear on write
+     - 0
+     - Markers that found no free monitor context
+   * - 0x448
+     - ``TMON_NO_SIGNAL``
+     - RO, clear on write
+     - 0
+     - Measurement beats with cause no signal
+   * - 0x44C
+     - ``TMON_OUTSIDE``
+     - RO, clear on write
+     - 0
+     - Acquisition bursts flagged outside the window
+   * - 0x450
+     - ``TMON_LOST``
+     - RO, clear on write
+     - 0
+     - Missed markers lost because the miss queue was full
+   * - 0x454
+     - ``RPT_DROPPED``
+     - RO, clear on write
+     - 0
+     - Report records dropped because the report queue was full
+   * - 0x458
+     - ``RPT_LATE``
+     - RO, clear on write
+     - 0
+     - Synchronization measurements that found no open or undrained period
+   * - 0x45C
+     - ``RPT_LOST``
+     - RO, clear on write
+     - 0
+     - Measurements lost because the report input queue was full
+
+``RPT_PERIOD_FRAMES`` is sampled when a period opens, so a write takes effect from the next period. Keep a period at least 16,448 cycles long, as the monitor description requires.
+
+The counters of the two sections above are kept in the units, like those of ``bmcd_in``. A write to one of them sends a one-cycle clear pulse in the cycle after the access, and the clear-versus-event rule of the event counters applies to that pulse.
+
 Slot enables
 ------------
 
@@ -405,6 +574,8 @@ Each memory has one port, and requests that meet on it are served in the fixed o
    * - Slot phase table
      - ``phase_req`` and a write never meet, because the table has a read port and a write port. An APB read waits for a cycle without ``phase_req``
 
+The checker's grant is the one output of ``bmcd_csr`` that is not registered. ``check_grant`` is decided in the cycle of ``check_req`` from plan's registered ``check_req``, ``shadow_bank``, ``issue_req`` and ``issue_bank`` and from the APB state, through a few gates, and plan advances its walk on it in the same cycle. Issue reads have no handshake and win in the cycle they are made, so a registered grant would be promised a cycle before the issue read it yields to is known. The checker would then have to hold every request for two cycles, which halves its read rate, or plan would have to announce its issue reads one cycle ahead. The path is kept as it is and must be timed from the plan registers through ``bmcd_csr`` back to the plan registers.
+
 A read returns the word as written by the last write served before it. So a unit read in the cycle between the two halves of a coefficient write returns the old row, and a read in any later cycle returns the new one. The scrubber writes a corrected word back only if no other write reached that memory between its read and its write-back. Otherwise it drops the write-back and repairs the word on its next pass.
 
 Reset sweep and scrubber
@@ -432,5 +603,28 @@ Reset
      - Zero until the coefficient sweep ends
    * - ``term_freq``, ``term_error``, ``phase_word``
      - Zero until the sweep of each table ends
-   * - ``cfg_*`` to ``bmcd_in``
+   * - ``cfg_*`` to ``bmcd_in``, the demodulator, ``bmcd_soft``, ``bmcd_tmon`` and ``bmcd_rpt``
      - The reset values of the registers. The clear and restart pulses are low
+
+Verification
+------------
+
+The smoke bench in ``dv/smoke/csr`` drives ``bmcd_csr`` alone, with the unit ports driven by the bench, and the APB checker ``bmcd_csr_checker`` bound to it. Run it with ``scripts/run_tests.sh smoke/csr``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - What it checks
+   * - Reset and sweep
+     - Outputs and unit settings during reset, a plan read in the first cycle after reset waiting for the sweep (2,051 wait states), reset values of the block, ``bmcd_in`` and unit registers
+   * - Refusals
+     - Every refusal in the table above, and reads and writes of the holes between the unit registers
+   * - Tables
+     - Plan shadow bank through APB and the issue port, all 32 coefficient rows, a corrected and an uncorrectable coefficient codeword, the terminal and slot phase tables
+   * - Unit registers
+     - Writable bits of every setting and the port it drives, every unit counter read through, and exactly one clear pulse on the right port in the cycle after each clearing write
+   * - Interrupts and counters
+     - ``REPORT_DROPPED`` and ``RECORD_DROPPED`` with their enables and ``irq``, bits 15:10 not writable, a cause and a counter that see their event in the cycle of the clearing write
+   * - Slot enables
+     - Force on and force off merged with ``plan_slot_enable``

@@ -17,6 +17,7 @@ module bmcd_csr_checker #(
 );
 
   int wait_reg;
+  bit in_reset_reg = 1'b0;
 
   // Count wait states of the current transfer
   always_ff @(posedge clk) begin
@@ -64,7 +65,11 @@ module bmcd_csr_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) wait_reg < WAIT_LIMIT)
   else $error("transfer waited %0d cycles", wait_reg);
 
-  assert property (@(posedge clk) !rst_n |-> !PREADY)
+  // Track the cycles already spent in reset
+  always @(posedge clk) in_reset_reg <= !rst_n;
+
+  // PREADY has a synchronous reset, so it is checked from the second reset cycle on
+  assert property (@(posedge clk) (!rst_n && in_reset_reg) |-> !PREADY)
   else $error("PREADY during reset");
 
 endmodule

@@ -76,7 +76,52 @@ module bmcd_csr #(
     input  wire         event_commit_done,
     input  wire         event_commit_rejected,
     input  wire         event_descriptor,
-    input  wire         event_erasure
+    input  wire         event_erasure,
+    output reg  [  4:0] cfg_half_window,
+    output reg  [ 11:0] cfg_llr_scale,
+    output reg  [  7:0] cfg_esn0_threshold,
+    output reg  [  8:0] cfg_soft_sat_threshold,
+    output wire         stat_clear_demod_bursts,
+    output wire         stat_clear_demod_erased,
+    output wire         stat_clear_demod_missed,
+    output wire         stat_clear_soft_records,
+    output wire         stat_clear_soft_overflow,
+    output wire         stat_clear_soft_no_signal,
+    output wire         stat_clear_soft_saturation,
+    output wire         stat_clear_soft_plan_error,
+    output wire         stat_clear_soft_relock,
+    output wire         stat_clear_soft_dropped,
+    input  wire [ 31:0] stat_demod_bursts,
+    input  wire [ 31:0] stat_demod_erased,
+    input  wire [ 31:0] stat_demod_missed,
+    input  wire [ 31:0] stat_soft_records,
+    input  wire [ 31:0] stat_soft_overflow,
+    input  wire [ 31:0] stat_soft_no_signal,
+    input  wire [ 31:0] stat_soft_saturation,
+    input  wire [ 31:0] stat_soft_plan_error,
+    input  wire [ 31:0] stat_soft_relock,
+    input  wire [ 31:0] stat_soft_dropped,
+    input  wire         stat_soft_drop_event,
+    output reg  [ 15:0] cfg_signal_level,
+    output reg  [  5:0] cfg_uw_threshold,
+    output reg  [  7:0] cfg_period_frames,
+    output wire         stat_clear_tmon_measured,
+    output wire         stat_clear_tmon_no_monitor,
+    output wire         stat_clear_tmon_no_signal,
+    output wire         stat_clear_tmon_outside,
+    output wire         stat_clear_tmon_lost,
+    output wire         stat_clear_rpt_dropped,
+    output wire         stat_clear_rpt_late,
+    output wire         stat_clear_rpt_lost,
+    input  wire [ 31:0] stat_tmon_measured,
+    input  wire [ 31:0] stat_tmon_no_monitor,
+    input  wire [ 31:0] stat_tmon_no_signal,
+    input  wire [ 31:0] stat_tmon_outside,
+    input  wire [ 31:0] stat_tmon_lost,
+    input  wire [ 31:0] stat_rpt_dropped,
+    input  wire [ 31:0] stat_rpt_late,
+    input  wire [ 31:0] stat_rpt_lost,
+    input  wire         stat_rpt_drop_event
 );
 
   `include "bmcd_defs.vh"
@@ -85,7 +130,22 @@ module bmcd_csr #(
   localparam integer VERSION = 1;
   localparam [9:0] LTS_MINIMUM = BMCD_LTS_MIN[9:0];
   localparam integer COUNTERS = 13;
-  localparam integer INTERRUPTS = 10;
+  localparam integer INTERRUPTS = 18;
+  localparam [INTERRUPTS-1:0] INT_IMPLEMENTED = 18'h3_03FF;
+  localparam integer DEMOD_COUNTERS = 10;
+  localparam integer MONITOR_COUNTERS = 8;
+  localparam integer UNIT_COUNTERS = DEMOD_COUNTERS + MONITOR_COUNTERS;
+
+  // Register words
+  localparam [13:0] WORD_DEMOD_CFG = 14'h0C0;
+  localparam [13:0] WORD_LLR_SCALE = 14'h0C1;
+  localparam [13:0] WORD_ESN0_THRESHOLD = 14'h0C2;
+  localparam [13:0] WORD_SOFT_SAT_THRESHOLD = 14'h0C3;
+  localparam [13:0] WORD_DEMOD_COUNTERS = 14'h0D0;
+  localparam [13:0] WORD_SIGNAL_LEVEL = 14'h100;
+  localparam [13:0] WORD_UW_THRESHOLD = 14'h101;
+  localparam [13:0] WORD_PERIOD_FRAMES = 14'h102;
+  localparam [13:0] WORD_MONITOR_COUNTERS = 14'h110;
 
   // Memory targets
   localparam [2:0] TARGET_REG = 3'd0;
@@ -105,84 +165,87 @@ module bmcd_csr #(
   localparam integer INT_TERM_UNCORRECTABLE = 7;
   localparam integer INT_ECC_CORRECTED = 8;
   localparam integer INT_SWEEP_DONE = 9;
+  localparam integer INT_REPORT_DROPPED = 16;
+  localparam integer INT_RECORD_DROPPED = 17;
 
-  reg  [           2:0] target_reg;
-  reg                   access_reg;
-  reg                   write_reg;
-  reg  [          13:0] word_reg;
-  reg  [          31:0] wdata_reg;
-  reg                   mem_req_reg;
-  reg  [INTERRUPTS-1:0] int_status_reg;
-  reg  [INTERRUPTS-1:0] int_enable_reg;
-  reg  [           1:0] ecc_inject_reg;
-  reg  [          15:0] scrub_period_reg;
-  reg  [          15:0] scrub_count_reg;
-  reg  [           1:0] scrub_target_reg;
-  reg  [          63:0] force_on_reg;
-  reg  [          63:0] force_off_reg;
-  reg  [          31:0] counter_reg          [0:COUNTERS-1];
-  reg  [          11:0] plan_error_reg;
-  reg  [          11:0] term_error_reg;
-  reg                   sweep_seen_reg;
-  reg  [           5:0] phase_sweep_reg;
-  reg                   phase_sweep_busy_reg;
-  reg                   phase_apb_reg;
-  reg  [           2:0] issue_bank_pipe_reg;
-  reg  [           2:0] check_bank_pipe_reg;
+  reg  [              2:0] target_reg;
+  reg                      access_reg;
+  reg                      write_reg;
+  reg  [             13:0] word_reg;
+  reg  [             31:0] wdata_reg;
+  reg                      mem_req_reg;
+  reg  [   INTERRUPTS-1:0] int_status_reg;
+  reg  [   INTERRUPTS-1:0] int_enable_reg;
+  reg  [              1:0] ecc_inject_reg;
+  reg  [             15:0] scrub_period_reg;
+  reg  [             15:0] scrub_count_reg;
+  reg  [              1:0] scrub_target_reg;
+  reg  [             63:0] force_on_reg;
+  reg  [             63:0] force_off_reg;
+  reg  [             31:0] counter_reg          [0:COUNTERS-1];
+  reg  [             11:0] plan_error_reg;
+  reg  [             11:0] term_error_reg;
+  reg                      sweep_seen_reg;
+  reg  [              5:0] phase_sweep_reg;
+  reg                      phase_sweep_busy_reg;
+  reg                      phase_apb_reg;
+  reg  [              2:0] issue_bank_pipe_reg;
+  reg  [              2:0] check_bank_pipe_reg;
+  reg  [UNIT_COUNTERS-1:0] unit_clear_reg;
 
-  wire                  setup;
-  wire                  transfer_done;
-  wire [          13:0] word;
-  wire [          31:0] strobe_mask;
-  wire [          31:0] merged;
-  wire [           2:0] target;
-  wire                  reg_hit;
-  wire                  reg_read_only;
-  wire [          31:0] reg_value;
-  wire                  reg_refused;
-  wire                  mem_refused;
-  wire                  sweep_busy;
-  wire                  reg_write;
-  wire                  scrub_tick;
-  wire [           3:0] scrub_wrap;
-  wire [           1:0] bank_sweep;
-  wire                  coef_sweep;
-  wire                  term_sweep;
-  wire [           1:0] bank_done;
-  wire [          31:0] bank_rdata           [         0:1];
-  wire [           1:0] bank_double;
-  wire [           1:0] bank_single;
-  wire [           1:0] bank_read_double;
-  wire [          10:0] bank_error_address   [         0:1];
-  wire [          31:0] bank_unit_data       [         0:1];
-  wire [           1:0] bank_unit_double;
-  wire [          31:0] bank_aux_data        [         0:1];
-  wire [           1:0] bank_aux_double;
-  wire [           1:0] bank_aux_grant;
-  wire                  coef_done;
-  wire [          15:0] coef_rdata;
-  wire                  coef_double;
-  wire                  coef_single;
-  wire                  coef_read_double;
-  wire [           4:0] coef_error_row;
-  wire [           1:0] coef_error_codeword;
-  wire                  term_done;
-  wire [          15:0] term_rdata;
-  wire                  term_double;
-  wire                  term_single;
-  wire                  term_read_double;
-  wire [          11:0] term_error_address;
-  wire                  term_aux_grant;
-  wire [          15:0] term_aux_data;
-  wire                  term_aux_double;
-  wire [          15:0] phase_read_data;
-  wire                  phase_done;
-  wire                  mem_done;
-  wire [          31:0] mem_rdata;
-  wire                  mem_double;
-  wire [  COUNTERS-1:0] counter_clear;
-  wire [           1:0] counter_add          [0:COUNTERS-1];
-  wire [INTERRUPTS-1:0] int_set;
+  wire                     setup;
+  wire                     transfer_done;
+  wire [             13:0] word;
+  wire [             31:0] strobe_mask;
+  wire [             31:0] merged;
+  wire [              2:0] target;
+  wire                     reg_hit;
+  wire                     reg_read_only;
+  wire [             31:0] reg_value;
+  wire                     reg_refused;
+  wire                     mem_refused;
+  wire                     sweep_busy;
+  wire                     reg_write;
+  wire                     scrub_tick;
+  wire [              3:0] scrub_wrap;
+  wire [              1:0] bank_sweep;
+  wire                     coef_sweep;
+  wire                     term_sweep;
+  wire [              1:0] bank_done;
+  wire [             31:0] bank_rdata           [         0:1];
+  wire [              1:0] bank_double;
+  wire [              1:0] bank_single;
+  wire [              1:0] bank_read_double;
+  wire [             10:0] bank_error_address   [         0:1];
+  wire [             31:0] bank_unit_data       [         0:1];
+  wire [              1:0] bank_unit_double;
+  wire [             31:0] bank_aux_data        [         0:1];
+  wire [              1:0] bank_aux_double;
+  wire [              1:0] bank_aux_grant;
+  wire                     coef_done;
+  wire [             15:0] coef_rdata;
+  wire                     coef_double;
+  wire                     coef_single;
+  wire                     coef_read_double;
+  wire [              4:0] coef_error_row;
+  wire [              1:0] coef_error_codeword;
+  wire                     term_done;
+  wire [             15:0] term_rdata;
+  wire                     term_double;
+  wire                     term_single;
+  wire                     term_read_double;
+  wire [             11:0] term_error_address;
+  wire                     term_aux_grant;
+  wire [             15:0] term_aux_data;
+  wire                     term_aux_double;
+  wire [             15:0] phase_read_data;
+  wire                     phase_done;
+  wire                     mem_done;
+  wire [             31:0] mem_rdata;
+  wire                     mem_double;
+  wire [     COUNTERS-1:0] counter_clear;
+  wire [              1:0] counter_add          [0:COUNTERS-1];
+  wire [   INTERRUPTS-1:0] int_set;
   genvar index;
 
   // Address decode
@@ -251,6 +314,35 @@ module bmcd_csr #(
       .force_on(force_on_reg),
       .force_off(force_off_reg),
       .slot_enable(slot_enable),
+      .demod_cfg({27'd0, cfg_half_window}),
+      .llr_scale({20'd0, cfg_llr_scale}),
+      .esn0_threshold({24'd0, cfg_esn0_threshold}),
+      .soft_sat_threshold({23'd0, cfg_soft_sat_threshold}),
+      .demod_counters({
+        stat_soft_dropped,
+        stat_soft_relock,
+        stat_soft_plan_error,
+        stat_soft_saturation,
+        stat_soft_no_signal,
+        stat_soft_overflow,
+        stat_soft_records,
+        stat_demod_missed,
+        stat_demod_erased,
+        stat_demod_bursts
+      }),
+      .signal_level({16'd0, cfg_signal_level}),
+      .uw_threshold({26'd0, cfg_uw_threshold}),
+      .period_frames({24'd0, cfg_period_frames}),
+      .monitor_counters({
+        stat_rpt_lost,
+        stat_rpt_late,
+        stat_rpt_dropped,
+        stat_tmon_lost,
+        stat_tmon_outside,
+        stat_tmon_no_signal,
+        stat_tmon_no_monitor,
+        stat_tmon_measured
+      }),
       .hit(reg_hit),
       .read_only(reg_read_only),
       .value(reg_value)
@@ -515,6 +607,13 @@ module bmcd_csr #(
       stat_clear_in_saturated <= 1'b0;
       stat_clear_out_saturated <= 1'b0;
       stat_clear_beam_gaps <= 1'b0;
+      cfg_half_window <= 5'd16;
+      cfg_llr_scale <= 12'd1024;
+      cfg_esn0_threshold <= 8'd0;
+      cfg_soft_sat_threshold <= 9'd256;
+      cfg_signal_level <= 16'd64;
+      cfg_uw_threshold <= 6'd6;
+      cfg_period_frames <= 8'd4;
     end else begin
       commit_request <= reg_write & (word_reg == 14'h004) & wdata_reg[0];
       cfg_power_restart <= reg_write & (word_reg == 14'h043) & wdata_reg[8];
@@ -527,7 +626,7 @@ module bmcd_csr #(
             cfg_n_ts <= wdata_reg[5:0];
             cfg_l_ts <= wdata_reg[25:16];
           end
-          14'h009: int_enable_reg <= wdata_reg[INTERRUPTS-1:0];
+          14'h009: int_enable_reg <= wdata_reg[INTERRUPTS-1:0] & INT_IMPLEMENTED;
           14'h00A: ecc_inject_reg <= wdata_reg[1:0];
           14'h020: scrub_period_reg <= wdata_reg[15:0];
           14'h040: begin
@@ -541,6 +640,13 @@ module bmcd_csr #(
           14'h081: force_on_reg[63:32] <= wdata_reg;
           14'h082: force_off_reg[31:0] <= wdata_reg;
           14'h083: force_off_reg[63:32] <= wdata_reg;
+          WORD_DEMOD_CFG: cfg_half_window <= wdata_reg[4:0];
+          WORD_LLR_SCALE: cfg_llr_scale <= wdata_reg[11:0];
+          WORD_ESN0_THRESHOLD: cfg_esn0_threshold <= wdata_reg[7:0];
+          WORD_SOFT_SAT_THRESHOLD: cfg_soft_sat_threshold <= wdata_reg[8:0];
+          WORD_SIGNAL_LEVEL: cfg_signal_level <= wdata_reg[15:0];
+          WORD_UW_THRESHOLD: cfg_uw_threshold <= wdata_reg[5:0];
+          WORD_PERIOD_FRAMES: cfg_period_frames <= wdata_reg[7:0];
           default: begin
           end
         endcase
@@ -557,6 +663,43 @@ module bmcd_csr #(
     end
   end
 
+  // Clear pulses to the unit counters
+  generate
+    for (index = 0; index < UNIT_COUNTERS; index = index + 1) begin : g_unit_clear
+      localparam integer CLEAR_INDEX = (index < DEMOD_COUNTERS) ? index : index - DEMOD_COUNTERS;
+      localparam [13:0] CLEAR_BASE = (index < DEMOD_COUNTERS) ? WORD_DEMOD_COUNTERS :
+          WORD_MONITOR_COUNTERS;
+      localparam [13:0] CLEAR_WORD = CLEAR_BASE + CLEAR_INDEX[13:0];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          unit_clear_reg[index] <= 1'b0;
+        end else begin
+          unit_clear_reg[index] <= reg_write & (word_reg == CLEAR_WORD);
+        end
+      end
+    end
+  endgenerate
+
+  assign stat_clear_demod_bursts = unit_clear_reg[0];
+  assign stat_clear_demod_erased = unit_clear_reg[1];
+  assign stat_clear_demod_missed = unit_clear_reg[2];
+  assign stat_clear_soft_records = unit_clear_reg[3];
+  assign stat_clear_soft_overflow = unit_clear_reg[4];
+  assign stat_clear_soft_no_signal = unit_clear_reg[5];
+  assign stat_clear_soft_saturation = unit_clear_reg[6];
+  assign stat_clear_soft_plan_error = unit_clear_reg[7];
+  assign stat_clear_soft_relock = unit_clear_reg[8];
+  assign stat_clear_soft_dropped = unit_clear_reg[9];
+  assign stat_clear_tmon_measured = unit_clear_reg[10];
+  assign stat_clear_tmon_no_monitor = unit_clear_reg[11];
+  assign stat_clear_tmon_no_signal = unit_clear_reg[12];
+  assign stat_clear_tmon_outside = unit_clear_reg[13];
+  assign stat_clear_tmon_lost = unit_clear_reg[14];
+  assign stat_clear_rpt_dropped = unit_clear_reg[15];
+  assign stat_clear_rpt_late = unit_clear_reg[16];
+  assign stat_clear_rpt_lost = unit_clear_reg[17];
+
   // Interrupts, set wins over clear
   assign int_set[INT_COMMIT_DONE] = event_commit_done;
   assign int_set[INT_COMMIT_REJECTED] = event_commit_rejected;
@@ -568,6 +711,9 @@ module bmcd_csr #(
   assign int_set[INT_TERM_UNCORRECTABLE] = term_read_double;
   assign int_set[INT_ECC_CORRECTED] = |bank_single | coef_single | term_single;
   assign int_set[INT_SWEEP_DONE] = ~sweep_busy & ~sweep_seen_reg;
+  assign int_set[15:10] = 6'd0;
+  assign int_set[INT_REPORT_DROPPED] = stat_rpt_drop_event;
+  assign int_set[INT_RECORD_DROPPED] = stat_soft_drop_event;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -29,6 +29,15 @@ module bmcd_csr_regs_read (
     input  wire [ 63:0] force_on,
     input  wire [ 63:0] force_off,
     input  wire [ 63:0] slot_enable,
+    input  wire [ 31:0] demod_cfg,
+    input  wire [ 31:0] llr_scale,
+    input  wire [ 31:0] esn0_threshold,
+    input  wire [ 31:0] soft_sat_threshold,
+    input  wire [319:0] demod_counters,
+    input  wire [ 31:0] signal_level,
+    input  wire [ 31:0] uw_threshold,
+    input  wire [ 31:0] period_frames,
+    input  wire [255:0] monitor_counters,
     output reg          hit,
     output reg          read_only,
     output reg  [ 31:0] value
@@ -109,9 +118,20 @@ module bmcd_csr_regs_read (
         value = slot_enable[63:32];
         read_only = 1'b1;
       end
+      14'h0C0: value = demod_cfg;
+      14'h0C1: value = llr_scale;
+      14'h0C2: value = esn0_threshold;
+      14'h0C3: value = soft_sat_threshold;
+      14'h100: value = signal_level;
+      14'h101: value = uw_threshold;
+      14'h102: value = period_frames;
       default: begin
         if (word >= 14'h010 && word < 14'h01D) begin
           value = counters[(word-14'h010)*32+:32];
+        end else if (word >= 14'h0D0 && word < 14'h0DA) begin
+          value = demod_counters[(word-14'h0D0)*32+:32];
+        end else if (word >= 14'h110 && word < 14'h118) begin
+          value = monitor_counters[(word-14'h110)*32+:32];
         end else begin
           hit = 1'b0;
         end

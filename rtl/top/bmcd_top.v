@@ -37,255 +37,347 @@ module bmcd_top (
   localparam integer MARKER_LEAD_DATA = 8;
 `endif
 
-  // Settings that have no register yet
-  localparam [4:0] HALF_WINDOW = 5'd12;
-  localparam [11:0] LLR_SCALE = 12'd1024;
-  localparam [7:0] ESN0_THRESHOLD = 8'd0;
-  localparam [8:0] SOFT_SAT_THRESHOLD = 9'd256;
-
   // Time base
-  wire                   tick_last;
-  wire [ BMCD_TAG_W-1:0] tick_tag;
-  wire                   frame_relock;
-  wire [BMCD_TICK_W-1:0] frame_ticks;
+  wire                       tick_last;
+  wire [     BMCD_TAG_W-1:0] tick_tag;
+  wire                       frame_relock;
+  wire                       frame_start;
+  wire [   BMCD_FRAME_W-1:0] frame_number;
+  wire [    BMCD_TICK_W-1:0] frame_ticks;
 
   // Input conditioning
-  wire                   cfg_dc_enable;
-  wire [            4:0] cfg_dc_shift;
-  wire [           15:0] cfg_gain;
-  wire [            5:0] cfg_sat_threshold;
-  wire [            4:0] cfg_power_window;
-  wire                   cfg_power_restart;
-  wire                   stat_clear_in_saturated;
-  wire                   stat_clear_out_saturated;
-  wire                   stat_clear_beam_gaps;
-  wire [           31:0] stat_in_saturated;
-  wire [           31:0] stat_out_saturated;
-  wire [           31:0] stat_beam_gaps;
-  wire [           22:0] stat_power;
-  wire [           22:0] stat_peak;
-  wire                   stat_power_update;
-  wire                   in_valid;
-  wire [           23:0] in_data;
-  wire                   in_tick_last;
-  wire [ BMCD_TAG_W-1:0] in_tick_tag;
-  wire                   in_tick_saturated;
+  wire                       cfg_dc_enable;
+  wire [                4:0] cfg_dc_shift;
+  wire [               15:0] cfg_gain;
+  wire [                5:0] cfg_sat_threshold;
+  wire [                4:0] cfg_power_window;
+  wire                       cfg_power_restart;
+  wire                       stat_clear_in_saturated;
+  wire                       stat_clear_out_saturated;
+  wire                       stat_clear_beam_gaps;
+  wire [               31:0] stat_in_saturated;
+  wire [               31:0] stat_out_saturated;
+  wire [               31:0] stat_beam_gaps;
+  wire [               22:0] stat_power;
+  wire [               22:0] stat_peak;
+  wire                       stat_power_update;
+  wire                       in_valid;
+  wire [               23:0] in_data;
+  wire                       in_tick_last;
+  wire [     BMCD_TAG_W-1:0] in_tick_tag;
+  wire                       in_tick_saturated;
 
   // Polyphase bank and coefficients
-  wire                   coef_req;
-  wire [            4:0] coef_branch;
-  wire [          255:0] coef_row;
-  wire                   coef_error;
-  wire                   pfb_valid;
-  wire                   pfb_first;
-  wire [           35:0] pfb_data_a;
-  wire [           35:0] pfb_data_b;
-  wire [ BMCD_TAG_W-1:0] pfb_tag;
-  wire                   pfb_saturated;
-  wire                   pfb_coef_error;
+  wire                       coef_req;
+  wire [                4:0] coef_branch;
+  wire [              255:0] coef_row;
+  wire                       coef_error;
+  wire                       pfb_valid;
+  wire                       pfb_first;
+  wire [               35:0] pfb_data_a;
+  wire [               35:0] pfb_data_b;
+  wire [     BMCD_TAG_W-1:0] pfb_tag;
+  wire                       pfb_saturated;
+  wire                       pfb_coef_error;
 
   // FFT
-  wire                   fft_valid;
-  wire                   fft_first;
-  wire [            5:0] fft_bin_a;
-  wire [           35:0] fft_data_a;
-  wire [            5:0] fft_bin_b;
-  wire [           35:0] fft_data_b;
-  wire [ BMCD_TAG_W-1:0] fft_tag;
-  wire                   fft_saturated;
-  wire                   fft_coef_error;
+  wire                       fft_valid;
+  wire                       fft_first;
+  wire [                5:0] fft_bin_a;
+  wire [               35:0] fft_data_a;
+  wire [                5:0] fft_bin_b;
+  wire [               35:0] fft_data_b;
+  wire [     BMCD_TAG_W-1:0] fft_tag;
+  wire                       fft_saturated;
+  wire                       fft_coef_error;
 
   // Plan and its memories
-  wire                   desc_valid;
-  wire [BMCD_DESC_W-1:0] desc;
-  wire [           63:0] plan_slot_enable;
-  wire [           63:0] slot_enable;
-  wire [            5:0] cfg_n_ts;
-  wire [            9:0] cfg_l_ts;
-  wire                   commit_request;
-  wire                   shadow_bank;
-  wire                   issue_bank;
-  wire                   issue_req;
-  wire [           10:0] issue_address;
-  wire [           31:0] issue_data;
-  wire                   issue_error;
-  wire                   check_req;
-  wire [           10:0] check_address;
-  wire                   check_grant;
-  wire [           31:0] check_data;
-  wire                   check_error;
-  wire                   status_pending;
-  wire                   status_passed;
-  wire                   status_locked;
-  wire                   status_taken;
-  wire                   status_erasing;
-  wire                   status_time_locked;
-  wire                   status_missed;
-  wire [            7:0] status_frame;
-  wire [            4:0] status_ts;
-  wire [            5:0] status_n_ts;
-  wire [            9:0] status_l_ts;
-  wire [            4:0] status_reject_cause;
-  wire [           10:0] status_reject_entry;
-  wire                   event_missing;
-  wire                   event_early;
-  wire                   event_late;
-  wire                   event_commit_done;
-  wire                   event_commit_rejected;
-  wire                   event_descriptor;
-  wire                   event_erasure;
+  wire                       desc_valid;
+  wire [    BMCD_DESC_W-1:0] desc;
+  wire [               63:0] plan_slot_enable;
+  wire [               63:0] slot_enable;
+  wire [                5:0] cfg_n_ts;
+  wire [                9:0] cfg_l_ts;
+  wire                       commit_request;
+  wire                       shadow_bank;
+  wire                       issue_bank;
+  wire                       issue_req;
+  wire [               10:0] issue_address;
+  wire [               31:0] issue_data;
+  wire                       issue_error;
+  wire                       check_req;
+  wire [               10:0] check_address;
+  wire                       check_grant;
+  wire [               31:0] check_data;
+  wire                       check_error;
+  wire                       status_pending;
+  wire                       status_passed;
+  wire                       status_locked;
+  wire                       status_taken;
+  wire                       status_erasing;
+  wire                       status_time_locked;
+  wire                       status_missed;
+  wire [                7:0] status_frame;
+  wire [                4:0] status_ts;
+  wire [                5:0] status_n_ts;
+  wire [                9:0] status_l_ts;
+  wire [                4:0] status_reject_cause;
+  wire [               10:0] status_reject_entry;
+  wire                       event_missing;
+  wire                       event_early;
+  wire                       event_late;
+  wire                       event_commit_done;
+  wire                       event_commit_rejected;
+  wire                       event_descriptor;
+  wire                       event_erasure;
 
   // Post lookups
-  wire                   term_req;
-  wire [           11:0] term_index;
-  wire [           15:0] term_freq;
-  wire                   term_error;
-  wire                   phase_req;
-  wire [            5:0] phase_slot;
-  wire [           15:0] phase_word;
+  wire                       term_req;
+  wire [               11:0] term_index;
+  wire [               15:0] term_freq;
+  wire                       term_error;
+  wire                       phase_req;
+  wire [                5:0] phase_slot;
+  wire [               15:0] phase_word;
 
   // Post lanes
-  wire                   post0_valid;
-  wire                   post0_marker;
-  wire [            5:0] post0_slot;
-  wire [ BMCD_TAG_W-1:0] post0_tag;
-  wire [            1:0] post0_rate;
-  wire                   post0_on_time;
-  wire [           31:0] post0_data;
-  wire                   post0_saturated;
-  wire                   post0_coef_error;
-  wire [BMCD_DESC_W-1:0] post0_desc;
-  wire                   post1_valid;
-  wire                   post1_marker;
-  wire [            5:0] post1_slot;
-  wire [ BMCD_TAG_W-1:0] post1_tag;
-  wire [            1:0] post1_rate;
-  wire                   post1_on_time;
-  wire [           31:0] post1_data;
-  wire                   post1_saturated;
-  wire                   post1_coef_error;
-  wire [BMCD_DESC_W-1:0] post1_desc;
+  wire                       post0_valid;
+  wire                       post0_marker;
+  wire [                5:0] post0_slot;
+  wire [     BMCD_TAG_W-1:0] post0_tag;
+  wire [                1:0] post0_rate;
+  wire                       post0_on_time;
+  wire [               31:0] post0_data;
+  wire                       post0_saturated;
+  wire                       post0_coef_error;
+  wire [    BMCD_DESC_W-1:0] post0_desc;
+  wire                       post1_valid;
+  wire                       post1_marker;
+  wire [                5:0] post1_slot;
+  wire [     BMCD_TAG_W-1:0] post1_tag;
+  wire [                1:0] post1_rate;
+  wire                       post1_on_time;
+  wire [               31:0] post1_data;
+  wire                       post1_saturated;
+  wire                       post1_coef_error;
+  wire [    BMCD_DESC_W-1:0] post1_desc;
 
   // Demodulator lanes
-  wire                   demod0_valid;
-  wire [            1:0] demod0_kind;
-  wire [            5:0] demod0_slot;
-  wire [            1:0] demod0_modulation;
-  wire [           31:0] demod0_current;
-  wire [           31:0] demod0_previous;
-  wire [            2:0] demod0_decision;
-  wire                   demod0_last;
-  wire [BMCD_DESC_W-1:0] demod0_desc;
-  wire [            7:0] demod0_esn0;
-  wire [            8:0] demod0_marked;
-  wire                   demod0_coef_error;
-  wire                   demod1_valid;
-  wire [            1:0] demod1_kind;
-  wire [            5:0] demod1_slot;
-  wire [            1:0] demod1_modulation;
-  wire [           31:0] demod1_current;
-  wire [           31:0] demod1_previous;
-  wire [            2:0] demod1_decision;
-  wire                   demod1_last;
-  wire [BMCD_DESC_W-1:0] demod1_desc;
-  wire [            7:0] demod1_esn0;
-  wire [            8:0] demod1_marked;
-  wire                   demod1_coef_error;
+  wire                       demod0_valid;
+  wire [                1:0] demod0_kind;
+  wire [                5:0] demod0_slot;
+  wire [                1:0] demod0_modulation;
+  wire [               31:0] demod0_current;
+  wire [               31:0] demod0_previous;
+  wire [                2:0] demod0_decision;
+  wire                       demod0_last;
+  wire [    BMCD_DESC_W-1:0] demod0_desc;
+  wire [                7:0] demod0_esn0;
+  wire [                8:0] demod0_marked;
+  wire                       demod0_coef_error;
+  wire                       demod1_valid;
+  wire [                1:0] demod1_kind;
+  wire [                5:0] demod1_slot;
+  wire [                1:0] demod1_modulation;
+  wire [               31:0] demod1_current;
+  wire [               31:0] demod1_previous;
+  wire [                2:0] demod1_decision;
+  wire                       demod1_last;
+  wire [    BMCD_DESC_W-1:0] demod1_desc;
+  wire [                7:0] demod1_esn0;
+  wire [                8:0] demod1_marked;
+  wire                       demod1_coef_error;
 
-  // Counters without a register
+  // Demodulator and soft output settings and counters
+  wire [                4:0] cfg_half_window;
+  wire [               11:0] cfg_llr_scale;
+  wire [                7:0] cfg_esn0_threshold;
+  wire [                8:0] cfg_soft_sat_threshold;
+  wire                       stat_clear_demod_bursts;
+  wire                       stat_clear_demod_erased;
+  wire                       stat_clear_demod_missed;
+  wire                       stat_clear_soft_records;
+  wire                       stat_clear_soft_overflow;
+  wire                       stat_clear_soft_no_signal;
+  wire                       stat_clear_soft_saturation;
+  wire                       stat_clear_soft_plan_error;
+  wire                       stat_clear_soft_relock;
+  wire                       stat_clear_soft_dropped;
+  wire [               31:0] stat_demod_bursts;
+  wire [               31:0] stat_demod_erased;
+  wire [               31:0] stat_demod_missed;
+  wire [               31:0] stat_soft_records;
+  wire [               31:0] stat_soft_overflow;
+  wire [               31:0] stat_soft_no_signal;
+  wire [               31:0] stat_soft_saturation;
+  wire [               31:0] stat_soft_plan_error;
+  wire [               31:0] stat_soft_relock;
+  wire [               31:0] stat_soft_dropped;
+  wire                       stat_soft_drop_event;
+
+  // Monitor measurements
+  wire                       meas_valid;
+  wire [                1:0] meas_type;
+  wire [                2:0] meas_cause;
+  wire                       meas_outside;
+  wire [BMCD_TERMINAL_W-1:0] meas_terminal;
+  wire [   BMCD_FRAME_W-1:0] meas_frame;
+  wire [    BMCD_SLOT_W-1:0] meas_slot;
+  wire [      BMCD_TS_W-1:0] meas_time_slot;
+  wire [                4:0] meas_offset;
+  wire [               15:0] meas_fraction;
+  wire [               15:0] meas_frequency;
+
+  // Monitor and report settings and counters
+  wire [               15:0] cfg_signal_level;
+  wire [                5:0] cfg_uw_threshold;
+  wire [                7:0] cfg_period_frames;
+  wire                       stat_clear_tmon_measured;
+  wire                       stat_clear_tmon_no_monitor;
+  wire                       stat_clear_tmon_no_signal;
+  wire                       stat_clear_tmon_outside;
+  wire                       stat_clear_tmon_lost;
+  wire                       stat_clear_rpt_dropped;
+  wire                       stat_clear_rpt_late;
+  wire                       stat_clear_rpt_lost;
+  wire [               31:0] stat_tmon_measured;
+  wire [               31:0] stat_tmon_no_monitor;
+  wire [               31:0] stat_tmon_no_signal;
+  wire [               31:0] stat_tmon_outside;
+  wire [               31:0] stat_tmon_lost;
+  wire [               31:0] stat_rpt_dropped;
+  wire [               31:0] stat_rpt_late;
+  wire [               31:0] stat_rpt_lost;
+  wire                       stat_rpt_drop_event;
+
+  // The power window has no interrupt
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [           31:0] stat_demod_bursts;
-  wire [           31:0] stat_demod_erased;
-  wire [           31:0] stat_demod_missed;
-  wire [           31:0] stat_soft_records;
-  wire [           31:0] stat_soft_overflow;
-  wire [           31:0] stat_soft_no_signal;
-  wire [           31:0] stat_soft_saturation;
-  wire [           31:0] stat_soft_plan_error;
-  wire [           31:0] stat_soft_relock;
-  wire [           31:0] stat_soft_dropped;
-  wire                   stat_soft_drop_event;
-  wire                   unused_power_update = stat_power_update;
+  wire                       unused_power_update = stat_power_update;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Registers and memories
   bmcd_csr #(
       .BUILD_A(BUILD_A)
   ) csr (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .PSEL                    (s_apb_psel),
-      .PENABLE                 (s_apb_penable),
-      .PWRITE                  (s_apb_pwrite),
-      .PADDR                   (s_apb_paddr),
-      .PWDATA                  (s_apb_pwdata),
-      .PSTRB                   (s_apb_pstrb),
-      .PPROT                   (s_apb_pprot),
-      .PREADY                  (s_apb_pready),
-      .PRDATA                  (s_apb_prdata),
-      .PSLVERR                 (s_apb_pslverr),
-      .irq                     (irq),
-      .cfg_dc_enable           (cfg_dc_enable),
-      .cfg_dc_shift            (cfg_dc_shift),
-      .cfg_gain                (cfg_gain),
-      .cfg_sat_threshold       (cfg_sat_threshold),
-      .cfg_power_window        (cfg_power_window),
-      .cfg_power_restart       (cfg_power_restart),
-      .stat_clear_in_saturated (stat_clear_in_saturated),
-      .stat_clear_out_saturated(stat_clear_out_saturated),
-      .stat_clear_beam_gaps    (stat_clear_beam_gaps),
-      .stat_in_saturated       (stat_in_saturated),
-      .stat_out_saturated      (stat_out_saturated),
-      .stat_beam_gaps          (stat_beam_gaps),
-      .stat_power              (stat_power),
-      .stat_peak               (stat_peak),
-      .plan_slot_enable        (plan_slot_enable),
-      .slot_enable             (slot_enable),
-      .coef_req                (coef_req),
-      .coef_branch             (coef_branch),
-      .coef_row                (coef_row),
-      .coef_error              (coef_error),
-      .term_req                (term_req),
-      .term_index              (term_index),
-      .term_freq               (term_freq),
-      .term_error              (term_error),
-      .phase_req               (phase_req),
-      .phase_slot              (phase_slot),
-      .phase_word              (phase_word),
-      .cfg_n_ts                (cfg_n_ts),
-      .cfg_l_ts                (cfg_l_ts),
-      .commit_request          (commit_request),
-      .shadow_bank             (shadow_bank),
-      .issue_bank              (issue_bank),
-      .issue_req               (issue_req),
-      .issue_address           (issue_address),
-      .issue_data              (issue_data),
-      .issue_error             (issue_error),
-      .check_req               (check_req),
-      .check_address           (check_address),
-      .check_grant             (check_grant),
-      .check_data              (check_data),
-      .check_error             (check_error),
-      .status_pending          (status_pending),
-      .status_passed           (status_passed),
-      .status_locked           (status_locked),
-      .status_taken            (status_taken),
-      .status_erasing          (status_erasing),
-      .status_time_locked      (status_time_locked),
-      .status_missed           (status_missed),
-      .status_frame            (status_frame),
-      .status_ts               (status_ts),
-      .status_n_ts             (status_n_ts),
-      .status_l_ts             (status_l_ts),
-      .status_reject_cause     (status_reject_cause),
-      .status_reject_entry     (status_reject_entry),
-      .event_missing           (event_missing),
-      .event_early             (event_early),
-      .event_late              (event_late),
-      .event_commit_done       (event_commit_done),
-      .event_commit_rejected   (event_commit_rejected),
-      .event_descriptor        (event_descriptor),
-      .event_erasure           (event_erasure)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .PSEL                      (s_apb_psel),
+      .PENABLE                   (s_apb_penable),
+      .PWRITE                    (s_apb_pwrite),
+      .PADDR                     (s_apb_paddr),
+      .PWDATA                    (s_apb_pwdata),
+      .PSTRB                     (s_apb_pstrb),
+      .PPROT                     (s_apb_pprot),
+      .PREADY                    (s_apb_pready),
+      .PRDATA                    (s_apb_prdata),
+      .PSLVERR                   (s_apb_pslverr),
+      .irq                       (irq),
+      .cfg_dc_enable             (cfg_dc_enable),
+      .cfg_dc_shift              (cfg_dc_shift),
+      .cfg_gain                  (cfg_gain),
+      .cfg_sat_threshold         (cfg_sat_threshold),
+      .cfg_power_window          (cfg_power_window),
+      .cfg_power_restart         (cfg_power_restart),
+      .stat_clear_in_saturated   (stat_clear_in_saturated),
+      .stat_clear_out_saturated  (stat_clear_out_saturated),
+      .stat_clear_beam_gaps      (stat_clear_beam_gaps),
+      .stat_in_saturated         (stat_in_saturated),
+      .stat_out_saturated        (stat_out_saturated),
+      .stat_beam_gaps            (stat_beam_gaps),
+      .stat_power                (stat_power),
+      .stat_peak                 (stat_peak),
+      .plan_slot_enable          (plan_slot_enable),
+      .slot_enable               (slot_enable),
+      .coef_req                  (coef_req),
+      .coef_branch               (coef_branch),
+      .coef_row                  (coef_row),
+      .coef_error                (coef_error),
+      .term_req                  (term_req),
+      .term_index                (term_index),
+      .term_freq                 (term_freq),
+      .term_error                (term_error),
+      .phase_req                 (phase_req),
+      .phase_slot                (phase_slot),
+      .phase_word                (phase_word),
+      .cfg_n_ts                  (cfg_n_ts),
+      .cfg_l_ts                  (cfg_l_ts),
+      .commit_request            (commit_request),
+      .shadow_bank               (shadow_bank),
+      .issue_bank                (issue_bank),
+      .issue_req                 (issue_req),
+      .issue_address             (issue_address),
+      .issue_data                (issue_data),
+      .issue_error               (issue_error),
+      .check_req                 (check_req),
+      .check_address             (check_address),
+      .check_grant               (check_grant),
+      .check_data                (check_data),
+      .check_error               (check_error),
+      .status_pending            (status_pending),
+      .status_passed             (status_passed),
+      .status_locked             (status_locked),
+      .status_taken              (status_taken),
+      .status_erasing            (status_erasing),
+      .status_time_locked        (status_time_locked),
+      .status_missed             (status_missed),
+      .status_frame              (status_frame),
+      .status_ts                 (status_ts),
+      .status_n_ts               (status_n_ts),
+      .status_l_ts               (status_l_ts),
+      .status_reject_cause       (status_reject_cause),
+      .status_reject_entry       (status_reject_entry),
+      .event_missing             (event_missing),
+      .event_early               (event_early),
+      .event_late                (event_late),
+      .event_commit_done         (event_commit_done),
+      .event_commit_rejected     (event_commit_rejected),
+      .event_descriptor          (event_descriptor),
+      .event_erasure             (event_erasure),
+      .cfg_half_window           (cfg_half_window),
+      .cfg_llr_scale             (cfg_llr_scale),
+      .cfg_esn0_threshold        (cfg_esn0_threshold),
+      .cfg_soft_sat_threshold    (cfg_soft_sat_threshold),
+      .stat_clear_demod_bursts   (stat_clear_demod_bursts),
+      .stat_clear_demod_erased   (stat_clear_demod_erased),
+      .stat_clear_demod_missed   (stat_clear_demod_missed),
+      .stat_clear_soft_records   (stat_clear_soft_records),
+      .stat_clear_soft_overflow  (stat_clear_soft_overflow),
+      .stat_clear_soft_no_signal (stat_clear_soft_no_signal),
+      .stat_clear_soft_saturation(stat_clear_soft_saturation),
+      .stat_clear_soft_plan_error(stat_clear_soft_plan_error),
+      .stat_clear_soft_relock    (stat_clear_soft_relock),
+      .stat_clear_soft_dropped   (stat_clear_soft_dropped),
+      .stat_demod_bursts         (stat_demod_bursts),
+      .stat_demod_erased         (stat_demod_erased),
+      .stat_demod_missed         (stat_demod_missed),
+      .stat_soft_records         (stat_soft_records),
+      .stat_soft_overflow        (stat_soft_overflow),
+      .stat_soft_no_signal       (stat_soft_no_signal),
+      .stat_soft_saturation      (stat_soft_saturation),
+      .stat_soft_plan_error      (stat_soft_plan_error),
+      .stat_soft_relock          (stat_soft_relock),
+      .stat_soft_dropped         (stat_soft_dropped),
+      .stat_soft_drop_event      (stat_soft_drop_event),
+      .cfg_signal_level          (cfg_signal_level),
+      .cfg_uw_threshold          (cfg_uw_threshold),
+      .cfg_period_frames         (cfg_period_frames),
+      .stat_clear_tmon_measured  (stat_clear_tmon_measured),
+      .stat_clear_tmon_no_monitor(stat_clear_tmon_no_monitor),
+      .stat_clear_tmon_no_signal (stat_clear_tmon_no_signal),
+      .stat_clear_tmon_outside   (stat_clear_tmon_outside),
+      .stat_clear_tmon_lost      (stat_clear_tmon_lost),
+      .stat_clear_rpt_dropped    (stat_clear_rpt_dropped),
+      .stat_clear_rpt_late       (stat_clear_rpt_late),
+      .stat_clear_rpt_lost       (stat_clear_rpt_lost),
+      .stat_tmon_measured        (stat_tmon_measured),
+      .stat_tmon_no_monitor      (stat_tmon_no_monitor),
+      .stat_tmon_no_signal       (stat_tmon_no_signal),
+      .stat_tmon_outside         (stat_tmon_outside),
+      .stat_tmon_lost            (stat_tmon_lost),
+      .stat_rpt_dropped          (stat_rpt_dropped),
+      .stat_rpt_late             (stat_rpt_late),
+      .stat_rpt_lost             (stat_rpt_lost),
+      .stat_rpt_drop_event       (stat_rpt_drop_event)
   );
 
   // Time base, plan control and descriptors
@@ -300,6 +392,8 @@ module bmcd_top (
       .desc_valid           (desc_valid),
       .desc                 (desc),
       .frame_relock         (frame_relock),
+      .frame_start          (frame_start),
+      .frame_number         (frame_number),
       .frame_ticks          (frame_ticks),
       .plan_slot_enable     (plan_slot_enable),
       .cfg_n_ts             (cfg_n_ts),
@@ -490,10 +584,10 @@ module bmcd_top (
       .s1_saturated     (post1_saturated),
       .s1_coef_error    (post1_coef_error),
       .s1_desc          (post1_desc),
-      .cfg_half_window  (HALF_WINDOW),
-      .stat_clear_bursts(1'b0),
-      .stat_clear_erased(1'b0),
-      .stat_clear_missed(1'b0),
+      .cfg_half_window  (cfg_half_window),
+      .stat_clear_bursts(stat_clear_demod_bursts),
+      .stat_clear_erased(stat_clear_demod_erased),
+      .stat_clear_missed(stat_clear_demod_missed),
       .stat_bursts      (stat_demod_bursts),
       .stat_erased      (stat_demod_erased),
       .stat_missed      (stat_demod_missed),
@@ -553,16 +647,16 @@ module bmcd_top (
       .s1_esn0              (demod1_esn0),
       .s1_marked            (demod1_marked),
       .s1_coef_error        (demod1_coef_error),
-      .cfg_llr_scale        (LLR_SCALE),
-      .cfg_esn0_threshold   (ESN0_THRESHOLD),
-      .cfg_sat_threshold    (SOFT_SAT_THRESHOLD),
-      .stat_clear_records   (1'b0),
-      .stat_clear_overflow  (1'b0),
-      .stat_clear_no_signal (1'b0),
-      .stat_clear_saturation(1'b0),
-      .stat_clear_plan_error(1'b0),
-      .stat_clear_relock    (1'b0),
-      .stat_clear_dropped   (1'b0),
+      .cfg_llr_scale        (cfg_llr_scale),
+      .cfg_esn0_threshold   (cfg_esn0_threshold),
+      .cfg_sat_threshold    (cfg_soft_sat_threshold),
+      .stat_clear_records   (stat_clear_soft_records),
+      .stat_clear_overflow  (stat_clear_soft_overflow),
+      .stat_clear_no_signal (stat_clear_soft_no_signal),
+      .stat_clear_saturation(stat_clear_soft_saturation),
+      .stat_clear_plan_error(stat_clear_soft_plan_error),
+      .stat_clear_relock    (stat_clear_soft_relock),
+      .stat_clear_dropped   (stat_clear_soft_dropped),
       .stat_records         (stat_soft_records),
       .stat_overflow        (stat_soft_overflow),
       .stat_no_signal       (stat_soft_no_signal),
@@ -577,13 +671,88 @@ module bmcd_top (
       .m_soft_tlast         (m_soft_tlast)
   );
 
-  // Timing reports stay idle until the monitors are in place
-  assign m_report_tvalid = 1'b0;
-  assign m_report_tdata  = 64'd0;
-  assign m_report_tlast  = 1'b0;
+  // Timing monitors
+  bmcd_tmon #(
+      .DESC_W(BMCD_DESC_W)
+  ) tmon (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .s0_valid             (post0_valid),
+      .s0_marker            (post0_marker),
+      .s0_slot              (post0_slot),
+      .s0_tag               (post0_tag),
+      .s0_rate              (post0_rate),
+      .s0_on_time           (post0_on_time),
+      .s0_data              (post0_data),
+      .s0_saturated         (post0_saturated),
+      .s0_coef_error        (post0_coef_error),
+      .s0_desc              (post0_desc),
+      .s1_valid             (post1_valid),
+      .s1_marker            (post1_marker),
+      .s1_slot              (post1_slot),
+      .s1_tag               (post1_tag),
+      .s1_rate              (post1_rate),
+      .s1_on_time           (post1_on_time),
+      .s1_data              (post1_data),
+      .s1_saturated         (post1_saturated),
+      .s1_coef_error        (post1_coef_error),
+      .s1_desc              (post1_desc),
+      .frame_relock         (frame_relock),
+      .cfg_frame_ticks      (frame_ticks),
+      .cfg_signal_level     (cfg_signal_level),
+      .cfg_uw_threshold     (cfg_uw_threshold),
+      .m_meas_valid         (meas_valid),
+      .m_meas_type          (meas_type),
+      .m_meas_cause         (meas_cause),
+      .m_meas_outside       (meas_outside),
+      .m_meas_terminal      (meas_terminal),
+      .m_meas_frame         (meas_frame),
+      .m_meas_slot          (meas_slot),
+      .m_meas_time_slot     (meas_time_slot),
+      .m_meas_offset        (meas_offset),
+      .m_meas_fraction      (meas_fraction),
+      .m_meas_frequency     (meas_frequency),
+      .stat_clear_measured  (stat_clear_tmon_measured),
+      .stat_clear_no_monitor(stat_clear_tmon_no_monitor),
+      .stat_clear_no_signal (stat_clear_tmon_no_signal),
+      .stat_clear_outside   (stat_clear_tmon_outside),
+      .stat_clear_lost      (stat_clear_tmon_lost),
+      .stat_measured        (stat_tmon_measured),
+      .stat_no_monitor      (stat_tmon_no_monitor),
+      .stat_no_signal       (stat_tmon_no_signal),
+      .stat_outside         (stat_tmon_outside),
+      .stat_lost            (stat_tmon_lost)
+  );
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_report_ready = m_report_tready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Timing reports
+  bmcd_rpt rpt (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_meas_valid      (meas_valid),
+      .s_meas_type       (meas_type),
+      .s_meas_cause      (meas_cause),
+      .s_meas_outside    (meas_outside),
+      .s_meas_terminal   (meas_terminal),
+      .s_meas_frame      (meas_frame),
+      .s_meas_slot       (meas_slot),
+      .s_meas_time_slot  (meas_time_slot),
+      .s_meas_offset     (meas_offset),
+      .s_meas_fraction   (meas_fraction),
+      .s_meas_frequency  (meas_frequency),
+      .frame_start       (frame_start),
+      .frame_number      (frame_number),
+      .cfg_period_frames (cfg_period_frames),
+      .m_report_tvalid   (m_report_tvalid),
+      .m_report_tready   (m_report_tready),
+      .m_report_tdata    (m_report_tdata),
+      .m_report_tlast    (m_report_tlast),
+      .stat_clear_dropped(stat_clear_rpt_dropped),
+      .stat_clear_late   (stat_clear_rpt_late),
+      .stat_clear_lost   (stat_clear_rpt_lost),
+      .stat_dropped      (stat_rpt_dropped),
+      .stat_late         (stat_rpt_late),
+      .stat_lost         (stat_rpt_lost),
+      .stat_drop_event   (stat_rpt_drop_event)
+  );
 
 endmodule

@@ -6,4 +6,7 @@ dv/checkers/bmcd_post_checker.sv
 dv/checkers/bmcd_plan_checker.sv
 dv/checkers/bmcd_vv_checker.sv
 dv/checkers/bmcd_soft_checker.sv
+dv/checkers/bmcd_tmon_checker.sv
+dv/checkers/bmcd_rpt_checker.sv
+dv/checkers/bmcd_csr_checker.sv
 dv/smoke/top/tb_bmcd_top.sv

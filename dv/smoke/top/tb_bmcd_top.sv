@@ -14,9 +14,12 @@ module tb_bmcd_top;
   localparam real AMPLITUDE = 90.0;
   localparam real PI = 3.14159265358979323846;
   localparam longint WATCHDOG = 200000;
+  localparam int PERIOD_FRAMES = 2;
+  localparam int DRAIN_DELAY = 8192;
+  localparam int FRACTION_LIMIT = 655;
 
-  logic clk = 0;
-  logic rst_n = 0;
+  logic   clk = 0;
+  logic   rst_n = 0;
   longint cycle = 0;
 
   always #1 clk = ~clk;
@@ -24,7 +27,8 @@ module tb_bmcd_top;
 
   // Cycle watchdog
   always @(posedge clk)
-    if (cycle > WATCHDOG) $fatal(1, "watchdog: no finish after %0d cycles", WATCHDOG);
+    if (cycle > WATCHDOG)
+      $fatal(1, "watchdog: no finish after %0d cycles", WATCHDOG);
 
   // DUT ports
   logic s_beam_tvalid = 0;
@@ -35,6 +39,7 @@ module tb_bmcd_top;
   logic [63:0] m_soft_tdata;
   logic m_soft_tlast;
   logic m_report_tvalid;
+  logic m_report_tready = 1;
   logic [63:0] m_report_tdata;
   logic m_report_tlast;
   logic psel = 0, penable = 0, pwrite = 0;
@@ -57,7 +62,7 @@ module tb_bmcd_top;
       .m_soft_tdata   (m_soft_tdata),
       .m_soft_tlast   (m_soft_tlast),
       .m_report_tvalid(m_report_tvalid),
-      .m_report_tready(1'b1),
+      .m_report_tready(m_report_tready),
       .m_report_tdata (m_report_tdata),
       .m_report_tlast (m_report_tlast),
       .s_apb_psel     (psel),
@@ -75,6 +80,7 @@ module tb_bmcd_top;
 
   // One planned burst with its transmitted symbols
   class burst_t;
+    int kind;
     int slot;
     int ts;
     int rate;
@@ -84,7 +90,8 @@ module tb_bmcd_top;
     int period;
     int symbols[int];
 
-    function new(int slot, int ts, int rate, int length, int terminal);
+    function new(int slot, int ts, int rate, int length, int terminal, int kind = BMCD_TYPE_DATA);
+      this.kind = kind;
       this.slot = slot;
       this.ts = ts;
       this.rate = rate;
@@ -95,8 +102,7 @@ module tb_bmcd_top;
     endfunction
 
     function int entry();
-      return BMCD_TYPE_DATA | (rate << 2) | (BMCD_MOD_QPSK << 4) | ((length - 1) << 6) |
-          (terminal << 14);
+      return kind | (rate << 2) | (BMCD_MOD_QPSK << 4) | ((length - 1) << 6) | (terminal << 14);
     endfunction
 
     // Gray bits of the differential symbol k, bit 1 first
@@ -118,6 +124,8 @@ module tb_bmcd_top;
     b = new(20, 1, 1, 24, 103);
     plan.push_back(b);
     b = new(5, 1, 0, 28, 104);
+    plan.push_back(b);
+    b = new(12, 1, 0, 64, 200, BMCD_TYPE_SYNC);
     plan.push_back(b);
   end
 
@@ -161,10 +169,18 @@ module tb_bmcd_top;
     beta = 0.25;
     if (t > -1e-9 && t < 1e-9) return 1.0 - beta + 4.0 * beta / PI;
     if ((t * t - 1.0 / (16.0 * beta * beta)) ** 2 < 1e-12)
-      return beta / $sqrt(2.0) * ((1.0 + 2.0 / PI) * $sin(PI / (4.0 * beta)) +
-                                  (1.0 - 2.0 / PI) * $cos(PI / (4.0 * beta)));
-    return ($sin(PI * t * (1.0 - beta)) + 4.0 * beta * t * $cos(PI * t * (1.0 + beta))) /
-        (PI * t * (1.0 - (4.0 * beta * t) ** 2));
+      return beta / $sqrt(
+          2.0
+      ) * ((1.0 + 2.0 / PI) * $sin(
+          PI / (4.0 * beta)
+      ) + (1.0 - 2.0 / PI) * $cos(
+          PI / (4.0 * beta)
+      ));
+    return ($sin(
+        PI * t * (1.0 - beta)
+    ) + 4.0 * beta * t * $cos(
+        PI * t * (1.0 + beta)
+    )) / (PI * t * (1.0 - (4.0 * beta * t) ** 2));
   endfunction
 
   // Pulse at cycle offset d from the symbol's grid cycle, centred half a cycle early
@@ -173,21 +189,20 @@ module tb_bmcd_top;
     for (int rate = 0; rate < 2; rate++) begin
       period = 80 << rate;
       for (int d = -SPAN * period; d <= SPAN * period; d++)
-        pulse[rate][d] = rrc((real'(d) + 0.5) / period);
+      pulse[rate][d] = rrc((real'(d) + 0.5) / period);
     end
   endfunction
 
-  function void beam_sample(longint absolute, int frame, int m, output int adc_i,
-                            output int adc_q);
+  function void beam_sample(longint absolute, int frame, int m, output int adc_i, output int adc_q);
     real sum_i;
     real sum_q;
     real part_i;
     real part_q;
     real angle;
-    int first;
-    int last;
-    int d;
-    int c;
+    int  first;
+    int  last;
+    int  d;
+    int  c;
     sum_i = 0.0;
     sum_q = 0.0;
     foreach (plan[p]) begin
@@ -230,8 +245,8 @@ module tb_bmcd_top;
       if (beam_origin < 0) beam_origin = cycle;
       beam_sample(cycle - beam_origin, beam_frame, beam_index, adc_i, adc_q);
       s_beam_tvalid <= 1;
-      s_beam_tdata <= {6'd0, 10'(adc_q), 6'd0, 10'(adc_i)};
-      frame_strobe <= (beam_index == 0) && (beam_frame < FRAMES);
+      s_beam_tdata  <= {6'd0, 10'(adc_q), 6'd0, 10'(adc_i)};
+      frame_strobe  <= (beam_index == 0) && (beam_frame < FRAMES);
       if (beam_index == FRAME_CYCLES - 1) begin
         beam_index <= 0;
         beam_frame <= beam_frame + 1;
@@ -289,14 +304,15 @@ module tb_bmcd_top;
         current.llr = {};
       end else if (beat == 1) begin
         current.start = m_soft_tdata[17:0];
-        current.llrs = m_soft_tdata[27:18];
+        current.llrs  = m_soft_tdata[27:18];
       end else begin
         for (int i = 0; i < 8; i++) current.llr.push_back(m_soft_tdata[8*i+:8]);
       end
       if (m_soft_tlast) begin
-        $display("INFO cycle %0d record slot %0d frame %0d ts %0d length %0d cause %0d esn0 %0d llrs %0d",
-                 cycle, current.slot, current.frame, current.ts, current.length, current.cause,
-                 current.esn0, current.llrs);
+        $display(
+            "INFO cycle %0d record slot %0d frame %0d ts %0d length %0d cause %0d esn0 %0d llrs %0d",
+            cycle, current.slot, current.frame, current.ts, current.length, current.cause,
+            current.esn0, current.llrs);
         records.push_back(current);
         beat <= 0;
       end else begin
@@ -313,32 +329,153 @@ module tb_bmcd_top;
   always @(posedge clk) begin
     if (rst_n && trace) begin
       if (dut.desc_valid)
-        $display("TRACE %0d descriptor slot %0d frame %0d ts %0d flags %h", cycle,
-                 dut.desc[BMCD_DESC_SLOT_LSB+:6], dut.desc[BMCD_DESC_FRAME_LSB+:8],
-                 dut.desc[BMCD_DESC_TS_LSB+:5], dut.desc[BMCD_DESC_FLAGS_LSB+:4]);
+        $display(
+            "TRACE %0d descriptor slot %0d frame %0d ts %0d flags %h",
+            cycle,
+            dut.desc[BMCD_DESC_SLOT_LSB+:6],
+            dut.desc[BMCD_DESC_FRAME_LSB+:8],
+            dut.desc[BMCD_DESC_TS_LSB+:5],
+            dut.desc[BMCD_DESC_FLAGS_LSB+:4]
+        );
       if (dut.post0_valid && dut.post0_marker)
         $display("TRACE %0d marker lane 0 slot %0d tag %h", cycle, dut.post0_slot, dut.post0_tag);
       if (dut.post1_valid && dut.post1_marker)
         $display("TRACE %0d marker lane 1 slot %0d tag %h", cycle, dut.post1_slot, dut.post1_tag);
       if (dut.post1_valid && !dut.post1_marker && dut.post1_tag[17:0] < 6)
-        $display("TRACE %0d sample lane 1 slot %0d tag %h on_time %0d", cycle, dut.post1_slot,
-                 dut.post1_tag, dut.post1_on_time);
+        $display(
+            "TRACE %0d sample lane 1 slot %0d tag %h on_time %0d",
+            cycle,
+            dut.post1_slot,
+            dut.post1_tag,
+            dut.post1_on_time
+        );
       if (dut.post0_valid && !dut.post0_marker && dut.post0_tag[17:0] < 6)
-        $display("TRACE %0d sample lane 0 slot %0d tag %h on_time %0d", cycle, dut.post0_slot,
-                 dut.post0_tag, dut.post0_on_time);
+        $display(
+            "TRACE %0d sample lane 0 slot %0d tag %h on_time %0d",
+            cycle,
+            dut.post0_slot,
+            dut.post0_tag,
+            dut.post0_on_time
+        );
       if (dut.post0_valid && dut.post0_on_time) trace_on_time[dut.post0_slot]++;
       if (dut.post1_valid && dut.post1_on_time) trace_on_time[dut.post1_slot]++;
       if (dut.demod0_valid && dut.demod0_kind != 0)
-        $display("TRACE %0d demod lane 0 kind %0d slot %0d esn0 %0d", cycle, dut.demod0_kind,
-                 dut.demod0_slot, dut.demod0_esn0);
+        $display(
+            "TRACE %0d demod lane 0 kind %0d slot %0d esn0 %0d",
+            cycle,
+            dut.demod0_kind,
+            dut.demod0_slot,
+            dut.demod0_esn0
+        );
       if (dut.demod1_valid && dut.demod1_kind != 0)
-        $display("TRACE %0d demod lane 1 kind %0d slot %0d esn0 %0d", cycle, dut.demod1_kind,
-                 dut.demod1_slot, dut.demod1_esn0);
+        $display(
+            "TRACE %0d demod lane 1 kind %0d slot %0d esn0 %0d",
+            cycle,
+            dut.demod1_kind,
+            dut.demod1_slot,
+            dut.demod1_esn0
+        );
       if (dut.plan_slot_enable != 0 && cycle % 320 == 0)
-        $display("TRACE %0d plan_slot_enable %h on-time 5:%0d 20:%0d 40:%0d", cycle,
-                 dut.plan_slot_enable, trace_on_time[5], trace_on_time[20], trace_on_time[40]);
+        $display(
+            "TRACE %0d plan_slot_enable %h on-time 5:%0d 20:%0d 40:%0d",
+            cycle,
+            dut.plan_slot_enable,
+            trace_on_time[5],
+            trace_on_time[20],
+            trace_on_time[40]
+        );
     end
   end
+
+  // Monitor measurements inside the block
+  typedef struct {
+    int cause;
+    int terminal;
+    int frame;
+    int slot;
+    int ts;
+    int fraction;
+    int frequency;
+  } measurement_t;
+
+  measurement_t measurements[$];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.meas_valid) begin
+      measurement_t m;
+      m.cause = dut.meas_cause;
+      m.terminal = dut.meas_terminal;
+      m.frame = dut.meas_frame;
+      m.slot = dut.meas_slot;
+      m.ts = dut.meas_time_slot;
+      m.fraction = $signed(dut.meas_fraction);
+      m.frequency = $signed(dut.meas_frequency);
+      $display(
+          "INFO cycle %0d measurement type %0d slot %0d frame %0d ts %0d cause %0d fraction %0d frequency %0d",
+          cycle, dut.meas_type, m.slot, m.frame, m.ts, m.cause, m.fraction, m.frequency);
+      measurements.push_back(m);
+    end
+  end
+
+  // Report records from m_report
+  logic [63:0] reports[$];
+  int report_beat = 0;
+  logic [63:0] report_first;
+
+  always @(posedge clk) begin
+    if (rst_n && m_report_tvalid && m_report_tready) begin
+      if (report_beat == 0) begin
+        report_first = m_report_tdata;
+        if (m_report_tlast) $fatal(1, "report record of one beat");
+        report_beat <= 1;
+      end else begin
+        if (!m_report_tlast) $fatal(1, "report record longer than two beats");
+        $display("INFO cycle %0d report %h %h", cycle, report_first, m_report_tdata);
+        reports.push_back(report_first);
+        reports.push_back(m_report_tdata);
+        report_beat <= 0;
+      end
+    end
+  end
+
+  function automatic int wrap16(longint x);
+    return int'($signed(16'(x)));
+  endfunction
+
+  function automatic int sat16(longint x);
+    return x > 32767 ? 32767 : x < -32768 ? -32768 : int'(x);
+  endfunction
+
+  // Timing report of one period from its measurements, as the monitor description gives it
+  function automatic void expected_report(measurement_t period[$], int first_frame,
+                                          output logic [63:0] beat0, output logic [63:0] beat1);
+    longint sum_d;
+    longint sum_f;
+    longint reciprocal;
+    int count;
+    int first;
+    count = period.size();
+    first = period[0].fraction;
+    sum_d = 0;
+    sum_f = 0;
+    foreach (period[i]) begin
+      if (i > 0) sum_d += wrap16(period[i].fraction - first);
+      sum_f += period[i].frequency;
+    end
+    reciprocal = (65536 + count / 2) / count;
+    beat0 = {
+      16'(wrap16(first + ((sum_d * reciprocal + 32768) >>> 16))),
+      8'd0,
+      8'(count),
+      6'd0,
+      1'b0,
+      3'd0,
+      8'(first_frame),
+      12'(period[0].terminal),
+      2'd1
+    };
+    beat1 = {48'd0, 16'(sat16((sum_f * reciprocal + 32768) >>> 16))};
+  endfunction
 
   // Check one record against its planned burst
   int errors = 0;
@@ -350,8 +487,9 @@ module tb_bmcd_top;
     bit bit_value;
     if (r.rate != b.rate || r.modulation != BMCD_MOD_QPSK || r.length != b.length ||
         r.terminal != b.terminal || r.start != b.start_tick || r.flags != 0) begin
-      $display("ERROR header of slot %0d frame %0d: rate %0d length %0d terminal %0d start %0d flags %0d",
-               r.slot, r.frame, r.rate, r.length, r.terminal, r.start, r.flags);
+      $display(
+          "ERROR header of slot %0d frame %0d: rate %0d length %0d terminal %0d start %0d flags %0d",
+          r.slot, r.frame, r.rate, r.length, r.terminal, r.start, r.flags);
       errors++;
     end
     if (r.cause != BMCD_CAUSE_NONE) begin
@@ -371,8 +509,7 @@ module tb_bmcd_top;
       for (int j = 1; j >= 0; j--) begin
         index = 2 * (k - 1) + (1 - j);
         bit_value = (b.bits(r.frame, k) >> j) & 1;
-        if ($signed(r.llr[index]) == 0 || (($signed(r.llr[index]) < 0) != bit_value))
-          sign_errors++;
+        if ($signed(r.llr[index]) == 0 || (($signed(r.llr[index]) < 0) != bit_value)) sign_errors++;
       end
     end
     if (sign_errors != 0) begin
@@ -381,6 +518,89 @@ module tb_bmcd_top;
       errors++;
     end
   endfunction
+
+  // Measurements, counters and the reports of the first two periods
+  task automatic check_monitors();
+    logic [31:0] rdata;
+    logic [63:0] beat0;
+    logic [63:0] beat1;
+    measurement_t period[$];
+    int sync_bursts;
+    sync_bursts = 0;
+    foreach (plan[p]) if (plan[p].kind == BMCD_TYPE_SYNC) sync_bursts++;
+
+    // One measurement per synchronization burst, near zero for an on-time terminal
+    for (int f = FIRST_PLANNED; f <= LAST_CHECKED; f++) begin
+      foreach (plan[p]) begin
+        int found;
+        if (plan[p].kind != BMCD_TYPE_SYNC) continue;
+        found = 0;
+        foreach (measurements[i])
+        if (measurements[i].frame == f && measurements[i].slot == plan[p].slot) begin
+          found++;
+          $display("MEASURE timing_fraction frame %0d slot %0d %0.4f symbol", f, plan[p].slot,
+                   measurements[i].fraction / 65536.0);
+          if (measurements[i].cause != 0 || measurements[i].terminal != plan[p].terminal ||
+                measurements[i].ts != plan[p].ts) begin
+            $display("ERROR measurement of frame %0d slot %0d: cause %0d terminal %0d ts %0d", f,
+                     plan[p].slot, measurements[i].cause, measurements[i].terminal,
+                     measurements[i].ts);
+            errors++;
+          end
+          if (measurements[i].fraction > FRACTION_LIMIT ||
+                measurements[i].fraction < -FRACTION_LIMIT) begin
+            $display("ERROR frame %0d slot %0d timing error %0d beyond %0d", f, plan[p].slot,
+                     measurements[i].fraction, FRACTION_LIMIT);
+            errors++;
+          end
+        end
+        if (found != 1) begin
+          $display("ERROR frame %0d slot %0d has %0d measurements", f, plan[p].slot, found);
+          errors++;
+        end
+      end
+    end
+    if (measurements.size() != sync_bursts * (LAST_CHECKED - FIRST_PLANNED + 1)) begin
+      $display("ERROR %0d measurements, expected %0d", measurements.size(),
+               sync_bursts * (LAST_CHECKED - FIRST_PLANNED + 1));
+      errors++;
+    end
+    read_register(16'h0440, rdata);
+    $display("MEASURE tmon_measured %0d", rdata);
+    if (rdata != measurements.size()) begin
+      $display("ERROR TMON_MEASURED reads %0d, %0d measurements seen", rdata, measurements.size());
+      errors++;
+    end
+
+    // Periods of frames 0-1 and 2-3, one report each for the terminal
+    if (reports.size() != 4) begin
+      $display("ERROR %0d report beats, expected 4", reports.size());
+      errors++;
+      return;
+    end
+    for (int r = 0; r < 2; r++) begin
+      period = {};
+      foreach (measurements[i])
+      if (measurements[i].frame / PERIOD_FRAMES == r) period.push_back(measurements[i]);
+      if (period.size() == 0) begin
+        $display("ERROR no measurement for the period of report %0d", r);
+        errors++;
+        continue;
+      end
+      expected_report(period, r * PERIOD_FRAMES, beat0, beat1);
+      if (reports[2*r] !== beat0 || reports[2*r+1] !== beat1) begin
+        $display("ERROR report %0d is %h %h, expected %h %h", r, reports[2*r], reports[2*r+1],
+                 beat0, beat1);
+        errors++;
+      end
+    end
+    read_register(16'h0020, rdata);
+    if (rdata[17:16] != 0 || irq) begin
+      $display("ERROR drop interrupts set, INT_STATUS 0x%08h", rdata);
+      errors++;
+    end
+    $display("MEASURE reports %0d", reports.size() / 2);
+  endtask
 
   initial begin
     logic [31:0] rdata;
@@ -392,8 +612,9 @@ module tb_bmcd_top;
              plan.size());
     build_pulses();
     foreach (plan[p])
-      for (int f = 0; f < FRAMES; f++)
-        for (int k = 0; k < plan[p].length; k++) plan[p].symbols[f*512+k] = $urandom_range(0, 3);
+    for (int f = 0; f < FRAMES; f++)
+    for (int k = 0; k < plan[p].length; k++)
+    plan[p].symbols[f*512+k] = plan[p].kind == BMCD_TYPE_SYNC ? 2 * (k % 2) : $urandom_range(0, 3);
 
     repeat (4) @(posedge clk);
     rst_n <= 1;
@@ -401,6 +622,16 @@ module tb_bmcd_top;
     // Wait for the memory sweep
     do read_register(16'h0084, rdata); while (rdata[0]);
     $display("INFO cycle %0d sweep done", cycle);
+
+    // Unit settings at reset, then a short correction period
+    read_register(16'h0300, rdata);
+    if (rdata != 16) $fatal(1, "DEMOD_CFG reads 0x%08h after reset", rdata);
+    read_register(16'h0400, rdata);
+    if (rdata != 64) $fatal(1, "TMON_SIGNAL_LEVEL reads 0x%08h after reset", rdata);
+    read_register(16'h0408, rdata);
+    if (rdata != 4) $fatal(1, "RPT_PERIOD_FRAMES reads 0x%08h after reset", rdata);
+    write_register(16'h0408, PERIOD_FRAMES);
+    write_register(16'h0024, 32'h0003_0000);
 
     // Load the prototype
     $readmemh("dv/tests/cases/coef/prototype_h0_511.hex", coef);
@@ -412,7 +643,7 @@ module tb_bmcd_top;
     // Plan and frame settings
     write_register(16'h0008, (L_TS << 16) | N_TS);
     foreach (plan[p])
-      write_register(16'h4000 + 16'(4 * (64 * plan[p].ts + plan[p].slot)), plan[p].entry());
+    write_register(16'h4000 + 16'(4 * (64 * plan[p].ts + plan[p].slot)), plan[p].entry());
     write_register(16'h0010, 1);
     do read_register(16'h0014, rdata); while (rdata[0] && !rdata[1]);
     if (!rdata[1]) $fatal(1, "plan rejected, PLAN_STATUS 0x%08h", rdata);
@@ -430,8 +661,10 @@ module tb_bmcd_top;
     $display("INFO FRAME_ACTIVE 0x%08h", rdata);
     read_register(16'h0054, rdata);
     $display("MEASURE descriptors_issued %0d", rdata);
-    $display("INFO demodulator bursts %0d erased %0d missed %0d", dut.stat_demod_bursts,
-             dut.stat_demod_erased, dut.stat_demod_missed);
+    read_register(16'h0340, rdata);
+    $display("INFO demodulator bursts %0d erased %0d missed %0d", rdata, dut.stat_demod_erased,
+             dut.stat_demod_missed);
+    if (rdata != dut.stat_demod_bursts) $fatal(1, "DEMOD_BURSTS reads %0d", rdata);
 
     // Exactly one record per planned burst of the checked frames
     checked = 0;
@@ -439,11 +672,19 @@ module tb_bmcd_top;
       foreach (plan[p]) begin
         found = 0;
         foreach (records[r])
-          if (records[r].frame == f && records[r].slot == plan[p].slot &&
+        if (records[r].frame == f && records[r].slot == plan[p].slot &&
               records[r].ts == plan[p].ts) begin
-            found++;
-            check_record(records[r], plan[p]);
+          found++;
+          check_record(records[r], plan[p]);
+        end
+        if (plan[p].kind == BMCD_TYPE_SYNC) begin
+          if (found != 0) begin
+            $display("ERROR synchronization burst in frame %0d slot %0d has a soft record", f,
+                     plan[p].slot);
+            errors++;
           end
+          continue;
+        end
         if (found != 1) begin
           $display("ERROR frame %0d ts %0d slot %0d has %0d records", f, plan[p].ts, plan[p].slot,
                    found);
@@ -453,11 +694,12 @@ module tb_bmcd_top;
       end
     end
     foreach (records[r])
-      if (records[r].frame < FIRST_PLANNED) begin
-        $display("ERROR record for unplanned frame %0d slot %0d", records[r].frame,
-                 records[r].slot);
-        errors++;
-      end
+    if (records[r].frame < FIRST_PLANNED) begin
+      $display("ERROR record for unplanned frame %0d slot %0d", records[r].frame, records[r].slot);
+      errors++;
+    end
+    wait (beam_frame == FRAMES - 1 && beam_index >= DRAIN_DELAY + 400);
+    check_monitors();
     $display("MEASURE unit_to_post_cycles %0d", unit_latency);
     if (unit_latency < 0) $fatal(1, "no bin pair of unit 1 seen at post");
     $display("MEASURE records %0d planned bursts checked %0d", records.size(), checked);
@@ -469,6 +711,20 @@ module tb_bmcd_top;
 endmodule
 
 bind bmcd_post bmcd_post_checker post_checker (.*);
+
+bind bmcd_csr bmcd_csr_checker csr_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .PSEL   (PSEL),
+    .PENABLE(PENABLE),
+    .PWRITE (PWRITE),
+    .PADDR  (PADDR),
+    .PWDATA (PWDATA),
+    .PSTRB  (PSTRB),
+    .PREADY (PREADY),
+    .PRDATA (PRDATA),
+    .PSLVERR(PSLVERR)
+);
 
 bind bmcd_plan bmcd_plan_checker plan_checker (
     .clk        (clk),

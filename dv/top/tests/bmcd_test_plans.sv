@@ -126,7 +126,7 @@ class bmcd_test_checker_rules extends bmcd_test;
 
   task refused_transfers();
     bmcd_apb_result access;
-    env.apb.expect_transfer(0, 'h0300, 0, 0, 1, "read of a reserved address", access);
+    env.apb.expect_transfer(0, 'h0500, 0, 0, 1, "read of a reserved address", access);
     env.apb.expect_transfer(0, 'h00FC, 0, 0, 1, "read of an unmapped register", access);
     env.apb.expect_transfer(1, REG_ID, 32'h1, 4'hF, 1, "write to ID", access);
     env.apb.expect_transfer(1, REG_FRAME_CFG, bmcd_registers::frame_cfg(0, 19), 4'hF, 1,
