@@ -121,7 +121,21 @@ Each ``C[c]`` is complex with 22 bits per rail. The CORDIC gives ``M(C[c])`` for
 
 The peak can fall on the wrong whole symbol only when the burst lies nearly half a symbol off the grid, and then the larger neighbour shows the side reliably. Closer to the grid the neighbours are too alike to decide, so the fraction must exceed three eighths of a symbol before the offset moves.
 
-The burst is flagged outside the window when ``M(C[c*]) * m < cfg_uw_threshold * level``, when the offset lies outside -8 to 8, or when the burst is shorter than 64 symbols. An in-window burst gives ``M(C[c*]) * m / level`` between about 10 and 16, and a burst whose word lies outside the window about 2. The burst's timing is ``offset + fraction``.
+The peak is tested against the level of each half of the measured region, with ``h = m >> 1`` as above. The pair sum ``S`` adds the peak and its larger neighbour, because a burst half a symbol off the grid splits the word between two candidates:
+
+.. code-block:: text
+
+   S  = M(C[c*]) + M_after    if M_after > M_before
+        M(C[c*]) + M_before   otherwise
+   L1 = M(P1) + M(Q1)
+   L2 = M(P2) + M(Q2)
+
+   outside = S * h       < 2 * cfg_uw_threshold * L1
+          or S * (m - h) < 2 * cfg_uw_threshold * L2
+          or offset < -8  or  offset > 8
+          or len < 64
+
+``M_before`` and ``M_after`` include the half-peak rule at the ends of the window. The threshold compares the mean of the pair with the level per symbol of each half. A burst more than 8 symbols off moves pattern out of one end of the measured region, which lowers the whole-burst level and would inflate a test against it, but the other half keeps its full level and decides the flag. At Es/N0 10 dB an in-window burst gives ``S * h / (2 L1)`` and ``S * (m - h) / (2 L2)`` of about 7 or more, and a burst 10.5 to 16 symbols off about 5 or less, so the default of 6 lies between them. A burst more than 16 symbols off is not certain to be flagged, because a short burst can then lose pattern from both halves. The burst's timing is ``offset + fraction``.
 
 Jobs and latency
 ----------------
@@ -355,7 +369,7 @@ Ports
    * - Counter
      - Counts
    * - ``stat_measured``
-     - Beats with cause 0
+     - Beats with cause 0 that are not flagged outside the window
    * - ``stat_no_monitor``
      - Markers that found no free context
    * - ``stat_no_signal``
@@ -384,7 +398,7 @@ Counters are 32 bits, stop at their maximum, and a clear pulse in the same cycle
      - Least level per measured symbol, in units of the level above
    * - ``cfg_uw_threshold``
      - 6
-     - Least unique-word peak, in units of the level per symbol
+     - Least mean of the unique-word peak and its larger neighbour, in units of the level per symbol of each half
    * - ``cfg_period_frames``
      - 4
      - Frames per correction period
@@ -409,6 +423,9 @@ The designer smoke benches drive the units from behavioural code written from th
    * - ``smoke/tmon/acquisition``, ``acquisition_long``
      - 48 and 160 acquisition bursts, offsets within ±8.5 symbols and at 11 and -12 symbols, one burst too short
      - whole symbol right in 40 of 40 and 134 of 134, outside flagged in 8 of 8 and 26 of 26
+   * - ``smoke/tmon/acquisition_far``, ``acquisition_far_rate2``
+     - 96 bursts at rate code 0 and 48 at rate code 2, lengths 64 to 128, one in three 10.5 to 16 symbols off, counters against the model
+     - whole symbol right in 64 of 64 and 32 of 32, outside flagged in 32 of 32 and 16 of 16
    * - ``smoke/tmon/rules``
      - Nine bursts at once, erased markers, a re-lock in mid-burst, a stopped stream and a noise-only burst
      - one no-monitor miss, causes as stated, one no-signal miss

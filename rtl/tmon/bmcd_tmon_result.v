@@ -52,21 +52,24 @@ module bmcd_tmon_result #(
   endgenerate
 
   // Collect the angles and the unique-word peak
-  reg  [     15:0] angle_p1_reg;
-  reg  [     15:0] angle_q1_reg;
-  reg  [     15:0] angle_p2_reg;
-  reg  [     15:0] angle_q2_reg;
-  reg  [     15:0] angle_p_reg;
-  reg  [MAG_W-1:0] magnitude_p_reg;
-  reg  [MAG_W-1:0] peak_reg;
-  reg  [      4:0] peak_index_reg;
-  reg  [MAG_W-1:0] before_reg;
-  reg  [MAG_W-1:0] after_reg;
-  reg  [MAG_W-1:0] previous_reg;
+  reg  [       15:0] angle_p1_reg;
+  reg  [       15:0] angle_q1_reg;
+  reg  [       15:0] angle_p2_reg;
+  reg  [       15:0] angle_q2_reg;
+  reg  [       15:0] angle_p_reg;
+  reg  [  MAG_W-1:0] magnitude_p_reg;
+  reg  [  MAG_W-1:0] magnitude_half_reg;
+  reg  [LEVEL_W-1:0] level_first_reg;
+  reg  [LEVEL_W-1:0] level_second_reg;
+  reg  [  MAG_W-1:0] peak_reg;
+  reg  [        4:0] peak_index_reg;
+  reg  [  MAG_W-1:0] before_reg;
+  reg  [  MAG_W-1:0] after_reg;
+  reg  [  MAG_W-1:0] previous_reg;
 
-  wire             candidate = s_valid && (s_job <= JOB_LAST_CANDIDATE);
-  wire             new_peak = (s_job == 5'd0) || (s_magnitude > peak_reg);
-  wire             last = s_valid && (s_job >= JOB_Q);
+  wire               candidate = s_valid && (s_job <= JOB_LAST_CANDIDATE);
+  wire               new_peak = (s_job == 5'd0) || (s_magnitude > peak_reg);
+  wire               last = s_valid && (s_job >= JOB_Q);
 
   always @(posedge clk) begin
     if (candidate) begin
@@ -82,10 +85,22 @@ module bmcd_tmon_result #(
     end
     if (s_valid) begin
       case (s_job)
-        JOB_P1:  angle_p1_reg <= s_angle;
-        JOB_Q1:  angle_q1_reg <= s_angle;
-        JOB_P2:  angle_p2_reg <= s_angle;
-        JOB_Q2:  angle_q2_reg <= s_angle;
+        JOB_P1: begin
+          angle_p1_reg       <= s_angle;
+          magnitude_half_reg <= s_magnitude;
+        end
+        JOB_Q1: begin
+          angle_q1_reg    <= s_angle;
+          level_first_reg <= {1'b0, magnitude_half_reg} + {1'b0, s_magnitude};
+        end
+        JOB_P2: begin
+          angle_p2_reg       <= s_angle;
+          magnitude_half_reg <= s_magnitude;
+        end
+        JOB_Q2: begin
+          angle_q2_reg     <= s_angle;
+          level_second_reg <= {1'b0, magnitude_half_reg} + {1'b0, s_magnitude};
+        end
         JOB_P: begin
           angle_p_reg     <= s_angle;
           magnitude_p_reg <= s_magnitude;
@@ -98,6 +113,8 @@ module bmcd_tmon_result #(
   // A neighbour beyond the window counts as half the peak
   wire [MAG_W-1:0] lower_neighbour = (peak_index_reg == 5'd0) ? peak_reg >> 1 : before_reg;
   wire [   MAG_W-1:0] upper_neighbour = (peak_index_reg == JOB_LAST_CANDIDATE) ? peak_reg >> 1 : after_reg;
+  wire rising = (upper_neighbour > lower_neighbour);
+  wire [MAG_W-1:0] near_neighbour = rising ? upper_neighbour : lower_neighbour;
 
   // Stage 1, fraction, phase change and level
   reg first_valid_reg;
@@ -107,7 +124,9 @@ module bmcd_tmon_result #(
   reg [15:0] first_fraction_reg;
   reg [15:0] first_change_reg;
   reg [LEVEL_W-1:0] first_level_reg;
-  reg [MAG_W-1:0] first_peak_reg;
+  reg [LEVEL_W-1:0] first_level_first_reg;
+  reg [LEVEL_W-1:0] first_level_second_reg;
+  reg [LEVEL_W-1:0] first_pair_reg;
   reg [4:0] first_index_reg;
   reg first_rising_reg;
 
@@ -121,20 +140,24 @@ module bmcd_tmon_result #(
 
   always @(posedge clk) begin
     if (last) begin
-      first_context_reg  <= s_context;
-      first_relock_reg   <= (s_job == JOB_RELOCK);
-      first_short_reg    <= (s_job == JOB_SHORT);
-      first_fraction_reg <= s_angle - angle_p_reg;
-      first_change_reg   <= (angle_p2_reg + angle_q2_reg) - (angle_p1_reg + angle_q1_reg);
-      first_level_reg    <= {1'b0, magnitude_p_reg} + {1'b0, s_magnitude};
-      first_peak_reg     <= peak_reg;
-      first_index_reg    <= peak_index_reg;
-      first_rising_reg   <= (upper_neighbour > lower_neighbour);
+      first_context_reg      <= s_context;
+      first_relock_reg       <= (s_job == JOB_RELOCK);
+      first_short_reg        <= (s_job == JOB_SHORT);
+      first_fraction_reg     <= s_angle - angle_p_reg;
+      first_change_reg       <= (angle_p2_reg + angle_q2_reg) - (angle_p1_reg + angle_q1_reg);
+      first_level_reg        <= {1'b0, magnitude_p_reg} + {1'b0, s_magnitude};
+      first_level_first_reg  <= level_first_reg;
+      first_level_second_reg <= level_second_reg;
+      first_pair_reg         <= {1'b0, peak_reg} + {1'b0, near_neighbour};
+      first_index_reg        <= peak_index_reg;
+      first_rising_reg       <= rising;
     end
   end
 
   // Stage 2, products and offset
   wire [8:0] measured = context_measured[first_context_reg*9+:9];
+  wire [7:0] half_first = measured[8:1];
+  wire [8:0] half_second = measured - {1'b0, half_first};
   wire acquisition = context_acquisition[first_context_reg];
   wire signed [5:0] peak_offset = $signed({1'b0, first_index_reg}) - 6'sd8;
   wire signed [15:0] fraction = $signed(first_fraction_reg);
@@ -152,8 +175,10 @@ module bmcd_tmon_result #(
   reg signed [29:0] second_product_reg;
   reg [LEVEL_W-1:0] second_level_reg;
   reg [24:0] second_need_reg;
-  reg [35:0] second_peak_reg;
-  reg [33:0] second_peak_need_reg;
+  reg [LEVEL_W+7:0] second_pair_first_reg;
+  reg [LEVEL_W+8:0] second_pair_second_reg;
+  reg [LEVEL_W+5:0] second_need_first_reg;
+  reg [LEVEL_W+5:0] second_need_second_reg;
   reg signed [5:0] second_offset_reg;
 
   always @(posedge clk) begin
@@ -175,8 +200,10 @@ module bmcd_tmon_result #(
       second_product_reg     <= $signed(first_change_reg) * $signed({1'b0, reciprocal[measured]});
       second_level_reg       <= first_level_reg;
       second_need_reg        <= measured * cfg_signal_level;
-      second_peak_reg        <= first_peak_reg * measured;
-      second_peak_need_reg   <= cfg_uw_threshold * first_level_reg;
+      second_pair_first_reg  <= first_pair_reg * half_first;
+      second_pair_second_reg <= first_pair_reg * half_second;
+      second_need_first_reg  <= cfg_uw_threshold * first_level_first_reg;
+      second_need_second_reg <= cfg_uw_threshold * first_level_second_reg;
       second_offset_reg      <= offset;
     end
   end
@@ -187,9 +214,12 @@ module bmcd_tmon_result #(
                                  (rounded > 30'sd32767) ? 16'h7fff :
                                  (rounded < -30'sd32768) ? 16'h8000 : rounded[15:0];
   wire no_signal = (second_level_reg < {3'd0, second_need_reg});
-  wire               outside = second_acquisition_reg &&
-                     ((second_peak_reg < {2'd0, second_peak_need_reg}) ||
-                      (second_offset_reg > 6'sd8) || (second_offset_reg < -6'sd8));
+
+  // Each half level is doubled because the pair holds two candidates
+  wire weak_first = (second_pair_first_reg < {1'b0, second_need_first_reg, 1'b0});
+  wire weak_second = (second_pair_second_reg < {2'b0, second_need_second_reg, 1'b0});
+  wire               outside = second_acquisition_reg && (weak_first || weak_second ||
+                     (second_offset_reg > 6'sd8) || (second_offset_reg < -6'sd8));
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -287,7 +287,7 @@ module tb_tmon;
     longint e_i[2], e_q[2], o_i[2], o_q[2], c_i[17], c_q[17];
     longint p_x[3], p_y[3], q_x[3], q_y[3], level, magnitude, peak_magnitude[17];
     int p_angle[3], q_angle[3], low, measured, half, fraction, change, peak, offset;
-    longint product, rounded, lower_neighbour, upper_neighbour;
+    longint product, rounded, lower_neighbour, upper_neighbour, pair;
     bit acquisition = (burst.kind == BMCD_TYPE_ACQ);
     burst.expect_valid = 1;
     burst.expect_outside = 0;
@@ -377,7 +377,13 @@ module tb_tmon;
       offset = peak - 8;
       if (upper_neighbour > lower_neighbour && fraction < -24576) offset += 1;
       else if (upper_neighbour <= lower_neighbour && fraction > 24576) offset -= 1;
-      if (peak_magnitude[peak] * measured < longint'(uw_threshold) * level || offset > 8 || offset < -8) begin
+
+      // Test the peak pair against the level of each half
+      pair = peak_magnitude[peak] +
+          ((upper_neighbour > lower_neighbour) ? upper_neighbour : lower_neighbour);
+      if (pair * half < 2 * longint'(uw_threshold) * (p_x[0] + q_x[0]) ||
+          pair * (measured - half) < 2 * longint'(uw_threshold) * (p_x[1] + q_x[1]) ||
+          offset > 8 || offset < -8) begin
         burst.expect_outside   = 1;
         burst.expect_fraction  = 0;
         burst.expect_frequency = 0;
@@ -583,17 +589,31 @@ module tb_tmon;
     end
   endtask
 
-  task automatic run_acquisition(int count);
+  task automatic run_acquisition(int count, int far, int rate);
     int right = 0;
     int in_window = 0;
     int flagged = 0;
     int outside = 0;
+    int measured_before = stat_measured;
+    int outside_before = stat_outside;
+    int model_measured = 0;
+    int model_outside = 0;
     for (int first = 0; first < count; first += 8) begin
       burst_c batch[$];
       for (int index = first; index < first + 8 && index < count; index++) begin
         int  whole = (index % 6 == 5) ? ((index % 4 < 2) ? 11 : -12) : $urandom_range(0, 16) - 8;
         real timing = whole + uniform() - 0.5;
-        batch.push_back(new_burst(index % 2, BMCD_TYPE_ACQ, 128, 0, timing, 10.0));
+        int  len = 128;
+
+        // Draw short bursts and offsets far outside, where the tone level misleads
+        if (far != 0) begin
+          len = $urandom_range(64, 128);
+          if (index % 3 == 2) begin
+            timing = 10.5 + 5.5 * uniform();
+            if ($urandom_range(0, 1) == 1) timing = -timing;
+          end
+        end
+        batch.push_back(new_burst(index % 2, BMCD_TYPE_ACQ, len, rate, timing, 10.0));
       end
       launch(batch);
       wait_all();
@@ -617,7 +637,18 @@ module tb_tmon;
         end else begin
           outside++;
           if (batch[index].expect_outside) flagged++;
+          else
+            $display(
+                "INFO acquisition burst %0d at %.3f symbols, length %0d, read as %0d and %.3f",
+                batch[index].id,
+                timing,
+                batch[index].len,
+                batch[index].expect_offset,
+                batch[index].expect_fraction / 65536.0
+            );
         end
+        if (batch[index].expect_outside) model_outside++;
+        else model_measured++;
       end
       $display("INFO acquisition %0d of %0d bursts done", first + batch.size(), count);
     end
@@ -629,10 +660,21 @@ module tb_tmon;
       launch(batch);
       wait_all();
     end
+    model_outside++;
     $display("MEASURE acquisition offsets in the right whole symbol %0d of %0d", right, in_window);
     $display("MEASURE acquisition offsets outside the window flagged %0d of %0d", flagged, outside);
     if (right != in_window || flagged != outside) begin
       $display("ERROR acquisition offsets wrong");
+      failures++;
+    end
+
+    // Check that flagged beats count as outside and never as measured
+    $display("MEASURE counters measured %0d outside %0d, model %0d and %0d",
+             stat_measured - measured_before, stat_outside - outside_before, model_measured,
+             model_outside);
+    if (stat_measured - measured_before != model_measured ||
+        stat_outside - outside_before != model_outside) begin
+      $display("ERROR acquisition counters wrong");
       failures++;
     end
   endtask
@@ -748,7 +790,9 @@ module tb_tmon;
     int count;
     int rate;
     int seed;
+    int far;
     if (!$value$plusargs("test=%s", test)) test = "sweep";
+    if (!$value$plusargs("far=%d", far)) far = 0;
     if (!$value$plusargs("bursts=%d", count)) count = 32;
     if (!$value$plusargs("rate=%d", rate)) rate = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -770,7 +814,7 @@ module tb_tmon;
     $display("INFO test %s", test);
     case (test)
       "sweep": run_sweep(count, rate);
-      "acquisition": run_acquisition(count);
+      "acquisition": run_acquisition(count, far, rate);
       "rules": run_rules();
       default: $fatal(1, "unknown test %s", test);
     endcase
