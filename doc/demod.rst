@@ -10,9 +10,48 @@ Symbols and bursts
 
 The unit reads both lanes of the post stream (see the stream definitions). Only beats with ``on_time`` asserted are used, and every on-time sample of a slot is one *symbol* of that slot, whether or not it belongs to a burst. A slot's symbols are numbered in arrival order. Samples that are not on time are ignored.
 
-A burst is known only from its opening marker. A marker whose descriptor has type data and neither the plan-error, relock nor erase flag is held as the slot's *pending* burst. The burst starts at the first on-time sample of the slot whose tag equals the descriptor's frame number and start tick. That symbol is symbol ``s``, the differential reference, and the burst holds the ``len`` symbols ``s`` to ``e = s + len - 1``, with ``len`` from 1 to 256. Markers of synchronization, acquisition and empty bursts are ignored.
+A burst is known only from its opening marker. A marker whose descriptor has type data and neither the plan-error, relock nor erase flag is held as the slot's *pending* burst. The burst starts at the first on-time sample of the slot whose tag equals the descriptor's frame number and start tick. That symbol is symbol ``s``, the differential reference, and the burst holds the ``len`` symbols ``s`` to ``e = s + len - 1``, with ``len`` from 1 to 256. From then on the burst is *open* until its close beat is made, which is when symbol ``e + L`` arrives (see `Fixed lag`_).
 
-A data marker with the plan-error, relock or erase flag set is not demodulated. It is forwarded at once as an erase beat, and ``bmcd_soft`` turns it into a header-only record.
+Every marker is sorted by its flags and type as in the table below. Erasures leave at once. Opening and abort markers are handled in stream order, after every symbol of the slot that arrived before them, so an abort never overtakes the burst it names.
+
+.. list-table:: Markers
+   :header-rows: 1
+
+   * - Flags
+     - Type
+     - Action
+   * - ``PLAN_ERROR``, with any other flags
+     - Any
+     - Erase beat at once with the marker's descriptor
+   * - ``ERASE``, with or without ``RELOCK``
+     - Data
+     - Erase beat at once with the marker's descriptor
+   * - ``ERASE``, with or without ``RELOCK``
+     - Synchronization, acquisition, empty
+     - Ignored
+   * - ``RELOCK`` only
+     - Data
+     - Abort, see below
+   * - None
+     - Data
+     - Opening marker, held as the pending burst
+   * - ``RELOCK`` only, or none
+     - Synchronization, acquisition, empty
+     - Ignored
+
+``COEF_ERROR`` plays no part in the sorting and is carried in the descriptor. The type field of a descriptor with ``PLAN_ERROR`` comes from an uncorrectable plan entry and cannot be trusted, which is why such markers are erased whatever their type. Synchronization and acquisition erasures are otherwise reported by the monitors. An erasure made at once leaves the slot's pending and open bursts alone.
+
+An abort marker names a burst by its frame number and start tick. If the slot's pending burst has that frame and start tick, the pending burst is dropped. Otherwise, if the slot's newest burst is still open and has that frame and start tick, the open burst is dropped. It gets no further open, symbol or close beat, and its symbols still in the window no longer count as burst symbols. In both cases the unit sends one erase beat with the abort marker's descriptor. An abort that matches neither is ignored, because its burst has already closed.
+
+Bursts that never start
+-----------------------
+
+A pending burst whose first on-time symbol never arrives, for example because a re-lock flush cut off its samples, is given up at the first of these events in its slot:
+
+- An on-time sample arrives whose tag lies after the burst's frame number and start tick. The frame difference is taken modulo 256 and read as a signed 8-bit number, so a tag counts as later if the difference is 1 to 127, or if the frames are equal and its tick is larger. The sample is then processed as a symbol with no pending burst.
+- An opening marker arrives. The new marker then becomes the pending burst.
+
+The unit then sends one erase beat with the pending burst's descriptor and the ``RELOCK`` flag added, so ``bmcd_soft`` gives it a header-only record with cause relock, and ``stat_missed`` counts it. A pending burst whose slot gets no further sample or marker stays pending and gets its record only when one arrives.
 
 The modulation of the burst sets ``M`` (4 for QPSK, 8 for 8PSK) and ``B = log2 M`` bits per symbol.
 
@@ -153,7 +192,9 @@ Each decision leaves within 64 cycles of the on-time sample of symbol ``k + L``.
 Output stream to soft
 ---------------------
 
-The stream has two lanes, each carrying the slots of the matching input lane, with at most one beat per lane per cycle. There is no backpressure. The beats of one slot form the sequence open, ``len - 1`` symbol beats, close for every burst, in order of ``k``. Bursts of one slot never overlap in the stream. An erase beat is independent of that sequence and may arrive between any two beats. The order of beats of different slots is free.
+The stream has two lanes, each carrying the slots of the matching input lane, with at most one beat per lane per cycle. There is no backpressure. The beats of one slot form the sequence open, ``len - 1`` symbol beats, close for every burst, in order of ``k``. Bursts of one slot never overlap in the stream. The order of beats of different slots is free.
+
+An erase beat made at once from a marker is independent of that sequence and may arrive between any two beats. An erase beat from an abort or from a pending burst given up keeps its place in the slot's sequence. It follows the beats of every decision made for symbols that arrived before the marker or sample that caused it, and precedes the rest. A burst dropped by an abort after its open beat therefore ends with that erase beat instead of a close, and a burst dropped before its first decision sends only the erase beat.
 
 .. list-table::
    :header-rows: 1
@@ -246,9 +287,9 @@ Ports
    * - ``stat_bursts``
      - Data bursts started (first symbol received)
    * - ``stat_erased``
-     - Erase beats sent
+     - Erase beats sent, of every kind
    * - ``stat_missed``
-     - Pending data bursts dropped because a new marker arrived for the slot before their first symbol
+     - Pending data bursts given up (see `Bursts that never start`_)
 
 Counters are 32 bits, stop at their maximum, and a clear pulse in the same cycle as an increment leaves the counter at 1.
 
@@ -259,10 +300,31 @@ The design relies on the following, which the plan and post guarantee:
 
 - Lane 0 carries only slots 0 to 31 and lane 1 only slots 32 to 63. The lane bit is a parameter (``LANE_BIT``, default 5).
 - The on-time samples of one slot arrive in runs (the blocks of post). Two runs of the same slot are at least 64 cycles apart.
-- The starts of two data bursts in one slot are at least ``max(L, 12)`` symbols apart, and a burst's marker arrives at least 2 symbols before its first symbol. At 1.024 Msymbol/s with the smallest time slot (12 symbols) this limits ``L`` to 12.
+- The starts of two data bursts in one slot are at least ``max(L, 12)`` symbols apart, and a burst's marker arrives at least 2 symbols before its first symbol. The smallest time slot (``L_TS`` of 19, so 19 symbols at 1.024 Msymbol/s) meets this for every ``L`` up to 16.
+- A marker's ``tag`` equals the frame number and start tick of its descriptor. The unit carries an opening or abort marker through its pipeline without those fields and rebuilds them from the tag.
 - ``cfg_half_window`` changes only while no slot has a burst open, because the window length of a slot in progress would change under it.
 
 Reset
 -----
 
-Reset clears every slot's context valid bit and pending marker, so after reset every slot starts with an empty window and no burst. Bursts in progress at reset produce no further beats. The output lanes are idle from the cycle reset is asserted. A marker or sample in the first cycle after reset is accepted.
+Reset clears every slot's context valid bit, so after reset every slot starts with an empty window and no pending or open burst. Bursts in progress at reset produce no further beats. The output lanes are idle from the cycle reset is asserted. A marker or sample in the first cycle after reset is accepted.
+
+Verification
+------------
+
+The testbench in ``dv/smoke/vv`` drives both lanes with four slots each, eight samples and four symbols per slot in every 320-cycle block, and a free beat after each block for extra markers. It keeps each slot's stream of symbols and markers in order and walks it as this page describes, which gives the expected open, symbol, close and ordered erase beats of every slot bit for bit. Erase beats made at once are compared as a set. The counters and the decision latency are checked as well. Run it with ``scripts/run_tests.sh smoke/vv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Traffic
+   * - ``half8``, ``half0``, ``half16_noisy``
+     - Bursts of 1 to 80 symbols with ``L`` of 8, 0 and 16, one marker in 16 replaced by a plan-error erasure
+   * - ``aborts``
+     - Abort markers for the slot's newest burst (pending, open before its first decision, open after it, closed) or an unknown burst, and erasure and ignored markers of every type and flag combination
+   * - ``give_up``
+     - Bursts whose start tick is never on time, and opening markers that never start, so pending bursts are given up by a later sample and by a new marker
+   * - ``relock_mix``, ``aborts_half0``
+     - All of the above together, with ``L`` of 16 and 0
+

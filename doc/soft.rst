@@ -58,7 +58,7 @@ Packing and buffer
 
 The LLRs of a burst are numbered from 0 in the order above. LLR ``i`` is placed in byte ``i mod 8`` of word ``i / 8`` of the burst (byte 0 in bits 7 to 0). Each slot collects its bytes in a packing register and writes a word to the buffer only when it is full, or at the close of the burst, where the unused bytes of the last word are zero. A burst of ``len`` symbols has ``(len - 1) B`` LLRs and ``ceil((len - 1) B / 8)`` words.
 
-The packing registers, write pointers and open-burst headers of the 32 slots of a lane are held in one two-port memory per lane, with a valid bit per slot in flops, so a slot that has not been written since reset reads as empty. Beats of one slot can follow each other in consecutive cycles, and the last two context writes are forwarded to a read that is still in flight.
+The packing registers, write pointers, open-burst headers and open bits of the 32 slots of a lane are held in one two-port memory per lane, with a valid bit per slot in flops, so a slot that has not been written since reset reads as empty. Beats of one slot can follow each other in consecutive cycles, and the last two context writes are forwarded to a read that is still in flight.
 
 The LLR buffer holds 128 words for each of the 64 slots (524,288 bits in two banks of 4,096 words) and works as one first-in first-out queue per slot. The 128 words hold one maximum-length 8PSK burst (255 data symbols, 765 LLRs, 96 words) and 32 words of the same slot's next burst while the first one drains. Even-numbered words of a slot sit in bank 0 and odd ones in bank 1. The output reads consecutive words of a slot, so it alternates banks. A buffer write waits in an eight-word write queue while the output reads its bank, until the queue holds four words, and from then on the write takes the bank and the read waits. This is needed because both lanes together can complete up to 0.75 words per cycle for a short time when all slots close in the same block.
 
@@ -69,7 +69,7 @@ A word of a record with LLRs is released when its LLR beat is transferred at the
 Records
 -------
 
-A record is queued when its burst closes, or at once for an erase beat. Records enter the record queue in the order of their close and erase beats at the input of ``bmcd_soft``. Beats of lanes 0 and 1 in the same cycle are taken lane 0 first. The record queue holds 256 records apart from the LLR buffer, so a header-only record never waits for buffer space. A record keeps its place in the queue until its ``tlast`` beat is transferred, so the count includes the record being sent. A close or erase beat that arrives in cycle *t* finds the queue full when 256 records are queued and not completed by a ``tlast`` transfer up to cycle *t* + 7. That record is dropped. Its buffer words are released, ``stat_dropped`` counts it and ``stat_drop_event`` pulses for one cycle. Two records dropped in the same cycle give one pulse.
+A record is queued when its burst closes, or at once for an erase beat. A slot's burst is open from its open beat until its close beat, or until an erase beat whose descriptor has the open burst's frame number and start tick. Such an erase beat ends the burst. Its buffer words are released, its packing register is cleared and only the header-only record of the erase beat is queued, so the burst still has exactly one record. An erase beat that matches no open burst of its slot leaves the slot's state alone. Records enter the record queue in the order of their close and erase beats at the input of ``bmcd_soft``. Beats of lanes 0 and 1 in the same cycle are taken lane 0 first. The record queue holds 256 records apart from the LLR buffer, so a header-only record never waits for buffer space. A record keeps its place in the queue until its ``tlast`` beat is transferred, so the count includes the record being sent. A close or erase beat that arrives in cycle *t* finds the queue full when 256 records are queued and not completed by a ``tlast`` transfer up to cycle *t* + 7. That record is dropped. Its buffer words are released, ``stat_dropped`` counts it and ``stat_drop_event`` pulses for one cycle. Two records dropped in the same cycle give one pulse.
 
 Every record is two header beats, followed by the LLR beats of a record without a cause. ``tlast`` is asserted on the last beat.
 
@@ -152,9 +152,9 @@ Decoder stall
 
 ``m_soft_tready`` low never stalls the datapath. While the output waits, the LLR buffer and the record queue fill, and their limits turn into erasure records and dropped records.
 
-No record is dropped while ``m_soft_tready`` stays low for at most ``2 * L_TS * 320`` cycles (7,680 cycles at the smallest ``L_TS`` of 12) from a moment when the record queue is empty. Within any window that long each slot can close at most four bursts, so the 64 slots close at most 256, which the queue holds. During a longer stall records are dropped and counted.
+No record is dropped while ``m_soft_tready`` stays low for at most ``2 * L_TS * 320`` cycles (12,160 cycles at the smallest ``L_TS`` of 19) from a moment when the record queue is empty. Every planned burst gives one record, by its close or by an erase beat, and a slot has at most one burst per time slot. Within any window that long each slot can therefore queue at most four records, so the 64 slots queue at most 256, which the queue holds. During a longer stall records are dropped and counted. The limit does not cover the erasure run after a re-lock, which can queue the records of many time slots at once, so a long stall at a re-lock can drop records.
 
-A burst gets an overflow erasure rather than its LLRs when its own slot still holds undelivered words and the sum exceeds 128 words. With ``m_soft_tready`` high the output sends close to one word per cycle, which at full load is more than three times the rate at which LLR words are written. Each record also costs five cycles in the output sequencer besides its beats. When every slot ends a maximum-length 8PSK burst in the same block and the next maximum-length burst follows at once, the slot drained last peaks at 127 of its 128 words, so no overflow occurs, but with a margin of one word.
+A burst gets an overflow erasure rather than its LLRs when its own slot still holds undelivered words and the sum exceeds 128 words. The sizing below does not depend on ``L_TS``. A 256-symbol burst at 4.096 Msymbol/s needs an ``L_TS`` of at least 64, and with shorter time slots the bursts, and the words that a slot can hold while the others drain, are smaller. At the smallest ``L_TS`` of 19 a burst has at most 76 symbols (29 words of 8PSK), and when every slot ends one in the same block the same count gives about 40 words in the slot drained last. With ``m_soft_tready`` high the output sends close to one word per cycle, which at full load is more than three times the rate at which LLR words are written. Each record also costs five cycles in the output sequencer besides its beats. When every slot ends a maximum-length 8PSK burst in the same block and the next maximum-length burst follows at once, the slot drained last peaks at 127 of its 128 words, so no overflow occurs, but with a margin of one word.
 
 Ports
 -----
@@ -229,7 +229,7 @@ Reset empties the record queue and every slot's buffer and packing register. ``m
 Verification
 ------------
 
-The testbench in ``dv/smoke/soft`` drives both input lanes with bursts on up to 64 slots (QPSK and 8PSK, 1 to 256 symbols, erase beats with every flag combination, and closes with the saturation and no-signal causes), four symbols per slot in every 320-cycle block unless a test says otherwise. It computes every LLR, header field, cause, overflow, drop and counter from this page and compares every output beat bit for bit. The space and queue tests use the transfer times it sees at the output with the seven-cycle rule above. Run it with ``scripts/run_tests.sh smoke/soft``.
+The testbench in ``dv/smoke/soft`` drives both input lanes with bursts on up to 64 slots (QPSK and 8PSK, 1 to 256 symbols, erase beats with every flag combination, erase beats that end an open burst or name one just closed, and closes with the saturation and no-signal causes), four symbols per slot in every 320-cycle block unless a test says otherwise. It computes every LLR, header field, cause, overflow, drop and counter from this page and compares every output beat bit for bit. The space and queue tests use the transfer times it sees at the output with the seven-cycle rule above. Run it with ``scripts/run_tests.sh smoke/soft``.
 
 .. list-table::
    :header-rows: 1
@@ -264,3 +264,9 @@ The testbench in ``dv/smoke/soft`` drives both input lanes with bursts on up to 
    * - ``dense_slots``
      - Four slots per lane with 60 symbols per block, ready 10%
      - 390 records, 253 overflow erasures
+   * - ``aborts``
+     - Erase beats that end open bursts, and erase beats of bursts just closed, ready 40%
+     - 759 records, 398 open bursts ended by erase beats, no overflow
+   * - ``aborts_stall``
+     - As ``aborts`` with long bursts and ready low for up to 12,000 cycles
+     - 591 records, 277 open bursts ended by erase beats, 9 overflow erasures, 69 drops

@@ -64,7 +64,8 @@ module bmcd_soft_pack #(
   localparam integer C_WRITE = 68;
   localparam integer C_START = 76;
   localparam integer C_FIELDS = 84;
-  localparam integer CONTEXT_W = C_FIELDS + FIELDS_W;
+  localparam integer C_OPEN = C_FIELDS + FIELDS_W;
+  localparam integer CONTEXT_W = C_OPEN + 1;
 
   // Slot number within the lane
   function [4:0] slot_index;
@@ -282,6 +283,7 @@ module bmcd_soft_pack #(
   wire                  symbol = (kind2_reg == KIND_SYMBOL);
   wire                  close = (kind2_reg == KIND_CLOSE);
   wire                  erase = (kind2_reg == KIND_ERASE);
+  wire                  burst_open = slot_context[C_OPEN];
   wire [         127:0] combined = {64'd0, word} | ({104'd0, llr2_reg} << {fill, 3'b000});
   wire [           3:0] fill_sum = {1'b0, fill} + (eight2_reg ? 4'd3 : 4'd2);
   wire                  emit = symbol ? fill_sum[3] : (close & (fill != 3'd0));
@@ -294,6 +296,9 @@ module bmcd_soft_pack #(
   // Cause of a closing or erased burst
   wire [  FIELDS_W-1:0] desc_fields = descriptor_fields(desc2_reg);
   wire [  FIELDS_W-1:0] fields = erase ? desc_fields : open_fields;
+  wire                  same_frame = desc_fields[F_FRAME+:8] == open_fields[F_FRAME+:8];
+  wire                  same_start = desc_fields[F_START+:18] == open_fields[F_START+:18];
+  wire                  erase_open = erase & burst_open & same_frame & same_start;
   wire [BMCD_LEN_W-1:0] length = fields[F_LEN+:BMCD_LEN_W];
   wire                  eight_burst = (fields[F_MOD+:BMCD_MOD_W] == BMCD_MOD_8PSK);
   wire [           7:0] esn0 = erase ? 8'd0 : esn02_reg;
@@ -347,8 +352,9 @@ module bmcd_soft_pack #(
   // A closed burst that leaves no LLRs gives its words back at once.
   wire keep_words = (cause == BMCD_CAUSE_NONE) & record_accept;
 
+  // An erase beat of the open burst gives its words back and closes it.
   always @(*) begin
-    write_back   = valid2_reg & ~erase;
+    write_back   = valid2_reg & (~erase | erase_open);
     context_next = slot_context;
     case (kind2_reg)
       KIND_OPEN: begin
@@ -357,6 +363,7 @@ module bmcd_soft_pack #(
         context_next[C_OVERFLOW]         = 1'b0;
         context_next[C_START+:8]         = write_pointer;
         context_next[C_FIELDS+:FIELDS_W] = desc_fields;
+        context_next[C_OPEN]             = 1'b1;
       end
       KIND_SYMBOL: begin
         context_next[C_WORD+:64] = fill_sum[3] ? combined[127:64] : combined[63:0];
@@ -369,6 +376,7 @@ module bmcd_soft_pack #(
         context_next[C_FILL+:3]  = 3'd0;
         context_next[C_OVERFLOW] = 1'b0;
         context_next[C_WRITE+:8] = keep_words ? pointer_after : start_pointer;
+        context_next[C_OPEN]     = 1'b0;
       end
     endcase
   end

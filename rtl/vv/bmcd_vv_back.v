@@ -6,6 +6,7 @@ module bmcd_vv_back #(
     input  wire               clk,
     input  wire               rst_n,
     input  wire               s_valid,
+    input  wire               s_erase,
     input  wire        [ 5:0] s_slot,
     input  wire        [11:0] s_angle,
     input  wire        [14:0] s_magnitude,
@@ -17,6 +18,7 @@ module bmcd_vv_back #(
     input  wire signed [16:0] s_sum_x,
     input  wire signed [16:0] s_sum_y,
     output reg                m_valid,
+    output wire               m_erase,
     output reg         [ 5:0] m_slot,
     output reg                m_eight,
     output reg                m_first,
@@ -32,6 +34,7 @@ module bmcd_vv_back #(
   localparam integer SIDE_W = 6 + 12 + 15 + 5;
   localparam integer SU_W = 24;
   localparam integer SV_W = 38;
+  localparam integer LATENCY = 27;
 
   // Context word fields
   localparam integer C_PHASE = 0;
@@ -686,5 +689,20 @@ module bmcd_vv_back #(
   end
 
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Erase tokens
+  // They pass beside the datapath with its latency, so they keep their place
+  // among the decisions and touch no slot state.
+  reg [LATENCY-1:0] erase_delay_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      erase_delay_reg <= {LATENCY{1'b0}};
+    end else begin
+      erase_delay_reg <= {erase_delay_reg[LATENCY-2:0], s_erase};
+    end
+  end
+
+  assign m_erase = erase_delay_reg[LATENCY-1];
 
 endmodule

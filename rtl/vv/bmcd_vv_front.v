@@ -8,15 +8,10 @@ module bmcd_vv_front #(
     input  wire                    rst_n,
     input  wire       [       4:0] cfg_half_window,
     input  wire                    s_valid,
+    input  wire                    s_marker,
     input  wire       [       5:0] s_slot,
     input  wire       [      25:0] s_tag,
-    input  wire       [      11:0] s_angle,
-    input  wire       [      14:0] s_magnitude,
-    input  wire                    s_saturated,
-    input  wire                    s_coef_error,
-    input  wire                    marker_valid,
-    input  wire       [       5:0] marker_slot,
-    input  wire       [DESC_W-1:0] marker_desc,
+    input  wire       [      31:0] s_body,
     output reg                     m_valid,
     output reg        [       5:0] m_slot,
     output reg        [      11:0] m_angle,
@@ -28,8 +23,9 @@ module bmcd_vv_front #(
     output reg                     m_coef_error,
     output reg signed [      16:0] m_sum_x,
     output reg signed [      16:0] m_sum_y,
-    output reg                     m_open_valid,
-    output reg        [DESC_W-1:0] m_open_desc,
+    output reg                     m_erase,
+    output reg                     m_desc_valid,
+    output reg        [DESC_W-1:0] m_desc,
     output reg                     started,
     output reg                     missed,
     output wire                    overrun
@@ -47,7 +43,7 @@ module bmcd_vv_front #(
   localparam integer MAX_HALF = 16;
   localparam integer WINDOW = 2 * MAX_HALF + 1;
   localparam integer SUM_W = 17;
-  localparam integer FIFO_W = 6 + BMCD_TAG_W + 12 + 15 + 2;
+  localparam integer FIFO_W = 6 + BMCD_TAG_W + 32 + 1;
   localparam integer FIFO_DEPTH = 32;
 
   // Window entry fields
@@ -75,6 +71,19 @@ module bmcd_vv_front #(
   localparam integer C_ARRIVE_EIGHT = C_REMAINING + BMCD_LEN_W;
   localparam integer C_ARRIVE_DESC = C_ARRIVE_EIGHT + 1;
   localparam integer CONTEXT_W = C_ARRIVE_DESC + BMCD_DESC_W;
+
+  // Token body, a symbol or the descriptor fields of a marker
+  localparam integer B_ANGLE = 0;
+  localparam integer B_MAGNITUDE = 12;
+  localparam integer B_SATURATED = 27;
+  localparam integer B_COEF = 28;
+  localparam integer B_RATE = 0;
+  localparam integer B_MOD = 2;
+  localparam integer B_LEN = 4;
+  localparam integer B_TERMINAL = 13;
+  localparam integer B_TS = 25;
+  localparam integer B_RELOCK = 30;
+  localparam integer B_COEF_FLAG = 31;
 
   localparam [1:0] ST_RUN = 2'd0;
   localparam [1:0] ST_WAIT = 2'd1;
@@ -128,7 +137,7 @@ module bmcd_vv_front #(
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (s_valid),
-      .push_data({s_coef_error, s_saturated, s_magnitude, s_angle, s_tag, s_slot}),
+      .push_data({s_marker, s_body, s_tag, s_slot}),
       .pop      (pop),
       .head     (fifo_head),
       .empty    (fifo_empty),
@@ -148,13 +157,14 @@ module bmcd_vv_front #(
   reg signed  [      10:0] head_cos8_reg;
   reg signed  [      10:0] head_sin8_reg;
   wire                     step;
+  wire                     mark;
   wire signed [      10:0] fifo_cos4;
   wire signed [      10:0] fifo_sin4;
   wire signed [      10:0] fifo_cos8;
   wire signed [      10:0] fifo_sin8;
   wire        [       9:0] fifo_angle = fifo_head[6+BMCD_TAG_W+:10];
 
-  assign pop = ~fifo_empty & (~head_valid_reg | step);
+  assign pop = ~fifo_empty & (~head_valid_reg | step | mark);
 
   bmcd_vv_power_table quad_table (
       .index (power_index(fifo_angle[9:0], 1'b0)),
@@ -173,7 +183,7 @@ module bmcd_vv_front #(
       head_valid_reg <= 1'b0;
     end else if (pop) begin
       head_valid_reg <= 1'b1;
-    end else if (step) begin
+    end else if (step | mark) begin
       head_valid_reg <= 1'b0;
     end
   end
@@ -188,13 +198,34 @@ module bmcd_vv_front #(
     end
   end
 
-  wire       [            5:0] head_slot = head_reg[5:0];
-  wire       [ BMCD_TAG_W-1:0] head_tag = head_reg[6+:BMCD_TAG_W];
-  wire       [           11:0] head_angle = head_reg[6+BMCD_TAG_W+:12];
-  wire       [           14:0] head_magnitude = head_reg[18+BMCD_TAG_W+:15];
-  wire                         head_saturated = head_reg[33+BMCD_TAG_W];
-  wire                         head_coef = head_reg[34+BMCD_TAG_W];
-  wire       [            4:0] head_index = slot_index(head_slot);
+  wire [            5:0] head_slot = head_reg[5:0];
+  wire [ BMCD_TAG_W-1:0] head_tag = head_reg[6+:BMCD_TAG_W];
+  wire [           31:0] head_body = head_reg[6+BMCD_TAG_W+:32];
+  wire                   head_marker = head_reg[FIFO_W-1];
+  wire [           11:0] head_angle = head_body[B_ANGLE+:12];
+  wire [           14:0] head_magnitude = head_body[B_MAGNITUDE+:15];
+  wire                   head_saturated = head_body[B_SATURATED];
+  wire                   head_coef = head_body[B_COEF];
+  wire                   head_relock = head_body[B_RELOCK];
+  wire [            4:0] head_index = slot_index(head_slot);
+
+  // Descriptor of a marker, rebuilt around its tag and slot
+  reg  [BMCD_DESC_W-1:0] head_desc;
+
+  always @(*) begin
+    head_desc = {BMCD_DESC_W{1'b0}};
+    head_desc[BMCD_DESC_TYPE_LSB+:BMCD_TYPE_W] = BMCD_TYPE_DATA;
+    head_desc[BMCD_DESC_RATE_LSB+:BMCD_RATE_W] = head_body[B_RATE+:BMCD_RATE_W];
+    head_desc[BMCD_DESC_MOD_LSB+:BMCD_MOD_W] = head_body[B_MOD+:BMCD_MOD_W];
+    head_desc[BMCD_DESC_LEN_LSB+:BMCD_LEN_W] = head_body[B_LEN+:BMCD_LEN_W];
+    head_desc[BMCD_DESC_TERMINAL_LSB+:BMCD_TERMINAL_W] = head_body[B_TERMINAL+:BMCD_TERMINAL_W];
+    head_desc[BMCD_DESC_SLOT_LSB+:BMCD_SLOT_W] = head_slot;
+    head_desc[BMCD_DESC_TS_LSB+:BMCD_TS_W] = head_body[B_TS+:BMCD_TS_W];
+    head_desc[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W] = head_tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W];
+    head_desc[BMCD_DESC_START_LSB+:BMCD_TICK_W] = head_tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W];
+    head_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = head_relock;
+    head_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] = head_body[B_COEF_FLAG];
+  end
 
   // Active context
   reg        [            1:0] state_reg;
@@ -213,14 +244,15 @@ module bmcd_vv_front #(
   reg        [BMCD_DESC_W-1:0] arrive_desc_reg;
 
   reg        [           31:0] context_valid_reg;
-  reg        [           31:0] holding_valid_reg;
   reg                          load_valid_reg;
-  reg                          holding_taken_reg;
 
   wire                         run_state = (state_reg == ST_RUN);
   wire                         head_ready = run_state & head_valid_reg;
   wire                         same_slot = active_reg & (head_slot == active_slot_reg);
-  assign step = head_ready & same_slot;
+  wire                         here = head_ready & same_slot;
+  wire                         give_up_late;
+  assign mark = here & head_marker;
+  assign step = here & ~head_marker & ~give_up_late;
   wire write_back = head_ready & active_reg & ~same_slot;
   wire read_issue = head_ready & ~active_reg;
 
@@ -257,24 +289,6 @@ module bmcd_vv_front #(
       .read_data (context_read)
   );
 
-  // Markers waiting for their slot
-  wire [BMCD_DESC_W-1:0] holding_read;
-  wire [            4:0] marker_index = slot_index(marker_slot);
-
-  bmcd_ram_1r1w #(
-      .DEPTH(32),
-      .WIDTH(BMCD_DESC_W)
-  ) holding_ram (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .read_enable  (read_issue),
-      .read_address (head_index),
-      .read_data    (holding_read),
-      .write_enable (marker_valid),
-      .write_address(marker_index),
-      .write_data   (marker_desc)
-  );
-
   // Half window
   wire [4:0] half = (cfg_half_window > MAX_HALF[4:0]) ? MAX_HALF[4:0] : cfg_half_window;
 
@@ -286,6 +300,42 @@ module bmcd_vv_front #(
   wire starts = pending_valid_reg & (head_tag == {pending_frame, pending_start});
   wire continues = ~starts & (remaining_reg != {BMCD_LEN_W{1'b0}});
   wire [1:0] new_id = starts ? id_reg + 2'd1 : id_reg;
+
+  // Give up a pending burst whose first symbol has gone by
+  // The frame difference is read as signed, so a pending burst is given up
+  // by a later symbol only within 127 frames of its start.
+  wire [BMCD_FRAME_W-1:0] frame_ahead = head_tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W] - pending_frame;
+  wire tick_ahead = head_tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W] > pending_start;
+  wire start_passed = (frame_ahead == {BMCD_FRAME_W{1'b0}}) ? tick_ahead : ~frame_ahead[BMCD_FRAME_W-1];
+  assign give_up_late = here & ~head_marker & pending_valid_reg & start_passed;
+
+  // Is the arriving burst still open, with symbols to come or to decide
+  wire [BMCD_FRAME_W-1:0] arrive_frame = arrive_desc_reg[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W];
+  wire [BMCD_TICK_W-1:0] arrive_start = arrive_desc_reg[BMCD_DESC_START_LSB+:BMCD_TICK_W];
+  reg undecided;
+  integer scan;
+
+  always @(*) begin
+    undecided = remaining_reg != {BMCD_LEN_W{1'b0}};
+    for (scan = 0; scan < MAX_HALF; scan = scan + 1) begin
+      if (scan < half && window_reg[scan*ENTRY_W+E_DATA] && window_reg[scan*ENTRY_W+E_ID+:2] == id_reg) begin
+        undecided = 1'b1;
+      end
+    end
+  end
+
+  // Markers in stream order
+  wire give_up_early = mark & ~head_relock & pending_valid_reg;
+  wire abort_pending = mark & head_relock & pending_valid_reg & (head_tag == {pending_frame, pending_start});
+  wire abort_open = mark & head_relock & ~abort_pending & undecided & (head_tag == {arrive_frame, arrive_start});
+  wire give_up = give_up_early | give_up_late;
+  wire erase_now = give_up | abort_pending | abort_open;
+  reg [BMCD_DESC_W-1:0] given_up_desc;
+
+  always @(*) begin
+    given_up_desc = pending_desc_reg;
+    given_up_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
+  end
 
   reg [ENTRY_W-1:0] entry_new;
   always @(*) begin
@@ -334,8 +384,7 @@ module bmcd_vv_front #(
   endgenerate
 
   wire [5:0] before_leave = leave_position - 6'd1;
-  wire [ENTRY_W-1:0] leave_source = (state_reg == ST_LOAD) ? loaded_entry[leave_position]
-      : window_entry[before_leave];
+  wire [ENTRY_W-1:0] leave_source = (state_reg == ST_LOAD) ? loaded_entry[leave_position] : window_entry[before_leave];
   wire signed [10:0] source_cos;
   wire signed [10:0] source_sin;
   reg signed [10:0] leave_cos_reg;
@@ -382,6 +431,19 @@ module bmcd_vv_front #(
   // Descriptor of a burst whose first decision this is
   wire [BMCD_DESC_W-1:0] open_desc = (half == 5'd0) ? pending_desc_reg : arrive_desc_reg;
 
+  // Window with the symbols of an aborted burst taken out
+  reg [WINDOW_W-1:0] window_dropped;
+  integer drop;
+
+  always @(*) begin
+    window_dropped = window_reg;
+    for (drop = 0; drop < WINDOW; drop = drop + 1) begin
+      if (window_reg[drop*ENTRY_W+E_ID+:2] == id_reg) begin
+        window_dropped[drop*ENTRY_W+E_DATA] = 1'b0;
+      end
+    end
+  end
+
   // Sequence the context
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -390,7 +452,6 @@ module bmcd_vv_front #(
       active_slot_reg   <= 6'd0;
       context_valid_reg <= 32'd0;
       load_valid_reg    <= 1'b0;
-      holding_taken_reg <= 1'b0;
     end else begin
       case (state_reg)
         ST_RUN: begin
@@ -398,9 +459,8 @@ module bmcd_vv_front #(
             active_reg <= 1'b0;
             context_valid_reg[slot_index(active_slot_reg)] <= 1'b1;
           end else if (read_issue) begin
-            state_reg         <= ST_WAIT;
-            load_valid_reg    <= context_valid_reg[head_index];
-            holding_taken_reg <= holding_valid_reg[head_index];
+            state_reg      <= ST_WAIT;
+            load_valid_reg <= context_valid_reg[head_index];
           end
         end
         ST_WAIT: begin
@@ -415,32 +475,21 @@ module bmcd_vv_front #(
     end
   end
 
-  // Markers set and loads clear the holding flags, and a marker wins
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      holding_valid_reg <= 32'd0;
-    end else begin
-      if (read_issue) begin
-        holding_valid_reg[head_index] <= 1'b0;
-      end
-      if (marker_valid) begin
-        holding_valid_reg[marker_index] <= 1'b1;
-      end
-    end
-  end
-
   // Load or step the active context
   always @(posedge clk) begin
     if (!rst_n) begin
       pending_valid_reg <= 1'b0;
       remaining_reg     <= {BMCD_LEN_W{1'b0}};
     end else if (state_reg == ST_LOAD) begin
-      if (holding_taken_reg) begin
-        pending_valid_reg <= 1'b1;
-      end else begin
-        pending_valid_reg <= load_valid_reg & context_read[C_PENDING_VALID];
-      end
+      pending_valid_reg <= load_valid_reg & context_read[C_PENDING_VALID];
       remaining_reg <= load_valid_reg ? context_read[C_REMAINING+:BMCD_LEN_W] : {BMCD_LEN_W{1'b0}};
+    end else if (mark) begin
+      pending_valid_reg <= ~head_relock | (pending_valid_reg & ~abort_pending);
+      if (abort_open) begin
+        remaining_reg <= {BMCD_LEN_W{1'b0}};
+      end
+    end else if (give_up_late) begin
+      pending_valid_reg <= 1'b0;
     end else if (step) begin
       if (starts) begin
         pending_valid_reg <= 1'b0;
@@ -472,12 +521,19 @@ module bmcd_vv_front #(
         arrive_eight_reg <= 1'b0;
         arrive_desc_reg  <= {BMCD_DESC_W{1'b0}};
       end
-      if (holding_taken_reg) begin
-        pending_desc_reg <= holding_read;
-      end else if (load_valid_reg) begin
+      if (load_valid_reg) begin
         pending_desc_reg <= context_read[C_PENDING_DESC+:BMCD_DESC_W];
       end else begin
         pending_desc_reg <= {BMCD_DESC_W{1'b0}};
+      end
+    end else if (mark) begin
+      if (!head_relock) begin
+        pending_desc_reg <= head_desc;
+      end
+      if (abort_open) begin
+        window_reg   <= window_dropped;
+        arrive_x_reg <= {SUM_W{1'b0}};
+        arrive_y_reg <= {SUM_W{1'b0}};
       end
     end else if (step) begin
       window_reg   <= {window_reg[WINDOW_W-ENTRY_W-1:0], entry_new};
@@ -497,14 +553,16 @@ module bmcd_vv_front #(
   always @(posedge clk) begin
     if (!rst_n) begin
       m_valid      <= 1'b0;
-      m_open_valid <= 1'b0;
+      m_erase      <= 1'b0;
+      m_desc_valid <= 1'b0;
       started      <= 1'b0;
       missed       <= 1'b0;
     end else begin
-      m_valid <= step & decide_data;
-      m_open_valid <= step & decide_first;
-      started <= step & starts;
-      missed       <= (state_reg == ST_LOAD) & holding_taken_reg & load_valid_reg & context_read[C_PENDING_VALID];
+      m_valid      <= step & decide_data;
+      m_erase      <= erase_now;
+      m_desc_valid <= (step & decide_first) | erase_now;
+      started      <= step & starts;
+      missed       <= give_up;
     end
   end
 
@@ -522,7 +580,11 @@ module bmcd_vv_front #(
       m_sum_y      <= decide_y_next;
     end
     if (step & decide_first) begin
-      m_open_desc <= open_desc;
+      m_desc <= open_desc;
+    end else if (give_up) begin
+      m_desc <= given_up_desc;
+    end else if (erase_now) begin
+      m_desc <= head_desc;
     end
   end
 

@@ -46,8 +46,8 @@ module bmcd_vv_lane #(
   localparam [1:0] KIND_OPEN = 2'd1;
   localparam [1:0] KIND_CLOSE = 2'd2;
   localparam [1:0] KIND_ERASE = 2'd3;
-  localparam integer POLAR_SIDE_W = 6 + BMCD_TAG_W + 2;
-  localparam integer BUNDLE_W = 94;
+  localparam integer POLAR_SIDE_W = 6 + BMCD_TAG_W + 32 + 1;
+  localparam integer BUNDLE_W = 95;
   localparam integer ERASE_W = 6 + BMCD_DESC_W;
 
   // Register the post lane
@@ -83,12 +83,26 @@ module bmcd_vv_lane #(
   end
 
   // Sort the markers
+  // Erasures leave at once. Opening and abort markers of data bursts join the
+  // symbols through the CORDIC, so the front sees them in stream order.
   wire [BMCD_DESC_FLAGS_W-1:0] flags = desc_reg[BMCD_DESC_FLAGS_LSB+:BMCD_DESC_FLAGS_W];
-  wire data_marker = valid_reg & marker_reg & (desc_reg[BMCD_DESC_TYPE_LSB+:BMCD_TYPE_W] == BMCD_TYPE_DATA);
-  wire erase_flag = flags[BMCD_FLAG_PLAN_ERROR] | flags[BMCD_FLAG_RELOCK] | flags[BMCD_FLAG_ERASE];
-  wire open_marker = data_marker & ~erase_flag;
-  wire erase_marker = data_marker & erase_flag;
+  wire data_type = (desc_reg[BMCD_DESC_TYPE_LSB+:BMCD_TYPE_W] == BMCD_TYPE_DATA);
+  wire erase_flag = flags[BMCD_FLAG_PLAN_ERROR] | flags[BMCD_FLAG_ERASE];
+  wire erase_marker = valid_reg & marker_reg & erase_flag & (data_type | flags[BMCD_FLAG_PLAN_ERROR]);
+  wire stream_marker = valid_reg & marker_reg & ~erase_flag & data_type;
   wire symbol = valid_reg & ~marker_reg & on_time_reg;
+
+  // Token body, the fields of a marker that its tag and slot do not carry
+  wire [31:0] marker_body = {
+    flags[BMCD_FLAG_COEF_ERROR],
+    flags[BMCD_FLAG_RELOCK],
+    desc_reg[BMCD_DESC_TS_LSB+:BMCD_TS_W],
+    desc_reg[BMCD_DESC_TERMINAL_LSB+:BMCD_TERMINAL_W],
+    desc_reg[BMCD_DESC_LEN_LSB+:BMCD_LEN_W],
+    desc_reg[BMCD_DESC_MOD_LSB+:BMCD_MOD_W],
+    desc_reg[BMCD_DESC_RATE_LSB+:BMCD_RATE_W]
+  };
+  wire [31:0] polar_body = stream_marker ? marker_body : {30'd0, coef_reg, saturated_reg};
 
   // Angle and magnitude of each symbol
   wire polar_valid;
@@ -102,33 +116,39 @@ module bmcd_vv_lane #(
   ) polar_cordic (
       .clk        (clk),
       .rst_n      (rst_n),
-      .s_valid    (symbol),
+      .s_valid    (symbol | stream_marker),
       .s_x        (data_reg[15:0]),
       .s_y        (data_reg[31:16]),
-      .s_side     ({coef_reg, saturated_reg, tag_reg, slot_reg}),
+      .s_side     ({stream_marker, polar_body, tag_reg, slot_reg}),
       .m_valid    (polar_valid),
       .m_angle    (polar_angle),
       .m_magnitude(polar_magnitude),
       .m_side     (polar_side)
   );
 
-  wire        [           15:0] angle_rounded = polar_angle + 16'd8;
+  wire [15:0] angle_rounded = polar_angle + 16'd8;
+  wire polar_marker = polar_side[POLAR_SIDE_W-1];
+  wire [31:0] polar_side_body = polar_side[6+BMCD_TAG_W+:32];
+  wire        [           31:0] front_body = polar_marker ? polar_side_body : {
+    3'd0, polar_side_body[1:0], polar_magnitude[16:2], angle_rounded[15:4]
+  };
 
   // Window and sums
-  wire                          token_valid;
-  wire        [            5:0] token_slot;
-  wire        [           11:0] token_angle;
-  wire        [           14:0] token_magnitude;
-  wire                          token_eight;
-  wire                          token_first;
-  wire                          token_last;
-  wire                          token_saturated;
-  wire                          token_coef;
-  wire signed [           16:0] token_sum_x;
-  wire signed [           16:0] token_sum_y;
-  wire                          open_valid;
-  wire        [BMCD_DESC_W-1:0] open_desc;
-  wire                          front_overrun;
+  wire token_valid;
+  wire [5:0] token_slot;
+  wire [11:0] token_angle;
+  wire [14:0] token_magnitude;
+  wire token_eight;
+  wire token_first;
+  wire token_last;
+  wire token_saturated;
+  wire token_coef;
+  wire signed [16:0] token_sum_x;
+  wire signed [16:0] token_sum_y;
+  wire token_erase;
+  wire desc_valid;
+  wire [BMCD_DESC_W-1:0] front_desc;
+  wire front_overrun;
 
   bmcd_vv_front #(
       .LANE_BIT(LANE_BIT)
@@ -137,15 +157,10 @@ module bmcd_vv_lane #(
       .rst_n          (rst_n),
       .cfg_half_window(cfg_half_window),
       .s_valid        (polar_valid),
+      .s_marker       (polar_marker),
       .s_slot         (polar_side[5:0]),
       .s_tag          (polar_side[6+:BMCD_TAG_W]),
-      .s_angle        (angle_rounded[15:4]),
-      .s_magnitude    (polar_magnitude[16:2]),
-      .s_saturated    (polar_side[6+BMCD_TAG_W]),
-      .s_coef_error   (polar_side[7+BMCD_TAG_W]),
-      .marker_valid   (open_marker),
-      .marker_slot    (slot_reg),
-      .marker_desc    (desc_reg),
+      .s_body         (front_body),
       .m_valid        (token_valid),
       .m_slot         (token_slot),
       .m_angle        (token_angle),
@@ -157,8 +172,9 @@ module bmcd_vv_lane #(
       .m_coef_error   (token_coef),
       .m_sum_x        (token_sum_x),
       .m_sum_y        (token_sum_y),
-      .m_open_valid   (open_valid),
-      .m_open_desc    (open_desc),
+      .m_erase        (token_erase),
+      .m_desc_valid   (desc_valid),
+      .m_desc         (front_desc),
       .started        (started),
       .missed         (missed),
       .overrun        (front_overrun)
@@ -166,6 +182,7 @@ module bmcd_vv_lane #(
 
   // Decisions and burst values
   wire        result_valid;
+  wire        result_erase;
   wire [ 5:0] result_slot;
   wire        result_eight;
   wire        result_first;
@@ -183,6 +200,7 @@ module bmcd_vv_lane #(
       .clk         (clk),
       .rst_n       (rst_n),
       .s_valid     (token_valid),
+      .s_erase     (token_erase),
       .s_slot      (token_slot),
       .s_angle     (token_angle),
       .s_magnitude (token_magnitude),
@@ -194,6 +212,7 @@ module bmcd_vv_lane #(
       .s_sum_x     (token_sum_x),
       .s_sum_y     (token_sum_y),
       .m_valid     (result_valid),
+      .m_erase     (result_erase),
       .m_slot      (result_slot),
       .m_eight     (result_eight),
       .m_first     (result_first),
@@ -211,17 +230,17 @@ module bmcd_vv_lane #(
   wire                   bundle_empty;
   wire                   bundle_full;
   reg                    bundle_pop;
-  wire [BMCD_DESC_W-1:0] open_head;
-  wire                   open_empty;
-  wire                   open_full;
-  reg                    open_pop;
+  wire [BMCD_DESC_W-1:0] desc_head;
+  wire                   desc_empty;
+  wire                   desc_full;
+  reg                    desc_pop;
   wire [    ERASE_W-1:0] erase_head;
   wire                   erase_empty;
   wire                   erase_full;
   reg                    erase_pop;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [            4:0] bundle_count;
-  wire [            3:0] open_count;
+  wire [            4:0] desc_count;
   wire [            2:0] erase_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -231,8 +250,9 @@ module bmcd_vv_lane #(
   ) bundle_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .push(result_valid),
+      .push(result_valid | result_erase),
       .push_data({
+        result_erase,
         result_coef,
         result_marked,
         result_esn0,
@@ -253,17 +273,17 @@ module bmcd_vv_lane #(
 
   bmcd_fifo #(
       .WIDTH(BMCD_DESC_W),
-      .DEPTH(8)
-  ) open_fifo (
+      .DEPTH(16)
+  ) desc_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (open_valid),
-      .push_data(open_desc),
-      .pop      (open_pop),
-      .head     (open_head),
-      .empty    (open_empty),
-      .full     (open_full),
-      .count    (open_count)
+      .push     (desc_valid),
+      .push_data(front_desc),
+      .pop      (desc_pop),
+      .head     (desc_head),
+      .empty    (desc_empty),
+      .full     (desc_full),
+      .count    (desc_count)
   );
 
   bmcd_fifo #(
@@ -281,10 +301,8 @@ module bmcd_vv_lane #(
       .count    (erase_count)
   );
 
-  assign erased = erase_marker & ~erase_full;
-
   // Overflow of any queue, watched by the checker
-  wire overrun = front_overrun | (result_valid & bundle_full) | (open_valid & open_full)
+  wire overrun = front_overrun | ((result_valid | result_erase) & bundle_full) | (desc_valid & desc_full)
       | (erase_marker & erase_full);
 
   // Serialize open, symbol, close and erase beats
@@ -298,6 +316,7 @@ module bmcd_vv_lane #(
   wire [7:0] bundle_esn0 = bundle[76+:8];
   wire [8:0] bundle_marked = bundle[84+:9];
   wire bundle_coef = bundle[93];
+  wire bundle_erase = bundle[94];
   wire [1:0] bundle_modulation = bundle_eight ? BMCD_MOD_8PSK : BMCD_MOD_QPSK;
 
   reg closing_reg;
@@ -308,7 +327,7 @@ module bmcd_vv_lane #(
     beat       = 1'b0;
     beat_kind  = KIND_SYMBOL;
     bundle_pop = 1'b0;
-    open_pop   = 1'b0;
+    desc_pop   = 1'b0;
     erase_pop  = 1'b0;
     if (!closing_reg && !erase_empty) begin
       beat      = 1'b1;
@@ -318,15 +337,26 @@ module bmcd_vv_lane #(
       beat       = 1'b1;
       beat_kind  = KIND_CLOSE;
       bundle_pop = 1'b1;
+    end else if (!bundle_empty && bundle_erase) begin
+      beat       = 1'b1;
+      beat_kind  = KIND_ERASE;
+      bundle_pop = 1'b1;
+      desc_pop   = 1'b1;
     end else if (!bundle_empty) begin
       beat       = 1'b1;
       bundle_pop = ~bundle_last;
       if (bundle_first) begin
         beat_kind = KIND_OPEN;
-        open_pop  = 1'b1;
+        desc_pop  = 1'b1;
       end
     end
   end
+
+  assign erased = beat & (beat_kind == KIND_ERASE);
+
+  // Erase beats from the queue or from the front, in the order chosen above
+  wire ordered_erase = beat & (beat_kind == KIND_ERASE) & ~erase_pop;
+  wire [BMCD_DESC_W-1:0] erase_desc = erase_pop ? erase_head[6+:BMCD_DESC_W] : desc_head;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -336,7 +366,7 @@ module bmcd_vv_lane #(
       m_valid <= beat;
       if (closing_reg) begin
         closing_reg <= 1'b0;
-      end else if (erase_empty && !bundle_empty && bundle_last) begin
+      end else if (erase_empty && !bundle_empty && bundle_last && !bundle_erase) begin
         closing_reg <= 1'b1;
       end
     end
@@ -344,8 +374,14 @@ module bmcd_vv_lane #(
 
   always @(posedge clk) begin
     if (beat) begin
-      m_kind       <= beat_kind;
-      m_slot       <= (beat_kind == KIND_ERASE) ? erase_head[5:0] : bundle_slot;
+      m_kind <= beat_kind;
+      if (erase_pop) begin
+        m_slot <= erase_head[5:0];
+      end else if (ordered_erase) begin
+        m_slot <= desc_head[BMCD_DESC_SLOT_LSB+:BMCD_SLOT_W];
+      end else begin
+        m_slot <= bundle_slot;
+      end
       m_modulation <= (beat_kind == KIND_ERASE) ? 2'd0 : bundle_modulation;
       m_current    <= (beat_kind == KIND_SYMBOL) ? bundle_current : 32'd0;
       m_previous   <= (beat_kind == KIND_SYMBOL) ? bundle_previous : 32'd0;
@@ -355,8 +391,8 @@ module bmcd_vv_lane #(
       m_marked     <= (beat_kind == KIND_CLOSE) ? bundle_marked : 9'd0;
       m_coef_error <= (beat_kind == KIND_CLOSE) & bundle_coef;
       case (beat_kind)
-        KIND_OPEN: m_desc <= open_head;
-        KIND_ERASE: m_desc <= erase_head[6+:BMCD_DESC_W];
+        KIND_OPEN: m_desc <= desc_head;
+        KIND_ERASE: m_desc <= erase_desc;
         default: m_desc <= {BMCD_DESC_W{1'b0}};
       endcase
     end
@@ -364,7 +400,7 @@ module bmcd_vv_lane #(
 
   // Bits the lane does not use
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_bits = ^{angle_rounded[3:0], polar_magnitude[1:0], overrun, open_empty};
+  wire unused_bits = ^{angle_rounded[3:0], polar_magnitude[1:0], overrun, desc_empty};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -147,6 +147,9 @@ module tb_soft;
   int total_overflow = 0;
   int total_dropped = 0;
   int total_erased = 0;
+  int erased_open = 0;
+  int abort_rate = 0;
+  int stale_rate = 0;
   int total_causes[8];
   int peak_words = 0;
   int peak_records = 0;
@@ -329,8 +332,7 @@ module tb_soft;
       beat_t beat = beats[i];
       int s = beat.slot;
       int horizon = beat.cycle + RELEASE_LAG;
-      while (release_index[s] < release_cycles[s].size() &&
-             release_cycles[s][release_index[s]] <= horizon) begin
+      while (release_index[s] < release_cycles[s].size() && release_cycles[s][release_index[s]] <= horizon) begin
         released[s]++;
         release_index[s]++;
       end
@@ -377,6 +379,16 @@ module tb_soft;
             open[s] = 0;
           end else begin
             desc = beat.desc;
+
+            // An erase of the open burst gives its words back
+            if (open[s] &&
+                desc[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W] == open_desc[s][BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W] &&
+                desc[BMCD_DESC_START_LSB+:BMCD_TICK_W] == open_desc[s][BMCD_DESC_START_LSB+:BMCD_TICK_W]) begin
+              written[s] = start[s];
+              open[s] = 0;
+              llrs[s].delete();
+              erased_open++;
+            end
             if (desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_PLAN_ERROR]) cause = BMCD_CAUSE_PLAN_ERROR;
             else if (desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK]) cause = BMCD_CAUSE_RELOCK;
             else cause = BMCD_CAUSE_PLAN_ERROR;
@@ -546,6 +558,24 @@ module tb_soft;
     lane_queue[slot/32].push_back(beat);
     burst_open[slot] = 0;
     gap_left[slot]   = full_load ? 0 : $urandom_range(gap_min, gap_max);
+
+    // Erase the burst just closed, which must keep its words
+    if (stale_rate > 0 && $urandom_range(0, 999) < stale_rate) begin
+      beat = empty_beat(KIND_ERASE, slot);
+      beat.desc = burst_desc[slot];
+      beat.desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
+      lane_queue[slot/32].push_back(beat);
+    end
+  endfunction
+
+  // Abort the open burst with an erase beat of its descriptor
+  function automatic void abort_burst(int slot);
+    beat_t beat = empty_beat(KIND_ERASE, slot);
+    beat.desc = burst_desc[slot];
+    beat.desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
+    lane_queue[slot/32].push_back(beat);
+    burst_open[slot] = 0;
+    gap_left[slot]   = full_load ? 0 : $urandom_range(gap_min, gap_max);
   endfunction
 
   // Beats of one symbol time of a slot
@@ -566,6 +596,8 @@ module tb_soft;
         burst_left[slot]  = length - 1;
         if (burst_left[slot] == 0) close_burst(slot);
       end
+    end else if (abort_rate > 0 && $urandom_range(0, 999) < abort_rate) begin
+      abort_burst(slot);
     end else begin
       beat_t beat = empty_beat(KIND_SYMBOL, slot);
       beat.eight = burst_eight[slot];
@@ -694,6 +726,8 @@ module tb_soft;
     if (!$value$plusargs("clear_block=%d", clear_block)) clear_block = -1;
     if (!$value$plusargs("scale=%d", seed_scale)) seed_scale = $urandom_range(256, 4095);
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 4_000_000;
+    if (!$value$plusargs("aborts=%d", abort_rate)) abort_rate = 0;
+    if (!$value$plusargs("stale=%d", stale_rate)) stale_rate = 0;
     llr_scale = 12'(seed_scale);
     esn0_threshold = 8'd24;
     sat_threshold = 9'd12;
@@ -769,10 +803,12 @@ module tb_soft;
     $display("MEASURE erase_records %0d",
              total_causes[BMCD_CAUSE_PLAN_ERROR] + total_causes[BMCD_CAUSE_RELOCK]);
     $display("MEASURE dropped_records %0d", total_dropped);
+    $display("MEASURE open_bursts_erased %0d", erased_open);
     $display("MEASURE peak_slot_words %0d", peak_words);
     $display("MEASURE peak_queued_records %0d", peak_records);
     $display("MEASURE cycles %0d", cycle);
     if (total_records == 0) $fatal(1, "no record was checked");
+    if (abort_rate > 0 && erased_open == 0) $fatal(1, "no erase beat met an open burst");
     if (full_load && total_overflow != 0) $fatal(1, "overflow at full load with tready high");
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
     $display("TEST PASSED");

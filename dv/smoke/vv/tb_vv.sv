@@ -115,12 +115,45 @@ module tb_vv;
     logic [BMCD_DESC_W-1:0] desc;
   } burst_t;
 
+  // What a slot's stream carried, in order
+  localparam int EVENT_SYMBOL = 0;
+  localparam int EVENT_OPEN = 1;
+  localparam int EVENT_ABORT = 2;
+
+  typedef struct {
+    int kind;
+    int tag;
+    logic [BMCD_DESC_W-1:0] desc;
+  } event_t;
+
+  // A burst the model opened, with the decisions made for it
+  typedef struct {
+    int s;
+    int e;
+    bit eight;
+    logic [BMCD_DESC_W-1:0] desc;
+    int decided;
+    bit dropped;
+  } opened_t;
+
+  // One expected beat, a decision of a burst or an erase
+  typedef struct {
+    int burst;
+    int k;
+    string text;
+  } item_t;
+
   symbol_t symbols[64][$];
   burst_t bursts[64][$];
+  event_t events[64][$];
   string expected[64][$];
   string observed[64][$];
-  int erase_expected;
-  int erase_observed;
+  string erase_expected[$];
+  string erase_observed[$];
+  int model_started = 0;
+  int model_missed = 0;
+  int model_ordered = 0;
+  int aborts_seen[4];
 
   // Reference arithmetic
   int angle_step[14] = '{8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
@@ -220,20 +253,36 @@ module tb_vv;
     );
   endfunction
 
-  // Expected beats of one burst
-  task automatic model_burst(int slot, burst_t burst, int half);
+  function automatic string erase_text(int slot, logic [BMCD_DESC_W-1:0] desc);
+    return $sformatf("E slot=%0d desc=%h", slot, desc);
+  endfunction
+
+  function automatic int desc_tag(logic [BMCD_DESC_W-1:0] desc);
+    return int'({desc[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W], desc[BMCD_DESC_START_LSB+:BMCD_TICK_W]});
+  endfunction
+
+  // A tag later than another, with the frame difference read as signed
+  function automatic bit tag_later(int tag, int reference);
+    int frame_ahead = ((tag >> BMCD_TICK_W) - (reference >> BMCD_TICK_W)) & 255;
+    if (frame_ahead == 0) return (tag & 18'h3ffff) > (reference & 18'h3ffff);
+    return frame_ahead < 128;
+  endfunction
+
+  // Beats of one burst for its decisions s to through: open, symbols, then close at e
+  task automatic burst_beats(int slot, opened_t burst, int half, int through, ref string out[$]);
     int m = burst.eight ? 8 : 4;
     int w = burst.eight ? 13 : 14;
-    int s = burst.start;
-    int e = burst.start + burst.length - 1;
+    int s = burst.s;
+    int e = burst.e;
     int a[$], mag[$];
     int phi_previous, c_previous, x_previous, y_previous;
     longint su, sv;
     int marked, coef;
     int code;
-    expected[slot].push_back($sformatf("O slot=%0d mod=%0d desc=%h", slot, burst.eight, burst.desc
-                             ));
-    for (int j = s; j <= e; j++) begin
+    int known = (through + half < e) ? through + half : e;
+    out.delete();
+    out.push_back($sformatf("O slot=%0d mod=%0d desc=%h", slot, burst.eight, burst.desc));
+    for (int j = s; j <= known; j++) begin
       int angle;
       longint magnitude;
       cordic(symbols[slot][j].i, symbols[slot][j].q, angle, magnitude);
@@ -244,7 +293,7 @@ module tb_vv;
     sv = 0;
     marked = 0;
     coef = 0;
-    for (int k = s; k <= e; k++) begin
+    for (int k = s; k <= through; k++) begin
       longint sx = 0, sy = 0;
       int arg, phi, previous, d_raw, d, t, c, n, g, q, x, y, r, xr, yr, u, v;
       longint unused_magnitude;
@@ -270,8 +319,7 @@ module tb_vv;
       y = int'((longint'(mag[k-s]) *
                 round_real(2047.0 * $sin(2.0 * 3.14159265358979 * q / 1024.0)) + 1024) >>> 11);
       if (k > s)
-        expected[slot].push_back(symbol_text(
-                                 slot, x, y, x_previous, y_previous, g, k == e, burst.eight));
+        out.push_back(symbol_text(slot, x, y, x_previous, y_previous, g, k == e, burst.eight));
       r = burst.eight ? (c >> 1) : c;
       case (r)
         0: begin
@@ -307,37 +355,121 @@ module tb_vv;
       x_previous   = x;
       y_previous   = y;
     end
+    if (through < e) return;
     if (su <= 0) code = 0;
     else if (sv == 0) code = 255;
     else begin
-      int ratio = 2 * log_code(su) - log_code(burst.length) - log_code(sv) - 32;
+      int ratio = 2 * log_code(su) - log_code(e - s + 1) - log_code(sv) - 32;
       code = 40 + ((771 * ratio) >>> 11);
       if (code < 0) code = 0;
       if (code > 255) code = 255;
     end
-    expected[slot].push_back(
+    out.push_back(
         $sformatf(
         "C slot=%0d mod=%0d esn0=%0d marked=%0d coef=%0d", slot, burst.eight, code, marked, coef));
   endtask
 
-  // Bursts whose marker was sent, by slot
-  burst_t sent[64][$];
+  // Walk a slot's stream as the demodulator page describes it
+  task automatic model_slot(int slot, int half);
+    opened_t opened[$];
+    item_t items[$];
+    bit pending = 0;
+    logic [BMCD_DESC_W-1:0] pending_desc;
+    int arrived = 0;
+    foreach (events[slot][i]) begin
+      event_t ev = events[slot][i];
+      case (ev.kind)
+        EVENT_SYMBOL: begin
+          int k = arrived - half;
+          if (pending && tag_later(ev.tag, desc_tag(pending_desc))) begin
+            logic [BMCD_DESC_W-1:0] given_up = pending_desc;
+            given_up[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
+            items.push_back('{-1, 0, erase_text(slot, given_up)});
+            model_missed++;
+            pending = 0;
+          end
+          if (pending && ev.tag == desc_tag(pending_desc)) begin
+            opened_t burst;
+            burst.s = arrived;
+            burst.e = arrived + int'(pending_desc[BMCD_DESC_LEN_LSB+:BMCD_LEN_W]) - 1;
+            burst.eight = (pending_desc[BMCD_DESC_MOD_LSB+:BMCD_MOD_W] == BMCD_MOD_8PSK);
+            burst.desc = pending_desc;
+            burst.decided = -1;
+            burst.dropped = 0;
+            opened.push_back(burst);
+            model_started++;
+            pending = 0;
+          end
+          arrived++;
+          foreach (opened[b]) begin
+            if (!opened[b].dropped && k >= opened[b].s && k <= opened[b].e) begin
+              opened[b].decided = k;
+              items.push_back('{b, k, ""});
+            end
+          end
+        end
+        EVENT_OPEN: begin
+          if (pending) begin
+            logic [BMCD_DESC_W-1:0] given_up = pending_desc;
+            given_up[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
+            items.push_back('{-1, 0, erase_text(slot, given_up)});
+            model_missed++;
+          end
+          pending = 1;
+          pending_desc = ev.desc;
+        end
+        default: begin
+          int last = opened.size() - 1;
+          if (pending && ev.tag == desc_tag(pending_desc)) begin
+            pending = 0;
+            items.push_back('{-1, 0, erase_text(slot, ev.desc)});
+            aborts_seen[0]++;
+          end else if (last >= 0 && !opened[last].dropped && opened[last].e > arrived - 1 - half && ev.tag == desc_tag(
+                  opened[last].desc
+              )) begin
+            opened[last].dropped = 1;
+            items.push_back('{-1, 0, erase_text(slot, ev.desc)});
+            aborts_seen[(opened[last].decided>=opened[last].s)?2 : 1]++;
+          end else begin
+            aborts_seen[3]++;
+          end
+        end
+      endcase
+    end
+
+    // Expand the decisions into beats
+    begin
+      string beats[$][$];
+      foreach (opened[b]) begin
+        string out[$];
+        if (opened[b].decided >= opened[b].s)
+          burst_beats(slot, opened[b], half, opened[b].decided, out);
+        beats.push_back(out);
+      end
+      foreach (items[i]) begin
+        if (items[i].burst < 0) begin
+          expected[slot].push_back(items[i].text);
+          model_ordered++;
+        end else begin
+          opened_t burst = opened[items[i].burst];
+          expected[slot].push_back(beats[items[i].burst][items[i].k-burst.s]);
+          if (items[i].k == burst.e)
+            expected[slot].push_back(beats[items[i].burst][burst.e-burst.s+1]);
+        end
+      end
+    end
+  endtask
 
   // Decision latency from the on-time sample of symbol k + L
   int cycle = 0;
   int sample_cycle[64][$];
-  int opened[64];
   int decided[64];
   int max_latency = 0;
 
-  function automatic void note_decision(int slot, bit open);
+  function automatic void note_decision(int slot, bit open, logic [BMCD_DESC_W-1:0] desc);
     int k;
-    if (open) begin
-      decided[slot] = sent[slot][opened[slot]].start;
-      opened[slot]++;
-    end else begin
-      decided[slot]++;
-    end
+    if (open) decided[slot] = int'(desc[BMCD_DESC_START_LSB+:BMCD_TICK_W]) / 2;
+    else decided[slot]++;
     k = decided[slot] + int'(half_window);
     if (k < sample_cycle[slot].size() && cycle - sample_cycle[slot][k] > max_latency)
       max_latency = cycle - sample_cycle[slot][k];
@@ -349,7 +481,11 @@ module tb_vv;
       if (rst_n && m_valid[lane]) begin
         automatic int slot = m_slot[lane];
         automatic int eight = (m_mod[lane] == BMCD_MOD_8PSK);
-        if (m_kind[lane] == 2'd0 || m_kind[lane] == 2'd1) note_decision(slot, m_kind[lane] == 2'd1);
+        automatic
+        logic [BMCD_DESC_FLAGS_W-1:0]
+        flags = m_desc[lane][BMCD_DESC_FLAGS_LSB+:BMCD_DESC_FLAGS_W];
+        if (m_kind[lane] == 2'd0 || m_kind[lane] == 2'd1)
+          note_decision(slot, m_kind[lane] == 2'd1, m_desc[lane]);
         case (m_kind[lane])
           2'd0:
           observed[slot].push_back(symbol_text(
@@ -382,7 +518,12 @@ module tb_vv;
                                    m_marked[lane],
                                    m_coef[lane]
                                    ));
-          default: erase_observed++;
+          default: begin
+            if (m_mod[lane] != 2'd0) $fatal(1, "erase beat with modulation %0d", m_mod[lane]);
+            if (flags[BMCD_FLAG_ERASE] || flags[BMCD_FLAG_PLAN_ERROR])
+              erase_observed.push_back(erase_text(slot, m_desc[lane]));
+            else observed[slot].push_back(erase_text(slot, m_desc[lane]));
+          end
         endcase
       end
     end
@@ -395,16 +536,42 @@ module tb_vv;
   end
 
   function automatic logic [BMCD_DESC_W-1:0] make_desc(int slot, int length, bit eight,
-                                                       int start_tick, bit erase);
+                                                       int start_tick);
     logic [BMCD_DESC_W-1:0] desc = '0;
     desc[BMCD_DESC_TYPE_LSB+:BMCD_TYPE_W] = BMCD_TYPE_DATA;
+    desc[BMCD_DESC_RATE_LSB+:BMCD_RATE_W] = 2'($urandom_range(0, 2));
     desc[BMCD_DESC_MOD_LSB+:BMCD_MOD_W] = eight ? BMCD_MOD_8PSK : BMCD_MOD_QPSK;
     desc[BMCD_DESC_LEN_LSB+:BMCD_LEN_W] = length[8:0];
     desc[BMCD_DESC_TERMINAL_LSB+:BMCD_TERMINAL_W] = $urandom_range(0, 4095);
     desc[BMCD_DESC_SLOT_LSB+:BMCD_SLOT_W] = slot[5:0];
     desc[BMCD_DESC_TS_LSB+:BMCD_TS_W] = $urandom_range(0, 31);
     desc[BMCD_DESC_START_LSB+:BMCD_TICK_W] = start_tick[17:0];
-    if (erase) desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_PLAN_ERROR] = 1'b1;
+    if ($urandom_range(0, 9) == 0) desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] = 1'b1;
+    return desc;
+  endfunction
+
+  // A marker that is erased at once or ignored, and the erase beat it should give
+  function automatic logic [BMCD_DESC_W-1:0] side_marker(int slot, output bit gives_erase);
+    logic [BMCD_DESC_W-1:0] desc = make_desc(
+        slot, $urandom_range(1, 256), 1'($urandom_range(0, 1)), $urandom_range(0, 262143)
+    );
+    logic [1:0] burst_type = 2'($urandom_range(0, 3));
+    logic [3:0] flags;
+    case ($urandom_range(
+        0, 5
+    ))
+      0: flags = 4'b1000;
+      1: flags = 4'b1010;
+      2: flags = 4'b1001;
+      3: flags = 4'b0001;
+      4: flags = 4'b0010;
+      default: flags = 4'b0000;
+    endcase
+    if (flags == 4'b0010 || flags == 4'b0000)
+      burst_type = 2'($urandom_range(0, 1)) ? BMCD_TYPE_SYNC : BMCD_TYPE_ACQ;
+    desc[BMCD_DESC_TYPE_LSB+:BMCD_TYPE_W] = burst_type;
+    desc[BMCD_DESC_FLAGS_LSB+:BMCD_DESC_FLAGS_W] = flags;
+    gives_erase = flags[BMCD_FLAG_PLAN_ERROR] || (flags[BMCD_FLAG_ERASE] && burst_type == BMCD_TYPE_DATA);
     return desc;
   endfunction
 
@@ -418,16 +585,28 @@ module tb_vv;
     int half;
     int blocks;
     int noise;
-    int next_start[64];
+    int aborts;
+    int skips;
+    int phantoms;
+    int sides;
     int burst_index[64];
+    logic [BMCD_DESC_W-1:0] last_desc[64];
+    bit has_last[64];
     real phase[64];
     int lane_slots[LANES][SLOTS_PER_LANE];
 
     if (!$value$plusargs("half=%d", half)) half = 8;
     if (!$value$plusargs("blocks=%d", blocks)) blocks = 200;
     if (!$value$plusargs("noise=%d", noise)) noise = 600;
+    if (!$value$plusargs("aborts=%d", aborts)) aborts = 0;
+    if (!$value$plusargs("skips=%d", skips)) skips = 0;
+    if (!$value$plusargs("phantoms=%d", phantoms)) phantoms = 0;
+    if (!$value$plusargs("sides=%d", sides)) sides = 0;
     half_window = half[4:0];
     $display("INFO half window %0d, %0d blocks, noise %0d", half, blocks, noise);
+    $display(
+        "INFO per mille: aborts %0d, skipped starts %0d, phantom markers %0d, side markers %0d",
+        aborts, skips, phantoms, sides);
 
     for (int lane = 0; lane < LANES; lane++) begin
       s_valid[lane]  = 0;
@@ -440,13 +619,17 @@ module tb_vv;
       automatic int position = $urandom_range(2, 10);
       phase[slot] = $urandom_range(0, 6283) / 1000.0;
       burst_index[slot] = 0;
-      while (position < blocks * 4 - 300) begin
+      has_last[slot] = 0;
+      while (position < blocks * 4 - 20) begin
         burst_t burst;
         int spacing;
+        int start_tick;
         burst.start  = position;
         burst.length = ($urandom_range(0, 9) == 0) ? $urandom_range(1, 3) : $urandom_range(4, 80);
         burst.eight  = $urandom_range(0, 1);
-        burst.desc   = make_desc(slot, burst.length, burst.eight, 2 * burst.start, 1'b0);
+        start_tick   = 2 * burst.start;
+        if ($urandom_range(0, 999) < skips) start_tick++;
+        burst.desc = make_desc(slot, burst.length, burst.eight, start_tick);
         bursts[slot].push_back(burst);
         spacing = burst.length + $urandom_range(0, 12);
         if (spacing < 12) spacing = 12;
@@ -459,32 +642,39 @@ module tb_vv;
     rst_n = 1;
     @(posedge clk);
 
-    // Send blocks of 8 samples, 4 symbols, per slot
+    // Send blocks of 8 samples, 4 symbols, per slot, with a free beat after them
     for (int block = 0; block < blocks; block++) begin
       if (block % 50 == 0) $display("INFO block %0d of %0d", block, blocks);
       for (int beat = 0; beat < PERIOD; beat++) begin
         for (int lane = 0; lane < LANES; lane++) begin
           automatic int k = beat / 10;
           automatic int offset = beat % 10;
-          s_valid[lane]  = 0;
+          s_valid[lane] = 0;
           s_marker[lane] = 0;
+          s_on_time[lane] = 0;
+          s_data[lane] = '0;
+          s_saturated[lane] = 0;
+          s_coef[lane] = 0;
           if (k < SLOTS_PER_LANE) begin
             automatic int slot = lane_slots[lane][k];
             if (offset == 0 && burst_index[slot] < bursts[slot].size() &&
                 bursts[slot][burst_index[slot]].start <= block * 4 + 8) begin
               automatic burst_t burst = bursts[slot][burst_index[slot]];
-              s_valid[lane] = 1;
+              s_valid[lane]  = 1;
               s_marker[lane] = 1;
-              s_slot[lane] = slot[5:0];
-              s_tag[lane] = {8'd0, 18'(2 * burst.start)};
-              s_desc[lane] = burst.desc;
+              s_slot[lane]   = slot[5:0];
+              s_desc[lane]   = burst.desc;
               burst_index[slot]++;
               if ($urandom_range(0, 15) == 0) begin
-                s_desc[lane] = make_desc(slot, 5, 1'b0, 0, 1'b1);
-                erase_expected++;
+                s_desc[lane] = make_desc(slot, 5, 1'b0, 0);
+                s_desc[lane][BMCD_DESC_FLAGS_LSB+BMCD_FLAG_PLAN_ERROR] = 1'b1;
+                erase_expected.push_back(erase_text(slot, s_desc[lane]));
               end else begin
-                model_pending(slot, burst);
+                events[slot].push_back('{EVENT_OPEN, desc_tag(burst.desc), burst.desc});
+                last_desc[slot] = burst.desc;
+                has_last[slot]  = 1;
               end
+              s_tag[lane] = 26'(desc_tag(s_desc[lane]));
             end else if (offset >= 1 && offset <= 8) begin
               automatic int tick = block * 8 + offset - 1;
               automatic bit on_time = (tick % 2 == 0);
@@ -507,10 +697,44 @@ module tb_vv;
                 symbol.coef = s_coef[lane];
                 symbols[slot].push_back(symbol);
                 sample_cycle[slot].push_back(cycle);
+                events[slot].push_back('{EVENT_SYMBOL, tick, '0});
                 s_data[lane] = {16'(symbol.q), 16'(symbol.i)};
               end else begin
                 s_data[lane] = {16'(gaussian(noise)), 16'(gaussian(noise))};
               end
+            end else if (offset == 9) begin
+              automatic int pick = $urandom_range(0, 999);
+              s_slot[lane] = slot[5:0];
+              if (pick < aborts) begin
+                // Abort the slot's newest burst, or a descriptor it never had
+                s_desc[lane] = has_last[slot] && $urandom_range(0, 3) != 0 ? last_desc[slot] :
+                    make_desc(slot, 10, 1'b0, 2 * $urandom_range(0, blocks * 4));
+                s_desc[lane][BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
+                events[slot].push_back('{EVENT_ABORT, desc_tag(s_desc[lane]), s_desc[lane]});
+                s_valid[lane] = 1;
+              end else if (pick < aborts + phantoms) begin
+                // Open a burst whose start is never on time
+                s_desc[lane] = make_desc(
+                    slot,
+                    $urandom_range(
+                        1, 40
+                    ),
+                    1'($urandom_range(
+                        0, 1
+                    )),
+                    block * 8 + 2 * $urandom_range(
+                        0, 6) + 1
+                );
+                events[slot].push_back('{EVENT_OPEN, desc_tag(s_desc[lane]), s_desc[lane]});
+                s_valid[lane] = 1;
+              end else if (pick < aborts + phantoms + sides) begin
+                automatic bit gives_erase;
+                s_desc[lane] = side_marker(slot, gives_erase);
+                if (gives_erase) erase_expected.push_back(erase_text(slot, s_desc[lane]));
+                s_valid[lane] = 1;
+              end
+              s_marker[lane] = s_valid[lane];
+              s_tag[lane] = 26'(desc_tag(s_desc[lane]));
             end
           end
         end
@@ -522,22 +746,12 @@ module tb_vv;
     check_results(half);
   end
 
-  function automatic void model_pending(int slot, burst_t burst);
-    sent[slot].push_back(burst);
-  endfunction
-
   task automatic check_results(int half);
     int errors = 0;
-    int checked_bursts = 0;
     int checked_beats = 0;
+    int ordered_seen = 0;
     for (int slot = 0; slot < 64; slot++) begin
-      foreach (sent[slot][b]) begin
-        burst_t burst = sent[slot][b];
-        if (burst.start + burst.length - 1 + half < symbols[slot].size()) begin
-          model_burst(slot, burst, half);
-          checked_bursts++;
-        end
-      end
+      model_slot(slot, half);
       for (int i = 0; i < expected[slot].size(); i++) begin
         if (i >= observed[slot].size()) begin
           $display("ERROR slot %0d missing beat %0d: %s", slot, i, expected[slot][i]);
@@ -554,26 +768,36 @@ module tb_vv;
         end
         checked_beats++;
       end
-      if (observed[slot].size() > expected[slot].size() + 1 + 2 * half) begin
-        $display("ERROR slot %0d has %0d extra beats", slot,
-                 observed[slot].size() - expected[slot].size());
+      if (observed[slot].size() > expected[slot].size()) begin
+        $display("ERROR slot %0d has %0d extra beats, first %s", slot,
+                 observed[slot].size() - expected[slot].size(),
+                 observed[slot][expected[slot].size()]);
         errors++;
       end
+      foreach (observed[slot][i]) if (observed[slot][i].substr(0, 0) == "E") ordered_seen++;
     end
+    erase_expected.sort();
+    erase_observed.sort();
     if (erase_observed != erase_expected) begin
-      $display("ERROR %0d erase beats, expected %0d", erase_observed, erase_expected);
+      $display("ERROR %0d immediate erase beats, expected %0d", erase_observed.size(),
+               erase_expected.size());
       errors++;
     end
-    $display("MEASURE bursts_checked %0d", checked_bursts);
+    $display("MEASURE bursts_opened %0d", model_started);
     $display("MEASURE beats_checked %0d", checked_beats);
     $display("MEASURE max_decision_latency %0d cycles", max_latency);
-    if (max_latency > 64) $fatal(1, "a decision left %0d cycles after symbol k + L", max_latency);
-    $display("MEASURE erase_beats %0d", erase_observed);
+    $display("MEASURE erase_beats immediate %0d ordered %0d", erase_observed.size(), ordered_seen);
+    $display("MEASURE given_up %0d", model_missed);
+    $display("MEASURE aborts pending %0d open_undecided %0d open_decided %0d ignored %0d",
+             aborts_seen[0], aborts_seen[1], aborts_seen[2], aborts_seen[3]);
     $display("MEASURE stat_bursts %0d stat_erased %0d stat_missed %0d", stat_bursts, stat_erased,
              stat_missed);
-    if (checked_bursts == 0) $fatal(1, "no burst was checked");
-    if (stat_missed != 0) $fatal(1, "missed counter is %0d", stat_missed);
-    if (stat_erased != erase_expected) $fatal(1, "erased counter is %0d", stat_erased);
+    if (model_started == 0) $fatal(1, "no burst was opened");
+    if (max_latency > 64) $fatal(1, "a decision left %0d cycles after symbol k + L", max_latency);
+    if (stat_bursts != model_started) $fatal(1, "bursts counter is %0d", stat_bursts);
+    if (stat_missed != model_missed) $fatal(1, "missed counter is %0d", stat_missed);
+    if (stat_erased != erase_expected.size() + model_ordered)
+      $fatal(1, "erased counter is %0d", stat_erased);
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
     $display("TEST PASSED");
     $finish;
