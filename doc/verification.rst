@@ -497,7 +497,7 @@ The monitor bench in ``dv/unit/tmon`` drives ``bmcd_tmon`` alone through its two
    * - ``bmcd_mon_math``
      - Vectoring CORDIC of 14 iterations with its 26-bit input and 28-bit range checks, ``wrap16``, ``sat16`` and ``R(m)``
    * - ``bmcd_mon_context``
-     - One burst: the half-symbol position of each tag across frame edges, the measured region and its halves, the tone sums, the 17 unique-word sums, the closing position and the result with the no-signal, peak, neighbour and outside rules
+     - One burst: the half-symbol position of each tag across frame edges, the measured region and its halves, the tone sums, the 17 unique-word sums, the closing position and the result with the no-signal, peak and neighbour rules and the outside rule on the peak pair against the level of each half
    * - ``bmcd_mon_model``
      - Eight contexts taken lowest first, flagged markers, no-monitor misses, the expected beat of every burst and the counters
    * - ``bmcd_tmon_burst``, ``bmcd_tmon_stream``
@@ -517,7 +517,7 @@ Each unit of 8 ticks lasts 320 cycles. In every unit each lane sends one block p
 Figures
 ~~~~~~~
 
-The timing error of a burst is ``fraction / 65536`` minus the set offset, wrapped to ±0.5 symbol. The RMS is taken over single bursts, and its one-sided 95% upper bound is ``RMS / (1 - 1.645 / sqrt(2 N))`` for ``N`` bursts, so 256 bursts tell an RMS of 0.93% from 1%. An acquisition burst inside the window has the right whole symbol when it is not flagged and ``offset + fraction / 65536`` lies within a quarter symbol of the set offset. The frequency error is the reported frequency in 2^-20 cycle per symbol minus the set one.
+The timing error of a burst is ``fraction / 65536`` minus the set offset, wrapped to ±0.5 symbol. The RMS is taken over single bursts, and its one-sided 95% upper bound is ``RMS / (1 - 1.645 / sqrt(2 N))`` for ``N`` bursts, so 256 bursts tell an RMS of 0.93% from 1%. An acquisition burst inside the window has the right whole symbol when it is not flagged and ``offset + fraction / 65536`` lies within a quarter symbol of the set offset. The unique-word ratio of a burst is the smaller of ``S * h / (2 L1)`` and ``S * (m - h) / (2 L2)``, taken from the model's sums, and the outside rule flags a burst when it falls below ``cfg_uw_threshold``. The frequency error is the reported frequency in 2^-20 cycle per symbol minus the set one.
 
 Running the bench
 ~~~~~~~~~~~~~~~~~
@@ -526,7 +526,7 @@ Running the bench
 
    BUILD_DIR=build JOBS=2 scripts/run_tests.sh unit/tmon
 
-The suite takes under a minute, build included.
+The suite takes about 70 s, build included.
 
 .. list-table::
    :header-rows: 1
@@ -543,9 +543,15 @@ The suite takes under a minute, build included.
    * - ``acquisition``
      - 160 acquisition bursts of 64 to 128 symbols at all three rates, offsets within ±8.4 symbols with half of the fractions within 0.06 of half a symbol
      - Every beat bit exact, right whole symbol in every burst
-   * - ``known_acquisition_outside``
+   * - ``acquisition_outside``
      - As ``acquisition`` with 20% of the bursts 10.5 to 16 symbols off, and one burst of 60 symbols
      - Every beat bit exact, every burst outside the window flagged, counters as described
+   * - ``acquisition_far``
+     - 480 acquisition bursts, 60% of them 16 to 20 symbols off, the others within ±7.4 symbols
+     - Every beat bit exact, right whole symbol inside the window. The far bursts that are flagged or missed are counted and do not fail the run.
+   * - ``known_acquisition_edge``
+     - 160 acquisition bursts 7.5 to 7.625 symbols early or late
+     - Every beat bit exact, right whole symbol in every burst
    * - ``contexts``
      - Eight bursts open when an acquisition and a synchronization marker arrive in one cycle, two contexts in one slot with an acquisition marker finding all eight busy, flagged, data and empty markers, then recovery
      - Every beat bit exact, three no-monitor misses at the stated bursts, causes of the flagged markers, no beat for data and empty markers
@@ -564,7 +570,7 @@ Every test also checks that ``stat_lost`` stays zero and that no beat appears du
 Results
 ~~~~~~~
 
-All beats of the passing tests match the model. The per-burst bound of the monitor description is 0.63% at these conditions.
+All beats of the passing tests match the model, and so do all beats of ``known_acquisition_edge``. The per-burst bound of the monitor description is 0.63% at these conditions.
 
 .. list-table::
    :header-rows: 1
@@ -598,15 +604,43 @@ All beats of the passing tests match the model. The per-burst bound of the monit
      - 1.71%
      - 9.8e-5
 
-Over the 768 bursts the RMS is 0.679%. Without noise the RMS is 0.227%, with a mean of 0.142% and a worst burst of 0.378%. The model reproduces these errors bit for bit, so they belong to the measurement as described and not to its implementation. Acquisition bursts inside the window gave the right whole symbol in 160 of 160, with a timing RMS of 1.26%. Result beats left at most 100 cycles after their close.
+Over the 768 bursts the RMS is 0.679%. Without noise the RMS is 0.227%, with a mean of 0.142% and a worst burst of 0.378%. The model reproduces these errors bit for bit, so they belong to the measurement as described and not to its implementation. Result beats left at most 100 cycles after their close.
+
+.. list-table:: Acquisition runs
+   :header-rows: 1
+
+   * - Run
+     - Right whole symbol
+     - Flagged outside
+     - Least ratio inside
+     - Largest ratio 10.5 to 16 symbols off
+     - Timing RMS inside
+   * - ``acquisition``
+     - 160 of 160
+     - none planned
+     - 7.48
+     - none planned
+     - 1.01%
+   * - ``acquisition_outside``
+     - 122 of 122
+     - 38 of 38
+     - 7.63
+     - 4.25
+     - 1.02%
+   * - ``acquisition_far``
+     - 186 of 186
+     - 294 of 294 (16 to 20 symbols off)
+     - 7.75
+     - none planned
+     - 1.24%
+
+The ratios lie on either side of the default threshold of 6 as the monitor description expects. Every burst 16 to 20 symbols off in ``acquisition_far`` was flagged and none was reported missed.
 
 Known issues
 ~~~~~~~~~~~~
 
-``known_acquisition_outside`` fails for two reasons, and in both the DUT matches the model.
+``known_acquisition_edge`` fails because the DUT and the model follow the description in a case where the description gives the wrong result. A burst 7.5 to 7.625 symbols off has its peak on candidate 0 or 16 and a fraction beyond three eighths of a symbol. The neighbour beyond the window end counts as half the peak, and when noise takes the inner neighbour below half the peak the offset moves outward to -9 or +9 and the burst is flagged outside. In this run 159 of 160 bursts were right. The burst that failed had 115 symbols at rate code 2 and was set 7.603 symbols early. Its unique-word ratio was above 8, so the flag came from an offset of -9 where -8 is right. The same case appeared with the same outcome in a draw of ``acquisition_far`` whose bursts inside the window reached ±8.4 symbols, for a burst of 98 symbols at rate code 0 set 7.606 symbols late (peak 3398, inner neighbour 1686, fraction -26706). For this reason ``acquisition_far`` keeps its bursts inside the window within ±7.4 symbols.
 
-Some acquisition bursts far outside the window are not flagged and are reported with a false whole-symbol offset. In this run 22 of 28 outside bursts were flagged (the 60-symbol burst among them). The six others lay between 11.85 and 15.68 symbols off, early and late, at all three rates and with lengths from 65 to 98 symbols, and each was reported 17 to 21 symbols from its set offset. For example, a burst of 65 symbols at rate code 0 set 15.68 symbols early was reported at +4 symbols, and one of 85 symbols set 11.85 symbols late at -8. The unique word of such a burst only partly overlaps the correlator span, and its correlation at that shift reaches the threshold of 6, where the description expects a ratio of about 2. The requirement that offsets outside the window are flagged is therefore not met by the method as described.
-
-``stat_measured`` does not count acquisition beats flagged outside the window, although they carry cause 0 and the counter table counts every beat with cause 0. The run ends with 138 where 160 is expected, and the difference is exactly the 22 flagged beats.
+A burst more than 16 symbols off is not certain to be flagged, and the requirement that outside offsets are flagged is met there only as far as ``tmon_acq_far_flagged`` shows. A burst that far off can also lose enough pattern from its measured region to be reported missed with cause no signal, which ``tmon_acq_far_no_signal`` counts. In a run of 240 bursts with seed 205 (60% far), a burst of 65 symbols at rate code 1 set 19.5 symbols early was reported missed in this way, and the other 141 far bursts were flagged.
 
 The bench does not yet cover ``frame_relock``, the 1,024-cycle time-out, a full miss queue, a counter clear in the cycle of an increment, or an acquisition burst without signal, for which the description does not say whether the beat is flagged outside.

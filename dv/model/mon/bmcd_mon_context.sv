@@ -128,8 +128,11 @@ class bmcd_mon_context;
     int word_angle;
     longint word_magnitude[17];
     longint peak;
-    longint lower_neighbour;
-    longint upper_neighbour;
+    longint neighbour_before;
+    longint neighbour_after;
+    longint pair;
+    longint level_first;
+    longint level_second;
     int best;
     int whole;
     int offset;
@@ -151,10 +154,9 @@ class bmcd_mon_context;
           angle_q1, magnitude_q1);
     tones(even_sum[1][0], even_sum[1][1], odd_sum[1][0], odd_sum[1][1], angle_p2, magnitude_p2,
           angle_q2, magnitude_q2);
-    tones(bmcd_mon_math::wrap(even_sum[0][0] + even_sum[1][0], 24), bmcd_mon_math::wrap(
-          even_sum[0][1] + even_sum[1][1], 24), bmcd_mon_math::wrap(
-          odd_sum[0][0] + odd_sum[1][0], 24), bmcd_mon_math::wrap(odd_sum[0][1] + odd_sum[1][1], 24
-          ), angle_p, magnitude_p, angle_q, magnitude_q);
+    tones(even_sum[0][0] + even_sum[1][0], even_sum[0][1] + even_sum[1][1],
+          odd_sum[0][0] + odd_sum[1][0], odd_sum[0][1] + odd_sum[1][1], angle_p, magnitude_p,
+          angle_q, magnitude_q);
     meas.level = magnitude_p + magnitude_q;
     if (meas.level < longint'(symbols) * signal_level) begin
       meas.cause = BMCD_CAUSE_NO_SIGNAL;
@@ -175,16 +177,26 @@ class bmcd_mon_context;
       if (word_magnitude[c] > word_magnitude[best]) best = c;
     end
     peak = word_magnitude[best];
-    lower_neighbour = (best == 0) ? peak >>> 1 : word_magnitude[best-1];
-    upper_neighbour = (best == CANDIDATES - 1) ? peak >>> 1 : word_magnitude[best+1];
+    neighbour_before = (best == 0) ? peak >>> 1 : word_magnitude[best-1];
+    neighbour_after = (best == CANDIDATES - 1) ? peak >>> 1 : word_magnitude[best+1];
     meas.peak = best;
 
     // Whole symbol decided with the fraction
     whole = best - 8;
-    if (upper_neighbour > lower_neighbour && meas.fraction < -24576) offset = whole + 1;
-    else if (upper_neighbour <= lower_neighbour && meas.fraction > 24576) offset = whole - 1;
+    if (neighbour_after > neighbour_before && meas.fraction < -24576) offset = whole + 1;
+    else if (neighbour_after <= neighbour_before && meas.fraction > 24576) offset = whole - 1;
     else offset = whole;
-    if (peak * symbols < longint'(uw_threshold) * meas.level || offset < -8 || offset > 8) begin
+
+    // Peak pair against the level per symbol of each half
+    pair = (neighbour_after > neighbour_before) ? peak + neighbour_after : peak + neighbour_before;
+    level_first = magnitude_p1 + magnitude_q1;
+    level_second = magnitude_p2 + magnitude_q2;
+    meas.pair = pair;
+    meas.level_first = level_first;
+    meas.level_second = level_second;
+    if (pair * first_half < 2 * longint'(uw_threshold) * level_first ||
+        pair * (symbols - first_half) < 2 * longint'(uw_threshold) * level_second ||
+        offset < -8 || offset > 8) begin
       meas.outside   = 1'b1;
       meas.fraction  = 0;
       meas.frequency = 0;

@@ -15,6 +15,9 @@ class bmcd_mon_meas;
   // Model only, for figures and messages
   longint level;
   int peak;
+  longint pair;
+  longint level_first;
+  longint level_second;
   longint cycle;
   bit held;
 
@@ -31,6 +34,9 @@ class bmcd_mon_meas;
     frequency = 0;
     level = 0;
     peak = -1;
+    pair = 0;
+    level_first = 0;
+    level_second = 0;
     cycle = 0;
     held = 1'b0;
   endfunction

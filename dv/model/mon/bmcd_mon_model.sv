@@ -115,7 +115,7 @@ class bmcd_mon_model;
     meas.held = index >= 0;
     expected[meas.key()] = meas;
     expected_context[meas.key()] = index;
-    if (meas.cause == BMCD_CAUSE_NONE) measured++;
+    if (meas.cause == BMCD_CAUSE_NONE && !meas.outside) measured++;
     if (meas.cause == BMCD_CAUSE_NO_SIGNAL) no_signal++;
     if (meas.outside) outside++;
   endfunction

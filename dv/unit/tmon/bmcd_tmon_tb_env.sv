@@ -254,7 +254,10 @@ class bmcd_tmon_env;
         error($sformatf("result %0d cycles after its close: %s", latency, seen.show()));
     end
     seen.level = want.level;
-    seen.peak  = want.peak;
+    seen.peak = want.peak;
+    seen.pair = want.pair;
+    seen.level_first = want.level_first;
+    seen.level_second = want.level_second;
     if (by_key.exists(seen.key())) by_key[seen.key()].seen = seen;
   endfunction
 

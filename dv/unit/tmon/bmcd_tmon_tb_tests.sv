@@ -87,6 +87,20 @@ task automatic test_sweep();
     error($sformatf("frequency RMS %0.6f beyond 1/(8 m)", frequency_rms));
 endtask
 
+// Smaller of the two unique-word ratios of the outside rule, from the model's sums
+static function real word_ratio(bmcd_mon_meas meas, int length);
+  int  symbols;
+  int  first_half;
+  real first;
+  real second;
+  symbols = length - 48;
+  first_half = symbols >>> 1;
+  if (meas.level_first <= 0 || meas.level_second <= 0) return 0.0;
+  first  = real'(meas.pair) * first_half / (2.0 * meas.level_first);
+  second = real'(meas.pair) * (symbols - first_half) / (2.0 * meas.level_second);
+  return (first < second) ? first : second;
+endfunction
+
 // Acquisition bursts inside and outside the window, at all three rates
 task automatic test_acquisition();
   int count;
@@ -101,17 +115,41 @@ task automatic test_acquisition();
   int outside_count;
   int outside_flag_count;
   int outside_percent;
+  int far_percent;
+  int far_count;
+  int far_flag_count;
+  int far_missed;
   int short_burst;
+  real ratio;
+  real window_ratio_min;
+  real outside_ratio_max;
   bmcd_tmon_burst burst;
+  bit far[int];
+  real window;
+  int window_edge;
   if (!$value$plusargs("bursts=%d", count)) count = 96;
   if (!$value$plusargs("outside_percent=%d", outside_percent)) outside_percent = 0;
+  if (!$value$plusargs("far_percent=%d", far_percent)) far_percent = 0;
   if (!$value$plusargs("short=%d", short_burst)) short_burst = 0;
-  $display("INFO acquisition, %0d bursts at Es/N0 %0.1f dB, %0d%% outside the window", count,
-           esn0_db, outside_percent);
+  if (!$value$plusargs("window=%f", window)) window = 8.4;
+  if (!$value$plusargs("edge=%d", window_edge)) window_edge = 0;
+  $display(
+      "INFO acquisition, %0d bursts at Es/N0 %0.1f dB, %0d%% 10.5 to 16 and %0d%% 16 to 20 symbols off",
+      count, esn0_db, outside_percent, far_percent);
   start(176, 2);
+
+  // Draw the far range only when asked, so that the other runs keep their random sequence
   for (int index = 0; index < count; index++) begin
+    far[index] = 1'b0;
     if ($urandom % 100 < outside_percent) begin
       timing_offset = 10.5 + ($urandom % 5501) / 1000.0;
+      if ($urandom % 2) timing_offset = -timing_offset;
+    end else if (far_percent > 0 && $urandom % 100 < far_percent) begin
+      timing_offset = 16.0 + (1 + $urandom % 4000) / 1000.0;
+      if ($urandom % 2) timing_offset = -timing_offset;
+      far[index] = 1'b1;
+    end else if (window_edge) begin
+      timing_offset = 7.5 + ($urandom % 126) / 1000.0;
       if ($urandom % 2) timing_offset = -timing_offset;
     end else begin
       do begin
@@ -119,7 +157,7 @@ task automatic test_acquisition();
         if ($urandom % 2) fraction = ($urandom % 1000) / 1000.0 - 0.5;
         else fraction = (($urandom % 2) ? 1.0 : -1.0) * (0.44 + ($urandom % 600) / 10000.0);
         timing_offset = whole + fraction;
-      end while (timing_offset > 8.4 || timing_offset < -8.4);
+      end while (timing_offset > window || timing_offset < -window);
     end
     burst = plan(
         ALL_SLOTS[index%8],
@@ -132,6 +170,12 @@ task automatic test_acquisition();
     if (index == 5 && short_burst) burst.length = 60;
     burst.expect_cause   = BMCD_CAUSE_NONE;
     burst.expect_outside = (burst.length < 64 || timing_offset > 8.4 || timing_offset < -8.4);
+
+    // Beyond 16 symbols neither flag nor level is certain, so the model alone decides
+    if (far[index]) begin
+      burst.expect_cause   = -1;
+      burst.expect_outside = -1;
+    end
   end
   play();
   check_outcomes();
@@ -142,14 +186,37 @@ task automatic test_acquisition();
   window_right = 0;
   outside_count = 0;
   outside_flag_count = 0;
+  far_count = 0;
+  far_flag_count = 0;
+  far_missed = 0;
+  window_ratio_min = 1.0e9;
+  outside_ratio_max = 0.0;
   square_sum = 0.0;
   foreach (bursts[b]) begin
     if (bursts[b].seen == null) continue;
+    ratio = word_ratio(bursts[b].seen, bursts[b].length);
+    if (bursts[b].expect_outside < 0) begin
+      far_count++;
+      if (bursts[b].seen.outside) far_flag_count++;
+      else if (bursts[b].seen.cause != BMCD_CAUSE_NONE) far_missed++;
+      if (!bursts[b].seen.outside)
+        $display(
+            "INFO not flagged: %s, reported cause %0d offset %0d fraction %0d, ratio %0.2f",
+            bursts[b].describe(),
+            bursts[b].seen.cause,
+            bursts[b].seen.offset,
+            bursts[b].seen.fraction,
+            ratio
+        );
+      continue;
+    end
     if (bursts[b].expect_outside) begin
       outside_count++;
       if (bursts[b].seen.outside) outside_flag_count++;
+      if (bursts[b].length >= 64 && ratio > outside_ratio_max) outside_ratio_max = ratio;
       continue;
     end
+    if (ratio < window_ratio_min) window_ratio_min = ratio;
     window_count++;
     deviation = bursts[b].seen.offset + bursts[b].seen.fraction / 65536.0 -
       bursts[b].timing_offset;
@@ -168,11 +235,18 @@ task automatic test_acquisition();
   end
   $display("MEASURE tmon_acq_whole_symbol_right %0d of %0d", window_right, window_count);
   $display("MEASURE tmon_acq_outside_flagged %0d of %0d", outside_flag_count, outside_count);
+  if (window_count > 0) $display("MEASURE tmon_acq_window_ratio_min %0.2f", window_ratio_min);
+  if (outside_count > 0) $display("MEASURE tmon_acq_outside_ratio_max %0.2f", outside_ratio_max);
+  if (far_percent > 0) begin
+    $display("MEASURE tmon_acq_far_flagged %0d of %0d", far_flag_count, far_count);
+    $display("MEASURE tmon_acq_far_no_signal %0d of %0d", far_missed, far_count);
+  end
   if (window_right > 0)
     $display(
         "MEASURE tmon_acq_timing_rms_percent %0.3f", 100.0 * $sqrt(square_sum / window_right)
     );
-  if (window_count == 0 || outside_count == 0 && outside_percent > 0)
+  if (window_count == 0 || outside_count == 0 && outside_percent > 0 ||
+      far_count == 0 && far_percent > 0)
     error("acquisition run without the planned kinds of burst");
 endtask
 
