@@ -160,6 +160,13 @@ class bmcd_post_slot;
   bit current_valid;
   bit marker_pending;
   bit open;
+  // Flush blocks still owed after a re-lock
+  int flushes;
+  bit written;
+  // Frequency word waiting for its word time
+  bit word_pending;
+  int word_next;
+  bit [BMCD_TAG_W-1:0] word_time;
   int rate;
   int phase;
   int frequency;
@@ -175,6 +182,11 @@ class bmcd_post_slot;
     current_valid = 0;
     marker_pending = 0;
     open = 0;
+    flushes = 0;
+    written = 0;
+    word_pending = 0;
+    word_next = 0;
+    word_time = '0;
     rate = 0;
     phase = 0;
     frequency = 0;
@@ -195,6 +207,7 @@ class bmcd_post_model;
   int hb1[];
   int hb2[];
   int rrc[];
+  bmcd_post_beat erasures[2][$];
   int markers;
   int samples;
 
@@ -219,6 +232,7 @@ class bmcd_post_model;
 
   function void reset();
     foreach (slots[s]) slots[s] = new(hb1, hb2, rrc);
+    foreach (erasures[l]) erasures[l].delete();
     markers = 0;
     samples = 0;
   endfunction
@@ -310,11 +324,60 @@ class bmcd_post_model;
     );
   endfunction
 
+  function bmcd_post_beat marker_beat(int s, bit [BMCD_DESC_W-1:0] desc);
+    bmcd_post_beat beat;
+    beat = new();
+    beat.marker = 1;
+    beat.slot = s;
+    beat.tag = tag_shift(bmcd_desc_fields::frame(desc), bmcd_desc_fields::start(desc), 0);
+    beat.rate = effective_rate(bmcd_desc_fields::rate(desc));
+    beat.desc = desc;
+    markers++;
+    return beat;
+  endfunction
+
+  // Boundary B half a symbol ahead of the first symbol
+  function bit [BMCD_TAG_W-1:0] boundary_tag(bit [BMCD_DESC_W-1:0] desc);
+    int symbol_ticks;
+    symbol_ticks = 2 << effective_rate(bmcd_desc_fields::rate(desc));
+    return tag_shift(bmcd_desc_fields::frame(desc), bmcd_desc_fields::start(desc),
+                     12 - symbol_ticks / 2);
+  endfunction
+
+  // Release E after the output half a symbol past the last symbol
+  function bit [BMCD_TAG_W-1:0] release_tag(bit [BMCD_DESC_W-1:0] desc);
+    int rate;
+    int symbol_ticks;
+    rate = effective_rate(bmcd_desc_fields::rate(desc));
+    symbol_ticks = 2 << rate;
+    return tag_shift(bmcd_desc_fields::frame(desc), bmcd_desc_fields::start(desc),
+                     (bmcd_desc_fields::length(desc) - 1) * symbol_ticks + symbol_ticks / 2 +
+                         chain_delay(rate));
+  endfunction
+
+  // Signed tick distance from b to a, frame difference taken modulo 256
+  function longint tick_compare(bit [BMCD_TAG_W-1:0] a, bit [BMCD_TAG_W-1:0] b);
+    int frames;
+    frames = int'(a[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W]) - int'(b[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W]);
+    frames = ((frames % 256) + 256) % 256;
+    if (frames >= 128) frames -= 256;
+    return longint'(frames) * frame_ticks + int'(a[BMCD_TAG_TICK_LSB+:BMCD_TICK_W]) -
+        int'(b[BMCD_TAG_TICK_LSB+:BMCD_TICK_W]);
+  endfunction
+
   // Descriptor from plan, frequency word looked up at once
   function void write_descriptor(bit [BMCD_DESC_W-1:0] desc);
     bmcd_post_slot state;
     int terminal;
-    state = slots[bmcd_desc_fields::slot(desc)];
+    int s;
+    s = bmcd_desc_fields::slot(desc);
+
+    // Erasure-only descriptors bypass the slot and wait in the lane queue
+    if (desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE]) begin
+      erasures[s/32].push_back(marker_beat(s, desc));
+      return;
+    end
+    state = slots[s];
     terminal = bmcd_desc_fields::terminal(desc);
     state.next_desc = desc;
     state.next_pending = 1;
@@ -358,10 +421,55 @@ class bmcd_post_model;
     state.phase = (state.phase + state.frequency) & ((1 << 22) - 1);
   endfunction
 
+  // Mark every slot holding a descriptor for a flush at the next hand-over
+  function void relock();
+    foreach (slots[s]) begin
+      if (!slots[s].written && !slots[s].next_pending) continue;
+      slots[s].flushes = int'(slots[s].current_valid) + int'(slots[s].next_pending);
+      if (slots[s].flushes == 0) slots[s].flushes = 1;
+    end
+  endfunction
+
+  // Flush block, one marker and no samples, then the slot is closed
+  function void flush(int s, ref bmcd_post_beat beats[$]);
+    bmcd_post_slot state;
+    bit [BMCD_DESC_W-1:0] desc;
+    state = slots[s];
+    state.flushes--;
+    state.open = 0;
+    state.written = 1;
+    if (state.current_valid) begin
+      desc = state.current_desc;
+      desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
+      if (state.marker_pending) desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
+      beats.push_back(marker_beat(s, desc));
+
+      // Rate, NCO and filter histories stay, the next descriptor waits for the second pass
+      state.current_valid = 0;
+      state.marker_pending = 0;
+      state.word_pending = 0;
+      return;
+    end
+    if (state.next_pending) begin
+      desc = state.next_desc;
+      desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
+      desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
+      beats.push_back(marker_beat(s, desc));
+      state.next_pending = 0;
+    end
+  endfunction
+
   // Process a unit, beats of each lane in order
   function void process_unit(bmcd_post_unit unit, ref bmcd_post_beat lane[2][$]);
     bit [BMCD_TAG_W-1:0] unit_tag;
     bit found;
+
+    // Queued erasure markers take the free cycles of their lane
+    foreach (erasures[l]) begin
+      foreach (erasures[l][i]) lane[l].push_back(erasures[l][i]);
+      erasures[l].delete();
+    end
+
     found = 0;
     for (int k = 0; k < BMCD_UNIT_TICKS; k++)
     if (unit.written[k] && !found) begin
@@ -370,6 +478,10 @@ class bmcd_post_model;
     end
     if (!found) return;
     for (int s = 0; s < BMCD_SLOTS; s++) begin
+      if (slots[s].flushes > 0) begin
+        flush(s, lane[s/32]);
+        continue;
+      end
       if (!unit.slot_enable[s]) begin
         slots[s].open = 0;
         continue;
@@ -395,20 +507,45 @@ class bmcd_post_model;
     int out_q;
     int tick;
     int frame;
+    int word_position;
+    int new_rate;
+    bit [BMCD_TAG_W-1:0] boundary;
+    bit [BMCD_TAG_W-1:0] release_time;
     bit filtered;
     bmcd_post_beat beat;
     state = slots[s];
+    state.written = 1;
     marker_position = -1;
+    word_position = -1;
 
-    // Next descriptor becomes current at its switch unit
-    if (state.next_pending && unit_compare(unit_tag, switch_tag(state.next_desc)) >= 0) begin
+    // Switch at Q, but never over a marker or word still owed
+    if (state.next_pending && !state.marker_pending && !state.word_pending &&
+        unit_compare(unit_tag, switch_tag(state.next_desc)) >= 0) begin
+      boundary = boundary_tag(state.next_desc);
+      if (state.current_valid) release_time = release_tag(state.current_desc);
+      new_rate = effective_rate(bmcd_desc_fields::rate(state.next_desc));
+      if (new_rate != state.rate) state.open = 0;
+      state.word_next = state.next_frequency;
+      if (!state.current_valid || unit_compare(unit_tag, boundary) > 0 ||
+          unit_compare(unit_tag, release_time) > 0)
+        word_position = 0;
+      else begin
+        state.word_pending = 1;
+        state.word_time = (tick_compare(boundary, release_time) <= 0) ? boundary : release_time;
+      end
       state.current_desc = state.next_desc;
       state.current_valid = 1;
       state.next_pending = 0;
-      state.rate = effective_rate(bmcd_desc_fields::rate(state.current_desc));
-      state.phase = 0;
-      state.frequency = state.next_frequency;
+      state.rate = new_rate;
       state.marker_pending = 1;
+    end
+
+    // Word at its tick position, or from beat 0 once its time has passed
+    if (state.word_pending) begin
+      if (unit_compare(unit_tag, state.word_time) > 0) word_position = 0;
+      else if (unit_compare(unit_tag, state.word_time) == 0)
+        word_position = int'(state.word_time[BMCD_TAG_TICK_LSB+:BMCD_TICK_W]) % BMCD_UNIT_TICKS;
+      if (word_position >= 0) state.word_pending = 0;
     end
 
     // Marker at its tick position, or first if already passed
@@ -424,24 +561,11 @@ class bmcd_post_model;
     word = slot_phase[s];
     for (int k = 0; k < BMCD_UNIT_TICKS; k++) begin
       if (k == marker_position) begin
-        beat = new();
-        beat.marker = 1;
-        beat.slot = s;
-        beat.tag = tag_shift(
-            bmcd_desc_fields::frame(
-                state.current_desc
-            ),
-            bmcd_desc_fields::start(
-                state.current_desc
-            ),
-            0
-        );
-        beat.rate = effective_rate(bmcd_desc_fields::rate(state.current_desc));
-        beat.desc = state.current_desc;
-        beats.push_back(beat);
+        beats.push_back(marker_beat(s, state.current_desc));
         state.open = 1;
-        markers++;
       end
+      // The sample at the word position is rotated before the new word's first increment
+      if (k == word_position) state.frequency = state.word_next;
       if (!unit.written[k]) continue;
 
       // Corner-turn scaling and rotation

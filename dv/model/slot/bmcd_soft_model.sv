@@ -157,6 +157,12 @@ class bmcd_soft_model;
     state = slots[beat.slot];
     case (beat.kind)
       BMCD_VV_ERASE: begin
+        // Release an open burst that the erase beat names, only its header goes out
+        if (state.open && bmcd_desc_fields::frame(state.desc) == bmcd_desc_fields::frame(beat.desc) &&
+            bmcd_desc_fields::start(state.desc) == bmcd_desc_fields::start(beat.desc)) begin
+          state.open = 0;
+          state.llr.delete();
+        end
         flags = bmcd_desc_fields::flags(beat.desc);
         cause = flags[BMCD_FLAG_PLAN_ERROR] ? BMCD_CAUSE_PLAN_ERROR :
             flags[BMCD_FLAG_RELOCK] ? BMCD_CAUSE_RELOCK : BMCD_CAUSE_PLAN_ERROR;

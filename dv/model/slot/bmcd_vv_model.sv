@@ -168,12 +168,16 @@ class bmcd_vv_burst;
   int magnitude[$];
   int marked;
   bit coef_error;
+  // Slot symbol count at which the last decision is due
+  longint due;
 endclass
 
 class bmcd_vv_slot;
   bit [BMCD_DESC_W-1:0] pending_desc;
   bit pending;
+  // Burst still taking symbols, and gathered bursts waiting out the lag
   bmcd_vv_burst burst;
+  bmcd_vv_burst waiting[$];
   longint symbols;
 endclass
 
@@ -208,6 +212,7 @@ class bmcd_vv_model;
       slots[s] = new();
       slots[s].pending = 0;
       slots[s].burst = null;
+      slots[s].waiting.delete();
       slots[s].symbols = 0;
     end
     stat_bursts = 0;
@@ -215,22 +220,57 @@ class bmcd_vv_model;
     stat_missed = 0;
   endfunction
 
+  static function bit same_burst(bit [BMCD_DESC_W-1:0] a, bit [BMCD_DESC_W-1:0] b);
+    return bmcd_desc_fields::frame(a) == bmcd_desc_fields::frame(b) &&
+        bmcd_desc_fields::start(a) == bmcd_desc_fields::start(b);
+  endfunction
+
+  function void send_erase(int slot, bit [BMCD_DESC_W-1:0] desc, ref bmcd_vv_beat out[$]);
+    bmcd_vv_beat erase;
+    erase = new();
+    erase.kind = BMCD_VV_ERASE;
+    erase.slot = slot;
+    erase.desc = desc;
+    out.push_back(erase);
+    stat_erased++;
+  endfunction
+
+  // Abort marker of a re-lock flush, drops its burst if still pending or open
+  function void abort(int slot, bit [BMCD_DESC_W-1:0] desc, ref bmcd_vv_beat out[$]);
+    bmcd_vv_slot state;
+    state = slots[slot];
+    if (state.pending && same_burst(state.pending_desc, desc)) begin
+      state.pending = 0;
+      send_erase(slot, desc, out);
+      return;
+    end
+    if (state.burst != null && same_burst(state.burst.desc, desc)) begin
+      state.burst = null;
+      send_erase(slot, desc, out);
+      return;
+    end
+    foreach (state.waiting[i])
+    if (same_burst(state.waiting[i].desc, desc)) begin
+      state.waiting.delete(i);
+      send_erase(slot, desc, out);
+      return;
+    end
+  endfunction
+
   // One post beat in, demodulator beats out in slot order
   function void put(bmcd_post_beat beat, ref bmcd_vv_beat out[$]);
     bmcd_vv_slot state;
-    bmcd_vv_beat erase;
     int flags;
     state = slots[beat.slot];
     if (beat.marker) begin
       if (bmcd_desc_fields::kind(beat.desc) != BMCD_TYPE_DATA) return;
       flags = bmcd_desc_fields::flags(beat.desc);
+      if (flags[BMCD_FLAG_RELOCK] && !flags[BMCD_FLAG_ERASE]) begin
+        abort(beat.slot, beat.desc, out);
+        return;
+      end
       if (flags[BMCD_FLAG_PLAN_ERROR] || flags[BMCD_FLAG_RELOCK] || flags[BMCD_FLAG_ERASE]) begin
-        erase = new();
-        erase.kind = BMCD_VV_ERASE;
-        erase.slot = beat.slot;
-        erase.desc = beat.desc;
-        out.push_back(erase);
-        stat_erased++;
+        send_erase(beat.slot, beat.desc, out);
         return;
       end
       if (state.pending) stat_missed++;
@@ -259,22 +299,26 @@ class bmcd_vv_model;
       state.pending = 0;
       stat_bursts++;
     end
-    if (state.burst == null) return;
 
     // Polar form of the symbol
-    begin
+    if (state.burst != null) begin
       int z;
       longint magnitude;
       bmcd_vv_math::cordic(bmcd_sext(beat.data_i, 16), bmcd_sext(beat.data_q, 16), z, magnitude);
       state.burst.angle.push_back(((z + 8) >> 4) % 4096);
       state.burst.magnitude.push_back(int'(magnitude >> 2));
+      state.burst.marked += beat.saturated;
+      state.burst.coef_error |= beat.coef_error;
+      if (state.burst.angle.size() == state.burst.length) begin
+        state.burst.due = state.symbols + half_window;
+        state.waiting.push_back(state.burst);
+        state.burst = null;
+      end
     end
-    state.burst.marked += beat.saturated;
-    state.burst.coef_error |= beat.coef_error;
-    if (state.burst.angle.size() == state.burst.length) begin
-      finish(beat.slot, state.burst, out);
-      state.burst = null;
-    end
+
+    // The last decision leaves L symbols after the burst's last symbol
+    while (state.waiting.size() > 0 && state.waiting[0].due <= state.symbols)
+      finish(beat.slot, state.waiting.pop_front(), out);
   endfunction
 
   // Decisions of a whole burst

@@ -18,6 +18,9 @@ class bmcd_model_record;
   endfunction
 endclass
 
+// Cycles from a unit's first tick_last at the beam port to post's hand-over of the unit before it
+localparam int HAND_OVER_LAG = 86;
+
 class bmcd_chain;
   bmcd_schedule schedule;
   bmcd_in_model front;
@@ -29,6 +32,14 @@ class bmcd_chain;
   bmcd_post_unit unit;
   int last_position;
   bit unit_open;
+  // Complete units waiting for their hand-over edge
+  bmcd_post_unit ready[$];
+  longint ready_edge[$];
+  longint last_tick_edge;
+  // Last time slot issued, and the end of an erasure run
+  int issued_frame;
+  int issued_slot;
+  longint erase_end;
   bmcd_frame frame;
   int frame_index;
   int epoch;
@@ -84,6 +95,12 @@ class bmcd_chain;
     unit.slot_enable = '1;
     unit_open = 0;
     last_position = -1;
+    ready.delete();
+    ready_edge.delete();
+    last_tick_edge = -1;
+    issued_frame = -1;
+    issued_slot = -1;
+    erase_end = -1;
     frame = null;
     frame_index = -1;
   endfunction
@@ -112,6 +129,12 @@ class bmcd_chain;
 
   function void drain();
     while (queue.size() > 0) step(queue.pop_front());
+    while (ready.size() > 0) begin
+      void'(ready_edge.pop_front());
+      process(ready.pop_front());
+    end
+    if (unit_open && last_position == BMCD_UNIT_TICKS - 1) process(unit);
+    unit_open = 0;
   endfunction
 
   // Frame of the schedule that holds an edge, walking forward
@@ -133,7 +156,7 @@ class bmcd_chain;
   endfunction
 
   // Descriptors of one time slot of a frame, in slot order
-  function void issue(bmcd_plan_bank plan, int frame_number, int t);
+  function void issue(bmcd_plan_bank plan, int frame_number, int t, int flags = 0);
     bit [31:0] e;
     bit [BMCD_DESC_W-1:0] desc;
     for (int s = 0; s < BMCD_SLOTS; s++) begin
@@ -142,20 +165,44 @@ class bmcd_chain;
       desc = bmcd_desc_fields::pack(bmcd_entry::kind(e), bmcd_entry::rate(e),
                                     bmcd_entry::modulation(e), bmcd_entry::length(e),
                                     bmcd_entry::terminal(e), s, t, frame_number % 256,
-                                    BMCD_UNIT_TICKS * plan.l_ts * t, 0);
+                                    BMCD_UNIT_TICKS * plan.l_ts * t, flags);
       post.write_descriptor(desc);
       descriptors++;
     end
+    issued_frame = frame_number;
+    issued_slot = t;
+  endfunction
+
+  // Issue point of a time slot, taken into a running erasure run
+  function void issue_point(bmcd_plan_bank plan, int frame_number, int t, longint edge_index);
+    if (edge_index < erase_end) begin
+      issue(plan, frame_number, t, (1 << BMCD_FLAG_RELOCK) | (1 << BMCD_FLAG_ERASE));
+      erase_end += BMCD_SLOTS;
+    end else issue(plan, frame_number, t);
+  endfunction
+
+  // Re-lock pulse: flush marks in post, then erasures for what the cut frame had not issued
+  function void relock(bmcd_frame cut, longint edge_index);
+    int slots_erased;
+    post.relock();
+    if (cut == null || issued_frame != cut.number) return;
+    slots_erased = 0;
+    for (int t = issued_slot + 1; t < cut.plan.n_ts; t++) begin
+      issue(cut.plan, cut.number, t, (1 << BMCD_FLAG_RELOCK) | (1 << BMCD_FLAG_ERASE));
+      slots_erased++;
+    end
+    issue(frame.plan, frame.number, 0, (1 << BMCD_FLAG_RELOCK) | (1 << BMCD_FLAG_ERASE));
+    slots_erased++;
+    erase_end = edge_index + longint'(BMCD_SLOTS) * slots_erased;
   endfunction
 
   // Hand a unit to the post model and run the demodulator and packer on its beats
-  function void flush_unit();
+  function void process(bmcd_post_unit handed);
     bmcd_post_beat lanes[2][$];
     bmcd_vv_beat demod[$];
     bmcd_soft_record out[$];
     bmcd_model_record labelled;
-    if (!unit_open) return;
-    post.process_unit(unit, lanes);
+    post.process_unit(handed, lanes);
     for (int l = 0; l < 2; l++) foreach (lanes[l][b]) vv.put(lanes[l][b], demod);
     foreach (demod[d]) packer.put(demod[d], out);
     foreach (out[r]) begin
@@ -164,9 +211,6 @@ class bmcd_chain;
       labelled.record = out[r];
       void'(records.try_put(labelled));
     end
-    unit = new();
-    unit.slot_enable = '1;
-    unit_open = 0;
   endfunction
 
   function void step(bmcd_beam_cycle_t cycle);
@@ -191,6 +235,16 @@ class bmcd_chain;
 
     // Time base from the schedule's frames
     locate(cycle.edge_index);
+
+    // Re-lock pulse two cycles after the strobe, before any hand-over at this edge
+    if (frame != null && frame.relock && cycle.edge_index == frame.start + 2)
+      relock((frame_index > 0 && schedule.frames[frame_index-1].epoch == epoch) ?
+                 schedule.frames[frame_index-1] : null, cycle.edge_index);
+    while (ready.size() > 0 && ready_edge[0] <= cycle.edge_index) begin
+      void'(ready_edge.pop_front());
+      process(ready.pop_front());
+    end
+
     tick_last = 0;
     tag = '0;
     tick = 0;
@@ -199,6 +253,8 @@ class bmcd_chain;
       tick = int'(index / BMCD_TICK_CYCLES);
       tick_last = (index % BMCD_TICK_CYCLES) == BMCD_TICK_POINT && tick < frame.plan.frame_ticks();
       if (frame.stop >= 0 && cycle.edge_index >= frame.stop) tick_last = 0;
+      // The FFT takes ticks at least one tick apart, so a re-lock can drop the new tick 0
+      if (last_tick_edge >= 0 && cycle.edge_index - last_tick_edge < BMCD_TICK_CYCLES) tick_last = 0;
       tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W] = 8'(frame.tag_frame());
       tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W] = 18'(tick);
 
@@ -206,11 +262,11 @@ class bmcd_chain;
       if (index % BMCD_UNIT_CYCLES == 0 &&
           (index / BMCD_UNIT_CYCLES) % frame.plan.l_ts == ISSUE_OFFSET) begin
         t = int'(index / BMCD_UNIT_CYCLES) / frame.plan.l_ts;
-        if (t < frame.plan.n_ts - 1) issue(frame.plan, frame.number, t + 1);
+        if (t < frame.plan.n_ts - 1) issue_point(frame.plan, frame.number, t + 1, cycle.edge_index);
         else if (t == frame.plan.n_ts - 1) begin
           if (!frame.next_known)
             $fatal(1, "chain: commit decision of frame %0d unresolved at its cutoff", frame.number);
-          issue(frame.next_plan, frame.number + 1, 0);
+          issue_point(frame.next_plan, frame.number + 1, 0, cycle.edge_index);
         end
       end
     end
@@ -221,10 +277,19 @@ class bmcd_chain;
 
     // Channelizer tick into the corner turn
     ticks++;
+    last_tick_edge = cycle.edge_index;
     pfb.tick(tick);
     fft.run(pfb.u_i, pfb.u_q);
     position = tick % BMCD_UNIT_TICKS;
-    if (unit_open && position <= last_position) flush_unit();
+
+    // Post hands the finished unit over once the first bins of this one arrive
+    if (unit_open && position <= last_position) begin
+      ready.push_back(unit);
+      ready_edge.push_back(cycle.edge_index + HAND_OVER_LAG);
+      unit = new();
+      unit.slot_enable = '1;
+      unit_open = 0;
+    end
     for (int s = 0; s < BMCD_SLOTS; s++) begin
       unit.x_re[position][s] = fft.x_re[s];
       unit.x_im[position][s] = fft.x_im[s];
@@ -236,6 +301,5 @@ class bmcd_chain;
     unit_open = 1;
     last_position = position;
     post.frame_ticks = frame.plan.frame_ticks();
-    if (position == BMCD_UNIT_TICKS - 1) flush_unit();
   endfunction
 endclass

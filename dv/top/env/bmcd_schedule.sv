@@ -160,6 +160,7 @@ class bmcd_schedule;
       taken = null;
       commits_done++;
     end
+    if (current == null) first_settings(edge_index);
     frame = new(number, epoch, edge_index, active);
     frame.relock = relock;
     frame.previous_generation = (current == null) ? -1 : current.plan.generation;
@@ -168,6 +169,20 @@ class bmcd_schedule;
     expected = edge_index + active.frame_cycles();
     if (relock) erase_until = edge_index + 2 * BMCD_SLOTS * PLAN_TIME_SLOTS;
     void'(new_frames.try_put(frame));
+  endfunction
+
+  // Frame 0 runs at the settings of a commit that has passed by the first strobe
+  function void first_settings(longint edge_index);
+    longint done;
+    if (pending == null) return;
+    if (pending.plan.n_ts == active.n_ts && pending.plan.l_ts == active.l_ts) return;
+    // Shadow reads can stretch a check, but tests start the strobe only after reading PASSED
+    done = pending.written + 64 * pending.plan.n_ts;
+    if (done >= edge_index) return;
+    active = active.copy();
+    active.n_ts = pending.plan.n_ts;
+    active.l_ts = pending.plan.l_ts;
+    active.label = "reset, committed settings";
   endfunction
 
   // Time base step for the edge just passed
