@@ -206,7 +206,7 @@ For a burst with start ``(f, b)``, rate ``r``, symbol length ``T_r`` of 2, 4 or 
 Both borrow from or carry into the frame number with ``F`` as above. At the start of every block the lane compares the unit tag ``(f_U, u)`` with these times, where a frame difference is taken modulo 256 as a signed number.
 
 1. If the slot's next descriptor is pending, the unit is not earlier than the unit holding ``Q``, and the slot owes neither a marker nor a frequency word from an earlier block, the next descriptor becomes current. The slot's rate becomes ``r`` (the slot closes if that changes the rate), the marker becomes pending and the word is scheduled as below.
-2. Otherwise, if a word is pending and the unit is not earlier than the unit holding ``W``, the block takes the word from tick position ``W mod 8`` when ``W`` lies in this unit, and from beat 0 when ``W`` has already passed.
+2. Otherwise, if a word is pending and the unit is not earlier than the unit holding ``W``, the block takes the word from tick position ``W mod 8`` when ``W`` lies in this unit, and from beat 0 when ``W`` has already passed. Rule 2 never applies in the block in which rule 1 switched, so when ``W`` lies in the switch unit itself the switch block keeps the old word throughout, and the slot's next block takes the new word from beat 0.
 3. If a marker is pending and the unit is not earlier than the unit holding ``R``, the block carries the marker. It sits before the beat of tick position ``R mod 8`` when ``R`` lies in this unit, and before beat 0 when ``R`` has already passed.
 
 A switch can therefore come later than ``Q``, but a pending marker or word is never lost to the next descriptor. With ``L_TS`` of 19 and back-to-back bursts at rate code 2, the next switch waits for the previous marker, and the switch still comes well before the next burst's own marker, because two markers of a slot are at least 120 ticks apart. Plan issues the following descriptor only after it.
