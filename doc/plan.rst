@@ -38,7 +38,9 @@ Every burst starts at the first tick of its time slot, tick ``8 L_TS t`` of the 
 Time base
 ---------
 
-The time base keeps, for the sample at the beam port, the cycle within the tick (0 to 39), the tick within the unit (0 to 7), the unit within the time slot (0 to ``L_TS`` - 1), the time slot (0 to ``N_TS`` - 1), the tick index within the frame and the 8-bit frame number. It drives ``tick_last`` and ``tick_tag`` to ``bmcd_in`` aligned with the beam port. ``tick_last`` is registered one cycle ahead and gated by the strobe input, because a strobe that re-locks in the cycle of sample 31 must suppress that tick. This is the only path from an input to an output of ``bmcd_plan``. The rest of the plan acts on registered copies of the time-base events, so a frame start, a cutoff or an issue point takes effect one cycle after the cycle that the time base names.
+The time base keeps, for the sample at the beam port, the cycle within the tick (0 to 39), the tick within the unit (0 to 7), the unit within the time slot (0 to ``L_TS`` - 1), the time slot (0 to ``N_TS`` - 1), the tick index within the frame and the 8-bit frame number. It drives ``tick_last`` and ``tick_tag`` to ``bmcd_in`` aligned with the beam port. ``tick_last`` is registered one cycle ahead and gated by the strobe input, because a strobe that re-locks in the cycle of sample 31 must suppress that tick. The rest of the plan acts on registered copies of the time-base events, so a frame start, a cutoff or an issue point takes effect one cycle after the cycle that the time base names.
+
+``frame_start`` pulses for one cycle one cycle after every frame start, whether the frame was started by an on-time strobe, by the flywheel after a missing strobe, by a re-lock or by the first strobe after reset. ``frame_number`` holds the number of the frame that starts while ``frame_start`` is high, and it keeps the current frame number between pulses.
 
 The frame settings ``N_TS`` and ``L_TS`` are double-buffered together with the plan. You write them in ``FRAME_CFG`` alongside the shadow bank, they are checked with it, and they take effect at the frame start at which the plan becomes active. After reset the active settings are the reset values of ``FRAME_CFG``.
 
@@ -72,11 +74,11 @@ An entry whose read fails SECDED decoding with an uncorrectable error is issued 
 Commit and cutoff
 -----------------
 
-You write the shadow bank and ``FRAME_CFG``, then write 1 to ``PLAN_COMMIT``. The commit is pending from the next cycle, and the checker starts at once. While a commit is pending, and from the cutoff at which it is taken until the next frame start, writes to the shadow bank, ``FRAME_CFG`` and ``PLAN_COMMIT`` are refused with PSLVERR. Reads of the shadow bank remain possible.
+You write the shadow bank and ``FRAME_CFG``, then write 1 to ``PLAN_COMMIT``. ``bmcd_csr`` raises ``commit_request`` in the cycle after the access cycle of that write, and ``PENDING`` and ``LOCKED`` are set from that cycle on, so a transfer that follows the commit back to back is already refused and a read of ``PLAN_STATUS`` already shows the commit pending. The checker starts in the same cycle. While a commit is pending, and from the cutoff at which it is taken until the next frame start, writes to the shadow bank, ``FRAME_CFG`` and ``PLAN_COMMIT`` are refused with PSLVERR. Reads of the shadow bank remain possible. ``status_pending`` and ``status_locked`` follow ``commit_request`` within the cycle, which is the only path from an input to an output of ``bmcd_plan`` besides ``tick_last``.
 
-The cutoff is the cycle in which issue of the next frame's time slot 0 begins, which is the first cycle of unit ``BMCD_ISSUE_OFFSET`` of the last time slot. A commit is taken at the cutoff if its check has passed by the cycle before. Plan then reads the new bank for every later issue, and the next frame start makes the swap visible. At that frame start the shadow and active banks exchange their roles, the new frame settings take effect, ``COMMIT_DONE`` is raised and the lock is released. The shadow then holds the plan that was active before, and the active plan repeats every frame until the next commit is taken.
+The cutoff is the cycle in which issue of the next frame's time slot 0 begins, which is the first cycle of unit ``BMCD_ISSUE_OFFSET`` of the last time slot. The cutoff takes effect one cycle later, and a commit is taken if ``PASSED`` is set in that cycle. So a check that ends with ``PASSED`` first set in the cutoff cycle or in the cycle after it is taken, and one that sets ``PASSED`` a cycle later waits for the next cutoff. Plan then reads the new bank for every later issue, and the next frame start makes the swap visible. At that frame start the shadow and active banks exchange their roles, the new frame settings take effect, ``COMMIT_DONE`` is raised and the lock is released. The shadow then holds the plan that was active before, and the active plan repeats every frame until the next commit is taken.
 
-A commit whose check is still running at the cutoff waits for the next cutoff. So does a commit pending at a cutoff that falls during an erasure run (see `Re-lock`_). A commit that fails its check is dropped at once. The active plan stays in force, the lock is released, ``COMMIT_REJECTED`` is raised and ``PLAN_STATUS`` holds the cause and the location of the first entry at fault.
+A commit whose check is still running at the cutoff waits for the next cutoff. So does a commit pending at a cutoff that falls during an erasure run (see `Re-lock`_). A commit that fails its check is dropped at once. In one cycle ``PENDING`` and ``LOCKED`` clear, ``COMMIT_REJECTED`` is raised and ``PLAN_STATUS`` takes the cause and the location of the first entry at fault, so the shadow accepts writes again as soon as you can see the rejection. The active plan stays in force. The first entry at fault is the first in the checker's reading order (slot by slot, and time slot by time slot within a slot).
 
 .. list-table:: Commit timing
    :header-rows: 1
@@ -106,7 +108,7 @@ The checker reads the whole shadow bank on every commit, one entry per cycle, sl
      - Reserved bits set in any entry. For a non-empty entry also rate code 3, a reserved modulation, or a burst longer than its time slot (``n << (r + 1)`` above ``8 L_TS``)
    * - 1
      - uncorrectable
-     - An entry read with an uncorrectable SECDED error
+     - An entry read with an uncorrectable SECDED error. The entry counts as empty for the other rules
    * - 2
      - monitor overload
      - More than 8 monitor windows touching one time slot, as counted below
@@ -193,7 +195,7 @@ Post processes a slot in blocks of 8 ticks, one unit. Block ``k`` holds ticks ``
 
 ``plan_slot_enable`` for block ``k`` is presented from the third cycle of time-base unit ``k + 1`` to the second cycle of unit ``k + 2``, and post takes it when it starts that block. A re-lock and a reset clear every interval. ``bmcd_csr`` merges ``plan_slot_enable`` with the overrides into ``slot_enable``, one cycle later, so ``slot_enable`` for block ``k`` is valid from the fourth cycle of unit ``k + 1`` to the third cycle of unit ``k + 2``. Post samples it two cycles after it receives the first bin pair of unit ``k + 1``, which the front end delivers a fixed 115 cycles after the unit starts at the beam port (measured by the top-level smoke bench). Any latency from 1 to 320 cycles would work.
 
-These intervals cover what post needs. Post switches a slot to a burst in the unit holding ``Q = b - (M T_r + D_r - 24)``, and ``open`` equals ``8 T_r + D_r - 24``, so the interval opens exactly there for a marker lead of 8 and one to two units early for the 4-symbol lead of build A data bursts. Post needs the slot until raw tick ``e + tail + D_r``, with ``e`` the last on-time symbol. The interval closes at the block holding ``e + T_r - 1 + close``, which is ``T_r - 1`` ticks later than needed for data bursts (tail of 16 symbols) and for acquisition bursts held until 8 symbols after their planned end. A synchronization burst needs no decision tail, because the demodulator ignores it and the monitor takes its last sample at ``e + T_r / 2``.
+These intervals cover what post needs. Post switches a slot to a burst in the unit holding ``Q = b - (M T_r + D_r - 24)``, and ``open`` equals ``8 T_r + D_r - 24``, so the interval opens exactly there for a marker lead of 8 and one to two units early for the 4-symbol lead of build A data bursts. Post needs the slot until raw tick ``e + tail + D_r``, with ``e`` the last on-time symbol. The interval closes at the block holding ``e + T_r - 1 + close``, which is ``T_r - 1`` ticks later than needed for data bursts (tail of 16 symbols) and for acquisition bursts held until 8 symbols after their planned end. A synchronization burst needs no decision tail, because the demodulator ignores it and the monitor takes its last sample at ``e + T_r / 2``. The margins do not depend on the demodulator's lag ``L``. With ``L`` = 4 an acquisition burst still keeps its slot until 8 symbols after its planned end, so a burst that arrives 7 symbols late delivers its unique word.
 
 Late descriptors
 ----------------
@@ -230,8 +232,10 @@ Reset
      - Zero until the first tick
    * - ``desc_valid``
      - Low. The first descriptor comes at the first cutoff after a commit is taken
-   * - ``frame_relock``
+   * - ``frame_relock``, ``frame_start``
      - Low
+   * - ``frame_number``
+     - Zero until the first strobe
    * - ``plan_slot_enable``
      - All low
    * - ``frame_strobe``
@@ -263,6 +267,14 @@ Ports
      - 1
      - out
      - One-cycle pulse two cycles after a re-lock strobe
+   * - ``frame_start``
+     - 1
+     - out
+     - One-cycle pulse one cycle after every frame start, re-locks included, to ``bmcd_rpt``
+   * - ``frame_number``
+     - 8
+     - out
+     - Number of the frame that starts with ``frame_start``, held until the next one
    * - ``frame_ticks``
      - 18
      - out

@@ -52,6 +52,10 @@ module bmcd_plan_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !(pending && taken))
   else $error("commit pending while the previous one waits for its frame start");
 
+  // Issue reads the shadow bank only between a take and the next frame start
+  assert property (@(posedge clk) disable iff (!rst_n) (shadow_bank == issue_bank) |-> taken)
+  else $error("issue bank is the shadow bank outside a taken commit");
+
   // Entries leave in issue order, so none is issued twice
   assert property (@(posedge clk) disable iff (!rst_n) (desc_valid && seen_reg) |->
       ((frame_step == 8'd0) ? (position > last_key_reg[10:0]) : (frame_step < 8'd4)))

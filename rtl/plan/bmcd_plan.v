@@ -11,6 +11,8 @@ module bmcd_plan #(
     output wire        desc_valid,
     output wire [67:0] desc,
     output wire        frame_relock,
+    output wire        frame_start,
+    output wire [ 7:0] frame_number,
     output reg  [17:0] frame_ticks,
     output wire [63:0] plan_slot_enable,
     input  wire [ 5:0] cfg_n_ts,
@@ -67,7 +69,7 @@ module bmcd_plan #(
   wire [12:0] abs_unit;
   wire        time_locked;
   wire        missed;
-  wire        frame_start;
+  wire        frame_begin;
   wire        relock;
   wire        unit_start;
   wire        issue_point;
@@ -112,7 +114,7 @@ module bmcd_plan #(
       .n_ts_reg             (n_ts),
       .l_ts_reg             (l_ts),
       .abs_unit_reg         (abs_unit),
-      .event_frame_start_reg(frame_start),
+      .event_frame_start_reg(frame_begin),
       .event_relock_reg     (relock),
       .event_missing_reg    (event_missing),
       .event_early_reg      (event_early),
@@ -217,7 +219,7 @@ module bmcd_plan #(
       event_commit_done <= 1'b0;
       event_commit_rejected <= 1'b0;
     end else begin
-      event_commit_done <= frame_start & taken_reg;
+      event_commit_done <= frame_begin & taken_reg;
       event_commit_rejected <= check_done & ~check_pass;
       if (check_start) begin
         pending_reg <= 1'b1;
@@ -238,7 +240,7 @@ module bmcd_plan #(
         issue_bank <= ~issue_bank;
         new_n_ts_reg <= cfg_n_ts;
         new_l_ts_reg <= cfg_l_ts;
-      end else if (frame_start & taken_reg) begin
+      end else if (frame_begin & taken_reg) begin
         taken_reg   <= 1'b0;
         shadow_bank <= ~shadow_bank;
       end
@@ -256,10 +258,16 @@ module bmcd_plan #(
     end
   end
 
+  // Frame start for the report unit
+  assign frame_start = frame_begin;
+  assign frame_number = event_frame;
+
   // Status
-  assign status_pending = pending_reg;
+  // The commit shows as pending and locked in the cycle of commit_request,
+  // because an APB transfer can start in that cycle and must already be refused.
+  assign status_pending = pending_reg | check_start;
   assign status_passed = passed_reg;
-  assign status_locked = pending_reg | taken_reg;
+  assign status_locked = pending_reg | taken_reg | check_start;
   assign status_taken = taken_reg;
   assign status_erasing = run_active;
   assign status_time_locked = time_locked;

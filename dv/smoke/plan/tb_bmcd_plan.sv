@@ -1,11 +1,263 @@
 // Plan smoke bench
 
-module tb_bmcd_plan;
+// One plan bank image with its frame settings
+class bmcd_plan_image;
+  logic [31:0] entry[2048];
+  bit bad[2048];
+  int n_ts;
+  int l_ts;
+
+  function new(int n_ts, int l_ts);
+    this.n_ts = n_ts;
+    this.l_ts = l_ts;
+    foreach (entry[i]) begin
+      entry[i] = 32'h0;
+      bad[i]   = 1'b0;
+    end
+  endfunction
+
+  function bmcd_plan_image copy();
+    copy = new(n_ts, l_ts);
+    for (int i = 0; i < 2048; i++) begin
+      copy.entry[i] = entry[i];
+      copy.bad[i]   = bad[i];
+    end
+  endfunction
+
+  function void set(int ts, int slot, logic [31:0] value);
+    entry[ts*64+slot] = value;
+  endfunction
+endclass
+
+// One frame as the bench's time base ran it
+class bmcd_plan_frame;
+  int number;
+  longint start;
+  bmcd_plan_image plan;
+  int n_ts;
+  int l_ts;
+  longint cut_pulse;
+  longint relock_pulse;
+
+  function new(int number, longint start, bmcd_plan_image plan, int n_ts, int l_ts);
+    this.number = number;
+    this.start = start;
+    this.plan = plan;
+    this.n_ts = n_ts;
+    this.l_ts = l_ts;
+    cut_pulse = -1;
+    relock_pulse = -1;
+  endfunction
+endclass
+
+// Commit rules of the plan description
+class bmcd_plan_rules;
+  bit build_a;
+  int delay[3];
+  int monitor_tail;
+  int pre_finish;
+
+  function new(bit build_a, int delay_0, int delay_1, int delay_2, int monitor_tail,
+               int pre_finish);
+    this.build_a = build_a;
+    delay = '{delay_0, delay_1, delay_2};
+    this.monitor_tail = monitor_tail;
+    this.pre_finish = pre_finish;
+  endfunction
+
+  function int period(int rate);
+    return 2 << rate;
+  endfunction
+
+  function int chain_delay(int rate);
+    return rate == 0 ? delay[0] : rate == 1 ? delay[1] : delay[2];
+  endfunction
+
+  function int length_ticks(logic [31:0] e);
+    return (int'(e[13:6]) + 1) * period(int'(e[3:2]));
+  endfunction
+
+  // Switch-over rule of slot processing, from the old burst's last on-time symbol
+  function int guard_ticks(int old_rate, bit old_acq, int new_rate, int lead);
+    int fill_old;
+    int fill_new;
+    fill_old = chain_delay(old_rate) - 12;
+    fill_new = chain_delay(new_rate) - 12;
+    return (old_acq ? 8 : 16) * period(
+        old_rate
+    ) + fill_old + 13 + lead * period(
+        new_rate
+    ) + 8 * ((fill_new - 12 + 7) / 8);
+  endfunction
+
+  // Rate guard and build A gap between two bursts of one slot, gap from the first free tick
+  function bit [4:0] pair_fault(logic [31:0] old_entry, logic [31:0] new_entry, int gap);
+    int old_rate;
+    int new_rate;
+    int lead;
+    int longest;
+    bit gap_short;
+    bit [4:0] fault;
+    old_rate = int'(old_entry[3:2]);
+    new_rate = int'(new_entry[3:2]);
+    lead = (build_a && new_entry[1:0] == 2'd1) ? 4 : 8;
+    longest = period(old_rate > new_rate ? old_rate : new_rate);
+    gap_short = build_a && gap < 8 * longest + pre_finish;
+    fault = 5'd0;
+    if (old_rate != new_rate) begin
+      if (gap + period(
+              old_rate
+          ) < guard_ticks(
+              old_rate, old_entry[1:0] == 2'd3, new_rate, lead
+          ) || gap_short)
+        fault[3] = 1'b1;
+    end else if (gap_short) begin
+      fault[4] = 1'b1;
+    end
+    return fault;
+  endfunction
+
+  function bit is_monitor(logic [31:0] e);
+    return e[1:0] == 2'd2 || e[1:0] == 2'd3;
+  endfunction
+
+  function bit spills(logic [31:0] e, int l_ts);
+    int after;
+    after = (e[1:0] == 2'd3) ? (16 << e[3:2]) + monitor_tail : monitor_tail;
+    return length_ticks(e) + after > 8 * l_ts;
+  endfunction
+
+  // Entry that the checker treats as a burst
+  function bit usable(bmcd_plan_image p, int ts, int slot);
+    logic [31:0] e;
+    e = p.entry[ts*64+slot];
+    if (p.bad[ts*64+slot] || e[31:26] != 0 || e[1:0] == 2'd0) return 0;
+    return e[3:2] != 2'd3 && e[5:4] <= 2'd1 && length_ticks(e) <= 8 * p.l_ts;
+  endfunction
+
+  // Monitor demand per time slot with the plan's own wrap
+  function void demand_of(bmcd_plan_image p, output int demand[32], output int spill,
+                          output int reach);
+    int n;
+    n = p.n_ts;
+    foreach (demand[t]) demand[t] = 0;
+    spill = 0;
+    reach = 0;
+    for (int t = 0; t < n; t++)
+    for (int s = 0; s < 64; s++) begin
+      if (!usable(p, t, s) || !is_monitor(p.entry[t*64+s])) continue;
+      demand[(t+n-1)%n]++;
+      demand[t]++;
+      if (spills(p.entry[t*64+s], p.l_ts)) begin
+        demand[(t+1)%n]++;
+        if (t == n - 1) spill++;
+      end
+      if (t == 0) reach++;
+    end
+  endfunction
+
+  // Last or first burst of one slot as time slot index, or -1
+  function int slot_burst(bmcd_plan_image p, int slot, bit last);
+    int found;
+    found = -1;
+    for (int t = 0; t < p.n_ts; t++) if (usable(p, t, slot) && (last || found < 0)) found = t;
+    return found;
+  endfunction
+
+  // Commit check from the plan description
+  function bit [4:0] model_check(bmcd_plan_image p, bmcd_plan_image active, output int first_entry);
+    bit [4:0] cause;
+    int n;
+    int ts_ticks;
+    int demand[32];
+    int spill;
+    int reach;
+    int active_demand[32];
+    int active_spill;
+    int active_reach;
+    cause = 5'd0;
+    first_entry = -1;
+    n = p.n_ts;
+    ts_ticks = 8 * p.l_ts;
+
+    // Fields and SECDED
+    for (int s = 0; s < 64; s++)
+    for (int t = 0; t < n; t++) begin
+      logic [31:0] e;
+      e = p.entry[t*64+s];
+      if (p.bad[t*64+s]) begin
+        cause[1] = 1'b1;
+        if (first_entry < 0) first_entry = t * 64 + s;
+      end else if (e[31:26] != 0 || (e[1:0] != 0 && (e[3:2] == 2'd3 || e[5:4] > 2'd1 ||
+                                                      length_ticks(
+              e
+          ) > ts_ticks))) begin
+        cause[0] = 1'b1;
+        if (first_entry < 0) first_entry = t * 64 + s;
+      end
+    end
+
+    // Monitor demand, own wrap and the edge with the active plan
+    demand_of(p, demand, spill, reach);
+    for (int t = 0; t < n; t++) if (demand[t] > 8) cause[2] = 1'b1;
+    if (active != null) begin
+      demand_of(active, active_demand, active_spill, active_reach);
+      if (demand[0] - spill + active_spill > 8) cause[2] = 1'b1;
+      if (active_demand[active.n_ts-1] - active_reach + reach > 8) cause[2] = 1'b1;
+    end
+
+    // Consecutive bursts of each slot, across the frame edge too
+    for (int s = 0; s < 64; s++) begin
+      int previous;
+      int first;
+      int last;
+      previous = -1;
+      for (int t = 0; t < n; t++) begin
+        if (!usable(p, t, s)) continue;
+        if (previous >= 0)
+          cause |= pair_fault(
+              p.entry[previous*64+s],
+              p.entry[t*64+s],
+              t * ts_ticks - (previous * ts_ticks + length_ticks(
+                  p.entry[previous*64+s]))
+          );
+        previous = t;
+      end
+      first = slot_burst(p, s, 0);
+      last  = slot_burst(p, s, 1);
+      if (first < 0) continue;
+      cause |= pair_fault(
+          p.entry[last*64+s],
+          p.entry[first*64+s],
+          n * ts_ticks - (last * ts_ticks + length_ticks(
+              p.entry[last*64+s])) + first * ts_ticks
+      );
+      if (active != null) begin
+        int active_last;
+        active_last = slot_burst(active, s, 1);
+        if (active_last >= 0)
+          cause |= pair_fault(
+              active.entry[active_last*64+s],
+              p.entry[first*64+s],
+              8 * active.l_ts * (active.n_ts - active_last) - length_ticks(
+                  active.entry[active_last*64+s]) + first * ts_ticks
+          );
+      end
+    end
+    return cause;
+  endfunction
+
+endclass
+
+module tb_bmcd_plan #(
+    parameter int BUILD_A = 0
+);
 
   `include "bmcd_defs.vh"
   `include "bmcd_filter_tables.vh"
 
   localparam int WATCHDOG = 3_000_000;
+  localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
 
   logic        clk = 1'b0;
   logic        rst_n = 1'b0;
@@ -17,6 +269,8 @@ module tb_bmcd_plan;
   logic        desc_valid;
   logic [67:0] desc;
   logic        frame_relock;
+  logic        frame_start;
+  logic [ 7:0] frame_number;
   logic [17:0] frame_ticks;
   logic [63:0] plan_slot_enable;
   logic [ 5:0] cfg_n_ts = 6'd16;
@@ -57,7 +311,7 @@ module tb_bmcd_plan;
   always #1 clk = ~clk;
 
   bmcd_plan #(
-      .BUILD_A(0)
+      .BUILD_A(BUILD_A)
   ) dut (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -67,6 +321,8 @@ module tb_bmcd_plan;
       .desc_valid           (desc_valid),
       .desc                 (desc),
       .frame_relock         (frame_relock),
+      .frame_start          (frame_start),
+      .frame_number         (frame_number),
       .frame_ticks          (frame_ticks),
       .plan_slot_enable     (plan_slot_enable),
       .cfg_n_ts             (cfg_n_ts),
@@ -106,12 +362,18 @@ module tb_bmcd_plan;
   );
 
   // Plan banks with a three-cycle read
-  logic [31:0] bank      [2] [2048];
-  logic        bank_bad  [2] [2048];
-  logic [32:0] issue_pipe[3];
-  logic [32:0] check_pipe[3];
+  // Grant mode 0 grants three checker requests in four at random, 1 grants
+  // every request and 2 holds the checker off.
+  logic [31:0] bank              [2] [2048];
+  logic        bank_bad          [2] [2048];
+  logic [32:0] issue_pipe        [3];
+  logic [32:0] check_pipe        [3];
+  int          grant_mode = 0;
+  logic        grant_coin = 1'b0;
 
-  assign check_grant = check_req & ($urandom_range(3) != 0);
+  always @(posedge clk) grant_coin <= $urandom_range(3) != 0;
+
+  assign check_grant = check_req & ((grant_mode == 1) | ((grant_mode == 0) & grant_coin));
   assign issue_data  = issue_pipe[2][31:0];
   assign issue_error = issue_pipe[2][32];
   assign check_data  = check_pipe[2][31:0];
@@ -127,16 +389,14 @@ module tb_bmcd_plan;
     end
   end
 
-  // Entry helpers
-  function automatic logic [31:0] entry(int kind, int rate, int modulation, int length,
-                                        int terminal);
-    return 32'(kind) | (32'(rate) << 2) | (32'(modulation) << 4) | (32'(length - 1) << 6) |
-        (32'(terminal) << 14);
-  endfunction
-
-  int cycle = 0;
+  longint cycle = 0;
   int errors = 0;
   always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void error(string text);
+    errors++;
+    if (errors < 40) $display("ERROR: cycle %0d %s", cycle, text);
+  endfunction
 
   // Watchdog
   initial begin
@@ -145,87 +405,167 @@ module tb_bmcd_plan;
     $fatal(1, "watchdog");
   end
 
-  // Behavioural time base, from the strobes the bench sends
-  int   model_index = -1;
-  int   model_frame = -1;
-  int   model_n = 16;
-  int   model_l = 64;
-  int   next_n = 16;
-  int   next_l = 64;
-  logic model_swap = 1'b0;
+  // Entry and rule helpers
+  function automatic logic [31:0] entry(int kind, int rate, int modulation, int length,
+                                        int terminal);
+    return 32'(kind) | (32'(rate) << 2) | (32'(modulation) << 4) | (32'(length - 1) << 6) |
+        (32'(terminal) << 14);
+  endfunction
+
+  bmcd_plan_rules rules = new(
+      BUILD_A != 0,
+      BMCD_CHAIN_DELAY_4096,
+      BMCD_CHAIN_DELAY_2048,
+      BMCD_CHAIN_DELAY_1024,
+      BMCD_MONITOR_TAIL,
+      BMCD_PRE_FINISH
+  );
+
+  function automatic int period(int rate);
+    return 2 << rate;
+  endfunction
+
+  function automatic int chain_delay(int rate);
+    return rules.delay[rate];
+  endfunction
+
+  function automatic int length_ticks(logic [31:0] e);
+    return (int'(e[13:6]) + 1) * period(int'(e[3:2]));
+  endfunction
+
+  // Behavioural time base
+  // index_reg is the sample index of the last cycle, current_index that of this one.
+  bit             model_locked = 0;
+  int             index_reg = -1;
+  int             current_index;
+  int             model_n = 16;
+  int             model_l = 64;
+  int             model_number = -1;
+  bmcd_plan_image model_active = null;
+  bmcd_plan_image model_taken = null;
+  bmcd_plan_image candidate = null;
+  bit             take_due = 0;
+  bit             strobe_enable = 1;
+  bit             skip_strobe = 0;
+  longint         first_strobe_cycle = -1;
+  longint         relock_due = -1;
+  bit             start_last = 0;
+  int             swaps = 0;
+  int             rejects = 0;
+  int             done_events = 0;
+  int             rejected_events = 0;
+  int             ticks_seen = 0;
+  longint         last_tick_cycle = -100;
+  bmcd_plan_frame frames                  [$];
 
   function automatic int frame_cycles(int n, int l);
     return 320 * n * l;
   endfunction
 
+  function automatic int cutoff_index(int n, int l);
+    return (n - 1) * l * 320 + BMCD_ISSUE_OFFSET * 320;
+  endfunction
+
+  always_comb begin
+    if (frame_strobe) current_index = 0;
+    else if (!model_locked) current_index = -1;
+    else if (index_reg + 1 == frame_cycles(model_n, model_l)) current_index = 0;
+    else current_index = index_reg + 1;
+  end
+
   always @(posedge clk) begin
-    if (rst_n) begin
-      if (frame_strobe || (model_index >= 0 && model_index + 1 == frame_cycles(
+    if (!rst_n) begin
+      model_locked <= 0;
+      index_reg <= -1;
+    end else begin
+      bmcd_plan_frame frame;
+      bit relock;
+      logic tick_expected;
+
+      // Strobe at every expected cycle unless skipped
+      auto_strobe <= 1'b0;
+      if (model_locked && strobe_enable && current_index + 1 == frame_cycles(
               model_n, model_l
-          ))) begin
-        model_index <= 0;
-        model_frame <= model_frame + 1;
-        if (model_swap) begin
-          model_n <= next_n;
-          model_l <= next_l;
-          model_swap <= 1'b0;
-        end
-      end else if (model_index >= 0) begin
-        model_index <= model_index + 1;
+          )) begin
+        if (skip_strobe) skip_strobe = 0;
+        else auto_strobe <= 1'b1;
       end
+
+      // Ticks against the time base
+      // A tick closer than 40 cycles to the last one is not taken
+      tick_expected = current_index >= 0 && (current_index % 40) == 31 &&
+          cycle - last_tick_cycle >= 40;
+      if (tick_last) last_tick_cycle = cycle;
+      if (tick_last !== tick_expected)
+        error($sformatf("tick_last %b at index %0d", tick_last, current_index));
+      if (tick_last && tick_expected) begin
+        ticks_seen++;
+        if (tick_tag !== {8'(model_number), 18'((current_index - 31) / 40)})
+          error($sformatf("tag %h at index %0d of frame %0d", tick_tag, current_index, model_number
+                ));
+      end
+
+      // Frame start in this cycle
+      if (current_index == 0) begin
+        relock = model_locked && frame_strobe && index_reg + 1 != frame_cycles(model_n, model_l);
+        if (!model_locked) begin
+          first_strobe_cycle = cycle;
+          if (status_passed) begin
+            model_n = int'(cfg_n_ts);
+            model_l = int'(cfg_l_ts);
+          end
+        end
+        if (take_due) begin
+          model_active = candidate;
+          model_n = candidate.n_ts;
+          model_l = candidate.l_ts;
+          take_due = 0;
+          swaps++;
+        end
+        model_number = model_locked ? model_number + 1 : 0;
+        frame = new(model_number, cycle, model_active, model_n, model_l);
+        if (relock) begin
+          frames[$].cut_pulse = cycle + 2;
+          frame.relock_pulse = cycle + 2;
+          relock_due = cycle + 2;
+        end
+        frames.push_back(frame);
+      end
+
+      // Commit decision one cycle after the cutoff cycle
+      if (model_locked && index_reg == cutoff_index(model_n, model_l) && status_passed) begin
+        take_due = 1;
+        model_taken = candidate;
+      end
+
+      // Outputs named by the time base
+      if (frame_start !== start_last)
+        error($sformatf("frame_start %b expected %b", frame_start, start_last));
+      if (start_last && frame_number !== 8'(model_number))
+        error($sformatf("frame_number %0d expected %0d", frame_number, model_number));
+      if (frame_relock !== (cycle == relock_due)) error($sformatf("frame_relock %b", frame_relock));
+      if (event_commit_done) done_events++;
+      if (event_commit_rejected) rejected_events++;
+      if (commit_request && !(status_pending && status_locked))
+        error("commit not shown as pending and locked in its request cycle");
+
+      start_last <= current_index == 0;
+      model_locked <= model_locked | frame_strobe;
+      index_reg <= current_index;
     end
   end
 
-  // Check ticks against the model
-  int ticks_seen = 0;
-  always @(posedge clk) begin
-    if (rst_n) begin
-      automatic
-      int
-      index = frame_strobe ? 0 : ((model_index >= 0 && model_index + 1 == frame_cycles(
-          model_n, model_l
-      )) ? 0 : (model_index >= 0 ? model_index + 1 : -1));
-      automatic logic expected = index >= 0 && (index % 40) == 31;
-      if (tick_last !== expected) begin
-        errors++;
-        if (errors < 10)
-          $display(
-              "ERROR: cycle %0d tick_last %b expected %b index %0d",
-              cycle,
-              tick_last,
-              expected,
-              index
-          );
-      end
-      if (tick_last && expected) begin
-        automatic
-        int
-        frame_number = frame_strobe ? model_frame + 1 :
-            ((index == 31 && model_index + 1 != 31) ? model_frame : model_frame);
-        ticks_seen++;
-        if (tick_tag[17:0] !== 18'((index - 31) / 40) || tick_tag[25:18] !== 8'(frame_number)) begin
-          errors++;
-          if (errors < 10)
-            $display(
-                "ERROR: cycle %0d tag %h expected frame %0d tick %0d",
-                cycle,
-                tick_tag,
-                frame_number,
-                (index - 31) / 40
-            );
-        end
-      end
-    end
-  end
+  assign frame_strobe = auto_strobe | manual_strobe;
 
   // Descriptor log per frame, time slot and slot
-  int desc_count[int];
-  int desc_relock = 0;
-  int desc_total = 0;
-  logic [67:0] desc_last[int];
+  int            desc_count      [int];
+  logic   [67:0] desc_last       [int];
+  longint        desc_cycle      [int];
+  int            desc_total = 0;
+  int            desc_erased = 0;
 
-  function automatic int key(int frame_number, int ts, int slot);
-    return (frame_number << 11) | (ts << 6) | slot;
+  function automatic int key(int frame, int ts, int slot);
+    return ((frame & 255) << 11) | (ts << 6) | slot;
   endfunction
 
   always @(posedge clk) begin
@@ -236,169 +576,624 @@ module tb_bmcd_plan;
           desc[BMCD_DESC_FRAME_LSB+:8], desc[BMCD_DESC_TS_LSB+:5], desc[BMCD_DESC_SLOT_LSB+:6]
       );
       desc_total++;
-      if (desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK]) desc_relock++;
-      if (desc_count.exists(k)) desc_count[k]++;
-      else desc_count[k] = 1;
-      desc_last[k] = desc;
+      if (desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK]) desc_erased++;
+      desc_count[k] = desc_count.exists(k) ? desc_count[k] + 1 : 1;
+      desc_last[k]  = desc;
+      desc_cycle[k] = cycle;
     end
   end
 
-  // Expected descriptors of one frame under one plan
-  task automatic check_frame(int frame_number, logic [31:0] plan[2048], int n, int l,
-                             bit timing_free, bit erased);
-    int planned = 0;
-    for (int ts = 0; ts < n; ts++) begin
+  // Every finished frame against its plan
+  task automatic check_frames();
+    bit expected_key[int];
+    int planned;
+    int checked;
+    planned = 0;
+    checked = 0;
+    for (int i = 0; i + 1 < frames.size(); i++) begin
+      bmcd_plan_frame frame;
+      frame = frames[i];
+      checked++;
+      for (int ts = 0; ts < 32; ts++)
       for (int slot = 0; slot < 64; slot++) begin
-        automatic int k = key(frame_number & 255, ts, slot);
-        automatic logic [31:0] e = plan[ts*64+slot];
-        if (e[1:0] != 0) begin
-          planned++;
-          if (!desc_count.exists(k) || desc_count[k] != 1) begin
-            errors++;
-            if (errors < 20)
-              $display(
-                  "ERROR: frame %0d ts %0d slot %0d descriptors %0d, expected 1",
-                  frame_number,
-                  ts,
-                  slot,
-                  desc_count.exists(
-                      k
-                  ) ? desc_count[k] : 0
-              );
-          end else begin
-            automatic logic [67:0] d = desc_last[k];
-            if (d[1:0] != e[1:0] || d[3:2] != e[3:2] || d[5:4] != e[5:4] ||
-                d[BMCD_DESC_LEN_LSB+:9] != 9'(e[13:6] + 1) || d[BMCD_DESC_TERMINAL_LSB+:12] != e[25:14] ||
-                d[BMCD_DESC_START_LSB+:18] != 18'(8 * l * ts)) begin
-              errors++;
-              if (errors < 20)
-                $display(
-                    "ERROR: frame %0d ts %0d slot %0d descriptor %h fields wrong",
-                    frame_number,
-                    ts,
-                    slot,
-                    d
-                );
-            end
-            if (!erased && d[BMCD_DESC_FLAGS_LSB+:4] != 0) begin
-              errors++;
-              if (errors < 20)
-                $display(
-                    "ERROR: frame %0d ts %0d slot %0d unexpected flags %h",
-                    frame_number,
-                    ts,
-                    slot,
-                    d[BMCD_DESC_FLAGS_LSB+:4]
-                );
-            end
-          end
-        end else if (desc_count.exists(k)) begin
-          errors++;
-          if (errors < 20)
-            $display(
-                "ERROR: frame %0d ts %0d slot %0d descriptor for an empty entry",
-                frame_number,
+        int k;
+        logic [31:0] e;
+        bit bad;
+        longint erase_from;
+        logic [3:0] base;
+        logic [3:0] flags;
+        logic [67:0] d;
+        k = key(frame.number, ts, slot);
+        expected_key[k] = 1;
+        e = frame.plan == null ? 32'h0 : frame.plan.entry[ts*64+slot];
+        bad = frame.plan != null && frame.plan.bad[ts*64+slot];
+        if (ts >= frame.n_ts || (e[1:0] == 0 && !bad)) begin
+          if (desc_count.exists(k))
+            error(
+                $sformatf(
+                "frame %0d ts %0d slot %0d descriptor for no planned entry", frame.number, ts, slot
+                ));
+          continue;
+        end
+        planned++;
+        if (!desc_count.exists(k) || desc_count[k] != 1) begin
+          error($sformatf(
+                "frame %0d ts %0d slot %0d descriptors %0d, expected 1",
+                frame.number,
                 ts,
-                slot
-            );
+                slot,
+                desc_count.exists(
+                    k
+                ) ? desc_count[k] : 0
+                ));
+          continue;
+        end
+        d = desc_last[k];
+        if (d[BMCD_DESC_FRAME_LSB-1:0] != {11'(ts * 64 + slot), e[25:14], 9'(e[13:6] + 1), e[5:0]}
+            || d[BMCD_DESC_START_LSB+:18] != 18'(8 * frame.l_ts * ts))
+          error($sformatf(
+                "frame %0d ts %0d slot %0d descriptor %h, entry %h", frame.number, ts, slot, d, e));
+        erase_from = NEVER;
+        if (frame.cut_pulse >= 0) erase_from = frame.cut_pulse;
+        if (ts == 0 && frame.relock_pulse >= 0 && frame.relock_pulse < erase_from)
+          erase_from = frame.relock_pulse;
+        base  = bad ? 4'b1001 : 4'b0000;
+        flags = d[BMCD_DESC_FLAGS_LSB+:4];
+        if (ts == 1 && frame.relock_pulse >= 0) begin
+          if (flags != base && flags != (base | 4'b1010))
+            error($sformatf("frame %0d ts 1 slot %0d flags %b", frame.number, slot, flags));
+        end else if (flags != ((desc_cycle[k] >= erase_from) ? (base | 4'b1010) : base)) begin
+          error($sformatf(
+                "frame %0d ts %0d slot %0d flags %b at cycle %0d, erasures from %0d",
+                frame.number,
+                ts,
+                slot,
+                flags,
+                desc_cycle[k],
+                erase_from
+                ));
         end
       end
     end
-    $display("INFO: frame %0d checked, %0d planned bursts", frame_number, planned);
-  endtask
-
-  // Write a plan to the shadow bank
-  logic [31:0] plan_a[2048];
-  logic [31:0] plan_b[2048];
-  logic [31:0] plan_c[2048];
-
-  task automatic load_shadow(logic [31:0] plan[2048]);
-    for (int i = 0; i < 2048; i++) begin
-      bank[shadow_bank][i] = plan[i];
-      bank_bad[shadow_bank][i] = 1'b0;
+    foreach (desc_count[k]) begin
+      bit in_checked;
+      in_checked = 0;
+      for (int i = 0; i + 1 < frames.size(); i++)
+      if ((frames[i].number & 255) == (k >> 11)) in_checked = 1;
+      if (in_checked && !expected_key.exists(k))
+        error($sformatf("descriptor for frame %0d ts %0d slot %0d", k >> 11, (k >> 6) & 31, k & 63
+              ));
     end
+    $display("INFO: %0d frames checked, %0d planned bursts, %0d descriptors, %0d erasures",
+             checked, planned, desc_total, desc_erased);
+    $display("MEASURE planned_bursts %0d", planned);
   endtask
 
-  // Rate guard from the old burst's last on-time symbol, as the slot processing rules give it
-  function automatic int guard_ticks(int old_rate, bit old_acq, int new_rate);
-    int filter[3];
-    int old_period;
-    int new_period;
-    int lead;
-    filter[0] = BMCD_CHAIN_DELAY_4096 - 12;
-    filter[1] = BMCD_CHAIN_DELAY_2048 - 12;
-    filter[2] = BMCD_CHAIN_DELAY_1024 - 12;
-    old_period = 2 << old_rate;
-    new_period = 2 << new_rate;
-    lead = 8;
-    return (old_acq ? 8 : 16) * old_period + filter[old_rate] + 13 + lead * new_period +
-        8 * ((filter[new_rate] - 12 + 7) / 8);
-  endfunction
+  // Waiting on the time base, from a negative edge
+  task automatic wait_index(int index);
+    do @(negedge clk); while (current_index != index);
+  endtask
 
-  task automatic commit(int n, int l, output logic passed, output logic [4:0] cause);
-    cfg_n_ts = 6'(n);
-    cfg_l_ts = 10'(l);
+  task automatic wait_frames(int count);
+    repeat (count) wait_index(0);
+  endtask
+
+  // Strobe in the cycle with this index of the running frame
+  task automatic strobe_at(int index);
+    wait_index(index - 1);
+    @(posedge clk);
+    manual_strobe <= 1'b1;
+    @(posedge clk);
+    manual_strobe <= 1'b0;
+  endtask
+
+  // Commit request in the cycle with this index, or in the next cycle for -1
+  task automatic request_commit(bmcd_plan_image p, int index);
+    for (int i = 0; i < 2048; i++) begin
+      bank[shadow_bank][i] = p.entry[i];
+      bank_bad[shadow_bank][i] = p.bad[i];
+    end
+    cfg_n_ts  = 6'(p.n_ts);
+    cfg_l_ts  = 10'(p.l_ts);
+    candidate = p.copy();
+    if (index >= 0) wait_index(index - 1);
     @(posedge clk);
     commit_request <= 1'b1;
     @(posedge clk);
     commit_request <= 1'b0;
-    passed = 1'b0;
-    cause  = 5'd0;
+  endtask
+
+  // Verdict of the running check, with the first cycle PASSED reads 1
+  task automatic await_verdict(output bit passed, output logic [4:0] cause, output int entry_at,
+                               output longint passed_cycle);
+    passed = 0;
+    cause = 5'd0;
+    entry_at = -1;
+    passed_cycle = -1;
     forever begin
-      @(posedge clk);
-      if (event_commit_rejected) begin
-        cause = status_reject_cause;
-        break;
-      end
+      @(negedge clk);
       if (status_passed) begin
-        passed = 1'b1;
-        break;
+        passed = 1;
+        passed_cycle = cycle;
+        return;
+      end
+      if (!status_pending) begin
+        cause = status_reject_cause;
+        entry_at = int'(status_reject_entry);
+        if (!event_commit_rejected || status_locked || cause == 0)
+          error($sformatf(
+                "rejection shows event %b locked %b cause %b",
+                event_commit_rejected,
+                status_locked,
+                cause
+                ));
+        return;
       end
     end
   endtask
 
-  // Strobe generator following the model
-  logic strobe_auto = 1'b1;
-  always @(posedge clk) begin
-    auto_strobe <= strobe_auto && model_index >= 0 &&
-        model_index + 2 == frame_cycles(model_n, model_l);
-  end
-  assign frame_strobe = auto_strobe | manual_strobe;
-
-  task automatic wait_frame_start();
-    do @(posedge clk); while (model_index != 0);
+  // Commit and compare the verdict with the model, then wait for the swap if it passes
+  task automatic commit_expect(bmcd_plan_image p, string what, output bit passed);
+    logic [4:0] expected;
+    logic [4:0] cause;
+    int first_entry;
+    int entry_at;
+    longint passed_cycle;
+    expected = rules.model_check(p, model_taken, first_entry);
+    request_commit(p, -1);
+    await_verdict(passed, cause, entry_at, passed_cycle);
+    if (passed != (expected == 0) || (!passed && cause != expected)) begin
+      error($sformatf("%s: passed %0d cause %b, model gives %b", what, passed, cause, expected));
+    end else if (!passed && (expected == 5'b00001 || expected == 5'b00010) &&
+                 entry_at != first_entry) begin
+      error($sformatf("%s: entry at fault %0d, model gives %0d", what, entry_at, first_entry));
+    end else begin
+      if (passed) $display("INFO: %s passes", what);
+      else $display("INFO: %s rejected, cause %b", what, cause);
+    end
+    if (!passed) rejects++;
+    if (passed && model_locked) wait_swap();
   endtask
 
-  task automatic wait_index(int index);
-    do @(posedge clk); while (model_index != index);
+  task automatic wait_swap();
+    int start;
+    start = swaps;
+    while (swaps == start) @(negedge clk);
+
+    // Let the shadow bank follow the swap before it is written
+    repeat (4) @(negedge clk);
   endtask
+
+  // First plan, committed before the first strobe so that it is active from frame 1
+  task automatic start_with(bmcd_plan_image p);
+    bit passed;
+    commit_expect(p, "first plan", passed);
+    if (!passed) $fatal(1, "first plan rejected");
+    @(posedge clk);
+    manual_strobe <= 1'b1;
+    @(posedge clk);
+    manual_strobe <= 1'b0;
+    wait_swap();
+    $display("INFO: frame %0d starts under the first plan", model_number);
+  endtask
+
+  // Plan with every slot planned, monitor bursts in a few slots
+  function automatic bmcd_plan_image full_plan(int n, int l, int rate);
+    bmcd_plan_image p;
+    p = new(n, l);
+    for (int t = 0; t < n; t++)
+    for (int s = 0; s < 64; s++) begin
+      int kind;
+      int capacity;
+      kind = (s % 16 == 3) ? BMCD_TYPE_SYNC : BMCD_TYPE_DATA;
+      capacity = (l << (2 - rate)) - 16;
+      p.set(t, s, entry(
+            kind,
+            rate,
+            $urandom_range(
+                1
+            ),
+            $urandom_range(
+                1, capacity > 256 ? 256 : capacity
+            ),
+            $urandom_range(
+                4095)
+            ));
+    end
+    return p;
+  endfunction
 
   // Random plan with at most three monitor bursts per time slot
-  task automatic random_plan(output logic [31:0] plan[2048], input int n, input int l,
-                             input int rate);
-    for (int ts = 0; ts < 32; ts++) begin
-      int monitors = 0;
-      for (int slot = 0; slot < 64; slot++) begin
-        int kind = $urandom_range(3);
-        int capacity = l << (2 - rate);
-        int length = $urandom_range(1, capacity - 8 > 256 ? 256 : capacity - 8);
-        if (ts >= n || $urandom_range(3) == 0) kind = 0;
+  function automatic bmcd_plan_image random_plan(int n, int l, int rate);
+    bmcd_plan_image p;
+    p = new(n, l);
+    for (int t = 0; t < n; t++) begin
+      int monitors;
+      monitors = 0;
+      for (int s = 0; s < 64; s++) begin
+        int kind;
+        int length;
+        kind   = $urandom_range(3);
+        length = $urandom_range(1, (l << (2 - rate)) - 8 > 256 ? 256 : (l << (2 - rate)) - 8);
+        if ($urandom_range(3) == 0) kind = 0;
         if (kind >= 2) begin
-          if (monitors >= 3 || (ts % 2) == 1) kind = 1;
+          if (monitors >= 3 || (t % 2) == 1) kind = 1;
           else monitors++;
         end
-        plan[ts*64+slot] = kind == 0 ? 32'h0 :
-            entry(kind, rate, $urandom_range(1), length, $urandom_range(4095));
+        if (kind != 0)
+          p.set(t, s, entry(kind, rate, $urandom_range(1), length, $urandom_range(4095)));
       end
     end
+    return p;
+  endfunction
+
+  // Plans swap, rejections, an early strobe and the rate guard at its boundary
+  task automatic test_smoke();
+    bmcd_plan_image plan_a;
+    bmcd_plan_image plan_b;
+    bmcd_plan_image plan_c;
+    logic [4:0] cause;
+    int entry_at;
+    longint passed_cycle;
+    bit passed;
+    plan_a = random_plan(3, 19, 0);
+    start_with(plan_a);
+    wait_frames(3);
+
+    // Commit after the cutoff, taken one frame later
+    plan_b = random_plan(3, 19, 0);
+    plan_b.set(2, 63, entry(2, 0, 0, 20, 63));
+    request_commit(plan_b, cutoff_index(3, 19) + 80);
+    await_verdict(passed, cause, entry_at, passed_cycle);
+    if (!passed) error("plan B rejected");
+    wait_swap();
+    wait_frames(2);
+
+    plan_c = plan_b.copy();
+    for (int slot = 0; slot < 9; slot++) plan_c.set(1, slot, entry(2, 0, 0, 16, slot));
+    commit_expect(plan_c, "overload", passed);
+    plan_c = plan_b.copy();
+    plan_c.set(2, 5, entry(1, 3, 0, 10, 1));
+    commit_expect(plan_c, "malformed entry", passed);
+    plan_c = plan_b.copy();
+    plan_c.set(0, 7, entry(1, 0, 0, 76, 3));
+    plan_c.set(1, 7, entry(1, 2, 0, 5, 3));
+    commit_expect(plan_c, "rate change without guard", passed);
+    plan_c = new(3, 19);
+    for (int slot = 0; slot < 8; slot++) plan_c.set(0, slot, entry(2, 0, 0, 16, slot));
+    commit_expect(plan_c, "cross-edge overload", passed);
+
+    // Early strobe in time slot 1
+    wait_frames(1);
+    strobe_at(19 * 320 + 5000);
+    wait_frames(2);
+
+    // Rate guard at its boundary, 4.096 then 1.024 Msymbol/s
+    for (int length = 51; length >= 50; length--) begin
+      plan_c = new(4, 19);
+      plan_c.set(0, 9, entry(1, 0, 0, length, 9));
+      plan_c.set(2, 9, entry(1, 2, 0, 5, 9));
+      commit_expect(plan_c, $sformatf("rate guard, length %0d", length), passed);
+    end
+    wait_frames(2);
   endtask
 
-  logic       passed;
-  logic [4:0] cause;
-  int         frame_under_a;
+  // Plans that break a rule only against themselves across the frame edge
+  task automatic test_self_edge_guard();
+    bmcd_plan_image base;
+    bmcd_plan_image p;
+    bit passed;
+    base = new(4, 40);
+    for (int s = 0; s < 64; s++) base.set(1, s, entry(1, 2, 0, 20, s));
+    start_with(base);
+    for (int length = 60; length >= 57; length--) begin
+      p = base.copy();
+      p.set(0, 5, entry(1, 2, 0, 5, 5));
+      p.set(1, 5, 32'h0);
+      p.set(3, 5, entry(1, 0, 1, length, 5));
+      commit_expect(p, $sformatf(
+                    "4.096 burst of %0d symbols at the frame end, 1.024 in time slot 0", length),
+                    passed);
+    end
+    p = base.copy();
+    p.set(0, 6, entry(1, 0, 0, 30, 6));
+    p.set(1, 6, 32'h0);
+    p.set(3, 6, entry(3, 2, 0, 40, 6));
+    commit_expect(p, "acquisition at 1.024 ending the frame, 4.096 in time slot 0", passed);
+    wait_frames(2);
+  endtask
+
+  task automatic test_self_edge_monitor();
+    bmcd_plan_image base;
+    bmcd_plan_image p;
+    bit passed;
+    base = new(4, 24);
+    for (int s = 0; s < 64; s++) base.set(1, s, entry(1, 0, 0, 20, s));
+    start_with(base);
+    for (int sync_count = 5; sync_count >= 4; sync_count--) begin
+      p = base.copy();
+      for (int s = 0; s < sync_count; s++) p.set(0, 40 + s, entry(2, 0, 0, 16, s));
+      for (int s = 0; s < 4; s++) p.set(3, 50 + s, entry(3, 0, 0, 90, s));
+      commit_expect(p, $sformatf(
+                    "%0d synchronization in time slot 0, 4 spilling acquisition", sync_count),
+                    passed);
+    end
+    wait_frames(2);
+  endtask
+
+  // Re-locks at points across the frame, every planned burst keeps one descriptor
+  task automatic relock_points(bit late);
+    bmcd_plan_image p;
+    int points[$];
+    int frame_length;
+    p = full_plan(3, 19, 0);
+    frame_length = frame_cycles(3, 19);
+    points = '{
+        100,
+        320 + 20,
+        19 * 320 + 450,
+        cutoff_index(3, 19) - 1,
+        cutoff_index(3, 19),
+        cutoff_index(3, 19) + 1,
+        cutoff_index(3, 19) + 40,
+        frame_length - 1500
+    };
+    start_with(p);
+    foreach (points[i]) begin
+      wait_frames(1);
+      if (late) skip_strobe = 1;
+      if (late) wait_frames(1);
+      if (late) $display("INFO: late strobe at index %0d of frame %0d", points[i], model_number);
+      else $display("INFO: early strobe at index %0d of frame %0d", points[i], model_number);
+      strobe_at(points[i]);
+    end
+
+    // Second re-lock while the first one's erasure run is active
+    wait_frames(1);
+    if (late) skip_strobe = 1;
+    if (late) wait_frames(1);
+    strobe_at(340);
+    strobe_at(200);
+
+    // Missing strobe, one on time, then an early one after the cutoff
+    wait_frames(1);
+    skip_strobe = 1;
+    wait_frames(2);
+    strobe_at(frame_length - 1750);
+    wait_frames(3);
+  endtask
+
+  // Slot enable intervals of acquisition, data and synchronization bursts
+  task automatic test_acq_hold();
+    bmcd_plan_image p;
+    int open_margin[3];
+    int close_margin[4][3];
+    int bursts[$];
+    longint check_end;
+    int mismatches;
+    p = new(2, 40);
+    p.set(0, 10, entry(3, 0, 0, 40, 10));
+    p.set(0, 11, entry(3, 1, 0, 20, 11));
+    p.set(0, 12, entry(3, 2, 0, 10, 12));
+    p.set(0, 13, entry(1, 0, 0, 40, 13));
+    p.set(0, 14, entry(2, 2, 0, 16, 14));
+    p.set(1, 15, entry(3, 0, 1, 150, 15));
+    p.set(1, 16, entry(3, 2, 0, 40, 16));
+    p.set(1, 17, entry(1, 1, 0, 70, 17));
+
+    // Margins from the enable rules
+    for (int r = 0; r < 3; r++) begin
+      open_margin[r] = 8 * period(r) + chain_delay(r) - 24;
+      close_margin[BMCD_TYPE_DATA][r] = chain_delay(r) + 16 * period(r);
+      close_margin[BMCD_TYPE_ACQ][r] = chain_delay(r) + 8 * period(r);
+      close_margin[BMCD_TYPE_SYNC][r] = chain_delay(r);
+    end
+    start_with(p);
+    check_end  = first_strobe_cycle + 5 * longint'(frame_cycles(2, 40));
+
+    // Every cycle presents the enable of the block before the current unit
+    mismatches = 0;
+    while (cycle < check_end) begin
+      longint absolute;
+      longint unit;
+      longint block;
+      logic [63:0] expected;
+      @(negedge clk);
+      absolute = cycle - first_strobe_cycle;
+      unit = absolute / 320;
+      block = (absolute % 320 >= 2) ? unit - 1 : unit - 2;
+      expected = 64'd0;
+      for (int f = 1; f < 7; f++)
+      for (int t = 0; t < 2; t++)
+      for (int s = 0; s < 64; s++) begin
+        logic [31:0] e;
+        longint start;
+        longint first_block;
+        longint last_block;
+        e = p.entry[t*64+s];
+        if (e[1:0] == 0) continue;
+        start = 8 * (longint'(f) * 80 + t * 40);
+        first_block = (start - open_margin[e[3:2]]) / 8;
+        last_block = (start + length_ticks(e) - 1 + close_margin[e[1:0]][e[3:2]]) / 8;
+        if (block >= first_block && block <= last_block) expected[s] = 1'b1;
+      end
+      if (plan_slot_enable !== expected) begin
+        mismatches++;
+        if (mismatches < 10)
+          error($sformatf("block %0d enables %h, expected %h", block, plan_slot_enable, expected));
+      end
+    end
+
+    // An acquisition burst 7 symbols late keeps its slot until its last sample
+    for (int s = 10; s <= 16; s++) begin
+      logic [31:0] e;
+      int r;
+      e = p.entry[(s>=15?64 : 0)+s];
+      if (e[1:0] != BMCD_TYPE_ACQ) continue;
+      r = int'(e[3:2]);
+      if ((length_ticks(
+              e
+          ) - 1 + close_margin[BMCD_TYPE_ACQ][r]) / 8 < (length_ticks(
+              e
+          ) - period(
+              r
+          ) + 7 * period(
+              r
+          ) + chain_delay(
+              r
+          )) / 8)
+        error($sformatf("slot %0d enable ends before a burst 7 symbols late", s));
+    end
+    $display("MEASURE enable_mismatches %0d", mismatches);
+  endtask
+
+  // Double-bit error in a shadow entry, recounted at every commit
+  task automatic test_double_bit_recheck();
+    bmcd_plan_image base;
+    bmcd_plan_image p;
+    bit passed;
+    base = new(4, 24);
+    for (int s = 0; s < 64; s++) base.set(2, s, entry(1, 0, 0, 20, s));
+    start_with(base);
+
+    p = base.copy();
+    for (int s = 0; s < 8; s++) p.set(1, s, entry(2, 0, 0, 16, s));
+    p.set(1, 20, entry(2, 0, 0, 16, 20));
+    p.bad[1*64+20] = 1;
+    commit_expect(p, "uncorrectable entry", passed);
+    commit_expect(p, "uncorrectable entry left in place", passed);
+
+    p.bad[1*64+20] = 0;
+    commit_expect(p, "entry rewritten as a ninth synchronization burst", passed);
+    p.set(1, 20, entry(1, 0, 0, 16, 20));
+    commit_expect(p, "entry rewritten as data", passed);
+    wait_frames(2);
+
+    p = p.copy();
+    p.set(3, 30, entry(1, 0, 0, 16, 30));
+    p.bad[3*64+30] = 1;
+    p.n_ts = 3;
+    commit_expect(p, "uncorrectable entry beyond N_TS", passed);
+    wait_frames(1);
+    p = p.copy();
+    p.n_ts = 4;
+    commit_expect(p, "same entry inside N_TS", passed);
+    p.l_ts = 19;
+    p.bad[3*64+30] = 0;
+    p.set(2, 40, entry(1, 0, 0, 77, 40));
+    commit_expect(p, "burst too long for a shorter time slot", passed);
+    wait_frames(2);
+  endtask
+
+  // Build A gap between bursts of one rate, and across the frame edge
+  task automatic test_build_a_gap();
+    bmcd_plan_image base;
+    bmcd_plan_image p;
+    int limits[3];
+    bit passed;
+    if (BUILD_A == 0) $fatal(1, "build_a_gap needs the build A bench");
+    base = new(4, 19);
+    for (int s = 0; s < 16; s++) base.set(2, s, entry(1, 0, 0, 20, s));
+    start_with(base);
+    limits = '{60, 26, 9};
+    for (int r = 0; r < 3; r++)
+      for (int length = limits[r] + 1; length >= limits[r]; length--) begin
+        p = base.copy();
+        p.set(0, 20 + r, entry(1, r, 0, length, r));
+        p.set(1, 20 + r, entry(1, r, 0, 4, r));
+        commit_expect(p, $sformatf(
+                      "rate %0d, %0d symbols then a burst at the next time slot", r, length),
+                      passed);
+      end
+    for (int length = 61; length >= 60; length--) begin
+      p = base.copy();
+      p.set(3, 30, entry(2, 0, 0, length, 30));
+      p.set(0, 30, entry(2, 0, 0, 8, 30));
+      commit_expect(p, $sformatf("%0d symbols ending the frame, burst in time slot 0", length),
+                    passed);
+    end
+    p = base.copy();
+    p.set(0, 31, entry(1, 0, 0, 40, 31));
+    p.set(1, 31, entry(1, 1, 0, 10, 31));
+    commit_expect(p, "rate change closer than its guard", passed);
+    wait_frames(2);
+  endtask
+
+  // Commit requests and check ends around the cutoff
+  task automatic test_cutoff_commits();
+    bmcd_plan_image p;
+    logic [4:0] cause;
+    int entry_at;
+    longint passed_cycle;
+    longint cutoff_cycle;
+    longint latency;
+    bit passed;
+    int offsets[3];
+    start_with(full_plan(3, 19, 0));
+
+    // Requests one cycle before, in and one cycle after the cutoff cycle
+    offsets = '{-1, 0, 1};
+    foreach (offsets[i]) begin
+      int first_frame;
+      p = full_plan(3, 19, 0);
+      wait_index(1000);
+      first_frame = model_number;
+      request_commit(p, cutoff_index(3, 19) + offsets[i]);
+      await_verdict(passed, cause, entry_at, passed_cycle);
+      if (!passed) error("plan rejected");
+      wait_swap();
+      $display("INFO: request at cutoff %0d, plan active from frame %0d", offsets[i], model_number);
+      if (model_number != first_frame + 2)
+        error($sformatf(
+              "plan requested in frame %0d active from frame %0d", first_frame, model_number));
+    end
+
+    // Time a check with every read granted
+    p = full_plan(3, 19, 0);
+    grant_mode = 2;
+    wait_index(1000);
+    request_commit(p, -1);
+    repeat (20) @(negedge clk);
+    grant_mode = 1;
+    latency = cycle;
+    await_verdict(passed, cause, entry_at, passed_cycle);
+    latency = passed_cycle - latency;
+    wait_swap();
+    $display("MEASURE check_cycles %0d", latency);
+
+    // PASSED first set in the cycle after the cutoff cycle, then one cycle later
+    for (int offset = 0; offset <= 2; offset++) begin
+      int first_frame;
+      p = full_plan(3, 19, 0);
+      grant_mode = 2;
+      wait_index(1000);
+      first_frame = model_number;
+      request_commit(p, -1);
+      wait_index(cutoff_index(3, 19) + offset - int'(latency));
+      grant_mode = 1;
+      await_verdict(passed, cause, entry_at, passed_cycle);
+      cutoff_cycle = frames[$].start + cutoff_index(3, 19);
+      if (passed_cycle != cutoff_cycle + offset)
+        error($sformatf("PASSED at cutoff %0d, wanted %0d", passed_cycle - cutoff_cycle, offset));
+      wait_swap();
+      $display("INFO: PASSED at cutoff %0d, plan active from frame %0d", offset, model_number);
+      if (model_number != first_frame + (offset <= 1 ? 1 : 2))
+        error($sformatf(
+              "PASSED at cutoff %0d in frame %0d, plan active from frame %0d",
+              offset,
+              first_frame,
+              model_number
+              ));
+    end
+    grant_mode = 0;
+    wait_frames(2);
+  endtask
+
+  string test_name;
 
   initial begin
-    $display("INFO: plan smoke bench starting");
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    $display("INFO: plan bench, test %s, build %s", test_name, BUILD_A != 0 ? "A" : "S");
     for (int b = 0; b < 2; b++)
     for (int i = 0; i < 2048; i++) begin
       bank[b][i] = 32'h0;
@@ -408,146 +1203,30 @@ module tb_bmcd_plan;
     rst_n <= 1'b1;
     repeat (20) @(posedge clk);
 
-    // First strobe, by hand
-    manual_strobe <= 1'b1;
-    @(posedge clk);
-    manual_strobe <= 1'b0;
-    $display("INFO: first strobe sent");
+    case (test_name)
+      "smoke": test_smoke();
+      "self_edge_guard": test_self_edge_guard();
+      "self_edge_monitor": test_self_edge_monitor();
+      "relock_early": relock_points(0);
+      "relock_late": relock_points(1);
+      "acq_hold": test_acq_hold();
+      "double_bit_recheck": test_double_bit_recheck();
+      "build_a_gap": test_build_a_gap();
+      "cutoff_commits": test_cutoff_commits();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
 
-    // Commit plan A with N_TS 3, L_TS 19 in frame 0
-    random_plan(plan_a, 3, 19, 0);
-    load_shadow(plan_a);
-    commit(3, 19, passed, cause);
-    if (!passed) begin
-      errors++;
-      $display("ERROR: plan A rejected, cause %b", cause);
-    end
-    next_n = 3;
-    next_l = 19;
-    model_swap = 1'b1;
-    wait_frame_start();
-    $display("INFO: frame %0d starts under plan A, active bank %0d", model_frame, ~shadow_bank);
-    frame_under_a = model_frame;
-    if (status_n_ts != 3 || status_l_ts != 19) begin
-      errors++;
-      $display("ERROR: active settings %0d %0d", status_n_ts, status_l_ts);
-    end
-
-    // Let plan A repeat for three frames
-    repeat (3) wait_frame_start();
-    for (int f = frame_under_a; f < frame_under_a + 3; f++) check_frame(f, plan_a, 3, 19, 0, 0);
-
-    // Commit plan B late in a frame
-    random_plan(plan_b, 3, 19, 0);
-    plan_b[2*64+63] = entry(2, 0, 0, 20, 63);
-    load_shadow(plan_b);
-    wait_index(frame_cycles(3, 19) - 19 * 320 + 400);
-    commit(3, 19, passed, cause);
-    if (!passed) begin
-      errors++;
-      $display("ERROR: plan B rejected, cause %b", cause);
-    end
-    $display("INFO: plan B committed after the cutoff of frame %0d", model_frame);
-    wait_frame_start();
-    if (status_taken || shadow_bank == issue_bank) begin
-      errors++;
-      $display("ERROR: plan B taken at the wrong cutoff");
-    end
-    wait_frame_start();
-    $display("INFO: frame %0d starts under plan B", model_frame);
-    begin
-      int first_b;
-      first_b = model_frame;
-      repeat (2) wait_frame_start();
-      check_frame(first_b - 1, plan_a, 3, 19, 0, 0);
-      check_frame(first_b, plan_b, 3, 19, 0, 0);
-      check_frame(first_b + 1, plan_b, 3, 19, 0, 0);
-    end
-
-    // Overloaded plan is rejected
-    plan_c = plan_b;
-    for (int slot = 0; slot < 9; slot++) plan_c[1*64+slot] = entry(2, 0, 0, 16, slot);
-    load_shadow(plan_c);
-    commit(3, 19, passed, cause);
-    if (passed || !cause[2]) begin
-      errors++;
-      $display("ERROR: overload not rejected, cause %b", cause);
-    end else $display("INFO: overload rejected, cause %b entry %0d", cause, status_reject_entry);
-
-    // Malformed entry is rejected
-    plan_c = plan_b;
-    plan_c[2*64+5] = entry(1, 3, 0, 10, 1);
-    load_shadow(plan_c);
-    commit(3, 19, passed, cause);
-    if (passed || !cause[0] || status_reject_entry != 2 * 64 + 5) begin
-      errors++;
-      $display("ERROR: malformed entry not rejected, cause %b entry %0d", cause,
-               status_reject_entry);
-    end else $display("INFO: malformed entry rejected at entry %0d", status_reject_entry);
-
-    // Rate change without guard is rejected
-    plan_c = plan_b;
-    plan_c[0*64+7] = entry(1, 0, 0, 76, 3);
-    plan_c[1*64+7] = entry(1, 2, 0, 5, 3);
-    load_shadow(plan_c);
-    commit(3, 19, passed, cause);
-    if (passed || !cause[3]) begin
-      errors++;
-      $display("ERROR: rate change not rejected, cause %b", cause);
-    end else $display("INFO: rate change without guard rejected");
-
-    // Cross-edge overload against the active plan is rejected
-    for (int i = 0; i < 2048; i++) plan_c[i] = 32'h0;
-    for (int slot = 0; slot < 8; slot++) plan_c[0*64+slot] = entry(2, 0, 0, 16, slot);
-    load_shadow(plan_c);
-    commit(3, 19, passed, cause);
-    if (passed || !cause[2]) begin
-      errors++;
-      $display("ERROR: cross-edge overload not rejected, cause %b", cause);
-    end else $display("INFO: eight monitor bursts in time slot 0 rejected against plan B");
-
-    // Early strobe re-locks, every planned burst keeps one descriptor
-    load_shadow(plan_b);
-    wait_frame_start();
-    begin
-      int cut_frame;
-      cut_frame = model_frame;
-      wait_index(19 * 320 + 5000);
-      manual_strobe <= 1'b1;
-      @(posedge clk);
-      manual_strobe <= 1'b0;
-      $display("INFO: early strobe in frame %0d", cut_frame);
-      repeat (3) wait_frame_start();
-      check_frame(cut_frame, plan_b, 3, 19, 0, 1);
-      check_frame(cut_frame + 1, plan_b, 3, 19, 0, 1);
-      check_frame(cut_frame + 2, plan_b, 3, 19, 0, 0);
-      $display("MEASURE relock_erasures %0d", desc_relock);
-    end
-
-    // Rate guard at its boundary, old burst at 4.096 and new one at 1.024 Msymbol/s
-    for (int length = 51; length >= 50; length--) begin
-      int last_symbol;
-      int need;
-      bit allowed;
-      last_symbol = 2 * (length - 1);
-      need = guard_ticks(0, 0, 2);
-      allowed = (2 * 19 * 8 - last_symbol) >= need;
-      for (int i = 0; i < 2048; i++) plan_c[i] = 32'h0;
-      plan_c[0*64+9] = entry(1, 0, 0, length, 9);
-      plan_c[2*64+9] = entry(1, 2, 0, 5, 9);
-      load_shadow(plan_c);
-      commit(4, 19, passed, cause);
-      if (passed != allowed || (!allowed && !cause[3])) begin
-        errors++;
-        $display("ERROR: length %0d with guard %0d ticks: passed %0d cause %b", length, need,
-                 passed, cause);
-      end else
-        $display("INFO: rate guard of %0d ticks, length %0d %s", need, length,
-                 passed ? "passes" : "rejected");
-    end
-
+    // Let the last frame's descriptors leave, then score
+    wait_frames(1);
+    repeat (3000) @(posedge clk);
+    check_frames();
+    if (done_events != swaps)
+      error($sformatf("%0d COMMIT_DONE events for %0d swaps", done_events, swaps));
+    if (rejected_events != rejects)
+      error($sformatf("%0d COMMIT_REJECTED events for %0d rejections", rejected_events, rejects));
     $display("MEASURE ticks %0d", ticks_seen);
     $display("MEASURE descriptors %0d", desc_total);
+    $display("MEASURE swaps %0d rejections %0d", swaps, rejects);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;

@@ -1,0 +1,2 @@
+-f dv/smoke/plan/files.f
+-GBUILD_A=1
