@@ -136,7 +136,7 @@ The derotated symbol is rebuilt from the magnitude with a 1,024-entry table:
 
 ``X_k`` and ``Y_k`` are 16-bit signed values. ``bmcd_soft`` receives ``(X_k, Y_k)`` and ``(X_(k-1), Y_(k-1))`` for every data symbol.
 
-The RTL holds ``UC`` and ``US``, and ``C`` for the first quarter turn, as constant tables generated from these formulas by ``dv/fxp/gen_vv_tables.py``. Run it with ``--check`` to confirm that the tables in ``rtl/vv`` match a fresh run.
+The RTL holds ``UC`` and ``US``, and ``C`` for the first quarter turn, as constant tables generated from these formulas by ``dv/fxp/gen_vv_tables.py``. Run it with ``--check`` to confirm that the tables in ``rtl/vv`` and ``rtl/common`` match a fresh run.
 
 Es/N0 estimate
 --------------

@@ -13,6 +13,11 @@ rtl/common/bmcd_round_shift.v
 rtl/common/bmcd_counter.v
 rtl/common/bmcd_fifo.v
 rtl/common/bmcd_fifo2.v
+rtl/common/bmcd_cordic.v
+rtl/common/bmcd_quarter_table.v
+rtl/common/bmcd_polar_rebuild.v
+rtl/common/bmcd_decision_rotate.v
+rtl/common/bmcd_esn0_code.v
 rtl/macros/bmcd_fakeram_model.v
 rtl/macros/bmcd_fakeregfile_model.v
 rtl/macros/fakeram7_2048x39.v
@@ -64,8 +69,6 @@ rtl/csr/bmcd_csr_ecc_ram.v
 rtl/csr/bmcd_csr_coef_ram.v
 rtl/csr/bmcd_csr_regs_read.v
 rtl/csr/bmcd_csr.v
-rtl/vv/bmcd_vv_cordic.v
-rtl/vv/bmcd_vv_quarter_table.v
 rtl/pre/bmcd_pre_burst.v
 rtl/pre/bmcd_pre_front.v
 rtl/pre/bmcd_pre_farrow.v
@@ -77,7 +80,6 @@ rtl/soft/bmcd_soft_pack.v
 rtl/soft/bmcd_soft_out.v
 rtl/soft/bmcd_soft.v
 rtl/top/bmcd_top.v
-rtl/tmon/bmcd_tmon_cordic.v
 rtl/tmon/bmcd_tmon_context.v
 rtl/tmon/bmcd_tmon_correlator.v
 rtl/tmon/bmcd_tmon_result.v

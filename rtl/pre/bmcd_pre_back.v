@@ -17,17 +17,17 @@ module bmcd_pre_back #(
     output wire [ 4:0] phase_index,
     output wire        phase_take,
     input  wire [15:0] start_phase,
-    output reg         m_valid,
-    output reg  [ 5:0] m_slot,
-    output reg         m_eight,
-    output reg         m_first,
-    output reg         m_last,
-    output reg  [31:0] m_current,
-    output reg  [31:0] m_previous,
-    output reg  [ 2:0] m_decision,
-    output reg  [ 7:0] m_esn0,
-    output reg  [ 8:0] m_marked,
-    output reg         m_coef_error
+    output wire        m_valid,
+    output wire [ 5:0] m_slot,
+    output wire        m_eight,
+    output wire        m_first,
+    output wire        m_last,
+    output wire [31:0] m_current,
+    output wire [31:0] m_previous,
+    output wire [ 2:0] m_decision,
+    output wire [ 7:0] m_esn0,
+    output wire [ 8:0] m_marked,
+    output wire        m_coef_error
 );
 
   localparam integer PHASE_W = 22;
@@ -56,74 +56,7 @@ module bmcd_pre_back #(
   // Rounded results and passed-on fields use only part of their bits
   /* verilator lint_off UNUSEDSIGNAL */
 
-  // Slot number within the lane
-  function [4:0] slot_index;
-    input [5:0] slot;
-    integer bit_number;
-    integer out_bit;
-    begin
-      slot_index = 5'd0;
-      out_bit = 0;
-      for (bit_number = 0; bit_number < 6; bit_number = bit_number + 1) begin
-        if (bit_number != LANE_BIT) begin
-          slot_index[out_bit] = slot[bit_number];
-          out_bit = out_bit + 1;
-        end
-      end
-    end
-  endfunction
-
-  // Logarithm in 1/32 octave
-  function [9:0] log_code;
-    input [SV_W-1:0] value;
-    integer bit_number;
-    integer position;
-    reg [SV_W+4:0] normal;
-    reg [4:0] fraction;
-    reg [4:0] table_value;
-    begin
-      position = 0;
-      for (bit_number = 0; bit_number < SV_W; bit_number = bit_number + 1) begin
-        if (value[bit_number]) begin
-          position = bit_number;
-        end
-      end
-      normal   = {value, 5'd0} >> position;
-      fraction = normal[4:0];
-      case (fraction)
-        5'd0: table_value = 5'd0;
-        5'd1: table_value = 5'd1;
-        5'd2: table_value = 5'd3;
-        5'd3: table_value = 5'd4;
-        5'd4: table_value = 5'd5;
-        5'd5: table_value = 5'd7;
-        5'd6: table_value = 5'd8;
-        5'd7: table_value = 5'd9;
-        5'd8: table_value = 5'd10;
-        5'd9: table_value = 5'd11;
-        5'd10: table_value = 5'd13;
-        5'd11: table_value = 5'd14;
-        5'd12: table_value = 5'd15;
-        5'd13: table_value = 5'd16;
-        5'd14: table_value = 5'd17;
-        5'd15: table_value = 5'd18;
-        5'd16: table_value = 5'd19;
-        5'd17: table_value = 5'd20;
-        5'd18: table_value = 5'd21;
-        5'd19, 5'd20: table_value = 5'd22;
-        5'd21: table_value = 5'd23;
-        5'd22: table_value = 5'd24;
-        5'd23: table_value = 5'd25;
-        5'd24: table_value = 5'd26;
-        5'd25, 5'd26: table_value = 5'd27;
-        5'd27: table_value = 5'd28;
-        5'd28: table_value = 5'd29;
-        5'd29: table_value = 5'd30;
-        default: table_value = 5'd31;
-      endcase
-      log_code = {position[4:0], 5'd0} + {5'd0, table_value};
-    end
-  endfunction
+  `include "bmcd_lane_slot.vh"
 
   // Stage 1, loop state of the slot
   wire [LOOP_W-1:0] loop_read;
@@ -276,137 +209,46 @@ module bmcd_pre_back #(
     end
   end
 
-  // Stage 4, cosine and sine
-  wire [11:0] near_value;
-  wire [11:0] far_value;
-  wire [ 7:0] quarter_offset = table3_reg[7:0];
-  wire [ 8:0] far_index = 9'd256 - {1'b0, quarter_offset};
+  // Stages 4 and 5, rebuild the derotated symbol
+  localparam integer REBUILD_W = 3 + 3 + SIDE_W;
 
-  bmcd_vv_quarter_table near_table (
-      .index({1'b0, quarter_offset}),
-      .value(near_value)
+  wire                        valid5;
+  wire signed [         15:0] x5;
+  wire signed [         15:0] y5;
+  wire        [REBUILD_W-1:0] rebuild_side;
+
+  bmcd_polar_rebuild #(
+      .SIDE_W(REBUILD_W)
+  ) rebuild (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_valid    (valid3_reg),
+      .s_index    (table3_reg),
+      .s_magnitude(magnitude3_reg),
+      .s_side     ({gray3_reg, decision3_reg, side3_reg}),
+      .m_valid    (valid5),
+      .m_x        (x5),
+      .m_y        (y5),
+      .m_side     (rebuild_side)
   );
 
-  bmcd_vv_quarter_table far_table (
-      .index(far_index),
-      .value(far_value)
-  );
-
-  wire signed [12:0] near_signed = {1'b0, near_value};
-  wire signed [12:0] far_signed = {1'b0, far_value};
-  reg signed  [12:0] cosine;
-  reg signed  [12:0] sine;
-
-  always @(*) begin
-    case (table3_reg[9:8])
-      2'd0: begin
-        cosine = near_signed;
-        sine   = far_signed;
-      end
-      2'd1: begin
-        cosine = -far_signed;
-        sine   = near_signed;
-      end
-      2'd2: begin
-        cosine = -near_signed;
-        sine   = -far_signed;
-      end
-      default: begin
-        cosine = far_signed;
-        sine   = -near_signed;
-      end
-    endcase
-  end
-
-  reg                     valid4_reg;
-  reg        [SIDE_W-1:0] side4_reg;
-  reg        [       2:0] decision4_reg;
-  reg        [       2:0] gray4_reg;
-  reg        [      14:0] magnitude4_reg;
-  reg signed [      12:0] cosine4_reg;
-  reg signed [      12:0] sine4_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      valid4_reg <= 1'b0;
-    end else begin
-      valid4_reg <= valid3_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (valid3_reg) begin
-      side4_reg      <= side3_reg;
-      decision4_reg  <= decision3_reg;
-      gray4_reg      <= gray3_reg;
-      magnitude4_reg <= magnitude3_reg;
-      cosine4_reg    <= cosine;
-      sine4_reg      <= sine;
-    end
-  end
-
-  // Stage 5, rebuild the derotated symbol
-  wire signed [      15:0] magnitude4 = {1'b0, magnitude4_reg};
-  wire signed [      28:0] product_x = magnitude4 * cosine4_reg + 29'sd1024;
-  wire signed [      28:0] product_y = magnitude4 * sine4_reg + 29'sd1024;
-
-  reg                      valid5_reg;
-  reg         [SIDE_W-1:0] side5_reg;
-  reg         [       2:0] decision5_reg;
-  reg         [       2:0] gray5_reg;
-  reg signed  [      15:0] x5_reg;
-  reg signed  [      15:0] y5_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      valid5_reg <= 1'b0;
-    end else begin
-      valid5_reg <= valid4_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (valid4_reg) begin
-      side5_reg     <= side4_reg;
-      decision5_reg <= decision4_reg;
-      gray5_reg     <= gray4_reg;
-      x5_reg        <= product_x[26:11];
-      y5_reg        <= product_y[26:11];
-    end
-  end
+  wire [SIDE_W-1:0] side5 = rebuild_side[SIDE_W-1:0];
+  wire [2:0] decision5 = rebuild_side[SIDE_W+:3];
+  wire [2:0] gray5 = rebuild_side[SIDE_W+3+:3];
 
   // Stage 6, rotate onto the decision
-  wire eight5 = side5_reg[S_EIGHT];
-  wire [1:0] quarter = eight5 ? decision5_reg[2:1] : decision5_reg[1:0];
-  wire odd_eighth = eight5 & decision5_reg[0];
-  reg signed [15:0] rotated_x;
-  reg signed [15:0] rotated_y;
+  wire eight5 = side5[S_EIGHT];
+  wire signed [15:0] in_phase;
+  wire signed [15:0] quadrature;
 
-  always @(*) begin
-    case (quarter)
-      2'd0: begin
-        rotated_x = x5_reg;
-        rotated_y = y5_reg;
-      end
-      2'd1: begin
-        rotated_x = y5_reg;
-        rotated_y = -x5_reg;
-      end
-      2'd2: begin
-        rotated_x = -x5_reg;
-        rotated_y = -y5_reg;
-      end
-      default: begin
-        rotated_x = -y5_reg;
-        rotated_y = x5_reg;
-      end
-    endcase
-  end
-
-  wire signed [16:0] eighth_sum = {rotated_x[15], rotated_x} + {rotated_y[15], rotated_y};
-  wire signed [16:0] eighth_difference = {rotated_y[15], rotated_y} - {rotated_x[15], rotated_x};
-  wire signed [25:0] eighth_u = eighth_sum * 26'sd181;
-  wire signed [25:0] eighth_v = eighth_difference * 26'sd181;
+  bmcd_decision_rotate rotate (
+      .x         (x5),
+      .y         (y5),
+      .decision  (decision5),
+      .eight     (eight5),
+      .in_phase  (in_phase),
+      .quadrature(quadrature)
+  );
 
   reg valid6_reg;
   reg [SIDE_W-1:0] side6_reg;
@@ -419,17 +261,17 @@ module bmcd_pre_back #(
     if (!rst_n) begin
       valid6_reg <= 1'b0;
     end else begin
-      valid6_reg <= valid5_reg;
+      valid6_reg <= valid5;
     end
   end
 
   always @(posedge clk) begin
-    if (valid5_reg) begin
-      side6_reg    <= side5_reg;
-      gray6_reg    <= gray5_reg;
-      current6_reg <= {y5_reg, x5_reg};
-      u6_reg       <= odd_eighth ? eighth_u[23:8] : rotated_x;
-      v6_reg       <= odd_eighth ? eighth_v[23:8] : rotated_y;
+    if (valid5) begin
+      side6_reg    <= side5;
+      gray6_reg    <= gray5;
+      current6_reg <= {y5, x5};
+      u6_reg       <= in_phase;
+      v6_reg       <= quadrature;
     end
   end
 
@@ -534,127 +376,35 @@ module bmcd_pre_back #(
     end
   end
 
-  // Stage 9, logarithms
-  wire signed [  SU_W-1:0] su8 = sums8_reg[W_SU+:SU_W];
-  wire        [  SV_W-1:0] sv8 = sums8_reg[W_SV+:SV_W];
-  wire        [       8:0] count8 = sums8_reg[W_COUNT+:9];
+  // Stages 9 to 11, Es/N0 code
+  localparam integer RESULT_W = 10 + 32 + 32 + 3 + SIDE_W;
 
-  reg                      valid9_reg;
-  reg         [SIDE_W-1:0] side9_reg;
-  reg         [       2:0] gray9_reg;
-  reg         [      31:0] current9_reg;
-  reg         [      31:0] previous9_reg;
-  reg         [       9:0] marked_coef9_reg;
-  reg         [       9:0] log_su9_reg;
-  reg         [       9:0] log_sv9_reg;
-  reg         [       9:0] log_count9_reg;
-  reg                      no_signal9_reg;
-  reg                      no_noise9_reg;
+  wire [RESULT_W-1:0] result_side;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      valid9_reg <= 1'b0;
-    end else begin
-      valid9_reg <= valid8_reg;
-    end
-  end
+  bmcd_esn0_code #(
+      .SIDE_W(RESULT_W)
+  ) esn0_code (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_valid     (valid8_reg),
+      .s_signal_sum(sums8_reg[W_SU+:SU_W]),
+      .s_error_sum (sums8_reg[W_SV+:SV_W]),
+      .s_count     (sums8_reg[W_COUNT+:9]),
+      .s_side      ({sums8_reg[W_MARKED+:10], previous8_reg, current8_reg, gray8_reg, side8_reg}),
+      .m_valid     (m_valid),
+      .m_esn0      (m_esn0),
+      .m_side      (result_side)
+  );
 
-  always @(posedge clk) begin
-    if (valid8_reg) begin
-      side9_reg        <= side8_reg;
-      gray9_reg        <= gray8_reg;
-      current9_reg     <= current8_reg;
-      previous9_reg    <= previous8_reg;
-      marked_coef9_reg <= sums8_reg[W_MARKED+:10];
-      log_su9_reg      <= log_code({{(SV_W - SU_W) {1'b0}}, su8});
-      log_sv9_reg      <= log_code(sv8);
-      log_count9_reg   <= log_code({{(SV_W - 9) {1'b0}}, count8});
-      no_signal9_reg   <= (su8 <= 0);
-      no_noise9_reg    <= (sv8 == {SV_W{1'b0}});
-    end
-  end
-
-  // Stage 10, log ratio
-  wire signed [12:0] ratio = $signed(
-      {2'b00, log_su9_reg, 1'b0}
-  ) - $signed(
-      {3'b000, log_count9_reg}
-  ) - $signed(
-      {3'b000, log_sv9_reg}
-  ) - 13'sd32;
-
-  reg valid10_reg;
-  reg [SIDE_W-1:0] side10_reg;
-  reg [2:0] gray10_reg;
-  reg [31:0] current10_reg;
-  reg [31:0] previous10_reg;
-  reg [9:0] marked_coef10_reg;
-  reg signed [12:0] ratio10_reg;
-  reg no_signal10_reg;
-  reg no_noise10_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      valid10_reg <= 1'b0;
-    end else begin
-      valid10_reg <= valid9_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (valid9_reg) begin
-      side10_reg        <= side9_reg;
-      gray10_reg        <= gray9_reg;
-      current10_reg     <= current9_reg;
-      previous10_reg    <= previous9_reg;
-      marked_coef10_reg <= marked_coef9_reg;
-      ratio10_reg       <= ratio;
-      no_signal10_reg   <= no_signal9_reg;
-      no_noise10_reg    <= no_noise9_reg;
-    end
-  end
-
-  // Stage 11, quarter-decibel code
-  wire signed [22:0] scaled = ratio10_reg * 23'sd771;
-  wire signed [22:0] code_wide = (scaled >>> 11) + 23'sd40;
-  reg [7:0] code;
-
-  always @(*) begin
-    if (no_signal10_reg) begin
-      code = 8'd0;
-    end else if (no_noise10_reg) begin
-      code = 8'd255;
-    end else if (code_wide < 0) begin
-      code = 8'd0;
-    end else if (code_wide > 23'sd255) begin
-      code = 8'd255;
-    end else begin
-      code = code_wide[7:0];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      m_valid <= 1'b0;
-    end else begin
-      m_valid <= valid10_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (valid10_reg) begin
-      m_slot       <= side10_reg[5:0];
-      m_eight      <= side10_reg[S_EIGHT];
-      m_first      <= side10_reg[S_FIRST];
-      m_last       <= side10_reg[S_LAST];
-      m_current    <= current10_reg;
-      m_previous   <= previous10_reg;
-      m_decision   <= gray10_reg;
-      m_esn0       <= code;
-      m_marked     <= marked_coef10_reg[8:0];
-      m_coef_error <= marked_coef10_reg[9];
-    end
-  end
+  assign m_slot       = result_side[5:0];
+  assign m_eight      = result_side[S_EIGHT];
+  assign m_first      = result_side[S_FIRST];
+  assign m_last       = result_side[S_LAST];
+  assign m_decision   = result_side[SIDE_W+:3];
+  assign m_current    = result_side[SIDE_W+3+:32];
+  assign m_previous   = result_side[SIDE_W+35+:32];
+  assign m_marked     = result_side[SIDE_W+67+:9];
+  assign m_coef_error = result_side[SIDE_W+76];
 
   /* verilator lint_on UNUSEDSIGNAL */
 

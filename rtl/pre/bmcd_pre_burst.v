@@ -21,22 +21,7 @@ module bmcd_pre_burst #(
   localparam integer ANGLE_IN_W = 24;
   localparam integer SIDE_W = 8;
 
-  // Slot number within the lane
-  function [4:0] slot_index;
-    input [5:0] slot;
-    integer bit_number;
-    integer out_bit;
-    begin
-      slot_index = 5'd0;
-      out_bit = 0;
-      for (bit_number = 0; bit_number < 6; bit_number = bit_number + 1) begin
-        if (bit_number != LANE_BIT) begin
-          slot_index[out_bit] = slot[bit_number];
-          out_bit = out_bit + 1;
-        end
-      end
-    end
-  endfunction
+  `include "bmcd_lane_slot.vh"
 
   // Stage 1, reduce and multiply the tone sums
   wire signed [SUM_W-1:0] p_i = s_vector[0+:SUM_W];
@@ -121,7 +106,7 @@ module bmcd_pre_burst #(
   wire [  SIDE_W-1:0] angle_side;
   wire                zero_input = (x2_reg == {ANGLE_IN_W{1'b0}}) & (y2_reg == {ANGLE_IN_W{1'b0}});
 
-  bmcd_vv_cordic #(
+  bmcd_cordic #(
       .IN_W  (ANGLE_IN_W),
       .SIDE_W(SIDE_W)
   ) angle_cordic (

@@ -274,7 +274,7 @@ module bmcd_pre_lane #(
   wire [          16:0] polar_magnitude;
   wire [JOB_SIDE_W-1:0] polar_side;
 
-  bmcd_vv_cordic #(
+  bmcd_cordic #(
       .IN_W  (16),
       .SIDE_W(JOB_SIDE_W)
   ) polar_cordic (

@@ -414,7 +414,7 @@ module bmcd_tmon #(
   wire        [  CORDIC_W:0] cordic_magnitude;
   wire        [         7:0] cordic_side;
 
-  bmcd_tmon_cordic #(
+  bmcd_cordic #(
       .IN_W  (CORDIC_W),
       .SIDE_W(8)
   ) cordic (

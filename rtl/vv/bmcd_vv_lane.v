@@ -110,7 +110,7 @@ module bmcd_vv_lane #(
   wire [16:0] polar_magnitude;
   wire [POLAR_SIDE_W-1:0] polar_side;
 
-  bmcd_vv_cordic #(
+  bmcd_cordic #(
       .IN_W  (16),
       .SIDE_W(POLAR_SIDE_W)
   ) polar_cordic (

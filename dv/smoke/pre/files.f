@@ -25,8 +25,11 @@ rtl/macros/fakeregfile_32x46.v
 rtl/macros/fakeregfile_64x64.v
 rtl/common/bmcd_counter.v
 rtl/common/bmcd_fifo.v
-rtl/vv/bmcd_vv_cordic.v
-rtl/vv/bmcd_vv_quarter_table.v
+rtl/common/bmcd_cordic.v
+rtl/common/bmcd_quarter_table.v
+rtl/common/bmcd_polar_rebuild.v
+rtl/common/bmcd_decision_rotate.v
+rtl/common/bmcd_esn0_code.v
 rtl/pre/bmcd_pre_burst.v
 rtl/pre/bmcd_pre_front.v
 rtl/pre/bmcd_pre_farrow.v

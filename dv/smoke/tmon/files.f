@@ -1,6 +1,6 @@
 rtl/common/bmcd_fifo2.v
 rtl/common/bmcd_counter.v
-rtl/tmon/bmcd_tmon_cordic.v
+rtl/common/bmcd_cordic.v
 rtl/tmon/bmcd_tmon_context.v
 rtl/tmon/bmcd_tmon_correlator.v
 rtl/tmon/bmcd_tmon_result.v

@@ -25,12 +25,15 @@ rtl/macros/fakeregfile_32x46.v
 rtl/macros/fakeregfile_64x64.v
 rtl/common/bmcd_counter.v
 rtl/common/bmcd_fifo.v
+rtl/common/bmcd_cordic.v
+rtl/common/bmcd_quarter_table.v
+rtl/common/bmcd_polar_rebuild.v
+rtl/common/bmcd_decision_rotate.v
+rtl/common/bmcd_esn0_code.v
 rtl/vv/bmcd_vv.v
 rtl/vv/bmcd_vv_back.v
-rtl/vv/bmcd_vv_cordic.v
 rtl/vv/bmcd_vv_front.v
 rtl/vv/bmcd_vv_lane.v
 rtl/vv/bmcd_vv_power_table.v
-rtl/vv/bmcd_vv_quarter_table.v
 dv/checkers/bmcd_vv_checker.sv
 dv/smoke/vv/tb_vv.sv

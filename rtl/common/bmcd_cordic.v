@@ -1,8 +1,8 @@
 // Vectoring CORDIC
 
-module bmcd_vv_cordic #(
+module bmcd_cordic #(
     parameter integer IN_W   = 16,
-    parameter integer SIDE_W = 8
+    parameter integer SIDE_W = 1
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
