@@ -512,11 +512,13 @@ class bmcd_post_model;
     bit [BMCD_TAG_W-1:0] boundary;
     bit [BMCD_TAG_W-1:0] release_time;
     bit filtered;
+    bit switched;
     bmcd_post_beat beat;
     state = slots[s];
     state.written = 1;
     marker_position = -1;
     word_position = -1;
+    switched = 0;
 
     // Switch at Q, but never over a marker or word still owed
     if (state.next_pending && !state.marker_pending && !state.word_pending &&
@@ -538,10 +540,12 @@ class bmcd_post_model;
       state.next_pending = 0;
       state.rate = new_rate;
       state.marker_pending = 1;
+      switched = 1;
     end
 
-    // Word at its tick position, or from beat 0 once its time has passed
-    if (state.word_pending) begin
+    // Word at its tick position, or from beat 0 once its time has passed. A word set pending by
+    // this block's own switch waits for the slot's next block, even when its time is in this unit.
+    if (state.word_pending && !switched) begin
       if (unit_compare(unit_tag, state.word_time) > 0) word_position = 0;
       else if (unit_compare(unit_tag, state.word_time) == 0)
         word_position = int'(state.word_time[BMCD_TAG_TICK_LSB+:BMCD_TICK_W]) % BMCD_UNIT_TICKS;
