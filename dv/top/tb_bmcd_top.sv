@@ -58,7 +58,7 @@ module tb_bmcd_top;
     if (!$value$plusargs("coef_file=%s", coef_file))
       coef_file = "dv/tests/cases/coef/prototype_h0_511.hex";
     if (!$value$plusargs("lag=%d", lag)) lag = 2000;
-    // Soft and demodulator settings have no register yet, so the model takes their assumed values
+    // Demodulator and soft settings, written over APB at bring-up
     if (!$value$plusargs("half_window=%d", half_window)) half_window = 16;
     if (!$value$plusargs("llr_scale=%d", llr_scale)) llr_scale = 1024;
     if (!$value$plusargs("esn0_threshold=%d", esn0_threshold)) esn0_threshold = 0;

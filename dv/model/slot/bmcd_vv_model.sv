@@ -235,7 +235,7 @@ class bmcd_vv_model;
     stat_erased++;
   endfunction
 
-  // Abort marker of a re-lock flush, drops its burst if still pending or open
+  // Abort marker of a re-lock flush, drops the pending burst or the newest open one
   function void abort(int slot, bit [BMCD_DESC_W-1:0] desc, ref bmcd_vv_beat out[$]);
     bmcd_vv_slot state;
     state = slots[slot];
@@ -244,42 +244,73 @@ class bmcd_vv_model;
       send_erase(slot, desc, out);
       return;
     end
-    if (state.burst != null && same_burst(state.burst.desc, desc)) begin
-      state.burst = null;
-      send_erase(slot, desc, out);
+    if (state.burst != null) begin
+      if (same_burst(state.burst.desc, desc)) begin
+        state.burst = null;
+        send_erase(slot, desc, out);
+      end
       return;
     end
-    foreach (state.waiting[i])
-    if (same_burst(state.waiting[i].desc, desc)) begin
-      state.waiting.delete(i);
+    if (state.waiting.size() > 0 && same_burst(state.waiting[$].desc, desc)) begin
+      void'(state.waiting.pop_back());
       send_erase(slot, desc, out);
-      return;
     end
+  endfunction
+
+  // Pending burst that never started, erased with the relock flag
+  function void give_up(int slot, ref bmcd_vv_beat out[$]);
+    bit [BMCD_DESC_W-1:0] desc;
+    desc = slots[slot].pending_desc;
+    desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
+    slots[slot].pending = 0;
+    stat_missed++;
+    send_erase(slot, desc, out);
+  endfunction
+
+  // Tag after a burst's frame and start tick, frames compared modulo 256
+  static function bit tag_after(bit [BMCD_TAG_W-1:0] tag, bit [BMCD_DESC_W-1:0] desc);
+    bit [7:0] frames;
+    frames = 8'(tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W]) - 8'(bmcd_desc_fields::frame(desc));
+    if (frames == 0) return int'(tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W]) > bmcd_desc_fields::start(desc);
+    return frames < 128;
   endfunction
 
   // One post beat in, demodulator beats out in slot order
   function void put(bmcd_post_beat beat, ref bmcd_vv_beat out[$]);
     bmcd_vv_slot state;
     int flags;
+    int kind;
     state = slots[beat.slot];
     if (beat.marker) begin
-      if (bmcd_desc_fields::kind(beat.desc) != BMCD_TYPE_DATA) return;
       flags = bmcd_desc_fields::flags(beat.desc);
-      if (flags[BMCD_FLAG_RELOCK] && !flags[BMCD_FLAG_ERASE]) begin
-        abort(beat.slot, beat.desc, out);
-        return;
-      end
-      if (flags[BMCD_FLAG_PLAN_ERROR] || flags[BMCD_FLAG_RELOCK] || flags[BMCD_FLAG_ERASE]) begin
+      kind = bmcd_desc_fields::kind(beat.desc);
+
+      // Erase at once, plan errors whatever their type
+      if (flags[BMCD_FLAG_PLAN_ERROR]) begin
         send_erase(beat.slot, beat.desc, out);
         return;
       end
-      if (state.pending) stat_missed++;
+      if (flags[BMCD_FLAG_ERASE]) begin
+        if (kind == BMCD_TYPE_DATA) send_erase(beat.slot, beat.desc, out);
+        return;
+      end
+      if (kind != BMCD_TYPE_DATA) return;
+
+      // Abort or open
+      if (flags[BMCD_FLAG_RELOCK]) begin
+        abort(beat.slot, beat.desc, out);
+        return;
+      end
+      if (state.pending) give_up(beat.slot, out);
       state.pending_desc = beat.desc;
       state.pending = 1;
       return;
     end
     if (!beat.on_time) return;
     state.symbols++;
+
+    // Give up a pending burst whose start has passed
+    if (state.pending && tag_after(beat.tag, state.pending_desc)) give_up(beat.slot, out);
 
     // Start the pending burst on its own first symbol
     if (state.pending && beat.tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W] == bmcd_desc_fields::frame(
@@ -288,7 +319,12 @@ class bmcd_vv_model;
             state.pending_desc
         )) begin
       if (state.burst != null)
-        $fatal(1, "vv model: slot %0d starts a burst while one is open", beat.slot);
+        $fatal(1, "vv model: slot %0d starts burst %0d/%0d while %0d/%0d is open, %0d of %0d symbols",
+               beat.slot, bmcd_desc_fields::frame(state.pending_desc),
+               bmcd_desc_fields::time_slot(state.pending_desc),
+               bmcd_desc_fields::frame(state.burst.desc),
+               bmcd_desc_fields::time_slot(state.burst.desc), state.burst.angle.size(),
+               state.burst.length);
       state.burst = new();
       state.burst.desc = state.pending_desc;
       state.burst.length = bmcd_desc_fields::length(state.pending_desc);

@@ -41,6 +41,20 @@ localparam int REG_PEAK = 'h120;
 localparam int REG_SLOT_FORCE_ON = 'h200;
 localparam int REG_SLOT_FORCE_OFF = 'h208;
 localparam int REG_SLOT_ENABLE = 'h210;
+localparam int REG_DEMOD_CFG = 'h300;
+localparam int REG_SOFT_LLR_SCALE = 'h304;
+localparam int REG_SOFT_ESN0_THRESHOLD = 'h308;
+localparam int REG_SOFT_SAT_THRESHOLD = 'h30C;
+localparam int REG_DEMOD_BURSTS = 'h340;
+localparam int REG_DEMOD_ERASED = 'h344;
+localparam int REG_DEMOD_MISSED = 'h348;
+localparam int REG_SOFT_RECORDS = 'h34C;
+localparam int REG_SOFT_OVERFLOW = 'h350;
+localparam int REG_SOFT_NO_SIGNAL = 'h354;
+localparam int REG_SOFT_SATURATION = 'h358;
+localparam int REG_SOFT_PLAN_ERROR = 'h35C;
+localparam int REG_SOFT_RELOCK = 'h360;
+localparam int REG_SOFT_DROPPED = 'h364;
 
 // Table bases
 localparam int TABLE_PHASE = 'h1000;

@@ -55,6 +55,10 @@ class bmcd_chain;
   longint ticks;
   longint descriptors;
   bit coef_error_mark;
+  // Coefficient changes waiting for their edge, row -1 restores
+  longint coef_edge[$];
+  int coef_row[$];
+  int coef_codeword[$];
 
   function new(bmcd_schedule schedule, int lag, int half_window, int llr_scale,
                int esn0_threshold, int sat_threshold);
@@ -111,15 +115,36 @@ class bmcd_chain;
     pfb.load_rows();
   endfunction
 
-  // Zero one codeword of a row as a double-bit error does
-  function void zero_codeword(int row, int codeword);
-    for (int k = 4 * codeword; k < 4 * codeword + 4; k++) pfb.rows[row][k] = 0;
-    coef_error_mark = 1;
+  // Zero one codeword of a row, as a double-bit error does, from a beam edge on
+  function void zero_codeword(int row, int codeword, longint edge_index);
+    coef_edge.push_back(edge_index);
+    coef_row.push_back(row);
+    coef_codeword.push_back(codeword);
   endfunction
 
-  function void restore_rows();
-    pfb.load_rows();
-    coef_error_mark = 0;
+  // Rows read from the prototype again from a beam edge on
+  function void restore_rows(longint edge_index);
+    coef_edge.push_back(edge_index);
+    coef_row.push_back(-1);
+    coef_codeword.push_back(0);
+  endfunction
+
+  // Apply the coefficient changes due by this edge
+  function void apply_coefficients(longint edge_index);
+    int row;
+    int codeword;
+    while (coef_edge.size() > 0 && coef_edge[0] <= edge_index) begin
+      void'(coef_edge.pop_front());
+      row = coef_row.pop_front();
+      codeword = coef_codeword.pop_front();
+      if (row < 0) begin
+        pfb.load_rows();
+        coef_error_mark = 0;
+      end else begin
+        for (int k = 4 * codeword; k < 4 * codeword + 4; k++) pfb.rows[row][k] = 0;
+        coef_error_mark = 1;
+      end
+    end
   endfunction
 
   function void push(bmcd_beam_cycle_t cycle);
@@ -232,6 +257,7 @@ class bmcd_chain;
       return;
     end
     in_reset = 0;
+    apply_coefficients(cycle.edge_index);
 
     // Time base from the schedule's frames
     locate(cycle.edge_index);

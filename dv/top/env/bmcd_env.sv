@@ -289,7 +289,24 @@ class bmcd_env;
       errors++;
     end
     apb.write(REG_INT_ENABLE, 32'h3FF);
+    program_slot_path();
     $display("INFO bring-up done at edge %0d", vif.cycle + 1);
+  endtask
+
+  // Demodulator and soft settings that the model uses, read back
+  task program_slot_path();
+    apb.write(REG_DEMOD_CFG, 32'(chain.half_window) & 32'h1F);
+    apb.write(REG_SOFT_LLR_SCALE, 32'(chain.llr_scale) & 32'hFFF);
+    apb.write(REG_SOFT_ESN0_THRESHOLD, 32'(chain.esn0_threshold) & 32'hFF);
+    apb.write(REG_SOFT_SAT_THRESHOLD, 32'(chain.sat_threshold) & 32'h1FF);
+    apb.read_expect(REG_DEMOD_CFG, 32'(chain.half_window) & 32'h1F, '1, "DEMOD_CFG");
+    apb.read_expect(REG_SOFT_LLR_SCALE, 32'(chain.llr_scale) & 32'hFFF, '1, "SOFT_LLR_SCALE");
+    apb.read_expect(REG_SOFT_ESN0_THRESHOLD, 32'(chain.esn0_threshold) & 32'hFF, '1,
+                    "SOFT_ESN0_THRESHOLD");
+    apb.read_expect(REG_SOFT_SAT_THRESHOLD, 32'(chain.sat_threshold) & 32'h1FF, '1,
+                    "SOFT_SAT_THRESHOLD");
+    $display("INFO half window %0d, LLR scale %0d, Es/N0 threshold %0d, saturation threshold %0d",
+             chain.half_window, chain.llr_scale, chain.esn0_threshold, chain.sat_threshold);
   endtask
 
   // Write a whole shadow plan and its settings; refused writes are counted

@@ -22,11 +22,22 @@ class bmcd_expect;
   endfunction
 endclass
 
+// An interval of beam edges whose bursts are relaxed
+class bmcd_relax_window;
+  longint from_edge;
+  longint to_edge;
+  int causes;
+  bit stop_compare;
+  bit may_miss;
+  bit coef_flag;
+endclass
+
 class bmcd_scoreboard;
   bmcd_schedule schedule;
   bmcd_expect expects[string];
   bmcd_model_record orphans[string];
   bmcd_burst sent[string];
+  bmcd_relax_window windows[$];
   int errors;
   int records;
   int erasures[8];
@@ -99,6 +110,7 @@ class bmcd_scoreboard;
           item.allowed |= 1 << BMCD_CAUSE_RELOCK;
           item.compare = 0;
         end
+        foreach (windows[w]) apply_window(item, windows[w]);
         expects[item.key] = item;
       end
   endfunction
@@ -118,21 +130,42 @@ class bmcd_scoreboard;
       if (expects[k].frame.epoch == epoch && expects[k].count == 0) expects[k].optional = 1;
   endfunction
 
-  // Relax the expectations of bursts that overlap an interval of beam edges
+  // Relax the expectations of bursts that overlap an interval of beam edges, frames planned later too
   function void relax(longint from_edge, longint to_edge, int causes, bit stop_compare,
                       bit may_miss, bit coef_flag);
+    bmcd_relax_window window;
+    window = new();
+    window.from_edge = from_edge;
+    window.to_edge = to_edge;
+    window.causes = causes;
+    window.stop_compare = stop_compare;
+    window.may_miss = may_miss;
+    window.coef_flag = coef_flag;
+    windows.push_back(window);
+    foreach (expects[k]) apply_window(expects[k], window);
+  endfunction
+
+  function void apply_window(bmcd_expect item, bmcd_relax_window window);
     longint first;
     longint last;
-    foreach (expects[k]) begin
-      first = expects[k].frame.slot_start(expects[k].time_slot);
-      last = first + longint'(bmcd_entry::length(expects[k].entry)) *
-          bmcd_burst::symbol_cycles(bmcd_entry::rate(expects[k].entry)) + 40000;
-      if (last < from_edge || first - 8000 > to_edge) continue;
-      expects[k].allowed |= causes;
-      if (stop_compare) expects[k].compare = 0;
-      if (may_miss) expects[k].optional = 1;
-      if (coef_flag) expects[k].coef_flag = 1;
-    end
+    first = item.frame.slot_start(item.time_slot);
+    last = first + longint'(bmcd_entry::length(item.entry)) *
+        bmcd_burst::symbol_cycles(bmcd_entry::rate(item.entry)) + 40000;
+    if (last < window.from_edge || first - 8000 > window.to_edge) return;
+    item.allowed |= window.causes;
+    if (window.stop_compare) item.compare = 0;
+    if (window.may_miss) item.optional = 1;
+    if (window.coef_flag) item.coef_flag = 1;
+  endfunction
+
+  // Planned bursts without a record, counted up to an edge
+  function int missing_count(longint horizon);
+    int count;
+    count = 0;
+    foreach (expects[k])
+      if (expects[k].frame.slot_start(expects[k].time_slot) <= horizon && expects[k].count == 0)
+        count++;
+    return count;
   endfunction
 
   function bmcd_expect lookup(int epoch, int tag_frame, int t, int s, longint edge_index);

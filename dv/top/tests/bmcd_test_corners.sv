@@ -90,8 +90,12 @@ class bmcd_test_coef_error extends bmcd_test;
     env.apb.write(TABLE_COEF + 4 * n, 32'(env.prototype[n]) & 32'hFFFF);
     env.apb.write(REG_ECC_INJECT, 32'h0);
     broken_at = env.vif.cycle + 1;
+    env.chain.zero_codeword(row, codeword, broken_at);
     $display("INFO h[%0d] broken at edge %0d, row %0d codeword %0d", n, broken_at, row, codeword);
-    env.scoreboard.relax(broken_at, broken_at + 2 * first.frame_cycles(), 0, 1, 0, 1);
+
+    // The model follows the error, so only bursts around the change go uncompared
+    env.scoreboard.relax(broken_at, broken_at + 2 * first.frame_cycles(), 0, 0, 0, 1);
+    env.scoreboard.relax(broken_at, broken_at, 0, 1, 0, 0);
 
     env.wait_edges(int'(first.frame_cycles()));
     env.apb.read(REG_COEF_ERROR_ROW, data);
@@ -106,6 +110,8 @@ class bmcd_test_coef_error extends bmcd_test;
     // Repair, and let the filters flush before bursts are compared again
     env.apb.write(TABLE_COEF + 4 * n, 32'(env.prototype[n]) & 32'hFFFF);
     repaired_at = env.vif.cycle + 1;
+    env.chain.restore_rows(repaired_at);
+    env.scoreboard.relax(repaired_at, repaired_at, 0, 1, 0, 0);
     $display("INFO h[%0d] repaired at edge %0d", n, repaired_at);
     repeat (3) next_frame();
     env.finish(env.schedule.current.start, 0);

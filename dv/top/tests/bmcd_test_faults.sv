@@ -40,6 +40,7 @@ class bmcd_test_reset_traffic extends bmcd_test;
     // Nothing is planned until a new commit, so any record now is an error
     env.regs.wait_sweep();
     env.regs.write_coefficients(env.prototype);
+    env.program_slot_path();
     env.check_status();
     second = env.generator.valid_plan(env.schedule.active, 4, 24, 100, 0, 0, 0);
     write_shadow(second);
@@ -65,8 +66,12 @@ class bmcd_test_bad_input extends bmcd_test;
   virtual task body();
     bmcd_plan_bank first;
     longint stall_from;
+    longint horizon;
     int limit;
     int empties;
+    int missing;
+    int dropped;
+    int queued;
     env.settings.noise_rms = 10.0;
     env.settings.esn0_db = 20.0;
     env.beam.noise_rms = env.settings.noise_rms;
@@ -76,6 +81,9 @@ class bmcd_test_bad_input extends bmcd_test;
       empties++;
     end
     $display("MEASURE empty_slots %0d", empties);
+
+    // Allow both erasure causes anywhere, the model decides each burst's cause bit for bit
+    env.scoreboard.extra_causes = (1 << BMCD_CAUSE_NO_SIGNAL) | (1 << BMCD_CAUSE_SATURATION);
     first = env.generator.valid_plan(env.schedule.active, 4, 24, 100, 0, 0, 0);
     start_traffic(first);
     next_frame();
@@ -107,9 +115,36 @@ class bmcd_test_bad_input extends bmcd_test;
     $display("MEASURE longest_tready_low %0d", env.decoder.longest_low);
     check_front_end();
     env.check_counters();
-    env.finish(env.schedule.current.start, 1);
+    horizon = env.schedule.current.start;
+    env.finish(horizon, 1);
     if (env.scoreboard.erasures[BMCD_CAUSE_SATURATION] == 0) fail("no saturation erasure");
     if (env.scoreboard.erasures[BMCD_CAUSE_NO_SIGNAL] == 0) fail("no no-signal erasure");
+
+    // Every planned burst without a record must be a counted drop
+    missing = env.scoreboard.missing_count(horizon);
+    env.regs.read_counter(REG_SOFT_DROPPED, dropped);
+    env.regs.read_counter(REG_SOFT_RECORDS, queued);
+    $display("MEASURE soft_dropped %0d planned_without_record %0d soft_records_counted %0d", dropped,
+             missing, queued);
+    if (dropped != missing)
+      fail($sformatf("SOFT_DROPPED is %0d, %0d planned bursts have no record", dropped, missing));
+    if (queued != env.monitor.received)
+      fail($sformatf("SOFT_RECORDS is %0d, %0d records received", queued, env.monitor.received));
+    if (dropped == 0) fail("the long stall dropped no record");
+    report_soft_counters();
+  endtask
+
+  // Demodulator and soft counters over APB
+  task report_soft_counters();
+    int value;
+    string names[7] = '{"DEMOD_BURSTS", "DEMOD_ERASED", "DEMOD_MISSED", "SOFT_OVERFLOW",
+                        "SOFT_NO_SIGNAL", "SOFT_SATURATION", "SOFT_RELOCK"};
+    int addresses[7] = '{REG_DEMOD_BURSTS, REG_DEMOD_ERASED, REG_DEMOD_MISSED, REG_SOFT_OVERFLOW,
+                         REG_SOFT_NO_SIGNAL, REG_SOFT_SATURATION, REG_SOFT_RELOCK};
+    foreach (names[i]) begin
+      env.regs.read_counter(addresses[i], value);
+      $display("MEASURE %s %0d", names[i], value);
+    end
   endtask
 endclass
 
