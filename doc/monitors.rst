@@ -110,16 +110,21 @@ A context of an acquisition burst also correlates its on-time samples with the u
    C[c] += r_k    when bit (j - c) of BMCD_UNIQUE_WORD is 0
    C[c] -= r_k    when it is 1
 
-Each ``C[c]`` is complex with 22 bits per rail. The CORDIC gives ``M(C[c])`` for every candidate. The peak ``c*`` is the lowest index with the largest magnitude, and ``M_before`` and ``M_after`` are the magnitudes of its neighbours. A neighbour beyond the ends counts as ``M(C[c*]) >> 1``, because the peak of a burst just inside the window edge has no neighbour there. The peak alone cannot tell a burst half a symbol late from one half a symbol early, so the whole-symbol offset is decided with the fraction:
+Each ``C[c]`` is complex with 22 bits per rail. The CORDIC gives ``M(C[c])`` for every candidate. The peak ``c*`` is the lowest index with the largest magnitude, and ``M_before`` and ``M_after`` are the magnitudes of its neighbours. The peak alone cannot tell a burst half a symbol late from one half a symbol early, so the whole-symbol offset is decided with the fraction:
 
 .. code-block:: text
 
    d* = c* - 8
-   offset = d* + 1   if M_after > M_before  and fraction < -24576
-            d* - 1   if M_after <= M_before and fraction >  24576
+   E  = (M(C[c*]) >> 1) + (M(C[c*]) >> 2)
+   offset = d* + 1   if fraction < -24576  and 0 < c* < 16  and M_after > M_before
+            d* + 1   if fraction < -24576  and c* = 0        and M_after > E
+            d* - 1   if fraction >  24576  and 0 < c* < 16  and M_after <= M_before
+            d* - 1   if fraction >  24576  and c* = 16       and M_before >= E
             d*       otherwise
 
 The peak can fall on the wrong whole symbol only when the burst lies nearly half a symbol off the grid, and then the larger neighbour shows the side reliably. Closer to the grid the neighbours are too alike to decide, so the fraction must exceed three eighths of a symbol before the offset moves.
+
+At the ends of the window the offset moves only inward, so it always lies from -8 to 8. A burst 7.5 to 7.625 symbols off has its peak on candidate 0 or 16 and a fraction pointing outward, and it stays on the end candidate. A burst 8.5 to 8.625 symbols off gives the same peak and fraction, and the inner neighbours of the two overlap (0.54 to 0.95 of the peak inside the window and 0.44 to 0.56 outside, for late bursts without noise), so no threshold can separate them. An inward move needs the inner neighbour above ``E``, three quarters of the peak. The pattern before the word raises the inner neighbour of a burst 8.375 to 8.5 symbols late to 0.36 to 0.44 of the peak, while a burst 7.375 to 7.5 symbols off whose peak noise has moved to the end candidate has an inner neighbour close to the peak.
 
 The peak is tested against the level of each half of the measured region, with ``h = m >> 1`` as above. The pair sum ``S`` adds the peak and its larger neighbour, because a burst half a symbol off the grid splits the word between two candidates:
 
@@ -132,10 +137,9 @@ The peak is tested against the level of each half of the measured region, with `
 
    outside = S * h       < 2 * cfg_uw_threshold * L1
           or S * (m - h) < 2 * cfg_uw_threshold * L2
-          or offset < -8  or  offset > 8
           or len < 64
 
-``M_before`` and ``M_after`` include the half-peak rule at the ends of the window. The threshold compares the mean of the pair with the level per symbol of each half. A burst more than 8 symbols off moves pattern out of one end of the measured region, which lowers the whole-burst level and would inflate a test against it, but the other half keeps its full level and decides the flag. At Es/N0 10 dB an in-window burst gives ``S * h / (2 L1)`` and ``S * (m - h) / (2 L2)`` of about 7 or more, and a burst 10.5 to 16 symbols off about 5 or less, so the default of 6 lies between them. A burst more than 16 symbols off is not certain to be flagged, because a short burst can then lose pattern from both halves. The burst's timing is ``offset + fraction``.
+A neighbour beyond the ends counts as ``M(C[c*]) >> 1`` in ``S``, because the peak of a burst just inside the window edge has no neighbour there. The threshold compares the mean of the pair with the level per symbol of each half. A burst more than 8 symbols off moves pattern out of one end of the measured region, which lowers the whole-burst level and would inflate a test against it, but the other half keeps its full level and decides the flag. At Es/N0 10 dB an in-window burst gives ``S * h / (2 L1)`` and ``S * (m - h) / (2 L2)`` of about 7 or more, and a burst 10.5 to 16 symbols off about 5 or less, so the default of 6 lies between them. A burst 8.5 to 10.5 symbols off is not certain to be flagged either, and when it is not, it is reported at a wrong whole symbol inside the window. A burst more than 16 symbols off is not certain to be flagged, because a short burst can then lose pattern from both halves. The burst's timing is ``offset + fraction``.
 
 Jobs and latency
 ----------------

@@ -110,11 +110,17 @@ module bmcd_tmon_result #(
     end
   end
 
-  // A neighbour beyond the window counts as half the peak
+  // Pair neighbour, half the peak beyond the window
   wire [MAG_W-1:0] lower_neighbour = (peak_index_reg == 5'd0) ? peak_reg >> 1 : before_reg;
   wire [   MAG_W-1:0] upper_neighbour = (peak_index_reg == JOB_LAST_CANDIDATE) ? peak_reg >> 1 : after_reg;
   wire rising = (upper_neighbour > lower_neighbour);
   wire [MAG_W-1:0] near_neighbour = rising ? upper_neighbour : lower_neighbour;
+
+  // Decide the side against three quarters of the peak at the window ends
+  wire [MAG_W-1:0] end_level = (peak_reg >> 1) + (peak_reg >> 2);
+  wire [MAG_W-1:0] lower_side = (peak_index_reg == 5'd0) ? end_level : before_reg;
+  wire [MAG_W-1:0] upper_side = (peak_index_reg == JOB_LAST_CANDIDATE) ? end_level : after_reg;
+  wire later = (upper_side > lower_side);
 
   // Stage 1, fraction, phase change and level
   reg first_valid_reg;
@@ -128,7 +134,7 @@ module bmcd_tmon_result #(
   reg [LEVEL_W-1:0] first_level_second_reg;
   reg [LEVEL_W-1:0] first_pair_reg;
   reg [4:0] first_index_reg;
-  reg first_rising_reg;
+  reg first_later_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -150,7 +156,7 @@ module bmcd_tmon_result #(
       first_level_second_reg <= level_second_reg;
       first_pair_reg         <= {1'b0, peak_reg} + {1'b0, near_neighbour};
       first_index_reg        <= peak_index_reg;
-      first_rising_reg       <= rising;
+      first_later_reg        <= later;
     end
   end
 
@@ -159,11 +165,14 @@ module bmcd_tmon_result #(
   wire [7:0] half_first = measured[8:1];
   wire [8:0] half_second = measured - {1'b0, half_first};
   wire acquisition = context_acquisition[first_context_reg];
-  wire signed [5:0] peak_offset = $signed({1'b0, first_index_reg}) - 6'sd8;
+  wire [4:0] peak_offset = first_index_reg - 5'd8;
   wire signed [15:0] fraction = $signed(first_fraction_reg);
-  wire signed [  5:0] offset = (first_rising_reg && fraction < -16'sd24576) ? peak_offset + 6'sd1 :
-                               (!first_rising_reg && fraction > 16'sd24576) ? peak_offset - 6'sd1 :
-                               peak_offset;
+
+  // Keep an end candidate from stepping outward, because its outer neighbour is a guess
+  wire step_up = first_later_reg && (fraction < -16'sd24576) &&
+      (first_index_reg != JOB_LAST_CANDIDATE);
+  wire step_down = !first_later_reg && (fraction > 16'sd24576) && (first_index_reg != 5'd0);
+  wire [4:0] offset = step_up ? peak_offset + 5'd1 : step_down ? peak_offset - 5'd1 : peak_offset;
 
   reg second_valid_reg;
   reg [2:0] second_context_reg;
@@ -179,7 +188,7 @@ module bmcd_tmon_result #(
   reg [LEVEL_W+8:0] second_pair_second_reg;
   reg [LEVEL_W+5:0] second_need_first_reg;
   reg [LEVEL_W+5:0] second_need_second_reg;
-  reg signed [5:0] second_offset_reg;
+  reg [4:0] second_offset_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -218,8 +227,7 @@ module bmcd_tmon_result #(
   // Each half level is doubled because the pair holds two candidates
   wire weak_first = (second_pair_first_reg < {1'b0, second_need_first_reg, 1'b0});
   wire weak_second = (second_pair_second_reg < {2'b0, second_need_second_reg, 1'b0});
-  wire               outside = second_acquisition_reg && (weak_first || weak_second ||
-                     (second_offset_reg > 6'sd8) || (second_offset_reg < -6'sd8));
+  wire outside = second_acquisition_reg && (weak_first || weak_second);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -248,7 +256,7 @@ module bmcd_tmon_result #(
         if (outside) begin
           m_outside <= 1'b1;
         end else begin
-          m_offset    <= second_acquisition_reg ? second_offset_reg[4:0] : 5'd0;
+          m_offset    <= second_acquisition_reg ? second_offset_reg : 5'd0;
           m_fraction  <= second_fraction_reg;
           m_frequency <= frequency;
         end

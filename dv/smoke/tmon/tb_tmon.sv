@@ -143,6 +143,7 @@ module tb_tmon;
   burst_c lane_bursts[2][$];
   int beats_seen;
   int failures;
+  int outward_held;
 
   // Random numbers
   function automatic real uniform();
@@ -287,7 +288,7 @@ module tb_tmon;
     longint e_i[2], e_q[2], o_i[2], o_q[2], c_i[17], c_q[17];
     longint p_x[3], p_y[3], q_x[3], q_y[3], level, magnitude, peak_magnitude[17];
     int p_angle[3], q_angle[3], low, measured, half, fraction, change, peak, offset;
-    longint product, rounded, lower_neighbour, upper_neighbour, pair;
+    longint product, rounded, lower_neighbour, upper_neighbour, pair, end_level;
     bit acquisition = (burst.kind == BMCD_TYPE_ACQ);
     burst.expect_valid = 1;
     burst.expect_outside = 0;
@@ -374,16 +375,26 @@ module tb_tmon;
       end
       lower_neighbour = (peak == 0) ? peak_magnitude[peak] >>> 1 : peak_magnitude[peak-1];
       upper_neighbour = (peak == 16) ? peak_magnitude[peak] >>> 1 : peak_magnitude[peak+1];
+      // Step only inward from an end candidate, against three quarters of the peak
+      end_level = (peak_magnitude[peak] >>> 1) + (peak_magnitude[peak] >>> 2);
       offset = peak - 8;
-      if (upper_neighbour > lower_neighbour && fraction < -24576) offset += 1;
-      else if (upper_neighbour <= lower_neighbour && fraction > 24576) offset -= 1;
+      if (peak == 0) begin
+        if (fraction < -24576 && peak_magnitude[1] > end_level) offset += 1;
+        else if (fraction > 24576) outward_held++;
+      end else if (peak == 16) begin
+        if (fraction > 24576 && peak_magnitude[15] >= end_level) offset -= 1;
+        else if (fraction < -24576) outward_held++;
+      end else if (upper_neighbour > lower_neighbour && fraction < -24576) begin
+        offset += 1;
+      end else if (upper_neighbour <= lower_neighbour && fraction > 24576) begin
+        offset -= 1;
+      end
 
       // Test the peak pair against the level of each half
       pair = peak_magnitude[peak] +
           ((upper_neighbour > lower_neighbour) ? upper_neighbour : lower_neighbour);
       if (pair * half < 2 * longint'(uw_threshold) * (p_x[0] + q_x[0]) ||
-          pair * (measured - half) < 2 * longint'(uw_threshold) * (p_x[1] + q_x[1]) ||
-          offset > 8 || offset < -8) begin
+          pair * (measured - half) < 2 * longint'(uw_threshold) * (p_x[1] + q_x[1])) begin
         burst.expect_outside   = 1;
         burst.expect_fraction  = 0;
         burst.expect_frequency = 0;
@@ -589,7 +600,7 @@ module tb_tmon;
     end
   endtask
 
-  task automatic run_acquisition(int count, int far, int rate);
+  task automatic run_acquisition(int count, int far, int window_end, int rate);
     int right = 0;
     int in_window = 0;
     int flagged = 0;
@@ -604,6 +615,13 @@ module tb_tmon;
         int  whole = (index % 6 == 5) ? ((index % 4 < 2) ? 11 : -12) : $urandom_range(0, 16) - 8;
         real timing = whole + uniform() - 0.5;
         int  len = 128;
+
+        // Place bursts at the window ends, with the fraction pointing out or in
+        if (window_end != 0) begin
+          len = $urandom_range(64, 128);
+          timing = (index % 4 < 2) ? 7.5 + 0.125 * uniform() : 8.375 + 0.1 * uniform();
+          if (index % 2 == 1) timing = -timing;
+        end
 
         // Draw short bursts and offsets far outside, where the tone level misleads
         if (far != 0) begin
@@ -663,6 +681,7 @@ module tb_tmon;
     model_outside++;
     $display("MEASURE acquisition offsets in the right whole symbol %0d of %0d", right, in_window);
     $display("MEASURE acquisition offsets outside the window flagged %0d of %0d", flagged, outside);
+    $display("MEASURE end-candidate peaks with the fraction pointing outward %0d", outward_held);
     if (right != in_window || flagged != outside) begin
       $display("ERROR acquisition offsets wrong");
       failures++;
@@ -791,8 +810,10 @@ module tb_tmon;
     int rate;
     int seed;
     int far;
+    int window_end;
     if (!$value$plusargs("test=%s", test)) test = "sweep";
     if (!$value$plusargs("far=%d", far)) far = 0;
+    if (!$value$plusargs("edge=%d", window_end)) window_end = 0;
     if (!$value$plusargs("bursts=%d", count)) count = 32;
     if (!$value$plusargs("rate=%d", rate)) rate = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -814,7 +835,7 @@ module tb_tmon;
     $display("INFO test %s", test);
     case (test)
       "sweep": run_sweep(count, rate);
-      "acquisition": run_acquisition(count, far, rate);
+      "acquisition": run_acquisition(count, far, window_end, rate);
       "rules": run_rules();
       default: $fatal(1, "unknown test %s", test);
     endcase
