@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by working concrete cases through it: ordinary traffic, limits, errors, mode changes, resets in mid-operation, and a recomputation of the budgets. A second review later worked further cases through the plan. Each row gives the failing case, its severity, the fix now in the design or the specification, and the test or run that covers it. "Not yet written" means the covering test does not exist yet and the row is open in the known-issues list.
+The architecture was reviewed before design work by working concrete cases through it: ordinary traffic, limits, errors, mode changes, resets in mid-operation, and a recomputation of the budgets. A second review later worked further cases through the plan. Each row gives the failing case, its severity, the fix now in the design or the specification, and the test or run that covers it. "Not yet written" or "not yet tested" means part of the covering test does not exist yet, and the row is open in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -16,62 +16,62 @@ The architecture was reviewed before design work by working concrete cases throu
      - Time slot 0 of frame f+1 is issued during the last time slot of frame f. A commit late in frame f ran time slot 0 from the old bank and the rest from the new one, so one burst had no record and another was labelled with the wrong frame.
      - high
      - The commit is decided at the cutoff, when issue of frame f+1 begins. Plan reads the new bank from then on, the shadow is locked from the cutoff to frame start, and software sees the swap at frame start.
-     - Not yet written (top-level commits at, one cycle before and one cycle after the cutoff)
+     - ``smoke/plan`` ``cutoff_commits`` (plan level), ``top_s`` ``plan_rewrite`` (commits at random points, around the cutoff included)
    * - 2
      - The tags ignored the filter delays. A perfectly timed terminal was sampled 8.5 cycles off centre at 4.096 Msymbol/s, and 2.048 Msymbol/s samples a quarter symbol off.
      - high
      - Each rate's chain delay is a whole number of ticks plus a common -0.5 cycle. Post subtracts the whole ticks, each halfband keeps the phase set by its delay, and the tick point puts the symbol epoch half a cycle before the frame grid.
-     - Not yet written (zero-offset terminal at every rate)
+     - ``top_stim`` ``grid_1``, ``grid_2`` (terminal model through the channelizer model, timing within 0.0002 symbol at every rate), ``unit/post`` rate runs (corrected tags and on-time flags against the model), ``smoke/top`` (zero-offset synchronization burst measured at 0.005 symbol through the RTL)
    * - 3
      - A slot changing rate switched at the new burst's first tick, so the old burst never closed and the new one was filtered over the old rate's history.
      - high
      - The old rate is held until the old burst's last output and decision, the new rate's filters fill first, and the checker rejects plans without the stated guard, across the frame edge too.
-     - Not yet written (rate change across a frame edge, with and without the guard)
+     - ``unit/post`` ``rate_guard``, ``rate_no_guard``, ``smoke/plan`` ``self_edge_guard``, ``top_s`` ``rate_edge``
    * - 4
      - A datapath soft reset in mid-traffic dropped descriptors, records and monitor contexts while the plan stayed in force.
      - high
      - There is no soft reset. The one reset also clears the plan.
-     - Not yet written (reset in mid-traffic, then an access in the first cycle after it)
+     - ``top_s`` ``reset_traffic``, and the ``reset`` runs of every unit bench
    * - 5
      - rpt summed raw fractions that wrap, so a terminal near the wrap was reported far from its true offset.
      - high
      - Each correction period keeps its first reading and accumulates wrapped differences from it.
-     - Not yet written (timing sweep across the wrap)
+     - ``smoke/rpt`` ``wrap``, ``unit/tmon`` sweeps across the ±0.5 symbol wrap
    * - 6
      - The monitor check counted each bank alone. Acquisition windows spilling from the old plan's last time slot plus eight synchronization bursts in the new plan's time slot 0 passed, and all eight were missed.
      - high
      - Spill and reach-back are added across the frame edge at the cutoff, and tmon still reports a burst missed when no context is free.
-     - Not yet written (cross-edge overload, all monitors busy)
+     - ``smoke/plan`` ``self_edge_monitor`` and ``smoke``, ``unit/tmon`` ``contexts`` (ninth burst missed with cause no monitor)
    * - 7
      - Descriptors for time slot t+1 could overwrite t's before post took it, and an acquisition burst 6 symbols early arrived before its monitor context existed.
      - high
      - Plan issues at a fixed offset after post has taken the current descriptor, post opens bursts 8 symbols ahead, and the minimum time-slot length is derived and enforced.
-     - Not yet written (minimum time-slot length, acquisition at -8 and +8 symbols)
+     - ``unit/post`` ``min_time_slot_rate01`` and the minimum time-slot runs, ``top_s`` ``min_slot``, ``unit/tmon`` ``acquisition``
    * - 8
      - With every slot's burst ending in one block, vv owed 1,280 decisions in 320 cycles.
      - high
      - vv decides at a fixed lag of L symbols across burst boundaries, so its output rate equals its input rate.
-     - Not yet written (all bursts ending on one symbol)
+     - ``smoke/vv`` (fixed-lag decisions), ``smoke/soft`` ``full_load`` (every slot ending a 256-symbol 8PSK burst in one block)
    * - 9
      - One accumulator per terminal served both the closing and the opening correction period.
      - high
      - Two accumulator banks alternate by period, chosen by the burst's own frame.
-     - Not yet written (bursts at both sides of a period edge)
+     - ``smoke/rpt`` ``periods``
    * - 10
      - The LLR buffer needed 2.6 accesses per cycle from one-port macros.
      - high
      - LLRs are packed to whole words per slot, and the buffer is banked with a short write queue.
-     - Not yet written (full-load 8PSK at maximum length)
+     - ``smoke/soft`` ``full_load`` (no overflow erasure, peak 127 of 128 words)
    * - 11
      - The front end cannot follow occupancy and was estimated at 35% to 50% of full-load power, which puts the 45% target at 25% occupancy out of reach.
      - high
      - The front end is built for low energy (shared coefficient reads, bank-gated sample buffer, least widths, idle hold), and slot enables cover only filter fill to last decision.
-     - Not yet written (per-unit power from ``make synth``, then report_power at full and 25% load)
+     - ``make synth-frontend`` gives per-unit power, with activity annotated on ports and clock gates only. The 25% load comparison is not yet run
    * - 12
      - With pairs of identical symbols the per-burst bound on the timing error is 1.26% of a symbol, so no single 128-symbol burst can meet 1%.
      - high
      - The synchronization pattern alternates every symbol (+a, -a), which puts the tones at plus and minus half the symbol rate and the bound at 0.63%. The 1% limit applies to every single burst.
-     - Not yet written (timing sweep on single bursts)
+     - ``unit/tmon`` ``sweep_rate0``, ``sweep_rate1``, ``sweep_rate2`` (0.68% RMS on single bursts)
    * - 13
      - The timing sweep and the closed loop do not fit the ten-minute test budget on the full block.
      - medium
@@ -81,24 +81,24 @@ The architecture was reviewed before design work by working concrete cases throu
      - A plan that repeats was never checked against itself across the frame edge. A slot with a 4.096 Msymbol/s burst ending on the frame's last symbol and a 1.024 Msymbol/s burst in time slot 0 lacked its guard at every later frame edge, and monitor demand could exceed eight from the second frame on.
      - high
      - Before accepting a plan the checker adds its own spill to its time slot 0 and its own reach-back to its last time slot, and checks each slot's last entry against its first for the rate guard.
-     - Not yet written (self-edge guard and monitor overload, both rejected)
+     - ``smoke/plan`` ``self_edge_guard``, ``self_edge_monitor``
    * - 15
      - An early or late strobe left the unissued bursts of the cut frame, and the new frame's time slot 0, with no record. A late strobe's frame number was undefined.
      - high
      - Every re-lock starts a new frame number, and plan issues erasure-only descriptors for every unissued entry of the cut frame and for the new frame's time slot 0.
-     - Not yet written (early and late strobe with every slot planned)
+     - ``smoke/plan`` ``relock_early``, ``relock_late`` (one descriptor per planned burst), ``smoke/post`` ``relock_full``. ``top_s`` ``strobe`` does not pass yet
    * - 16
      - With L = 4 an acquisition burst arriving 7 symbols late lost its unique word, because the slot was disabled about 4 symbols after the planned end, and its monitor context stayed busy.
      - high
      - Acquisition bursts keep their slot enabled and their rate until the window closes 8 symbols after the planned end, and the rate guard includes this.
-     - Not yet written (acquisition burst 7 symbols late with L = 4)
+     - ``smoke/plan`` ``acq_hold`` (slot enables only). The burst through the demodulator and monitor is not yet tested
    * - 17
      - After a double-bit error in a shadow entry, incremental checker counters could not subtract the old entry, so later plans were wrongly rejected or accepted. Changing the frame settings also left stale results.
      - high
      - At every commit the whole shadow bank is recounted and rechecked with the frame settings that will apply, uncorrectable entries are rejected, and a check unfinished at the cutoff waits for the next frame.
-     - Not yet written (double-bit error in a shadow entry, then overwrite and commit)
+     - ``smoke/plan`` ``double_bit_recheck``
    * - 18
      - In build A two neighbouring preamble bursts, each within its allowed ±4 symbols, could overlap on the air and in pre's single context when only 4 symbols separated them.
      - high
-     - Build A requires at least 8 symbols between bursts in a slot plus the time pre needs to finish a burst, and the checker rejects smaller gaps.
-     - Not yet written (build A bursts 8 symbols apart at -4 and +4 offsets)
+     - A build A burst counts its preamble and unique word (56 symbols). The plan requires 8 symbols of the slower rate between the end of one burst's data and the next planned start, and ``len + 60`` symbols in the time slot, and the checker rejects smaller gaps. The build A demodulator needs no finish time beyond that gap.
+     - ``smoke/plan/build_a`` ``build_a_gap``, ``build_a_enable``, ``smoke/pre`` (offsets -4 to +4), ``top_a`` ``clean``. Bursts exactly 8 symbols apart at -4 and +4 through the whole block are not yet tested

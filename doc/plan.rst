@@ -33,7 +33,7 @@ A plan bank holds one 32-bit entry for every slot ``s`` (0 to 63) and time slot 
      - reserved
      - Must be zero
 
-Every burst starts at the first tick of its time slot, tick ``8 L_TS t`` of the frame. A burst of length ``n`` at rate code ``r`` covers ``n << (r + 1)`` ticks. Bursts of monitor type (synchronization and acquisition) also need a monitor context from 8 symbols before their start until their result is written. The plan allows for that with a monitor window, which runs from 8 symbols before the start to ``BMCD_MONITOR_TAIL`` ticks after the end for synchronization bursts, and to 8 symbols plus ``BMCD_MONITOR_TAIL`` ticks after the end for acquisition bursts. ``BMCD_MONITOR_TAIL`` is 8 ticks.
+Every burst starts at the first tick of its time slot, tick ``8 L_TS t`` of the frame. A burst of length ``n`` at rate code ``r`` covers ``n << (r + 1)`` ticks. In build A a data burst sends its 24 preamble and 32 unique-word symbols ahead of the ``n`` data symbols (see the build A demodulator description), so it covers ``(n + 56) << (r + 1)`` ticks, and its terminal may send it up to 4 symbols late. Bursts of monitor type (synchronization and acquisition) also need a monitor context from 8 symbols before their start until their result is written. The plan allows for that with a monitor window, which runs from 8 symbols before the start to ``BMCD_MONITOR_TAIL`` ticks after the end for synchronization bursts, and to 8 symbols plus ``BMCD_MONITOR_TAIL`` ticks after the end for acquisition bursts. ``BMCD_MONITOR_TAIL`` is 8 ticks.
 
 Time base
 ---------
@@ -105,7 +105,7 @@ The checker reads the whole shadow bank on every commit, one entry per cycle, sl
      - Rule
    * - 0
      - malformed
-     - Reserved bits set in any entry. For a non-empty entry also rate code 3, a reserved modulation, or a burst longer than its time slot (``n << (r + 1)`` above ``8 L_TS``)
+     - Reserved bits set in any entry. For a non-empty entry also rate code 3, a reserved modulation, or a burst longer than its time slot (``n << (r + 1)`` above ``8 L_TS``). In build A a data burst is too long when ``(n + 60) << (r + 1)`` is above ``8 L_TS``, which leaves room for 4 symbols of lateness
    * - 1
      - uncorrectable
      - An entry read with an uncorrectable SECDED error. The entry counts as empty for the other rules
@@ -117,9 +117,9 @@ The checker reads the whole shadow bank on every commit, one entry per cycle, sl
      - Two consecutive bursts of one slot at different rates closer than the rate guard below, or than the build A gap where that is larger
    * - 4
      - build A gap
-     - In build A, two consecutive bursts of one slot at the same rate closer than ``8 T_max / 40 + BMCD_PRE_FINISH`` ticks, where ``T_max`` is the longer of the two symbol periods
+     - In build A, two consecutive bursts of one slot at the same rate closer than 8 symbols of the slower rate (``8 T_max / 40`` ticks, where ``T_max`` is the longer of the two symbol periods in cycles)
 
-The gap between two bursts of one slot is the start tick of the later one minus the first tick after the earlier one. Empty entries between them add to the gap. The check also works across the frame edge, because the plan repeats. Each slot's last burst is checked against its own first burst of the next frame, with the gap running through the frame end. It is also checked against the active plan's last burst in that slot, because the active plan's last frame comes just before the new plan's first. The active plan's end gaps and rates are kept from its own check.
+The gap between two bursts of one slot is the start tick of the later one minus the first tick after the earlier one, so in build A it is counted from the end of the data symbols. Empty entries between them add to the gap. The build A gap keeps a burst 4 symbols late clear of the next one 4 symbols early. The demodulator needs no further time, because it acquires a burst while it still decides the previous one. The check also works across the frame edge, because the plan repeats. Each slot's last burst is checked against its own first burst of the next frame, with the gap running through the frame end. It is also checked against the active plan's last burst in that slot, because the active plan's last frame comes just before the new plan's first. The active plan's end gaps and rates are kept from its own check.
 
 Monitor demand is counted per time slot. A monitor window always reaches back into the time slot before its own, because every burst starts on a time-slot boundary, and it spills into the time slot after if the burst's length plus the window's tail exceeds the time slot. Each window is counted once in every time slot it touches. Time-slot numbers wrap modulo ``N_TS``, which adds the plan's own spill from its last time slot to its time slot 0 and its own reach-back into its last time slot. For the frame edge at which the plan takes over, the checker also replaces the plan's own spill into time slot 0 by the active plan's spill, and the plan's own reach-back into its last time slot by the active plan's last time slot without its own reach-back. Both sums must be at most 8 as well.
 
@@ -134,11 +134,8 @@ Note that two neighbouring time slots therefore share the eight contexts. Eight 
    * - ``BMCD_MONITOR_TAIL``
      - 8 ticks
      - Monitor context release after a window ends
-   * - ``BMCD_PRE_FINISH``
-     - 16 ticks
-     - Time the build A demodulator needs after a burst, build A only
 
-The rate guard is the switch-over rule of the slot processing description (section Rate changes), applied exactly. Measured from the old burst's last on-time symbol ``e``, the new burst must start no earlier than ``e + tail + F_(r_O) + 13 + M_N T_(r_N) + 8 ceil((F_(r_N) - 12) / 8)``. Here ``tail`` is 16 symbols of the old rate, or 8 symbols for an old acquisition burst, ``F_r = D_r - 12`` and ``M_N`` is the new burst's marker lead (4 symbols for a data burst in build A, otherwise 8). Because the checker measures gaps from the first tick after the old burst, it subtracts one old symbol period from this figure.
+The rate guard is the switch-over rule of the slot processing description (section Rate changes), applied exactly. Measured from the old burst's last on-time symbol ``e`` (the last data symbol for a build A data burst), the new burst must start no earlier than ``e + tail + F_(r_O) + 13 + M_N T_(r_N) + 8 ceil((F_(r_N) - 12) / 8)``. Here ``tail`` is 16 symbols of the old rate, or 8 symbols for an old acquisition burst, ``F_r = D_r - 12`` and ``M_N`` is the new burst's marker lead (4 symbols for a data burst in build A, otherwise 8). Because the checker measures gaps from the first tick after the old burst, it subtracts one old symbol period from this figure.
 
 .. list-table:: Rate guard after an old data or synchronization burst, in ticks from ``e``, marker lead 8
    :header-rows: 1
@@ -165,7 +162,7 @@ An old acquisition burst needs 8 symbols of its rate less, and a build A data bu
 Enable intervals
 ----------------
 
-Post processes a slot in blocks of 8 ticks, one unit. Block ``k`` holds ticks ``8 k`` to ``8 k + 7`` of the time base (tags before post subtracts the chain delay). A burst of ticks ``b`` to ``e - 1`` (corrected tags) enables its slot from the block that holds tick ``b - open(r)`` to the block that holds tick ``e - 1 + close(r, type)``.
+Post processes a slot in blocks of 8 ticks, one unit. Block ``k`` holds ticks ``8 k`` to ``8 k + 7`` of the time base (tags before post subtracts the chain delay). A burst of ticks ``b`` to ``e - 1`` (corrected tags) enables its slot from the block that holds tick ``b - open(r)`` to the block that holds tick ``e - 1 + close(r, type)``. The burst covers the ticks given under Plan entries, so a build A data burst ends ``(n + 56) << (r + 1)`` ticks after ``b``.
 
 .. list-table:: Enable margins in ticks
    :header-rows: 1
@@ -195,7 +192,7 @@ Post processes a slot in blocks of 8 ticks, one unit. Block ``k`` holds ticks ``
 
 ``plan_slot_enable`` for block ``k`` is presented from the third cycle of time-base unit ``k + 1`` to the second cycle of unit ``k + 2``, and post takes it when it starts that block. A re-lock and a reset clear every interval. ``bmcd_csr`` merges ``plan_slot_enable`` with the overrides into ``slot_enable``, one cycle later, so ``slot_enable`` for block ``k`` is valid from the fourth cycle of unit ``k + 1`` to the third cycle of unit ``k + 2``. Post samples it two cycles after it receives the first bin pair of unit ``k + 1``, which the front end delivers a fixed 115 cycles after the unit starts at the beam port (measured by the top-level smoke bench). Any latency from 1 to 320 cycles would work.
 
-These intervals cover what post needs. Post switches a slot to a burst in the unit holding ``Q = b - (M T_r + D_r - 24)``, and ``open`` equals ``8 T_r + D_r - 24``, so the interval opens exactly there for a marker lead of 8 and one to two units early for the 4-symbol lead of build A data bursts. Post needs the slot until raw tick ``e + tail + D_r``, with ``e`` the last on-time symbol. The interval closes at the block holding ``e + T_r - 1 + close``, which is ``T_r - 1`` ticks later than needed for data bursts (tail of 16 symbols) and for acquisition bursts held until 8 symbols after their planned end. A synchronization burst needs no decision tail, because the demodulator ignores it and the monitor takes its last sample at ``e + T_r / 2``. The margins do not depend on the demodulator's lag ``L``. With ``L`` = 4 an acquisition burst still keeps its slot until 8 symbols after its planned end, so a burst that arrives 7 symbols late delivers its unique word.
+These intervals cover what post needs. Post switches a slot to a burst in the unit holding ``Q = b - (M T_r + D_r - 24)``, and ``open`` equals ``8 T_r + D_r - 24``, so the interval opens exactly there for a marker lead of 8 and one to two units early for the 4-symbol lead of build A data bursts. Post needs the slot until raw tick ``e + tail + D_r``, with ``e`` the last on-time symbol. The interval closes at the block holding ``e + T_r - 1 + close``, which is ``T_r - 1`` ticks later than needed for data bursts (tail of 16 symbols) and for acquisition bursts held until 8 symbols after their planned end. A synchronization burst needs no decision tail, because the demodulator ignores it and the monitor takes its last sample at ``e + T_r / 2``. In build A the demodulator interpolates the last data symbol of a terminal 4 symbols late from the pair 15 symbols after the planned last symbol, so it needs raw ticks up to ``e + 15 T_r + T_r / 2 + D_r``, which the data margin covers. The margins do not depend on the demodulator's lag ``L``. With ``L`` = 4 an acquisition burst still keeps its slot until 8 symbols after its planned end, so a burst that arrives 7 symbols late delivers its unique word.
 
 Late descriptors
 ----------------

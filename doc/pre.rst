@@ -34,7 +34,7 @@ The unique word, as the values ``u`` of its symbols in order, is
 
 Its aperiodic autocorrelation at shifts of 1 to 8 symbols, and its correlation with the preamble that precedes it, stay at or below 5.7 against a peak of 64 (-21 dB).
 
-The descriptor's length counts the data symbols only, as in build S (1 to 256). A burst planned at tick ``b`` therefore occupies ``56 + len`` symbols from ``b`` on the plan's symbol grid, and up to 4 symbols more when it arrives late. The plan must fit ``56 + len + 4`` symbols into the time slot, and it must leave at least 8 symbols between the planned end of one burst and the planned start of the next in the same slot, so that two bursts never overlap on the air. The unit needs no time after a burst beyond that gap, because it acquires the next burst while it still sends the decisions of the previous one.
+The descriptor's length counts the data symbols only, as in build S (1 to 256). A burst planned at tick ``b`` therefore occupies ``56 + len`` symbols from ``b`` on the plan's symbol grid, and up to 4 symbols more when it arrives late. The plan must fit ``56 + len + 4`` symbols into the time slot, and it must leave at least 8 symbols between the planned end of one burst and the planned start of the next in the same slot, so that two bursts never overlap on the air. The unit needs no time after a burst beyond that gap, because it acquires the next burst while it still sends the decisions of the previous one. The plan checker enforces both rules, and the plan keeps the slot enabled for the whole ``56 + len`` symbols and the finish described below (see the plan description).
 
 Symbol pairs
 ------------
@@ -55,17 +55,18 @@ Pairs 6 to 15 lie inside the preamble for every offset from -4 to +4 symbols, wi
    P = sum over n = 12 .. 31 of x[n] * exp(-j pi n / 2)
    Q = sum over n = 12 .. 31 of x[n] * exp(+j pi n / 2)
 
-which need only sign changes and swaps of I and Q. ``P`` and ``Q`` have 22-bit parts. They are reduced and multiplied as
+which need only sign changes and swaps of I and Q. ``P`` and ``Q`` have 22-bit parts. They are scaled by one common power of two and multiplied as
 
 .. code-block:: text
 
-   Pr = P >> 6,  Qr = Q >> 6                          (each part, 16 bits)
+   n  = least integer from 0 to 21 with every part of P and Q in [-2^n, 2^n)
+   Pr = (P 2^(21 - n)) >> 6,  Qr = (Q 2^(21 - n)) >> 6      (each part, 16 bits)
    WI = Pr_I Qr_I + Pr_Q Qr_Q
    WQ = Pr_Q Qr_I - Pr_I Qr_Q
    Z  = angle of cordic24(WI >> 9, WQ >> 9)           (units of 2^-16 turn)
    R  = (-((Z + 64) >> 7)) mod 512
 
-``cordic24`` is the vectoring CORDIC of the build S demodulator page (section Polar conversion) on inputs of 24 bits, and it returns angle 0 when both inputs are zero. The timing fraction of the burst is ``F = R`` for ``R < 256`` and ``F = R - 512`` otherwise, in units of 2^-9 symbol. It lies in ``[-0.5, 0.5)`` symbol, measured from the planned grid and positive when the terminal is late. In samples the instant of symbol ``k`` is ``2 k + F / 256``.
+``cordic24`` is the vectoring CORDIC of the build S demodulator page (section Polar conversion) on inputs of 24 bits, and it returns angle 0 when both inputs are zero. The scale leaves the largest part of ``Pr`` and ``Qr`` 15 significant bits whatever the signal level, and it does not change the angle of ``W``. Note that with a loaded beam post delivers samples of only a few hundred, where a fixed shift would leave ``W >> 9`` at a few units and quantize the fraction to a tenth of a symbol or worse. The timing fraction of the burst is ``F = R`` for ``R < 256`` and ``F = R - 512`` otherwise, in units of 2^-9 symbol. It lies in ``[-0.5, 0.5)`` symbol, measured from the planned grid and positive when the terminal is late. In samples the instant of symbol ``k`` is ``2 k + F / 256``.
 
 Unique-word search
 ------------------

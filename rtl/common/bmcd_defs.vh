@@ -20,7 +20,6 @@ localparam integer BMCD_LTS_MIN = 19;
 localparam integer BMCD_SHIFT_STATES = 8;
 localparam integer BMCD_ISSUE_OFFSET = 1;
 localparam integer BMCD_MONITOR_TAIL = 8;
-localparam integer BMCD_PRE_FINISH = 16;
 
 // Tag fields, tag = {frame, tick}
 localparam integer BMCD_TAG_TICK_LSB = 0;

@@ -163,7 +163,9 @@ module bmcd_plan #(
   );
 
   // Slot enables
-  bmcd_plan_enable enable (
+  bmcd_plan_enable #(
+      .BUILD_A(BUILD_A)
+  ) enable (
       .clk              (clk),
       .rst_n            (rst_n),
       .clear            (relock),

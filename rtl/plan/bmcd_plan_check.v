@@ -32,12 +32,13 @@ module bmcd_plan_check #(
   localparam integer LEAD_SYMBOLS = 8;
   localparam integer DECISION_SYMBOLS = 16;
   localparam integer MONITOR_TAIL = BMCD_MONITOR_TAIL;
-  localparam integer PRE_FINISH = BMCD_PRE_FINISH;
   localparam integer MONITOR_LIMIT = 8;
   localparam integer MARKER_LEAD_DATA = (BUILD_A != 0) ? 4 : 8;
   localparam integer ACQ_TAIL_SYMBOLS = 8;
   localparam integer PFB_DELAY = 12;
   localparam integer FILL_START = 12;
+  localparam integer HEADER_SYMBOLS = (BUILD_A != 0) ? 56 : 0;
+  localparam integer LATE_SYMBOLS = (BUILD_A != 0) ? 4 : 0;
 
   localparam [2:0] CAUSE_MALFORMED = 3'd0;
   localparam [2:0] CAUSE_UNCORRECTABLE = 3'd1;
@@ -105,7 +106,7 @@ module bmcd_plan_check #(
     integer gap;
     begin
       longest = 2 << ((old_rate > new_rate) ? old_rate : new_rate);
-      gap = (BUILD_A != 0) ? LEAD_SYMBOLS * longest + PRE_FINISH : 0;
+      gap = (BUILD_A != 0) ? LEAD_SYMBOLS * longest : 0;
       required_gap = gap[8:0];
     end
   endfunction
@@ -275,21 +276,27 @@ module bmcd_plan_check #(
   wire [5:0] entry_reserved = check_data[31:BMCD_PLAN_RSVD_LSB];
   wire entry_burst_type = entry_type != BMCD_TYPE_EMPTY;
   wire entry_monitor = (entry_type == BMCD_TYPE_SYNC) | (entry_type == BMCD_TYPE_ACQ);
-  wire [11:0] length_ticks = {3'b000, entry_length} << (entry_rate + 1'b1);
+  wire entry_data = entry_type == BMCD_TYPE_DATA;
+  wire [12:0] length_ticks = {4'b0000, entry_length} << (entry_rate + 1'b1);
   wire [12:0] ts_ticks = {l_ts, 3'b000};
+
+  // A build A data burst sends its preamble and unique word first and may arrive late
+  wire [9:0] air_symbols = {1'b0, entry_length} + (entry_data ? HEADER_SYMBOLS[9:0] : 10'd0);
+  wire [9:0] fit_symbols = air_symbols + (entry_data ? LATE_SYMBOLS[9:0] : 10'd0);
+  wire [13:0] air_ticks = {4'b0000, air_symbols} << (entry_rate + 1'b1);
+  wire [13:0] fit_ticks = {4'b0000, fit_symbols} << (entry_rate + 1'b1);
   wire [            8:0] window_after = (entry_type == BMCD_TYPE_ACQ) ?
       (9'd16 << entry_rate) + MONITOR_TAIL[8:0] : MONITOR_TAIL[8:0];
-  wire spill = {1'b0, length_ticks} + {4'b0000, window_after} > ts_ticks;
-  wire over_capacity = {1'b0, length_ticks} > ts_ticks;
+  wire spill = {1'b0, length_ticks} + {5'b00000, window_after} > {1'b0, ts_ticks};
+  wire over_capacity = fit_ticks > {1'b0, ts_ticks};
   wire                   bad_fields = (entry_reserved != 6'd0) | (entry_burst_type &
       ((entry_rate == 2'd3) | (entry_mod > BMCD_MOD_8PSK) | over_capacity));
   wire burst = entry_valid & ~check_error & ~bad_fields & entry_burst_type;
   wire monitor = burst & entry_monitor;
   wire [TICK_W-1:0] ts_start = entry_first ? {TICK_W{1'b0}} : ts_start_reg;
-  wire [TICK_W-1:0] burst_end = ts_start + {6'd0, length_ticks};
+  wire [TICK_W-1:0] burst_end = ts_start + {4'd0, air_ticks};
   wire prev_valid = ~entry_first & prev_valid_reg;
   wire first_valid = ~entry_first & first_valid_reg;
-  wire entry_data = entry_type == BMCD_TYPE_DATA;
   wire entry_acq = entry_type == BMCD_TYPE_ACQ;
   wire [TICK_W-1:0] credited_start = ts_start + {9'd0, lead_credit(entry_rate, entry_data)};
   wire [TICK_W-1:0] gap_limit = prev_end_reg + {9'd0, required_gap(prev_rate_reg, entry_rate)};

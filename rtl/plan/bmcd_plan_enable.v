@@ -1,6 +1,8 @@
 // Plan slot enables
 
-module bmcd_plan_enable (
+module bmcd_plan_enable #(
+    parameter integer BUILD_A = 0
+) (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        clear,
@@ -23,6 +25,7 @@ module bmcd_plan_enable (
   localparam integer DECISION_SYMBOLS = 16;
   localparam integer WINDOW_SYMBOLS = 8;
   localparam integer FILTER_START = 24;
+  localparam integer HEADER_SYMBOLS = (BUILD_A != 0) ? 56 : 0;
 
   // Margins in ticks at 2, 4 and 8 ticks per symbol
   localparam integer OPEN_0 = LEAD_SYMBOLS * 2 + BMCD_CHAIN_DELAY_4096 - FILTER_START;
@@ -43,7 +46,8 @@ module bmcd_plan_enable (
 
   reg  [UNIT_W-1:0] open_units;
   reg  [       8:0] close_ticks;
-  wire [      11:0] length_ticks;
+  wire [       9:0] air_symbols;
+  wire [      12:0] length_ticks;
   wire [      12:0] end_ticks;
   wire [UNIT_W-1:0] open_unit;
   wire [UNIT_W-1:0] close_unit;
@@ -72,8 +76,11 @@ module bmcd_plan_enable (
     endcase
   end
 
-  assign length_ticks = {3'b000, enable_length} << (enable_rate + 1'b1);
-  assign end_ticks = {1'b0, length_ticks} + {4'b0000, close_ticks} - 1'b1;
+  // Add the preamble and unique word of a build A data burst
+  assign air_symbols = {1'b0, enable_length} +
+      ((enable_type == BMCD_TYPE_DATA) ? HEADER_SYMBOLS[9:0] : 10'd0);
+  assign length_ticks = {3'b000, air_symbols} << (enable_rate + 1'b1);
+  assign end_ticks = length_ticks + {4'b0000, close_ticks} - 1'b1;
   assign open_unit = enable_start_unit - open_units;
   assign close_unit = enable_start_unit + {3'b000, end_ticks[12:3]};
 

@@ -23,11 +23,64 @@ module bmcd_pre_burst #(
 
   `include "bmcd_lane_slot.vh"
 
-  // Stage 1, reduce and multiply the tone sums
-  wire signed [SUM_W-1:0] p_i = s_vector[0+:SUM_W];
-  wire signed [SUM_W-1:0] p_q = s_vector[SUM_W+:SUM_W];
-  wire signed [SUM_W-1:0] q_i = s_vector[2*SUM_W+:SUM_W];
-  wire signed [SUM_W-1:0] q_q = s_vector[3*SUM_W+:SUM_W];
+  // Stage 0, scale the tone sums to 16 bits
+  // The four sums are shifted by one common amount that leaves the largest part
+  // 15 significant bits at any signal level. A common scale does not change the
+  // angle of the product.
+  wire signed [SUM_W-1:0] sum_part[0:3];
+  wire [SUM_W-2:0] spread[0:3];
+  wire [SUM_W-2:0] spread_any = spread[0] | spread[1] | spread[2] | spread[3];
+  reg [4:0] leading_zeros;
+  integer position;
+
+  genvar part;
+  generate
+    for (part = 0; part < 4; part = part + 1) begin : g_part
+      assign sum_part[part] = s_vector[part*SUM_W+:SUM_W];
+      assign spread[part]   = sum_part[part][SUM_W-2:0] ^ {(SUM_W - 1) {sum_part[part][SUM_W-1]}};
+    end
+  endgenerate
+
+  // Count the leading zeros of the parts' common spread
+  always @(*) begin
+    leading_zeros = SUM_W[4:0] - 5'd1;
+    for (position = 0; position < SUM_W - 1; position = position + 1) begin
+      if (spread_any[position]) begin
+        leading_zeros = SUM_W[4:0] - 5'd2 - position[4:0];
+      end
+    end
+  end
+
+  reg                    valid0_reg;
+  reg                    unique0_reg;
+  reg        [      5:0] slot0_reg;
+  reg signed [SUM_W-1:0] part0_reg   [0:3];
+  integer                index;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid0_reg <= 1'b0;
+    end else begin
+      valid0_reg <= s_valid;
+    end
+  end
+
+  // Unique-word sums pass unscaled
+  always @(posedge clk) begin
+    if (s_valid) begin
+      unique0_reg <= s_unique;
+      slot0_reg   <= s_slot;
+      for (index = 0; index < 4; index = index + 1) begin
+        part0_reg[index] <= s_unique ? sum_part[index] : sum_part[index] << leading_zeros;
+      end
+    end
+  end
+
+  // Stage 1, multiply the scaled tone sums
+  wire signed [SUM_W-1:0] p_i = part0_reg[0];
+  wire signed [SUM_W-1:0] p_q = part0_reg[1];
+  wire signed [SUM_W-1:0] q_i = part0_reg[2];
+  wire signed [SUM_W-1:0] q_q = part0_reg[3];
   wire signed [     15:0] p_i_short = p_i[SUM_W-1:6];
   wire signed [     15:0] p_q_short = p_q[SUM_W-1:6];
   wire signed [     15:0] q_i_short = q_i[SUM_W-1:6];
@@ -45,15 +98,15 @@ module bmcd_pre_burst #(
     if (!rst_n) begin
       valid1_reg <= 1'b0;
     end else begin
-      valid1_reg <= s_valid;
+      valid1_reg <= valid0_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (s_valid) begin
-      unique1_reg <= s_unique;
-      slot1_reg   <= s_slot;
-      if (s_unique) begin
+    if (valid0_reg) begin
+      unique1_reg <= unique0_reg;
+      slot1_reg   <= slot0_reg;
+      if (unique0_reg) begin
         ii1_reg <= {{(32 - SUM_W) {p_i[SUM_W-1]}}, p_i};
         qq1_reg <= 32'd0;
         qi1_reg <= {{(32 - SUM_W) {p_q[SUM_W-1]}}, p_q};

@@ -55,14 +55,11 @@ class bmcd_plan_rules;
   bit build_a;
   int delay[3];
   int monitor_tail;
-  int pre_finish;
 
-  function new(bit build_a, int delay_0, int delay_1, int delay_2, int monitor_tail,
-               int pre_finish);
+  function new(bit build_a, int delay_0, int delay_1, int delay_2, int monitor_tail);
     this.build_a = build_a;
     delay = '{delay_0, delay_1, delay_2};
     this.monitor_tail = monitor_tail;
-    this.pre_finish = pre_finish;
   endfunction
 
   function int period(int rate);
@@ -75,6 +72,20 @@ class bmcd_plan_rules;
 
   function int length_ticks(logic [31:0] e);
     return (int'(e[13:6]) + 1) * period(int'(e[3:2]));
+  endfunction
+
+  // Build A data bursts send 24 preamble and 32 unique-word symbols before the data
+  function bit preamble_burst(logic [31:0] e);
+    return build_a && e[1:0] == 2'd1;
+  endfunction
+
+  function int air_ticks(logic [31:0] e);
+    return length_ticks(e) + (preamble_burst(e) ? 56 * period(int'(e[3:2])) : 0);
+  endfunction
+
+  // Room a burst needs in its time slot, 4 more symbols for a late build A terminal
+  function int fit_ticks(logic [31:0] e);
+    return air_ticks(e) + (preamble_burst(e) ? 4 * period(int'(e[3:2])) : 0);
   endfunction
 
   // Switch-over rule of slot processing, from the old burst's last on-time symbol
@@ -102,7 +113,7 @@ class bmcd_plan_rules;
     new_rate = int'(new_entry[3:2]);
     lead = (build_a && new_entry[1:0] == 2'd1) ? 4 : 8;
     longest = period(old_rate > new_rate ? old_rate : new_rate);
-    gap_short = build_a && gap < 8 * longest + pre_finish;
+    gap_short = build_a && gap < 8 * longest;
     fault = 5'd0;
     if (old_rate != new_rate) begin
       if (gap + period(
@@ -132,7 +143,7 @@ class bmcd_plan_rules;
     logic [31:0] e;
     e = p.entry[ts*64+slot];
     if (p.bad[ts*64+slot] || e[31:26] != 0 || e[1:0] == 2'd0) return 0;
-    return e[3:2] != 2'd3 && e[5:4] <= 2'd1 && length_ticks(e) <= 8 * p.l_ts;
+    return e[3:2] != 2'd3 && e[5:4] <= 2'd1 && fit_ticks(e) <= 8 * p.l_ts;
   endfunction
 
   // Monitor demand per time slot with the plan's own wrap
@@ -188,8 +199,7 @@ class bmcd_plan_rules;
       if (p.bad[t*64+s]) begin
         cause[1] = 1'b1;
         if (first_entry < 0) first_entry = t * 64 + s;
-      end else if (e[31:26] != 0 || (e[1:0] != 0 && (e[3:2] == 2'd3 || e[5:4] > 2'd1 ||
-                                                      length_ticks(
+      end else if (e[31:26] != 0 || (e[1:0] != 0 && (e[3:2] == 2'd3 || e[5:4] > 2'd1 || fit_ticks(
               e
           ) > ts_ticks))) begin
         cause[0] = 1'b1;
@@ -218,7 +228,7 @@ class bmcd_plan_rules;
           cause |= pair_fault(
               p.entry[previous*64+s],
               p.entry[t*64+s],
-              t * ts_ticks - (previous * ts_ticks + length_ticks(
+              t * ts_ticks - (previous * ts_ticks + air_ticks(
                   p.entry[previous*64+s]))
           );
         previous = t;
@@ -229,7 +239,7 @@ class bmcd_plan_rules;
       cause |= pair_fault(
           p.entry[last*64+s],
           p.entry[first*64+s],
-          n * ts_ticks - (last * ts_ticks + length_ticks(
+          n * ts_ticks - (last * ts_ticks + air_ticks(
               p.entry[last*64+s])) + first * ts_ticks
       );
       if (active != null) begin
@@ -239,7 +249,7 @@ class bmcd_plan_rules;
           cause |= pair_fault(
               active.entry[active_last*64+s],
               p.entry[first*64+s],
-              8 * active.l_ts * (active.n_ts - active_last) - length_ticks(
+              8 * active.l_ts * (active.n_ts - active_last) - air_ticks(
                   active.entry[active_last*64+s]) + first * ts_ticks
           );
       end
@@ -417,8 +427,7 @@ module tb_bmcd_plan #(
       BMCD_CHAIN_DELAY_4096,
       BMCD_CHAIN_DELAY_2048,
       BMCD_CHAIN_DELAY_1024,
-      BMCD_MONITOR_TAIL,
-      BMCD_PRE_FINISH
+      BMCD_MONITOR_TAIL
   );
 
   function automatic int period(int rate);
@@ -963,33 +972,32 @@ module tb_bmcd_plan #(
     wait_frames(3);
   endtask
 
-  // Slot enable intervals of acquisition, data and synchronization bursts
-  task automatic test_acq_hold();
-    bmcd_plan_image p;
-    int open_margin[3];
-    int close_margin[4][3];
-    int bursts[$];
-    longint check_end;
-    int mismatches;
-    p = new(2, 40);
-    p.set(0, 10, entry(3, 0, 0, 40, 10));
-    p.set(0, 11, entry(3, 1, 0, 20, 11));
-    p.set(0, 12, entry(3, 2, 0, 10, 12));
-    p.set(0, 13, entry(1, 0, 0, 40, 13));
-    p.set(0, 14, entry(2, 2, 0, 16, 14));
-    p.set(1, 15, entry(3, 0, 1, 150, 15));
-    p.set(1, 16, entry(3, 2, 0, 40, 16));
-    p.set(1, 17, entry(1, 1, 0, 70, 17));
+  // Enable margins of the plan description, in ticks
+  int open_margin [3];
+  int close_margin[4] [3];
 
-    // Margins from the enable rules
+  function automatic void set_margins();
     for (int r = 0; r < 3; r++) begin
       open_margin[r] = 8 * period(r) + chain_delay(r) - 24;
       close_margin[BMCD_TYPE_DATA][r] = chain_delay(r) + 16 * period(r);
       close_margin[BMCD_TYPE_ACQ][r] = chain_delay(r) + 8 * period(r);
       close_margin[BMCD_TYPE_SYNC][r] = chain_delay(r);
     end
-    start_with(p);
-    check_end  = first_strobe_cycle + 5 * longint'(frame_cycles(2, 40));
+  endfunction
+
+  // Last block of a burst's enable interval
+  function automatic longint close_block(logic [31:0] e, longint start);
+    return (start + rules.air_ticks(e) - 1 + close_margin[e[1:0]][e[3:2]]) / 8;
+  endfunction
+
+  // Compare every cycle's enables with the intervals of plan p, which runs from frame 1
+  task automatic check_enables(bmcd_plan_image p, int frames);
+    longint check_end;
+    int mismatches;
+    int frame_ticks;
+    frame_ticks = 8 * p.n_ts * p.l_ts;
+    check_end   = first_strobe_cycle + longint'(frames) * frame_cycles(p.n_ts, p.l_ts);
+    $display("INFO: checking slot enables for %0d frames", frames);
 
     // Every cycle presents the enable of the block before the current unit
     mismatches = 0;
@@ -1003,19 +1011,17 @@ module tb_bmcd_plan #(
       unit = absolute / 320;
       block = (absolute % 320 >= 2) ? unit - 1 : unit - 2;
       expected = 64'd0;
-      for (int f = 1; f < 7; f++)
-      for (int t = 0; t < 2; t++)
+      for (int f = 1; f <= frames + 1; f++)
+      for (int t = 0; t < p.n_ts; t++)
       for (int s = 0; s < 64; s++) begin
         logic [31:0] e;
         longint start;
         longint first_block;
-        longint last_block;
         e = p.entry[t*64+s];
         if (e[1:0] == 0) continue;
-        start = 8 * (longint'(f) * 80 + t * 40);
+        start = longint'(f) * frame_ticks + 8 * t * p.l_ts;
         first_block = (start - open_margin[e[3:2]]) / 8;
-        last_block = (start + length_ticks(e) - 1 + close_margin[e[1:0]][e[3:2]]) / 8;
-        if (block >= first_block && block <= last_block) expected[s] = 1'b1;
+        if (block >= first_block && block <= close_block(e, start)) expected[s] = 1'b1;
       end
       if (plan_slot_enable !== expected) begin
         mismatches++;
@@ -1023,6 +1029,24 @@ module tb_bmcd_plan #(
           error($sformatf("block %0d enables %h, expected %h", block, plan_slot_enable, expected));
       end
     end
+    $display("MEASURE enable_mismatches %0d", mismatches);
+  endtask
+
+  // Slot enable intervals of acquisition, data and synchronization bursts
+  task automatic test_acq_hold();
+    bmcd_plan_image p;
+    p = new(2, 40);
+    p.set(0, 10, entry(3, 0, 0, 40, 10));
+    p.set(0, 11, entry(3, 1, 0, 20, 11));
+    p.set(0, 12, entry(3, 2, 0, 10, 12));
+    p.set(0, 13, entry(1, 0, 0, 40, 13));
+    p.set(0, 14, entry(2, 2, 0, 16, 14));
+    p.set(1, 15, entry(3, 0, 1, 150, 15));
+    p.set(1, 16, entry(3, 2, 0, 40, 16));
+    p.set(1, 17, entry(1, 1, 0, 70, 17));
+    set_margins();
+    start_with(p);
+    check_enables(p, 5);
 
     // An acquisition burst 7 symbols late keeps its slot until its last sample
     for (int s = 10; s <= 16; s++) begin
@@ -1031,20 +1055,51 @@ module tb_bmcd_plan #(
       e = p.entry[(s>=15?64 : 0)+s];
       if (e[1:0] != BMCD_TYPE_ACQ) continue;
       r = int'(e[3:2]);
-      if ((length_ticks(
-              e
-          ) - 1 + close_margin[BMCD_TYPE_ACQ][r]) / 8 < (length_ticks(
-              e
-          ) - period(
-              r
-          ) + 7 * period(
-              r
-          ) + chain_delay(
-              r
-          )) / 8)
+      if (close_block(e, 0) < (length_ticks(e) - period(r) + 7 * period(r) + chain_delay(r)) / 8)
         error($sformatf("slot %0d enable ends before a burst 7 symbols late", s));
     end
-    $display("MEASURE enable_mismatches %0d", mismatches);
+  endtask
+
+  // Build A data bursts hold their slot for preamble, unique word, data and the demodulator lag
+  task automatic test_build_a_enable();
+    bmcd_plan_image p;
+    if (BUILD_A == 0) $fatal(1, "build_a_enable needs the build A bench");
+    p = new(2, 100);
+    for (int t = 0; t < 2; t++) begin
+      p.set(t, 3, entry(1, 0, 0, 256, 3));
+      p.set(t, 4, entry(1, 1, 0, 136, 4));
+      p.set(t, 5, entry(1, 2, 1, 36, 5));
+    end
+    p.set(1, 6, entry(1, 2, 0, 8, 6));
+    p.set(0, 7, entry(3, 1, 0, 40, 7));
+    p.set(1, 8, entry(2, 0, 0, 128, 8));
+    p.set(1, 40, entry(1, 0, 1, 100, 40));
+    p.set(0, 61, entry(1, 2, 0, 20, 61));
+    set_margins();
+    start_with(p);
+    check_enables(p, 4);
+
+    // The last data symbol of a terminal 4 symbols late is interpolated from the pair 15
+    // symbols after the planned last symbol, so that pair's second sample must be enabled.
+    for (int t = 0; t < 2; t++)
+      for (int s = 0; s < 64; s++) begin
+        logic [31:0] e;
+        int r;
+        longint needed;
+        e = p.entry[t*64+s];
+        if (e[1:0] != BMCD_TYPE_DATA) continue;
+        r = int'(e[3:2]);
+        needed = (56 + int'(e[13:6]) + 15) * period(r) + period(r) / 2 + chain_delay(r);
+        if (close_block(e, 0) < needed / 8)
+          error($sformatf(
+                "slot %0d enable ends at block %0d, demodulator needs block %0d",
+                s,
+                close_block(
+                    e, 0
+                ),
+                needed / 8
+                ));
+      end
   endtask
 
   // Double-bit error in a shadow entry, recounted at every commit
@@ -1085,37 +1140,80 @@ module tb_bmcd_plan #(
     wait_frames(2);
   endtask
 
-  // Build A gap between bursts of one rate, and across the frame edge
+  // Commit that must give the expected verdict, besides agreeing with the model
+  task automatic commit_verdict(bmcd_plan_image p, string what, bit expected);
+    bit passed;
+    string outcome;
+    commit_expect(p, what, passed);
+    outcome = passed ? "passed" : "was rejected";
+    if (passed != expected) error($sformatf("%s %s against the rules", what, outcome));
+  endtask
+
+  // Build A room in the time slot, gap between bursts of one slot and the rate guard
   task automatic test_build_a_gap();
     bmcd_plan_image base;
     bmcd_plan_image p;
-    int limits[3];
-    bit passed;
+    int fit_limits[3];
+    int gap_limits[2];
     if (BUILD_A == 0) $fatal(1, "build_a_gap needs the build A bench");
-    base = new(4, 19);
+
+    // Time slots of 256, 128 and 64 symbols at rate codes 0, 1 and 2
+    base = new(4, 64);
     for (int s = 0; s < 16; s++) base.set(2, s, entry(1, 0, 0, 20, s));
     start_with(base);
-    limits = '{60, 26, 9};
+
+    // Room for 60 symbols besides the data
+    fit_limits = '{196, 68, 4};
     for (int r = 0; r < 3; r++)
-      for (int length = limits[r] + 1; length >= limits[r]; length--) begin
+      for (int length = fit_limits[r] + 1; length >= fit_limits[r]; length--) begin
+        p = base.copy();
+        p.set(0, 20 + r, entry(1, r, 1, length, r));
+        commit_verdict(p, $sformatf("rate %0d, %0d data symbols alone in a time slot", r, length),
+                       length == fit_limits[r]);
+      end
+
+    // Gap of 8 symbols after preamble, unique word and data
+    gap_limits = '{192, 64};
+    for (int r = 0; r < 2; r++)
+      for (int length = gap_limits[r] + 1; length >= gap_limits[r]; length--) begin
         p = base.copy();
         p.set(0, 20 + r, entry(1, r, 0, length, r));
         p.set(1, 20 + r, entry(1, r, 0, 4, r));
-        commit_expect(p, $sformatf(
-                      "rate %0d, %0d symbols then a burst at the next time slot", r, length),
-                      passed);
+        commit_verdict(p, $sformatf(
+                       "rate %0d, %0d data symbols then a burst at the next time slot", r, length),
+                       length == gap_limits[r]);
       end
-    for (int length = 61; length >= 60; length--) begin
+    for (int length = 65; length >= 64; length--) begin
       p = base.copy();
-      p.set(3, 30, entry(2, 0, 0, length, 30));
-      p.set(0, 30, entry(2, 0, 0, 8, 30));
-      commit_expect(p, $sformatf("%0d symbols ending the frame, burst in time slot 0", length),
-                    passed);
+      p.set(3, 30, entry(1, 1, 0, length, 30));
+      p.set(0, 30, entry(1, 1, 0, 8, 30));
+      commit_verdict(p, $sformatf("%0d data symbols ending the frame, burst in time slot 0", length
+                     ), length == 64);
+    end
+
+    // Synchronization bursts carry no preamble
+    for (int length = 249; length >= 248; length--) begin
+      p = base.copy();
+      p.set(3, 31, entry(2, 0, 0, length, 31));
+      p.set(0, 31, entry(2, 0, 0, 8, 31));
+      commit_verdict(p, $sformatf(
+                     "%0d synchronization symbols ending the frame, one in time slot 0", length),
+                     length == 248);
+    end
+
+    // The preamble and unique word count towards the rate guard
+    foreach (gap_limits[i]) begin
+      int length;
+      length = (i == 0) ? 30 : 40;
+      p = base.copy();
+      p.set(0, 32, entry(1, 1, 0, length, 32));
+      p.set(1, 32, entry(1, 0, 0, 10, 32));
+      commit_verdict(p, $sformatf("%0d symbols at rate code 1, then rate code 0", length), i == 0);
     end
     p = base.copy();
-    p.set(0, 31, entry(1, 0, 0, 40, 31));
-    p.set(1, 31, entry(1, 1, 0, 10, 31));
-    commit_expect(p, "rate change closer than its guard", passed);
+    p.set(0, 33, entry(1, 0, 0, 180, 33));
+    p.set(1, 33, entry(1, 1, 0, 10, 33));
+    commit_verdict(p, "rate change 8 symbols apart, closer than its guard", 0);
     wait_frames(2);
   endtask
 
@@ -1212,6 +1310,7 @@ module tb_bmcd_plan #(
       "acq_hold": test_acq_hold();
       "double_bit_recheck": test_double_bit_recheck();
       "build_a_gap": test_build_a_gap();
+      "build_a_enable": test_build_a_enable();
       "cutoff_commits": test_cutoff_commits();
       default: $fatal(1, "unknown test %s", test_name);
     endcase

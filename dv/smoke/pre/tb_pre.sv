@@ -20,28 +20,28 @@ module tb_pre;
   always #1 clk = ~clk;
 
   // Stimulus per lane
-  logic                   s_valid    [LANES];
-  logic                   s_marker   [LANES];
-  logic [            5:0] s_slot     [LANES];
-  logic [           25:0] s_tag      [LANES];
-  logic                   s_on_time  [LANES];
-  logic [           31:0] s_data     [LANES];
-  logic                   s_saturated[LANES];
-  logic                   s_coef     [LANES];
-  logic [BMCD_DESC_W-1:0] s_desc     [LANES];
+  logic                   s_valid     [LANES];
+  logic                   s_marker    [LANES];
+  logic [            5:0] s_slot      [LANES];
+  logic [           25:0] s_tag       [LANES];
+  logic                   s_on_time   [LANES];
+  logic [           31:0] s_data      [LANES];
+  logic                   s_saturated [LANES];
+  logic                   s_coef      [LANES];
+  logic [BMCD_DESC_W-1:0] s_desc      [LANES];
 
-  wire                    m_valid   [LANES];
-  wire  [            1:0] m_kind    [LANES];
-  wire  [            5:0] m_slot    [LANES];
-  wire  [            1:0] m_mod     [LANES];
-  wire  [           31:0] m_current [LANES];
-  wire  [           31:0] m_previous[LANES];
-  wire  [            2:0] m_decision[LANES];
-  wire                    m_last    [LANES];
-  wire  [BMCD_DESC_W-1:0] m_desc    [LANES];
-  wire  [            7:0] m_esn0    [LANES];
-  wire  [            8:0] m_marked  [LANES];
-  wire                    m_coef    [LANES];
+  wire                    m_valid     [LANES];
+  wire  [            1:0] m_kind      [LANES];
+  wire  [            5:0] m_slot      [LANES];
+  wire  [            1:0] m_mod       [LANES];
+  wire  [           31:0] m_current   [LANES];
+  wire  [           31:0] m_previous  [LANES];
+  wire  [            2:0] m_decision  [LANES];
+  wire                    m_last      [LANES];
+  wire  [BMCD_DESC_W-1:0] m_desc      [LANES];
+  wire  [            7:0] m_esn0      [LANES];
+  wire  [            8:0] m_marked    [LANES];
+  wire                    m_coef      [LANES];
   wire  [           31:0] stat_bursts;
   wire  [           31:0] stat_erased;
   wire  [           31:0] stat_missed;
@@ -124,8 +124,40 @@ module tb_pre;
   int timing_count = 0;
   int got_gray[64][$];
 
-  int unique_word[UNIQUE] = '{0, 3, 1, 0, 0, 2, 0, 0, 0, 3, 1, 2, 3, 0, 3, 2,
-                              1, 2, 1, 3, 0, 3, 1, 3, 0, 1, 0, 0, 0, 1, 2, 3};
+  int unique_word[UNIQUE] = '{
+      0,
+      3,
+      1,
+      0,
+      0,
+      2,
+      0,
+      0,
+      0,
+      3,
+      1,
+      2,
+      3,
+      0,
+      3,
+      2,
+      1,
+      2,
+      1,
+      3,
+      0,
+      3,
+      1,
+      3,
+      0,
+      1,
+      0,
+      0,
+      0,
+      1,
+      2,
+      3
+  };
   int angle_step[14] = '{8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1};
 
   // Reference arithmetic
@@ -145,11 +177,11 @@ module tb_pre;
       if (y >= 0) begin
         xn = x + (y >>> i);
         yn = y - (x >>> i);
-        z = z + angle_step[i];
+        z  = z + angle_step[i];
       end else begin
         xn = x - (y >>> i);
         yn = y + (x >>> i);
-        z = z - angle_step[i];
+        z  = z - angle_step[i];
       end
       x = xn;
       y = yn;
@@ -181,8 +213,40 @@ module tb_pre;
   endfunction
 
   function automatic int log_code(longint value);
-    int table_f[32] = '{0, 1, 3, 4, 5, 7, 8, 9, 10, 11, 13, 14, 15, 16, 17, 18,
-                        19, 20, 21, 22, 22, 23, 24, 25, 26, 27, 27, 28, 29, 30, 31, 31};
+    int table_f[32] = '{
+        0,
+        1,
+        3,
+        4,
+        5,
+        7,
+        8,
+        9,
+        10,
+        11,
+        13,
+        14,
+        15,
+        16,
+        17,
+        18,
+        19,
+        20,
+        21,
+        22,
+        22,
+        23,
+        24,
+        25,
+        26,
+        27,
+        27,
+        28,
+        29,
+        30,
+        31,
+        31
+    };
     int position = 0;
     int fraction;
     for (int b = 0; b < 63; b++) if (value >= (longint'(1) << b)) position = b;
@@ -211,8 +275,17 @@ module tb_pre;
 
   function automatic string symbol_text(int slot, int x1, int y1, int x0, int y0, int gray,
                                         bit last, int eight);
-    return $sformatf("S slot=%0d mod=%0d cur=(%0d,%0d) prev=(%0d,%0d) gray=%0d last=%0d", slot,
-                     eight, x1, y1, x0, y0, gray, last);
+    return $sformatf(
+        "S slot=%0d mod=%0d cur=(%0d,%0d) prev=(%0d,%0d) gray=%0d last=%0d",
+        slot,
+        eight,
+        x1,
+        y1,
+        x0,
+        y0,
+        gray,
+        last
+    );
   endfunction
 
   // Expected beats of one burst, from the specification's arithmetic
@@ -221,8 +294,8 @@ module tb_pre;
     int m = burst.eight ? 8 : 4;
     int b = burst.eight ? 9 : 10;
     longint p_i = 0, p_q = 0, q_i = 0, q_q = 0;
-    longint pr_i, pr_q, qr_i, qr_q, w_i, w_q;
-    int z, r, shift, select, best_d, best_mag, theta;
+    longint pr_i, pr_q, qr_i, qr_q, w_i, w_q, spread;
+    int z, r, shift, select, best_d, best_mag, theta, scale;
     longint corr_i[9], corr_q[9];
     longint phi, nu;
     int c_previous, x_previous, y_previous, marked, coef, code;
@@ -233,16 +306,42 @@ module tb_pre;
       longint xi = sample_i[slot][base+n];
       longint xq = sample_q[slot][base+n];
       case (n % 4)
-        0: begin p_i += xi; p_q += xq; q_i += xi; q_q += xq; end
-        1: begin p_i += xq; p_q -= xi; q_i -= xq; q_q += xi; end
-        2: begin p_i -= xi; p_q -= xq; q_i -= xi; q_q -= xq; end
-        default: begin p_i -= xq; p_q += xi; q_i += xq; q_q -= xi; end
+        0: begin
+          p_i += xi;
+          p_q += xq;
+          q_i += xi;
+          q_q += xq;
+        end
+        1: begin
+          p_i += xq;
+          p_q -= xi;
+          q_i -= xq;
+          q_q += xi;
+        end
+        2: begin
+          p_i -= xi;
+          p_q -= xq;
+          q_i -= xi;
+          q_q -= xq;
+        end
+        default: begin
+          p_i -= xq;
+          p_q += xi;
+          q_i += xq;
+          q_q -= xi;
+        end
       endcase
     end
-    pr_i = p_i >>> 6;
-    pr_q = p_q >>> 6;
-    qr_i = q_i >>> 6;
-    qr_q = q_q >>> 6;
+
+    // Common scale that leaves the largest part 15 significant bits
+    spread = (p_i < 0 ? ~p_i : p_i) | (p_q < 0 ? ~p_q : p_q) | (q_i < 0 ? ~q_i : q_i) |
+        (q_q < 0 ? ~q_q : q_q);
+    scale = 0;
+    while (scale < 21 && spread >= (longint'(1) << scale)) scale++;
+    pr_i = (p_i * (longint'(1) << (21 - scale))) >>> 6;
+    pr_q = (p_q * (longint'(1) << (21 - scale))) >>> 6;
+    qr_i = (q_i * (longint'(1) << (21 - scale))) >>> 6;
+    qr_q = (q_q * (longint'(1) << (21 - scale))) >>> 6;
     w_i = pr_i * qr_i + pr_q * qr_q;
     w_q = pr_q * qr_i - pr_i * qr_q;
     z = angle24(w_i >>> 9, w_q >>> 9);
@@ -255,7 +354,7 @@ module tb_pre;
 
     // Unique-word correlation
     best_mag = -1;
-    best_d = 0;
+    best_d   = 0;
     for (int d = -4; d <= 4; d++) begin
       corr_i[d+4] = 0;
       corr_q[d+4] = 0;
@@ -270,7 +369,7 @@ module tb_pre;
       end
       if (magnitude_of(corr_i[d+4], corr_q[d+4]) > best_mag) begin
         best_mag = magnitude_of(corr_i[d+4], corr_q[d+4]);
-        best_d = d;
+        best_d   = d;
       end
     end
     theta = angle24(corr_i[best_d+4], corr_q[best_d+4]);
@@ -280,8 +379,8 @@ module tb_pre;
              burst.start, burst.offset, r, best_d);
 
     // Data symbols
-    expected[slot].push_back($sformatf("O slot=%0d mod=%0d desc=%h", slot, burst.eight,
-                                       burst.desc));
+    expected[slot].push_back($sformatf("O slot=%0d mod=%0d desc=%h", slot, burst.eight, burst.desc
+                             ));
     phi = longint'(theta) * 64;
     nu = 0;
     su = 0;
@@ -292,39 +391,61 @@ module tb_pre;
       int k = UNIQUE + PREAMBLE + best_d + i;
       int first = base + 2 * k + shift - 1;
       int mu = r % 256;
-      int zi = farrow(sample_i[slot][first], sample_i[slot][first+1], sample_i[slot][first+2],
-                      sample_i[slot][first+3], mu);
-      int zq = farrow(sample_q[slot][first], sample_q[slot][first+1], sample_q[slot][first+2],
-                      sample_q[slot][first+3], mu);
+      int zi = farrow(
+          sample_i[slot][first],
+          sample_i[slot][first+1],
+          sample_i[slot][first+2],
+          sample_i[slot][first+3],
+          mu
+      );
+      int zq = farrow(
+          sample_q[slot][first],
+          sample_q[slot][first+1],
+          sample_q[slot][first+2],
+          sample_q[slot][first+3],
+          mu
+      );
       int angle, a, mag, t, c, e, n, g, q, x, y, rr, xr, yr, u, v;
       longint magnitude;
       cordic(zi, zq, angle, magnitude);
-      a = ((angle + 8) >> 4) % 4096;
+      a   = ((angle + 8) >> 4) % 4096;
       mag = int'(magnitude >>> 2);
-      t = modulo(a - (phi >> 10), 4096);
-      c = ((t * m + 2048) >> 12) % m;
-      e = t % (1 << b);
+      t   = modulo(a - (phi >> 10), 4096);
+      c   = ((t * m + 2048) >> 12) % m;
+      e   = t % (1 << b);
       if (e >= (1 << (b - 1))) e -= (1 << b);
       nu = nu + 4 * e;
       if (nu > 32767) nu = 32767;
       if (nu < -32768) nu = -32768;
       phi = modulo(phi + 128 * e + nu, 1 << 22);
-      n = modulo(c - c_previous, m);
-      g = n ^ (n >> 1);
-      q = ((t + 2) >> 2) % 1024;
-      x = int'((longint'(mag) * round_real(2047.0 * $cos(2.0 * PI * q / 1024.0)) + 1024) >>> 11);
-      y = int'((longint'(mag) * round_real(2047.0 * $sin(2.0 * PI * q / 1024.0)) + 1024) >>> 11);
+      n   = modulo(c - c_previous, m);
+      g   = n ^ (n >> 1);
+      q   = ((t + 2) >> 2) % 1024;
+      x   = int'((longint'(mag) * round_real(2047.0 * $cos(2.0 * PI * q / 1024.0)) + 1024) >>> 11);
+      y   = int'((longint'(mag) * round_real(2047.0 * $sin(2.0 * PI * q / 1024.0)) + 1024) >>> 11);
       if (i > 0) begin
-        expected[slot].push_back(symbol_text(slot, x, y, x_previous, y_previous, g,
-                                             i == burst.length - 1, burst.eight));
+        expected[slot].push_back(
+            symbol_text(slot, x, y, x_previous, y_previous, g, i == burst.length - 1, burst.eight));
         sent_gray[slot].push_back(burst.sent[i]);
       end
       rr = burst.eight ? (c >> 1) : c;
       case (rr)
-        0: begin xr = x; yr = y; end
-        1: begin xr = y; yr = -x; end
-        2: begin xr = -x; yr = -y; end
-        default: begin xr = -y; yr = x; end
+        0: begin
+          xr = x;
+          yr = y;
+        end
+        1: begin
+          xr = y;
+          yr = -x;
+        end
+        2: begin
+          xr = -x;
+          yr = -y;
+        end
+        default: begin
+          xr = -y;
+          yr = x;
+        end
       endcase
       if (burst.eight && (c % 2 == 1)) begin
         u = (181 * (xr + yr)) >>> 8;
@@ -349,8 +470,9 @@ module tb_pre;
       if (code < 0) code = 0;
       if (code > 255) code = 255;
     end
-    expected[slot].push_back($sformatf("C slot=%0d mod=%0d esn0=%0d marked=%0d coef=%0d", slot,
-                                       burst.eight, code, marked, coef));
+    expected[slot].push_back(
+        $sformatf(
+        "C slot=%0d mod=%0d esn0=%0d marked=%0d coef=%0d", slot, burst.eight, code, marked, coef));
   endtask
 
   // Capture the output stream
@@ -361,20 +483,38 @@ module tb_pre;
         automatic int eight = (m_mod[lane] == BMCD_MOD_8PSK);
         case (m_kind[lane])
           2'd0: begin
-            observed[slot].push_back(symbol_text(slot, $signed(m_current[lane][15:0]),
-                                                 $signed(m_current[lane][31:16]),
-                                                 $signed(m_previous[lane][15:0]),
-                                                 $signed(m_previous[lane][31:16]),
-                                                 m_decision[lane], m_last[lane], eight));
+            observed[slot].push_back(symbol_text(
+                                     slot,
+                                     $signed(
+                                         m_current[lane][15:0]
+                                     ),
+                                     $signed(
+                                         m_current[lane][31:16]
+                                     ),
+                                     $signed(
+                                         m_previous[lane][15:0]
+                                     ),
+                                     $signed(
+                                         m_previous[lane][31:16]
+                                     ),
+                                     m_decision[lane],
+                                     m_last[lane],
+                                     eight
+                                     ));
             got_gray[slot].push_back(m_decision[lane]);
           end
           2'd1:
-          observed[slot].push_back($sformatf("O slot=%0d mod=%0d desc=%h", slot, eight,
-                                             m_desc[lane]));
+          observed[slot].push_back($sformatf("O slot=%0d mod=%0d desc=%h", slot, eight, m_desc[lane]
+                                   ));
           2'd2:
-          observed[slot].push_back($sformatf("C slot=%0d mod=%0d esn0=%0d marked=%0d coef=%0d",
-                                             slot, eight, m_esn0[lane], m_marked[lane],
-                                             m_coef[lane]));
+          observed[slot].push_back($sformatf(
+                                   "C slot=%0d mod=%0d esn0=%0d marked=%0d coef=%0d",
+                                   slot,
+                                   eight,
+                                   m_esn0[lane],
+                                   m_marked[lane],
+                                   m_coef[lane]
+                                   ));
           default: ;
         endcase
       end
@@ -388,10 +528,11 @@ module tb_pre;
     if (cycle > 3_000_000) $fatal(1, "watchdog expired at cycle %0d", cycle);
   end
 
-  function automatic logic [BMCD_DESC_W-1:0] make_desc(int slot, int length, bit eight,
-                                                      int start_tick);
+  function automatic logic [BMCD_DESC_W-1:0] make_desc(int slot, int rate, int length, bit eight,
+                                                       int start_tick);
     logic [BMCD_DESC_W-1:0] desc = '0;
     desc[BMCD_DESC_TYPE_LSB+:BMCD_TYPE_W] = BMCD_TYPE_DATA;
+    desc[BMCD_DESC_RATE_LSB+:BMCD_RATE_W] = rate[1:0];
     desc[BMCD_DESC_MOD_LSB+:BMCD_MOD_W] = eight ? BMCD_MOD_8PSK : BMCD_MOD_QPSK;
     desc[BMCD_DESC_LEN_LSB+:BMCD_LEN_W] = length[8:0];
     desc[BMCD_DESC_TERMINAL_LSB+:BMCD_TERMINAL_W] = $urandom_range(0, 4095);
@@ -412,7 +553,8 @@ module tb_pre;
     real beta = 0.25;
     real sinc = (t == 0.0) ? 1.0 : $sin(PI * t) / (PI * t);
     real denominator = 1.0 - (2.0 * beta * t) ** 2;
-    if (denominator < 1e-9 && denominator > -1e-9) return (PI / 4.0) * $sin(PI / (2.0 * beta)) / (PI / (2.0 * beta));
+    if (denominator < 1e-9 && denominator > -1e-9)
+      return (PI / 4.0) * $sin(PI / (2.0 * beta)) / (PI / (2.0 * beta));
     return sinc * $cos(PI * beta * t) / denominator;
   endfunction
 
@@ -437,8 +579,8 @@ module tb_pre;
       foreach (points[j]) begin
         automatic real centre = burst.start + burst.offset + j;
         automatic real angle = 2.0 * PI * (points[j] / 8.0 + phase + frequency * j);
-        automatic int low = int'($floor(2.0 * (centre - 9.0)));
-        automatic int high = int'($ceil(2.0 * (centre + 9.0)));
+        automatic int  low = int'($floor(2.0 * (centre - 9.0)));
+        automatic int  high = int'($ceil(2.0 * (centre + 9.0)));
         for (int n = low; n <= high; n++) begin
           if (n >= 0 && n < 2 * symbols) begin
             automatic real pulse = amplitude * raised_cosine(n / 2.0 - centre);
@@ -456,42 +598,72 @@ module tb_pre;
     end
   endtask
 
+  // Pairs of one slot per post block, 4, 2 or 1 at rate codes 0, 1 and 2
+  int slot_pairs[64];
+
   initial begin
     int blocks;
     int sigma;
+    real amplitude;
     int lane_slots[LANES][SLOTS_PER_LANE];
     int burst_index[64];
-    real offsets[8] = '{-3.7, -4.0, 0.0, 0.35, -0.45, 3.6, 4.0, -4.4};
+    real offsets[16] = '{
+        -3.35,
+        -4.0,
+        0.0,
+        0.35,
+        -0.45,
+        3.6,
+        4.0,
+        -3.3,
+        -3.7,
+        -3.4,
+        2.6,
+        -2.5,
+        1.3,
+        3.8,
+        -4.4,
+        -3.45
+    };
     int offset_pick = 0;
 
     if (!$value$plusargs("blocks=%d", blocks)) blocks = 200;
     if (!$value$plusargs("sigma=%d", sigma)) sigma = 400;
-    $display("INFO %0d blocks, noise sigma %0d per rail", blocks, sigma);
+    if (!$value$plusargs("amplitude=%f", amplitude)) amplitude = 6000.0;
+    $display("INFO %0d blocks, amplitude %0.0f, noise sigma %0d per rail", blocks, amplitude,
+             sigma);
 
+    // Slot k of each lane runs at rate code k
     for (int lane = 0; lane < LANES; lane++) begin
-      s_valid[lane] = 0;
+      s_valid[lane]  = 0;
       s_marker[lane] = 0;
-      for (int k = 0; k < SLOTS_PER_LANE; k++) lane_slots[lane][k] = lane * 32 + 5 * k + 2;
+      for (int k = 0; k < SLOTS_PER_LANE; k++) begin
+        lane_slots[lane][k] = lane * 32 + 5 * k + 2;
+        slot_pairs[lane_slots[lane][k]] = PAIRS_PER_BLOCK >> k;
+      end
     end
 
-    // Plan the bursts and build the samples of every slot
+    // Plan the bursts 8 symbols apart and build the samples of every slot
     for (int lane = 0; lane < LANES; lane++) begin
       for (int k = 0; k < SLOTS_PER_LANE; k++) begin
         automatic int slot = lane_slots[lane][k];
-        automatic int position = 4 * $urandom_range(2, 4);
-        while (position + PREAMBLE + UNIQUE + 80 + 24 < blocks * PAIRS_PER_BLOCK) begin
+        automatic int pairs = slot_pairs[slot];
+        automatic int longest = (k == 2) ? 40 : 80;
+        automatic int position = pairs * $urandom_range(8 / pairs + 1, 8 / pairs + 3);
+        while (position + PREAMBLE + UNIQUE + longest + 24 < blocks * pairs) begin
           burst_t burst;
-          burst.start = position;
-          burst.length = $urandom_range(1, 80);
-          burst.eight = $urandom_range(0, 1);
-          burst.offset = offsets[offset_pick % 8];
+          burst.start  = position;
+          burst.length = $urandom_range(1, longest);
+          burst.eight  = $urandom_range(0, 1);
+          burst.offset = offsets[offset_pick%16];
           offset_pick++;
-          burst.desc = make_desc(slot, burst.length, burst.eight, TICK_BASE + 2 * burst.start);
+          burst.desc =
+              make_desc(slot, k, burst.length, burst.eight, TICK_BASE + (2 << k) * burst.start);
           bursts[slot].push_back(burst);
           position += PREAMBLE + UNIQUE + burst.length + 8;
-          position = 4 * ((position + 3) / 4);
+          position = pairs * ((position + pairs - 1) / pairs);
         end
-        build_slot(slot, blocks * PAIRS_PER_BLOCK, 6000.0, real'(sigma), 0.0005);
+        build_slot(slot, blocks * pairs, amplitude, real'(sigma), 0.0005);
         burst_index[slot] = 0;
       end
     end
@@ -501,34 +673,38 @@ module tb_pre;
     rst_n = 1;
     @(posedge clk);
 
-    // Send blocks of 4 pairs per slot, markers one block ahead
+    // Send one block per slot every 320 cycles, markers 4 symbols ahead rounded up to a block
     for (int block = 0; block < blocks; block++) begin
-      if (block % 50 == 0) $display("INFO block %0d of %0d", block, blocks);
+      if (block % 100 == 0) $display("INFO block %0d of %0d", block, blocks);
       for (int beat = 0; beat < PERIOD; beat++) begin
         for (int lane = 0; lane < LANES; lane++) begin
           automatic int k = beat / 10;
           automatic int offset = beat % 10;
-          s_valid[lane] = 0;
+          s_valid[lane]  = 0;
           s_marker[lane] = 0;
           if (k < SLOTS_PER_LANE) begin
             automatic int slot = lane_slots[lane][k];
+            automatic int pairs = slot_pairs[slot];
+            automatic int lead = (4 + pairs - 1) / pairs;
             if (offset == 0 && burst_index[slot] < bursts[slot].size() &&
-                bursts[slot][burst_index[slot]].start == (block + 1) * PAIRS_PER_BLOCK) begin
+                bursts[slot][burst_index[slot]].start == (block + lead) * pairs) begin
               s_valid[lane] = 1;
               s_marker[lane] = 1;
               s_slot[lane] = slot[5:0];
-              s_tag[lane] = {8'd0, 18'(TICK_BASE + 2 * bursts[slot][burst_index[slot]].start)};
+              s_tag[lane] = {
+                8'd0, 18'(TICK_BASE + (2 << k) * bursts[slot][burst_index[slot]].start)
+              };
               s_desc[lane] = bursts[slot][burst_index[slot]].desc;
               s_on_time[lane] = 0;
               s_data[lane] = '0;
               s_saturated[lane] = 0;
               s_coef[lane] = 0;
               burst_index[slot]++;
-            end else if (offset >= 1 && offset <= 8) begin
-              automatic int n = block * 2 * PAIRS_PER_BLOCK + offset - 1;
+            end else if (offset >= 1 && offset <= 2 * pairs) begin
+              automatic int n = block * 2 * pairs + offset - 1;
               s_valid[lane] = 1;
               s_slot[lane] = slot[5:0];
-              s_tag[lane] = {8'd0, 18'(TICK_BASE + n)};
+              s_tag[lane] = {8'd0, 18'(TICK_BASE + (1 << k) * n)};
               s_on_time[lane] = (n % 2 == 0);
               s_saturated[lane] = sample_saturated[slot][n];
               s_coef[lane] = sample_coef[slot][n];
@@ -551,12 +727,22 @@ module tb_pre;
     int checked_beats = 0;
     int symbol_errors = 0;
     int symbols = 0;
+    int rate_bursts[3] = '{0, 0, 0};
+    int eight_early = 0;
+    real timing_limit;
+    int error_permille;
+    if (!$value$plusargs("timing_limit=%f", timing_limit)) timing_limit = 0.05;
+    if (!$value$plusargs("error_permille=%d", error_permille)) error_permille = 10;
     for (int slot = 0; slot < 64; slot++) begin
       foreach (bursts[slot][b]) begin
         if (bursts[slot][b].start + PREAMBLE + UNIQUE + bursts[slot][b].length + 16 <
-            blocks * PAIRS_PER_BLOCK) begin
+            blocks * slot_pairs[slot]) begin
           model_burst(slot, bursts[slot][b]);
           checked_bursts++;
+          rate_bursts[slot_pairs[slot]==4?0 : slot_pairs[slot]==2?1 : 2]++;
+          if (bursts[slot][b].eight && bursts[slot][b].offset > -3.5 &&
+              bursts[slot][b].offset < -3.2)
+            eight_early++;
         end
       end
       for (int i = 0; i < expected[slot].size(); i++) begin
@@ -582,16 +768,22 @@ module tb_pre;
     end
     $display("MEASURE bursts_checked %0d", checked_bursts);
     $display("MEASURE beats_checked %0d", checked_beats);
-    $display("MEASURE timing_rms_symbol %0.4f over %0d bursts", $sqrt(timing_square / timing_count),
-             timing_count);
+    $display("MEASURE timing_rms_symbol %0.4f over %0d bursts",
+             $sqrt(timing_square / timing_count), timing_count);
     $display("MEASURE data_symbols %0d symbol_errors %0d", symbols, symbol_errors);
+    $display("MEASURE bursts_by_rate %0d %0d %0d, 8psk_near_minus_3.35 %0d", rate_bursts[0],
+             rate_bursts[1], rate_bursts[2], eight_early);
     $display("MEASURE stat_bursts %0d stat_erased %0d stat_missed %0d", stat_bursts, stat_erased,
              stat_missed);
     if (checked_bursts == 0) $fatal(1, "no burst was checked");
     if (stat_missed != 0) $fatal(1, "missed counter is %0d", stat_missed);
     if (errors != 0) $fatal(1, "%0d mismatches against the model", errors);
     if (symbols == 0) $fatal(1, "no data symbol was compared");
-    if (symbol_errors * 100 > symbols) $fatal(1, "symbol error rate above 1 percent");
+    foreach (rate_bursts[r]) if (rate_bursts[r] == 0) $fatal(1, "no burst at rate code %0d", r);
+    if (symbol_errors * 1000 > symbols * error_permille)
+      $fatal(1, "symbol error rate above %0d per mille", error_permille);
+    if ($sqrt(timing_square / timing_count) > timing_limit)
+      $fatal(1, "timing RMS above %0.3f symbol", timing_limit);
     $display("TEST PASSED");
     $finish;
   endtask

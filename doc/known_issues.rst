@@ -1,0 +1,72 @@
+Known issues
+============
+
+This list holds every feature not yet built, every target not yet met or not yet measured, and every test that fails as listed. Each entry gives the reason. A release has none of the first two kinds that affect data or progress.
+
+Features not yet built
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Reason
+   * - Coverage, formal and the remaining mutants in CI
+     - These join once every unit runs at the top level.
+   * - Layout (``make pnr``)
+     - Not run. The OpenROAD configuration in ``syn/config.mk`` has not been through the flow.
+
+Targets not yet measured
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Status
+   * - Use case 1, full-load demodulation, symbol error rate within 1.0 dB (DE-QPSK) and 1.5 dB (DE-8PSK) of theory
+     - Not yet measured at the top level.
+   * - Use case 2, timing RMS of at most 1% of a symbol per burst, acquisition window, closed loop with 256 terminals
+     - Waits for the monitors.
+   * - Use case 3, plans rewritten every frame, one record per planned burst
+     - Not yet measured at the top level.
+   * - Use case 4, dynamic power at 25% occupancy at most 45% of full load
+     - Not yet measured. Needs a gate-level activity run of the whole block.
+   * - Use case 5, build A within a further 1 dB of use case 1
+     - Measured at Es/N0 9 dB (symbol error rate near 5e-2, not 1e-2): 0.66 dB loss for DE-QPSK against the 2.0 dB limit (``top_a`` ``ser``). Not yet measured for DE-8PSK or at 1e-2.
+   * - Use case 6, saturated input, empty carriers and a stalled decoder
+     - Covered at unit level only.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Failure and cause
+   * - ``unit/tmon`` ``known_acquisition_edge``
+     - 1 of 160 acquisition bursts placed 7.5 to 7.625 symbols off is reported one symbol further out and flagged outside. With the peak on the window's end candidate and a fraction beyond 3/8 of a symbol, the neighbour beyond the window end counts as half the peak, and noise can push the inner neighbour below it. The rule in the monitor description is the cause, and the RTL follows it bit for bit. Using the half-peak stand-in only in the peak sum, never in the offset decision, would fix it.
+
+Limitations
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Limitation
+     - Reason
+   * - In build A, post times a burst's frequency-word release from ``len`` alone, so a preamble burst's word can switch up to 56 symbols early when the next burst in the slot belongs to another terminal.
+     - Post does not know the preamble length. Not exercised, because the build A bench keeps terminal frequency words at zero.
+   * - After a re-lock in a long frame, the erasure-only records of the cut frame can exceed the 256 records of the soft record queue even with the decoder ready. The excess records are dropped and counted, so the one-record-per-burst rule does not hold for them.
+     - Plan issues the erasure run at up to one descriptor per cycle, faster than records leave. Pacing the run to the record queue would close this.
+   * - A slot whose pending burst never receives another sample or marker keeps it pending, with no record until the slot is used again.
+     - The give-up rule of the demodulator is driven by the slot's own traffic.
+   * - Acquisition bursts more than 16 symbols off are not certain to be flagged outside the window.
+     - A short burst can then lose pattern from both halves of its measured region. ``unit/tmon`` ``acquisition_far`` flagged 294 of 294 bursts 16 to 20 symbols off, but a longer run reported one of 142 missed with cause no signal instead.
+   * - ``bmcd_csr`` drives ``check_grant`` combinationally from ``shadow_bank``, an exception to registered unit outputs.
+     - Issue reads have no handshake and always win, so a registered grant would be decided before a clashing issue read is known. The path has 1.47 ns of slack before placement.
+   * - The plan checker counts monitor demand per time slot. A monitor window touches the time slot before its own, so two neighbouring time slots share the eight contexts and some plans that would fit are rejected.
+     - Every burst starts on a time-slot boundary and its window opens 8 symbols earlier. A finer count by window overlap would accept more synchronization bursts.
+   * - In ``bmcd_soft`` the slot drained last when every slot ends a 256-symbol 8PSK burst in the same block reaches 127 of its 128 buffer words.
+     - About 5 cycles of sequencer overhead per record. The full-load test passes with a margin of one word.
