@@ -436,17 +436,37 @@ You run the bench, and its build A variant with a data marker lead of 4, with:
      - Saturation marks on 30% of the ticks, coefficient-error marks on 20%, ``term_error`` on 25% of the terminals and full-scale bins
    * - ``reset``
      - Reset for 5 cycles in mid-traffic, then a new plan
+   * - ``min_time_slot_rate2``
+     - ``L_TS`` of 19 with back-to-back bursts at rate code 2 in every slot
    * - ``min_time_slot_rate01``, ``late_issue``
      - ``L_TS`` of 19 with rate codes 0 and 1, and descriptors issued 160 cycles late
    * - ``scoreboard_self_check``
      - One lane 0 beat corrupted in the monitor, which must give exactly one mismatch
 
+The build A variant in ``dv/unit/post/lead4`` runs ``mixed``, ``rate2_full`` and ``rate_guard`` as above, plus ``mixed_rate01`` (rate codes 0 and 1 with random words) and ``rate2_long_time_slot`` (rate code 2 with ``L_TS`` of 27).
+
+Every switch in the runs with random words checks the word time ``W``. In ``reset``, ``min_time_slot_rate01``, ``lead4/mixed_rate01`` and ``lead4/mixed`` some switches have ``W`` in the switch unit itself, where the switch block keeps the old word and the slot's next block takes the new word from beat 0. If the word is taken at ``W mod 8`` in the switch block instead, these four runs fail with samples one or two LSB off at rate codes 1 and 2.
+
 Results
 ~~~~~~~
 
-The 16 passing runs compare 334,204 samples at rate code 0, 216,064 at rate code 1, 121,312 at rate code 2 and 5,791 markers, with no mismatch. The suite takes about a minute.
+All 19 runs pass. The 18 runs other than ``scoreboard_self_check`` compare the beats below with no mismatch. Every planned burst gets one marker, and every burst except the old bursts of ``rate_no_guard`` gets all of its on-time samples.
 
-Without the guard the new burst is complete and the old one keeps its marker, but it loses the on-time samples that fall after the switch. The post description does not state this outcome, which the model and the DUT agree on.
+.. list-table::
+   :header-rows: 1
+
+   * - Beats
+     - Count
+   * - Samples at rate code 0
+     - 351,104
+   * - Samples at rate code 1
+     - 204,738
+   * - Samples at rate code 2
+     - 179,254
+   * - Markers
+     - 6,953
+
+Without the guard the new burst is complete and the old one keeps its marker, but it loses the on-time samples that fall after the switch, as the post description states.
 
 .. list-table:: On-time samples of the old burst without the guard
    :header-rows: 1
@@ -476,11 +496,7 @@ Without the guard the new burst is complete and the old one keeps its marker, bu
 Known issues
 ~~~~~~~~~~~~
 
-Three runs fail as the post description stands, although the DUT matches the model beat for beat in all of them. ``known_min_time_slot_rate2`` runs back-to-back bursts at rate code 2 with ``L_TS`` of 19. The next burst's switch falls in an earlier unit than the previous burst's marker, so the previous burst never gets a marker and none of its samples leave. Every burst but the last of each slot is lost. This needs ``L_TS`` of at least 23. In build A (``lead4/known_mixed`` and ``lead4/known_rate2_full``) a data burst at rate code 2 followed by a synchronization or acquisition burst loses its marker in the same way up to ``L_TS`` of 26.
-
-A switch also restarts the NCO while the previous burst is still in the filters. With bursts in consecutive time slots and ``L_TS`` of 24, the on-time samples whose filter inputs reach the switch unit are 22% of the previous burst at rate code 0, 54% at rate code 1 and all of it at rate code 2.
-
-After a rate change in an open slot the corrected tags step back, because the new rate has a longer chain delay. The tests count this (up to 6 steps per run) and do not fail on it.
+No run fails. The scoreboard counts corrected tags that step back within a slot (``MEASURE tag_steps_back``) but does not fail on them, although the post description requires strictly increasing tags. The count is 0 in every run.
 
 The bench does not yet cover re-lock, erase descriptors, descriptor replacement, phase words that change during traffic, or a first unit after reset with unwritten tick positions.
 
@@ -644,3 +660,80 @@ Known issues
 A burst more than 16 symbols off is not certain to be flagged, and the requirement that outside offsets are flagged is met there only as far as ``tmon_acq_far_flagged`` shows. A burst that far off can also lose enough pattern from its measured region to be reported missed with cause no signal, which ``tmon_acq_far_no_signal`` counts. In a run of 240 bursts with seed 205 (60% far), a burst of 65 symbols at rate code 1 set 19.5 symbols early was reported missed in this way, and the other 141 far bursts were flagged.
 
 The bench does not yet cover ``frame_relock``, the 1,024-cycle time-out, a full miss queue, a counter clear in the cycle of an increment, or an acquisition burst without signal, for which the description does not say whether the beat is flagged outside.
+
+Build A bench
+-------------
+
+The bench in ``dv/top_a`` runs the whole block in build A (``rtl/bmcd_a.f``) with preamble data bursts. It reuses the pulse, terminal and beam classes of ``dv/top`` and the APB driver, decoder stand-in and soft-record monitor of ``dv/top/env``, and adds the build A burst class and the theory of differentially encoded PSK in ``dv/top_a``. There is no reference model of ``bmcd_pre`` at the top level, so every record is scored against the data that its terminal sent and against the plan.
+
+Bring-up and plan
+^^^^^^^^^^^^^^^^^
+
+After 20 reset cycles the bench checks ``ID`` and ``BUILD`` (0x00000101), waits for the memory sweep and loads the prototype from ``dv/tests/cases/coef/prototype_h0_511.hex``. It then writes ``FRAME_CFG`` with ``N_TS`` of 2 and ``L_TS`` of 100, writes the shadow bank, commits it and waits for ``PASSED`` before the first strobe, so the plan runs from frame 1. The strobe comes every 64,000 cycles from edge 20,480. Bursts are on the beam in frames 1 to 3, and records of later frames are ignored.
+
+Every slot in use holds one burst in each time slot, and a slot keeps its rate. The data length ``len`` of each entry is drawn once, so that ``56 + len + 8`` symbols fit the time slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Slots
+     - Bursts
+     - Es/N0 and noise RMS
+   * - ``clean``
+     - 24 slots over both lanes, rate code ``i mod 3`` and QPSK or 8PSK, so each rate and modulation has four slots
+     - ``len`` of 64 to 256, 32 to 136 and 8 to 36 at rate codes 0, 1 and 2
+     - 20 dB, 10
+   * - ``ser``
+     - All 64 slots, QPSK, rate code ``s mod 3``
+     - The longest that fits: 256, 136 and 36 symbols
+     - 9.0 dB, 40
+
+Each burst sends the 24 preamble symbols, the 32 symbols of the unique word and the data, as the build A demodulator page describes. The bench draws the Gray bits of every differential symbol and accumulates them onto a random reference symbol. In ``clean`` the timing offsets of each rate and modulation cycle through -4, -2.5, 0, +1.3, +4, -3.35, -0.45, +0.3, +2.6 and +3.8 symbols. In ``ser`` they are uniform in ±4 symbols. The residual frequency is uniform in ±1e-3 of the symbol rate (``+frequency``), and the terminal frequency words stay zero. With ``+force_on`` the bench also sets ``SLOT_FORCE_ON`` for every slot.
+
+Checks
+^^^^^^
+
+Every planned burst of frames 1 to 3 must yield exactly one record, with the planned slot, time slot, frame, rate, modulation, data length, terminal and start tick, cause 0, flags 0, no saturated symbols and ``(len - 1) B`` LLRs. A record of frame 0 or of an unplanned burst is an error. The hard decision of each bit is the sign of its LLR, and a zero LLR counts as wrong. A data symbol is in error when any of its bits is.
+
+In ``clean`` a burst may have at most 2 symbol errors, and the run at most one in 1,000. In ``ser`` the loss is the set Es/N0 less the Es/N0 at which theory gives the measured rate of DE-QPSK (``2 P - P^2``, with ``P`` the symbol error rate of coherent QPSK). It must not exceed 2.0 dB, which is the 1.0 dB of use case 1 plus the further 1.0 dB of use case 5. At the end ``DEMOD_ERASED``, ``DEMOD_MISSED``, every ``SOFT_`` cause counter, ``SOFT_DROPPED`` and the three strobe counters must read 0, and the beam model must not clip.
+
+You run the bench with:
+
+.. code-block:: text
+
+   BUILD_DIR=build JOBS=2 scripts/run_tests.sh top_a
+
+The build takes about 1.5 minutes and each run about 1 to 2 minutes.
+
+Results
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Records for 144 or 384 bursts
+     - Symbol error rate
+     - Outcome
+   * - ``clean``
+     - 144
+     - 2 errors in 13,248 symbols
+     - Passes
+   * - ``ser``
+     - 384
+     - Loss 0.66 dB (0.64, 0.67 and 0.76 dB at rate codes 0, 1 and 2)
+     - Passes
+   * - ``clean_forced``
+     - 144
+     - 0 errors in 13,248 symbols
+     - Passes
+   * - ``ser_forced``
+     - 384
+     - Loss 0.59 dB
+     - Passes
+
+Known issues
+^^^^^^^^^^^^
+
+The first runs of this bench found two faults, which are fixed: the plan's slot enable ended before the data of a preamble burst did, and the preamble timing fraction of the build A demodulator took only a few values at the levels post delivers. The runs were named ``known_`` until the fixes. In ``clean`` one 8PSK burst at +2.6 symbols with a frequency offset of -1e-3 of the symbol rate still has 2 symbol errors at its start with the plan's own enables, within the bench's limit. The symbol error rate is measured near 5e-2, not at the 1e-2 of the requirement.
