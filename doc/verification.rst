@@ -513,7 +513,7 @@ The monitor bench in ``dv/unit/tmon`` drives ``bmcd_tmon`` alone through its two
    * - ``bmcd_mon_math``
      - Vectoring CORDIC of 14 iterations with its 26-bit input and 28-bit range checks, ``wrap16``, ``sat16`` and ``R(m)``
    * - ``bmcd_mon_context``
-     - One burst: the half-symbol position of each tag across frame edges, the measured region and its halves, the tone sums, the 17 unique-word sums, the closing position and the result with the no-signal, peak and neighbour rules and the outside rule on the peak pair against the level of each half
+     - One burst: the half-symbol position of each tag across frame edges, the measured region and its halves, the tone sums, the 17 unique-word sums, the closing position and the result with the no-signal rule, the peak and neighbour rules (with the three-quarter test at the window ends) and the outside rule on the peak pair against the level of each half
    * - ``bmcd_mon_model``
      - Eight contexts taken lowest first, flagged markers, no-monitor misses, the expected beat of every burst and the counters
    * - ``bmcd_tmon_burst``, ``bmcd_tmon_stream``
@@ -533,7 +533,7 @@ Each unit of 8 ticks lasts 320 cycles. In every unit each lane sends one block p
 Figures
 ~~~~~~~
 
-The timing error of a burst is ``fraction / 65536`` minus the set offset, wrapped to ±0.5 symbol. The RMS is taken over single bursts, and its one-sided 95% upper bound is ``RMS / (1 - 1.645 / sqrt(2 N))`` for ``N`` bursts, so 256 bursts tell an RMS of 0.93% from 1%. An acquisition burst inside the window has the right whole symbol when it is not flagged and ``offset + fraction / 65536`` lies within a quarter symbol of the set offset. The unique-word ratio of a burst is the smaller of ``S * h / (2 L1)`` and ``S * (m - h) / (2 L2)``, taken from the model's sums, and the outside rule flags a burst when it falls below ``cfg_uw_threshold``. The frequency error is the reported frequency in 2^-20 cycle per symbol minus the set one.
+The timing error of a burst is ``fraction / 65536`` minus the set offset, wrapped to ±0.5 symbol. The RMS is taken over single bursts, and its one-sided 95% upper bound is ``RMS / (1 - 1.645 / sqrt(2 N))`` for ``N`` bursts, so 256 bursts tell an RMS of 0.93% from 1%. An acquisition burst inside the window has the right whole symbol when it is not flagged and ``offset + fraction / 65536`` lies within a quarter symbol of the set offset. An end peak is a measured burst whose peak lies on candidate 0 or 16, and it counts as an inward move when its offset is not ``c* - 8``. The unique-word ratio of a burst is the smaller of ``S * h / (2 L1)`` and ``S * (m - h) / (2 L2)``, taken from the model's sums, and the outside rule flags a burst when it falls below ``cfg_uw_threshold``. The frequency error is the reported frequency in 2^-20 cycle per symbol minus the set one.
 
 Running the bench
 ~~~~~~~~~~~~~~~~~
@@ -542,7 +542,7 @@ Running the bench
 
    BUILD_DIR=build JOBS=2 scripts/run_tests.sh unit/tmon
 
-The suite takes about 70 s, build included.
+The suite takes about 85 s, build included.
 
 .. list-table::
    :header-rows: 1
@@ -558,14 +558,14 @@ The suite takes about 70 s, build included.
      - As above
    * - ``acquisition``
      - 160 acquisition bursts of 64 to 128 symbols at all three rates, offsets within ±8.4 symbols with half of the fractions within 0.06 of half a symbol
-     - Every beat bit exact, right whole symbol in every burst
+     - Every beat bit exact, right whole symbol in every burst, every offset from -8 to 8
    * - ``acquisition_outside``
      - As ``acquisition`` with 20% of the bursts 10.5 to 16 symbols off, and one burst of 60 symbols
      - Every beat bit exact, every burst outside the window flagged, counters as described
    * - ``acquisition_far``
-     - 480 acquisition bursts, 60% of them 16 to 20 symbols off, the others within ±7.4 symbols
+     - 480 acquisition bursts, 60% of them 16 to 20 symbols off, the others as in ``acquisition``
      - Every beat bit exact, right whole symbol inside the window. The far bursts that are flagged or missed are counted and do not fail the run.
-   * - ``known_acquisition_edge``
+   * - ``acquisition_edge``
      - 160 acquisition bursts 7.5 to 7.625 symbols early or late
      - Every beat bit exact, right whole symbol in every burst
    * - ``contexts``
@@ -586,7 +586,7 @@ Every test also checks that ``stat_lost`` stays zero and that no beat appears du
 Results
 ~~~~~~~
 
-All beats of the passing tests match the model, and so do all beats of ``known_acquisition_edge``. The per-burst bound of the monitor description is 0.63% at these conditions.
+All 12 runs pass, and every beat matches the model. The per-burst bound of the monitor description is 0.63% at these conditions.
 
 .. list-table::
    :header-rows: 1
@@ -630,32 +630,43 @@ Over the 768 bursts the RMS is 0.679%. Without noise the RMS is 0.227%, with a m
      - Flagged outside
      - Least ratio inside
      - Largest ratio 10.5 to 16 symbols off
+     - End peaks (inward moves)
      - Timing RMS inside
    * - ``acquisition``
      - 160 of 160
      - none planned
      - 7.48
      - none planned
+     - 12 (0)
      - 1.01%
    * - ``acquisition_outside``
      - 122 of 122
      - 38 of 38
      - 7.63
      - 4.25
+     - 12 (1)
      - 1.02%
    * - ``acquisition_far``
-     - 186 of 186
-     - 294 of 294 (16 to 20 symbols off)
-     - 7.75
+     - 181 of 181
+     - 299 of 299 (16 to 20 symbols off)
+     - 7.49
      - none planned
-     - 1.24%
+     - 15 (1)
+     - 1.11%
+   * - ``acquisition_edge``
+     - 160 of 160
+     - none planned
+     - 8.32
+     - none planned
+     - 149 (8)
+     - 1.21%
 
-The ratios lie on either side of the default threshold of 6 as the monitor description expects. Every burst 16 to 20 symbols off in ``acquisition_far`` was flagged and none was reported missed.
+The ratios lie on either side of the default threshold of 6 as the monitor description expects. Every burst 16 to 20 symbols off in ``acquisition_far`` was flagged and none was reported missed. No offset left the range -8 to 8. The edge and far draws were also run with six further seeds each (204 to 209 and 304 to 309), and every burst inside the window had the right whole symbol, with 2 to 6 inward moves in each of those edge runs.
 
 Known issues
 ~~~~~~~~~~~~
 
-``known_acquisition_edge`` fails because the DUT and the model follow the description in a case where the description gives the wrong result. A burst 7.5 to 7.625 symbols off has its peak on candidate 0 or 16 and a fraction beyond three eighths of a symbol. The neighbour beyond the window end counts as half the peak, and when noise takes the inner neighbour below half the peak the offset moves outward to -9 or +9 and the burst is flagged outside. In this run 159 of 160 bursts were right. The burst that failed had 115 symbols at rate code 2 and was set 7.603 symbols early. Its unique-word ratio was above 8, so the flag came from an offset of -9 where -8 is right. The same case appeared with the same outcome in a draw of ``acquisition_far`` whose bursts inside the window reached ±8.4 symbols, for a burst of 98 symbols at rate code 0 set 7.606 symbols late (peak 3398, inner neighbour 1686, fraction -26706). For this reason ``acquisition_far`` keeps its bursts inside the window within ±7.4 symbols.
+No run fails. A burst 8.5 to 10.5 symbols off is not certain to be flagged, and when it is not it is reported at a wrong whole symbol inside the window, as the monitor description states. The bench draws no burst in that range or between 8.4 and 8.5 symbols, so the requirement that outside offsets are flagged is not shown there.
 
 A burst more than 16 symbols off is not certain to be flagged, and the requirement that outside offsets are flagged is met there only as far as ``tmon_acq_far_flagged`` shows. A burst that far off can also lose enough pattern from its measured region to be reported missed with cause no signal, which ``tmon_acq_far_no_signal`` counts. In a run of 240 bursts with seed 205 (60% far), a burst of 65 symbols at rate code 1 set 19.5 symbols early was reported missed in this way, and the other 141 far bursts were flagged.
 

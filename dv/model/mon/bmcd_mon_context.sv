@@ -130,6 +130,8 @@ class bmcd_mon_context;
     longint peak;
     longint neighbour_before;
     longint neighbour_after;
+    longint inner_limit;
+    bit interior;
     longint pair;
     longint level_first;
     longint level_second;
@@ -177,14 +179,23 @@ class bmcd_mon_context;
       if (word_magnitude[c] > word_magnitude[best]) best = c;
     end
     peak = word_magnitude[best];
+
+    // Half-peak stand-in beyond the ends, which only the pair sum uses
     neighbour_before = (best == 0) ? peak >>> 1 : word_magnitude[best-1];
     neighbour_after = (best == CANDIDATES - 1) ? peak >>> 1 : word_magnitude[best+1];
     meas.peak = best;
 
     // Whole symbol decided with the fraction
     whole = best - 8;
-    if (neighbour_after > neighbour_before && meas.fraction < -24576) offset = whole + 1;
-    else if (neighbour_after <= neighbour_before && meas.fraction > 24576) offset = whole - 1;
+    inner_limit = (peak >>> 1) + (peak >>> 2);
+    interior = best > 0 && best < CANDIDATES - 1;
+    if (meas.fraction < -24576 &&
+        (interior && neighbour_after > neighbour_before || best == 0 && neighbour_after > inner_limit))
+      offset = whole + 1;
+    else if (meas.fraction > 24576 &&
+             (interior && neighbour_after <= neighbour_before ||
+              best == CANDIDATES - 1 && neighbour_before >= inner_limit))
+      offset = whole - 1;
     else offset = whole;
 
     // Peak pair against the level per symbol of each half
@@ -195,8 +206,7 @@ class bmcd_mon_context;
     meas.level_first = level_first;
     meas.level_second = level_second;
     if (pair * first_half < 2 * longint'(uw_threshold) * level_first ||
-        pair * (symbols - first_half) < 2 * longint'(uw_threshold) * level_second ||
-        offset < -8 || offset > 8) begin
+        pair * (symbols - first_half) < 2 * longint'(uw_threshold) * level_second) begin
       meas.outside   = 1'b1;
       meas.fraction  = 0;
       meas.frequency = 0;

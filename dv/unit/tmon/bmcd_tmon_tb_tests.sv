@@ -123,6 +123,8 @@ task automatic test_acquisition();
   real ratio;
   real window_ratio_min;
   real outside_ratio_max;
+  int end_peaks;
+  int end_moves;
   bmcd_tmon_burst burst;
   bit far[int];
   real window;
@@ -192,9 +194,21 @@ task automatic test_acquisition();
   window_ratio_min = 1.0e9;
   outside_ratio_max = 0.0;
   square_sum = 0.0;
+  end_peaks = 0;
+  end_moves = 0;
   foreach (bursts[b]) begin
     if (bursts[b].seen == null) continue;
     ratio = word_ratio(bursts[b].seen, bursts[b].length);
+
+    // Check the offset range and count end peaks
+    if (bursts[b].seen.offset < -8 || bursts[b].seen.offset > 8)
+      error($sformatf("offset %0d beyond the window for %s", bursts[b].seen.offset,
+                      bursts[b].describe()));
+    if (!bursts[b].seen.outside && bursts[b].seen.cause == BMCD_CAUSE_NONE &&
+        (bursts[b].seen.peak == 0 || bursts[b].seen.peak == 16)) begin
+      end_peaks++;
+      if (bursts[b].seen.offset != bursts[b].seen.peak - 8) end_moves++;
+    end
     if (bursts[b].expect_outside < 0) begin
       far_count++;
       if (bursts[b].seen.outside) far_flag_count++;
@@ -241,6 +255,8 @@ task automatic test_acquisition();
     $display("MEASURE tmon_acq_far_flagged %0d of %0d", far_flag_count, far_count);
     $display("MEASURE tmon_acq_far_no_signal %0d of %0d", far_missed, far_count);
   end
+  $display("MEASURE tmon_acq_end_peaks %0d", end_peaks);
+  $display("MEASURE tmon_acq_end_inward_moves %0d", end_moves);
   if (window_right > 0)
     $display(
         "MEASURE tmon_acq_timing_rms_percent %0.3f", 100.0 * $sqrt(square_sum / window_right)
