@@ -10,7 +10,7 @@ Symbols and bursts
 
 The unit reads both lanes of the post stream (see the stream definitions). Only beats with ``on_time`` asserted are used, and every on-time sample of a slot is one *symbol* of that slot, whether or not it belongs to a burst. A slot's symbols are numbered in arrival order. Samples that are not on time are ignored.
 
-A burst is known only from its opening marker. A marker whose descriptor has type data and neither the plan-error, relock nor erase flag is held as the slot's *pending* burst. The burst starts at the first on-time sample of the slot whose tag equals the descriptor's frame number and start tick. That symbol is symbol ``s``, the differential reference, and the burst holds the ``len`` symbols ``s`` to ``e = s + len - 1``, with ``len`` from 1 to 256. From then on the burst is *open* until its close beat is made, which is when symbol ``e + L`` arrives (see `Fixed lag`_).
+A burst is known only from its opening marker. A marker whose descriptor has type data and neither the plan-error, relock nor erase flag is held as the slot's *pending* burst. The burst starts at the first on-time sample of the slot whose tag equals the descriptor's frame number and start tick. That symbol is symbol ``s``, the differential reference, and the burst holds the ``len`` symbols ``s`` to ``e = s + len - 1``, with ``len`` from 1 to 256. From then on the burst is *open* until its close beat is made, which is when symbol ``e + L`` arrives (see `Fixed lag`_), or until it is aborted or cut short (see `Bursts cut short`_).
 
 Every marker is sorted by its flags and type as in the table below. Erasures leave at once. Opening and abort markers are handled in stream order, after every symbol of the slot that arrived before them, so an abort never overtakes the burst it names.
 
@@ -41,7 +41,7 @@ Every marker is sorted by its flags and type as in the table below. Erasures lea
 
 ``COEF_ERROR`` plays no part in the sorting and is carried in the descriptor. The type field of a descriptor with ``PLAN_ERROR`` comes from an uncorrectable plan entry and cannot be trusted, which is why such markers are erased whatever their type. Synchronization and acquisition erasures are otherwise reported by the monitors. An erasure made at once leaves the slot's pending and open bursts alone.
 
-An abort marker names a burst by its frame number and start tick. If the slot's pending burst has that frame and start tick, the pending burst is dropped. Otherwise, if the slot's newest burst is still open and has that frame and start tick, the open burst is dropped. It gets no further open, symbol or close beat, and its symbols still in the window no longer count as burst symbols. In both cases the unit sends one erase beat with the abort marker's descriptor. An abort that matches neither is ignored, because its burst has already closed.
+An abort marker names a burst by its frame number and start tick. If the slot's pending burst has that frame and start tick, the pending burst is dropped. Otherwise, if the slot's newest burst is still open and has that frame and start tick, the open burst is dropped. It gets no further open, symbol or close beat, and its symbols still in the window no longer count as burst symbols. In both cases the unit sends one erase beat with the abort marker's descriptor. An abort that matches neither is ignored, because its burst has already closed or been cut.
 
 Bursts that never start
 -----------------------
@@ -52,6 +52,18 @@ A pending burst whose first on-time symbol never arrives, for example because a 
 - An opening marker arrives. The new marker then becomes the pending burst.
 
 The unit then sends one erase beat with the pending burst's descriptor and the ``RELOCK`` flag added, so ``bmcd_soft`` gives it a header-only record with cause relock, and ``stat_missed`` counts it. A pending burst whose slot gets no further sample or marker stays pending and gets its record only when one arrives.
+
+Bursts cut short
+----------------
+
+A re-lock flush can end a slot's samples in the middle of a burst without an abort marker for it. A burst that has started but has not yet taken all its ``len`` symbols is therefore cut at the first of these events in its slot:
+
+- Its slot's pending burst starts.
+- An on-time sample arrives whose tag lies after the tick of the burst's last symbol, ``start + (len - 1) T``, where ``T`` is 2, 4 or 8 ticks per symbol at rate code 0, 1 or 2. A tag counts as later by the rule of the previous section.
+
+A cut burst gets no further open, symbol or close beat, and its symbols still in the window no longer count as burst symbols, as after an abort. The unit sends one erase beat with the burst's descriptor and the ``RELOCK`` flag added, so ``bmcd_soft`` gives it a header-only record with cause relock. The cut is counted in ``stat_erased`` and not in ``stat_missed``. The sample that caused the cut is then taken as if the burst had ended, so it can start the pending burst or give it up. When one sample both cuts a burst and gives up the pending burst, the cut burst's erase beat comes first.
+
+A burst that has taken all its ``len`` symbols and is only waiting for its ``L`` lag symbols is never cut. Its last decisions overlap the next burst's first symbols in normal operation (see `Fixed lag`_).
 
 The modulation of the burst sets ``M`` (4 for QPSK, 8 for 8PSK) and ``B = log2 M`` bits per symbol.
 
@@ -194,7 +206,7 @@ Output stream to soft
 
 The stream has two lanes, each carrying the slots of the matching input lane, with at most one beat per lane per cycle. There is no backpressure. The beats of one slot form the sequence open, ``len - 1`` symbol beats, close for every burst, in order of ``k``. Bursts of one slot never overlap in the stream. The order of beats of different slots is free.
 
-An erase beat made at once from a marker is independent of that sequence and may arrive between any two beats. An erase beat from an abort or from a pending burst given up keeps its place in the slot's sequence. It follows the beats of every decision made for symbols that arrived before the marker or sample that caused it, and precedes the rest. A burst dropped by an abort after its open beat therefore ends with that erase beat instead of a close, and a burst dropped before its first decision sends only the erase beat.
+An erase beat made at once from a marker is independent of that sequence and may arrive between any two beats. An erase beat from an abort, from a cut or from a pending burst given up keeps its place in the slot's sequence. It follows the beats of every decision made for symbols that arrived before the marker or sample that caused it, and precedes the rest. A burst dropped by an abort or a cut after its open beat therefore ends with that erase beat instead of a close, and a burst dropped before its first decision sends only the erase beat.
 
 .. list-table::
    :header-rows: 1
@@ -312,7 +324,7 @@ Reset clears every slot's context valid bit, so after reset every slot starts wi
 Verification
 ------------
 
-The testbench in ``dv/smoke/vv`` drives both lanes with four slots each, eight samples and four symbols per slot in every 320-cycle block, and a free beat after each block for extra markers. It keeps each slot's stream of symbols and markers in order and walks it as this page describes, which gives the expected open, symbol, close and ordered erase beats of every slot bit for bit. Erase beats made at once are compared as a set. The counters and the decision latency are checked as well. Run it with ``scripts/run_tests.sh smoke/vv``.
+The testbench in ``dv/smoke/vv`` drives both lanes with four slots each, eight samples and four symbols per slot in every 320-cycle block, and a free beat after each block for extra markers. Each slot keeps one random rate, and its tags follow that rate's symbol grid. It keeps each slot's stream of symbols and markers in order and walks it as this page describes, which gives the expected open, symbol, close and ordered erase beats of every slot bit for bit. Erase beats made at once are compared as a set. The counters and the decision latency are checked as well. Run it with ``scripts/run_tests.sh smoke/vv``.
 
 .. list-table::
    :header-rows: 1
@@ -327,4 +339,8 @@ The testbench in ``dv/smoke/vv`` drives both lanes with four slots each, eight s
      - Bursts whose start tick is never on time, and opening markers that never start, so pending bursts are given up by a later sample and by a new marker
    * - ``relock_mix``, ``aborts_half0``
      - All of the above together, with ``L`` of 16 and 0
+   * - ``cuts``, ``cuts_half0``
+     - Slots whose samples stop for 1 to 40 symbols, some of them followed by a new frame number with ticks restarting from the gap, and opening markers whose start lies inside the slot's open burst, with ``L`` of 8 and 0
+   * - ``cuts_mix``
+     - Gaps and overlapping markers together with aborts, skipped starts, phantom and side markers, with ``L`` of 16
 

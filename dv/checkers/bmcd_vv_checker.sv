@@ -59,6 +59,11 @@ module bmcd_vv_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) erase_of_open |-> !erase_flags)
   else $error("vv erasure of slot %0d matches its open burst", m_slot);
 
+  // An open burst ends early only through an abort or a cut, both marked relock
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   erase_of_open |-> m_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK])
+  else $error("vv open burst of slot %0d erased without the relock flag", m_slot);
+
   // Erase tokens keep their place beside the decision pipeline
   int since_reset;
 

@@ -106,6 +106,22 @@ module bmcd_vv_front #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Tick of a burst's last symbol
+  function [BMCD_TICK_W-1:0] end_tick;
+    input [BMCD_TICK_W-1:0] start;
+    input [BMCD_LEN_W-1:0] length;
+    input [BMCD_RATE_W-1:0] rate;
+    reg [BMCD_TICK_W-1:0] steps;
+    begin
+      steps = {{(BMCD_TICK_W - BMCD_LEN_W) {1'b0}}, length - 9'd1};
+      case (rate)
+        BMCD_RATE_4096: end_tick = start + (steps << 1);
+        BMCD_RATE_2048: end_tick = start + (steps << 2);
+        default: end_tick = start + (steps << 3);
+      endcase
+    end
+  endfunction
+
   // Symbol queue
   wire [FIFO_W-1:0] fifo_head;
   wire              fifo_empty;
@@ -227,6 +243,7 @@ module bmcd_vv_front #(
   reg        [ BMCD_LEN_W-1:0] remaining_reg;
   reg                          arrive_eight_reg;
   reg        [BMCD_DESC_W-1:0] arrive_desc_reg;
+  reg        [BMCD_TICK_W-1:0] arrive_end_reg;
 
   reg        [           31:0] context_valid_reg;
   reg                          load_valid_reg;
@@ -236,8 +253,9 @@ module bmcd_vv_front #(
   wire                         same_slot = active_reg & (head_slot == active_slot_reg);
   wire                         here = head_ready & same_slot;
   wire                         give_up_late;
+  wire                         cut;
   assign mark = here & head_marker;
-  assign step = here & ~head_marker & ~give_up_late;
+  assign step = here & ~head_marker & ~give_up_late & ~cut;
   wire write_back = head_ready & active_reg & ~same_slot;
   wire read_issue = head_ready & ~active_reg;
 
@@ -292,7 +310,16 @@ module bmcd_vv_front #(
   wire [BMCD_FRAME_W-1:0] frame_ahead = head_tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W] - pending_frame;
   wire tick_ahead = head_tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W] > pending_start;
   wire start_passed = (frame_ahead == {BMCD_FRAME_W{1'b0}}) ? tick_ahead : ~frame_ahead[BMCD_FRAME_W-1];
-  assign give_up_late = here & ~head_marker & pending_valid_reg & start_passed;
+  assign give_up_late = here & ~head_marker & ~cut & pending_valid_reg & start_passed;
+
+  // Cut a burst short of its symbols
+  // The cut takes a cycle of its own, and the symbol that caused it is then
+  // processed again, so it can still give up or start the pending burst.
+  wire [BMCD_FRAME_W-1:0] end_frame_ahead = head_tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W]
+      - arrive_desc_reg[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W];
+  wire end_tick_ahead = head_tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W] > arrive_end_reg;
+  wire end_passed = (end_frame_ahead == {BMCD_FRAME_W{1'b0}}) ? end_tick_ahead : ~end_frame_ahead[BMCD_FRAME_W-1];
+  assign cut = here & ~head_marker & (remaining_reg != {BMCD_LEN_W{1'b0}}) & (starts | end_passed);
 
   // Is the arriving burst still open, with symbols to come or to decide
   wire [BMCD_FRAME_W-1:0] arrive_frame = arrive_desc_reg[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W];
@@ -314,12 +341,15 @@ module bmcd_vv_front #(
   wire abort_pending = mark & head_relock & pending_valid_reg & (head_tag == {pending_frame, pending_start});
   wire abort_open = mark & head_relock & ~abort_pending & undecided & (head_tag == {arrive_frame, arrive_start});
   wire give_up = give_up_early | give_up_late;
-  wire erase_now = give_up | abort_pending | abort_open;
+  wire erase_now = give_up | abort_pending | abort_open | cut;
   reg [BMCD_DESC_W-1:0] given_up_desc;
+  reg [BMCD_DESC_W-1:0] cut_desc;
 
   always @(*) begin
     given_up_desc = pending_desc_reg;
     given_up_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
+    cut_desc = arrive_desc_reg;
+    cut_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
   end
 
   reg [ENTRY_W-1:0] entry_new;
@@ -429,6 +459,16 @@ module bmcd_vv_front #(
     end
   end
 
+  // Last ticks of a loaded and of a starting burst
+  wire [BMCD_TICK_W-1:0] loaded_end = end_tick(
+      context_read[C_ARRIVE_DESC+BMCD_DESC_START_LSB+:BMCD_TICK_W],
+      context_read[C_ARRIVE_DESC+BMCD_DESC_LEN_LSB+:BMCD_LEN_W],
+      context_read[C_ARRIVE_DESC+BMCD_DESC_RATE_LSB+:BMCD_RATE_W]
+  );
+  wire [BMCD_TICK_W-1:0] pending_end = end_tick(
+      pending_start, pending_length, pending_desc_reg[BMCD_DESC_RATE_LSB+:BMCD_RATE_W]
+  );
+
   // Sequence the context
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -473,6 +513,8 @@ module bmcd_vv_front #(
       if (abort_open) begin
         remaining_reg <= {BMCD_LEN_W{1'b0}};
       end
+    end else if (cut) begin
+      remaining_reg <= {BMCD_LEN_W{1'b0}};
     end else if (give_up_late) begin
       pending_valid_reg <= 1'b0;
     end else if (step) begin
@@ -496,6 +538,7 @@ module bmcd_vv_front #(
         id_reg           <= context_read[C_ID+:2];
         arrive_eight_reg <= context_read[C_ARRIVE_EIGHT];
         arrive_desc_reg  <= context_read[C_ARRIVE_DESC+:BMCD_DESC_W];
+        arrive_end_reg   <= loaded_end;
       end else begin
         window_reg       <= {WINDOW_W{1'b0}};
         decide_x_reg     <= {SUM_W{1'b0}};
@@ -505,6 +548,7 @@ module bmcd_vv_front #(
         id_reg           <= 2'd0;
         arrive_eight_reg <= 1'b0;
         arrive_desc_reg  <= {BMCD_DESC_W{1'b0}};
+        arrive_end_reg   <= {BMCD_TICK_W{1'b0}};
       end
       if (load_valid_reg) begin
         pending_desc_reg <= context_read[C_PENDING_DESC+:BMCD_DESC_W];
@@ -520,6 +564,10 @@ module bmcd_vv_front #(
         arrive_x_reg <= {SUM_W{1'b0}};
         arrive_y_reg <= {SUM_W{1'b0}};
       end
+    end else if (cut) begin
+      window_reg   <= window_dropped;
+      arrive_x_reg <= {SUM_W{1'b0}};
+      arrive_y_reg <= {SUM_W{1'b0}};
     end else if (step) begin
       window_reg   <= {window_reg[WINDOW_W-ENTRY_W-1:0], entry_new};
       decide_x_reg <= decide_x_next;
@@ -530,6 +578,7 @@ module bmcd_vv_front #(
       if (starts) begin
         arrive_eight_reg <= pending_eight;
         arrive_desc_reg  <= pending_desc_reg;
+        arrive_end_reg   <= pending_end;
       end
     end
   end
@@ -568,6 +617,8 @@ module bmcd_vv_front #(
       m_desc <= open_desc;
     end else if (give_up) begin
       m_desc <= given_up_desc;
+    end else if (cut) begin
+      m_desc <= cut_desc;
     end else if (erase_now) begin
       m_desc <= head_desc;
     end

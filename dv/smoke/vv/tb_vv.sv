@@ -112,6 +112,7 @@ module tb_vv;
     int start;
     int length;
     bit eight;
+    bit skip;
     logic [BMCD_DESC_W-1:0] desc;
   } burst_t;
 
@@ -152,6 +153,11 @@ module tb_vv;
   string erase_observed[$];
   int model_started = 0;
   int model_missed = 0;
+  int model_cut = 0;
+  int cuts_wanted = 0;
+  int overlaps_wanted = 0;
+  int cut_by_start = 0;
+  int cut_and_given_up = 0;
   int model_ordered = 0;
   int aborts_seen[4];
 
@@ -268,6 +274,14 @@ module tb_vv;
     return frame_ahead < 128;
   endfunction
 
+  // Tag of a burst's last symbol
+  function automatic int end_tag(logic [BMCD_DESC_W-1:0] desc);
+    int ticks = 2 << desc[BMCD_DESC_RATE_LSB+:BMCD_RATE_W];
+    int last = int'(desc[BMCD_DESC_START_LSB+:BMCD_TICK_W]) +
+        (int'(desc[BMCD_DESC_LEN_LSB+:BMCD_LEN_W]) - 1) * ticks;
+    return int'({desc[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W], 18'(last)});
+  endfunction
+
   // Beats of one burst for its decisions s to through: open, symbols, then close at e
   task automatic burst_beats(int slot, opened_t burst, int half, int through, ref string out[$]);
     int m = burst.eight ? 8 : 4;
@@ -381,11 +395,26 @@ module tb_vv;
       case (ev.kind)
         EVENT_SYMBOL: begin
           int k = arrived - half;
+          int newest = opened.size() - 1;
+          bit was_cut = 0;
+          if (newest >= 0 && !opened[newest].dropped && arrived <= opened[newest].e) begin
+            bit by_start = pending && ev.tag == desc_tag(pending_desc);
+            if (by_start || tag_later(ev.tag, end_tag(opened[newest].desc))) begin
+              logic [BMCD_DESC_W-1:0] cut_desc = opened[newest].desc;
+              cut_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
+              items.push_back('{-1, 0, erase_text(slot, cut_desc)});
+              opened[newest].dropped = 1;
+              model_cut++;
+              was_cut = 1;
+              if (by_start && !tag_later(ev.tag, end_tag(opened[newest].desc))) cut_by_start++;
+            end
+          end
           if (pending && tag_later(ev.tag, desc_tag(pending_desc))) begin
             logic [BMCD_DESC_W-1:0] given_up = pending_desc;
             given_up[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
             items.push_back('{-1, 0, erase_text(slot, given_up)});
             model_missed++;
+            cut_and_given_up += was_cut;
             pending = 0;
           end
           if (pending && ev.tag == desc_tag(pending_desc)) begin
@@ -463,12 +492,13 @@ module tb_vv;
   // Decision latency from the on-time sample of symbol k + L
   int cycle = 0;
   int sample_cycle[64][$];
+  int arrival_of[64][int];
   int decided[64];
   int max_latency = 0;
 
   function automatic void note_decision(int slot, bit open, logic [BMCD_DESC_W-1:0] desc);
     int k;
-    if (open) decided[slot] = int'(desc[BMCD_DESC_START_LSB+:BMCD_TICK_W]) / 2;
+    if (open) decided[slot] = arrival_of[slot][desc_tag(desc)];
     else decided[slot]++;
     k = decided[slot] + int'(half_window);
     if (k < sample_cycle[slot].size() && cycle - sample_cycle[slot][k] > max_latency)
@@ -535,11 +565,16 @@ module tb_vv;
     if (cycle > 3_000_000) $fatal(1, "watchdog expired at cycle %0d", cycle);
   end
 
+  int slot_rate[64];
+  int frame_of[64];
+  int tick_offset[64];
+
   function automatic logic [BMCD_DESC_W-1:0] make_desc(int slot, int length, bit eight,
                                                        int start_tick);
     logic [BMCD_DESC_W-1:0] desc = '0;
     desc[BMCD_DESC_TYPE_LSB+:BMCD_TYPE_W] = BMCD_TYPE_DATA;
-    desc[BMCD_DESC_RATE_LSB+:BMCD_RATE_W] = 2'($urandom_range(0, 2));
+    desc[BMCD_DESC_RATE_LSB+:BMCD_RATE_W] = 2'(slot_rate[slot]);
+    desc[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W] = 8'(frame_of[slot]);
     desc[BMCD_DESC_MOD_LSB+:BMCD_MOD_W] = eight ? BMCD_MOD_8PSK : BMCD_MOD_QPSK;
     desc[BMCD_DESC_LEN_LSB+:BMCD_LEN_W] = length[8:0];
     desc[BMCD_DESC_TERMINAL_LSB+:BMCD_TERMINAL_W] = $urandom_range(0, 4095);
@@ -589,6 +624,14 @@ module tb_vv;
     int skips;
     int phantoms;
     int sides;
+    int cuts;
+    int jumps;
+    int overlaps;
+    int gap_start[64];
+    int gap_end[64];
+    int gaps = 0;
+    int frame_jumps = 0;
+    int overlap_markers = 0;
     int burst_index[64];
     logic [BMCD_DESC_W-1:0] last_desc[64];
     bit has_last[64];
@@ -602,11 +645,18 @@ module tb_vv;
     if (!$value$plusargs("skips=%d", skips)) skips = 0;
     if (!$value$plusargs("phantoms=%d", phantoms)) phantoms = 0;
     if (!$value$plusargs("sides=%d", sides)) sides = 0;
+    if (!$value$plusargs("cuts=%d", cuts)) cuts = 0;
+    if (!$value$plusargs("jumps=%d", jumps)) jumps = 0;
+    if (!$value$plusargs("overlaps=%d", overlaps)) overlaps = 0;
+    cuts_wanted = cuts;
+    overlaps_wanted = overlaps;
     half_window = half[4:0];
     $display("INFO half window %0d, %0d blocks, noise %0d", half, blocks, noise);
     $display(
         "INFO per mille: aborts %0d, skipped starts %0d, phantom markers %0d, side markers %0d",
         aborts, skips, phantoms, sides);
+    $display("INFO per mille: gaps %0d, frame jumps in gaps %0d, overlapping markers %0d", cuts,
+             jumps, overlaps);
 
     for (int lane = 0; lane < LANES; lane++) begin
       s_valid[lane]  = 0;
@@ -617,19 +667,22 @@ module tb_vv;
     // Plan the bursts of every slot
     for (int slot = 0; slot < 64; slot++) begin
       automatic int position = $urandom_range(2, 10);
+      slot_rate[slot] = $urandom_range(0, 2);
+      frame_of[slot] = $urandom_range(0, 255);
+      tick_offset[slot] = 0;
+      gap_start[slot] = 0;
+      gap_end[slot] = 0;
       phase[slot] = $urandom_range(0, 6283) / 1000.0;
       burst_index[slot] = 0;
       has_last[slot] = 0;
       while (position < blocks * 4 - 20) begin
         burst_t burst;
         int spacing;
-        int start_tick;
         burst.start  = position;
         burst.length = ($urandom_range(0, 9) == 0) ? $urandom_range(1, 3) : $urandom_range(4, 80);
         burst.eight  = $urandom_range(0, 1);
-        start_tick   = 2 * burst.start;
-        if ($urandom_range(0, 999) < skips) start_tick++;
-        burst.desc = make_desc(slot, burst.length, burst.eight, start_tick);
+        burst.skip   = ($urandom_range(0, 999) < skips);
+        burst.desc   = make_desc(slot, burst.length, burst.eight, 0);
         bursts[slot].push_back(burst);
         spacing = burst.length + $urandom_range(0, 12);
         if (spacing < 12) spacing = 12;
@@ -645,6 +698,23 @@ module tb_vv;
     // Send blocks of 8 samples, 4 symbols, per slot, with a free beat after them
     for (int block = 0; block < blocks; block++) begin
       if (block % 50 == 0) $display("INFO block %0d of %0d", block, blocks);
+
+      // Cut some slots off for a while, as a re-lock flush does
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int k = 0; k < SLOTS_PER_LANE; k++) begin
+          automatic int slot = lane_slots[lane][k];
+          if (block * 4 >= gap_end[slot] && $urandom_range(0, 999) < cuts) begin
+            gap_start[slot] = block * 4 + $urandom_range(0, 3);
+            gap_end[slot]   = gap_start[slot] + $urandom_range(1, 40);
+            gaps++;
+            if ($urandom_range(0, 999) < jumps) begin
+              frame_of[slot] = (frame_of[slot] + 1) % 256;
+              tick_offset[slot] = (2 << slot_rate[slot]) * gap_start[slot];
+              frame_jumps++;
+            end
+          end
+        end
+      end
       for (int beat = 0; beat < PERIOD; beat++) begin
         for (int lane = 0; lane < LANES; lane++) begin
           automatic int k = beat / 10;
@@ -660,10 +730,13 @@ module tb_vv;
             if (offset == 0 && burst_index[slot] < bursts[slot].size() &&
                 bursts[slot][burst_index[slot]].start <= block * 4 + 8) begin
               automatic burst_t burst = bursts[slot][burst_index[slot]];
-              s_valid[lane]  = 1;
+              automatic int start_tick = (2 << slot_rate[slot]) * burst.start - tick_offset[slot];
+              burst.desc[BMCD_DESC_START_LSB+:BMCD_TICK_W] = 18'(start_tick + burst.skip);
+              burst.desc[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W] = 8'(frame_of[slot]);
+              s_valid[lane] = 1;
               s_marker[lane] = 1;
-              s_slot[lane]   = slot[5:0];
-              s_desc[lane]   = burst.desc;
+              s_slot[lane] = slot[5:0];
+              s_desc[lane] = burst.desc;
               burst_index[slot]++;
               if ($urandom_range(0, 15) == 0) begin
                 s_desc[lane] = make_desc(slot, 5, 1'b0, 0);
@@ -675,12 +748,15 @@ module tb_vv;
                 has_last[slot]  = 1;
               end
               s_tag[lane] = 26'(desc_tag(s_desc[lane]));
-            end else if (offset >= 1 && offset <= 8) begin
-              automatic int tick = block * 8 + offset - 1;
-              automatic bit on_time = (tick % 2 == 0);
+            end else if (offset >= 1 && offset <= 8 &&
+                         !((block * 8 + offset - 1) / 2 >= gap_start[slot] &&
+                           (block * 8 + offset - 1) / 2 < gap_end[slot])) begin
+              automatic int half_symbol = block * 8 + offset - 1;
+              automatic int tick = (1 << slot_rate[slot]) * half_symbol - tick_offset[slot];
+              automatic bit on_time = (half_symbol % 2 == 0);
               s_valid[lane] = 1;
               s_slot[lane] = slot[5:0];
-              s_tag[lane] = {8'd0, 18'(tick)};
+              s_tag[lane] = {8'(frame_of[slot]), 18'(tick)};
               s_on_time[lane] = on_time;
               s_saturated[lane] = ($urandom_range(0, 19) == 0);
               s_coef[lane] = ($urandom_range(0, 199) == 0);
@@ -696,8 +772,9 @@ module tb_vv;
                 symbol.saturated = s_saturated[lane];
                 symbol.coef = s_coef[lane];
                 symbols[slot].push_back(symbol);
+                arrival_of[slot][int'(s_tag[lane])] = sample_cycle[slot].size();
                 sample_cycle[slot].push_back(cycle);
-                events[slot].push_back('{EVENT_SYMBOL, tick, '0});
+                events[slot].push_back('{EVENT_SYMBOL, int'(s_tag[lane]), '0});
                 s_data[lane] = {16'(symbol.q), 16'(symbol.i)};
               end else begin
                 s_data[lane] = {16'(gaussian(noise)), 16'(gaussian(noise))};
@@ -722,12 +799,36 @@ module tb_vv;
                     1'($urandom_range(
                         0, 1
                     )),
-                    block * 8 + 2 * $urandom_range(
-                        0, 6) + 1
+                    (1 << slot_rate[slot]) * (block * 8 + 2 * $urandom_range(
+                        0, 6) + 9) - tick_offset[slot]
                 );
                 events[slot].push_back('{EVENT_OPEN, desc_tag(s_desc[lane]), s_desc[lane]});
                 s_valid[lane] = 1;
-              end else if (pick < aborts + phantoms + sides) begin
+              end else if (pick < aborts + phantoms + overlaps) begin
+                // Open a burst inside the slot's newest burst, so that its start cuts it
+                automatic int current = burst_index[slot] - 1;
+                automatic int start = (block + 1) * 4 + $urandom_range(2, 6);
+                automatic int apart = (half > 12) ? half : 12;
+                if (current >= 0 && start >= bursts[slot][current].start + apart &&
+                    start < bursts[slot][current].start + bursts[slot][current].length &&
+                    (burst_index[slot] >= bursts[slot].size() ||
+                     bursts[slot][burst_index[slot]].start >= start + apart)) begin
+                  s_desc[lane] = make_desc(
+                      slot,
+                      $urandom_range(
+                          1, 60
+                      ),
+                      1'($urandom_range(
+                          0, 1
+                      )),
+                      (2 << slot_rate[slot]) * start - tick_offset[slot]
+                  );
+                  events[slot].push_back('{EVENT_OPEN, desc_tag(s_desc[lane]), s_desc[lane]});
+                  last_desc[slot] = s_desc[lane];
+                  s_valid[lane]   = 1;
+                  overlap_markers++;
+                end
+              end else if (pick < aborts + phantoms + overlaps + sides) begin
                 automatic bit gives_erase;
                 s_desc[lane] = side_marker(slot, gives_erase);
                 if (gives_erase) erase_expected.push_back(erase_text(slot, s_desc[lane]));
@@ -743,6 +844,9 @@ module tb_vv;
     end
     for (int lane = 0; lane < LANES; lane++) s_valid[lane] = 0;
     repeat (200) @(posedge clk);
+    $display("MEASURE gaps %0d frame_jumps %0d overlapping_markers %0d", gaps, frame_jumps,
+             overlap_markers);
+    if (jumps > 0 && frame_jumps == 0) $fatal(1, "no gap changed the frame number");
     check_results(half);
   end
 
@@ -788,11 +892,15 @@ module tb_vv;
     $display("MEASURE max_decision_latency %0d cycles", max_latency);
     $display("MEASURE erase_beats immediate %0d ordered %0d", erase_observed.size(), ordered_seen);
     $display("MEASURE given_up %0d", model_missed);
+    $display("MEASURE cut %0d by_start_only %0d with_give_up %0d", model_cut, cut_by_start,
+             cut_and_given_up);
     $display("MEASURE aborts pending %0d open_undecided %0d open_decided %0d ignored %0d",
              aborts_seen[0], aborts_seen[1], aborts_seen[2], aborts_seen[3]);
     $display("MEASURE stat_bursts %0d stat_erased %0d stat_missed %0d", stat_bursts, stat_erased,
              stat_missed);
     if (model_started == 0) $fatal(1, "no burst was opened");
+    if (cuts_wanted > 0 && model_cut == 0) $fatal(1, "no burst was cut");
+    if (overlaps_wanted > 0 && cut_by_start == 0) $fatal(1, "no burst was cut by a start alone");
     if (max_latency > 64) $fatal(1, "a decision left %0d cycles after symbol k + L", max_latency);
     if (stat_bursts != model_started) $fatal(1, "bursts counter is %0d", stat_bursts);
     if (stat_missed != model_missed) $fatal(1, "missed counter is %0d", stat_missed);
