@@ -12,7 +12,7 @@ LINT_TOPS ?= bmcd_top
 # Testbenches run by make test, as folders under dv/
 TEST_BENCHES ?= unit/common model/check unit/in unit/pfb unit/fft unit/frontend unit/post unit/post/lead4 smoke/in smoke/pfb smoke/fft smoke/post smoke/vv smoke/soft smoke/pre smoke/plan smoke/plan/build_a smoke/csr smoke/tmon smoke/rpt unit/tmon smoke/top top_stim model/slot/check top_s top_a
 
-.PHONY: all lint lint-verilator lint-slang test elab fxp synth synth-frontend mutants mutants-draw clean
+.PHONY: all lint lint-verilator lint-slang test elab fxp formal coverage synth synth-frontend mutants mutants-draw clean
 
 all: lint elab test
 
@@ -54,6 +54,9 @@ fxp:
 
 synth:
 	@for top in $(LINT_TOPS); do TMPDIR=/tmp scripts/synth.sh rtl/bmcd_s.f $$top || exit 1; done
+
+formal:
+	TMPDIR=/tmp scripts/formal.sh
 
 synth-frontend:
 	TMPDIR=/tmp scripts/power_frontend.sh

@@ -56,6 +56,11 @@ module bmcd_plan_checker (
   assert property (@(posedge clk) disable iff (!rst_n) (shadow_bank == issue_bank) |-> taken)
   else $error("issue bank is the shadow bank outside a taken commit");
 
+  // A taken commit has swapped the issue bank and waits for its frame start
+  formal_bank_pairing :
+  assert property (@(posedge clk) disable iff (!rst_n) taken |-> (shadow_bank == issue_bank))
+  else $error("commit taken without its issue bank swap");
+
   // Entries leave in issue order, so none is issued twice
   assert property (@(posedge clk) disable iff (!rst_n) (desc_valid && seen_reg) |->
       ((frame_step == 8'd0) ? (position > last_key_reg[10:0]) : (frame_step < 8'd4)))

@@ -18,7 +18,12 @@ module bmcd_soft_checker (
     input logic        m_soft_tvalid,
     input logic        m_soft_tready,
     input logic [63:0] m_soft_tdata,
-    input logic        m_soft_tlast
+    input logic        m_soft_tlast,
+    input logic        out_push,
+    input logic [79:0] out_data,
+    input logic        out_full,
+    input logic [79:0] out_head,
+    input logic        out_empty
 );
 
   // Input to record push, LLR pipeline plus packer
@@ -68,6 +73,27 @@ module bmcd_soft_checker (
   assert property (@(posedge clk) disable iff (!rst_n) closes - records <= 2 * PIPELINE)
   else $error("soft lost a record");
 
+  // Output FIFO order
+  logic [79:0] out_expected[$];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_expected.delete();
+    end else begin
+      if (m_soft_tready && !out_empty && out_expected.size() != 0) void'(out_expected.pop_front());
+      if (out_push && !out_full) out_expected.push_back(out_data);
+    end
+  end
+
+  formal_out_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !(out_push && out_full))
+  else $error("soft beat pushed into a full output FIFO");
+
+  formal_out_fifo_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !out_empty |-> out_expected.size() != 0 && out_head == out_expected[0])
+  else $error("soft output FIFO head %h out of order", out_head);
+
 endmodule
 
 bind bmcd_soft bmcd_soft_checker soft_checker (
@@ -88,5 +114,10 @@ bind bmcd_soft bmcd_soft_checker soft_checker (
     .m_soft_tvalid(m_soft_tvalid),
     .m_soft_tready(m_soft_tready),
     .m_soft_tdata (m_soft_tdata),
-    .m_soft_tlast (m_soft_tlast)
+    .m_soft_tlast (m_soft_tlast),
+    .out_push     (out.out_push),
+    .out_data     (out.out_data),
+    .out_full     (out.out_full),
+    .out_head     (out.out_head),
+    .out_empty    (out.out_empty)
 );

@@ -15,7 +15,13 @@ module bmcd_tmon_checker #(
     input logic [         1:0] miss_lost,
     input logic                result_valid,
     input logic                m_meas_valid,
-    input logic [         1:0] m_meas_type
+    input logic [         1:0] m_meas_type,
+    input logic                miss_push0,
+    input logic                miss_push1,
+    input logic [        35:0] miss_record0,
+    input logic [        35:0] miss_record1,
+    input logic [        35:0] miss_head,
+    input logic                miss_overrun
 );
 
   // Longest context life: 272 symbols at 320 cycles plus the time-out and the tail
@@ -98,6 +104,47 @@ module bmcd_tmon_checker #(
   assert property (@(posedge clk) !rst_n |=> !m_meas_valid)
   else $error("tmon beat valid after a reset cycle");
 
+  // Owner of each context, set by a load and cleared by its result
+  logic [CONTEXTS-1:0] owned;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owned <= '0;
+    end else begin
+      owned <= (owned & ~free_context) | load0 | load1;
+    end
+  end
+
+  formal_context_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) busy == owned)
+  else $error("tmon busy mask %b differs from its loads and frees %b", busy, owned);
+
+  // Miss queue order, lane 0 first within a cycle
+  logic [35:0] miss_expected[$];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      miss_expected.delete();
+    end else begin
+      if (miss_pop && miss_expected.size() != 0) void'(miss_expected.pop_front());
+      if (miss_push0) miss_expected.push_back(miss_record0);
+      if (miss_push1) miss_expected.push_back(miss_record1);
+    end
+  end
+
+  formal_miss_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !miss_overrun && miss_count <= 4'd8)
+  else $error("tmon miss queue overrun with %0d queued", miss_count);
+
+  formal_miss_queue_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(miss_count) == miss_expected.size())
+  else $error("tmon miss queue holds %0d, expected %0d", miss_count, miss_expected.size());
+
+  formal_miss_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      miss_pop |-> miss_expected.size() != 0 && miss_head == miss_expected[0])
+  else $error("tmon miss queue gave %h out of order", miss_head);
+
 endmodule
 
 bind bmcd_tmon bmcd_tmon_checker tmon_checker (
@@ -113,5 +160,11 @@ bind bmcd_tmon bmcd_tmon_checker tmon_checker (
     .miss_lost     (miss_lost),
     .result_valid  (result_valid),
     .m_meas_valid  (m_meas_valid),
-    .m_meas_type   (m_meas_type)
+    .m_meas_type   (m_meas_type),
+    .miss_push0    (miss_push0),
+    .miss_push1    (miss_push1),
+    .miss_record0  (miss_record[0]),
+    .miss_record1  (miss_record[1]),
+    .miss_head     (miss_head),
+    .miss_overrun  (miss_overrun)
 );
