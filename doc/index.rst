@@ -16,11 +16,21 @@ Two builds ship. Build S demodulates synchronized terminals with a Viterbi-and-V
    :maxdepth: 1
 
    interface
+   registers
    timebase
+   streams
    channelizer
    filters
-   streams
+   pfb_impl
+   fft_impl
+   post
+   demod
+   pre
+   soft
    monitors
+   plan
    common
+   verification
+   verification_frontend
    design_review
    known_issues

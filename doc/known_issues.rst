@@ -45,8 +45,8 @@ Failing tests
 
    * - Test
      - Failure and cause
-   * - ``unit/tmon`` ``known_acquisition_edge``
-     - 1 of 160 acquisition bursts placed 7.5 to 7.625 symbols off is reported one symbol further out and flagged outside. With the peak on the window's end candidate and a fraction beyond 3/8 of a symbol, the neighbour beyond the window end counts as half the peak, and noise can push the inner neighbour below it. The rule in the monitor description is the cause, and the RTL follows it bit for bit. Using the half-peak stand-in only in the peak sum, never in the offset decision, would fix it.
+   * - ``top_s`` ``known_strobe``
+     - After an early strobe past the cutoff, a burst that had taken only part of its symbols when post switched its slot to the next frame's burst was left open in the demodulator, which then counted the next burst's symbols as its own. The rule that cuts such a burst with one erase record is being added to the demodulator description and the RTL.
 
 Limitations
 -----------
@@ -62,8 +62,10 @@ Limitations
      - Plan issues the erasure run at up to one descriptor per cycle, faster than records leave. Pacing the run to the record queue would close this.
    * - A slot whose pending burst never receives another sample or marker keeps it pending, with no record until the slot is used again.
      - The give-up rule of the demodulator is driven by the slot's own traffic.
+   * - Acquisition bursts 8.5 to 10.5 symbols off are not certain to be flagged outside the window, and when they are not, they are reported at a wrong whole symbol inside it.
+     - Their unique-word ratio can reach the threshold, as the monitor description states. ``unit/tmon`` draws no burst in this range.
    * - Acquisition bursts more than 16 symbols off are not certain to be flagged outside the window.
-     - A short burst can then lose pattern from both halves of its measured region. ``unit/tmon`` ``acquisition_far`` flagged 294 of 294 bursts 16 to 20 symbols off, but a longer run reported one of 142 missed with cause no signal instead.
+     - A short burst can then lose pattern from both halves of its measured region. ``unit/tmon`` ``acquisition_far`` flagged 299 of 299 bursts 16 to 20 symbols off, but a longer run reported one of 142 missed with cause no signal instead.
    * - ``bmcd_csr`` drives ``check_grant`` combinationally from ``shadow_bank``, an exception to registered unit outputs.
      - Issue reads have no handshake and always win, so a registered grant would be decided before a clashing issue read is known. The path has 1.47 ns of slack before placement.
    * - The plan checker counts monitor demand per time slot. A monitor window touches the time slot before its own, so two neighbouring time slots share the eight contexts and some plans that would fit are rejected.

@@ -448,7 +448,7 @@ The build A variant in ``dv/unit/post/lead4`` runs ``mixed``, ``rate2_full`` and
 Every switch in the runs with random words checks the word time ``W``. In ``reset``, ``min_time_slot_rate01``, ``lead4/mixed_rate01`` and ``lead4/mixed`` some switches have ``W`` in the switch unit itself, where the switch block keeps the old word and the slot's next block takes the new word from beat 0. If the word is taken at ``W mod 8`` in the switch block instead, these four runs fail with samples one or two LSB off at rate codes 1 and 2.
 
 Results
-~~~~~~~
+^^^^^^^
 
 All 19 runs pass. The 18 runs other than ``scoreboard_self_check`` compare the beats below with no mismatch. Every planned burst gets one marker, and every burst except the old bursts of ``rate_no_guard`` gets all of its on-time samples.
 
@@ -494,7 +494,7 @@ Without the guard the new burst is complete and the old one keeps its marker, bu
      - 4 of 24
 
 Known issues
-~~~~~~~~~~~~
+^^^^^^^^^^^^
 
 No run fails. The scoreboard counts corrected tags that step back within a slot (``MEASURE tag_steps_back``) but does not fail on them, although the post description requires strictly increasing tags. The count is 0 in every run.
 
@@ -524,19 +524,19 @@ The monitor bench in ``dv/unit/tmon`` drives ``bmcd_tmon`` alone through its two
 The model does not time the CORDIC. It frees a context in the cycle in which the DUT's beat for that burst appears, and the scoreboard checks that every result beat leaves within 210 cycles of the sample that closed its context.
 
 Samples
-~~~~~~~
+^^^^^^^
 
 The samples are built at two samples per symbol. A terminal sends its symbols through a floating-point root-raised-cosine pulse (roll-off 0.25, ±12 symbols, Kaiser window with beta 5), delayed by the set timing offset and turned by a random carrier phase and a residual frequency of up to 5e-4 cycle per symbol. Complex white noise is added over the whole slot stream for the Es/N0 of the run, computed from the pulse energy at two samples per symbol. The sum is rounded to 16 bits and filtered with the 33 taps of ``bmcd_rrc_coef`` exactly as post computes its matched filter, with rounding at binary point 15 and saturation to 16 bits. The pattern amplitude at the filter output is 80, which is a carrier of 16 ADC steps RMS after the slot gain of about 20 and the corner-turn scaling of 1/4.
 
 Each unit of 8 ticks lasts 320 cycles. In every unit each lane sends one block per slot in slot order, holding the slot's samples of that unit, and an opening marker goes just before the sample 8 symbols ahead of a burst's first on-time sample. Markers on one lane are at least 8 cycles apart. An idle cycle precedes 10% of the beats, except in the ``contexts`` and ``reset`` tests, where markers of the two lanes must meet in one cycle. Idle cycles carry random data, tags and descriptors with ``valid`` low, and the saturation and coefficient-error marks are random on every beat. The frame number starts at 250, so tags cross frame edges and the frame number wraps.
 
 Figures
-~~~~~~~
+^^^^^^^
 
 The timing error of a burst is ``fraction / 65536`` minus the set offset, wrapped to ±0.5 symbol. The RMS is taken over single bursts, and its one-sided 95% upper bound is ``RMS / (1 - 1.645 / sqrt(2 N))`` for ``N`` bursts, so 256 bursts tell an RMS of 0.93% from 1%. An acquisition burst inside the window has the right whole symbol when it is not flagged and ``offset + fraction / 65536`` lies within a quarter symbol of the set offset. An end peak is a measured burst whose peak lies on candidate 0 or 16, and it counts as an inward move when its offset is not ``c* - 8``. The unique-word ratio of a burst is the smaller of ``S * h / (2 L1)`` and ``S * (m - h) / (2 L2)``, taken from the model's sums, and the outside rule flags a burst when it falls below ``cfg_uw_threshold``. The frequency error is the reported frequency in 2^-20 cycle per symbol minus the set one.
 
 Running the bench
-~~~~~~~~~~~~~~~~~
+^^^^^^^^^^^^^^^^^
 
 .. code-block:: text
 
@@ -584,7 +584,7 @@ The suite takes about 85 s, build included.
 Every test also checks that ``stat_lost`` stays zero and that no beat appears during reset or in the first cycle after it.
 
 Results
-~~~~~~~
+^^^^^^^
 
 All 12 runs pass, and every beat matches the model. The per-burst bound of the monitor description is 0.63% at these conditions.
 
@@ -664,7 +664,7 @@ Over the 768 bursts the RMS is 0.679%. Without noise the RMS is 0.227%, with a m
 The ratios lie on either side of the default threshold of 6 as the monitor description expects. Every burst 16 to 20 symbols off in ``acquisition_far`` was flagged and none was reported missed. No offset left the range -8 to 8. The edge and far draws were also run with six further seeds each (204 to 209 and 304 to 309), and every burst inside the window had the right whole symbol, with 2 to 6 inward moves in each of those edge runs.
 
 Known issues
-~~~~~~~~~~~~
+^^^^^^^^^^^^
 
 No run fails. A burst 8.5 to 10.5 symbols off is not certain to be flagged, and when it is not it is reported at a wrong whole symbol inside the window, as the monitor description states. The bench draws no burst in that range or between 8.4 and 8.5 symbols, so the requirement that outside offsets are flagged is not shown there.
 
@@ -748,3 +748,133 @@ Known issues
 ^^^^^^^^^^^^
 
 The first runs of this bench found two faults, which are fixed: the plan's slot enable ended before the data of a preamble burst did, and the preamble timing fraction of the build A demodulator took only a few values at the levels post delivers. The runs were named ``known_`` until the fixes. In ``clean`` one 8PSK burst at +2.6 symbols with a frequency offset of -1e-3 of the symbol rate still has 2 symbol errors at its start with the plan's own enables, within the bench's limit. The symbol error rate is measured near 5e-2, not at the 1e-2 of the requirement.
+
+Formal
+------
+
+The proofs in ``dv/formal`` check with SymbiYosys the properties that simulation reaches least reliably: order and loss in the FIFOs, exclusive ownership of the monitor contexts, and the pairing of the plan bank swaps. Each proof wraps one RTL module, unchanged, in a harness whose inputs are all free. The harness holds reset in the first cycle, keeps the reference state in helper registers (an occupancy count, a tracked token, the owner of each context) and states every property as an immediate assertion of one expression, because ``read_slang`` takes no implication or sequence in a proof. Every proof runs in ``prove`` mode, so a pass is a k-induction proof for all time, and the depth is the induction length.
+
+You run them with:
+
+.. code-block:: text
+
+   BUILD_DIR=build scripts/formal.sh
+
+The script needs ``sby``, ``yosys``, ``yosys-smtbmc`` and ``bitwuzla``. It runs every ``.sby`` file and every task in it, prints one line per proof with its mode, depth, result and time, and exits non-zero when any proof fails, errors or stays undecided. The proof folders are kept in ``$BUILD_DIR/formal``. The six proofs take about 15 s together.
+
+Proofs
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 40 28
+
+   * - Proof
+     - Module and size
+     - Property
+     - Concurrent SVA in simulation
+   * - ``fifo_depth3``, ``fifo_depth4``
+     - ``bmcd_fifo``, 4-bit entries, depth 3 and 4
+     - One token chosen by the solver leaves at its position in push order with its data, once. Occupancy never passes the depth, ``count``, ``empty`` and ``full`` agree with the accepted pushes and pops.
+     - ``formal_out_fifo_order`` and ``formal_out_fifo_room`` in ``bmcd_soft_checker``, on the output FIFO of ``bmcd_soft_out``
+   * - ``fifo2``
+     - ``bmcd_fifo2``, 4-bit entries, depth 4
+     - As above with a token from either lane, lane 0 ahead of lane 1 in one cycle. The harness assumes that ``overrun`` stays low, which callers must ensure.
+     - ``formal_miss_queue_order``, ``formal_miss_queue_count`` and ``formal_miss_queue_room`` in ``bmcd_tmon_checker``, on the miss queue
+   * - ``tmon_owner``
+     - ``bmcd_tmon``, whole, eight contexts
+     - No marker is given a busy context, the two lanes never get one context, a marker gets at most one context, a result frees only a busy context and only one, and ``busy`` equals the set of contexts loaded and not yet freed. The miss queue never overruns, so the ``fifo2`` assumption holds there.
+     - The context assertions of ``bmcd_tmon_checker`` and ``formal_context_owner``, ``formal_miss_queue_room``
+   * - ``plan_swap``
+     - ``bmcd_plan``, whole
+     - The issue bank changes only in the cycle after a cutoff and the shadow bank only in the cycle after a frame start. The two banks are equal exactly while a taken commit waits for its frame start, so every take is followed by one swap and no second take comes before it.
+     - The bank assertions of ``bmcd_plan_checker`` and ``formal_bank_pairing``
+   * - ``soft_out``
+     - ``bmcd_soft_out``, whole
+     - A beat offered while ``m_soft_tready`` is low stays valid with the same ``tdata`` and ``tlast``. No beat is pushed into a full output FIFO, so none is lost, and no beat is offered in reset.
+     - ``soft output changed while stalled`` and ``formal_out_fifo_room`` in ``bmcd_soft_checker``
+
+The checker properties run in every bench that compiles the checker: ``bmcd_tmon_checker`` in ``unit/tmon``, ``smoke/tmon``, ``smoke/top`` and ``top_a``, ``bmcd_soft_checker`` in ``smoke/soft``, ``smoke/top`` and ``top_a``, and ``bmcd_plan_checker`` in ``smoke/plan``, ``smoke/plan/build_a``, ``smoke/top`` and ``top_a``.
+
+The proofs of ``bmcd_plan`` and ``bmcd_soft_out`` replace the RAM wrappers with stand-ins whose read data is free (``bmcd_ram_1r1w_free.sv``, ``bmcd_ram_sp_free.sv``), so the properties hold for any memory contents. All other logic, the CORDIC and correlators of ``bmcd_tmon`` included, is the RTL. Each script maps small arrays to flops with ``memory_map``, because induction over arrays kept as solver arrays did not finish in ten minutes. The harnesses of ``bmcd_fifo``, ``bmcd_fifo2``, ``bmcd_tmon`` and ``bmcd_soft_out`` also assert internal invariants (pointer distance against occupancy, the tracked token in its entry, one result in flight per scheduled context), which the induction needs and which are proved with the rest.
+
+Results
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Mode
+     - Depth
+     - Result
+     - Time
+   * - ``fifo_depth3``
+     - prove
+     - 8
+     - pass
+     - 1 s
+   * - ``fifo_depth4``
+     - prove
+     - 8
+     - pass
+     - 1 s
+   * - ``fifo2``
+     - prove
+     - 8
+     - pass
+     - 1 s
+   * - ``plan_swap``
+     - prove
+     - 6
+     - pass
+     - 4 s
+   * - ``soft_out``
+     - prove
+     - 8
+     - pass
+     - 1 s
+   * - ``tmon_owner``
+     - prove
+     - 6
+     - pass
+     - 4 s
+
+Each proof was checked against a one-line fault in a copy of the RTL outside the repository. In ``prove`` mode every fault makes the proof fail or stay undecided, which fails the script. Where the base case at the proof depth cannot reach the fault, a ``bmc`` run of the faulty copy gives the counterexample at the step shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 36
+
+   * - Proof
+     - Fault
+     - Outcome
+   * - ``fifo_depth3``, ``fifo_depth4``
+     - ``do_pop = pop & ~empty`` becomes ``do_pop = pop`` in ``bmcd_fifo``
+     - Fails at step 3, occupancy and ``empty``
+   * - ``fifo_depth3``, ``fifo_depth4``
+     - The push writes ``entry_reg[read_pointer_reg]`` in ``bmcd_fifo``
+     - Fails at step 4, tracked token overwritten
+   * - ``fifo2``
+     - Lane 1 writes ``entry_reg[write_pointer_reg]`` when both lanes push, in ``bmcd_fifo2``
+     - Fails at step 3, tracked token overwritten
+   * - ``tmon_owner``
+     - ``pick1 = lowest(free)`` in ``bmcd_tmon``, so lane 1 can take the context of lane 0
+     - Fails at step 3, one context for both lanes
+   * - ``tmon_owner``
+     - A freed context keeps ``busy_reg`` set, in ``bmcd_tmon_context``
+     - Undecided in ``prove``, ``bmc`` fails at step 27 (``busy`` against the owners)
+   * - ``plan_swap``
+     - ``take`` without ``cutoff`` in ``bmcd_plan``
+     - Undecided in ``prove``, ``bmc`` fails at step 76 (issue bank changed outside a cutoff)
+   * - ``soft_out``
+     - The output FIFO pops without ``m_soft_tready`` in ``bmcd_soft_out``
+     - Undecided in ``prove``, ``bmc`` fails at step 9 (stalled beat changed)
+   * - ``soft_out``
+     - ``drain_wanted`` without the ``out_pending`` limit in ``bmcd_soft_out``
+     - Undecided in ``prove``, ``bmc`` fails at step 16 (more than 8 beats pending for the output FIFO)
+
+Limits
+^^^^^^
+
+The ``fifo2`` proof assumes that ``overrun`` stays low. ``tmon_owner`` proves this for the miss queue, while the staging and write queues of ``bmcd_soft_out`` depend on the space accounting in ``bmcd_soft`` and are checked only in simulation. The RAM stand-ins leave the record queue of ``bmcd_soft_out`` unproved, since its space is reserved in ``bmcd_soft``. The FIFO proofs run at depths 3 and 4, while the design uses depths of 4 to 16. Depths 8 and 16 are not proved.
