@@ -264,6 +264,10 @@ module tb_bmcd_csr;
     return n < 512 ? h[n] : h[1023-n];
   endfunction
 
+  function automatic int stored_index(int n);
+    return n < 512 ? n : 1023 - n;
+  endfunction
+
   task automatic check_row(int branch, logic [3:0] zero_words, logic error_expected);
     coef_req <= 1'b1;
     coef_branch <= 5'(branch);
@@ -339,15 +343,382 @@ module tb_bmcd_csr;
     end
   end
 
-  int          clear_earlier[  18];
+  // Register read that must not be refused
+  task automatic read_register(input logic [15:0] address, output logic [31:0] value);
+    logic error;
+    int   waits;
+    apb(0, address, 0, 0, value, error, waits);
+    if (error) begin
+      errors++;
+      $display("ERROR: read %h refused", address);
+    end
+  endtask
 
-  logic [31:0] rdata;
-  logic        error;
-  int          waits;
-  logic [15:0] term_model   [4096];
-  logic [31:0] plan_model   [2048];
+  // Unit read ports at their fixed latencies
+  task automatic term_read(input int index, output logic [15:0] value, output logic flag);
+    @(posedge clk);
+    term_req   <= 1'b1;
+    term_index <= 12'(index);
+    @(posedge clk);
+    term_req <= 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    value = term_freq;
+    flag  = term_error;
+  endtask
+
+  task automatic issue_read(input bit bank, input int address, output logic [31:0] value,
+                            output logic flag);
+    @(posedge clk);
+    issue_req <= 1'b1;
+    issue_bank <= bank;
+    issue_address <= 11'(address);
+    @(posedge clk);
+    issue_req <= 1'b0;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    value = issue_data;
+    flag  = issue_error;
+  endtask
+
+  task automatic load_coefficients();
+    for (int n = 0; n < 512; n++) begin
+      h[n] = 16'($urandom_range(1, 65535));
+      expect_write(16'h2000 + 16'(4 * n), {16'h0, h[n]}, 1'b0);
+    end
+  endtask
+
+  // Scrubber visits every memory within one pass
+  localparam int SCRUB_TEST_PERIOD = 4;
+  localparam int SCRUB_PASS_WORDS = 2048 + 2048 + 32 + 4096;
+  localparam int SCRUB_MARGIN = 64;
+
+  task automatic run_scrub();
+    int plan_address[2];
+    logic [31:0] plan_value[2];
+    int coefficient;
+    logic [15:0] coefficient_value;
+    int terminal;
+    logic [15:0] terminal_value;
+    int planted_cycle;
+    int deadline;
+    int plan_seen = -1;
+    int coef_seen = -1;
+    int term_seen = -1;
+    logic [31:0] plan_count;
+    logic [31:0] coef_count;
+    logic [31:0] term_count;
+    logic [31:0] value;
+
+    // Let the reset period run out before the short one applies
+    expect_write(16'h0080, SCRUB_TEST_PERIOD, 1'b0);
+    repeat (4096 + 2 * SCRUB_TEST_PERIOD) @(posedge clk);
+    expect_write(16'h005C, 32'h0, 1'b0);
+    expect_write(16'h0064, 32'h0, 1'b0);
+    expect_write(16'h006C, 32'h0, 1'b0);
+    expect_write(16'h0020, 32'hFFFF_FFFF, 1'b0);
+
+    // Plant one single-bit error in each memory
+    for (int bank = 0; bank < 2; bank++) begin
+      plan_address[bank] = $urandom_range(0, 2047);
+      plan_value[bank]   = $urandom;
+    end
+    coefficient = $urandom_range(0, 511);
+    coefficient_value = 16'($urandom);
+    terminal = $urandom_range(0, 4095);
+    terminal_value = 16'($urandom);
+    expect_write(16'h0028, 32'h1, 1'b0);
+    for (int bank = 0; bank < 2; bank++) begin
+      shadow_bank = bank[0];
+      expect_write(16'h4000 + 16'(4 * plan_address[bank]), plan_value[bank], 1'b0);
+    end
+    expect_write(16'h2000 + 16'(4 * coefficient), {16'h0, coefficient_value}, 1'b0);
+    expect_write(16'h8000 + 16'(4 * terminal), {16'h0, terminal_value}, 1'b0);
+    expect_write(16'h0028, 32'h0, 1'b0);
+    planted_cycle = cycle;
+    deadline = planted_cycle + SCRUB_PASS_WORDS * SCRUB_TEST_PERIOD + SCRUB_MARGIN;
+    $display("INFO: errors planted in plan words %0d and %0d, coefficient %0d, terminal %0d",
+             plan_address[0], plan_address[1], coefficient, terminal);
+
+    // Wait for the scrubber to correct all four
+    while ((plan_seen < 0 || coef_seen < 0 || term_seen < 0) && cycle < deadline) begin
+      read_register(16'h005C, plan_count);
+      read_register(16'h0064, coef_count);
+      read_register(16'h006C, term_count);
+      if (plan_seen < 0 && plan_count >= 2) plan_seen = cycle - planted_cycle;
+      if (coef_seen < 0 && coef_count >= 1) coef_seen = cycle - planted_cycle;
+      if (term_seen < 0 && term_count >= 1) term_seen = cycle - planted_cycle;
+    end
+    $display("MEASURE scrub_bound_cycles %0d", deadline - planted_cycle);
+    $display("MEASURE scrub_found_cycles plan %0d coef %0d term %0d", plan_seen, coef_seen,
+             term_seen);
+    if (plan_seen < 0 || coef_seen < 0 || term_seen < 0) begin
+      errors++;
+      $display(
+          "ERROR: scrubber missed an error within %0d cycles (plan %0d of 2, coef %0d, term %0d)",
+          deadline - planted_cycle, plan_count, coef_count, term_count);
+    end
+
+    // Check every word reads clean after its write-back
+    repeat (32) @(posedge clk);
+    read_register(16'h005C, plan_count);
+    read_register(16'h0064, coef_count);
+    read_register(16'h006C, term_count);
+    if (plan_count != 2 || coef_count != 1 || term_count != 1) begin
+      errors++;
+      $display("ERROR: corrections counted plan %0d coef %0d term %0d, expected 2, 1, 1",
+               plan_count, coef_count, term_count);
+    end
+    for (int bank = 0; bank < 2; bank++) begin
+      shadow_bank = bank[0];
+      expect_read(16'h4000 + 16'(4 * plan_address[bank]), plan_value[bank]);
+    end
+    expect_read(16'h2000 + 16'(4 * coefficient), {16'h0, coefficient_value});
+    expect_read(16'h8000 + 16'(4 * terminal), {16'h0, terminal_value});
+    expect_read(16'h005C, plan_count);
+    expect_read(16'h0064, coef_count);
+    expect_read(16'h006C, term_count);
+    expect_read(16'h0020, 32'h0000_0100, 32'h0000_01E0);
+    $display("INFO: scrubber repaired all four memories");
+  endtask
+
+  // Uncorrectable words on the unit read ports
+  task automatic run_uncorrectable();
+    int terminal;
+    logic [15:0] terminal_value;
+    logic [15:0] neighbour_value;
+    int plan_address[2];
+    logic [31:0] plan_value[2];
+    int branch;
+    int codeword;
+    logic [15:0] word16;
+    logic [31:0] word32;
+    logic flag;
+
+    // Stop the scrubber so that only the reads below count
+    expect_write(16'h0080, 32'h0, 1'b0);
+    repeat (8) @(posedge clk);
+    expect_write(16'h0060, 32'h0, 1'b0);
+    expect_write(16'h0068, 32'h0, 1'b0);
+    expect_write(16'h0070, 32'h0, 1'b0);
+    expect_write(16'h0020, 32'hFFFF_FFFF, 1'b0);
+
+    // Terminal word with two flipped bits reads as zero with term_error
+    terminal = $urandom_range(0, 4094);
+    terminal_value = 16'($urandom_range(16'h8004, 16'hFFFF));
+    neighbour_value = 16'($urandom_range(1, 65535));
+    expect_write(16'h8000 + 16'(4 * (terminal + 1)), {16'h0, neighbour_value}, 1'b0);
+    expect_write(16'h0028, 32'h3, 1'b0);
+    expect_write(16'h8000 + 16'(4 * terminal), {16'h0, terminal_value}, 1'b0);
+    expect_write(16'h0028, 32'h0, 1'b0);
+    for (int pass = 0; pass < 2; pass++) begin
+      term_read(terminal, word16, flag);
+      if (word16 !== 16'h0 || flag !== 1'b1) begin
+        errors++;
+        $display("ERROR: uncorrectable terminal %0d read %h term_error %b, expected 0000 and 1",
+                 terminal, word16, flag);
+      end
+      term_read(terminal + 1, word16, flag);
+      if (word16 !== neighbour_value || flag !== 1'b0) begin
+        errors++;
+        $display("ERROR: terminal %0d read %h term_error %b after an uncorrectable word",
+                 terminal + 1, word16, flag);
+      end
+    end
+    apb(0, 16'h8000 + 16'(4 * terminal), 0, 0, word32, flag, waits);
+    if (flag !== 1'b1 || word32 !== {16'h0, terminal_value ^ 16'h3}) begin
+      errors++;
+      $display("ERROR: APB read of terminal %0d = %h PSLVERR %b, expected raw %h", terminal,
+               word32, flag, terminal_value ^ 16'h3);
+    end
+    expect_read(16'h0090, 32'(terminal));
+    expect_read(16'h0070, 32'd3);
+    expect_read(16'h0020, 32'h0000_0080, 32'h0000_0080);
+    $display("INFO: uncorrectable terminal word checked");
+
+    // Plan entry with two flipped bits reaches issue as raw bits with issue_error
+    for (int bank = 0; bank < 2; bank++) begin
+      plan_address[bank] = $urandom_range(0, 2047);
+      plan_value[bank] = $urandom;
+      shadow_bank = bank[0];
+      expect_write(16'h0028, 32'h3, 1'b0);
+      expect_write(16'h4000 + 16'(4 * plan_address[bank]), plan_value[bank], 1'b0);
+      expect_write(16'h0028, 32'h0, 1'b0);
+      issue_read(bank[0], plan_address[bank], word32, flag);
+      if (word32 !== (plan_value[bank] ^ 32'h3) || flag !== 1'b1) begin
+        errors++;
+        $display(
+            "ERROR: uncorrectable plan entry %0d of bank %0d issued %h issue_error %b, expected %h and 1",
+            plan_address[bank], bank, word32, flag, plan_value[bank] ^ 32'h3);
+      end
+      repeat (4) @(posedge clk);
+      expect_read(16'h008C, {20'h0, bank[0], 11'(plan_address[bank])});
+    end
+    expect_read(16'h0060, 32'd2);
+    expect_read(16'h0020, 32'h0000_0020, 32'h0000_0020);
+    $display("INFO: uncorrectable plan entries checked");
+
+    // Coefficient codeword with two flipped bits zeroes its four taps
+    load_coefficients();
+    branch   = $urandom_range(0, 31);
+    codeword = $urandom_range(1, 3);
+    expect_write(16'h0028, 32'h3, 1'b0);
+    expect_write(16'h2000 + 16'(4 * stored_index(64 * 4 * codeword + branch)), {
+                 16'h0, tap(64 * 4 * codeword + branch)}, 1'b0);
+    expect_write(16'h0028, 32'h0, 1'b0);
+    check_row(branch, 4'(1 << codeword), 1'b1);
+    check_row((branch + 1) % 32, 4'b0000, 1'b0);
+    repeat (4) @(posedge clk);
+    expect_read(16'h0088, {22'h0, 2'(codeword), 3'h0, 5'(branch)});
+    expect_read(16'h0068, 32'd1);
+    expect_read(16'h0020, 32'h0000_0040, 32'h0000_0040);
+    for (int k = 4 * codeword; k < 4 * codeword + 4; k++)
+      expect_write(16'h2000 + 16'(4 * stored_index(64 * k + branch)), {16'h0, tap(64 * k + branch)},
+                   1'b0);
+    check_row(branch, 4'b0000, 1'b0);
+    $display("INFO: uncorrectable coefficient codeword checked");
+  endtask
+
+  // Unit reads in the first cycles after a reset that follows writes
+  localparam int SWEEP_BURST = 64;
+  localparam int SWEEP_WATCH = 4200;
+
+  int sweep_watch_cycles = 0;
+  int sweep_bad_cycles = 0;
+
+  task automatic run_sweep_reads();
+    int plan_address[16];
+    logic [31:0] plan_value[2][16];
+    int terminal[16];
+    logic [15:0] terminal_value[16];
+    logic [31:0] word32;
+    logic [15:0] word16;
+    logic flag;
+    int sweep_cycles;
+
+    // Fill every memory with non-zero words and read them back once
+    load_coefficients();
+    for (int i = 0; i < 16; i++) begin
+      plan_address[i] = 128 * i + $urandom_range(0, 127);
+      terminal[i] = 256 * i + $urandom_range(0, 255);
+      terminal_value[i] = 16'($urandom_range(1, 65535));
+      expect_write(16'h8000 + 16'(4 * terminal[i]), {16'h0, terminal_value[i]}, 1'b0);
+      for (int bank = 0; bank < 2; bank++) begin
+        plan_value[bank][i] = $urandom | 32'h1000_0000;
+        shadow_bank = bank[0];
+        expect_write(16'h4000 + 16'(4 * plan_address[i]), plan_value[bank][i], 1'b0);
+      end
+    end
+    for (int i = 0; i < 16; i++) begin
+      term_read(terminal[i], word16, flag);
+      if (word16 !== terminal_value[i] || flag !== 1'b0) begin
+        errors++;
+        $display("ERROR: terminal %0d = %h before reset", terminal[i], word16);
+      end
+      for (int bank = 0; bank < 2; bank++) begin
+        issue_read(bank[0], plan_address[i], word32, flag);
+        if (word32 !== plan_value[bank][i] || flag !== 1'b0) begin
+          errors++;
+          $display("ERROR: plan entry %0d of bank %0d = %h before reset", plan_address[i], bank,
+                   word32);
+        end
+      end
+    end
+    for (int p = 0; p < 32; p++) check_row(p, 4'b0000, 1'b0);
+    $display("INFO: memories loaded, resetting");
+
+    // Reset with the last unit reads still in the output registers
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+
+    // Read every port in every cycle from the first cycle after reset
+    fork
+      begin
+        rst_n <= 1'b1;
+        for (int i = 0; i < SWEEP_BURST; i++) begin
+          coef_req <= 1'b1;
+          coef_branch <= 5'(i);
+          term_req <= 1'b1;
+          term_index <= 12'(terminal[i%16]);
+          issue_req <= 1'b1;
+          issue_bank <= i[0];
+          issue_address <= 11'(plan_address[(i/2)%16]);
+          @(posedge clk);
+        end
+        coef_req  <= 1'b0;
+        term_req  <= 1'b0;
+        issue_req <= 1'b0;
+
+        // Sparse reads through the rest of the sweep
+        for (int i = 0; i < 40; i++) begin
+          repeat ($urandom_range(20, 180)) @(posedge clk);
+          coef_req <= 1'b1;
+          coef_branch <= 5'($urandom);
+          term_req <= 1'b1;
+          term_index <= 12'(terminal[i%16]);
+          issue_req <= 1'b1;
+          issue_bank <= i[0];
+          issue_address <= 11'(plan_address[i%16]);
+          @(posedge clk);
+          coef_req  <= 1'b0;
+          term_req  <= 1'b0;
+          issue_req <= 1'b0;
+        end
+      end
+      for (int i = 0; i < SWEEP_WATCH; i++) begin
+        @(negedge clk);
+        sweep_watch_cycles++;
+        if (coef_row !== 256'h0 || coef_error !== 1'b0 || term_freq !== 16'h0 ||
+            term_error !== 1'b0 || issue_data !== 32'h0 || issue_error !== 1'b0) begin
+          sweep_bad_cycles++;
+          if (sweep_bad_cycles <= 8)
+            $display(
+                "ERROR: cycle %0d after reset: coef_row %h coef_error %b term_freq %h term_error %b issue_data %h issue_error %b",
+                i,
+                coef_row,
+                coef_error,
+                term_freq,
+                term_error,
+                issue_data,
+                issue_error
+            );
+        end
+      end
+    join
+    errors += sweep_bad_cycles;
+    $display("MEASURE sweep_read_cycles %0d, non-zero %0d", sweep_watch_cycles, sweep_bad_cycles);
+
+    // The sweep cleared what was there
+    sweep_cycles = SWEEP_WATCH;
+    do begin
+      read_register(16'h0084, word32);
+      sweep_cycles += 3;
+    end while (word32[0]);
+    expect_read(16'h0020, 32'h0000_0200, 32'h0000_03E0);
+    for (int i = 0; i < 16; i += 5) begin
+      expect_read(16'h8000 + 16'(4 * terminal[i]), 32'h0);
+      for (int bank = 0; bank < 2; bank++) begin
+        shadow_bank = bank[0];
+        expect_read(16'h4000 + 16'(4 * plan_address[i]), 32'h0);
+      end
+    end
+    expect_read(16'h2000 + 16'(4 * $urandom_range(0, 511)), 32'h0);
+    $display("INFO: unit reads during the sweep checked");
+  endtask
+
+  int           clear_earlier[  18];
+
+  logic  [31:0] rdata;
+  logic         error;
+  int           waits;
+  logic  [15:0] term_model   [4096];
+  logic  [31:0] plan_model   [2048];
+
+  string        test;
 
   initial begin
+    if (!$value$plusargs("test=%s", test)) test = "smoke";
     $display("INFO: csr smoke bench starting");
     for (int i = 0; i < 18; i++) unit_stat[i] = $urandom;
     repeat (4) @(posedge clk);
@@ -371,6 +742,23 @@ module tb_bmcd_csr;
       $display("ERROR: first plan read %h error %b waits %0d", rdata, error, waits);
     end
     do apb(0, 16'h0084, 0, 0, rdata, error, waits); while (rdata[0]);
+
+    // Run one of the memory tests instead of the smoke sequence
+    if (test != "smoke") begin
+      $display("INFO: test %s", test);
+      case (test)
+        "scrub": run_scrub();
+        "uncorrectable": run_uncorrectable();
+        "sweep_reads": run_sweep_reads();
+        default: begin
+          errors++;
+          $display("ERROR: unknown test %s", test);
+        end
+      endcase
+      if (errors != 0) $fatal(1, "%0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
 
     // Reset values
     expect_read(16'h0000, 32'h424D_4344);

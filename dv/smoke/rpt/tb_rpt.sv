@@ -6,11 +6,13 @@ module tb_rpt;
 
   `include "bmcd_defs.vh"
 
-  localparam int FRAME_CYCLES = 6000;
-  localparam int PERIOD_FRAMES = 3;
+  localparam int DRAIN_DELAY = 8192;
   localparam int FIRST_FRAME = 250;
   localparam int TERMINALS = 24;
   localparam int WATCHDOG = 2_000_000;
+
+  int frame_cycles = 6000;
+  int period_frames = 3;
 
   bit clk = 0;
   bit rst_n = 0;
@@ -54,7 +56,7 @@ module tb_rpt;
       .s_meas_frequency  (meas_frequency),
       .frame_start       (frame_start),
       .frame_number      (frame_number),
-      .cfg_period_frames (8'(PERIOD_FRAMES)),
+      .cfg_period_frames (8'(period_frames)),
       .m_report_tvalid   (tvalid),
       .m_report_tready   (tready),
       .m_report_tdata    (tdata),
@@ -126,8 +128,11 @@ module tb_rpt;
   endfunction
 
   // Close a period into its expected reports
+  bit closed_periods[int];
+
   function automatic void close_period(int period);
-    int first_frame = (FIRST_FRAME + period * PERIOD_FRAMES) % 256;
+    int first_frame = (FIRST_FRAME + period * period_frames) % 256;
+    closed_periods[period] = 1;
     foreach (order[period][index]) begin
       int terminal = order[period][index];
       entry_t entry = periods[period][terminal];
@@ -178,7 +183,7 @@ module tb_rpt;
     int fraction = wrap16(terminal_timing[pick] + $signed($urandom_range(0, 2 * spread)) - spread);
     int frequency = $urandom_range(0, 2000) - 1000;
     int roll = $urandom_range(0, 9);
-    int period = frame / PERIOD_FRAMES;
+    int period = frame / period_frames;
     if (roll == 0) begin
       expected_acquisitions.push_back({
                                       43'd0,
@@ -212,33 +217,78 @@ module tb_rpt;
     frame_number <= 8'((FIRST_FRAME + frame_index) % 256);
     @(posedge clk);
     frame_start <= 0;
-    if (frame_index % PERIOD_FRAMES == 0 && frame_index > 0) begin
-      $display("INFO period %0d opened at frame %0d", frame_index / PERIOD_FRAMES, frame_index);
+    frame_start_cycle.push_back(cycles);
+    if (frame_index % period_frames == 0 && frame_index > 0) begin
+      $display("INFO period %0d opened at frame %0d", frame_index / period_frames, frame_index);
     end
-    for (int cycle = 0; cycle < FRAME_CYCLES - 200; cycle += 100) begin
+    for (int cycle = 0; cycle < frame_cycles - 200; cycle += 100) begin
       if (late_beats > 0 && frame_index > 0) begin
         send_random(frame_index - 1);
         late_beats--;
-        if (late_beats == 0 && frame_index % PERIOD_FRAMES == 0)
-          close_period(frame_index / PERIOD_FRAMES - 1);
-      end else if (cycle < FRAME_CYCLES - 800) begin
+        if (late_beats == 0 && frame_index % period_frames == 0)
+          close_period(frame_index / period_frames - 1);
+      end else if (cycle < frame_cycles - 800) begin
         send_random(frame_index);
       end else begin
         repeat (2) @(posedge clk);
       end
       repeat (96) @(posedge clk);
-      if (very_late && cycle == 4000 && frame_index >= PERIOD_FRAMES) begin
+      if (very_late && cycle == 4000 && frame_index >= period_frames) begin
         very_late = 0;
         expected_late++;
         send(BMCD_TYPE_SYNC, 0, terminal_list[0],
-             (FIRST_FRAME + frame_index - PERIOD_FRAMES - 1) % 256, 0, 0);
+             (FIRST_FRAME + frame_index - period_frames - 1) % 256, 0, 0);
       end
     end
-    while (cycles % FRAME_CYCLES != 0) @(posedge clk);
+    while (cycles % frame_cycles != 0) @(posedge clk);
   endtask
 
   int cycles = 0;
   always @(posedge clk) cycles <= cycles + 1;
+
+  // Period of a report, from its first frame, against the frame starts
+  int frame_start_cycle[$];
+  int period_reports[int];
+  bit period_terminals[int][int];
+  int last_report_period = 0;
+
+  function automatic void check_report_period(logic [127:0] report);
+    int offset = (int'(report[21:14]) - FIRST_FRAME + 256) % 256;
+    int period = offset / period_frames;
+    int close_index = (period + 1) * period_frames;
+    int terminal = int'(report[13:2]);
+    if (offset % period_frames != 0) begin
+      $display("ERROR report of terminal %0d names frame %0d, not the first frame of a period",
+               terminal, report[21:14]);
+      failures++;
+      return;
+    end
+    if (close_index >= frame_start_cycle.size() ||
+        cycles < frame_start_cycle[close_index] + DRAIN_DELAY) begin
+      $display("ERROR report of period %0d at cycle %0d, before its drain could start", period,
+               cycles);
+      failures++;
+    end
+    if (strict && close_index + period_frames < frame_start_cycle.size() &&
+        cycles >= frame_start_cycle[close_index + period_frames] + DRAIN_DELAY) begin
+      $display("ERROR report of period %0d at cycle %0d, after the next period's drain began",
+               period, cycles);
+      failures++;
+    end
+    if (period < last_report_period) begin
+      $display("ERROR report of period %0d after a report of period %0d", period,
+               last_report_period);
+      failures++;
+    end
+    if (period_terminals[period].exists(terminal)) begin
+      $display("ERROR terminal %0d reported twice for period %0d", terminal, period);
+      failures++;
+    end
+    period_terminals[period][terminal] = 1;
+    last_report_period = period;
+    if (!period_reports.exists(period)) period_reports[period] = 0;
+    period_reports[period]++;
+  endfunction
 
   // Collect records
   logic [127:0] record;
@@ -266,6 +316,7 @@ module tb_rpt;
           end
         end else begin
           logic [127:0] expected;
+          check_report_period(record);
           expected = expected_reports.pop_front();
           while (!strict && record !== expected && expected_reports.size() > 0) begin
             expected = expected_reports.pop_front();
@@ -302,6 +353,8 @@ module tb_rpt;
     if (!$value$plusargs("periods=%d", count)) count = 4;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("spread=%d", spread)) spread = 800;
+    void'($value$plusargs("period_frames=%d", period_frames));
+    void'($value$plusargs("frame_cycles=%d", frame_cycles));
     void'($urandom(seed));
     foreach (terminal_list[index]) begin
       terminal_list[index]   = 64 * index + $urandom_range(0, 63);
@@ -309,7 +362,8 @@ module tb_rpt;
     end
     repeat (5) @(posedge clk);
     rst_n <= 1;
-    $display("INFO test %s, %0d periods", test, count);
+    $display("INFO test %s, %0d periods of %0d frames of %0d cycles", test, count, period_frames,
+             frame_cycles);
 
     // No burst can finish within the reset sweep
     repeat (4200) @(posedge clk);
@@ -317,21 +371,37 @@ module tb_rpt;
     fork
       forever begin
         @(posedge clk);
-        if (test == "stall") tready <= (frame_index % PERIOD_FRAMES == 1) ? 1'b0 : 1'b1;
+        if (test == "stall") tready <= (frame_index % period_frames == 1) ? 1'b0 : 1'b1;
         else tready <= ($urandom_range(0, 9) < 7);
       end
     join_none
     for (int period = 0; period < count; period++) begin
-      for (int frame = 0; frame < PERIOD_FRAMES; frame++) begin
-        run_frame(frame == 0 ? 8 : 0, frame == 2);
+      for (int frame = 0; frame < period_frames; frame++) begin
+        run_frame(frame == 0 ? 8 : 0, frame == period_frames - 1);
       end
       $display("INFO period %0d sent, %0d reports and %0d acquisition records received", period,
                received_reports, received_acquisitions);
     end
-    for (int frame = 0; frame < PERIOD_FRAMES + 2; frame++) run_frame(8, 0);
+    for (int frame = 0; frame < period_frames + 2; frame++) run_frame(8, 0);
     tready <= 1;
     repeat (20000) @(posedge clk);
     expected_total = expected_pushed;
+
+    // One report per terminal of every closed period
+    begin
+      string counts = "";
+      int seen;
+      foreach (closed_periods[period]) begin
+        seen   = period_reports.exists(period) ? period_reports[period] : 0;
+        counts = {counts, $sformatf(" %0d", seen)};
+        if (strict && seen != order[period].size()) begin
+          $display("ERROR period %0d gave %0d reports, expected %0d", period, seen,
+                   order[period].size());
+          failures++;
+        end
+      end
+      $display("MEASURE reports per period%s", counts);
+    end
     $display("MEASURE reports %0d of %0d expected, dropped %0d", received_reports, expected_total,
              stat_dropped);
     $display("MEASURE worst report error %0.4f symbol around terminals spread by %0.4f symbol",
