@@ -41,9 +41,61 @@ Symbol pairs
 
 The unit reads both lanes of the post stream. Every sample of a slot is used, on time or not. An on-time sample and the sample after it form a *pair*. An on-time sample that is not followed by a sample of the same slot with ``on_time`` clear is paired with a zero sample, and a sample with ``on_time`` clear that follows no on-time sample of its slot is ignored. The pair carries the saturation and coefficient-error marks of its on-time sample.
 
-A marker whose descriptor has type data and none of the plan-error, relock or erase flags becomes the slot's *pending* burst. Pair 0 of the burst is the pair whose on-time sample has a tag equal to the descriptor's frame number and start tick. The pairs that follow it in the slot are numbered 1, 2 and so on. With ``x[2 j]`` the on-time sample of pair ``j`` and ``x[2 j + 1]`` the other, sample ``x[n]`` lies ``n / 2`` symbols after the planned start. A pending burst replaced by a new marker before its pair 0 arrives is dropped and counted as missed.
+An opening marker (see `Markers`_) makes its burst the slot's *pending* burst. Pair 0 of the burst is the pair whose on-time sample has a tag equal to the descriptor's frame number and start tick, and the burst has *started* when it arrives. The pairs that follow it in the slot are numbered 1, 2 and so on in arrival order, whatever their tags. With ``x[2 j]`` the on-time sample of pair ``j`` and ``x[2 j + 1]`` the other, sample ``x[n]`` lies ``n / 2`` symbols after the planned start.
 
-A data marker with the plan-error, relock or erase flag set is forwarded at once as an erase beat, as in build S. Markers of other burst types are ignored.
+The *span* of a burst is its ``56 + len`` symbols plus the late allowance of 4 symbols, so it holds pairs 0 to ``59 + len`` and its last tick is ``start + (59 + len) T``, where ``T`` is 2, 4 or 8 ticks per symbol at rate code 0, 1 or 2. A started burst is *open* until its last data symbol is interpolated (see `Timing inside the unit`_), or until it is aborted or cut.
+
+Markers
+-------
+
+Every marker is sorted by its flags and type as in the table below. Erasures leave at once. Opening and abort markers are handled in stream order, after every pair of the slot that arrived before them, so an abort never overtakes the burst it names.
+
+.. list-table:: Markers
+   :header-rows: 1
+
+   * - Flags
+     - Type
+     - Action
+   * - ``PLAN_ERROR`` or ``ERASE``, with any other flags
+     - Data
+     - Erase beat at once with the marker's descriptor
+   * - ``RELOCK`` only
+     - Data
+     - Abort, see below
+   * - None
+     - Data
+     - Opening marker, held as the pending burst
+   * - Any
+     - Synchronization, acquisition, empty
+     - Ignored
+
+``COEF_ERROR`` plays no part in the sorting and is carried in the descriptor. An erasure made at once leaves the slot's pending and open bursts alone.
+
+An abort marker names a burst by the frame number and start tick of its descriptor. If the slot's pending burst has that frame and start tick, the pending burst is dropped. Otherwise, if the slot's newest open burst has them, the open burst is dropped and gets no further open, symbol or close beat. The newest open burst is the one in its unique-word search if there is one, and otherwise the one whose data symbols are being interpolated. In both cases the unit sends one erase beat with the abort marker's descriptor. An abort that matches neither is ignored, because its burst has already closed or been cut.
+
+Bursts that never start
+-----------------------
+
+A pending burst whose pair 0 never arrives, for example because a re-lock flush cut off its samples, is given up at the first of these events in its slot:
+
+- An on-time sample arrives whose tag lies after the burst's frame number and start tick. The frame difference is taken modulo 256 and read as a signed 8-bit number, so a tag counts as later if the difference is 1 to 127, or if the frames are equal and its tick is larger. The pair is then processed with no pending burst.
+- An opening marker arrives. The new marker then becomes the pending burst.
+
+The unit then sends one erase beat with the pending burst's descriptor and the ``RELOCK`` flag added, so ``bmcd_soft`` gives it a header-only record with cause relock, and ``stat_missed`` counts it. A pending burst whose slot gets no further sample or marker stays pending and gets its record only when one arrives.
+
+Bursts cut short
+----------------
+
+A re-lock flush can stop a slot's samples in the middle of a burst without an abort marker for it. A started burst that has not yet taken every pair of its span is therefore cut at the first of these events in its slot:
+
+- The slot's pending burst starts.
+- An on-time sample arrives whose tag lies after the last tick of the span. A tag counts as later by the rule of the previous section.
+
+A burst of 1 or 2 data symbols has taken its span before its unique-word search ends at pair 62. It is also cut if the pending burst starts during the search, because a slot holds one search.
+
+A cut burst gets no further open, symbol or close beat. The unit sends one erase beat with the burst's descriptor and the ``RELOCK`` flag added, so ``bmcd_soft`` gives it a header-only record with cause relock. The cut is counted in ``stat_erased`` and not in ``stat_missed``. The pair that caused the cut is then taken as if the burst had ended, so it can start the pending burst or give it up. When one pair both cuts a burst and gives up the pending burst, the cut burst's erase beat comes first.
+
+A burst that has taken every pair of its span is never cut. Its last data symbols are interpolated when the following pairs of the slot arrive, which belong to the next burst in normal operation. After a flush those pairs come from later samples, so the last symbols are decided from the wrong samples, but the burst still closes and gets its record.
 
 Fractional timing
 -----------------
@@ -125,7 +177,9 @@ Decisions and output
 
 From ``t_k``, ``c_k`` and ``m_k`` the unit forms the differential symbol ``n_k``, the Gray bits ``g_k``, the derotated symbol ``(X_k, Y_k)`` and the Es/N0 code of the burst exactly as the build S demodulator does in its sections Decision and differential decoding, Derotated symbol and Es/N0 estimate, with ``s`` the reference symbol and ``e`` the last data symbol. The close beat's ``marked`` counts the data symbols whose pair carried the saturation mark, and its ``coef_error`` is set when any of them carried the coefficient-error mark.
 
-The output stream and its order are those of the build S demodulator (section Output stream to soft): open, ``len - 1`` symbol beats and close for every burst, with erase beats in between, and fields a beat does not use set to zero. The counters are those of ``bmcd_vv``. ``stat_bursts`` counts bursts whose pair 0 arrived, ``stat_erased`` erase beats and ``stat_missed`` pending bursts replaced before their pair 0.
+The output stream and its order are those of the build S demodulator (section Output stream to soft): open, ``len - 1`` symbol beats and close for every burst, and fields a beat does not use set to zero. An erase beat made at once may arrive between any two beats. An erase beat from an abort, a cut or a pending burst given up keeps its place in the slot's sequence. It follows the beats of every data symbol interpolated before the marker or pair that caused it, and precedes the rest. A burst dropped after its open beat therefore ends with that erase beat instead of a close.
+
+The counters are those of ``bmcd_vv``. ``stat_bursts`` counts bursts whose pair 0 arrived, ``stat_erased`` erase beats of every kind and ``stat_missed`` pending bursts given up.
 
 Ports
 -----
@@ -135,9 +189,11 @@ The ports are those of ``bmcd_vv``, with the same parameters (``LANE_BIT``, ``DE
 Timing inside the unit
 ----------------------
 
-Each lane keeps one context word per slot in a one-port RAM (``bmcd_ram_sp``, 32 words) with a valid bit per slot in flops. A lane pairs the samples, queues pairs and markers, and loads a slot's context when the head of the queue belongs to another slot, writing the previous one back. A change of slot costs 3 cycles and every pair or marker 1 cycle, so a fully loaded lane at 4.096 Msymbol/s needs at most 32 x (4 + 3 + 1) = 256 of every 320 cycles. The context word holds the pending, acquiring and sending descriptors, the pair count, the tone sums, the nine correlator sums and the peak, and the last 12 pairs.
+Each lane keeps one context word per slot in a one-port RAM (``bmcd_ram_sp``, 32 words) with a valid bit per slot in flops. A lane pairs the samples, queues pairs and markers, and loads a slot's context when the head of the queue belongs to another slot, writing the previous one back. A change of slot costs 3 cycles and every pair or marker 1 cycle, so a fully loaded lane at 4.096 Msymbol/s needs at most 32 x (4 + 3 + 1) = 256 of every 320 cycles. The context word holds the pending, acquiring and sending descriptors, the pair count, the pairs still to come in the newest burst's span and its last tick, the tone sums, the nine correlator sums and the peak, and the last 12 pairs.
 
 The interpolator runs 11 pairs behind the newest pair, so data symbol ``k`` is interpolated when pair ``k + 11`` arrives. This lag lets the whole offset settle, because the last candidate ``d = 4`` is complete two pairs after pair 60, before the earliest reference symbol (``k = 52``) is interpolated. ``R`` and ``theta0`` are computed by one CORDIC per lane and kept per slot in flops. The last data symbol of a burst is interpolated at pair ``66 + D + len``, which is at most 15 symbols after the planned last symbol, so the slot must stay enabled that long. The data close margin of the plan (16 symbols) covers it. The phase loop, decisions and sums run per data symbol on a second, small per-slot state held in flops behind ``bmcd_ram_1r1w``.
+
+A cut or a pending burst given up by a late pair takes one more cycle, because the pair stays at the head of the queue and is processed again. This happens only after a flush. An ordered erase beat travels through the interpolator, the angle unit and the phase loop as a token that changes no slot state, so it stays behind the data symbols made before it. Erase beats made at once bypass that path through a queue of their own.
 
 Limits
 ------
@@ -153,3 +209,22 @@ Reset
 -----
 
 Reset clears every slot's context valid bit, the queues and the per-slot flops, so after reset every slot starts with no pending or running burst. Bursts in progress at reset produce no further beats. The output lanes are idle from the cycle reset is asserted, and a marker or sample in the first cycle after reset is accepted.
+
+Verification
+------------
+
+The testbench in ``dv/smoke/pre`` drives both lanes with three slots each, one per rate, and bursts with whole and fractional offsets up to 4.4 symbols. It builds the expected beats of every burst from the arithmetic of this page and compares the output stream bit for bit, and it measures the timing RMS and the symbol errors against limits given per run. Run it with ``scripts/run_tests.sh smoke/pre``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Content
+   * - ``quiet``, ``noisy``
+     - Loaded amplitude with two noise levels
+   * - ``low_level``, ``low_level_noisy``
+     - Amplitude of a few hundred, as from a loaded beam
+   * - ``relock``
+     - Every other burst disturbed as a re-lock flush would: aborted or cut during its search or its data, aborted while pending, and given up by the next marker or by a late pair
+
+The relock run records what each slot was sent and walks it as the sections on markers, bursts that never start and bursts cut short describe. This gives the expected open, symbol, close and erase beats in order, and the three counters.

@@ -12,6 +12,7 @@ module bmcd_pre_back #(
     input  wire        s_eight,
     input  wire        s_saturated,
     input  wire        s_coef_error,
+    input  wire        s_erase,
     input  wire [11:0] s_angle,
     input  wire [14:0] s_magnitude,
     output wire [ 4:0] phase_index,
@@ -27,7 +28,8 @@ module bmcd_pre_back #(
     output wire [ 2:0] m_decision,
     output wire [ 7:0] m_esn0,
     output wire [ 8:0] m_marked,
-    output wire        m_coef_error
+    output wire        m_coef_error,
+    output wire        m_erase
 );
 
   localparam integer PHASE_W = 22;
@@ -36,7 +38,7 @@ module bmcd_pre_back #(
   localparam integer SU_W = 24;
   localparam integer SV_W = 38;
   localparam integer SUMS_W = SU_W + SV_W + 9 + 9 + 1 + 32;
-  localparam integer SIDE_W = 6 + 5;
+  localparam integer SIDE_W = 6 + 6;
 
   // Side field positions
   localparam integer S_FIRST = 6;
@@ -44,6 +46,7 @@ module bmcd_pre_back #(
   localparam integer S_EIGHT = 8;
   localparam integer S_SATURATED = 9;
   localparam integer S_COEF = 10;
+  localparam integer S_ERASE = 11;
 
   // Sums word fields
   localparam integer W_SU = 0;
@@ -77,7 +80,7 @@ module bmcd_pre_back #(
 
   always @(posedge clk) begin
     if (s_valid) begin
-      side1_reg      <= {s_coef_error, s_saturated, s_eight, s_last, s_first, s_slot};
+      side1_reg      <= {s_erase, s_coef_error, s_saturated, s_eight, s_last, s_first, s_slot};
       angle1_reg     <= s_angle;
       magnitude1_reg <= s_magnitude;
     end
@@ -86,6 +89,7 @@ module bmcd_pre_back #(
   wire [5:0] slot1 = side1_reg[5:0];
   wire first1 = side1_reg[S_FIRST];
   wire eight1 = side1_reg[S_EIGHT];
+  wire symbol1 = valid1_reg & ~side1_reg[S_ERASE];
 
   bmcd_ram_1r1w #(
       .DEPTH     (32),
@@ -97,13 +101,13 @@ module bmcd_pre_back #(
       .read_enable  (s_valid),
       .read_address (slot_index(s_slot)),
       .read_data    (loop_read),
-      .write_enable (valid1_reg),
+      .write_enable (symbol1),
       .write_address(slot_index(slot1)),
       .write_data   (loop_write)
   );
 
   assign phase_index = slot_index(slot1);
-  assign phase_take  = valid1_reg & first1;
+  assign phase_take  = symbol1 & first1;
 
   // A state written in the cycle of its read is forwarded
   reg loop_known_reg;
@@ -163,7 +167,7 @@ module bmcd_pre_back #(
       loop_known_reg <= 1'b0;
     end else begin
       valid2_reg <= valid1_reg;
-      if (valid1_reg) begin
+      if (symbol1) begin
         loop_known_reg <= 1'b1;
       end
     end
@@ -176,6 +180,8 @@ module bmcd_pre_back #(
       decision2_reg  <= decision;
       gray2_reg      <= first1 ? 3'd0 : gray;
       magnitude2_reg <= magnitude1_reg;
+    end
+    if (symbol1) begin
       loop_slot_reg  <= slot1;
       loop_state_reg <= loop_write;
     end
@@ -306,6 +312,7 @@ module bmcd_pre_back #(
 
   wire [5:0] slot7 = side7_reg[5:0];
   wire first7 = side7_reg[S_FIRST];
+  wire symbol7 = valid7_reg & ~side7_reg[S_ERASE];
 
   bmcd_ram_1r1w #(
       .DEPTH     (32),
@@ -317,7 +324,7 @@ module bmcd_pre_back #(
       .read_enable  (valid6_reg),
       .read_address (slot_index(side6_reg[5:0])),
       .read_data    (sums_read),
-      .write_enable (valid7_reg),
+      .write_enable (symbol7),
       .write_address(slot_index(slot7)),
       .write_data   (sums_write)
   );
@@ -358,7 +365,7 @@ module bmcd_pre_back #(
       sums_known_reg <= 1'b0;
     end else begin
       valid8_reg <= valid7_reg;
-      if (valid7_reg) begin
+      if (symbol7) begin
         sums_known_reg <= 1'b1;
       end
     end
@@ -366,11 +373,13 @@ module bmcd_pre_back #(
 
   always @(posedge clk) begin
     if (valid7_reg) begin
-      side8_reg      <= side7_reg;
-      gray8_reg      <= gray7_reg;
-      current8_reg   <= current7_reg;
-      previous8_reg  <= previous_symbol;
-      sums8_reg      <= sums_write;
+      side8_reg     <= side7_reg;
+      gray8_reg     <= gray7_reg;
+      current8_reg  <= current7_reg;
+      previous8_reg <= previous_symbol;
+      sums8_reg     <= sums_write;
+    end
+    if (symbol7) begin
       sums_slot_reg  <= slot7;
       sums_state_reg <= sums_write;
     end
@@ -405,6 +414,7 @@ module bmcd_pre_back #(
   assign m_previous   = result_side[SIDE_W+35+:32];
   assign m_marked     = result_side[SIDE_W+67+:9];
   assign m_coef_error = result_side[SIDE_W+76];
+  assign m_erase      = result_side[S_ERASE];
 
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -16,6 +16,7 @@ module bmcd_pre_front #(
     output reg  [       5:0] m_job_slot,
     output reg  [      87:0] m_job_vector,
     output reg               m_valid,
+    output reg               m_erase,
     output reg  [       5:0] m_slot,
     output reg  [     127:0] m_samples,
     output reg  [       7:0] m_mu,
@@ -47,6 +48,7 @@ module bmcd_pre_front #(
   localparam integer PAIRS = 12;
   localparam integer HISTORY_W = PAIRS * PAIR_W;
   localparam integer COUNT_W = 7;
+  localparam integer SPAN_EXTRA = 60;
 
   // Burst timeline in pairs
   localparam [COUNT_W-1:0] TONE_FIRST = 7'd6;
@@ -79,7 +81,9 @@ module bmcd_pre_front #(
   localparam integer C_EMIT_LEFT = C_EMIT_WAIT + 4;
   localparam integer C_EMIT_FIRST = C_EMIT_LEFT + BMCD_LEN_W;
   localparam integer C_EMIT_DESC = C_EMIT_FIRST + 1;
-  localparam integer C_HISTORY = C_EMIT_DESC + BMCD_DESC_W;
+  localparam integer C_REMAINING = C_EMIT_DESC + BMCD_DESC_W;
+  localparam integer C_END = C_REMAINING + BMCD_LEN_W;
+  localparam integer C_HISTORY = C_END + BMCD_TICK_W;
   localparam integer CONTEXT_W = C_HISTORY + HISTORY_W;
 
   localparam ST_RUN = 1'b0;
@@ -141,22 +145,29 @@ module bmcd_pre_front #(
   reg        [ BMCD_LEN_W-1:0] emit_left_reg;
   reg                          emit_first_reg;
   reg        [BMCD_DESC_W-1:0] emit_desc_reg;
+  reg        [ BMCD_LEN_W-1:0] remaining_reg;
+  reg        [BMCD_TICK_W-1:0] end_reg;
   reg        [  HISTORY_W-1:0] history_reg;
 
   wire                         run_state = (state_reg == ST_RUN);
   wire                         same_slot = active_reg & (head_slot == active_slot_reg);
-  wire                         step = run_state & ~s_empty & same_slot;
+  wire                         here = run_state & ~s_empty & same_slot;
   wire                         write_back = run_state & ~s_empty & active_reg & ~same_slot;
   wire                         read_issue = run_state & ~s_empty & ~active_reg;
-  wire                         pair_step = step & ~head_marker;
-  wire                         marker_step = step & head_marker;
+  wire                         pair_here = here & ~head_marker;
+  wire                         marker_step = here & head_marker;
+  wire                         cut;
+  wire                         give_up_late;
+  wire                         pair_step = pair_here & ~cut & ~give_up_late;
 
-  assign s_pop = step;
+  assign s_pop = marker_step | pair_step;
   assign fraction_index = slot_index(active_slot_reg);
 
   // Context memory
   wire [CONTEXT_W-1:0] context_write = {
     history_reg,
+    end_reg,
+    remaining_reg,
     emit_desc_reg,
     emit_first_reg,
     emit_left_reg,
@@ -203,6 +214,69 @@ module bmcd_pre_front #(
   wire starts = pending_reg & (head_tag == {pending_frame, pending_start});
   wire acquiring = starts | acquire_reg;
   wire [COUNT_W-1:0] pair = starts ? {COUNT_W{1'b0}} : count_reg;
+
+  // Last tick of the span, late allowance included
+  wire [BMCD_LEN_W-1:0] pending_length = pending_desc_reg[BMCD_DESC_LEN_LSB+:BMCD_LEN_W];
+  wire [BMCD_RATE_W-1:0] pending_rate = pending_desc_reg[BMCD_DESC_RATE_LSB+:BMCD_RATE_W];
+  wire [BMCD_LEN_W-1:0] span_left = pending_length + (SPAN_EXTRA[BMCD_LEN_W-1:0] - 9'd1);
+  wire [BMCD_TICK_W-1:0] span_ticks = {{(BMCD_TICK_W - BMCD_LEN_W) {1'b0}}, span_left}
+      << (pending_rate + 2'd1);
+  wire [BMCD_TICK_W-1:0] pending_end = pending_start + span_ticks;
+
+  // Give up a pending burst whose first pair has gone by
+  // The frame difference is read as signed, so only a tag within 127 frames
+  // after the start counts as later.
+  wire [BMCD_FRAME_W-1:0] head_frame = head_tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W];
+  wire [BMCD_TICK_W-1:0] head_tick = head_tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W];
+  wire [BMCD_FRAME_W-1:0] start_frame_ahead = head_frame - pending_frame;
+  wire start_passed = (start_frame_ahead == {BMCD_FRAME_W{1'b0}}) ? (head_tick > pending_start)
+      : ~start_frame_ahead[BMCD_FRAME_W-1];
+  assign give_up_late = pair_here & ~cut & pending_reg & start_passed;
+
+  // Cut the newest burst short of its span
+  // A cut takes a cycle of its own and leaves the pair at the head, so the
+  // pair can then give up or start the pending burst. A burst of one or two
+  // data symbols is also cut when the next burst starts during its search,
+  // because the slot holds one search state.
+  wire [BMCD_FRAME_W-1:0] end_frame_ahead = head_frame
+      - acquire_desc_reg[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W];
+  wire end_passed = (end_frame_ahead == {BMCD_FRAME_W{1'b0}}) ? (head_tick > end_reg)
+      : ~end_frame_ahead[BMCD_FRAME_W-1];
+  wire incomplete = (remaining_reg != {BMCD_LEN_W{1'b0}});
+  assign cut = pair_here & ((incomplete & (starts | end_passed)) | (acquire_reg & starts));
+
+  // Markers in stream order
+  wire head_relock = head_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK];
+  wire [BMCD_FRAME_W+BMCD_TICK_W-1:0] head_named = {
+    head_desc[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W], head_desc[BMCD_DESC_START_LSB+:BMCD_TICK_W]
+  };
+  wire [BMCD_FRAME_W+BMCD_TICK_W-1:0] acquire_named = {
+    acquire_desc_reg[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W],
+    acquire_desc_reg[BMCD_DESC_START_LSB+:BMCD_TICK_W]
+  };
+  wire [BMCD_FRAME_W+BMCD_TICK_W-1:0] emit_named = {
+    emit_desc_reg[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W],
+    emit_desc_reg[BMCD_DESC_START_LSB+:BMCD_TICK_W]
+  };
+  wire [BMCD_FRAME_W+BMCD_TICK_W-1:0] open_named = acquire_reg ? acquire_named : emit_named;
+  wire give_up_early = marker_step & ~head_relock & pending_reg;
+  wire abort_pending = marker_step & head_relock & pending_reg & (head_named == {pending_frame, pending_start});
+  wire abort_open = marker_step & head_relock & ~abort_pending & (acquire_reg | emit_reg)
+      & (head_named == open_named);
+  wire give_up = give_up_early | give_up_late;
+  wire erase_now = give_up | abort_pending | abort_open | cut;
+  reg [BMCD_DESC_W-1:0] erase_desc;
+
+  always @(*) begin
+    if (give_up) begin
+      erase_desc = pending_desc_reg;
+    end else if (cut) begin
+      erase_desc = acquire_desc_reg;
+    end else begin
+      erase_desc = head_desc;
+    end
+    erase_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
+  end
 
   // Sample nearest each symbol, from the two previous pairs or the new one
   wire [PAIR_W-1:0] last_pair = history_reg[0+:PAIR_W];
@@ -371,7 +445,16 @@ module bmcd_pre_front #(
       acquire_reg <= load_valid_reg & context_read[C_ACQUIRE];
       emit_reg    <= load_valid_reg & context_read[C_EMIT];
     end else if (marker_step) begin
-      pending_reg <= 1'b1;
+      pending_reg <= ~head_relock | (pending_reg & ~abort_pending);
+      if (abort_open) begin
+        acquire_reg <= 1'b0;
+        emit_reg    <= emit_reg & acquire_reg;
+      end
+    end else if (cut) begin
+      acquire_reg <= 1'b0;
+      emit_reg    <= emit_reg & acquire_reg;
+    end else if (give_up_late) begin
+      pending_reg <= 1'b0;
     end else if (pair_step) begin
       if (starts) begin
         pending_reg <= 1'b0;
@@ -409,6 +492,8 @@ module bmcd_pre_front #(
         emit_left_reg    <= context_read[C_EMIT_LEFT+:BMCD_LEN_W];
         emit_first_reg   <= context_read[C_EMIT_FIRST];
         emit_desc_reg    <= context_read[C_EMIT_DESC+:BMCD_DESC_W];
+        remaining_reg    <= context_read[C_REMAINING+:BMCD_LEN_W];
+        end_reg          <= context_read[C_END+:BMCD_TICK_W];
         history_reg      <= context_read[C_HISTORY+:HISTORY_W];
       end else begin
         pending_desc_reg <= {BMCD_DESC_W{1'b0}};
@@ -427,14 +512,27 @@ module bmcd_pre_front #(
         emit_left_reg    <= {BMCD_LEN_W{1'b0}};
         emit_first_reg   <= 1'b0;
         emit_desc_reg    <= {BMCD_DESC_W{1'b0}};
+        remaining_reg    <= {BMCD_LEN_W{1'b0}};
+        end_reg          <= {BMCD_TICK_W{1'b0}};
         history_reg      <= {HISTORY_W{1'b0}};
       end
     end else if (marker_step) begin
-      pending_desc_reg <= head_desc;
+      if (!head_relock) begin
+        pending_desc_reg <= head_desc;
+      end
+      if (abort_open) begin
+        remaining_reg <= {BMCD_LEN_W{1'b0}};
+      end
+    end else if (cut) begin
+      remaining_reg <= {BMCD_LEN_W{1'b0}};
     end else if (pair_step) begin
       history_reg <= {history_reg[HISTORY_W-PAIR_W-1:0], head_marks, head_off, head_on};
       if (starts) begin
         acquire_desc_reg <= pending_desc_reg;
+        remaining_reg    <= span_left;
+        end_reg          <= pending_end;
+      end else if (incomplete) begin
+        remaining_reg <= remaining_reg - 9'd1;
       end
       if (acquiring) begin
         count_reg   <= pair + 7'd1;
@@ -493,19 +591,29 @@ module bmcd_pre_front #(
   always @(posedge clk) begin
     if (!rst_n) begin
       m_valid      <= 1'b0;
+      m_erase      <= 1'b0;
       m_open_valid <= 1'b0;
       started      <= 1'b0;
       missed       <= 1'b0;
     end else begin
-      m_valid      <= emit_now;
-      m_open_valid <= emit_now & emit_first_reg;
+      m_valid      <= emit_now | erase_now;
+      m_erase      <= erase_now;
+      m_open_valid <= (emit_now & emit_first_reg) | erase_now;
       started      <= pair_step & starts;
-      missed       <= (marker_step & pending_reg) | (pair_step & starts & acquire_reg);
+      missed       <= give_up;
     end
   end
 
+  // Ordered erase beats take the symbol path
   always @(posedge clk) begin
-    if (emit_now) begin
+    if (erase_now) begin
+      m_slot      <= active_slot_reg;
+      m_first     <= 1'b0;
+      m_last      <= 1'b0;
+      m_eight     <= 1'b0;
+      m_marks     <= 2'b00;
+      m_open_desc <= erase_desc;
+    end else if (emit_now) begin
       m_slot      <= active_slot_reg;
       m_samples   <= window;
       m_mu        <= fraction[7:0];

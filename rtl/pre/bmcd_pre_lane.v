@@ -46,8 +46,8 @@ module bmcd_pre_lane #(
   localparam [1:0] KIND_CLOSE = 2'd2;
   localparam [1:0] KIND_ERASE = 2'd3;
   localparam integer ENTRY_W = 1 + 6 + 2 + 90;
-  localparam integer JOB_SIDE_W = 11;
-  localparam integer BUNDLE_W = 94;
+  localparam integer JOB_SIDE_W = 12;
+  localparam integer BUNDLE_W = 95;
   localparam integer ERASE_W = 6 + BMCD_DESC_W;
 
   // Register the post lane
@@ -85,9 +85,9 @@ module bmcd_pre_lane #(
   // Sort the markers
   wire [BMCD_DESC_FLAGS_W-1:0] flags = desc_reg[BMCD_DESC_FLAGS_LSB+:BMCD_DESC_FLAGS_W];
   wire data_marker = valid_reg & marker_reg & (desc_reg[BMCD_DESC_TYPE_LSB+:BMCD_TYPE_W] == BMCD_TYPE_DATA);
-  wire erase_flag = flags[BMCD_FLAG_PLAN_ERROR] | flags[BMCD_FLAG_RELOCK] | flags[BMCD_FLAG_ERASE];
-  wire open_marker = data_marker & ~erase_flag;
+  wire erase_flag = flags[BMCD_FLAG_PLAN_ERROR] | flags[BMCD_FLAG_ERASE];
   wire erase_marker = data_marker & erase_flag;
+  wire queued_marker = data_marker & ~erase_flag;
   wire on_sample = valid_reg & ~marker_reg & on_time_reg;
   wire off_sample = valid_reg & ~marker_reg & ~on_time_reg;
 
@@ -102,9 +102,9 @@ module bmcd_pre_lane #(
   reg [BMCD_DESC_W-1:0] stash_desc_reg;
 
   wire completes = held_reg & off_sample & (slot_reg == held_slot_reg);
-  wire flush = held_reg & ~completes & (on_sample | open_marker);
+  wire flush = held_reg & ~completes & (on_sample | queued_marker);
   wire pair_push = completes | flush;
-  wire marker_now = open_marker & ~flush & ~stash_reg;
+  wire marker_now = queued_marker & ~flush & ~stash_reg;
   wire stash_push = stash_reg & ~pair_push;
 
   always @(posedge clk) begin
@@ -119,7 +119,7 @@ module bmcd_pre_lane #(
       end else if (flush) begin
         held_reg <= 1'b0;
       end
-      if (open_marker && (flush || stash_reg)) begin
+      if (queued_marker && (flush || stash_reg)) begin
         stash_reg <= 1'b1;
       end else if (stash_push) begin
         stash_reg <= 1'b0;
@@ -134,7 +134,7 @@ module bmcd_pre_lane #(
       held_data_reg  <= data_reg;
       held_marks_reg <= {coef_reg, saturated_reg};
     end
-    if (open_marker && (flush || stash_reg)) begin
+    if (queued_marker && (flush || stash_reg)) begin
       stash_slot_reg <= slot_reg;
       stash_desc_reg <= desc_reg;
     end
@@ -209,6 +209,7 @@ module bmcd_pre_lane #(
 
   // Pairs, tone sums, correlator and interpolation jobs
   wire                   point_valid;
+  wire                   point_erase;
   wire [            5:0] point_slot;
   wire [          127:0] point_samples;
   wire [            7:0] point_mu;
@@ -235,6 +236,7 @@ module bmcd_pre_lane #(
       .m_job_slot    (job_slot),
       .m_job_vector  (job_vector),
       .m_valid       (point_valid),
+      .m_erase       (point_erase),
       .m_slot        (point_slot),
       .m_samples     (point_samples),
       .m_mu          (point_mu),
@@ -262,7 +264,7 @@ module bmcd_pre_lane #(
       .s_valid  (point_valid),
       .s_samples(point_samples),
       .s_mu     (point_mu),
-      .s_side   ({point_marks, point_eight, point_last, point_first, point_slot}),
+      .s_side   ({point_erase, point_marks, point_eight, point_last, point_first, point_slot}),
       .m_valid  (farrow_valid),
       .m_data   (farrow_data),
       .m_side   (farrow_side)
@@ -304,6 +306,7 @@ module bmcd_pre_lane #(
   wire [ 7:0] result_esn0;
   wire [ 8:0] result_marked;
   wire        result_coef;
+  wire        result_erase;
 
   bmcd_pre_back #(
       .LANE_BIT(LANE_BIT)
@@ -317,6 +320,7 @@ module bmcd_pre_lane #(
       .s_eight     (polar_side[8]),
       .s_saturated (polar_side[9]),
       .s_coef_error(polar_side[10]),
+      .s_erase     (polar_side[11]),
       .s_angle     (angle_rounded[15:4]),
       .s_magnitude (polar_magnitude[16:2]),
       .phase_index (phase_index),
@@ -332,7 +336,8 @@ module bmcd_pre_lane #(
       .m_decision  (result_decision),
       .m_esn0      (result_esn0),
       .m_marked    (result_marked),
-      .m_coef_error(result_coef)
+      .m_coef_error(result_coef),
+      .m_erase     (result_erase)
   );
 
   // Queues in front of the output
@@ -362,6 +367,7 @@ module bmcd_pre_lane #(
       .rst_n(rst_n),
       .push(result_valid),
       .push_data({
+        result_erase,
         result_coef,
         result_marked,
         result_esn0,
@@ -410,11 +416,9 @@ module bmcd_pre_lane #(
       .count    (erase_count)
   );
 
-  assign erased = erase_marker & ~erase_full;
-
   // Any lost item, watched by the checker
   wire overrun = front_overrun | (entry_push & queue_full) | (result_valid & bundle_full)
-      | (open_valid & open_full) | (erase_marker & erase_full) | (open_marker & stash_reg & flush)
+      | (open_valid & open_full) | (erase_marker & erase_full) | (queued_marker & stash_reg & flush)
       | phase_stale;
 
   // Serialize open, symbol, close and erase beats
@@ -428,6 +432,7 @@ module bmcd_pre_lane #(
   wire [7:0] bundle_esn0 = bundle[76+:8];
   wire [8:0] bundle_marked = bundle[84+:9];
   wire bundle_coef = bundle[93];
+  wire bundle_erase = bundle[94];
   wire [1:0] bundle_modulation = bundle_eight ? BMCD_MOD_8PSK : BMCD_MOD_QPSK;
 
   reg closing_reg;
@@ -448,6 +453,11 @@ module bmcd_pre_lane #(
       beat       = 1'b1;
       beat_kind  = KIND_CLOSE;
       bundle_pop = 1'b1;
+    end else if (!bundle_empty && bundle_erase) begin
+      beat       = 1'b1;
+      beat_kind  = KIND_ERASE;
+      bundle_pop = 1'b1;
+      open_pop   = 1'b1;
     end else if (!bundle_empty) begin
       beat       = 1'b1;
       bundle_pop = ~bundle_last;
@@ -458,6 +468,8 @@ module bmcd_pre_lane #(
     end
   end
 
+  assign erased = beat & (beat_kind == KIND_ERASE);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       closing_reg <= 1'b0;
@@ -466,7 +478,7 @@ module bmcd_pre_lane #(
       m_valid <= beat;
       if (closing_reg) begin
         closing_reg <= 1'b0;
-      end else if (erase_empty && !bundle_empty && bundle_last) begin
+      end else if (erase_empty && !bundle_empty && bundle_last && !bundle_erase) begin
         closing_reg <= 1'b1;
       end
     end
@@ -475,7 +487,7 @@ module bmcd_pre_lane #(
   always @(posedge clk) begin
     if (beat) begin
       m_kind       <= beat_kind;
-      m_slot       <= (beat_kind == KIND_ERASE) ? erase_head[5:0] : bundle_slot;
+      m_slot       <= erase_pop ? erase_head[5:0] : bundle_slot;
       m_modulation <= (beat_kind == KIND_ERASE) ? 2'd0 : bundle_modulation;
       m_current    <= (beat_kind == KIND_SYMBOL) ? bundle_current : 32'd0;
       m_previous   <= (beat_kind == KIND_SYMBOL) ? bundle_previous : 32'd0;
@@ -486,7 +498,7 @@ module bmcd_pre_lane #(
       m_coef_error <= (beat_kind == KIND_CLOSE) & bundle_coef;
       case (beat_kind)
         KIND_OPEN: m_desc <= open_head;
-        KIND_ERASE: m_desc <= erase_head[6+:BMCD_DESC_W];
+        KIND_ERASE: m_desc <= erase_pop ? erase_head[6+:BMCD_DESC_W] : open_head;
         default: m_desc <= {BMCD_DESC_W{1'b0}};
       endcase
     end

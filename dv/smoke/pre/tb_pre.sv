@@ -14,6 +14,10 @@ module tb_pre;
   localparam int UNIQUE = 32;
   localparam int TICK_BASE = 1000;
   localparam real PI = 3.14159265358979;
+  localparam int SPAN_EXTRA = 60;
+  localparam int SEARCH_PAIRS = 63;
+  localparam int EMIT_LAG = 67;
+  localparam int MAX_BURSTS = 64;
 
   bit clk = 0;
   bit rst_n = 0;
@@ -109,8 +113,42 @@ module tb_pre;
     bit eight;
     real offset;
     logic [BMCD_DESC_W-1:0] desc;
+    int fate;
     int sent[$];
   } burst_t;
+
+  // What a slot was sent, in order
+  typedef struct {
+    int kind;
+    int tick;
+    int index;
+  } event_t;
+
+  localparam int EVENT_OPEN = 0;
+  localparam int EVENT_ABORT = 1;
+  localparam int EVENT_PAIR = 2;
+
+  // Fates of a disturbed burst in the relock test
+  localparam int FATE_NORMAL = 0;
+  localparam int FATE_ABORT_SEARCH = 1;
+  localparam int FATE_CUT_SEARCH = 2;
+  localparam int FATE_ABORT_DATA = 3;
+  localparam int FATE_CUT_DATA = 4;
+  localparam int FATE_ABORT_PENDING = 5;
+  localparam int FATE_GIVE_UP_EARLY = 6;
+  localparam int FATE_GIVE_UP_LATE = 7;
+  localparam int FATES = 8;
+
+  event_t slot_events[64][$];
+  int received_i[64][$];
+  int received_q[64][$];
+  bit received_saturated[64][$];
+  bit received_coef[64][$];
+  int drop_from[64][$];
+  int drop_to[64][$];
+  int abort_block[64][int];
+  int fate_count[FATES];
+  bit relock;
 
   burst_t bursts[64][$];
   int sample_i[64][$];
@@ -289,8 +327,21 @@ module tb_pre;
   endfunction
 
   // Expected beats of one burst, from the specification's arithmetic
-  task automatic model_burst(int slot, burst_t burst);
-    int base = 2 * burst.start;
+  function automatic int got_i(int slot, int n);
+    return (n < received_i[slot].size()) ? received_i[slot][n] : 0;
+  endfunction
+
+  function automatic int got_q(int slot, int n);
+    return (n < received_q[slot].size()) ? received_q[slot][n] : 0;
+  endfunction
+
+  // The pairs of a burst are the slot's pairs from its pair 0 on, in arrival order
+  string model_beats[$];
+  int model_grays[$];
+
+  task automatic model_burst(int slot, burst_t burst, int first_pair, output int whole,
+                             output real timing_error);
+    int base = 2 * first_pair;
     int m = burst.eight ? 8 : 4;
     int b = burst.eight ? 9 : 10;
     longint p_i = 0, p_q = 0, q_i = 0, q_q = 0;
@@ -303,8 +354,8 @@ module tb_pre;
 
     // Tone sums and fraction
     for (int n = 12; n <= 31; n++) begin
-      longint xi = sample_i[slot][base+n];
-      longint xq = sample_q[slot][base+n];
+      longint xi = got_i(slot, base + n);
+      longint xq = got_q(slot, base + n);
       case (n % 4)
         0: begin
           p_i += xi;
@@ -360,8 +411,8 @@ module tb_pre;
       corr_q[d+4] = 0;
       for (int i = 0; i < UNIQUE; i++) begin
         int k = PREAMBLE + d + i;
-        longint yi = sample_i[slot][base+2*k+select];
-        longint yq = sample_q[slot][base+2*k+select];
+        longint yi = got_i(slot, base + 2 * k + select);
+        longint yq = got_q(slot, base + 2 * k + select);
         int vi = (unique_word[i] == 1 || unique_word[i] == 2) ? -1 : 1;
         int vq = (unique_word[i] >= 2) ? -1 : 1;
         corr_i[d+4] += yi * vi + yq * vq;
@@ -373,14 +424,15 @@ module tb_pre;
       end
     end
     theta = angle24(corr_i[best_d+4], corr_q[best_d+4]);
-    timing_square += (best_d + (r >= 256 ? r - 512 : r) / 512.0 - burst.offset) ** 2;
-    timing_count++;
+    whole = best_d;
+    timing_error = best_d + (r >= 256 ? r - 512 : r) / 512.0 - burst.offset;
     $display("INFO slot %0d burst at %0d offset %0.2f: fraction %0d/512, whole %0d", slot,
              burst.start, burst.offset, r, best_d);
 
     // Data symbols
-    expected[slot].push_back($sformatf("O slot=%0d mod=%0d desc=%h", slot, burst.eight, burst.desc
-                             ));
+    model_beats.delete();
+    model_grays.delete();
+    model_beats.push_back($sformatf("O slot=%0d mod=%0d desc=%h", slot, burst.eight, burst.desc));
     phi = longint'(theta) * 64;
     nu = 0;
     su = 0;
@@ -392,17 +444,33 @@ module tb_pre;
       int first = base + 2 * k + shift - 1;
       int mu = r % 256;
       int zi = farrow(
-          sample_i[slot][first],
-          sample_i[slot][first+1],
-          sample_i[slot][first+2],
-          sample_i[slot][first+3],
+          got_i(
+              slot, first
+          ),
+          got_i(
+              slot, first + 1
+          ),
+          got_i(
+              slot, first + 2
+          ),
+          got_i(
+              slot, first + 3
+          ),
           mu
       );
       int zq = farrow(
-          sample_q[slot][first],
-          sample_q[slot][first+1],
-          sample_q[slot][first+2],
-          sample_q[slot][first+3],
+          got_q(
+              slot, first
+          ),
+          got_q(
+              slot, first + 1
+          ),
+          got_q(
+              slot, first + 2
+          ),
+          got_q(
+              slot, first + 3
+          ),
           mu
       );
       int angle, a, mag, t, c, e, n, g, q, x, y, rr, xr, yr, u, v;
@@ -424,9 +492,9 @@ module tb_pre;
       x   = int'((longint'(mag) * round_real(2047.0 * $cos(2.0 * PI * q / 1024.0)) + 1024) >>> 11);
       y   = int'((longint'(mag) * round_real(2047.0 * $sin(2.0 * PI * q / 1024.0)) + 1024) >>> 11);
       if (i > 0) begin
-        expected[slot].push_back(
+        model_beats.push_back(
             symbol_text(slot, x, y, x_previous, y_previous, g, i == burst.length - 1, burst.eight));
-        sent_gray[slot].push_back(burst.sent[i]);
+        model_grays.push_back(burst.sent[i]);
       end
       rr = burst.eight ? (c >> 1) : c;
       case (rr)
@@ -456,8 +524,8 @@ module tb_pre;
       end
       su += u;
       sv += longint'(v) * v;
-      marked += sample_saturated[slot][base+2*k];
-      coef |= sample_coef[slot][base+2*k];
+      marked += (base + 2 * k < received_saturated[slot].size()) ? received_saturated[slot][base+2*k] : 0;
+      coef |= (base + 2 * k < received_coef[slot].size()) ? received_coef[slot][base+2*k] : 0;
       c_previous = c;
       x_previous = x;
       y_previous = y;
@@ -470,7 +538,7 @@ module tb_pre;
       if (code < 0) code = 0;
       if (code > 255) code = 255;
     end
-    expected[slot].push_back(
+    model_beats.push_back(
         $sformatf(
         "C slot=%0d mod=%0d esn0=%0d marked=%0d coef=%0d", slot, burst.eight, code, marked, coef));
   endtask
@@ -515,7 +583,7 @@ module tb_pre;
                                    m_marked[lane],
                                    m_coef[lane]
                                    ));
-          default: ;
+          default: observed[slot].push_back($sformatf("E slot=%0d desc=%h", slot, m_desc[lane]));
         endcase
       end
     end
@@ -601,6 +669,181 @@ module tb_pre;
   // Pairs of one slot per post block, 4, 2 or 1 at rate codes 0, 1 and 2
   int slot_pairs[64];
 
+  function automatic bit dropped(int slot, int n);
+    foreach (drop_from[slot][i]) if (n >= drop_from[slot][i] && n < drop_to[slot][i]) return 1;
+    return 0;
+  endfunction
+
+  // Disturb every other burst as a re-lock flush would
+  task automatic plan_fates(int slot, int rate);
+    int pairs = slot_pairs[slot];
+    int lead = (4 + pairs - 1) / pairs;
+    for (int b = 0; b + 1 < bursts[slot].size(); b += 2) begin
+      automatic int start = bursts[slot][b].start;
+      automatic int length = bursts[slot][b].length;
+      automatic int marker_n = 2 * (start - lead * pairs);
+      automatic int resume_n = 2 * (bursts[slot][b+1].start - lead * pairs);
+      automatic int fate = (b / 2 + slot) % FATES;
+      automatic int cut_pair = 0;
+      if ((fate == FATE_ABORT_DATA || fate == FATE_CUT_DATA) && length < 4) fate = FATE_CUT_SEARCH;
+      if (fate == FATE_GIVE_UP_LATE && b > 0 &&
+          bursts[slot][b-1].start + EMIT_LAG + 4 + bursts[slot][b-1].length >= start - 1)
+        fate = FATE_GIVE_UP_EARLY;
+      case (fate)
+        FATE_ABORT_SEARCH, FATE_CUT_SEARCH: cut_pair = $urandom_range(1, SPAN_EXTRA);
+        FATE_ABORT_DATA, FATE_CUT_DATA: begin
+          // An abort may also come after the span, while the last symbols wait for pairs
+          if (fate == FATE_ABORT_DATA && $urandom_range(0, 1) == 1) cut_pair = SPAN_EXTRA + length;
+          else cut_pair = $urandom_range(SEARCH_PAIRS, SPAN_EXTRA - 1 + length);
+        end
+        default: ;
+      endcase
+      case (fate)
+        FATE_ABORT_SEARCH, FATE_CUT_SEARCH, FATE_ABORT_DATA, FATE_CUT_DATA: begin
+          drop_from[slot].push_back(2 * (start + cut_pair));
+          drop_to[slot].push_back(resume_n);
+          if (fate == FATE_ABORT_SEARCH || fate == FATE_ABORT_DATA)
+            abort_block[slot][(2*(start+cut_pair)-1)/(2*pairs)] = b;
+        end
+        FATE_ABORT_PENDING, FATE_GIVE_UP_EARLY: begin
+          drop_from[slot].push_back(marker_n);
+          drop_to[slot].push_back(resume_n);
+          if (fate == FATE_ABORT_PENDING) abort_block[slot][marker_n/(2*pairs)] = b;
+        end
+        FATE_GIVE_UP_LATE: begin
+          drop_from[slot].push_back(2 * start - 2);
+          drop_to[slot].push_back(2 * start + 2);
+        end
+        default: ;
+      endcase
+      bursts[slot][b].fate = fate;
+      fate_count[fate]++;
+    end
+  endtask
+
+  // Expected stream of a slot, walked as the unit page describes
+  int walk_started = 0;
+  int walk_erased = 0;
+  int walk_missed = 0;
+
+  function automatic logic [BMCD_DESC_W-1:0] with_relock(logic [BMCD_DESC_W-1:0] desc);
+    desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
+    return desc;
+  endfunction
+
+  function automatic string erase_text(int slot, logic [BMCD_DESC_W-1:0] desc);
+    return $sformatf("E slot=%0d desc=%h", slot, desc);
+  endfunction
+
+  task automatic walk_slot(int slot);
+    int ticks = 2 * (4 / slot_pairs[slot]);
+    bit pending = 0;
+    int pending_index = 0;
+    int newest = -1;
+    int live[$];
+    int pair_count = 0;
+    string beats[MAX_BURSTS][$];
+    int grays[MAX_BURSTS][$];
+    int whole[MAX_BURSTS];
+    int taken[MAX_BURSTS];
+    int emitted[MAX_BURSTS];
+    real timing_error[MAX_BURSTS];
+    foreach (slot_events[slot][e]) begin
+      automatic event_t item = slot_events[slot][e];
+      case (item.kind)
+        EVENT_OPEN: begin
+          if (pending) begin
+            expected[slot].push_back(erase_text(slot, with_relock(bursts[slot][pending_index].desc)
+                                     ));
+            walk_erased++;
+            walk_missed++;
+          end
+          pending = 1;
+          pending_index = item.index;
+        end
+        EVENT_ABORT: begin
+          if (pending && pending_index == item.index) begin
+            pending = 0;
+            expected[slot].push_back(erase_text(slot, with_relock(bursts[slot][item.index].desc)));
+            walk_erased++;
+          end else if (live.size() > 0 && live[$] == item.index) begin
+            void'(live.pop_back());
+            if (newest == item.index) newest = -1;
+            expected[slot].push_back(erase_text(slot, with_relock(bursts[slot][item.index].desc)));
+            walk_erased++;
+          end
+        end
+        default: begin
+          automatic
+          bit
+          starts = pending && item.tick == TICK_BASE + ticks * bursts[slot][pending_index].start;
+          automatic int done[$];
+
+          // Cut the newest burst short of its span
+          if (newest >= 0) begin
+            automatic burst_t burst = bursts[slot][newest];
+            automatic
+            int
+            last_tick = TICK_BASE + ticks * (burst.start + SPAN_EXTRA - 1 + burst.length);
+            automatic bit short_span = taken[newest] < SPAN_EXTRA + burst.length;
+            automatic bit searching = taken[newest] < SEARCH_PAIRS;
+            if ((short_span && (starts || item.tick > last_tick)) || (searching && starts)) begin
+              foreach (live[i]) if (live[i] == newest) live.delete(i);
+              expected[slot].push_back(erase_text(slot, with_relock(burst.desc)));
+              walk_erased++;
+              newest = -1;
+            end
+          end
+
+          // Give up a pending burst whose start has gone by
+          if (pending && item.tick > TICK_BASE + ticks * bursts[slot][pending_index].start) begin
+            expected[slot].push_back(erase_text(slot, with_relock(bursts[slot][pending_index].desc)
+                                     ));
+            walk_erased++;
+            walk_missed++;
+            pending = 0;
+          end
+
+          // Start the pending burst
+          if (starts) begin
+            model_burst(slot, bursts[slot][pending_index], pair_count, whole[pending_index],
+                        timing_error[pending_index]);
+            beats[pending_index]   = model_beats;
+            grays[pending_index]   = model_grays;
+            taken[pending_index]   = 0;
+            emitted[pending_index] = 0;
+            live.push_back(pending_index);
+            newest  = pending_index;
+            pending = 0;
+            walk_started++;
+          end
+
+          // Count the pair for every open burst and interpolate when due
+          foreach (live[i]) begin
+            automatic int b = live[i];
+            automatic int pair = taken[b];
+            taken[b]++;
+            if (pair >= EMIT_LAG + whole[b] && emitted[b] < bursts[slot][b].length) begin
+              expected[slot].push_back(beats[b][emitted[b]]);
+              if (emitted[b] > 0) sent_gray[slot].push_back(grays[b][emitted[b]-1]);
+              if (emitted[b] == 0) begin
+                timing_square += timing_error[b] ** 2;
+                timing_count++;
+              end
+              emitted[b]++;
+              if (emitted[b] == bursts[slot][b].length) begin
+                expected[slot].push_back(beats[b][bursts[slot][b].length]);
+                done.push_back(b);
+              end
+            end
+          end
+          foreach (done[d]) foreach (live[i]) if (live[i] == done[d]) live.delete(i);
+          pair_count++;
+        end
+      endcase
+    end
+  endtask
+
   initial begin
     int blocks;
     int sigma;
@@ -630,8 +873,9 @@ module tb_pre;
     if (!$value$plusargs("blocks=%d", blocks)) blocks = 200;
     if (!$value$plusargs("sigma=%d", sigma)) sigma = 400;
     if (!$value$plusargs("amplitude=%f", amplitude)) amplitude = 6000.0;
-    $display("INFO %0d blocks, amplitude %0.0f, noise sigma %0d per rail", blocks, amplitude,
-             sigma);
+    relock = $test$plusargs("relock");
+    $display("INFO %0d blocks, amplitude %0.0f, noise sigma %0d per rail%s", blocks, amplitude,
+             sigma, relock ? ", relock flushes" : "");
 
     // Slot k of each lane runs at rate code k
     for (int lane = 0; lane < LANES; lane++) begin
@@ -665,6 +909,8 @@ module tb_pre;
         end
         build_slot(slot, blocks * pairs, amplitude, real'(sigma), 0.0005);
         burst_index[slot] = 0;
+        if (bursts[slot].size() > MAX_BURSTS) $fatal(1, "too many bursts in slot %0d", slot);
+        if (relock) plan_fates(slot, k);
       end
     end
     $display("INFO samples built");
@@ -686,7 +932,21 @@ module tb_pre;
             automatic int slot = lane_slots[lane][k];
             automatic int pairs = slot_pairs[slot];
             automatic int lead = (4 + pairs - 1) / pairs;
-            if (offset == 0 && burst_index[slot] < bursts[slot].size() &&
+            if (offset == 9 && abort_block[slot].exists(block)) begin
+              automatic burst_t burst = bursts[slot][abort_block[slot][block]];
+              s_valid[lane] = 1;
+              s_marker[lane] = 1;
+              s_slot[lane] = slot[5:0];
+              s_tag[lane] = {8'd0, 18'(TICK_BASE + (2 << k) * burst.start)};
+              s_desc[lane] = burst.desc;
+              s_desc[lane][BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
+              s_on_time[lane] = 0;
+              s_data[lane] = '0;
+              s_saturated[lane] = 0;
+              s_coef[lane] = 0;
+              slot_events[slot].push_back('{EVENT_ABORT, TICK_BASE + (2 << k) * burst.start,
+                                          abort_block[slot][block]});
+            end else if (offset == 0 && burst_index[slot] < bursts[slot].size() &&
                 bursts[slot][burst_index[slot]].start == (block + lead) * pairs) begin
               s_valid[lane] = 1;
               s_marker[lane] = 1;
@@ -699,9 +959,20 @@ module tb_pre;
               s_data[lane] = '0;
               s_saturated[lane] = 0;
               s_coef[lane] = 0;
+              slot_events[slot].push_back(
+                  '{EVENT_OPEN, TICK_BASE + (2 << k) * bursts[slot][burst_index[slot]].start,
+                  burst_index[slot]});
               burst_index[slot]++;
-            end else if (offset >= 1 && offset <= 2 * pairs) begin
+            end else if (offset >= 1 && offset <= 2 * pairs && !dropped(
+                    slot, block * 2 * pairs + offset - 1
+                )) begin
               automatic int n = block * 2 * pairs + offset - 1;
+              if (n % 2 == 0)
+                slot_events[slot].push_back('{EVENT_PAIR, TICK_BASE + (1 << k) * n, 0});
+              received_i[slot].push_back(sample_i[slot][n]);
+              received_q[slot].push_back(sample_q[slot][n]);
+              received_saturated[slot].push_back(sample_saturated[slot][n]);
+              received_coef[slot].push_back(sample_coef[slot][n]);
               s_valid[lane] = 1;
               s_slot[lane] = slot[5:0];
               s_tag[lane] = {8'd0, 18'(TICK_BASE + (1 << k) * n)};
@@ -734,17 +1005,33 @@ module tb_pre;
     if (!$value$plusargs("timing_limit=%f", timing_limit)) timing_limit = 0.05;
     if (!$value$plusargs("error_permille=%d", error_permille)) error_permille = 10;
     for (int slot = 0; slot < 64; slot++) begin
-      foreach (bursts[slot][b]) begin
-        if (bursts[slot][b].start + PREAMBLE + UNIQUE + bursts[slot][b].length + 16 <
-            blocks * slot_pairs[slot]) begin
-          model_burst(slot, bursts[slot][b]);
-          checked_bursts++;
-          rate_bursts[slot_pairs[slot]==4?0 : slot_pairs[slot]==2?1 : 2]++;
-          if (bursts[slot][b].eight && bursts[slot][b].offset > -3.5 &&
-              bursts[slot][b].offset < -3.2)
-            eight_early++;
+      if (relock) begin
+        walk_slot(slot);
+        foreach (bursts[slot][b]) rate_bursts[slot_pairs[slot]==4?0 : slot_pairs[slot]==2?1 : 2]++;
+        checked_bursts += bursts[slot].size();
+        if (observed[slot].size() != expected[slot].size()) begin
+          $display("ERROR slot %0d has %0d beats, expected %0d", slot, observed[slot].size(),
+                   expected[slot].size());
+          errors++;
         end
-      end
+      end else
+        foreach (bursts[slot][b]) begin
+          if (bursts[slot][b].start + PREAMBLE + UNIQUE + bursts[slot][b].length + 16 <
+            blocks * slot_pairs[slot]) begin
+            automatic int  whole;
+            automatic real timing_error;
+            model_burst(slot, bursts[slot][b], bursts[slot][b].start, whole, timing_error);
+            foreach (model_beats[i]) expected[slot].push_back(model_beats[i]);
+            foreach (model_grays[i]) sent_gray[slot].push_back(model_grays[i]);
+            timing_square += timing_error ** 2;
+            timing_count++;
+            checked_bursts++;
+            rate_bursts[slot_pairs[slot]==4?0 : slot_pairs[slot]==2?1 : 2]++;
+            if (bursts[slot][b].eight && bursts[slot][b].offset > -3.5 &&
+              bursts[slot][b].offset < -3.2)
+              eight_early++;
+          end
+        end
       for (int i = 0; i < expected[slot].size(); i++) begin
         if (i >= observed[slot].size()) begin
           $display("ERROR slot %0d missing beat %0d: %s", slot, i, expected[slot][i]);
@@ -776,7 +1063,20 @@ module tb_pre;
     $display("MEASURE stat_bursts %0d stat_erased %0d stat_missed %0d", stat_bursts, stat_erased,
              stat_missed);
     if (checked_bursts == 0) $fatal(1, "no burst was checked");
-    if (stat_missed != 0) $fatal(1, "missed counter is %0d", stat_missed);
+    if (relock) begin
+      $display(
+          "MEASURE fates normal %0d abort_search %0d cut_search %0d abort_data %0d cut_data %0d",
+          fate_count[FATE_NORMAL], fate_count[FATE_ABORT_SEARCH], fate_count[FATE_CUT_SEARCH],
+          fate_count[FATE_ABORT_DATA], fate_count[FATE_CUT_DATA]);
+      $display("MEASURE fates abort_pending %0d give_up_early %0d give_up_late %0d",
+               fate_count[FATE_ABORT_PENDING], fate_count[FATE_GIVE_UP_EARLY],
+               fate_count[FATE_GIVE_UP_LATE]);
+      $display("MEASURE expected started %0d erased %0d missed %0d", walk_started, walk_erased,
+               walk_missed);
+      foreach (fate_count[f]) if (fate_count[f] == 0) $fatal(1, "fate %0d never drawn", f);
+      if (stat_bursts != walk_started || stat_erased != walk_erased || stat_missed != walk_missed)
+        $fatal(1, "counters differ from the model");
+    end else if (stat_missed != 0) $fatal(1, "missed counter is %0d", stat_missed);
     if (errors != 0) $fatal(1, "%0d mismatches against the model", errors);
     if (symbols == 0) $fatal(1, "no data symbol was compared");
     foreach (rate_bursts[r]) if (rate_bursts[r] == 0) $fatal(1, "no burst at rate code %0d", r);
