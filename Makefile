@@ -55,6 +55,9 @@ fxp:
 synth:
 	@for top in $(LINT_TOPS); do TMPDIR=/tmp scripts/synth.sh rtl/bmcd_s.f $$top || exit 1; done
 
+coverage: fxp
+	PARALLEL=$${PARALLEL:-4} JOBS=$${JOBS:-2} scripts/coverage.sh $(TEST_BENCHES)
+
 formal:
 	TMPDIR=/tmp scripts/formal.sh
 

@@ -11,8 +11,8 @@ Features not yet built
 
    * - Item
      - Reason
-   * - Coverage, formal and the remaining mutants in CI
-     - These join once every unit runs at the top level.
+   * - 14 of the 30 cover points of the test plan are not hit by ``make coverage``
+     - Acquisition outside the window, overflow erasure, synchronization burst missed (no signal, no monitor), rate change across a frame edge, acquisition with all monitors busy, early, late and missing strobe with the re-lock erasure, plan error on issue, dropped report and descriptor replacement are exercised only in unit benches, which the top-level cover points do not see, or only in ``top_s`` ``known_strobe``.
    * - Layout (``make pnr``)
      - Not run. The OpenROAD configuration in ``syn/config.mk`` has not been through the flow.
 

@@ -878,3 +878,174 @@ Limits
 ^^^^^^
 
 The ``fifo2`` proof assumes that ``overrun`` stays low. ``tmon_owner`` proves this for the miss queue, while the staging and write queues of ``bmcd_soft_out`` depend on the space accounting in ``bmcd_soft`` and are checked only in simulation. The RAM stand-ins leave the record queue of ``bmcd_soft_out`` unproved, since its space is reserved in ``bmcd_soft``. The FIFO proofs run at depths 3 and 4, while the design uses depths of 4 to 16. Depths 8 and 16 are not proved.
+
+Coverage
+--------
+
+``make coverage`` builds every bench of ``make test`` that compiles RTL with Verilator line and user coverage, runs all of its tests except those named ``known_``, and merges the results with ``verilator_coverage``. Only files under ``rtl/`` are counted. The testbench is not instrumented (``dv/coverage/coverage.vlt``), and the cover points below are bound into ``bmcd_top`` in every bench that builds the whole block. You can also run the script on its own:
+
+.. code-block:: text
+
+   BUILD_DIR=build PARALLEL=4 JOBS=2 scripts/coverage.sh unit/in smoke/top top_s
+
+Counting
+^^^^^^^^
+
+Points are summed over instances, parameter sets and benches, so a source line counts once. A line of ``rtl/`` is coverable when a Verilator line or branch point lists it among its statements, and it is covered when one of those points was hit in any run. The branch figure counts every arm of an ``if`` and of a ``?:`` (with the implicit ``else``) and every ``case`` item, including ``default``. Constant tables written as ``case`` statements therefore count each entry as a branch.
+
+The target is 90% for each figure over the whole RTL. A figure below it prints ``COVERAGE TARGET MISSED`` and the script still exits 0, because a missed target is listed in the known issues and does not block a landing. The script exits non-zero when a build or a run fails, when an exclusion line is malformed or when no figure can be computed. An exclusion that matches no point prints a warning, which usually means that the RTL has moved under it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output under ``$BUILD_DIR/coverage``
+     - Contents
+   * - ``merged.dat``
+     - Merged coverage data of all runs
+   * - ``annotated/``
+     - Annotated sources, every point shown, uncovered lines marked ``%000000``
+   * - ``uncovered.txt``
+     - Runs of uncovered lines, largest first
+   * - ``<bench>/<test>.log``, ``runs.tsv``
+     - Log of each run and the list of runs
+
+Exclusions
+^^^^^^^^^^
+
+``dv/coverage/exclusions.txt`` holds one exclusion a line: a file (a glob is allowed), a line, a range or ``all``, and the reason. Only unreachable code and simulation-only constructs are excluded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File and lines
+     - Reason
+   * - ``rtl/macros/*``
+     - Simulation models of the fakeram and fakeregfile macros. The layout places the macros themselves.
+   * - ``bmcd_clock_gate.v`` 27 to 34
+     - Latch model of the integrated clock-gate cell, replaced by the ASAP7 cell in synthesis
+   * - ``bmcd_ram_macros.vh``, ``bmcd_secded.vh``, ``bmcd_filter_tables.vh``
+     - Constant functions (macro tiling, SECDED matrix, filter coefficients) evaluated only at elaboration
+   * - ``bmcd_post_intake.v`` 46 to 73, ``bmcd_post_adder_tree.v`` 15 to 26, ``bmcd_post_fir.v`` 41 to 52
+     - Constant functions evaluated only at elaboration
+
+Cover points
+^^^^^^^^^^^^
+
+``dv/coverage/bmcd_cover_points.sv`` binds one ``cover property`` per test plan item that can be seen at the top level's own signals. The phase estimate at the ambiguity boundary lies inside the demodulator and has no cover point. The power test has none either, because it runs on the netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Test plan item
+   * - ``full_load_all_slots_enabled``, ``record_delivered``
+     - Fully loaded synchronized beam, one record per planned burst
+   * - ``sync_burst_measured``, ``timing_report_delivered``
+     - Timing measurement
+   * - ``acquisition_inside_window``, ``acquisition_outside_window``
+     - Acquisition window
+   * - ``commit_in_consecutive_frames``, ``plan_swap_at_frame_start``, ``commit_rejected``
+     - Plan changed every frame, plan swaps only at frame start, checker rules
+   * - ``saturation_erasure``, ``no_signal_erasure``
+     - Saturated input, empty carriers
+   * - ``overflow_erasure``, ``soft_record_dropped``, ``report_dropped``
+     - Decoder and formatter stall
+   * - ``sync_burst_missed_no_signal``, ``sync_burst_missed_no_monitor``
+     - Every synchronization burst measured or reported missed
+   * - ``rate_change_across_frame_edge``
+     - Rate change in a slot across a frame edge (last time slot to time slot 0)
+   * - ``burst_ends_on_last_symbol``
+     - Data burst that fills the last time slot of the frame
+   * - ``acquisition_with_monitors_busy``
+     - All eight monitors busy when an acquisition burst arrives
+   * - ``coefficient_error_in_flight``
+     - Coefficient double-bit error during traffic
+   * - ``reset_in_traffic``, ``access_after_reset``, ``beam_and_strobe_after_reset``
+     - Reset in mid-traffic and the first cycle after it
+   * - ``strobe_early``, ``strobe_late``, ``strobe_missing``, ``relock_erasure``
+     - Early, late and missing strobe
+   * - ``plan_error_on_issue``, ``plan_error_erasure``
+     - Plan double-bit error on issue
+
+Results
+^^^^^^^
+
+One run of 178 tests in 22 benches took 18 minutes with ``PARALLEL=4`` on a shared machine, builds included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Line coverage
+     - Branches
+     - Branch coverage
+   * - common
+     - 545
+     - 99.4%
+     - 389
+     - 99.7%
+   * - csr
+     - 456
+     - 95.8%
+     - 256
+     - 95.3%
+   * - fft
+     - 223
+     - 97.8%
+     - 70
+     - 98.6%
+   * - in
+     - 195
+     - 97.9%
+     - 52
+     - 100%
+   * - pfb
+     - 132
+     - 100%
+     - 52
+     - 100%
+   * - plan
+     - 495
+     - 98.8%
+     - 190
+     - 95.3%
+   * - post
+     - 1,186
+     - 98.7%
+     - 752
+     - 99.7%
+   * - pre
+     - 573
+     - 98.6%
+     - 236
+     - 98.3%
+   * - rpt
+     - 182
+     - 100%
+     - 87
+     - 96.6%
+   * - soft
+     - 398
+     - 100%
+     - 122
+     - 100%
+   * - tmon
+     - 333
+     - 100%
+     - 144
+     - 98.6%
+   * - vv
+     - 1,185
+     - 99.7%
+     - 434
+     - 99.8%
+   * - All RTL
+     - 5,903
+     - 98.9%
+     - 2,784
+     - 98.7%
+
+The largest uncovered areas are the held-unit path of ``bmcd_post_issue`` (a unit start while the previous unit is still active), APB writes and reads of the input-conditioning, scrub-period and slot-force registers, the clamp of ``cfg_dc_shift`` in ``bmcd_in``, the ``default`` entries of the twiddle and power tables, a stop during an active issue in ``bmcd_plan_issue``, the flush of a held marker in ``bmcd_pre_lane`` and the saturation of ``bmcd_counter``.
+
+Sixteen of the 30 cover points were hit. The misses are the acquisition outside the window, the overflow erasure, the two missed-synchronization causes, the rate change across a frame edge, the acquisition with all monitors busy, the three strobe faults with their relock erasure, the plan error on issue with its erasure, and the dropped report. Most of them are run at unit level (``unit/tmon``, ``smoke/soft``, ``smoke/plan``, ``smoke/rpt``), but no top-level run reaches them, and ``known_strobe`` is left out of the run as a listed known issue. ``descriptor_replaced`` in the post checker was not hit either.

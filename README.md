@@ -64,10 +64,12 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, and Python 3 with NumP
 | `make lint` | Verilator `-Wall` and slang on every unit of builds S and A |
 | `make elab` | Yosys elaboration, failing on any latch, combinational loop, undriven or multiply driven net |
 | `make test` | The fixed-point model figures, then every unit and smoke testbench |
-| `make mutants` | The mutants of the units listed in `dv/mutants/enabled.txt` |
+| `make formal` | SymbiYosys proofs in `dv/formal` |
+| `make coverage` | Line and branch coverage of the RTL over the testbenches |
+| `make mutants` | The 30 one-line mutants in `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, or proved equivalent by eqy |
 | `make synth` | Per-unit synthesis, timing and power on ASAP7 (outside CI) |
 
-The test command, which `.ci/run` calls, is `make lint elab test mutants`.
+The test command, which `.ci/run` calls, is `make lint elab test formal coverage mutants`.
 
 ## Layout
 
