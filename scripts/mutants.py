@@ -6,7 +6,9 @@ draw UNIT COUNT KIND BENCH TEST   append COUNT new rows for rtl/UNIT (KIND is
                                   TEST "all" runs every test of the bench
 run [UNIT ...]                    apply each enabled row to a copy of the
                                   tree and run its test; a row is killed
-                                  when the test fails after a clean build
+                                  when the test fails after a clean build;
+                                  a row with dv/mutants/eqy/ID.eqy is
+                                  instead proved equivalent by eqy
 """
 
 import concurrent.futures
@@ -126,6 +128,26 @@ def draw(unit, count, kind, bench, test):
     write_table(rows)
 
 
+def prove_one(row, tree):
+    """Prove a mutant equivalent with eqy, config dv/mutants/eqy/ID.eqy."""
+    config = os.path.join(ROOT, "dv", "mutants", "eqy", "%s.eqy" % row["id"])
+    mutated = os.path.join(tree, row["file"])
+    gate = mutated[:-2] + "_gate.v"
+    os.replace(mutated, gate)
+    shutil.copy(os.path.join(ROOT, row["file"]), mutated)
+    with open(config) as handle:
+        text = handle.read().replace("MUTATED", os.path.relpath(gate, tree))
+    with open(os.path.join(tree, "mutant.eqy"), "w") as handle:
+        handle.write(text)
+    result = subprocess.run(
+        ["eqy", "-f", "mutant.eqy"], cwd=tree, capture_output=True, text=True,
+        env=dict(os.environ, TMPDIR="/tmp"),
+    )
+    if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
+        return "equivalent"
+    return "survived"
+
+
 def run_one(row, work):
     tree = os.path.join(work, "tree%s" % row["id"])
     shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
@@ -139,6 +161,8 @@ def run_one(row, work):
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
+    if os.path.exists(os.path.join(ROOT, "dv", "mutants", "eqy", "%s.eqy" % row["id"])):
+        return prove_one(row, tree)
 
     # Run the named test only
     bench_dir = os.path.join(tree, "dv", row["bench"])
@@ -184,7 +208,7 @@ def run(units):
             waived = outcome == "survived" and row["waiver"]
             print("mutant %s %s:%s %s%s" % (
                 row["id"], row["file"], row["line"], outcome, " (waived)" if waived else ""))
-            if outcome != "killed" and not waived:
+            if outcome not in ("killed", "equivalent") and not waived:
                 problems += 1
     killed = len(selected) - problems
     print("%d passed, %d failed" % (killed, problems))
