@@ -56,7 +56,10 @@ Every marker is sorted by its flags and type as in the table below. Erasures lea
    * - Flags
      - Type
      - Action
-   * - ``PLAN_ERROR`` or ``ERASE``, with any other flags
+   * - ``PLAN_ERROR``, with any other flags
+     - Any
+     - Erase beat at once with the marker's descriptor
+   * - ``ERASE``, with any other flags but ``PLAN_ERROR``
      - Data
      - Erase beat at once with the marker's descriptor
    * - ``RELOCK`` only
@@ -65,11 +68,11 @@ Every marker is sorted by its flags and type as in the table below. Erasures lea
    * - None
      - Data
      - Opening marker, held as the pending burst
-   * - Any
+   * - Any but ``PLAN_ERROR``
      - Synchronization, acquisition, empty
      - Ignored
 
-``COEF_ERROR`` plays no part in the sorting and is carried in the descriptor. An erasure made at once leaves the slot's pending and open bursts alone.
+``COEF_ERROR`` plays no part in the sorting and is carried in the descriptor. The type field of a descriptor with ``PLAN_ERROR`` comes from an uncorrectable plan entry and cannot be trusted, which is why such markers are erased whatever their type, as in build S. An erasure made at once leaves the slot's pending and open bursts alone.
 
 An abort marker names a burst by the frame number and start tick of its descriptor. If the slot's pending burst has that frame and start tick, the pending burst is dropped. Otherwise, if the slot's newest open burst has them, the open burst is dropped and gets no further open, symbol or close beat. The newest open burst is the one in its unique-word search if there is one, and otherwise the one whose data symbols are being interpolated. In both cases the unit sends one erase beat with the abort marker's descriptor. An abort that matches neither is ignored, because its burst has already closed or been cut.
 

@@ -86,7 +86,8 @@ module bmcd_pre_lane #(
   wire [BMCD_DESC_FLAGS_W-1:0] flags = desc_reg[BMCD_DESC_FLAGS_LSB+:BMCD_DESC_FLAGS_W];
   wire data_marker = valid_reg & marker_reg & (desc_reg[BMCD_DESC_TYPE_LSB+:BMCD_TYPE_W] == BMCD_TYPE_DATA);
   wire erase_flag = flags[BMCD_FLAG_PLAN_ERROR] | flags[BMCD_FLAG_ERASE];
-  wire erase_marker = data_marker & erase_flag;
+  wire plan_error_marker = valid_reg & marker_reg & flags[BMCD_FLAG_PLAN_ERROR];
+  wire erase_marker = (data_marker & erase_flag) | plan_error_marker;
   wire queued_marker = data_marker & ~erase_flag;
   wire on_sample = valid_reg & ~marker_reg & on_time_reg;
   wire off_sample = valid_reg & ~marker_reg & ~on_time_reg;
