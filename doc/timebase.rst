@@ -67,4 +67,4 @@ The on-board symbol epoch is -0.5 cycle. A terminal is perfectly timed when symb
 Frame-start strobe
 ------------------
 
-The strobe is expected exactly one frame length after the previous frame start. A strobe in that cycle is on time. If the expected cycle passes without a strobe, the missing strobe is counted and the counters run on as if it had come. A strobe in any other cycle cuts the current frame and starts a new frame, with a new frame number, in that cycle. This is a re-lock, and it is counted as early if the previous expected strobe came and as late if it was missing. A tick of the cut frame whose sample ``m_n`` arrives in the strobe's cycle is not taken. The FFT needs its ticks at least 40 cycles apart, so tick 0 of the new frame is not taken either when the strobe comes within 8 cycles after the previous tick. Its tag never appears, and post processes its position as absent. The first strobe after reset starts frame 0 and is neither counted nor treated as a re-lock. Until it arrives no tick is taken and no burst is planned.
+The strobe is expected exactly one frame length after the previous frame start. A strobe in that cycle is on time. If the expected cycle passes without a strobe, the missing strobe is counted and the counters run on as if it had come. A strobe in any other cycle cuts the current frame and starts a new frame, with a new frame number, in that cycle. This is a re-lock, and it is counted as early if the previous expected strobe came and as late if it was missing. A re-lock that comes before the first expected strobe cycle after an earlier re-lock is counted as early. A tick of the cut frame whose sample ``m_n`` arrives in the strobe's cycle is not taken. The FFT needs its ticks at least 40 cycles apart, so tick 0 of the new frame is not taken either when the strobe comes within 8 cycles after the previous tick. Its tag never appears, and post processes its position as absent. The first strobe after reset starts frame 0 and is neither counted nor treated as a re-lock. Until it arrives no tick is taken and no burst is planned.

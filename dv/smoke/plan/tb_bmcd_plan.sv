@@ -465,7 +465,18 @@ module tb_bmcd_plan #(
   int             rejected_events = 0;
   int             ticks_seen = 0;
   longint         last_tick_cycle = -100;
-  bmcd_plan_frame frames                  [$];
+  bmcd_plan_frame frames                    [$];
+
+  // Strobe events of the model, by the cycle of their cause
+  // A re-lock before any expected strobe since the last re-lock may be
+  // counted either way, so it goes to relock_event_due.
+  bit             model_missed = 0;
+  bit             relock_since_expected = 0;
+  longint         missing_due = -1;
+  longint         early_due = -1;
+  longint         late_due = -1;
+  longint         relock_event_due = -1;
+  int             strobe_events = 0;
 
   function automatic int frame_cycles(int n, int l);
     return 320 * n * l;
@@ -486,6 +497,15 @@ module tb_bmcd_plan #(
     if (!rst_n) begin
       model_locked <= 0;
       index_reg <= -1;
+      auto_strobe <= 1'b0;
+      start_last <= 0;
+      model_missed = 0;
+      relock_since_expected = 0;
+      missing_due = -1;
+      early_due = -1;
+      late_due = -1;
+      relock_event_due = -1;
+      relock_due = -1;
     end else begin
       bmcd_plan_frame frame;
       bit relock;
@@ -514,6 +534,39 @@ module tb_bmcd_plan #(
                 ));
       end
 
+      // Strobe events one or two cycles after their cause
+      if (event_missing || event_early || event_late) strobe_events++;
+      if (event_missing) begin
+        if (missing_due >= 0 && cycle - missing_due <= 2) missing_due = -1;
+        else error("STROBE_MISSING event without a missing strobe");
+      end
+      if (event_early) begin
+        if (early_due >= 0 && cycle - early_due <= 2) early_due = -1;
+        else if (relock_event_due >= 0 && cycle - relock_event_due <= 2) relock_event_due = -1;
+        else error("STROBE_EARLY event without an early re-lock");
+      end
+      if (event_late) begin
+        if (late_due >= 0 && cycle - late_due <= 2) late_due = -1;
+        else if (relock_event_due >= 0 && cycle - relock_event_due <= 2) relock_event_due = -1;
+        else error("STROBE_LATE event without a late re-lock");
+      end
+      if (missing_due >= 0 && cycle - missing_due > 2) begin
+        error("missing strobe without its STROBE_MISSING event");
+        missing_due = -1;
+      end
+      if (early_due >= 0 && cycle - early_due > 2) begin
+        error("early re-lock without its STROBE_EARLY event");
+        early_due = -1;
+      end
+      if (late_due >= 0 && cycle - late_due > 2) begin
+        error("late re-lock without its STROBE_LATE event");
+        late_due = -1;
+      end
+      if (relock_event_due >= 0 && cycle - relock_event_due > 2) begin
+        error("second re-lock without its strobe event");
+        relock_event_due = -1;
+      end
+
       // Frame start in this cycle
       if (current_index == 0) begin
         relock = model_locked && frame_strobe && index_reg + 1 != frame_cycles(model_n, model_l);
@@ -533,6 +586,22 @@ module tb_bmcd_plan #(
         end
         model_number = model_locked ? model_number + 1 : 0;
         frame = new(model_number, cycle, model_active, model_n, model_l);
+
+        // Classify the strobe, the first one after reset is neither
+        if (model_locked && !frame_strobe) begin
+          missing_due = cycle;
+          model_missed = 1;
+          relock_since_expected = 0;
+        end else if (relock && relock_since_expected) begin
+          relock_event_due = cycle;
+        end else if (relock) begin
+          if (model_missed) late_due = cycle;
+          else early_due = cycle;
+          relock_since_expected = 1;
+        end else if (model_locked) begin
+          model_missed = 0;
+          relock_since_expected = 0;
+        end
         if (relock) begin
           frames[$].cut_pulse = cycle + 2;
           frame.relock_pulse = cycle + 2;
@@ -567,11 +636,13 @@ module tb_bmcd_plan #(
   assign frame_strobe = auto_strobe | manual_strobe;
 
   // Descriptor log per frame, time slot and slot
-  int            desc_count      [int];
-  logic   [67:0] desc_last       [int];
-  longint        desc_cycle      [int];
+  int            desc_count          [int];
+  logic   [67:0] desc_last           [int];
+  longint        desc_cycle          [int];
   int            desc_total = 0;
   int            desc_erased = 0;
+  int            desc_erase_only = 0;
+  logic          rst_last = 1'b1;
 
   function automatic int key(int frame, int ts, int slot);
     return ((frame & 255) << 11) | (ts << 6) | slot;
@@ -586,10 +657,13 @@ module tb_bmcd_plan #(
       );
       desc_total++;
       if (desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK]) desc_erased++;
+      if (desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE]) desc_erase_only++;
+      if (!rst_last) error("descriptor during reset or in the first cycle after it");
       desc_count[k] = desc_count.exists(k) ? desc_count[k] + 1 : 1;
       desc_last[k]  = desc;
       desc_cycle[k] = cycle;
     end
+    rst_last <= rst_n;
   end
 
   // Every finished frame against its plan
@@ -1287,6 +1361,203 @@ module tb_bmcd_plan #(
     wait_frames(2);
   endtask
 
+  // Reset in mid-traffic, memories swept clear as csr does
+  // Frames finished before the reset are scored here, the cut one is not,
+  // because reset also clears the plan that made its bursts.
+  task automatic reset_block(int hold);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    commit_request <= 1'b0;
+    manual_strobe <= 1'b0;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    $display("INFO: reset at cycle %0d in frame %0d, held %0d cycles", cycle, model_number, hold);
+    check_frames();
+    frames.delete();
+    desc_count.delete();
+    desc_last.delete();
+    desc_cycle.delete();
+    for (int b = 0; b < 2; b++)
+      for (int i = 0; i < 2048; i++) begin
+        bank[b][i] = 32'h0;
+        bank_bad[b][i] = 1'b0;
+      end
+    model_active = null;
+    model_taken = null;
+    candidate = null;
+    take_due = 0;
+    skip_strobe = 0;
+    model_n = 16;
+    model_l = 64;
+    model_number = -1;
+    first_strobe_cycle = -1;
+    cfg_n_ts = 6'd16;
+    cfg_l_ts = 10'd64;
+    repeat (hold) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // Strobe or commit request in the first cycle after reset_block returns
+  task automatic first_cycle_strobe();
+    manual_strobe <= 1'b1;
+    @(posedge clk);
+    manual_strobe <= 1'b0;
+  endtask
+
+  task automatic first_cycle_commit(bmcd_plan_image p);
+    for (int i = 0; i < 2048; i++) begin
+      bank[shadow_bank][i] = p.entry[i];
+      bank_bad[shadow_bank][i] = p.bad[i];
+    end
+    cfg_n_ts  = 6'(p.n_ts);
+    cfg_l_ts  = 10'(p.l_ts);
+    candidate = p.copy();
+    commit_request <= 1'b1;
+    @(posedge clk);
+    commit_request <= 1'b0;
+  endtask
+
+  // No strobe event and no erasure since the counts were taken
+  task automatic expect_quiet(string what, int events_before, int erasures_before);
+    $display("INFO: %s, %0d strobe events, %0d erasure descriptors", what,
+             strobe_events - events_before, desc_erase_only - erasures_before);
+    if (strobe_events != events_before)
+      error($sformatf("%s: %0d strobe events", what, strobe_events - events_before));
+    if (desc_erase_only != erasures_before)
+      error($sformatf("%s: %0d erasure descriptors", what, desc_erase_only - erasures_before));
+  endtask
+
+  // The first strobe after power-on and after each reset starts frame 0 quietly
+  task automatic test_reset_events();
+    int events_before;
+    int erasures_before;
+    bmcd_plan_image p;
+    bit passed;
+    logic [4:0] cause;
+    int entry_at;
+    longint passed_cycle;
+    events_before   = strobe_events;
+    erasures_before = desc_erase_only;
+    start_with(full_plan(3, 19, 0));
+    wait_frames(3);
+    expect_quiet("power-on reset, first strobe and 4 frames", events_before, erasures_before);
+
+    // Reset while descriptors leave, commit and strobe in the first cycle after it
+    wait_index(cutoff_index(3, 19) + 20);
+    reset_block($urandom_range(4, 12));
+    events_before = strobe_events;
+    erasures_before = desc_erase_only;
+    p = full_plan(3, 19, 0);
+    first_cycle_commit(p);
+    await_verdict(passed, cause, entry_at, passed_cycle);
+    if (!passed) $fatal(1, "plan committed in the first cycle after reset rejected");
+    first_cycle_strobe();
+    wait_swap();
+    $display("INFO: frame %0d starts under the plan committed after reset", model_number);
+    wait_frames(3);
+    expect_quiet("reset with a commit pending, first strobe and 4 frames", events_before,
+                 erasures_before);
+
+    // Reset in time slot 1, strobe in the first cycle after it, frame 0 at the reset settings
+    wait_index(19 * 320 + 2000);
+    reset_block($urandom_range(4, 12));
+    events_before   = strobe_events;
+    erasures_before = desc_erase_only;
+    first_cycle_strobe();
+    if (status_passed) error("commit passed after reset without a request");
+    repeat (100) @(negedge clk);
+    commit_expect(full_plan(3, 19, 0), "plan committed in frame 0 at the reset settings", passed);
+    if (!passed) error("plan committed in frame 0 rejected");
+    $display("INFO: frame %0d starts under the plan committed in frame 0", model_number);
+    if (model_number != 1)
+      error($sformatf("plan committed in frame 0 active from frame %0d", model_number));
+    wait_frames(2);
+    expect_quiet("reset, strobe in the first cycle after it, 3 frames", events_before,
+                 erasures_before);
+  endtask
+
+  // The checker sees an empty active plan after reset and the real one after each swap
+  task automatic test_reset_active_plan();
+    bmcd_plan_image old_plan;
+    bmcd_plan_image first_plan;
+    bmcd_plan_image p;
+    bmcd_plan_image alternative;
+    int first_entry;
+    bit passed;
+    logic [4:0] cause;
+    int entry_at;
+    longint passed_cycle;
+
+    // Old plan ends slot 5 at 1.024 Msymbol/s on the frame end, 4 acquisition windows spill
+    old_plan = new(4, 24);
+    for (int s = 0; s < 4; s++) old_plan.set(1, s, entry(1, 0, 0, 20, s));
+    old_plan.set(3, 5, entry(1, 2, 0, 24, 5));
+    for (int s = 0; s < 4; s++) old_plan.set(3, 50 + s, entry(3, 0, 0, 90, 50 + s));
+    start_with(old_plan);
+
+    // Commit it again so that both halves of the checker's store hold its end
+    commit_verdict(old_plan.copy(), "old plan committed again", 1);
+    wait_frames(1);
+    wait_index(2 * 24 * 320 + 1234);
+    reset_block($urandom_range(4, 12));
+
+    // Time slot 0 holds a 4.096 burst in slot 5 and 5 synchronization bursts
+    p = new(4, 24);
+    for (int s = 0; s < 4; s++) p.set(1, s, entry(1, 0, 0, 20, s));
+    p.set(0, 5, entry(1, 0, 0, 20, 5));
+    for (int s = 0; s < 5; s++) p.set(0, 40 + s, entry(2, 0, 0, 16, 40 + s));
+    if (rules.model_check(p, old_plan, first_entry) != 5'b01100)
+      $fatal(1, "first plan after reset does not depend on the active plan being empty");
+    first_plan = p;
+    first_cycle_commit(p);
+    await_verdict(passed, cause, entry_at, passed_cycle);
+    if (!passed)
+      $fatal(1, "plan committed in the first cycle after reset rejected, cause %b", cause);
+    else $display("INFO: plan committed in the first cycle after reset passes");
+    first_cycle_strobe();
+    wait_swap();
+    $display("INFO: frame %0d starts under the plan committed after reset", model_number);
+
+    // Rejected plan whose end would break the next commit
+    alternative = p.copy();
+    alternative.set(3, 7, entry(1, 2, 0, 24, 7));
+    alternative.set(1, 60, entry(1, 0, 0, 10, 60) | 32'h8000_0000);
+    commit_verdict(alternative, "malformed plan ending slot 7 at 1.024 Msymbol/s", 0);
+
+    // Checked against the active plan, not the rejected one
+    p = p.copy();
+    p.set(0, 7, entry(1, 0, 0, 20, 7));
+    p.set(3, 8, entry(1, 2, 0, 24, 8));
+    if (rules.model_check(p, alternative, first_entry) == 0)
+      $fatal(1, "second plan does not depend on the rejected plan's end");
+    commit_verdict(p, "4.096 burst in slot 7 time slot 0 after the rejected plan", 1);
+
+    // Slot 8 now ends at 1.024 Msymbol/s, which the plan before did not
+    alternative = p.copy();
+    alternative.set(3, 8, 32'h0);
+    alternative.set(0, 8, entry(1, 0, 0, 20, 8));
+    if (rules.model_check(alternative, first_plan, first_entry) != 0)
+      $fatal(1, "third plan does not depend on the active plan's end");
+    commit_verdict(alternative, "4.096 burst in slot 8 time slot 0 after a 1.024 end", 0);
+    p = new(4, 24);
+    for (int s = 0; s < 4; s++) p.set(1, s, entry(1, 0, 0, 20, s));
+    p.set(0, 7, entry(1, 0, 0, 20, 7));
+    p.set(2, 8, entry(1, 0, 0, 20, 8));
+    for (int s = 0; s < 4; s++) p.set(3, 50 + s, entry(3, 0, 0, 90, 50 + s));
+    commit_verdict(p, "4.096 burst in slot 8 clear of the guard, 4 spilling acquisitions", 1);
+
+    // Active plan now spills 4 windows into time slot 0
+    alternative = p.copy();
+    for (int s = 50; s < 54; s++) alternative.set(3, s, 32'h0);
+    for (int s = 0; s < 5; s++) alternative.set(0, 40 + s, entry(2, 0, 0, 16, 40 + s));
+    if (rules.model_check(alternative, null, first_entry) != 0)
+      $fatal(1, "fourth plan does not depend on the active plan's spill");
+    commit_verdict(alternative, "5 synchronization bursts in time slot 0 after 4 spilling", 0);
+    alternative.set(0, 44, 32'h0);
+    commit_verdict(alternative, "4 synchronization bursts in time slot 0 after 4 spilling", 1);
+    wait_frames(2);
+  endtask
+
   string test_name;
 
   initial begin
@@ -1312,6 +1583,8 @@ module tb_bmcd_plan #(
       "build_a_gap": test_build_a_gap();
       "build_a_enable": test_build_a_enable();
       "cutoff_commits": test_cutoff_commits();
+      "reset_events": test_reset_events();
+      "reset_active_plan": test_reset_active_plan();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
@@ -1326,6 +1599,7 @@ module tb_bmcd_plan #(
     $display("MEASURE ticks %0d", ticks_seen);
     $display("MEASURE descriptors %0d", desc_total);
     $display("MEASURE swaps %0d rejections %0d", swaps, rejects);
+    $display("MEASURE strobe_events %0d", strobe_events);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
