@@ -267,12 +267,36 @@ class bmcd_vv_model;
     send_erase(slot, desc, out);
   endfunction
 
-  // Tag after a burst's frame and start tick, frames compared modulo 256
-  static function bit tag_after(bit [BMCD_TAG_W-1:0] tag, bit [BMCD_DESC_W-1:0] desc);
+  // Burst started but short of its symbols, erased with the relock flag
+  function void cut(int slot, ref bmcd_vv_beat out[$]);
+    bit [BMCD_DESC_W-1:0] desc;
+    desc = slots[slot].burst.desc;
+    desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
+    slots[slot].burst = null;
+    send_erase(slot, desc, out);
+  endfunction
+
+  // Tag after a frame and tick, frames compared modulo 256
+  static function bit tag_after_tick(bit [BMCD_TAG_W-1:0] tag, int frame, longint tick);
     bit [7:0] frames;
-    frames = 8'(tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W]) - 8'(bmcd_desc_fields::frame(desc));
-    if (frames == 0) return int'(tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W]) > bmcd_desc_fields::start(desc);
+    frames = 8'(tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W]) - 8'(frame);
+    if (frames == 0) return longint'(tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W]) > tick;
     return frames < 128;
+  endfunction
+
+  static function bit tag_after(bit [BMCD_TAG_W-1:0] tag, bit [BMCD_DESC_W-1:0] desc);
+    return tag_after_tick(tag, bmcd_desc_fields::frame(desc), bmcd_desc_fields::start(desc));
+  endfunction
+
+  static function bit tag_at(bit [BMCD_TAG_W-1:0] tag, bit [BMCD_DESC_W-1:0] desc);
+    return tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W] == bmcd_desc_fields::frame(desc) &&
+        tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W] == bmcd_desc_fields::start(desc);
+  endfunction
+
+  // Tick of a burst's last symbol, 2, 4 or 8 ticks per symbol
+  static function longint last_tick(bit [BMCD_DESC_W-1:0] desc);
+    return longint'(bmcd_desc_fields::start(desc)) +
+        longint'(bmcd_desc_fields::length(desc) - 1) * (2 << bmcd_desc_fields::rate(desc));
   endfunction
 
   // One post beat in, demodulator beats out in slot order
@@ -309,22 +333,17 @@ class bmcd_vv_model;
     if (!beat.on_time) return;
     state.symbols++;
 
+    // Cut a burst short of its symbols, ahead of any give-up
+    if (state.burst != null && ((state.pending && tag_at(beat.tag, state.pending_desc)) ||
+        tag_after_tick(beat.tag, bmcd_desc_fields::frame(state.burst.desc),
+                       last_tick(state.burst.desc))))
+      cut(beat.slot, out);
+
     // Give up a pending burst whose start has passed
     if (state.pending && tag_after(beat.tag, state.pending_desc)) give_up(beat.slot, out);
 
     // Start the pending burst on its own first symbol
-    if (state.pending && beat.tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W] == bmcd_desc_fields::frame(
-            state.pending_desc
-        ) && beat.tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W] == bmcd_desc_fields::start(
-            state.pending_desc
-        )) begin
-      if (state.burst != null)
-        $fatal(1, "vv model: slot %0d starts burst %0d/%0d while %0d/%0d is open, %0d of %0d symbols",
-               beat.slot, bmcd_desc_fields::frame(state.pending_desc),
-               bmcd_desc_fields::time_slot(state.pending_desc),
-               bmcd_desc_fields::frame(state.burst.desc),
-               bmcd_desc_fields::time_slot(state.burst.desc), state.burst.angle.size(),
-               state.burst.length);
+    if (state.pending && tag_at(beat.tag, state.pending_desc)) begin
       state.burst = new();
       state.burst.desc = state.pending_desc;
       state.burst.length = bmcd_desc_fields::length(state.pending_desc);

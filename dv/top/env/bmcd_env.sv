@@ -202,8 +202,11 @@ class bmcd_env;
     bmcd_model_record model;
     while (schedule.new_frames.try_get(frame)) begin
       scoreboard.add_frame(frame);
-      if (frame.relock && schedule.frames.size() > 1)
+      if (frame.relock && schedule.frames.size() > 1) begin
         scoreboard.frame_cut(schedule.frames[schedule.frames.size()-2]);
+        scoreboard.tail_cut(schedule.frames[schedule.frames.size()-2], frame.start,
+                            chain.half_window);
+      end
     end
     while (monitor.records.try_get(record)) scoreboard.put_record(record);
     while (chain.records.try_get(model)) scoreboard.put_model(model);
@@ -380,7 +383,12 @@ class bmcd_env;
     bit [31:0] status;
     bmcd_frame frame;
     frame = schedule.current;
-    wait_until(frame.cutoff() + 4);
+    if (vif.cycle + 1 >= frame.cutoff() + 3)
+      $fatal(1, "env: cutoff of frame %0d already passed", frame.number);
+
+    // A re-lock can cut the frame before its cutoff, which then never comes
+    while (vif.cycle + 1 < frame.cutoff() + 3 && schedule.current == frame) @(posedge vif.clk);
+    if (schedule.current != frame) return;
     regs.plan_status(status);
     if (schedule.current != frame) $fatal(1, "env: frame ended before its cutoff was settled");
     schedule.resolve(status[PLAN_TAKEN], $sformatf("frame %0d", frame.number));

@@ -32,6 +32,10 @@ class bmcd_relax_window;
   bit coef_flag;
 endclass
 
+// Matched-filter half span and the rest of the path to a decision, a generous bound
+localparam int TAIL_FILTER_SYMBOLS = 8;
+localparam int TAIL_LATENCY = 2000;
+
 class bmcd_scoreboard;
   bmcd_schedule schedule;
   bmcd_expect expects[string];
@@ -121,6 +125,24 @@ class bmcd_scoreboard;
       if (expects[k].frame != frame) continue;
       expects[k].allowed |= 1 << BMCD_CAUSE_RELOCK;
       expects[k].compare = 0;
+    end
+  endfunction
+
+  // Bursts of earlier frames still deciding their lag symbols at a re-lock may be aborted too
+  function void tail_cut(bmcd_frame cut, longint edge_index, int half_window);
+    bmcd_expect item;
+    longint period;
+    longint finish;
+    foreach (expects[k]) begin
+      item = expects[k];
+      if (item.frame.epoch != cut.epoch || item.frame.number >= cut.number) continue;
+      period = bmcd_burst::symbol_cycles(bmcd_entry::rate(item.entry));
+      finish = item.frame.slot_start(item.time_slot) +
+          longint'(bmcd_entry::length(item.entry) + half_window + TAIL_FILTER_SYMBOLS) * period +
+          TAIL_LATENCY;
+      if (finish < edge_index) continue;
+      item.allowed |= 1 << BMCD_CAUSE_RELOCK;
+      item.compare = 0;
     end
   endfunction
 
