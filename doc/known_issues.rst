@@ -46,7 +46,7 @@ Failing tests
    * - Test
      - Failure and cause
    * - ``top_s`` ``known_strobe``
-     - After an early strobe past the cutoff, a burst that had taken only part of its symbols when post switched its slot to the next frame's burst was left open in the demodulator, which then counted the next burst's symbols as its own. The rule that cuts such a burst with one erase record is being added to the demodulator description and the RTL.
+     - After an early strobe, a slot whose burst had taken all its symbols, and whose next burst starts fewer than L symbols later because of the re-lock gap, gets two records for the next burst and none for its own, because the demodulator assumes burst starts at least L symbols apart. Slots that held both an opened burst and a pending next descriptor at the re-lock get no record for the next descriptor's burst, because the second flush block of post does not deliver its marker. Both break the one-record rule only after a re-lock.
 
 Limitations
 -----------
