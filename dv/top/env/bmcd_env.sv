@@ -41,6 +41,10 @@ class bmcd_beam_settings;
   real max_frequency_ratio;
   real saturate_gain;
   bit empty_slot[BMCD_SLOTS];
+  // Data bursts placed at an ambiguity boundary when the window is above zero (radians)
+  real boundary_window;
+  real boundary_drift;
+  real boundary_offset;
 
   function new();
     noise_rms = 40.0;
@@ -50,6 +54,9 @@ class bmcd_beam_settings;
     max_frequency_ratio = 1e-3;
     saturate_gain = 1.0;
     foreach (empty_slot[s]) empty_slot[s] = 0;
+    boundary_window = 0.0;
+    boundary_drift = 0.0;
+    boundary_offset = 0.0;
   endfunction
 endclass
 
@@ -82,6 +89,8 @@ class bmcd_env;
   longint watchdog;
   int errors;
   longint bursts_sent;
+  longint boundary_bursts;
+  longint crossing_bursts;
 
   function new(virtual bmcd_top_if vif, int lag, int half_window, int llr_scale,
                int esn0_threshold, int sat_threshold);
@@ -110,6 +119,8 @@ class bmcd_env;
     watchdog = 1000000;
     errors = 0;
     bursts_sent = 0;
+    boundary_bursts = 0;
+    crossing_bursts = 0;
   endfunction
 
   // Prototype from the committed coefficient file
@@ -135,6 +146,30 @@ class bmcd_env;
     item.frequency_offset = 0.0;
     terminals[number] = item;
     return item;
+  endfunction
+
+  // Carrier phase within the window of a boundary, half the bursts drifting across it
+  function void place_at_boundary(bmcd_burst burst, int period);
+    real pi;
+    real step;
+    real phase;
+    real drift;
+    pi = 3.14159265358979323846;
+    step = 2.0 * pi / burst.points();
+    phase = step * (($urandom % burst.points()) + 0.5) + settings.boundary_offset +
+        settings.boundary_window * (2.0 * ($urandom % 10001) / 10000.0 - 1.0);
+    burst.frequency_offset = 0.0;
+    boundary_bursts++;
+
+    // Drift between half and all of the set amount over the burst, at the boundary mid-burst
+    if ($urandom % 2) begin
+      drift = settings.boundary_drift * (0.5 + 0.5 * ($urandom % 10001) / 10000.0);
+      if ($urandom % 2) drift = -drift;
+      burst.frequency_offset = drift / (2.0 * pi * burst.length) * (327.68e6 / period);
+      phase -= drift * 0.5 * (burst.length - 1) / burst.length;
+      crossing_bursts++;
+    end
+    burst.carrier_phase = phase;
   endfunction
 
   // Put the bursts of a frame on the beam at their planned place
@@ -165,6 +200,8 @@ class bmcd_env;
         burst.timing_offset += real'(first % BMCD_TICK_CYCLES) / period;
         burst.frequency_offset = settings.max_frequency_ratio * (327.68e6 / period) *
             (2.0 * ($urandom % 10001) / 10000.0 - 1.0);
+        if (settings.boundary_window > 0.0 && bmcd_entry::kind(e) == BMCD_TYPE_DATA)
+          place_at_boundary(burst, period);
         burst.fill();
         if (bmcd_entry::kind(e) == BMCD_TYPE_DATA)
           scoreboard.add_sent(burst, schedule.epoch, number, t);

@@ -50,6 +50,12 @@ class bmcd_scoreboard;
   longint symbols[2];
   longint symbol_errors[2];
   longint bit_errors;
+  // Worst burst by symbol errors and by longest run of them, per modulation
+  int burst_errors_max[2];
+  int burst_run_max[2];
+  // Bursts with more symbol errors than this are listed, off below zero
+  int burst_error_limit;
+  int bursts_over_limit;
   // Causes every burst may also end with, beyond none
   int extra_causes;
   // Time slots at the start of a re-locked frame whose bursts may be erased
@@ -68,6 +74,10 @@ class bmcd_scoreboard;
     symbols = '{0, 0};
     symbol_errors = '{0, 0};
     bit_errors = 0;
+    burst_errors_max = '{0, 0};
+    burst_run_max = '{0, 0};
+    burst_error_limit = -1;
+    bursts_over_limit = 0;
     extra_causes = 0;
     relock_slots = 2;
     compare_enabled = 1;
@@ -282,10 +292,16 @@ class bmcd_scoreboard;
     int index;
     int modulation;
     bit wrong;
+    int burst_errors;
+    int run;
+    int longest;
     if (item.burst == null) return;
     modulation = bmcd_entry::modulation(item.entry);
     bits = item.burst.bits_per_symbol();
     index = 0;
+    burst_errors = 0;
+    run = 0;
+    longest = 0;
     for (int k = 1; k < item.burst.length; k++) begin
       wrong = 0;
       for (int j = bits - 1; j >= 0; j--) begin
@@ -297,6 +313,19 @@ class bmcd_scoreboard;
       end
       symbols[modulation]++;
       symbol_errors[modulation] += wrong;
+      burst_errors += wrong;
+      run = wrong ? run + 1 : 0;
+      if (run > longest) longest = run;
+    end
+
+    // Track the worst burst
+    if (burst_errors > burst_errors_max[modulation]) burst_errors_max[modulation] = burst_errors;
+    if (longest > burst_run_max[modulation]) burst_run_max[modulation] = longest;
+    if (burst_error_limit >= 0 && burst_errors > burst_error_limit) begin
+      bursts_over_limit++;
+      $display("INFO %0d symbol errors, longest run %0d, phase %0.4f rad, frequency %0.1f Hz: %s",
+               burst_errors, longest, item.burst.carrier_phase, item.burst.frequency_offset,
+               item.burst.describe());
     end
   endfunction
 

@@ -14,6 +14,7 @@ package bmcd_tests_pkg;
   `include "bmcd_test_plans.sv"
   `include "bmcd_test_corners.sv"
   `include "bmcd_test_faults.sv"
+  `include "bmcd_test_ambiguity.sv"
 
   // Test by name
   function automatic bmcd_test create(string name, bmcd_env env);
@@ -27,6 +28,7 @@ package bmcd_tests_pkg;
     bmcd_test_reset_traffic reset_traffic;
     bmcd_test_bad_input bad_input;
     bmcd_test_strobe strobe;
+    bmcd_test_ambiguity ambiguity;
     case (name)
       "full_load": begin
         full_load = new(env);
@@ -67,6 +69,10 @@ package bmcd_tests_pkg;
       "strobe": begin
         strobe = new(env);
         return strobe;
+      end
+      "ambiguity": begin
+        ambiguity = new(env);
+        return ambiguity;
       end
       default: $fatal(1, "tests: unknown test %s", name);
     endcase
