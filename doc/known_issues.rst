@@ -47,6 +47,8 @@ Failing tests
      - Failure and cause
    * - ``top_s`` ``known_strobe``
      - After an early strobe, a slot whose burst had taken all its symbols, and whose next burst starts fewer than L symbols later because of the re-lock gap, gets two records for the next burst and none for its own, because the demodulator assumes burst starts at least L symbols apart. Slots that held both an opened burst and a pending next descriptor at the re-lock get no record for the next descriptor's burst, because the second flush block of post does not deliver its marker. Both break the one-record rule only after a re-lock.
+   * - ``top_s`` ``known_ambiguity``
+     - With every burst's carrier phase within ±0.5 degree of an ambiguity boundary, every record matches the model bit for bit and no burst outside slot 0 has more than 3 symbol errors, but three short 8PSK bursts at rate code 2 in slot 0 have 4 to 9 errors, and the same bursts fail with the phase 22.5 degrees away from the boundary. The likely cause is the DC removal loop of ``bmcd_in`` cutting into a slot-0 carrier centred at 0 Hz, not yet confirmed. The pooled 8PSK symbol error rate at 18 dB is also above theory taken 1.5 dB lower, a limit stricter than the requirement's, which applies at 1e-2.
 
 Limitations
 -----------
