@@ -47,11 +47,14 @@ Targets are the requirements' figures. Each figure names the make target and the
 | Worst setup slack at 3,051 ps, slow corner, before placement | at least 0 | `bmcd_in` +1236 ps, `bmcd_pfb` +262 ps, `bmcd_fft` +1075 ps | `make synth-frontend` |
 | Worst setup slack of the other units, per unit | at least 0 | `bmcd_post` +1168 ps, `bmcd_vv` +992 ps, `bmcd_soft` +881 ps, `bmcd_pre` +776 ps, `bmcd_csr` +1470 ps, `bmcd_tmon` +795 ps | `scripts/synth.sh` per unit |
 | Front-end power at full load | about 27% of the block, not yet decidable | 127.2 mW (in 4.9, pfb 72.8, fft 49.5), activity annotated on ports and clock gates only | `make synth-frontend` |
-
 | DE-QPSK symbol error rate near 1e-2, full block, build S | within 1.0 dB of theory | 0.21 dB (1.43e-2 against 1.17e-2 at Es/N0 8.8 dB) | `make test`, `top_s` `ser_1e2` |
 | DE-8PSK symbol error rate near 1e-2, full block, build S | within 1.5 dB of theory | 0.61 dB (2.10e-2 against 1.21e-2 at Es/N0 14.1 dB) | `make test`, `top_s` `ser_1e2` |
 | Full load, 64 slots, random rate, modulation and length, ±5% offsets, residual frequency, AWGN, 200,000 cycles | every record bit exact, no record missing | 2,176 records bit exact, none missing | `make test`, `top_s` `full_load` |
 | DE-QPSK loss in build A, preamble bursts at -4 to +4 symbols | within 2.0 dB | 0.66 dB at a symbol error rate near 5e-2 | `make test`, `top_a` `ser` |
+| RTL line and branch coverage, exclusions with reasons in `dv/coverage/exclusions.txt` | at least 90% each | 98.9% lines, 98.7% branches | `make coverage` |
+| Test-plan cover points bound to the top level | every point | 16 of 30 | `make coverage` |
+| Formal proofs (FIFO order and loss, monitor ownership, plan swaps, soft output) | every proof closes | 6 of 6 by k-induction | `make formal` |
+| Mutants killed or proved equivalent | 30, at most two waived | 26 killed, 2 proved equivalent by eqy, 2 waived as equivalent | `make mutants` |
 
 The use cases that are not yet measured or not yet met are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
@@ -61,13 +64,14 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, and Python 3 with NumP
 
 | Command | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every unit of builds S and A |
+| `make lint` | Verilator `-Wall` and slang on `bmcd_top` in builds S and A |
 | `make elab` | Yosys elaboration, failing on any latch, combinational loop, undriven or multiply driven net |
-| `make test` | The fixed-point model figures, then every unit and smoke testbench |
+| `make test` | The fixed-point model figures and table checks, then every unit, smoke and top-level testbench |
 | `make formal` | SymbiYosys proofs in `dv/formal` |
 | `make coverage` | Line and branch coverage of the RTL over the testbenches |
 | `make mutants` | The 30 one-line mutants in `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, or proved equivalent by eqy |
-| `make synth` | Per-unit synthesis, timing and power on ASAP7 (outside CI) |
+| `make synth` | Synthesis, timing and power of `bmcd_top` on ASAP7 (outside CI) |
+| `make synth-frontend` | Per-unit synthesis of the front end with activity from a loaded-beam simulation (outside CI) |
 
 The test command, which `.ci/run` calls, is `make lint elab test formal coverage mutants`.
 
