@@ -31,7 +31,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - A datapath soft reset in mid-traffic dropped descriptors, records and monitor contexts while the plan stayed in force.
      - high
      - There is no soft reset. The one reset also clears the plan.
-     - ``top_s`` ``reset_traffic``, and the ``reset`` runs of every unit bench
+     - ``top_s`` ``reset_traffic``, ``smoke/plan`` ``reset_events`` and ``reset_active_plan``, and the ``reset`` runs of every unit bench
    * - 5
      - rpt summed raw fractions that wrap, so a terminal near the wrap was reported far from its true offset.
      - high
@@ -86,7 +86,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - An early or late strobe left the unissued bursts of the cut frame, and the new frame's time slot 0, with no record. A late strobe's frame number was undefined.
      - high
      - Every re-lock starts a new frame number, and plan issues erasure-only descriptors for every unissued entry of the cut frame and for the new frame's time slot 0.
-     - ``smoke/plan`` ``relock_early``, ``relock_late`` (one descriptor per planned burst), ``smoke/post`` ``relock_full``. ``top_s`` ``strobe`` does not pass yet
+     - ``smoke/plan`` ``relock_early``, ``relock_late`` (one descriptor per planned burst), ``smoke/post`` ``relock_full``, ``smoke/vv`` ``cuts``, ``smoke/pre`` ``relock``. ``top_s`` ``known_strobe`` still fails and is listed as a known issue
    * - 16
      - With L = 4 an acquisition burst arriving 7 symbols late lost its unique word, because the slot was disabled about 4 symbols after the planned end, and its monitor context stayed busy.
      - high
