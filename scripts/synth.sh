@@ -105,6 +105,7 @@ awk '/^=== / {module = $2; sub(/\$.*/, "", module)}
   echo "report_checks -path_delay max -format full_clock_expanded -digits 1"
   echo "report_worst_slack -max -digits 1"
   echo "report_tns -digits 1"
+  echo "report_checks -path_delay max -format end -group_path_count 1000000 -endpoint_path_count 1 > $out/endpoints.txt"
   if [ -n "$activity" ]; then
     case $activity in
       *.saif) echo "read_saif -scope ${ACTIVITY_SCOPE:?set ACTIVITY_SCOPE} $activity" ;;
@@ -140,6 +141,44 @@ fi
 sed -n '/^Group/,/^Total/p' "$out/sta.log"
 echo "power of the top's submodules:"
 sed -n '4,$p' "$out/power_units.txt" | sort -gr -k4 | head -40
+# Cells, area, macros and worst setup slack per first-level instance
+awk -v top="$top" '
+  function unit(name) {
+    if (index(name, "$" top ".") == 0) return "(" top ")"
+    sub(".*[$]" top "[.]", "", name)
+    sub(/[.].*/, "", name)
+    return name
+  }
+  FILENAME ~ /area.txt$/ && /^=== design hierarchy/ {hierarchy = 1; next}
+  FILENAME ~ /area.txt$/ && /^=== / {module = $2; next}
+  FILENAME ~ /area.txt$/ && !hierarchy && $3 ~ /^fake/ {macros[unit(module)] += $1}
+  FILENAME ~ /area.txt$/ && !hierarchy && module == top && NF == 3 && $3 == "cells" {
+    cells[unit(top)] = $1; area[unit(top)] = $2}
+  FILENAME ~ /area.txt$/ && hierarchy && NF == 3 && $3 ~ "[$]" top "[.][^.]*$" && !(unit($3) in cells) {
+    cells[unit($3)] = $1; area[unit($3)] = $2}
+  FILENAME ~ /area.txt$/ && hierarchy && NF == 3 && $3 == top && total_cells == "" {
+    total_cells = $1; total_area = $2}
+  FILENAME ~ /endpoints.txt$/ && $NF ~ /^[(](MET|VIOLATED)[)]$/ {
+    name = $1
+    value = $(NF - 1) + 0
+    sub(/\/[^\/]*$/, "", name)
+    u = (index(name, "/") > 0) ? substr(name, 1, index(name, "/") - 1) : "(" top ")"
+    if (!(u in slack) || value < slack[u]) slack[u] = value
+    if (worst == "" || value < worst) worst = value
+    endpoints++
+  }
+  END {
+    printf "%-20s %9s %12s %7s %12s\n", "unit", "cells", "area um2", "macros", "slack ps"
+    for (u in cells)
+      printf "%-20s %9d %12.1f %7d %12s\n", u, cells[u], area[u], macros[u],
+        (u in slack) ? sprintf("%.1f", slack[u]) : "-"
+    for (m in macros) total_macros += macros[m]
+    printf "%-20s %9d %12.1f %7d %12.1f\n", "block", total_cells, total_area, total_macros, worst
+    if (endpoints == 0) exit 1
+  }' "$out/area.txt" "$out/endpoints.txt" || {
+  echo "synth: no endpoint or area figures to sum"
+  exit 1
+}
 if [ -n "$activity" ]; then
   echo "power activity: $activity"
 else
