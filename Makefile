@@ -12,7 +12,7 @@ LINT_TOPS ?= bmcd_top
 # Testbenches run by make test, as folders under dv/
 TEST_BENCHES ?= unit/common model/check unit/in unit/pfb unit/fft unit/frontend unit/post unit/post/lead4 smoke/in smoke/pfb smoke/fft smoke/post smoke/vv smoke/soft smoke/pre smoke/plan smoke/plan/build_a smoke/csr smoke/tmon smoke/rpt unit/tmon smoke/top top_stim model/slot/check top_s top_a
 
-.PHONY: all lint lint-verilator lint-slang test elab fxp formal coverage synth synth-frontend mutants mutants-draw clean
+.PHONY: all lint lint-verilator lint-slang test elab fxp formal coverage mutants mutants-draw clean
 
 all: lint elab test
 
@@ -52,17 +52,11 @@ fxp:
 	$(PYTHON) dv/fxp/gen_post_sine.py --check
 	$(PYTHON) dv/fxp/gen_fft_twiddle.py --check
 
-synth:
-	@for top in $(LINT_TOPS); do TMPDIR=/tmp scripts/synth.sh rtl/bmcd_s.f $$top || exit 1; done
-
 coverage: fxp
 	PARALLEL=$${PARALLEL:-4} JOBS=$${JOBS:-2} scripts/coverage.sh $(TEST_BENCHES)
 
 formal:
 	TMPDIR=/tmp scripts/formal.sh
-
-synth-frontend:
-	TMPDIR=/tmp scripts/power_frontend.sh
 
 mutants:
 	$(PYTHON) scripts/mutants.py run
@@ -72,3 +66,27 @@ mutants-draw:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# Synthesis, gate-level runs, power and layout, outside CI
+
+# Units laid out by make pnr, smallest first
+PNR_UNITS ?= bmcd_in bmcd_rpt bmcd_fft bmcd_csr bmcd_plan bmcd_tmon bmcd_soft bmcd_vv bmcd_pre bmcd_pfb bmcd_post
+
+.PHONY: synth synth-frontend gate power pnr
+
+synth:
+	@status=0; for build in s a; do \
+	  SYNTH_DIR=$(BUILD_DIR)/synth/$$build TMPDIR=/tmp scripts/synth.sh rtl/bmcd_$$build.f bmcd_top || status=1; \
+	done; exit $$status
+
+synth-frontend:
+	TMPDIR=/tmp scripts/power_frontend.sh
+
+gate:
+	TMPDIR=/tmp scripts/gate.sh
+
+power:
+	TMPDIR=/tmp scripts/power.sh
+
+pnr:
+	scripts/pnr.sh $(PNR_UNITS)
