@@ -30,6 +30,7 @@ Two builds ship. Build S demodulates synchronized terminals with a Viterbi-and-V
    monitors
    plan
    common
+   implementation
    verification
    verification_frontend
    design_review

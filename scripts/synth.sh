@@ -152,12 +152,8 @@ awk -v top="$top" '
   FILENAME ~ /area.txt$/ && /^=== design hierarchy/ {hierarchy = 1; next}
   FILENAME ~ /area.txt$/ && /^=== / {module = $2; next}
   FILENAME ~ /area.txt$/ && !hierarchy && $3 ~ /^fake/ {macros[unit(module)] += $1}
-  FILENAME ~ /area.txt$/ && !hierarchy && module == top && NF == 3 && $3 == "cells" {
-    cells[unit(top)] = $1; area[unit(top)] = $2}
-  FILENAME ~ /area.txt$/ && hierarchy && NF == 3 && $3 ~ "[$]" top "[.][^.]*$" && !(unit($3) in cells) {
-    cells[unit($3)] = $1; area[unit($3)] = $2}
-  FILENAME ~ /area.txt$/ && hierarchy && NF == 3 && $3 == top && total_cells == "" {
-    total_cells = $1; total_area = $2}
+  FILENAME ~ /area.txt$/ && !hierarchy && NF == 3 && $3 == "cells" {
+    cells[unit(module)] += $1; area[unit(module)] += $2; total_cells += $1; total_area += $2}
   FILENAME ~ /endpoints.txt$/ && $NF ~ /^[(](MET|VIOLATED)[)]$/ {
     name = $1
     value = $(NF - 1) + 0

@@ -4,7 +4,8 @@
 module tb_bmcd_gate_reset;
 
   localparam RESET_CYCLES = 8;
-  localparam IDLE_CYCLES = 2000;
+  // Icarus evaluates the whole netlist of about a million cells every cycle, so keep the run short
+  localparam IDLE_CYCLES = 100;
   localparam [31:0] ID_VALUE = 32'h424D4344;
 
   reg clk = 1'b0;

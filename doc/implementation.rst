@@ -1,0 +1,169 @@
+Implementation
+==============
+
+The block is implemented on ASAP7 with one clock of 3,051 ps (327.68 MHz). You synthesize the whole block for timing and power, and lay it out unit by unit, because the full block is well past 40,000 cells. All four flows below run outside CI and read the PDK from the OpenROAD flow in ``$FLOW_HOME``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - What it does
+     - Output folder
+   * - ``make synth``
+     - Synthesizes ``bmcd_top`` in builds S and A at the slow corner and times the data pins
+     - ``build/synth/s``, ``build/synth/a``
+   * - ``make gate``
+     - Runs the build S netlist from unknown state in Icarus and a loaded beam through it in Verilator
+     - ``build/gate``
+   * - ``make power``
+     - Reports dynamic power of the build S netlist at full load and at 25% slot occupancy
+     - ``build/power_top``
+   * - ``make pnr``
+     - Lays out each unit in ``PNR_UNITS`` with the stock flow and checks the routed result
+     - ``build/pnr/<unit>``
+
+Constraints
+-----------
+
+``syn/constraints.sdc`` is shared by synthesis, power and every unit layout. It holds the clock and separate minimum and maximum delays on every other port. A unit port sees a neighbour's clock-to-output and the wire between the units, so inputs and outputs get 600 ps as the maximum and 30 ps as the minimum. The minimum is kept below the fast-corner clock-to-output, so hold checks on ports stay meaningful. Inputs are driven by a ``BUFx2`` and outputs carry 4 fF.
+
+Before placement the reset is not buffered yet, so ``scripts/synth.sh`` sets a false path from ``rst_n`` and times the data pins only. The layout times every pin, reset included. There are no other timing exceptions.
+
+Synthesis
+---------
+
+``scripts/synth.sh`` runs Yosys with ``read_slang`` and the slow-corner RVT libraries, keeps the hierarchy and maps the clock gate to ``ICGx1``. Arrays above 4,096 bits are fakeram and fakeregfile macros, which OpenSTA reads from their Liberty files. It prints cells, area and macros per unit and for the whole block, the worst setup slack per unit and for the block, and the power with a default activity. Take power figures from ``make power`` instead, because the default activity counts gated clocks as free running.
+
+Layout
+------
+
+``scripts/pnr.sh`` writes a ``config.mk`` per unit that names the unit as ``DESIGN_NAME``, lists the sources of the build file list without the macro simulation models and includes ``syn/config.mk``. The unit ``bmcd_pre`` takes its sources from the build A list. The flow runs with ``NUM_CORES`` at 3 unless you set it. The main settings are given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - Front end
+     - ``SYNTH_HDL_FRONTEND = slang``, ``SYNTH_ARGS = -noabc``
+   * - Corners
+     - ``WC`` for optimization, ``WC`` and ``BC`` for sign-off
+   * - Macros
+     - Every fakeram and fakeregfile LEF and Liberty file of the platform, halo of 2 um
+   * - Utilization
+     - 40% of the core, placement density 0.60
+
+After the flow, ``syn/pnr_report.tcl`` loads the final database and parasitics and prints cells and area without fillers, taps and decaps, routed and unrouted signal nets, and the worst setup and hold slack at each corner. ``scripts/pnr.sh`` then reads the router DRC report and the run time. A unit passes when every figure is present, no signal net is unrouted, the router reports no violation and no slack is negative. To read the reports of a finished run again, set ``REPORT_ONLY=1``.
+
+Gate-level simulation
+---------------------
+
+``make gate`` runs two checks on the build S netlist.
+
+The reset check (``dv/gate/tb_bmcd_gate_reset.v``) runs in Icarus with the ASAP7 cell models and the macro models of ``rtl/macros``, so every flop and macro starts unknown. It holds reset for 8 cycles with all inputs known, then runs 100 cycles with a valid beam and reads the ``ID`` register. The run is short because Icarus evaluates every cell of the netlist in every cycle. It fails if a control output (``m_soft_tvalid``, ``m_soft_tlast``, ``m_report_tvalid``, ``m_report_tlast``, ``s_apb_pready``, ``s_apb_pslverr``, ``irq``) is unknown at the end of reset or in any later cycle, if one of them is high at the end of reset, or if ``ID`` reads wrong.
+
+The traffic check (``dv/gate/tb_bmcd_gate_top.sv``) runs the netlist in Verilator under the top-level environment, with cell models built from the Liberty files and the clock gate model of the power bench. It loads the prototype, plans full-length bursts in every time slot of all 64 slots, runs until a frame after traffic starts plus 10,000 cycles, drains the pipeline and compares every record with the reference model, as the top-level ``full_load`` test does.
+
+Power
+-----
+
+``make power`` runs the same netlist bench twice with SAIF output, once with all 64 slots busy and once with 16 slots busy (every fourth slot, so they are spread across the band) and the other slots idle. The decoder is always ready. The clock runs at the real period, because OpenSTA scales activity by time. Activity is recorded over 10,000 cycles that start at the first frame start after one frame of traffic. OpenSTA then reads each SAIF onto the netlist and reports power per unit. Dynamic power is internal plus switching power. The check fails when dynamic power at 25% occupancy is above 45% of dynamic power at full load.
+
+Results
+-------
+
+Synthesis of build S (``make synth``, slow corner, 3,051 ps, data pins only) gives the figures below. Cells include the macros, and area includes the macro area.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um^2)
+     - Macros
+     - Worst setup slack (ps)
+   * - ``bmcd_in``
+     - 8,092
+     - 977
+     - 0
+     - -3,403
+   * - ``bmcd_pfb``
+     - 247,802
+     - 32,005
+     - 0
+     - -1,383
+   * - ``bmcd_fft``
+     - 41,093
+     - 5,336
+     - 0
+     - +1,052
+   * - ``bmcd_post``
+     - 221,870
+     - 39,447
+     - 102
+     - +1,200
+   * - ``bmcd_vv``
+     - 145,539
+     - 23,354
+     - 66
+     - +1,106
+   * - ``bmcd_tmon``
+     - 133,666
+     - 15,097
+     - 0
+     - +860
+   * - ``bmcd_soft``
+     - 78,721
+     - 38,846
+     - 22
+     - +1,324
+   * - ``bmcd_rpt``
+     - 31,624
+     - 57,567
+     - 16
+     - +837
+   * - ``bmcd_plan``
+     - 28,335
+     - 3,883
+     - 0
+     - +1,738
+   * - ``bmcd_csr``
+     - 23,920
+     - 16,977
+     - 11
+     - +1,541
+   * - Block
+     - 960,662
+     - 233,638
+     - 217
+     - -3,403
+
+The two negative figures are one net. Each bit of the ``bmcd_in`` output ``m_data`` drives the write data of every sample word in the ``bmcd_pfb`` sample buffer (26,112 of the 26,154 failing endpoints), and ABC sizes each module alone, so that fanout is not buffered before placement. Both units meet timing when synthesized alone.
+
+Layout results (``make pnr``) are given per unit. Runtime is wall time on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um^2)
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Routed
+     - Runtime
+   * - ``bmcd_in``
+     - 9,291
+     - 1,170
+     - +1,482.5
+     - +32.2
+     - +2,104.5
+     - +20.2
+     - 0
+     - Yes
+     - 105 min
+
+The other units have not been laid out yet. The flow needs about 18 GB for 60,000 cells on ASAP7, so ``bmcd_soft``, ``bmcd_tmon``, ``bmcd_vv``, ``bmcd_pre``, ``bmcd_post`` and ``bmcd_pfb`` need a machine with more memory or a layout at reduced sizes.
