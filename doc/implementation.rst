@@ -167,3 +167,7 @@ Layout results (``make pnr``) are given per unit. Runtime is wall time on a shar
      - 105 min
 
 The other units have not been laid out yet. The flow needs about 18 GB for 60,000 cells on ASAP7, so ``bmcd_soft``, ``bmcd_tmon``, ``bmcd_vv``, ``bmcd_pre``, ``bmcd_post`` and ``bmcd_pfb`` need a machine with more memory or a layout at reduced sizes.
+
+The reset check of ``make gate`` fails on the build S netlist. ``m_soft_tlast`` is unknown in the last reset cycle and in every cycle after it, because it comes straight from the head word of the soft output FIFO, whose storage is not reset. Every other control output is known and low, and ``ID`` reads 0x424D4344 without error. The macros print a warning at the first clock edge, before reset has reached their enables, and lose their contents, which is expected from an unknown start.
+
+The traffic check and ``make power`` have not been run to the end on the full netlist. The netlist holds about 960,000 cells, and its Verilator build had passed 9 GB before it was stopped to keep the shared machine out of memory. The netlist bench itself has been run on the RTL in place of the netlist, where it compares 303 records at full load and 28 records at 25% occupancy with the reference model without error.

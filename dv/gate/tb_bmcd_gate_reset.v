@@ -75,7 +75,10 @@ module tb_bmcd_gate_reset;
       if (^control === 1'bx) begin
         errors = errors + 1;
         if (errors <= 10)
-          $display("ERROR %0s cycle %0d control outputs %b", phase, cycle, control);
+          $display("ERROR %0s cycle %0d: m_soft_tvalid %b m_soft_tlast %b m_report_tvalid %b",
+                   phase, cycle, m_soft_tvalid, m_soft_tlast, m_report_tvalid,
+                   " m_report_tlast %b pready %b pslverr %b irq %b", m_report_tlast,
+                   s_apb_pready, s_apb_pslverr, irq);
       end
     end
   endtask
