@@ -16,32 +16,38 @@ if [ ! -f "$netlist" ]; then
   SYNTH_DIR=$build/synth/s "$root/scripts/synth.sh" "$root/rtl/bmcd_s.f" bmcd_top || exit 1
 fi
 
-# Build Verilator cell models from the slow-corner Liberty files
-echo "== build the netlist bench"
-libs=$build/synth/s/bmcd_top/lib
-{
-  for lib in "$libs"/*.lib; do
-    echo "read_liberty -ignore_miss_func $lib"
-  done
-  echo "write_verilog -noattr $out/cells.v"
-} >"$out/cells.ys"
-yosys -q -s "$out/cells.ys" >"$out/cells.log" 2>&1 || {
-  echo "   cell models FAILED (see $out/cells.log)"
-  exit 1
+# Build the Verilator bench on the netlist, with cell models from the slow-corner Liberty files
+build_bench() {
+  echo "== build the netlist bench"
+  libs=$build/synth/s/bmcd_top/lib
+  {
+    for lib in "$libs"/*.lib; do
+      echo "read_liberty -ignore_miss_func $lib"
+    done
+    echo "write_verilog -noattr $out/cells.v"
+  } >"$out/cells.ys"
+  yosys -q -s "$out/cells.ys" >"$out/cells.log" 2>&1 || {
+    echo "   cell models FAILED (see $out/cells.log)"
+    return 1
+  }
+
+  # The Liberty files give the clock gate no function, so take the model of the power bench.
+  # SAIF tracing is built in for make power and costs nothing until a dump opens.
+  if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    -O2 --x-assign unique --x-initial unique -Irtl/common --trace-saif --trace-underscore \
+    --top-module tb_bmcd_gate_top "$netlist" "$out/cells.v" dv/power/frontend/ICGx1_ASAP7_75t_R.v \
+    rtl/macros/*.v -f dv/gate/files.f --Mdir "$out/obj" -o Vtb_bmcd_gate_top \
+    --build-jobs "${JOBS:-2}") >"$out/build.log" 2>&1; then
+    echo "   build FAILED (see $out/build.log)"
+    tail -20 "$out/build.log"
+    return 1
+  fi
 }
 
-# The Liberty files give the clock gate no function, so take the model of the power bench.
-# SAIF tracing is built in for make power and costs nothing until a dump opens.
-if ! (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  -O2 --x-assign unique --x-initial unique -Irtl/common --trace-saif --trace-underscore \
-  --top-module tb_bmcd_gate_top "$netlist" "$out/cells.v" dv/power/frontend/ICGx1_ASAP7_75t_R.v \
-  rtl/macros/*.v -f dv/gate/files.f --Mdir "$out/obj" -o Vtb_bmcd_gate_top \
-  --build-jobs "${JOBS:-2}") >"$out/build.log" 2>&1; then
-  echo "   build FAILED (see $out/build.log)"
-  tail -20 "$out/build.log"
-  exit 1
+if [ -n "${BUILD_ONLY:-}" ]; then
+  build_bench
+  exit
 fi
-[ -n "${BUILD_ONLY:-}" ] && exit 0
 
 # Leave reset from unknown state in Icarus with the PDK cell models
 echo "== icarus reset from X"
@@ -59,6 +65,8 @@ else
   echo "   FAILED (see $out/reset.log)"
   status=1
 fi
+
+build_bench || exit 1
 
 # Run a loaded beam through the netlist and score every record
 echo "== run full load on the netlist"
