@@ -153,7 +153,8 @@ awk -v top="$top" '
   FILENAME ~ /area.txt$/ && /^=== / {module = $2; next}
   FILENAME ~ /area.txt$/ && !hierarchy && $3 ~ /^fake/ {macros[unit(module)] += $1}
   FILENAME ~ /area.txt$/ && !hierarchy && NF == 3 && $3 == "cells" {
-    cells[unit(module)] += $1; area[unit(module)] += $2; total_cells += $1; total_area += $2}
+    cells[unit(module)] += $1; area[unit(module)] += $2; total_cells += $1}
+  FILENAME ~ /area.txt$/ && /Chip area for top module/ {total_area = $NF}
   FILENAME ~ /endpoints.txt$/ && $NF ~ /^[(](MET|VIOLATED)[)]$/ {
     name = $1
     value = $(NF - 1) + 0
