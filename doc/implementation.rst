@@ -72,7 +72,7 @@ Power
 Results
 -------
 
-Synthesis of build S (``make synth``, slow corner, 3,051 ps, data pins only) gives the figures below. Cells include the macros, and area includes the macro area.
+Synthesis of build S (``make synth``, slow corner, 3,051 ps, data pins only) gives the figures below. Each build takes more than an hour on a shared machine, most of it in ABC, because every module of the kept hierarchy is mapped on its own. Cells include the macros, and area includes the macro area.
 
 .. list-table::
    :header-rows: 1
@@ -138,7 +138,53 @@ Synthesis of build S (``make synth``, slow corner, 3,051 ps, data pins only) giv
      - 217
      - -3,403
 
-The two negative figures are one net. Each bit of the ``bmcd_in`` output ``m_data`` drives the write data of every sample word in the ``bmcd_pfb`` sample buffer (26,112 of the 26,154 failing endpoints), and ABC sizes each module alone, so that fanout is not buffered before placement. Both units meet timing when synthesized alone.
+Build A gives the same figures for ``bmcd_in``, ``bmcd_fft``, ``bmcd_rpt`` and ``bmcd_csr``. The other rows are below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um^2)
+     - Macros
+     - Worst setup slack (ps)
+   * - ``bmcd_pre``
+     - 202,910
+     - 31,108
+     - 70
+     - +788
+   * - ``bmcd_post``
+     - 222,202
+     - 39,463
+     - 102
+     - +1,202
+   * - ``bmcd_tmon``
+     - 130,676
+     - 14,877
+     - 0
+     - +860
+   * - ``bmcd_soft``
+     - 78,724
+     - 38,846
+     - 22
+     - +1,324
+   * - ``bmcd_pfb``
+     - 247,811
+     - 32,005
+     - 0
+     - -1,383
+   * - ``bmcd_plan``
+     - 28,769
+     - 3,928
+     - 0
+     - +1,634
+   * - Block
+     - 1,015,821
+     - 241,229
+     - 221
+     - -3,403
+
+The two negative figures are one net. Each bit of the ``bmcd_in`` output ``m_data`` drives the write data of every sample word in the ``bmcd_pfb`` sample buffer (26,112 of the 26,154 failing endpoints), and ABC sizes each module alone, so that fanout is not buffered before placement. Both units meet timing when synthesized alone. Both runs were stopped after the timing reports and before the power report with default activity.
 
 Layout results (``make pnr``) are given per unit. Runtime is wall time on a shared machine.
 
