@@ -212,7 +212,7 @@ Use cases
      - Beams at full and 25% slot occupancy for the gate-level activity run
      - Dynamic power at 25% at most 45% of full load
      - Power ratio
-     - Not yet written
+     - ``make power`` with the ``dv/gate`` bench, not yet run to the end on the full netlist
    * - Build A preamble bursts
      - Preamble and unique-word bursts with offsets up to ±4 symbols
      - Use case 1 within a further 1 dB
