@@ -25,25 +25,25 @@ module bmcd_fft (
 
   `include "bmcd_defs.vh"
 
-  localparam integer PointW = 2 * BMCD_FFT_W;
-  localparam integer CountW = 5;
-  localparam integer MarkW = BMCD_TAG_W + 2;
-  localparam [CountW-1:0] LastCount = 5'd31;
+  localparam integer POINT_W = 2 * BMCD_FFT_W;
+  localparam integer COUNT_W = 5;
+  localparam integer MARK_W = BMCD_TAG_W + 2;
+  localparam [COUNT_W-1:0] LAST_COUNT = 5'd31;
 
   // Input window
   // A tick is taken only from its first cycle, so a partial tick after
   // reset is dropped instead of entering the pipeline out of phase.
   reg input_active_reg;
-  reg [CountW-1:0] input_count_reg;
+  reg [COUNT_W-1:0] input_count_reg;
   wire input_valid = s_valid && (s_first || input_active_reg);
-  wire [CountW-1:0] input_count = s_first ? {CountW{1'b0}} : input_count_reg;
+  wire [COUNT_W-1:0] input_count = s_first ? {COUNT_W{1'b0}} : input_count_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       input_active_reg <= 1'b0;
-      input_count_reg  <= {CountW{1'b0}};
+      input_count_reg  <= {COUNT_W{1'b0}};
     end else if (input_valid) begin
-      input_active_reg <= input_count != LastCount;
+      input_active_reg <= input_count != LAST_COUNT;
       input_count_reg  <= input_count + 1'b1;
     end
   end
@@ -51,14 +51,14 @@ module bmcd_fft (
   // Tick marks
   // The pipeline is longer than the tick spacing, so two ticks can be in
   // flight and their tags alternate between two holding registers.
-  reg [MarkW-1:0] mark_hold_reg[0:1];
+  reg [MARK_W-1:0] mark_hold_reg[0:1];
   reg mark_write_reg;
   reg mark_read_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      mark_hold_reg[0] <= {MarkW{1'b0}};
-      mark_hold_reg[1] <= {MarkW{1'b0}};
+      mark_hold_reg[0] <= {MARK_W{1'b0}};
+      mark_hold_reg[1] <= {MARK_W{1'b0}};
       mark_write_reg   <= 1'b0;
     end else if (s_valid && s_first) begin
       mark_hold_reg[mark_write_reg] <= {s_coef_error, s_saturated, s_tag};
@@ -68,11 +68,11 @@ module bmcd_fft (
 
   // Stage 0
   wire stage0_bf1_valid;
-  wire [CountW-1:0] stage0_bf1_count;
-  wire [PointW-1:0] stage0_bf1_a;
-  wire [PointW-1:0] stage0_bf1_b;
+  wire [COUNT_W-1:0] stage0_bf1_count;
+  wire [POINT_W-1:0] stage0_bf1_a;
+  wire [POINT_W-1:0] stage0_bf1_b;
   wire unused_stage0_bf1_next_valid;
-  wire [CountW-1:0] unused_stage0_bf1_next_count;
+  wire [COUNT_W-1:0] unused_stage0_bf1_next_count;
 
   bmcd_fft_stage #(
       .DELAY     (0),
@@ -93,11 +93,11 @@ module bmcd_fft (
   );
 
   wire stage0_bf2_next_valid;
-  wire [CountW-1:0] stage0_bf2_next_count;
+  wire [COUNT_W-1:0] stage0_bf2_next_count;
   wire stage0_bf2_valid;
-  wire [CountW-1:0] stage0_bf2_count;
-  wire [PointW-1:0] stage0_bf2_a;
-  wire [PointW-1:0] stage0_bf2_b;
+  wire [COUNT_W-1:0] stage0_bf2_count;
+  wire [POINT_W-1:0] stage0_bf2_a;
+  wire [POINT_W-1:0] stage0_bf2_b;
 
   bmcd_fft_stage #(
       .DELAY     (16),
@@ -118,9 +118,9 @@ module bmcd_fft (
   );
 
   wire stage0_rot_valid;
-  wire [CountW-1:0] stage0_rot_count;
-  wire [PointW-1:0] stage0_rot_a;
-  wire [PointW-1:0] stage0_rot_b;
+  wire [COUNT_W-1:0] stage0_rot_count;
+  wire [POINT_W-1:0] stage0_rot_a;
+  wire [POINT_W-1:0] stage0_rot_b;
 
   bmcd_fft_rotator #(
       .STAGE(0)
@@ -141,11 +141,11 @@ module bmcd_fft (
 
   // Stage 1
   wire stage1_bf1_valid;
-  wire [CountW-1:0] stage1_bf1_count;
-  wire [PointW-1:0] stage1_bf1_a;
-  wire [PointW-1:0] stage1_bf1_b;
+  wire [COUNT_W-1:0] stage1_bf1_count;
+  wire [POINT_W-1:0] stage1_bf1_a;
+  wire [POINT_W-1:0] stage1_bf1_b;
   wire unused_stage1_bf1_next_valid;
-  wire [CountW-1:0] unused_stage1_bf1_next_count;
+  wire [COUNT_W-1:0] unused_stage1_bf1_next_count;
 
   bmcd_fft_stage #(
       .DELAY     (8),
@@ -166,11 +166,11 @@ module bmcd_fft (
   );
 
   wire stage1_bf2_next_valid;
-  wire [CountW-1:0] stage1_bf2_next_count;
+  wire [COUNT_W-1:0] stage1_bf2_next_count;
   wire stage1_bf2_valid;
-  wire [CountW-1:0] stage1_bf2_count;
-  wire [PointW-1:0] stage1_bf2_a;
-  wire [PointW-1:0] stage1_bf2_b;
+  wire [COUNT_W-1:0] stage1_bf2_count;
+  wire [POINT_W-1:0] stage1_bf2_a;
+  wire [POINT_W-1:0] stage1_bf2_b;
 
   bmcd_fft_stage #(
       .DELAY     (4),
@@ -191,9 +191,9 @@ module bmcd_fft (
   );
 
   wire stage1_rot_valid;
-  wire [CountW-1:0] stage1_rot_count;
-  wire [PointW-1:0] stage1_rot_a;
-  wire [PointW-1:0] stage1_rot_b;
+  wire [COUNT_W-1:0] stage1_rot_count;
+  wire [POINT_W-1:0] stage1_rot_a;
+  wire [POINT_W-1:0] stage1_rot_b;
 
   bmcd_fft_rotator #(
       .STAGE(1)
@@ -214,11 +214,11 @@ module bmcd_fft (
 
   // Stage 2
   wire stage2_bf1_valid;
-  wire [CountW-1:0] stage2_bf1_count;
-  wire [PointW-1:0] stage2_bf1_a;
-  wire [PointW-1:0] stage2_bf1_b;
+  wire [COUNT_W-1:0] stage2_bf1_count;
+  wire [POINT_W-1:0] stage2_bf1_a;
+  wire [POINT_W-1:0] stage2_bf1_b;
   wire unused_stage2_bf1_next_valid;
-  wire [CountW-1:0] unused_stage2_bf1_next_count;
+  wire [COUNT_W-1:0] unused_stage2_bf1_next_count;
 
   bmcd_fft_stage #(
       .DELAY     (2),
@@ -239,11 +239,11 @@ module bmcd_fft (
   );
 
   wire stage2_bf2_next_valid;
-  wire [CountW-1:0] stage2_bf2_next_count;
+  wire [COUNT_W-1:0] stage2_bf2_next_count;
   wire stage2_bf2_valid;
-  wire [CountW-1:0] stage2_bf2_count;
-  wire [PointW-1:0] stage2_bf2_a;
-  wire [PointW-1:0] stage2_bf2_b;
+  wire [COUNT_W-1:0] stage2_bf2_count;
+  wire [POINT_W-1:0] stage2_bf2_a;
+  wire [POINT_W-1:0] stage2_bf2_b;
 
   bmcd_fft_stage #(
       .DELAY     (1),
@@ -265,15 +265,15 @@ module bmcd_fft (
 
   // Output marks
   // Point 2w + path of the last window holds bin bitreverse6(2w + path).
-  wire output_start = stage2_bf2_next_valid && stage2_bf2_next_count == {CountW{1'b0}};
+  wire output_start = stage2_bf2_next_valid && stage2_bf2_next_count == {COUNT_W{1'b0}};
 
   reg m_first_reg;
-  reg [MarkW-1:0] m_mark_reg;
+  reg [MARK_W-1:0] m_mark_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       m_first_reg <= 1'b0;
-      m_mark_reg <= {MarkW{1'b0}};
+      m_mark_reg <= {MARK_W{1'b0}};
       mark_read_reg <= 1'b0;
     end else begin
       m_first_reg <= output_start;
@@ -284,7 +284,7 @@ module bmcd_fft (
     end
   end
 
-  wire [CountW-1:0] bin_reversed = {
+  wire [COUNT_W-1:0] bin_reversed = {
     stage2_bf2_count[0],
     stage2_bf2_count[1],
     stage2_bf2_count[2],

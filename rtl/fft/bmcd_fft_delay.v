@@ -15,10 +15,10 @@ module bmcd_fft_delay #(
     output wire [ WIDTH-1:0] read_data
 );
 
-  localparam integer RamMinDepth = 4;
+  localparam integer RAM_MIN_DEPTH = 4;
 
   generate
-    if (DEPTH >= RamMinDepth) begin : g_ram
+    if (DEPTH >= RAM_MIN_DEPTH) begin : g_ram
 
       // The read is issued a cycle ahead and returns the word as it was
       // before that edge, which is correct for any delay of two or more.

@@ -22,32 +22,32 @@ module bmcd_fft_rotator #(
 
   `include "bmcd_defs.vh"
 
-  localparam integer PartW = BMCD_FFT_W;
-  localparam integer PointW = 2 * BMCD_FFT_W;
-  localparam integer TwiddleW = BMCD_TWIDDLE_W;
-  localparam integer ProductW = PartW + TwiddleW;
-  localparam integer SumW = ProductW + 1;
-  localparam integer CountW = 5;
-  localparam integer ExponentW = 6;
-  localparam integer IndexW = 4 - 2 * STAGE;
-  localparam integer ScaleShift = 2 * STAGE;
-  localparam signed [SumW-1:0] RoundHalf = 1 <<< (BMCD_TWIDDLE_FRAC - 1);
-  localparam signed [SumW-1:0] PartMax = (1 <<< (PartW - 1)) - 1;
-  localparam signed [SumW-1:0] PartMin = -(1 <<< (PartW - 1));
+  localparam integer PART_W = BMCD_FFT_W;
+  localparam integer POINT_W = 2 * BMCD_FFT_W;
+  localparam integer TWIDDLE_W = BMCD_TWIDDLE_W;
+  localparam integer PRODUCT_W = PART_W + TWIDDLE_W;
+  localparam integer SUM_W = PRODUCT_W + 1;
+  localparam integer COUNT_W = 5;
+  localparam integer EXPONENT_W = 6;
+  localparam integer INDEX_W = 4 - 2 * STAGE;
+  localparam integer SCALE_SHIFT = 2 * STAGE;
+  localparam signed [SUM_W-1:0] ROUND_HALF = 1 <<< (BMCD_TWIDDLE_FRAC - 1);
+  localparam signed [SUM_W-1:0] PART_MAX = (1 <<< (PART_W - 1)) - 1;
+  localparam signed [SUM_W-1:0] PART_MIN = -(1 <<< (PART_W - 1));
 
   // Twiddle exponents
   // Path a holds the k2 = 0 points and path b the k2 = 1 points, so the
   // exponents are i * k1 and i * (k1 + 2) in units of 64 / N.
-  wire [ExponentW-1:0] index = {{(ExponentW - IndexW) {1'b0}}, load_count[IndexW-1:0]};
-  wire upper_half = load_count[IndexW];
-  wire [ExponentW-1:0] index_double = index << 1;
-  wire [ExponentW-1:0] exponent_a = (upper_half ? index : {ExponentW{1'b0}}) << ScaleShift;
-  wire [ExponentW-1:0] exponent_b = (upper_half ? index_double + index : index_double) << ScaleShift;
+  wire [EXPONENT_W-1:0] index = {{(EXPONENT_W - INDEX_W) {1'b0}}, load_count[INDEX_W-1:0]};
+  wire upper_half = load_count[INDEX_W];
+  wire [EXPONENT_W-1:0] index_double = index << 1;
+  wire [EXPONENT_W-1:0] exponent_a = (upper_half ? index : {EXPONENT_W{1'b0}}) << SCALE_SHIFT;
+  wire [EXPONENT_W-1:0] exponent_b = (upper_half ? index_double + index : index_double) << SCALE_SHIFT;
 
-  wire signed [TwiddleW-1:0] table_a_re;
-  wire signed [TwiddleW-1:0] table_a_im;
-  wire signed [TwiddleW-1:0] table_b_re;
-  wire signed [TwiddleW-1:0] table_b_im;
+  wire signed [TWIDDLE_W-1:0] table_a_re;
+  wire signed [TWIDDLE_W-1:0] table_a_im;
+  wire signed [TWIDDLE_W-1:0] table_b_re;
+  wire signed [TWIDDLE_W-1:0] table_b_im;
 
   bmcd_fft_twiddle table_a (
       .exponent  (exponent_a),
@@ -71,10 +71,10 @@ module bmcd_fft_rotator #(
       .gated_clk  (twiddle_clk)
   );
 
-  reg signed [TwiddleW-1:0] twiddle_a_re_reg;
-  reg signed [TwiddleW-1:0] twiddle_a_im_reg;
-  reg signed [TwiddleW-1:0] twiddle_b_re_reg;
-  reg signed [TwiddleW-1:0] twiddle_b_im_reg;
+  reg signed [TWIDDLE_W-1:0] twiddle_a_re_reg;
+  reg signed [TWIDDLE_W-1:0] twiddle_a_im_reg;
+  reg signed [TWIDDLE_W-1:0] twiddle_b_re_reg;
+  reg signed [TWIDDLE_W-1:0] twiddle_b_im_reg;
 
   always @(posedge twiddle_clk) begin
     twiddle_a_re_reg <= table_a_re;
@@ -93,19 +93,19 @@ module bmcd_fft_rotator #(
       .gated_clk  (product_clk)
   );
 
-  wire signed [PartW-1:0] a_re = in_a[PartW-1:0];
-  wire signed [PartW-1:0] a_im = in_a[PointW-1:PartW];
-  wire signed [PartW-1:0] b_re = in_b[PartW-1:0];
-  wire signed [PartW-1:0] b_im = in_b[PointW-1:PartW];
+  wire signed [PART_W-1:0] a_re = in_a[PART_W-1:0];
+  wire signed [PART_W-1:0] a_im = in_a[POINT_W-1:PART_W];
+  wire signed [PART_W-1:0] b_re = in_b[PART_W-1:0];
+  wire signed [PART_W-1:0] b_im = in_b[POINT_W-1:PART_W];
 
-  reg signed [ProductW-1:0] a_re_re_reg;
-  reg signed [ProductW-1:0] a_im_im_reg;
-  reg signed [ProductW-1:0] a_re_im_reg;
-  reg signed [ProductW-1:0] a_im_re_reg;
-  reg signed [ProductW-1:0] b_re_re_reg;
-  reg signed [ProductW-1:0] b_im_im_reg;
-  reg signed [ProductW-1:0] b_re_im_reg;
-  reg signed [ProductW-1:0] b_im_re_reg;
+  reg signed [PRODUCT_W-1:0] a_re_re_reg;
+  reg signed [PRODUCT_W-1:0] a_im_im_reg;
+  reg signed [PRODUCT_W-1:0] a_re_im_reg;
+  reg signed [PRODUCT_W-1:0] a_im_re_reg;
+  reg signed [PRODUCT_W-1:0] b_re_re_reg;
+  reg signed [PRODUCT_W-1:0] b_im_im_reg;
+  reg signed [PRODUCT_W-1:0] b_re_im_reg;
+  reg signed [PRODUCT_W-1:0] b_im_re_reg;
 
   always @(posedge product_clk) begin
     a_re_re_reg <= a_re * twiddle_a_re_reg;
@@ -119,12 +119,12 @@ module bmcd_fft_rotator #(
   end
 
   reg product_valid_reg;
-  reg [CountW-1:0] product_count_reg;
+  reg [COUNT_W-1:0] product_count_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       product_valid_reg <= 1'b0;
-      product_count_reg <= {CountW{1'b0}};
+      product_count_reg <= {COUNT_W{1'b0}};
     end else begin
       product_valid_reg <= in_valid;
       if (in_valid) begin
@@ -134,25 +134,25 @@ module bmcd_fft_rotator #(
   end
 
   // Sum, round and saturate stage
-  function [PartW-1:0] round_part;
-    input signed [ProductW-1:0] left;
-    input signed [ProductW-1:0] right;
+  function [PART_W-1:0] round_part;
+    input signed [PRODUCT_W-1:0] left;
+    input signed [PRODUCT_W-1:0] right;
     input subtract;
-    reg signed [SumW-1:0] total;
-    reg signed [SumW-1:0] scaled;
+    reg signed [SUM_W-1:0] total;
+    reg signed [SUM_W-1:0] scaled;
     begin
       if (subtract) begin
-        total = $signed({left[ProductW-1], left}) - $signed({right[ProductW-1], right}) + RoundHalf;
+        total = left - right + ROUND_HALF;
       end else begin
-        total = $signed({left[ProductW-1], left}) + $signed({right[ProductW-1], right}) + RoundHalf;
+        total = left + right + ROUND_HALF;
       end
       scaled = total >>> BMCD_TWIDDLE_FRAC;
-      if (scaled > PartMax) begin
-        round_part = PartMax[PartW-1:0];
-      end else if (scaled < PartMin) begin
-        round_part = PartMin[PartW-1:0];
+      if (scaled > PART_MAX) begin
+        round_part = PART_MAX[PART_W-1:0];
+      end else if (scaled < PART_MIN) begin
+        round_part = PART_MIN[PART_W-1:0];
       end else begin
-        round_part = scaled[PartW-1:0];
+        round_part = scaled[PART_W-1:0];
       end
     end
   endfunction
@@ -166,8 +166,8 @@ module bmcd_fft_rotator #(
       .gated_clk  (sum_clk)
   );
 
-  reg [PointW-1:0] out_a_reg;
-  reg [PointW-1:0] out_b_reg;
+  reg [POINT_W-1:0] out_a_reg;
+  reg [POINT_W-1:0] out_b_reg;
 
   always @(posedge sum_clk) begin
     out_a_reg <= {
@@ -179,12 +179,12 @@ module bmcd_fft_rotator #(
   end
 
   reg out_valid_reg;
-  reg [CountW-1:0] out_count_reg;
+  reg [COUNT_W-1:0] out_count_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       out_valid_reg <= 1'b0;
-      out_count_reg <= {CountW{1'b0}};
+      out_count_reg <= {COUNT_W{1'b0}};
     end else begin
       out_valid_reg <= product_valid_reg;
       if (product_valid_reg) begin

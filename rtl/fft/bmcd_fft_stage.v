@@ -23,16 +23,16 @@ module bmcd_fft_stage #(
 
   `include "bmcd_defs.vh"
 
-  localparam integer PartW = BMCD_FFT_W;
-  localparam integer PointW = 2 * BMCD_FFT_W;
-  localparam integer CountW = 5;
-  localparam integer SumW = PartW + 2;
-  localparam signed [SumW-1:0] PartMax = (1 <<< (PartW - 1)) - 1;
-  localparam signed [SumW-1:0] PartMin = -(1 <<< (PartW - 1));
-  localparam [CountW-1:0] LastCount = 5'd31;
+  localparam integer PART_W = BMCD_FFT_W;
+  localparam integer POINT_W = 2 * BMCD_FFT_W;
+  localparam integer COUNT_W = 5;
+  localparam integer SUM_W = PART_W + 2;
+  localparam signed [SUM_W-1:0] PART_MAX = (1 <<< (PART_W - 1)) - 1;
+  localparam signed [SUM_W-1:0] PART_MIN = -(1 <<< (PART_W - 1));
+  localparam [COUNT_W-1:0] LAST_COUNT = 5'd31;
 
-  wire [PointW-1:0] pair_a;
-  wire [PointW-1:0] pair_b;
+  wire [POINT_W-1:0] pair_a;
+  wire [POINT_W-1:0] pair_b;
 
   generate
     if (DELAY == 0) begin : g_direct
@@ -41,28 +41,28 @@ module bmcd_fft_stage #(
       assign pair_a = in_a;
       assign pair_b = in_b;
     end else begin : g_shuffle
-      localparam integer SwapBit = $clog2(DELAY);
-      localparam integer AddrW = (DELAY > 1) ? SwapBit : 1;
-      localparam integer StartIndex = DELAY - 1;
-      localparam [CountW-1:0] StartCount = StartIndex[CountW-1:0];
+      localparam integer SWAP_BIT = $clog2(DELAY);
+      localparam integer ADDR_W = (DELAY > 1) ? SWAP_BIT : 1;
+      localparam integer START_INDEX = DELAY - 1;
+      localparam [COUNT_W-1:0] START_COUNT = START_INDEX[COUNT_W-1:0];
 
       // Output window
       // The window opens DELAY cycles after the input window and runs for
       // 32 cycles. Ticks are at least 40 cycles apart, so two windows never
       // overlap.
       reg window_active_reg;
-      reg [CountW-1:0] window_count_reg;
-      wire window_start = in_valid && in_count == StartCount;
+      reg [COUNT_W-1:0] window_count_reg;
+      wire window_start = in_valid && in_count == START_COUNT;
 
       always @(posedge clk) begin
         if (!rst_n) begin
           window_active_reg <= 1'b0;
-          window_count_reg  <= {CountW{1'b0}};
+          window_count_reg  <= {COUNT_W{1'b0}};
         end else if (window_start) begin
           window_active_reg <= 1'b1;
-          window_count_reg  <= {CountW{1'b0}};
+          window_count_reg  <= {COUNT_W{1'b0}};
         end else if (window_active_reg) begin
-          window_active_reg <= window_count_reg != LastCount;
+          window_active_reg <= window_count_reg != LAST_COUNT;
           window_count_reg  <= window_count_reg + 1'b1;
         end
       end
@@ -73,18 +73,18 @@ module bmcd_fft_stage #(
       // Delay banks
       // Reads are issued one cycle ahead with the next window count. A bank
       // word is rewritten in the cycle it is used, after it has been read.
-      wire [PointW-1:0] delayed_b;
-      wire [PointW-1:0] delayed_a;
-      wire in_swap = in_count[SwapBit];
-      wire window_swap = window_count_reg[SwapBit];
-      wire read_enable = window_start || (window_active_reg && window_count_reg != LastCount);
-      wire [AddrW-1:0] write_address = in_count[AddrW-1:0];
-      wire [AddrW-1:0] read_address =
-          window_start ? {AddrW{1'b0}} : window_count_reg[AddrW-1:0] + 1'b1;
+      wire [POINT_W-1:0] delayed_b;
+      wire [POINT_W-1:0] delayed_a;
+      wire in_swap = in_count[SWAP_BIT];
+      wire window_swap = window_count_reg[SWAP_BIT];
+      wire read_enable = window_start || (window_active_reg && window_count_reg != LAST_COUNT);
+      wire [ADDR_W-1:0] write_address = in_count[ADDR_W-1:0];
+      wire [ADDR_W-1:0] read_address =
+          window_start ? {ADDR_W{1'b0}} : window_count_reg[ADDR_W-1:0] + 1'b1;
 
       bmcd_fft_delay #(
           .DEPTH(DELAY),
-          .WIDTH(PointW)
+          .WIDTH(POINT_W)
       ) delay_b (
           .clk          (clk),
           .rst_n        (rst_n),
@@ -98,7 +98,7 @@ module bmcd_fft_stage #(
 
       bmcd_fft_delay #(
           .DEPTH(DELAY),
-          .WIDTH(PointW)
+          .WIDTH(POINT_W)
       ) delay_a (
           .clk          (clk),
           .rst_n        (rst_n),
@@ -126,44 +126,44 @@ module bmcd_fft_stage #(
     end
   endgenerate
 
-  wire signed [PartW-1:0] a_re = pair_a[PartW-1:0];
-  wire signed [PartW-1:0] a_im = pair_a[PointW-1:PartW];
-  wire signed [PartW-1:0] c_re = pair_b[PartW-1:0];
-  wire signed [PartW-1:0] c_im = pair_b[PointW-1:PartW];
+  wire signed [PART_W-1:0] a_re = pair_a[PART_W-1:0];
+  wire signed [PART_W-1:0] a_im = pair_a[POINT_W-1:PART_W];
+  wire signed [PART_W-1:0] c_re = pair_b[PART_W-1:0];
+  wire signed [PART_W-1:0] c_im = pair_b[POINT_W-1:PART_W];
 
   // Multiplying c by -j gives (c_im, -c_re), folded into the add or subtract
-  wire signed [PartW-1:0] c_for_re = rotate ? c_im : c_re;
-  wire signed [PartW-1:0] c_for_im = rotate ? c_re : c_im;
+  wire signed [PART_W-1:0] c_for_re = rotate ? c_im : c_re;
+  wire signed [PART_W-1:0] c_for_im = rotate ? c_re : c_im;
 
-  function [PartW-1:0] half_round;
-    input signed [PartW-1:0] left;
-    input signed [PartW-1:0] right;
+  function [PART_W-1:0] half_round;
+    input signed [PART_W-1:0] left;
+    input signed [PART_W-1:0] right;
     input subtract;
-    reg signed [SumW-1:0] total;
-    reg signed [SumW-1:0] halved;
+    reg signed [SUM_W-1:0] total;
+    reg signed [SUM_W-1:0] halved;
     begin
       if (subtract) begin
-        total = $signed({{2{left[PartW-1]}}, left}) - $signed({{2{right[PartW-1]}}, right}) +
-            $signed({{(SumW - 1) {1'b0}}, 1'b1});
+        total = $signed({{2{left[PART_W-1]}}, left}) - $signed({{2{right[PART_W-1]}}, right}) +
+            $signed({{(SUM_W - 1) {1'b0}}, 1'b1});
       end else begin
-        total = $signed({{2{left[PartW-1]}}, left}) + $signed({{2{right[PartW-1]}}, right}) +
-            $signed({{(SumW - 1) {1'b0}}, 1'b1});
+        total = $signed({{2{left[PART_W-1]}}, left}) + $signed({{2{right[PART_W-1]}}, right}) +
+            $signed({{(SUM_W - 1) {1'b0}}, 1'b1});
       end
       halved = total >>> 1;
-      if (halved > PartMax) begin
-        half_round = PartMax[PartW-1:0];
-      end else if (halved < PartMin) begin
-        half_round = PartMin[PartW-1:0];
+      if (halved > PART_MAX) begin
+        half_round = PART_MAX[PART_W-1:0];
+      end else if (halved < PART_MIN) begin
+        half_round = PART_MIN[PART_W-1:0];
       end else begin
-        half_round = halved[PartW-1:0];
+        half_round = halved[PART_W-1:0];
       end
     end
   endfunction
 
-  wire [PartW-1:0] sum_re = half_round(a_re, c_for_re, 1'b0);
-  wire [PartW-1:0] sum_im = half_round(a_im, c_for_im, rotate);
-  wire [PartW-1:0] diff_re = half_round(a_re, c_for_re, 1'b1);
-  wire [PartW-1:0] diff_im = half_round(a_im, c_for_im, !rotate);
+  wire [PART_W-1:0] sum_re = half_round(a_re, c_for_re, 1'b0);
+  wire [PART_W-1:0] sum_im = half_round(a_im, c_for_im, rotate);
+  wire [PART_W-1:0] diff_re = half_round(a_re, c_for_re, 1'b1);
+  wire [PART_W-1:0] diff_im = half_round(a_im, c_for_im, !rotate);
 
   // Output bank
   wire bank_clk;
@@ -175,9 +175,9 @@ module bmcd_fft_stage #(
       .gated_clk  (bank_clk)
   );
 
-  reg [PointW-1:0] out_a_reg;
-  reg [PointW-1:0] out_b_reg;
-  reg [CountW-1:0] out_count_reg;
+  reg [POINT_W-1:0] out_a_reg;
+  reg [POINT_W-1:0] out_b_reg;
+  reg [COUNT_W-1:0] out_count_reg;
 
   always @(posedge bank_clk) begin
     out_a_reg <= {sum_im, sum_re};
@@ -189,7 +189,7 @@ module bmcd_fft_stage #(
   always @(posedge clk) begin
     if (!rst_n) begin
       out_valid_reg <= 1'b0;
-      out_count_reg <= {CountW{1'b0}};
+      out_count_reg <= {COUNT_W{1'b0}};
     end else begin
       out_valid_reg <= next_valid;
       if (next_valid) begin
