@@ -100,13 +100,13 @@ Input conditioning
    * - DC loop
      - Form ``e`` and update ``d`` in one cycle, shift the saturation window
    * - Level
-     - ``rnd(e, 10)``, compare the window count with the threshold
+     - ``rnd(e, 20)``, compare the window count with the threshold
    * - Gain
      - 16 by 16 multiply by the gain
    * - Output
      - ``rnd(v g, 14)``, clamp and register the outputs
 
-The DC loop is a true first-order recursion, so its subtract, shift and add are in one stage. The shift amount is a registered copy of ``cfg_dc_shift``, clamped to 8 to 20 like the power window. ``tick_last`` and ``tick_tag`` pass with the samples, so ``m_tick_last`` is asserted with the conditioned sample of ``m_n``, 5 cycles after the beam port.
+The DC loop is a true first-order recursion, so its 35-bit subtract, shift and add are in one stage. The shift amount is a registered copy of ``cfg_dc_shift``, clamped to 18 to 20. ``tick_last`` and ``tick_tag`` pass with the samples, so ``m_tick_last`` is asserted with the conditioned sample of ``m_n``, 5 cycles after the beam port.
 
 ``m_valid`` rises with the first sample after the first cycle of ``s_beam_tvalid`` since reset and stays high until the next reset. Before that cycle nothing is counted, the DC estimate is held and ticks are not passed on. After it, a cycle without ``s_beam_tvalid`` is a zero sample and a beam gap.
 

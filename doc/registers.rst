@@ -23,7 +23,7 @@ Address bits 1:0 are ignored and PPROT is accepted but not used. A register acce
      - PSLVERR
    * - ``FRAME_CFG`` with ``N_TS`` outside 1 to 32 or ``L_TS`` below 19
      - PSLVERR
-   * - ``IN_CFG`` with ``DC_SHIFT`` outside 8 to 20
+   * - ``IN_CFG`` with ``DC_SHIFT`` outside 18 to 20
      - PSLVERR
    * - A table read that fails SECDED decoding with an uncorrectable error
      - PSLVERR, read data is the raw data bits
@@ -289,8 +289,8 @@ bmcd_in registers
    * - 0x100
      - ``IN_CFG``
      - RW
-     - 0x00000C01
-     - ``DC_ENABLE`` in bit 0, ``DC_SHIFT`` in 12:8
+     - 0x00001201
+     - ``DC_ENABLE`` in bit 0, ``DC_SHIFT`` in 12:8 (18 to 20, see the DC loop bandwidth in the channelizer description)
    * - 0x104
      - ``IN_GAIN``
      - RW

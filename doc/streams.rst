@@ -247,7 +247,7 @@ The ports below are fixed. Every unit also has ``clk`` and the synchronous activ
      input         tick_last           aligned with the beam port
      input  [25:0] tick_tag
      input         cfg_dc_enable
-     input  [4:0]  cfg_dc_shift        8 to 20
+     input  [4:0]  cfg_dc_shift        18 to 20
      input  [15:0] cfg_gain            4096 is unity
      input  [5:0]  cfg_sat_threshold
      input  [4:0]  cfg_power_window    W, 8 to 20, other values clamped to that range

@@ -41,8 +41,8 @@ Every bench has a generator, a driver, a monitor and a scoreboard as plain class
      - FFT within 4 LSB of the DFT (RMS at most 1.2 LSB), tones leak at most 4 LSB, polyphase order equals the direct sum
      - ``fft_model_max_error_lsb``, ``fft_model_rms_error_lsb``
    * - ``unit/in`` ``random``, ``gain``, ``dc``
-     - Random ADC samples with -512 and 511, random gain up to 65535, constant DC with noise, random configuration
-     - Every output sample, tick flag, tag and mark bit for bit
+     - Random ADC samples with -512 and 511, random gain up to 65535, constant DC with noise, random configuration with ``DC_SHIFT`` from 0 to 31 (16 to 22 in ``dc``)
+     - Every output sample, tick flag, tag and mark bit for bit, shifts outside 18 to 20 clamped
      - ``in_clamped_samples``
    * - ``unit/in`` ``gaps``
      - One beam cycle in three without ``s_beam_tvalid``

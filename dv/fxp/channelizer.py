@@ -8,6 +8,7 @@ import time
 import numpy as np
 from scipy import signal
 
+import dc_loop
 import filters
 import test_tables
 from fixed_point import (
@@ -19,12 +20,15 @@ from fixed_point import (
 from params import (
     ADC_W,
     BEAM_RATE,
+    DC_SHIFT_MAX,
+    DC_SHIFT_MIN,
     IN_MAX,
     PFB_SHIFT,
     PFB_W,
     PROTO_TAPS,
     SLOTS,
     SYMBOL_CYCLES,
+    SYMBOL_RATES,
     TICK_CYCLES,
     TICK_POINT,
     TICK_RATE,
@@ -267,6 +271,18 @@ def main():
         failures.append(f"{saturated} saturated values in the loaded beam")
     if error_db > ERROR_MAX_DB:
         failures.append(f"channelizer error {error_db:.2f} dB above {ERROR_MAX_DB} dB")
+
+    # Cost of the DC loop on a slot-0 carrier at the 8PSK operating point
+    operating_db = dc_loop.operating_esn0_db(8)
+    log(f"DE-8PSK at symbol error rate {dc_loop.OPERATING_SER:g}: Es/N0 {operating_db:.2f} dB")
+    for shift in range(DC_SHIFT_MIN - 2, DC_SHIFT_MAX + 1):
+        costs = [dc_loop.cost_db(shift, SYMBOL_RATES[code], operating_db) for code in sorted(SYMBOL_RATES)]
+        log(f"dc shift {shift}: cost " + ", ".join(f"{cost:.3f}" for cost in costs) + " dB at rate codes 0, 1, 2")
+    least = dc_loop.least_shift(operating_db)
+    log(f"MEASURE dc_shift_least {least}")
+    log(f"MEASURE dc_loop_cost_db {dc_loop.cost_db(DC_SHIFT_MIN, dc_loop.narrowest_rate(), operating_db):.3f}")
+    if least != DC_SHIFT_MIN:
+        failures.append(f"DC shift range starts at {DC_SHIFT_MIN}, the least shift under {dc_loop.COST_MAX_DB} dB is {least}")
 
     # Compare the committed tables with a fresh run
     stale = test_tables.stale_tables()

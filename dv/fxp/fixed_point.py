@@ -39,8 +39,8 @@ class Saturator:
 
 def bmcd_in(adc, gain=4096):
     """bmcd_in with DC removal disabled, one rail of 10-bit ADC samples."""
-    error = np.asarray(adc, dtype=np.int64) << 14
-    value = rnd(error, 10)
+    error = np.asarray(adc, dtype=np.int64) << 24
+    value = rnd(error, 20)
     scaled = rnd(value * gain, 14)
     return np.clip(scaled, -IN_MAX, IN_MAX)
 

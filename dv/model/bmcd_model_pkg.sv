@@ -4,7 +4,10 @@ package bmcd_model_pkg;
 
   `include "bmcd_defs.vh"
 
-  localparam int BMCD_IN_DC_W = 24;
+  localparam int BMCD_IN_DC_W = 34;
+  localparam int BMCD_IN_DC_FRAC = 24;
+  localparam int BMCD_IN_DC_SHIFT_MIN = 18;
+  localparam int BMCD_IN_DC_SHIFT_MAX = 20;
   localparam int BMCD_IN_GAIN_FRAC = 12;
   localparam int BMCD_IN_CLAMP = 2047;
   localparam int BMCD_IN_WINDOW_MIN = 8;
@@ -108,7 +111,7 @@ package bmcd_model_pkg;
 
     function new();
       dc_enable = 1;
-      dc_shift = 12;
+      dc_shift = BMCD_IN_DC_SHIFT_MIN;
       gain = 1 << BMCD_IN_GAIN_FRAC;
       sat_threshold = 0;
       reset();
@@ -127,13 +130,16 @@ package bmcd_model_pkg;
       longint fine;
       longint product;
       longint y;
-      scaled = longint'(x) <<< 14;
+      int shift;
+      shift = dc_shift < BMCD_IN_DC_SHIFT_MIN ? BMCD_IN_DC_SHIFT_MIN :
+              dc_shift > BMCD_IN_DC_SHIFT_MAX ? BMCD_IN_DC_SHIFT_MAX : dc_shift;
+      scaled = longint'(x) <<< BMCD_IN_DC_FRAC;
       if (!dc_enable) dc = 0;
       error = scaled - dc;
-      if (dc_enable) dc = dc + (error >>> dc_shift);
+      if (dc_enable) dc = dc + (error >>> shift);
       if (dc >= (longint'(1) <<< (BMCD_IN_DC_W - 1)) || dc < -(longint'(1) <<< (BMCD_IN_DC_W - 1)))
-        $fatal(1, "model: DC estimate left 24 bits");
-      fine = bmcd_rnd(error, 10);
+        $fatal(1, "model: DC estimate left %0d bits", BMCD_IN_DC_W);
+      fine = bmcd_rnd(error, BMCD_IN_DC_FRAC - 4);
       product = fine * gain;
       y = bmcd_rnd(product, 14);
       clamped = (y > BMCD_IN_CLAMP) || (y < -BMCD_IN_CLAMP);

@@ -28,6 +28,11 @@ localparam integer BMCD_TAG_FRAME_LSB = BMCD_TICK_W;
 // Sample widths
 localparam integer BMCD_ADC_W = 10;
 localparam integer BMCD_IN_W = 12;
+
+// DC loop shift range
+// Shifts below 18 cost a 1.024 Msymbol/s carrier in slot 0 more than 0.1 dB.
+localparam integer BMCD_DC_SHIFT_MIN = 18;
+localparam integer BMCD_DC_SHIFT_MAX = 20;
 localparam integer BMCD_COEF_W = 16;
 localparam integer BMCD_PROTO_TAPS = 1024;
 localparam integer BMCD_BRANCHES = 64;

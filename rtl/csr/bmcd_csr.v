@@ -129,6 +129,8 @@ module bmcd_csr #(
   localparam [31:0] ID_VALUE = 32'h424D_4344;
   localparam integer VERSION = 1;
   localparam [9:0] LTS_MINIMUM = BMCD_LTS_MIN[9:0];
+  localparam [4:0] DC_SHIFT_MIN = BMCD_DC_SHIFT_MIN[4:0];
+  localparam [4:0] DC_SHIFT_MAX = BMCD_DC_SHIFT_MAX[4:0];
   localparam integer COUNTERS = 13;
   localparam integer INTERRUPTS = 18;
   localparam [INTERRUPTS-1:0] INT_IMPLEMENTED = 18'h3_03FF;
@@ -353,7 +355,7 @@ module bmcd_csr #(
       (PWRITE & (word == 14'h002) & (status_locked | (merged[5:0] == 6'd0) |
       (merged[5:0] > 6'd32) | (merged[25:16] < LTS_MINIMUM))) |
       (PWRITE & (word == 14'h004) & status_locked) |
-      (PWRITE & (word == 14'h040) & ((merged[12:8] < 5'd8) | (merged[12:8] > 5'd20)));
+      (PWRITE & (word == 14'h040) & ((merged[12:8] < DC_SHIFT_MIN) | (merged[12:8] > DC_SHIFT_MAX)));
   assign mem_refused = (target == 3'd7) | (target != TARGET_PHASE & target != TARGET_COEF &
       target != TARGET_PLAN & target != TARGET_TERM) |
       (PWRITE & (PSTRB != 4'hF)) | (PWRITE & (target == TARGET_PLAN) & status_locked);
@@ -599,7 +601,7 @@ module bmcd_csr #(
       force_on_reg <= 64'd0;
       force_off_reg <= 64'd0;
       cfg_dc_enable <= 1'b1;
-      cfg_dc_shift <= 5'd12;
+      cfg_dc_shift <= DC_SHIFT_MIN;
       cfg_gain <= 16'h1000;
       cfg_sat_threshold <= 6'd8;
       cfg_power_window <= 5'd16;

@@ -39,21 +39,21 @@ module bmcd_in (
 
   `include "bmcd_defs.vh"
 
-  localparam integer DcW = 24;
-  localparam integer ErrorW = 25;
-  localparam integer DcFracW = 14;
-  localparam integer LevelW = 16;
-  localparam integer LevelShift = 10;
-  localparam integer ProductW = 32;
-  localparam integer ProductShift = 14;
-  localparam integer RoundW = 19;
-  localparam integer SatCountW = 6;
-  localparam [4:0] DcShiftMin = 5'd8;
-  localparam [4:0] DcShiftMax = 5'd20;
-  localparam signed [BMCD_ADC_W-1:0] AdcMin = -(1 <<< (BMCD_ADC_W - 1));
-  localparam signed [BMCD_ADC_W-1:0] AdcMax = (1 <<< (BMCD_ADC_W - 1)) - 1;
-  localparam signed [RoundW-1:0] OutMax = (1 <<< (BMCD_IN_W - 1)) - 1;
-  localparam signed [RoundW-1:0] OutMin = -((1 <<< (BMCD_IN_W - 1)) - 1);
+  localparam integer DC_W = 34;
+  localparam integer ERROR_W = 35;
+  localparam integer DC_FRAC_W = 24;
+  localparam integer LEVEL_W = 16;
+  localparam integer LEVEL_SHIFT = 20;
+  localparam integer PRODUCT_W = 32;
+  localparam integer PRODUCT_SHIFT = 14;
+  localparam integer ROUND_W = 19;
+  localparam integer SAT_COUNT_W = 6;
+  localparam [4:0] DC_SHIFT_MIN = BMCD_DC_SHIFT_MIN[4:0];
+  localparam [4:0] DC_SHIFT_MAX = BMCD_DC_SHIFT_MAX[4:0];
+  localparam signed [BMCD_ADC_W-1:0] ADC_MIN = -(1 <<< (BMCD_ADC_W - 1));
+  localparam signed [BMCD_ADC_W-1:0] ADC_MAX = (1 <<< (BMCD_ADC_W - 1)) - 1;
+  localparam signed [ROUND_W-1:0] OUT_MAX = (1 <<< (BMCD_IN_W - 1)) - 1;
+  localparam signed [ROUND_W-1:0] OUT_MIN = -((1 <<< (BMCD_IN_W - 1)) - 1);
 
   // Beam start
   // A cycle without tvalid only counts as a zero sample once the beam has
@@ -72,8 +72,8 @@ module bmcd_in (
   // Capture stage
   wire signed [BMCD_ADC_W-1:0] beam_i = s_beam_tdata[BMCD_ADC_W-1:0];
   wire signed [BMCD_ADC_W-1:0] beam_q = s_beam_tdata[16+BMCD_ADC_W-1:16];
-  wire beam_saturated = (beam_i == AdcMin) || (beam_i == AdcMax) ||
-                        (beam_q == AdcMin) || (beam_q == AdcMax);
+  wire beam_saturated = (beam_i == ADC_MIN) || (beam_i == ADC_MAX) ||
+                        (beam_q == ADC_MIN) || (beam_q == ADC_MAX);
 
   reg capture_valid_reg;
   reg signed [BMCD_ADC_W-1:0] capture_i_reg;
@@ -118,14 +118,14 @@ module bmcd_in (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      dc_shift_reg <= DcShiftMin;
+      dc_shift_reg <= DC_SHIFT_MIN;
       gain_reg <= 16'd0;
       dc_enable_reg <= 1'b0;
     end else begin
-      if (cfg_dc_shift < DcShiftMin) begin
-        dc_shift_reg <= DcShiftMin;
-      end else if (cfg_dc_shift > DcShiftMax) begin
-        dc_shift_reg <= DcShiftMax;
+      if (cfg_dc_shift < DC_SHIFT_MIN) begin
+        dc_shift_reg <= DC_SHIFT_MIN;
+      end else if (cfg_dc_shift > DC_SHIFT_MAX) begin
+        dc_shift_reg <= DC_SHIFT_MAX;
       end else begin
         dc_shift_reg <= cfg_dc_shift;
       end
@@ -135,37 +135,43 @@ module bmcd_in (
   end
 
   // DC loop stage
-  reg signed [DcW-1:0] dc_i_reg;
-  reg signed [DcW-1:0] dc_q_reg;
-  reg signed [ErrorW-1:0] error_i_reg;
-  reg signed [ErrorW-1:0] error_q_reg;
+  // The estimate carries 24 fraction bits because the floored step leaves
+  // a bias of 2^(k-25) ADC steps, which must stay small at a shift of 20.
+  reg signed [DC_W-1:0] dc_i_reg;
+  reg signed [DC_W-1:0] dc_q_reg;
+  reg signed [ERROR_W-1:0] error_i_reg;
+  reg signed [ERROR_W-1:0] error_q_reg;
   reg dc_valid_reg;
   reg dc_tick_reg;
 
-  wire signed [ErrorW-1:0] scaled_i = {capture_i_reg[BMCD_ADC_W-1], capture_i_reg, {DcFracW{1'b0}}};
-  wire signed [ErrorW-1:0] scaled_q = {capture_q_reg[BMCD_ADC_W-1], capture_q_reg, {DcFracW{1'b0}}};
-  wire signed [ErrorW-1:0] error_i = scaled_i - {dc_i_reg[DcW-1], dc_i_reg};
-  wire signed [ErrorW-1:0] error_q = scaled_q - {dc_q_reg[DcW-1], dc_q_reg};
-  wire signed [ErrorW-1:0] step_i = error_i >>> dc_shift_reg;
-  wire signed [ErrorW-1:0] step_q = error_q >>> dc_shift_reg;
+  wire signed [ERROR_W-1:0] scaled_i = {
+    capture_i_reg[BMCD_ADC_W-1], capture_i_reg, {DC_FRAC_W{1'b0}}
+  };
+  wire signed [ERROR_W-1:0] scaled_q = {
+    capture_q_reg[BMCD_ADC_W-1], capture_q_reg, {DC_FRAC_W{1'b0}}
+  };
+  wire signed [ERROR_W-1:0] error_i = scaled_i - {dc_i_reg[DC_W-1], dc_i_reg};
+  wire signed [ERROR_W-1:0] error_q = scaled_q - {dc_q_reg[DC_W-1], dc_q_reg};
+  wire signed [ERROR_W-1:0] step_i = error_i >>> dc_shift_reg;
+  wire signed [ERROR_W-1:0] step_q = error_q >>> dc_shift_reg;
   // Sums are one bit wider than the estimate they update
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [ErrorW-1:0] dc_i_next = {dc_i_reg[DcW-1], dc_i_reg} + step_i;
-  wire signed [ErrorW-1:0] dc_q_next = {dc_q_reg[DcW-1], dc_q_reg} + step_q;
+  wire signed [ERROR_W-1:0] dc_i_next = {dc_i_reg[DC_W-1], dc_i_reg} + step_i;
+  wire signed [ERROR_W-1:0] dc_q_next = {dc_q_reg[DC_W-1], dc_q_reg} + step_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // The estimate stays between the extreme scaled inputs, so dropping the
   // top bit of the 25-bit sum never loses information.
   always @(posedge clk) begin
     if (!rst_n) begin
-      dc_i_reg <= {DcW{1'b0}};
-      dc_q_reg <= {DcW{1'b0}};
+      dc_i_reg <= {DC_W{1'b0}};
+      dc_q_reg <= {DC_W{1'b0}};
     end else if (!dc_enable_reg) begin
-      dc_i_reg <= {DcW{1'b0}};
-      dc_q_reg <= {DcW{1'b0}};
+      dc_i_reg <= {DC_W{1'b0}};
+      dc_q_reg <= {DC_W{1'b0}};
     end else if (capture_valid_reg) begin
-      dc_i_reg <= dc_i_next[DcW-1:0];
-      dc_q_reg <= dc_q_next[DcW-1:0];
+      dc_i_reg <= dc_i_next[DC_W-1:0];
+      dc_q_reg <= dc_q_next[DC_W-1:0];
     end
   end
 
@@ -173,8 +179,8 @@ module bmcd_in (
     if (!rst_n) begin
       dc_valid_reg <= 1'b0;
       dc_tick_reg  <= 1'b0;
-      error_i_reg  <= {ErrorW{1'b0}};
-      error_q_reg  <= {ErrorW{1'b0}};
+      error_i_reg  <= {ERROR_W{1'b0}};
+      error_q_reg  <= {ERROR_W{1'b0}};
     end else begin
       dc_valid_reg <= capture_valid_reg;
       dc_tick_reg  <= capture_tick_reg;
@@ -185,30 +191,30 @@ module bmcd_in (
 
   // Saturation window
   reg [BMCD_TICK_CYCLES-1:0] sat_window_reg;
-  reg [SatCountW-1:0] sat_count_reg;
+  reg [SAT_COUNT_W-1:0] sat_count_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       sat_window_reg <= {BMCD_TICK_CYCLES{1'b0}};
-      sat_count_reg  <= {SatCountW{1'b0}};
+      sat_count_reg  <= {SAT_COUNT_W{1'b0}};
     end else if (capture_valid_reg) begin
       sat_window_reg <= {sat_window_reg[BMCD_TICK_CYCLES-2:0], capture_saturated_reg};
-      sat_count_reg <= sat_count_reg + {{(SatCountW - 1) {1'b0}}, capture_saturated_reg} -
-                       {{(SatCountW - 1) {1'b0}}, sat_window_reg[BMCD_TICK_CYCLES-1]};
+      sat_count_reg <= sat_count_reg + {{(SAT_COUNT_W - 1) {1'b0}}, capture_saturated_reg} -
+                       {{(SAT_COUNT_W - 1) {1'b0}}, sat_window_reg[BMCD_TICK_CYCLES-1]};
     end
   end
 
   // Level stage
-  reg signed [LevelW-1:0] level_i_reg;
-  reg signed [LevelW-1:0] level_q_reg;
+  reg signed [LEVEL_W-1:0] level_i_reg;
+  reg signed [LEVEL_W-1:0] level_q_reg;
   reg level_valid_reg;
   reg level_tick_reg;
   reg level_mark_reg;
 
   // Top bits of the rounded level are sign copies
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [ErrorW-1:0] level_round_i = (error_i_reg + (1 <<< (LevelShift - 1))) >>> LevelShift;
-  wire signed [ErrorW-1:0] level_round_q = (error_q_reg + (1 <<< (LevelShift - 1))) >>> LevelShift;
+  wire signed [ERROR_W-1:0] level_round_i = (error_i_reg + (1 <<< (LEVEL_SHIFT - 1))) >>> LEVEL_SHIFT;
+  wire signed [ERROR_W-1:0] level_round_q = (error_q_reg + (1 <<< (LEVEL_SHIFT - 1))) >>> LEVEL_SHIFT;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -216,20 +222,20 @@ module bmcd_in (
       level_valid_reg <= 1'b0;
       level_tick_reg <= 1'b0;
       level_mark_reg <= 1'b0;
-      level_i_reg <= {LevelW{1'b0}};
-      level_q_reg <= {LevelW{1'b0}};
+      level_i_reg <= {LEVEL_W{1'b0}};
+      level_q_reg <= {LEVEL_W{1'b0}};
     end else begin
       level_valid_reg <= dc_valid_reg;
       level_tick_reg <= dc_tick_reg;
       level_mark_reg <= sat_count_reg > cfg_sat_threshold;
-      level_i_reg <= level_round_i[LevelW-1:0];
-      level_q_reg <= level_round_q[LevelW-1:0];
+      level_i_reg <= level_round_i[LEVEL_W-1:0];
+      level_q_reg <= level_round_q[LEVEL_W-1:0];
     end
   end
 
   // Gain multiply stage
-  reg signed [ProductW-1:0] product_i_reg;
-  reg signed [ProductW-1:0] product_q_reg;
+  reg signed [PRODUCT_W-1:0] product_i_reg;
+  reg signed [PRODUCT_W-1:0] product_q_reg;
   reg product_valid_reg;
   reg product_tick_reg;
   reg product_mark_reg;
@@ -237,8 +243,8 @@ module bmcd_in (
   wire signed [16:0] gain_signed = {1'b0, gain_reg};
   // Products fit 32 bits because the level stays below 2^14
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [LevelW+16:0] product_i = level_i_reg * gain_signed;
-  wire signed [LevelW+16:0] product_q = level_q_reg * gain_signed;
+  wire signed [LEVEL_W+16:0] product_i = level_i_reg * gain_signed;
+  wire signed [LEVEL_W+16:0] product_q = level_q_reg * gain_signed;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -246,45 +252,45 @@ module bmcd_in (
       product_valid_reg <= 1'b0;
       product_tick_reg <= 1'b0;
       product_mark_reg <= 1'b0;
-      product_i_reg <= {ProductW{1'b0}};
-      product_q_reg <= {ProductW{1'b0}};
+      product_i_reg <= {PRODUCT_W{1'b0}};
+      product_q_reg <= {PRODUCT_W{1'b0}};
     end else begin
       product_valid_reg <= level_valid_reg;
       product_tick_reg <= level_tick_reg;
       product_mark_reg <= level_mark_reg;
-      product_i_reg <= product_i[ProductW-1:0];
-      product_q_reg <= product_q[ProductW-1:0];
+      product_i_reg <= product_i[PRODUCT_W-1:0];
+      product_q_reg <= product_q[PRODUCT_W-1:0];
     end
   end
 
   // Round and clamp stage
   // Rounded products fit 19 bits
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [ProductW-1:0] out_round_i = (product_i_reg + (1 <<< (ProductShift - 1))) >>> ProductShift;
-  wire signed [ProductW-1:0] out_round_q = (product_q_reg + (1 <<< (ProductShift - 1))) >>> ProductShift;
+  wire signed [PRODUCT_W-1:0] out_round_i = (product_i_reg + (1 <<< (PRODUCT_SHIFT - 1))) >>> PRODUCT_SHIFT;
+  wire signed [PRODUCT_W-1:0] out_round_q = (product_q_reg + (1 <<< (PRODUCT_SHIFT - 1))) >>> PRODUCT_SHIFT;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [RoundW-1:0] out_wide_i = out_round_i[RoundW-1:0];
-  wire signed [RoundW-1:0] out_wide_q = out_round_q[RoundW-1:0];
-  wire clamp_high_i = out_wide_i > OutMax;
-  wire clamp_low_i = out_wide_i < OutMin;
-  wire clamp_high_q = out_wide_q > OutMax;
-  wire clamp_low_q = out_wide_q < OutMin;
+  wire signed [ROUND_W-1:0] out_wide_i = out_round_i[ROUND_W-1:0];
+  wire signed [ROUND_W-1:0] out_wide_q = out_round_q[ROUND_W-1:0];
+  wire clamp_high_i = out_wide_i > OUT_MAX;
+  wire clamp_low_i = out_wide_i < OUT_MIN;
+  wire clamp_high_q = out_wide_q > OUT_MAX;
+  wire clamp_low_q = out_wide_q < OUT_MIN;
 
   reg [BMCD_IN_W-1:0] out_i;
   reg [BMCD_IN_W-1:0] out_q;
 
   always @(*) begin
     if (clamp_high_i) begin
-      out_i = OutMax[BMCD_IN_W-1:0];
+      out_i = OUT_MAX[BMCD_IN_W-1:0];
     end else if (clamp_low_i) begin
-      out_i = OutMin[BMCD_IN_W-1:0];
+      out_i = OUT_MIN[BMCD_IN_W-1:0];
     end else begin
       out_i = out_wide_i[BMCD_IN_W-1:0];
     end
     if (clamp_high_q) begin
-      out_q = OutMax[BMCD_IN_W-1:0];
+      out_q = OUT_MAX[BMCD_IN_W-1:0];
     end else if (clamp_low_q) begin
-      out_q = OutMin[BMCD_IN_W-1:0];
+      out_q = OUT_MIN[BMCD_IN_W-1:0];
     end else begin
       out_q = out_wide_q[BMCD_IN_W-1:0];
     end

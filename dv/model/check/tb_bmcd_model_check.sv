@@ -226,15 +226,15 @@ module tb_bmcd_model_check;
     end
 
     // DC loop removes a constant offset
+    // Run eight time constants of the reset loop, long enough to show a bias of the floored step.
     in_model = new();
-    in_model.dc_shift = 8;
     mean = 0.0;
-    for (int i = 0; i < 20000; i++) begin
+    for (int i = 0; i < 8 << 18; i++) begin
       x = 100 + pick(-50, 50);
       sample = in_model.step(1, {6'd0, 10'(x), 6'd0, 10'(x)}, 0, '0);
-      if (i >= 10000) mean += sample.y_i;
+      if (i >= (8 << 18) - 100000) mean += sample.y_i;
     end
-    mean /= 10000.0;
+    mean /= 100000.0;
     $display("MEASURE in_model_residual_dc %0.3f", mean);
     if (mean > 2.0 || mean < -2.0) begin
       $display("ERROR: residual DC %0.3f", mean);

@@ -765,7 +765,7 @@ module tb_bmcd_csr;
     expect_read(16'h0004, 32'h0000_0100);
     expect_read(16'h0008, 32'h0040_0010);
     expect_read(16'h0080, 32'h0000_1000);
-    expect_read(16'h0100, 32'h0000_0C01);
+    expect_read(16'h0100, 32'h0000_1201);
     expect_read(16'h0104, 32'h0000_1000);
     expect_read(16'h0020, 32'h0000_0200);
     $display("INFO: reset values checked");
@@ -780,6 +780,14 @@ module tb_bmcd_csr;
     expect_write(16'h0500, 32'h1, 1'b1);
     expect_write(16'hC000, 32'h1, 1'b1);
     expect_write(16'h0100, 32'h0000_1501, 1'b1);
+    expect_write(16'h0100, 32'h0000_1101, 1'b1);
+    expect_write(16'h0100, 32'h0000_1401, 1'b0);
+    expect_read(16'h0100, 32'h0000_1401);
+    if (cfg_dc_shift !== 5'd20) begin
+      errors++;
+      $display("ERROR: cfg_dc_shift %0d after a write of 20", cfg_dc_shift);
+    end
+    expect_write(16'h0100, 32'h0000_1201, 1'b0);
     apb(1, 16'h4004, 32'h5, 4'h3, rdata, error, waits);
     if (!error) begin
       errors++;

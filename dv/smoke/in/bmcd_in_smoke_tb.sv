@@ -92,13 +92,15 @@ module bmcd_in_smoke_tb;
     // Return the output sample and its clamp flag for one rail
     function automatic int rail(int x, ref longint dc, input bit enable, input int shift,
                                 input int gain, output bit clamped);
-      longint scaled = longint'(x) <<< 14;
+      longint scaled = longint'(x) <<< 24;
       longint error = scaled - dc;
       longint level;
       longint out;
-      if (enable) dc = dc + (error >>> shift);
+      int k;
+      k = shift < 18 ? 18 : shift > 20 ? 20 : shift;
+      if (enable) dc = dc + (error >>> k);
       else dc = 0;
-      level = round_shift(error, 10);
+      level = round_shift(error, 20);
       out = round_shift(level * gain, 14);
       clamped = 0;
       if (out > 2047) begin
@@ -292,7 +294,7 @@ module bmcd_in_smoke_tb;
     first_in_cycle = -1;
 
     cfg_dc_enable = 1'b1;
-    cfg_dc_shift = 5'(8 + $urandom_range(0, 12));
+    cfg_dc_shift = 5'(16 + $urandom_range(0, 6));
     cfg_gain = 16'($urandom_range(2048, 20000));
     cfg_sat_threshold = 6'($urandom_range(0, 8));
     cfg_power_window = 5'd8;

@@ -88,7 +88,7 @@ class bmcd_chain;
   function void reset_state();
     front.reset();
     front.dc_enable = 1;
-    front.dc_shift = 12;
+    front.dc_shift = 18;
     front.gain = 4096;
     front.sat_threshold = 8;
     pfb.reset();

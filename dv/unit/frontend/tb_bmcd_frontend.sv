@@ -173,7 +173,7 @@ package bmcd_frontend_tb_pkg;
       this.mode = mode;
       in_model = new();
       in_model.dc_enable = 1;
-      in_model.dc_shift = 16;
+      in_model.dc_shift = 18;
       in_model.gain = 4096;
       in_model.sat_threshold = 2;
       pfb_model = new();
@@ -441,7 +441,7 @@ module tb_bmcd_frontend;
       .tick_last(beam.tick_last),
       .tick_tag(beam.tick_tag),
       .cfg_dc_enable(1'b1),
-      .cfg_dc_shift(5'd16),
+      .cfg_dc_shift(5'd18),
       .cfg_gain(16'd4096),
       .cfg_sat_threshold(6'd2),
       .cfg_power_window(5'd10),

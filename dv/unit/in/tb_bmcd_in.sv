@@ -88,8 +88,8 @@ package bmcd_in_tb_pkg;
       in_config c;
       c = new();
       c.dc_enable = (mode == "gain" || mode == "ticks") ? $urandom % 2 : (mode != "counters");
-      c.dc_shift = pick(8, 20);
-      if (mode == "dc") c.dc_shift = pick(8, 12);
+      c.dc_shift = pick(0, 31);
+      if (mode == "dc") c.dc_shift = pick(16, 22);
       c.gain = 4096;
       case (mode)
         "gain": c.gain = ($urandom % 3 == 0) ? pick(0, 65535) : pick(3000, 9000);
