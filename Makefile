@@ -35,8 +35,11 @@ lint-slang:
 	  done; \
 	done
 
+# One instrumented build and run serves both when test and coverage are asked together
+SHARED_COVERAGE := $(if $(filter test,$(MAKECMDGOALS)),$(if $(filter coverage,$(MAKECMDGOALS)),1,0),0)
+
 test: fxp
-	PARALLEL=$${PARALLEL:-4} JOBS=$${JOBS:-2} scripts/run_tests.sh $(TEST_BENCHES)
+	COVERAGE=$(SHARED_COVERAGE) PARALLEL=$${PARALLEL:-4} JOBS=$${JOBS:-2} scripts/run_tests.sh $(TEST_BENCHES)
 
 elab:
 	@for build in s a; do \
@@ -55,8 +58,9 @@ fxp:
 synth:
 	@for top in $(LINT_TOPS); do TMPDIR=/tmp scripts/synth.sh rtl/bmcd_s.f $$top || exit 1; done
 
-coverage: fxp
-	PARALLEL=$${PARALLEL:-4} JOBS=$${JOBS:-2} scripts/coverage.sh $(TEST_BENCHES)
+coverage: fxp $(if $(filter 1,$(SHARED_COVERAGE)),test)
+	COVERAGE_RUN=$(if $(filter 1,$(SHARED_COVERAGE)),0,1) PARALLEL=$${PARALLEL:-4} JOBS=$${JOBS:-2} \
+	  scripts/coverage.sh $(TEST_BENCHES)
 
 formal:
 	TMPDIR=/tmp scripts/formal.sh

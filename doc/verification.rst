@@ -882,7 +882,7 @@ The ``fifo2`` proof assumes that ``overrun`` stays low. ``tmon_owner`` proves th
 Coverage
 --------
 
-``make coverage`` builds every bench of ``make test`` that compiles RTL with Verilator line and user coverage, runs all of its tests except those named ``known_``, and merges the results with ``verilator_coverage``. Only files under ``rtl/`` are counted. The testbench is not instrumented (``dv/coverage/coverage.vlt``), and the cover points below are bound into ``bmcd_top`` in every bench that builds the whole block. You can also run the script on its own:
+``make coverage`` builds every bench of ``make test`` with Verilator line and user coverage, runs all of its tests, and merges the data of every passing test not named ``known_`` with ``verilator_coverage``. When you ask for ``make test coverage`` in one call, as CI does, the test target builds and runs the instrumented benches itself and gives the test verdicts, and the coverage target only merges their data, so every bench is built and run once. ``make test`` alone builds without coverage. Only files under ``rtl/`` are counted. The testbench is not instrumented (``dv/coverage/coverage.vlt``), and the cover points below are bound into ``bmcd_top`` in every bench that builds the whole block. You can also run the script on its own:
 
 .. code-block:: text
 

@@ -1,111 +1,21 @@
 #!/usr/bin/env bash
 # Merged RTL coverage
-#
-# Usage: coverage.sh BENCH [BENCH ...]
-# Builds each bench with line and user coverage, runs its tests except the
-# known_ ones, merges the data and prints line, branch and cover-point
-# figures for rtl/ with the exclusions of dv/coverage/exclusions.txt.
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${BUILD_DIR:-$root/build}/coverage
 parallel=${PARALLEL:-4}
 target=${COVERAGE_TARGET:-90}
 [ $# -gt 0 ] || { echo "usage: coverage.sh BENCH [BENCH ...]"; exit 2; }
-rm -rf "$out/dat" "$out/annotated"
-mkdir -p "$out/dat"
+rm -rf "$out/annotated"
 
-# List a file list with its nested -f lists expanded
-flat_files() {
-  local line
-  while read -r line; do
-    case $line in
-      "-f "*) flat_files "$root/${line#-f }" ;;
-      *) echo "$line" ;;
-    esac
-  done <"$1"
-}
-
-# Build one bench with coverage
-build_bench() {
-  local bench=$1 name top extra=()
-  name=$(echo "$bench" | tr '/' '_')
-  top=$(cat "$root/dv/$bench/top.txt")
-  # Bind the cover points wherever the whole block is built
-  if flat_files "$root/dv/$bench/files.f" | grep -qE 'rtl/bmcd_[sa]\.f|rtl/top/'; then
-    extra=(dv/coverage/bmcd_cover_points.sv)
-  fi
-  # Split the evaluation functions, because gcc takes about twenty minutes on
-  # the whole block's unsplit functions once they carry coverage counters.
-  if (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    -O2 --x-assign unique --x-initial unique -Irtl/common \
-    --coverage-line --coverage-user dv/coverage/coverage.vlt --output-split-cfuncs 1000 \
-    --top-module "$top" -f "dv/$bench/files.f" "${extra[@]}" \
-    --Mdir "$out/$name/obj" -o "V$top" --build-jobs "${JOBS:-2}" >"$out/$name/build.log" 2>&1); then
-    echo "== built $bench"
-  else
-    echo "== build FAILED $bench (see $out/$name/build.log)"
-    tail -20 "$out/$name/build.log"
-    return 1
-  fi
-}
-
-# Run one test, writing its own coverage file
-run_test() {
-  local bench=$1 test=$2 args=$3 name top log rc
-  name=$(echo "$bench" | tr '/' '_')
-  top=$(cat "$root/dv/$bench/top.txt")
-  log=$out/$name/$test.log
-  # shellcheck disable=SC2086
-  (cd "$root" && timeout "${TEST_TIMEOUT:-1200}" "$out/$name/obj/V$top" +verilator+rand+reset+2 \
-    $args "+verilator+coverage+file+$out/dat/$name.$test.dat") >"$log" 2>&1
-  rc=$?
-  if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" && [ -s "$out/dat/$name.$test.dat" ]; then
-    echo "== passed $bench/$test"
-  else
-    echo "== run FAILED $bench/$test (exit $rc, see $log)"
-    return 1
-  fi
-}
-export -f run_test
-export root out
-
-# Keep the benches that compile RTL, once each
-benches=()
-for bench in $(printf '%s\n' "$@" | awk '!seen[$0]++'); do
-  [ -f "$root/dv/$bench/files.f" ] || { echo "== no bench dv/$bench"; exit 1; }
-  if flat_files "$root/dv/$bench/files.f" | grep -q 'rtl/'; then
-    benches+=("$bench")
-    mkdir -p "$out/$(echo "$bench" | tr '/' '_')"
-  else
-    echo "== skip $bench, it compiles no RTL"
-  fi
-done
-
-# Build PARALLEL benches at a time
+# Run the benches with coverage, unless make test has just done so
 failed=0
-pids=()
-for bench in "${benches[@]}"; do
-  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do sleep 1; done
-  build_bench "$bench" &
-  pids+=($!)
-done
-for pid in "${pids[@]}"; do wait "$pid" || failed=1; done
-[ $failed -eq 0 ] || { echo "COVERAGE FAILED: a build failed"; exit 1; }
-
-# Run every test except listed known issues, PARALLEL at a time. The last
-# benches start first, because the top-level runs are the longest.
-for ((index = ${#benches[@]} - 1; index >= 0; index--)); do
-  bench=${benches[index]}
-  while read -r test args; do
-    [ -z "$test" ] && continue
-    case $test in \#* | known_*) continue ;; esac
-    printf '%s\t%s\t%s\n' "$bench" "$test" "$args"
-  done <"$root/dv/$bench/tests.txt"
-done >"$out/runs.tsv"
-echo "== $(wc -l <"$out/runs.tsv") runs"
-if ! xargs -a "$out/runs.tsv" -d '\n' -P "$parallel" -I{} \
-  bash -c 'IFS=$'"'"'\t'"'"' read -r b t a <<<"$1"; run_test "$b" "$t" "$a"' _ {}; then
-  failed=1
+if [ "${COVERAGE_RUN:-1}" = 1 ]; then
+  COVERAGE=1 PARALLEL=$parallel "$root/scripts/run_tests.sh" "$@" || failed=1
+fi
+if ! ls "$out"/dat/*.dat >/dev/null 2>&1; then
+  echo "COVERAGE FAILED: no coverage data in $out/dat"
+  exit 1
 fi
 
 # Merge and annotate

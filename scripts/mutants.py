@@ -8,7 +8,8 @@ run [UNIT ...]                    apply each enabled row to a copy of the
                                   tree and run its test; a row is killed
                                   when the test fails after a clean build;
                                   a row with dv/mutants/eqy/ID.eqy is
-                                  instead proved equivalent by eqy
+                                  instead proved equivalent by eqy;
+                                  MUTANT_JOBS rows run at once (4)
 """
 
 import concurrent.futures
@@ -173,7 +174,9 @@ def run_one(row, work):
             return "test missing"
         with open(os.path.join(bench_dir, "tests.txt"), "w") as handle:
             handle.writelines(wanted)
-    env = dict(os.environ, BUILD_DIR=os.path.join(tree, "build"), JOBS="2")
+    # Stop at the first failing test, which is all a kill needs
+    env = dict(os.environ, BUILD_DIR=os.path.join(tree, "build"), JOBS="2", PARALLEL="1",
+               FIRST_FAIL="1", COVERAGE="0")
     result = subprocess.run(
         [os.path.join(tree, "scripts", "run_tests.sh"), row["bench"]],
         cwd=tree, env=env, capture_output=True, text=True,
@@ -201,10 +204,18 @@ def run(units):
             shutil.rmtree(os.path.join(work, "tree%s" % row["id"]), ignore_errors=True)
             return outcome
 
-        # Run four mutants at a time
-        with concurrent.futures.ThreadPoolExecutor(max_workers=4) as pool:
-            outcomes = list(pool.map(task, selected))
-        for row, outcome in zip(selected, outcomes):
+        # Run MUTANT_JOBS mutants at a time, reporting each as it ends
+        workers = int(os.environ.get("MUTANT_JOBS", "4"))
+        print("running %d mutants, %d at a time" % (len(selected), workers), flush=True)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+            futures = {pool.submit(task, row): row for row in selected}
+            outcomes = {}
+            for future in concurrent.futures.as_completed(futures):
+                row = futures[future]
+                outcomes[row["id"]] = future.result()
+                print("done mutant %s: %s" % (row["id"], outcomes[row["id"]]), flush=True)
+        for row in selected:
+            outcome = outcomes[row["id"]]
             waived = outcome == "survived" and row["waiver"]
             print("mutant %s %s:%s %s%s" % (
                 row["id"], row["file"], row["line"], outcome, " (waived)" if waived else ""))
