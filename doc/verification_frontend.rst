@@ -123,6 +123,37 @@ Every bench has a generator, a driver, a monitor and a scoreboard as plain class
 
 The rejection is the power of slot 20 with all three carriers, less the leakage, over the leakage with the neighbours alone. Both carriers and the receive filter are Kaiser-windowed RRC pulses over 24 symbols each side. The first 120 ticks of each run are left out. The bench loads ``dv/tests/cases/coef/prototype_h0_511.hex``. If the file is missing, it uses a Kaiser-windowed sinc with a 4.096 MHz cutoff and says so in its log.
 
+Slot 0 at the top level
+-----------------------
+
+A carrier in slot 0 is centred on 0 Hz, where the DC loop of ``bmcd_in`` works, so its loss is measured through the whole block. The ``slot_zero`` test of ``top_s`` plans data bursts in slot 0 alone, at one rate per run, with QPSK and 8PSK in alternate time slots. ``N_TS`` is 4 and ``L_TS`` is 64, so the bursts are 256, 128 and 64 symbols long at rate codes 0, 1 and 2. While the beam is still silent the test writes ``IN_CFG`` with DC removal on and ``DC_SHIFT`` of 18, the reset value, and gives the model the same setting. The Es/N0 is 8.8 dB for QPSK and 14.1 dB for 8PSK, near a symbol error rate of 1e-2. Every record must match the model, and the loss against differentially encoded PSK theory must be at most 1.0 dB for QPSK and 1.5 dB for 8PSK.
+
+The plusargs ``+slot``, ``+dc_enable`` and ``+dc_shift`` move the plan to another slot or change the loop, which separates the cost of the loop from the rest of the path.
+
+.. list-table:: ``slot_zero`` runs, ``make test``, bench ``top_s``
+   :header-rows: 1
+
+   * - Test
+     - Symbols per modulation
+     - DE-QPSK loss
+     - DE-8PSK loss
+   * - ``slot_zero_rate0``
+     - 2,550
+     - -0.18 dB (25 errors)
+     - 0.00 dB (31 errors)
+   * - ``slot_zero_rate1``
+     - 2,540
+     - 0.45 dB (45 errors)
+     - 0.46 dB (47 errors)
+   * - ``slot_zero_rate2``
+     - 2,520
+     - 0.24 dB (37 errors)
+     - 1.01 dB (73 errors)
+
+Errors come in pairs through the differential decoding, so a run of about 2,500 symbols gives the loss to within a few tenths of a dB. Runs at rate code 2 with 1,260 symbols per modulation (``+test=slot_zero +rate=2 +cycles=800000`` with ``+dc_shift=18``, ``+dc_shift=20`` or ``+dc_enable=0``) compared the loop with no DC removal under the same noise. With seed 23 a shift of 18 gave 26 QPSK and 32 8PSK errors, a shift of 20 gave 29 and 32, and no DC removal 29 and 32. With seed 24 a shift of 18 gave 23 and 32 errors against 27 and 33 without DC removal. The loop's cost is therefore below what the test can resolve, as the 0.076 dB of the loop bandwidth calculation predicts.
+
+The ``ambiguity`` test of ``top_s`` places every data burst of a full load within 0.5 degree of an ambiguity boundary, QPSK at 12 dB and 8PSK at 18 dB. With ``DC_SHIFT`` at 18 it passes with at most 2 symbol errors in any burst of either modulation.
+
 Running the tests
 -----------------
 

@@ -15,6 +15,7 @@ package bmcd_tests_pkg;
   `include "bmcd_test_corners.sv"
   `include "bmcd_test_faults.sv"
   `include "bmcd_test_ambiguity.sv"
+  `include "bmcd_test_slot_zero.sv"
 
   // Test by name
   function automatic bmcd_test create(string name, bmcd_env env);
@@ -29,6 +30,7 @@ package bmcd_tests_pkg;
     bmcd_test_bad_input bad_input;
     bmcd_test_strobe strobe;
     bmcd_test_ambiguity ambiguity;
+    bmcd_test_slot_zero slot_zero;
     case (name)
       "full_load": begin
         full_load = new(env);
@@ -73,6 +75,10 @@ package bmcd_tests_pkg;
       "ambiguity": begin
         ambiguity = new(env);
         return ambiguity;
+      end
+      "slot_zero": begin
+        slot_zero = new(env);
+        return slot_zero;
       end
       default: $fatal(1, "tests: unknown test %s", name);
     endcase
