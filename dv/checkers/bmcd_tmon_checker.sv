@@ -1,27 +1,30 @@
 // Monitor checker
 
 module bmcd_tmon_checker #(
-    parameter int CONTEXTS = 8
+    parameter int CONTEXTS = 8,
+    parameter int MISS_W = 36,
+    parameter int MISS_DEPTH = 64,
+    parameter int MISS_SPACING = 4
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic [CONTEXTS-1:0] load0,
-    input logic [CONTEXTS-1:0] load1,
-    input logic [CONTEXTS-1:0] busy,
-    input logic [CONTEXTS-1:0] free_context,
-    input logic [         1:0] monitor_marker,
-    input logic                miss_pop,
-    input logic [         3:0] miss_count,
-    input logic [         1:0] miss_lost,
-    input logic                result_valid,
-    input logic                m_meas_valid,
-    input logic [         1:0] m_meas_type,
-    input logic                miss_push0,
-    input logic                miss_push1,
-    input logic [        35:0] miss_record0,
-    input logic [        35:0] miss_record1,
-    input logic [        35:0] miss_head,
-    input logic                miss_overrun
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic [            CONTEXTS-1:0] load0,
+    input logic [            CONTEXTS-1:0] load1,
+    input logic [            CONTEXTS-1:0] busy,
+    input logic [            CONTEXTS-1:0] free_context,
+    input logic [                     1:0] monitor_marker,
+    input logic                            miss_pop,
+    input logic [$clog2(MISS_DEPTH+1)-1:0] miss_count,
+    input logic [                     1:0] miss_lost,
+    input logic                            result_valid,
+    input logic                            m_meas_valid,
+    input logic [                     1:0] m_meas_type,
+    input logic                            miss_push0,
+    input logic                            miss_push1,
+    input logic [              MISS_W-1:0] miss_record0,
+    input logic [              MISS_W-1:0] miss_record1,
+    input logic [              MISS_W-1:0] miss_head,
+    input logic                            miss_overrun
 );
 
   // Longest context life: 272 symbols at 320 cycles plus the time-out and the tail
@@ -88,8 +91,25 @@ module bmcd_tmon_checker #(
         lost
     );
 
+  // The queue holds every miss of an accepted plan, a re-lock that erases every slot included
   assert property (@(posedge clk) disable iff (!rst_n) lost == 0)
   else $error("tmon lost a missed marker");
+
+  // Misses leave no faster than the report unit updates its entries
+  int miss_gap;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      miss_gap <= MISS_SPACING;
+    end else if (miss_pop) begin
+      miss_gap <= 0;
+    end else if (miss_gap < MISS_SPACING) begin
+      miss_gap <= miss_gap + 1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) miss_pop |-> miss_gap >= MISS_SPACING - 1)
+  else $error("tmon miss left %0d cycles after the previous one", miss_gap + 1);
 
   // Every context is released in bounded time
   for (genvar index = 0; index < CONTEXTS; index++) begin : g_age
@@ -120,7 +140,7 @@ module bmcd_tmon_checker #(
   else $error("tmon busy mask %b differs from its loads and frees %b", busy, owned);
 
   // Miss queue order, lane 0 first within a cycle
-  logic [35:0] miss_expected[$];
+  logic [MISS_W-1:0] miss_expected[$];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -133,7 +153,7 @@ module bmcd_tmon_checker #(
   end
 
   formal_miss_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) !miss_overrun && miss_count <= 4'd8)
+  assert property (@(posedge clk) disable iff (!rst_n) !miss_overrun && miss_count <= MISS_DEPTH)
   else $error("tmon miss queue overrun with %0d queued", miss_count);
 
   formal_miss_queue_count :
@@ -147,7 +167,12 @@ module bmcd_tmon_checker #(
 
 endmodule
 
-bind bmcd_tmon bmcd_tmon_checker tmon_checker (
+bind bmcd_tmon bmcd_tmon_checker #(
+    .CONTEXTS    (CONTEXTS),
+    .MISS_W      (BMCD_MISS_W),
+    .MISS_DEPTH  (MISS_DEPTH),
+    .MISS_SPACING(MISS_SPACING)
+) tmon_checker (
     .clk           (clk),
     .rst_n         (rst_n),
     .load0         (load0),

@@ -120,13 +120,13 @@ module bmcd_tmon_formal (
   always_ff @(posedge clk) begin
     if (rst_n && started_reg) begin
       assert (!dut.miss_queue.overrun);
-      assert (dut.miss_count <= 4'd8);
+      assert (dut.miss_count <= 7'd64);
     end
   end
 
   // Results in flight per context, for induction
   localparam int STAGES = 15;
-  localparam logic [4:0] JOB_Q = 5'd22;
+  localparam logic [4:0] JOB_Q = 5'd26;
 
   for (genvar index = 0; index < CONTEXTS; index++) begin : g_flight
     logic [4:0] in_flight;

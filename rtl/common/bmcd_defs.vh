@@ -119,4 +119,74 @@ localparam [2:0] BMCD_CAUSE_NO_MONITOR = 3'd6;
 localparam integer BMCD_SECDED32_W = 39;
 localparam integer BMCD_SECDED64_W = 72;
 
+// Timing monitors and reports
+localparam integer BMCD_CONTEXTS = 8;
+localparam integer BMCD_CONTEXT_W = 3;
+localparam integer BMCD_MEASURED_W = BMCD_LEN_W;
+localparam integer BMCD_UW_LEN = 32;
+localparam [31:0] BMCD_UNIQUE_WORD = 32'h2D766F08;
+localparam integer BMCD_UW_REACH = 10;
+localparam integer BMCD_UW_WINDOW = 8;
+localparam integer BMCD_UW_CANDIDATES = 2 * BMCD_UW_REACH + 1;
+localparam integer BMCD_JOB_W = 5;
+localparam integer BMCD_ANGLE_W = 16;
+localparam integer BMCD_OFFSET_W = 5;
+localparam integer BMCD_FRACTION_W = 16;
+localparam integer BMCD_MEAS_FREQ_W = 16;
+localparam integer BMCD_SIGNAL_LEVEL_W = 16;
+localparam integer BMCD_UW_THRESHOLD_W = 6;
+localparam integer BMCD_PERIOD_W = 8;
+localparam integer BMCD_STAT_W = 32;
+localparam integer BMCD_REPORT_W = 64;
+localparam integer BMCD_RECORD_W = 2 * BMCD_REPORT_W;
+localparam [1:0] BMCD_RECORD_REPORT = 2'd1;
+localparam [1:0] BMCD_RECORD_ACQ = 2'd2;
+
+// Measurement beat, packed LSB first in this order
+localparam integer BMCD_MEAS_FREQ_LSB = 0;
+localparam integer BMCD_MEAS_FRACTION_LSB = BMCD_MEAS_FREQ_LSB + BMCD_MEAS_FREQ_W;
+localparam integer BMCD_MEAS_OFFSET_LSB = BMCD_MEAS_FRACTION_LSB + BMCD_FRACTION_W;
+localparam integer BMCD_MEAS_TS_LSB = BMCD_MEAS_OFFSET_LSB + BMCD_OFFSET_W;
+localparam integer BMCD_MEAS_SLOT_LSB = BMCD_MEAS_TS_LSB + BMCD_TS_W;
+localparam integer BMCD_MEAS_FRAME_LSB = BMCD_MEAS_SLOT_LSB + BMCD_SLOT_W;
+localparam integer BMCD_MEAS_TERMINAL_LSB = BMCD_MEAS_FRAME_LSB + BMCD_FRAME_W;
+localparam integer BMCD_MEAS_OUTSIDE_LSB = BMCD_MEAS_TERMINAL_LSB + BMCD_TERMINAL_W;
+localparam integer BMCD_MEAS_CAUSE_LSB = BMCD_MEAS_OUTSIDE_LSB + 1;
+localparam integer BMCD_MEAS_TYPE_LSB = BMCD_MEAS_CAUSE_LSB + BMCD_CAUSE_W;
+localparam integer BMCD_MEAS_W = BMCD_MEAS_TYPE_LSB + BMCD_TYPE_W;
+
+// Miss record, packed LSB first in this order
+localparam integer BMCD_MISS_TS_LSB = 0;
+localparam integer BMCD_MISS_SLOT_LSB = BMCD_MISS_TS_LSB + BMCD_TS_W;
+localparam integer BMCD_MISS_FRAME_LSB = BMCD_MISS_SLOT_LSB + BMCD_SLOT_W;
+localparam integer BMCD_MISS_TERMINAL_LSB = BMCD_MISS_FRAME_LSB + BMCD_FRAME_W;
+localparam integer BMCD_MISS_CAUSE_LSB = BMCD_MISS_TERMINAL_LSB + BMCD_TERMINAL_W;
+localparam integer BMCD_MISS_TYPE_LSB = BMCD_MISS_CAUSE_LSB + BMCD_CAUSE_W;
+localparam integer BMCD_MISS_W = BMCD_MISS_TYPE_LSB + BMCD_TYPE_W;
+
+// Report accumulator entry, packed LSB first in this order
+localparam integer BMCD_SUM_W = 24;
+localparam integer BMCD_COUNT_W = 8;
+localparam integer BMCD_ENTRY_FIRST_LSB = 0;
+localparam integer BMCD_ENTRY_DIFF_LSB = BMCD_ENTRY_FIRST_LSB + BMCD_FRACTION_W;
+localparam integer BMCD_ENTRY_FREQ_LSB = BMCD_ENTRY_DIFF_LSB + BMCD_SUM_W;
+localparam integer BMCD_ENTRY_COUNT_LSB = BMCD_ENTRY_FREQ_LSB + BMCD_SUM_W;
+localparam integer BMCD_ENTRY_MISSED_LSB = BMCD_ENTRY_COUNT_LSB + BMCD_COUNT_W;
+localparam integer BMCD_ENTRY_CAUSE_LSB = BMCD_ENTRY_MISSED_LSB + BMCD_COUNT_W;
+localparam integer BMCD_ENTRY_W = BMCD_ENTRY_CAUSE_LSB + BMCD_CAUSE_W;
+
+// Report record fields, beat 0 in bits 63:0 and beat 1 in bits 127:64
+localparam integer BMCD_REC_KIND_LSB = 0;
+localparam integer BMCD_REC_TERMINAL_LSB = 2;
+localparam integer BMCD_REC_FRAME_LSB = 14;
+localparam integer BMCD_REC_CAUSE_LSB = 22;
+localparam integer BMCD_REC_OUTSIDE_LSB = 25;
+localparam integer BMCD_REC_COUNT_LSB = 32;
+localparam integer BMCD_REC_SLOT_LSB = 32;
+localparam integer BMCD_REC_MISSED_LSB = 40;
+localparam integer BMCD_REC_TS_LSB = 40;
+localparam integer BMCD_REC_FRACTION_LSB = 48;
+localparam integer BMCD_REC_FREQ_LSB = 64;
+localparam integer BMCD_REC_OFFSET_LSB = 80;
+
 /* verilator lint_on UNUSEDPARAM */

@@ -3,78 +3,133 @@
 module bmcd_tmon #(
     parameter integer DESC_W = 68
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              s0_valid,
-    input  wire              s0_marker,
-    input  wire [       5:0] s0_slot,
-    input  wire [      25:0] s0_tag,
-    input  wire [       1:0] s0_rate,
-    input  wire              s0_on_time,
-    input  wire [      31:0] s0_data,
-    input  wire              s0_saturated,
-    input  wire              s0_coef_error,
-    input  wire [DESC_W-1:0] s0_desc,
-    input  wire              s1_valid,
-    input  wire              s1_marker,
-    input  wire [       5:0] s1_slot,
-    input  wire [      25:0] s1_tag,
-    input  wire [       1:0] s1_rate,
-    input  wire              s1_on_time,
-    input  wire [      31:0] s1_data,
-    input  wire              s1_saturated,
-    input  wire              s1_coef_error,
-    input  wire [DESC_W-1:0] s1_desc,
-    input  wire              frame_relock,
-    input  wire [      17:0] cfg_frame_ticks,
-    input  wire [      15:0] cfg_signal_level,
-    input  wire [       5:0] cfg_uw_threshold,
-    output reg               m_meas_valid,
-    output reg  [       1:0] m_meas_type,
-    output reg  [       2:0] m_meas_cause,
-    output reg               m_meas_outside,
-    output reg  [      11:0] m_meas_terminal,
-    output reg  [       7:0] m_meas_frame,
-    output reg  [       5:0] m_meas_slot,
-    output reg  [       4:0] m_meas_time_slot,
-    output reg  [       4:0] m_meas_offset,
-    output reg  [      15:0] m_meas_fraction,
-    output reg  [      15:0] m_meas_frequency,
-    input  wire              stat_clear_measured,
-    input  wire              stat_clear_no_monitor,
-    input  wire              stat_clear_no_signal,
-    input  wire              stat_clear_outside,
-    input  wire              stat_clear_lost,
-    output wire [      31:0] stat_measured,
-    output wire [      31:0] stat_no_monitor,
-    output wire [      31:0] stat_no_signal,
-    output wire [      31:0] stat_outside,
-    output wire [      31:0] stat_lost
+    clk,
+    rst_n,
+    s0_valid,
+    s0_marker,
+    s0_slot,
+    s0_tag,
+    s0_rate,
+    s0_on_time,
+    s0_data,
+    s0_saturated,
+    s0_coef_error,
+    s0_desc,
+    s1_valid,
+    s1_marker,
+    s1_slot,
+    s1_tag,
+    s1_rate,
+    s1_on_time,
+    s1_data,
+    s1_saturated,
+    s1_coef_error,
+    s1_desc,
+    frame_relock,
+    cfg_frame_ticks,
+    cfg_signal_level,
+    cfg_uw_threshold,
+    m_meas_valid,
+    m_meas_type,
+    m_meas_cause,
+    m_meas_outside,
+    m_meas_terminal,
+    m_meas_frame,
+    m_meas_slot,
+    m_meas_time_slot,
+    m_meas_offset,
+    m_meas_fraction,
+    m_meas_frequency,
+    stat_clear_measured,
+    stat_clear_no_monitor,
+    stat_clear_no_signal,
+    stat_clear_outside,
+    stat_clear_lost,
+    stat_measured,
+    stat_no_monitor,
+    stat_no_signal,
+    stat_outside,
+    stat_lost
 );
 
   `include "bmcd_defs.vh"
 
-  localparam integer CONTEXTS = 8;
+  input wire clk;
+  input wire rst_n;
+  input wire s0_valid;
+  input wire s0_marker;
+  input wire [BMCD_SLOT_W-1:0] s0_slot;
+  input wire [BMCD_TAG_W-1:0] s0_tag;
+  input wire [BMCD_RATE_W-1:0] s0_rate;
+  input wire s0_on_time;
+  input wire [2*BMCD_SAMPLE_W-1:0] s0_data;
+  input wire s0_saturated;
+  input wire s0_coef_error;
+  input wire [DESC_W-1:0] s0_desc;
+  input wire s1_valid;
+  input wire s1_marker;
+  input wire [BMCD_SLOT_W-1:0] s1_slot;
+  input wire [BMCD_TAG_W-1:0] s1_tag;
+  input wire [BMCD_RATE_W-1:0] s1_rate;
+  input wire s1_on_time;
+  input wire [2*BMCD_SAMPLE_W-1:0] s1_data;
+  input wire s1_saturated;
+  input wire s1_coef_error;
+  input wire [DESC_W-1:0] s1_desc;
+  input wire frame_relock;
+  input wire [BMCD_TICK_W-1:0] cfg_frame_ticks;
+  input wire [BMCD_SIGNAL_LEVEL_W-1:0] cfg_signal_level;
+  input wire [BMCD_UW_THRESHOLD_W-1:0] cfg_uw_threshold;
+  output reg m_meas_valid;
+  output reg [BMCD_TYPE_W-1:0] m_meas_type;
+  output reg [BMCD_CAUSE_W-1:0] m_meas_cause;
+  output reg m_meas_outside;
+  output reg [BMCD_TERMINAL_W-1:0] m_meas_terminal;
+  output reg [BMCD_FRAME_W-1:0] m_meas_frame;
+  output reg [BMCD_SLOT_W-1:0] m_meas_slot;
+  output reg [BMCD_TS_W-1:0] m_meas_time_slot;
+  output reg [BMCD_OFFSET_W-1:0] m_meas_offset;
+  output reg [BMCD_FRACTION_W-1:0] m_meas_fraction;
+  output reg [BMCD_MEAS_FREQ_W-1:0] m_meas_frequency;
+  input wire stat_clear_measured;
+  input wire stat_clear_no_monitor;
+  input wire stat_clear_no_signal;
+  input wire stat_clear_outside;
+  input wire stat_clear_lost;
+  output wire [BMCD_STAT_W-1:0] stat_measured;
+  output wire [BMCD_STAT_W-1:0] stat_no_monitor;
+  output wire [BMCD_STAT_W-1:0] stat_no_signal;
+  output wire [BMCD_STAT_W-1:0] stat_outside;
+  output wire [BMCD_STAT_W-1:0] stat_lost;
+
+  localparam integer CONTEXTS = BMCD_CONTEXTS;
+  localparam integer DATA_W = 2 * BMCD_SAMPLE_W;
   localparam integer EO_W = 24;
   localparam integer C_W = 22;
   localparam integer CORDIC_W = 26;
-  localparam integer MISS_W = 36;
-  localparam integer MISS_DEPTH = 8;
-  localparam [4:0] JOB_FIRST_TONE = 5'd17;
-  localparam [4:0] JOB_Q = 5'd22;
-  localparam [4:0] JOB_RELOCK = 5'd23;
-  localparam [4:0] JOB_SHORT = 5'd24;
+  localparam integer SIDE_W = BMCD_CONTEXT_W + BMCD_JOB_W;
+  localparam integer MISS_DEPTH = 64;
+  localparam integer MISS_COUNT_W = $clog2(MISS_DEPTH + 1);
+  localparam integer MISS_SPACING = 4;
+  localparam [BMCD_JOB_W-1:0] JOB_P1 = BMCD_UW_CANDIDATES[BMCD_JOB_W-1:0];
+  localparam [BMCD_JOB_W-1:0] JOB_Q1 = JOB_P1 + 1;
+  localparam [BMCD_JOB_W-1:0] JOB_P2 = JOB_P1 + 2;
+  localparam [BMCD_JOB_W-1:0] JOB_Q2 = JOB_P1 + 3;
+  localparam [BMCD_JOB_W-1:0] JOB_P = JOB_P1 + 4;
+  localparam [BMCD_JOB_W-1:0] JOB_Q = JOB_P1 + 5;
+  localparam [BMCD_JOB_W-1:0] JOB_RELOCK = JOB_P1 + 6;
+  localparam [BMCD_JOB_W-1:0] JOB_SHORT = JOB_P1 + 7;
 
   // Register the lanes
-  reg [         1:0] beat_valid_reg;
-  reg [         1:0] beat_marker_reg;
-  reg [        11:0] beat_slot_reg;
-  reg [        51:0] beat_tag_reg;
-  reg [         3:0] beat_rate_reg;
-  reg [         1:0] beat_on_time_reg;
-  reg [        63:0] beat_data_reg;
-  reg [2*DESC_W-1:0] beat_desc_reg;
-  reg                relock_reg;
+  reg [              1:0] beat_valid_reg;
+  reg [              1:0] beat_marker_reg;
+  reg [2*BMCD_SLOT_W-1:0] beat_slot_reg;
+  reg [ 2*BMCD_TAG_W-1:0] beat_tag_reg;
+  reg [2*BMCD_RATE_W-1:0] beat_rate_reg;
+  reg [              1:0] beat_on_time_reg;
+  reg [     2*DATA_W-1:0] beat_data_reg;
+  reg [     2*DESC_W-1:0] beat_desc_reg;
+  reg                     relock_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -97,27 +152,34 @@ module bmcd_tmon #(
   end
 
   // Classify markers
-  wire    [CONTEXTS-1:0] busy;
-  wire    [CONTEXTS-1:0] free = ~busy;
-  reg     [         1:0] monitor_marker;
-  reg     [         1:0] erased_marker;
-  reg     [         2:0] erased_cause   [0:1];
-  reg     [  MISS_W-1:0] miss_record    [0:1];
+  wire    [      CONTEXTS-1:0] busy;
+  wire    [      CONTEXTS-1:0] free = ~busy;
+  reg     [               1:0] monitor_marker;
+  reg     [               1:0] abort_marker;
+  reg     [               1:0] erased_marker;
+  reg     [  BMCD_CAUSE_W-1:0] erased_cause    [0:1];
+  reg     [   BMCD_MISS_W-1:0] miss_record     [0:1];
+  reg     [2*BMCD_FRAME_W-1:0] abort_frame;
+  reg     [   2*BMCD_TS_W-1:0] abort_time_slot;
 
-  integer                lane;
+  integer                      lane;
 
-  // Rate, modulation, length and start of a marker are read by the contexts
+  // A marker with RELOCK alone aborts the burst it names, if a context still holds it
   /* verilator lint_off UNUSEDSIGNAL */
   always @(*) begin
     for (lane = 0; lane < 2; lane = lane + 1) begin : classify
       reg [DESC_W-1:0] desc;
-      reg [1:0] kind;
-      reg [3:0] flags;
+      reg [BMCD_TYPE_W-1:0] kind;
+      reg [BMCD_DESC_FLAGS_W-1:0] flags;
+      reg monitor;
       desc = beat_desc_reg[lane*DESC_W+:DESC_W];
       kind = desc[BMCD_DESC_TYPE_LSB+:BMCD_TYPE_W];
       flags = desc[BMCD_DESC_FLAGS_LSB+:BMCD_DESC_FLAGS_W];
-      monitor_marker[lane] = beat_valid_reg[lane] && beat_marker_reg[lane] &&
-                             (kind == BMCD_TYPE_SYNC || kind == BMCD_TYPE_ACQ);
+      monitor = beat_valid_reg[lane] && beat_marker_reg[lane] &&
+                (kind == BMCD_TYPE_SYNC || kind == BMCD_TYPE_ACQ);
+      abort_marker[lane] = monitor && flags[BMCD_FLAG_RELOCK] && !flags[BMCD_FLAG_ERASE] &&
+                           !flags[BMCD_FLAG_PLAN_ERROR];
+      monitor_marker[lane] = monitor && !abort_marker[lane];
       erased_marker[lane] = flags[BMCD_FLAG_PLAN_ERROR] || flags[BMCD_FLAG_RELOCK] ||
                             flags[BMCD_FLAG_ERASE];
       erased_cause[lane] = (!flags[BMCD_FLAG_PLAN_ERROR] && flags[BMCD_FLAG_RELOCK]) ?
@@ -130,6 +192,8 @@ module bmcd_tmon #(
         desc[BMCD_DESC_SLOT_LSB+:BMCD_SLOT_W],
         desc[BMCD_DESC_TS_LSB+:BMCD_TS_W]
       };
+      abort_frame[lane*BMCD_FRAME_W+:BMCD_FRAME_W] = desc[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W];
+      abort_time_slot[lane*BMCD_TS_W+:BMCD_TS_W] = desc[BMCD_DESC_TS_LSB+:BMCD_TS_W];
     end
   end
   /* verilator lint_on UNUSEDSIGNAL */
@@ -161,19 +225,19 @@ module bmcd_tmon #(
   // Queue the misses that need no context
   wire miss_request0 = (monitor_marker[0] && erased_marker[0]) || starved0;
   wire miss_request1 = (monitor_marker[1] && erased_marker[1]) || starved1;
-  wire [MISS_W-1:0] miss_head;
+  wire [BMCD_MISS_W-1:0] miss_head;
   wire miss_empty;
-  wire [3:0] miss_count;
+  wire [MISS_COUNT_W-1:0] miss_count;
   wire miss_pop;
   wire miss_overrun;
-  wire [4:0] miss_room = MISS_DEPTH[4:0] - {1'b0, miss_count};
-  wire miss_push0 = miss_request0 && (miss_room != 5'd0);
-  wire miss_push1 = miss_request1 && (miss_room > {4'd0, miss_push0});
-  wire [         1:0] miss_lost = {1'b0, miss_request0 && !miss_push0} +
-                                  {1'b0, miss_request1 && !miss_push1};
+  wire [MISS_COUNT_W-1:0] miss_room = MISS_DEPTH[MISS_COUNT_W-1:0] - miss_count;
+  wire miss_push0 = miss_request0 && (miss_room != {MISS_COUNT_W{1'b0}});
+  wire miss_push1 = miss_request1 && (miss_room > {{(MISS_COUNT_W - 1) {1'b0}}, miss_push0});
+  wire [1:0] miss_lost = {1'b0, miss_request0 && !miss_push0} +
+                         {1'b0, miss_request1 && !miss_push1};
 
   bmcd_fifo2 #(
-      .WIDTH(MISS_W),
+      .WIDTH(BMCD_MISS_W),
       .DEPTH(MISS_DEPTH)
   ) miss_queue (
       .clk       (clk),
@@ -190,21 +254,21 @@ module bmcd_tmon #(
   );
 
   // Contexts
-  wire [       CONTEXTS-1:0] done;
-  wire [       CONTEXTS-1:0] aborted;
-  wire [       CONTEXTS-1:0] too_short;
-  wire [       CONTEXTS-1:0] acquisition;
-  wire [       CONTEXTS-1:0] context_lane;
-  wire [     9*CONTEXTS-1:0] measured;
-  wire [    12*CONTEXTS-1:0] terminal;
-  wire [     8*CONTEXTS-1:0] frame;
-  wire [     6*CONTEXTS-1:0] slot;
-  wire [     5*CONTEXTS-1:0] time_slot;
-  wire [8*EO_W*CONTEXTS-1:0] sums;
-  wire [       CONTEXTS-1:0] correlate;
-  wire [     6*CONTEXTS-1:0] correlate_index;
-  wire [    32*CONTEXTS-1:0] correlate_data;
-  reg  [       CONTEXTS-1:0] free_context;
+  wire [                CONTEXTS-1:0] done;
+  wire [                CONTEXTS-1:0] aborted;
+  wire [                CONTEXTS-1:0] too_short;
+  wire [                CONTEXTS-1:0] acquisition;
+  wire [                CONTEXTS-1:0] context_lane;
+  wire [BMCD_MEASURED_W*CONTEXTS-1:0] measured;
+  wire [BMCD_TERMINAL_W*CONTEXTS-1:0] terminal;
+  wire [   BMCD_FRAME_W*CONTEXTS-1:0] frame;
+  wire [    BMCD_SLOT_W*CONTEXTS-1:0] slot;
+  wire [      BMCD_TS_W*CONTEXTS-1:0] time_slot;
+  wire [         8*EO_W*CONTEXTS-1:0] sums;
+  wire [                CONTEXTS-1:0] correlate;
+  wire [              6*CONTEXTS-1:0] correlate_index;
+  wire [         DATA_W*CONTEXTS-1:0] correlate_data;
+  reg  [                CONTEXTS-1:0] free_context;
 
   genvar context_index;
   generate
@@ -221,11 +285,14 @@ module bmcd_tmon #(
           .rst_n(rst_n),
           .cfg_frame_ticks(cfg_frame_ticks),
           .load(load[context_index]),
-          .load_tag(from_lane1 ? beat_tag_reg[51:26] : beat_tag_reg[25:0]),
-          .load_rate(from_lane1 ? beat_rate_reg[3:2] : beat_rate_reg[1:0]),
-          .load_desc(from_lane1 ? beat_desc_reg[2*DESC_W-1:DESC_W] : beat_desc_reg[DESC_W-1:0]),
+          .load_tag(beat_tag_reg[from_lane1*BMCD_TAG_W+:BMCD_TAG_W]),
+          .load_rate(beat_rate_reg[from_lane1*BMCD_RATE_W+:BMCD_RATE_W]),
+          .load_desc(beat_desc_reg[from_lane1*DESC_W+:DESC_W]),
           .free_context(free_context[context_index]),
           .relock(relock_reg),
+          .abort_marker(abort_marker),
+          .abort_frame(abort_frame),
+          .abort_time_slot(abort_time_slot),
           .beat_valid(beat_valid_reg),
           .beat_marker(beat_marker_reg),
           .beat_slot(beat_slot_reg),
@@ -238,40 +305,40 @@ module bmcd_tmon #(
           .too_short(too_short[context_index]),
           .acquisition(acquisition[context_index]),
           .lane(context_lane[context_index]),
-          .measured(measured[context_index*9+:9]),
-          .terminal(terminal[context_index*12+:12]),
-          .frame(frame[context_index*8+:8]),
-          .slot(slot[context_index*6+:6]),
-          .time_slot(time_slot[context_index*5+:5]),
+          .measured(measured[context_index*BMCD_MEASURED_W+:BMCD_MEASURED_W]),
+          .terminal(terminal[context_index*BMCD_TERMINAL_W+:BMCD_TERMINAL_W]),
+          .frame(frame[context_index*BMCD_FRAME_W+:BMCD_FRAME_W]),
+          .slot(slot[context_index*BMCD_SLOT_W+:BMCD_SLOT_W]),
+          .time_slot(time_slot[context_index*BMCD_TS_W+:BMCD_TS_W]),
           .sums(sums[context_index*8*EO_W+:8*EO_W]),
           .correlate(correlate[context_index]),
           .correlate_index(correlate_index[context_index*6+:6]),
-          .correlate_data(correlate_data[context_index*32+:32])
+          .correlate_data(correlate_data[context_index*DATA_W+:DATA_W])
       );
     end
   endgenerate
 
   // Schedule closed contexts onto the CORDIC
   reg schedule_active_reg;
-  reg [2:0] schedule_context_reg;
-  reg [4:0] schedule_job_reg;
+  reg [BMCD_CONTEXT_W-1:0] schedule_context_reg;
+  reg [BMCD_JOB_W-1:0] schedule_job_reg;
   reg [CONTEXTS-1:0] scheduled_reg;
 
   wire [CONTEXTS:0] next_pick = lowest(done & ~scheduled_reg);
-  wire [2:0] next_context = encode(next_pick[CONTEXTS-1:0]);
+  wire [BMCD_CONTEXT_W-1:0] next_context = encode(next_pick[CONTEXTS-1:0]);
   wire schedule_last = (schedule_job_reg >= JOB_Q);
-  wire [         4:0] next_job = aborted[next_context] ? JOB_RELOCK :
-                                 too_short[next_context] ? JOB_SHORT :
-                                 acquisition[next_context] ? 5'd0 : JOB_FIRST_TONE;
+  wire [BMCD_JOB_W-1:0] next_job = aborted[next_context] ? JOB_RELOCK :
+                                   too_short[next_context] ? JOB_SHORT :
+                                   acquisition[next_context] ? {BMCD_JOB_W{1'b0}} : JOB_P1;
 
-  function [2:0] encode;
+  function [BMCD_CONTEXT_W-1:0] encode;
     input [CONTEXTS-1:0] one_hot;
     integer bit_index;
     begin
-      encode = 3'd0;
+      encode = {BMCD_CONTEXT_W{1'b0}};
       for (bit_index = 0; bit_index < CONTEXTS; bit_index = bit_index + 1) begin
         if (one_hot[bit_index]) begin
-          encode = bit_index[2:0];
+          encode = bit_index[BMCD_CONTEXT_W-1:0];
         end
       end
     end
@@ -280,8 +347,8 @@ module bmcd_tmon #(
   always @(posedge clk) begin
     if (!rst_n) begin
       schedule_active_reg  <= 1'b0;
-      schedule_context_reg <= 3'd0;
-      schedule_job_reg     <= 5'd0;
+      schedule_context_reg <= {BMCD_CONTEXT_W{1'b0}};
+      schedule_job_reg     <= {BMCD_JOB_W{1'b0}};
       scheduled_reg        <= {CONTEXTS{1'b0}};
     end else begin
       if (!schedule_active_reg || schedule_last) begin
@@ -291,7 +358,7 @@ module bmcd_tmon #(
           schedule_job_reg     <= next_job;
         end
       end else begin
-        schedule_job_reg <= schedule_job_reg + 5'd1;
+        schedule_job_reg <= schedule_job_reg + 1'b1;
       end
       scheduled_reg <= (scheduled_reg | (next_pick[CONTEXTS] && (!schedule_active_reg || schedule_last) ?
                                          next_pick[CONTEXTS-1:0] : {CONTEXTS{1'b0}})) & ~free_context;
@@ -301,7 +368,7 @@ module bmcd_tmon #(
   // Job stage 0, operands
   wire [   C_W-1:0] correlation_i;
   wire [   C_W-1:0] correlation_q;
-  wire              candidate_job = (schedule_job_reg < JOB_FIRST_TONE);
+  wire              candidate_job = (schedule_job_reg < JOB_P1);
   wire [8*EO_W-1:0] job_sums = sums[schedule_context_reg*8*EO_W+:8*EO_W];
 
   bmcd_tmon_correlator #(
@@ -316,19 +383,19 @@ module bmcd_tmon #(
       .correlate_index(correlate_index),
       .correlate_data (correlate_data),
       .read_context   (schedule_context_reg),
-      .read_candidate (candidate_job ? schedule_job_reg : 5'd0),
+      .read_candidate (candidate_job ? schedule_job_reg : {BMCD_JOB_W{1'b0}}),
       .read_i         (correlation_i),
       .read_q         (correlation_q)
   );
 
-  reg                   job_valid_reg;
-  reg        [     7:0] job_side_reg;
-  reg                   job_tone_q_reg;
-  reg signed [EO_W-1:0] first_reg      [0:3];
-  reg signed [EO_W-1:0] second_reg     [0:3];
+  reg                     job_valid_reg;
+  reg        [SIDE_W-1:0] job_side_reg;
+  reg                     job_tone_q_reg;
+  reg signed [  EO_W-1:0] first_reg      [0:3];
+  reg signed [  EO_W-1:0] second_reg     [0:3];
 
-  integer               part;
-  integer               rail;
+  integer                 part;
+  integer                 rail;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -342,26 +409,26 @@ module bmcd_tmon #(
   always @(posedge clk) begin
     if (schedule_active_reg) begin
       job_side_reg <= {schedule_context_reg, schedule_job_reg};
-      job_tone_q_reg <= (schedule_job_reg == 5'd18) || (schedule_job_reg == 5'd20) ||
+      job_tone_q_reg <= (schedule_job_reg == JOB_Q1) || (schedule_job_reg == JOB_Q2) ||
                         (schedule_job_reg == JOB_Q);
       for (part = 0; part < 4; part = part + 1) begin
         first_reg[part]  <= {EO_W{1'b0}};
         second_reg[part] <= {EO_W{1'b0}};
       end
       case (schedule_job_reg)
-        5'd17, 5'd18, 5'd21, 5'd22: begin
+        JOB_P1, JOB_Q1, JOB_P, JOB_Q: begin
           first_reg[0] <= job_sums[0*EO_W+:EO_W];
           first_reg[1] <= job_sums[1*EO_W+:EO_W];
           first_reg[2] <= job_sums[2*EO_W+:EO_W];
           first_reg[3] <= job_sums[3*EO_W+:EO_W];
-          if (schedule_job_reg >= 5'd21) begin
+          if (schedule_job_reg >= JOB_P) begin
             second_reg[0] <= job_sums[4*EO_W+:EO_W];
             second_reg[1] <= job_sums[5*EO_W+:EO_W];
             second_reg[2] <= job_sums[6*EO_W+:EO_W];
             second_reg[3] <= job_sums[7*EO_W+:EO_W];
           end
         end
-        5'd19, 5'd20: begin
+        JOB_P2, JOB_Q2: begin
           first_reg[0] <= job_sums[4*EO_W+:EO_W];
           first_reg[1] <= job_sums[5*EO_W+:EO_W];
           first_reg[2] <= job_sums[6*EO_W+:EO_W];
@@ -377,10 +444,10 @@ module bmcd_tmon #(
   end
 
   // Job stage 1, add the halves
-  reg                 sum_valid_reg;
-  reg        [   7:0] sum_side_reg;
-  reg                 sum_tone_q_reg;
-  reg signed [EO_W:0] total_reg      [0:3];
+  reg                     sum_valid_reg;
+  reg        [SIDE_W-1:0] sum_side_reg;
+  reg                     sum_tone_q_reg;
+  reg signed [    EO_W:0] total_reg      [0:3];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -402,21 +469,21 @@ module bmcd_tmon #(
   end
 
   // P = (E_I + O_Q, E_Q - O_I), Q = (E_I - O_Q, E_Q + O_I)
-  wire signed [CORDIC_W-1:0] e_i = {total_reg[0][EO_W], total_reg[0]};
-  wire signed [CORDIC_W-1:0] e_q = {total_reg[1][EO_W], total_reg[1]};
-  wire signed [CORDIC_W-1:0] o_i = {total_reg[2][EO_W], total_reg[2]};
-  wire signed [CORDIC_W-1:0] o_q = {total_reg[3][EO_W], total_reg[3]};
-  wire signed [CORDIC_W-1:0] tone_x = sum_tone_q_reg ? e_i - o_q : e_i + o_q;
-  wire signed [CORDIC_W-1:0] tone_y = sum_tone_q_reg ? e_q + o_i : e_q - o_i;
+  wire signed [    CORDIC_W-1:0] e_i = {total_reg[0][EO_W], total_reg[0]};
+  wire signed [    CORDIC_W-1:0] e_q = {total_reg[1][EO_W], total_reg[1]};
+  wire signed [    CORDIC_W-1:0] o_i = {total_reg[2][EO_W], total_reg[2]};
+  wire signed [    CORDIC_W-1:0] o_q = {total_reg[3][EO_W], total_reg[3]};
+  wire signed [    CORDIC_W-1:0] tone_x = sum_tone_q_reg ? e_i - o_q : e_i + o_q;
+  wire signed [    CORDIC_W-1:0] tone_y = sum_tone_q_reg ? e_q + o_i : e_q - o_i;
 
-  wire                       cordic_valid;
-  wire        [        15:0] cordic_angle;
-  wire        [  CORDIC_W:0] cordic_magnitude;
-  wire        [         7:0] cordic_side;
+  wire                           cordic_valid;
+  wire        [BMCD_ANGLE_W-1:0] cordic_angle;
+  wire        [      CORDIC_W:0] cordic_magnitude;
+  wire        [      SIDE_W-1:0] cordic_side;
 
   bmcd_cordic #(
       .IN_W  (CORDIC_W),
-      .SIDE_W(8)
+      .SIDE_W(SIDE_W)
   ) cordic (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -431,13 +498,13 @@ module bmcd_tmon #(
   );
 
   // Collect results
-  wire        result_valid;
-  wire [ 2:0] result_context;
-  wire [ 2:0] result_cause;
-  wire        result_outside;
-  wire [ 4:0] result_offset;
-  wire [15:0] result_fraction;
-  wire [15:0] result_frequency;
+  wire                        result_valid;
+  wire [  BMCD_CONTEXT_W-1:0] result_context;
+  wire [    BMCD_CAUSE_W-1:0] result_cause;
+  wire                        result_outside;
+  wire [   BMCD_OFFSET_W-1:0] result_offset;
+  wire [ BMCD_FRACTION_W-1:0] result_fraction;
+  wire [BMCD_MEAS_FREQ_W-1:0] result_frequency;
 
   bmcd_tmon_result #(
       .CONTEXTS(CONTEXTS),
@@ -448,8 +515,8 @@ module bmcd_tmon #(
       .cfg_signal_level   (cfg_signal_level),
       .cfg_uw_threshold   (cfg_uw_threshold),
       .s_valid            (cordic_valid),
-      .s_context          (cordic_side[7:5]),
-      .s_job              (cordic_side[4:0]),
+      .s_context          (cordic_side[BMCD_JOB_W+:BMCD_CONTEXT_W]),
+      .s_job              (cordic_side[BMCD_JOB_W-1:0]),
       .s_angle            (cordic_angle),
       .s_magnitude        (cordic_magnitude),
       .context_measured   (measured),
@@ -463,8 +530,20 @@ module bmcd_tmon #(
       .m_frequency        (result_frequency)
   );
 
-  // Results go out first, misses fill the gaps
-  assign miss_pop = !result_valid && !miss_empty;
+  // Results go out first, and misses leave at the pace of the report unit
+  reg [1:0] miss_wait_reg;
+
+  assign miss_pop = !result_valid && !miss_empty && (miss_wait_reg == 2'd0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      miss_wait_reg <= 2'd0;
+    end else if (miss_pop) begin
+      miss_wait_reg <= MISS_SPACING[1:0] - 2'd1;
+    end else if (miss_wait_reg != 2'd0) begin
+      miss_wait_reg <= miss_wait_reg - 2'd1;
+    end
+  end
 
   always @(*) begin
     free_context = {CONTEXTS{1'b0}};
@@ -477,7 +556,7 @@ module bmcd_tmon #(
     if (!rst_n) begin
       m_meas_valid <= 1'b0;
     end else begin
-      m_meas_valid <= result_valid || !miss_empty;
+      m_meas_valid <= result_valid || miss_pop;
     end
   end
 
@@ -486,19 +565,19 @@ module bmcd_tmon #(
       m_meas_type      <= acquisition[result_context] ? BMCD_TYPE_ACQ : BMCD_TYPE_SYNC;
       m_meas_cause     <= result_cause;
       m_meas_outside   <= result_outside;
-      m_meas_terminal  <= terminal[result_context*12+:12];
-      m_meas_frame     <= frame[result_context*8+:8];
-      m_meas_slot      <= slot[result_context*6+:6];
-      m_meas_time_slot <= time_slot[result_context*5+:5];
+      m_meas_terminal  <= terminal[result_context*BMCD_TERMINAL_W+:BMCD_TERMINAL_W];
+      m_meas_frame     <= frame[result_context*BMCD_FRAME_W+:BMCD_FRAME_W];
+      m_meas_slot      <= slot[result_context*BMCD_SLOT_W+:BMCD_SLOT_W];
+      m_meas_time_slot <= time_slot[result_context*BMCD_TS_W+:BMCD_TS_W];
       m_meas_offset    <= result_offset;
       m_meas_fraction  <= result_fraction;
       m_meas_frequency <= result_frequency;
-    end else if (!miss_empty) begin
+    end else if (miss_pop) begin
       {m_meas_type, m_meas_cause, m_meas_terminal, m_meas_frame, m_meas_slot, m_meas_time_slot} <= miss_head;
       m_meas_outside <= 1'b0;
-      m_meas_offset <= 5'd0;
-      m_meas_fraction <= 16'd0;
-      m_meas_frequency <= 16'd0;
+      m_meas_offset <= {BMCD_OFFSET_W{1'b0}};
+      m_meas_fraction <= {BMCD_FRACTION_W{1'b0}};
+      m_meas_frequency <= {BMCD_MEAS_FREQ_W{1'b0}};
     end
   end
 

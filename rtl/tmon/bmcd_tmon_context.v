@@ -4,43 +4,90 @@ module bmcd_tmon_context #(
     parameter integer DESC_W = 68,
     parameter integer EO_W   = 24
 ) (
-    input  wire                clk,
-    input  wire                rst_n,
-    input  wire [        17:0] cfg_frame_ticks,
-    input  wire                load,
-    input  wire [        25:0] load_tag,
-    input  wire [         1:0] load_rate,
-    input  wire [  DESC_W-1:0] load_desc,
-    input  wire                free_context,
-    input  wire                relock,
-    input  wire [         1:0] beat_valid,
-    input  wire [         1:0] beat_marker,
-    input  wire [        11:0] beat_slot,
-    input  wire [        51:0] beat_tag,
-    input  wire [        63:0] beat_data,
-    input  wire [         1:0] beat_on_time,
-    output wire                busy,
-    output wire                done,
-    output wire                aborted,
-    output wire                too_short,
-    output wire                acquisition,
-    output wire                lane,
-    output wire [         8:0] measured,
-    output wire [        11:0] terminal,
-    output wire [         7:0] frame,
-    output wire [         5:0] slot,
-    output wire [         4:0] time_slot,
-    output wire [4*2*EO_W-1:0] sums,
-    output wire                correlate,
-    output wire [         5:0] correlate_index,
-    output wire [        31:0] correlate_data
+    clk,
+    rst_n,
+    cfg_frame_ticks,
+    load,
+    load_tag,
+    load_rate,
+    load_desc,
+    free_context,
+    relock,
+    abort_marker,
+    abort_frame,
+    abort_time_slot,
+    beat_valid,
+    beat_marker,
+    beat_slot,
+    beat_tag,
+    beat_data,
+    beat_on_time,
+    busy,
+    done,
+    aborted,
+    too_short,
+    acquisition,
+    lane,
+    measured,
+    terminal,
+    frame,
+    slot,
+    time_slot,
+    sums,
+    correlate,
+    correlate_index,
+    correlate_data
 );
 
   `include "bmcd_defs.vh"
 
+  localparam integer DATA_W = 2 * BMCD_SAMPLE_W;
+  localparam integer WINDOW_INDEX_W = 6;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [BMCD_TICK_W-1:0] cfg_frame_ticks;
+  input wire load;
+  input wire [BMCD_TAG_W-1:0] load_tag;
+  input wire [BMCD_RATE_W-1:0] load_rate;
+  input wire [DESC_W-1:0] load_desc;
+  input wire free_context;
+  input wire relock;
+  input wire [1:0] abort_marker;
+  input wire [2*BMCD_FRAME_W-1:0] abort_frame;
+  input wire [2*BMCD_TS_W-1:0] abort_time_slot;
+  input wire [1:0] beat_valid;
+  input wire [1:0] beat_marker;
+  input wire [2*BMCD_SLOT_W-1:0] beat_slot;
+  input wire [2*BMCD_TAG_W-1:0] beat_tag;
+  input wire [2*DATA_W-1:0] beat_data;
+  input wire [1:0] beat_on_time;
+  output wire busy;
+  output wire done;
+  output wire aborted;
+  output wire too_short;
+  output wire acquisition;
+  output wire lane;
+  output wire [BMCD_MEASURED_W-1:0] measured;
+  output wire [BMCD_TERMINAL_W-1:0] terminal;
+  output wire [BMCD_FRAME_W-1:0] frame;
+  output wire [BMCD_SLOT_W-1:0] slot;
+  output wire [BMCD_TS_W-1:0] time_slot;
+  output wire [4*2*EO_W-1:0] sums;
+  output wire correlate;
+  output wire [WINDOW_INDEX_W-1:0] correlate_index;
+  output wire [DATA_W-1:0] correlate_data;
+
   localparam integer POS_W = 19;
+  localparam integer IDLE_W = 10;
   localparam integer IDLE_LIMIT = 1023;
   localparam integer ACQ_MIN_LEN = 64;
+  localparam integer ACQ_GUARD = 8;
+  localparam integer ACQ_SPARE = 48;
+  localparam integer ACQ_CLOSE = 14;
+  localparam integer ACQ_LOW = 2 * ACQ_GUARD;
+  localparam integer WINDOW_LAST = BMCD_UW_LEN + 2 * BMCD_UW_REACH - 1;
+  localparam integer WINDOW_LEAD = BMCD_UW_LEN + BMCD_UW_REACH;
 
   // Descriptor fields held for the burst
   reg busy_reg;
@@ -48,45 +95,54 @@ module bmcd_tmon_context #(
   reg abort_reg;
   reg short_reg;
   reg acquisition_reg;
-  reg [1:0] rate_reg;
-  reg [5:0] slot_reg;
-  reg [4:0] time_slot_reg;
-  reg [11:0] terminal_reg;
-  reg [7:0] frame_reg;
-  reg [17:0] start_reg;
-  reg [8:0] measured_reg;
+  reg [BMCD_RATE_W-1:0] rate_reg;
+  reg [BMCD_SLOT_W-1:0] slot_reg;
+  reg [BMCD_TS_W-1:0] time_slot_reg;
+  reg [BMCD_TERMINAL_W-1:0] terminal_reg;
+  reg [BMCD_FRAME_W-1:0] frame_reg;
+  reg [BMCD_TICK_W-1:0] start_reg;
+  reg [BMCD_MEASURED_W-1:0] measured_reg;
   reg [POS_W-1:0] low_reg;
   reg [POS_W-1:0] middle_reg;
   reg [POS_W-1:0] high_reg;
   reg [POS_W-1:0] close_reg;
   reg [POS_W-1:0] window_reg;
-  reg [9:0] idle_reg;
+  reg [IDLE_W-1:0] idle_reg;
 
-  wire [1:0] desc_type = load_desc[BMCD_DESC_TYPE_LSB+:BMCD_TYPE_W];
-  wire [8:0] desc_len = load_desc[BMCD_DESC_LEN_LSB+:BMCD_LEN_W];
+  wire [BMCD_TYPE_W-1:0] desc_type = load_desc[BMCD_DESC_TYPE_LSB+:BMCD_TYPE_W];
+  wire [BMCD_LEN_W-1:0] desc_len = load_desc[BMCD_DESC_LEN_LSB+:BMCD_LEN_W];
   wire desc_acq = (desc_type == BMCD_TYPE_ACQ);
-  wire desc_short = desc_acq && (desc_len < ACQ_MIN_LEN[8:0]);
-  wire [8:0] desc_measured = desc_acq ? (desc_short ? 9'd0 : desc_len - 9'd48) : desc_len;
-  wire [POS_W-1:0] desc_low = desc_acq ? 19'd16 : 19'd0;
-  wire [POS_W-1:0] desc_half = {10'd0, desc_measured[8:1], 1'b0};
-  wire [POS_W-1:0] desc_span = {9'd0, desc_measured, 1'b0};
-  wire [POS_W-1:0] len_twice = {9'd0, desc_len, 1'b0};
+  wire desc_short = desc_acq && (desc_len < ACQ_MIN_LEN[BMCD_LEN_W-1:0]);
+  wire [BMCD_MEASURED_W-1:0] desc_measured = desc_acq ?
+      (desc_short ? {BMCD_MEASURED_W{1'b0}} : desc_len - ACQ_SPARE[BMCD_LEN_W-1:0]) : desc_len;
+  wire [POS_W-1:0] desc_low = desc_acq ? ACQ_LOW[POS_W-1:0] : {POS_W{1'b0}};
+  wire [POS_W-1:0] desc_half = {
+    {(POS_W - BMCD_MEASURED_W) {1'b0}}, desc_measured[BMCD_MEASURED_W-1:1], 1'b0
+  };
+  wire [POS_W-1:0] desc_span = {{(POS_W - BMCD_MEASURED_W - 1) {1'b0}}, desc_measured, 1'b0};
+  wire [POS_W-1:0] len_twice = {{(POS_W - BMCD_LEN_W - 1) {1'b0}}, desc_len, 1'b0};
+  wire [POS_W-1:0] len_wide = {{(POS_W - BMCD_LEN_W) {1'b0}}, desc_len};
 
   // Pick the lane of the slot
-  wire my_lane = slot_reg[5];
+  wire my_lane = slot_reg[BMCD_SLOT_W-1];
   wire in_valid = beat_valid[my_lane];
   wire in_marker = beat_marker[my_lane];
-  wire [5:0] in_slot = beat_slot[my_lane*6+:6];
-  wire [25:0] in_tag = beat_tag[my_lane*26+:26];
-  wire [31:0] in_data = beat_data[my_lane*32+:32];
+  wire [BMCD_SLOT_W-1:0] in_slot = beat_slot[my_lane*BMCD_SLOT_W+:BMCD_SLOT_W];
+  wire [BMCD_TAG_W-1:0] in_tag = beat_tag[my_lane*BMCD_TAG_W+:BMCD_TAG_W];
+  wire [DATA_W-1:0] in_data = beat_data[my_lane*DATA_W+:DATA_W];
   wire in_on_time = beat_on_time[my_lane];
   wire in_slot_beat = busy_reg && in_valid && (in_slot == slot_reg);
 
-  wire [7:0] in_frame = in_tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W];
-  wire [17:0] in_tick = in_tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W];
+  // Abort marker naming this burst
+  wire in_abort = in_slot_beat && in_marker && abort_marker[my_lane] &&
+                  (abort_frame[my_lane*BMCD_FRAME_W+:BMCD_FRAME_W] == frame_reg) &&
+                  (abort_time_slot[my_lane*BMCD_TS_W+:BMCD_TS_W] == time_slot_reg);
+
+  wire [BMCD_FRAME_W-1:0] in_frame = in_tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W];
+  wire [BMCD_TICK_W-1:0] in_tick = in_tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W];
   wire same_frame = (in_frame == frame_reg);
-  wire frame_before = (in_frame == frame_reg - 8'd1);
-  wire frame_after = (in_frame == frame_reg + 8'd1);
+  wire frame_before = (in_frame == frame_reg - 1'b1);
+  wire frame_after = (in_frame == frame_reg + 1'b1);
   wire [POS_W-1:0] tick_delta = {1'b0, in_tick} - {1'b0, start_reg};
   wire [POS_W-1:0]       frame_shift = frame_before ? -{1'b0, cfg_frame_ticks} :
                                        frame_after ? {1'b0, cfg_frame_ticks} : {POS_W{1'b0}};
@@ -94,7 +150,7 @@ module bmcd_tmon_context #(
   // Stage B, offset in ticks
   reg hit_reg;
   reg [POS_W-1:0] delta_reg;
-  reg [31:0] data_reg;
+  reg [DATA_W-1:0] data_reg;
   reg on_time_reg;
 
   always @(posedge clk) begin
@@ -121,14 +177,20 @@ module bmcd_tmon_context #(
   wire second_half = (position >= $signed(middle_reg));
   wire closing = hit_reg && (position >= $signed(close_reg));
   wire                    in_window = hit_reg && acquisition_reg && !short_reg && on_time_reg &&
-                          (window_index >= 0) && (window_index <= 47);
+                          (window_index >= 0) && (window_index <= $signed(
+      WINDOW_LAST[POS_W-1:0]
+  ));
 
   // Tone sums, E and O per half
   reg signed [EO_W-1:0] sum_i_reg[0:3];
   reg signed [EO_W-1:0] sum_q_reg[0:3];
   wire [1:0] sum_index = {second_half, position[0]};
-  wire signed [EO_W-1:0] sample_i = {{(EO_W - 16) {data_reg[15]}}, data_reg[15:0]};
-  wire signed [EO_W-1:0] sample_q = {{(EO_W - 16) {data_reg[31]}}, data_reg[31:16]};
+  wire signed [EO_W-1:0] sample_i = {
+    {(EO_W - BMCD_SAMPLE_W) {data_reg[BMCD_SAMPLE_W-1]}}, data_reg[BMCD_SAMPLE_W-1:0]
+  };
+  wire signed [EO_W-1:0] sample_q = {
+    {(EO_W - BMCD_SAMPLE_W) {data_reg[DATA_W-1]}}, data_reg[DATA_W-1:BMCD_SAMPLE_W]
+  };
   wire signed [EO_W-1:0] term_i = position[1] ? -sample_i : sample_i;
   wire signed [EO_W-1:0] term_q = position[1] ? -sample_q : sample_q;
 
@@ -161,34 +223,34 @@ module bmcd_tmon_context #(
       low_reg         <= desc_low;
       middle_reg      <= desc_low + desc_half;
       high_reg        <= desc_low + desc_span;
-      close_reg       <= desc_acq ? len_twice + 19'd14 : len_twice - 19'd1;
-      window_reg      <= {9'd0, desc_len} - 19'd40;
+      close_reg       <= desc_acq ? len_twice + ACQ_CLOSE[POS_W-1:0] : len_twice - 1'b1;
+      window_reg      <= len_wide - WINDOW_LEAD[POS_W-1:0];
     end
   end
 
-  // Slot of the load comes from the descriptor, the lane from its top bit
+  // A re-lock, an abort marker or a stopped stream closes the burst without a measurement
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg  <= 1'b0;
       done_reg  <= 1'b0;
       abort_reg <= 1'b0;
-      idle_reg  <= 10'd0;
+      idle_reg  <= {IDLE_W{1'b0}};
     end else if (load) begin
       busy_reg  <= 1'b1;
       done_reg  <= 1'b0;
       abort_reg <= 1'b0;
-      idle_reg  <= 10'd0;
+      idle_reg  <= {IDLE_W{1'b0}};
     end else if (free_context) begin
       busy_reg <= 1'b0;
       done_reg <= 1'b0;
     end else if (busy_reg && !done_reg) begin
-      if (relock || idle_reg == IDLE_LIMIT[9:0]) begin
+      if (relock || in_abort || idle_reg == IDLE_LIMIT[IDLE_W-1:0]) begin
         done_reg  <= 1'b1;
         abort_reg <= 1'b1;
       end else if (closing) begin
         done_reg <= 1'b1;
       end
-      idle_reg <= in_slot_beat ? 10'd0 : idle_reg + 10'd1;
+      idle_reg <= in_slot_beat ? {IDLE_W{1'b0}} : idle_reg + 1'b1;
     end
   end
 
@@ -204,7 +266,7 @@ module bmcd_tmon_context #(
   assign slot = slot_reg;
   assign time_slot = time_slot_reg;
   assign correlate = in_window && !done_reg;
-  assign correlate_index = window_index[5:0];
+  assign correlate_index = window_index[WINDOW_INDEX_W-1:0];
   assign correlate_data = data_reg;
 
   genvar part;

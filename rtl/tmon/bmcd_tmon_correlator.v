@@ -4,45 +4,62 @@ module bmcd_tmon_correlator #(
     parameter integer CONTEXTS = 8,
     parameter integer C_W      = 22
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire [   CONTEXTS-1:0] load,
-    input  wire [   CONTEXTS-1:0] correlate,
-    input  wire [   CONTEXTS-1:0] lane,
-    input  wire [ 6*CONTEXTS-1:0] correlate_index,
-    input  wire [32*CONTEXTS-1:0] correlate_data,
-    input  wire [            2:0] read_context,
-    input  wire [            4:0] read_candidate,
-    output wire [        C_W-1:0] read_i,
-    output wire [        C_W-1:0] read_q
+    clk,
+    rst_n,
+    load,
+    correlate,
+    lane,
+    correlate_index,
+    correlate_data,
+    read_context,
+    read_candidate,
+    read_i,
+    read_q
 );
 
-  localparam integer CANDIDATES = 17;
-  localparam [31:0] UNIQUE_WORD = 32'h2D766F08;
+  `include "bmcd_defs.vh"
 
-  reg signed [C_W-1:0] c_i_reg       [0:CONTEXTS*CANDIDATES-1];
-  reg signed [C_W-1:0] c_q_reg       [0:CONTEXTS*CANDIDATES-1];
+  localparam integer DATA_W = 2 * BMCD_SAMPLE_W;
+  localparam integer INDEX_W = 6;
+  localparam integer CANDIDATES = BMCD_UW_CANDIDATES;
+  localparam integer ENTRIES = CONTEXTS * CANDIDATES;
+  localparam integer ENTRY_W = $clog2(ENTRIES);
+
+  input wire clk;
+  input wire rst_n;
+  input wire [CONTEXTS-1:0] load;
+  input wire [CONTEXTS-1:0] correlate;
+  input wire [CONTEXTS-1:0] lane;
+  input wire [INDEX_W*CONTEXTS-1:0] correlate_index;
+  input wire [DATA_W*CONTEXTS-1:0] correlate_data;
+  input wire [BMCD_CONTEXT_W-1:0] read_context;
+  input wire [BMCD_JOB_W-1:0] read_candidate;
+  output wire [C_W-1:0] read_i;
+  output wire [C_W-1:0] read_q;
+
+  reg signed [C_W-1:0] c_i_reg[0:ENTRIES-1];
+  reg signed [C_W-1:0] c_q_reg[0:ENTRIES-1];
 
   // Pick one correlating context per lane
-  reg        [    1:0] engine_valid;
-  reg        [    2:0] engine_context[                    0:1];
-  reg        [    5:0] engine_index  [                    0:1];
-  reg        [   31:0] engine_data   [                    0:1];
-  reg        [    1:0] pick_valid;
-  reg        [    2:0] pick_context  [                    0:1];
+  reg [1:0] engine_valid;
+  reg [BMCD_CONTEXT_W-1:0] engine_context[0:1];
+  reg [INDEX_W-1:0] engine_index[0:1];
+  reg [DATA_W-1:0] engine_data[0:1];
+  reg [1:0] pick_valid;
+  reg [BMCD_CONTEXT_W-1:0] pick_context[0:1];
 
-  integer              engine;
-  integer              candidate;
-  integer              stage_engine;
+  integer engine;
+  integer candidate;
+  integer stage_engine;
 
   always @(*) begin
     for (engine = 0; engine < 2; engine = engine + 1) begin
       pick_valid[engine]   = 1'b0;
-      pick_context[engine] = 3'd0;
+      pick_context[engine] = {BMCD_CONTEXT_W{1'b0}};
       for (candidate = CONTEXTS - 1; candidate >= 0; candidate = candidate - 1) begin
         if (correlate[candidate] && lane[candidate] == engine[0]) begin
           pick_valid[engine]   = 1'b1;
-          pick_context[engine] = candidate[2:0];
+          pick_context[engine] = candidate[BMCD_CONTEXT_W-1:0];
         end
       end
     end
@@ -59,8 +76,8 @@ module bmcd_tmon_correlator #(
   always @(posedge clk) begin
     for (stage_engine = 0; stage_engine < 2; stage_engine = stage_engine + 1) begin
       engine_context[stage_engine] <= pick_context[stage_engine];
-      engine_index[stage_engine]   <= correlate_index[pick_context[stage_engine]*6+:6];
-      engine_data[stage_engine]    <= correlate_data[pick_context[stage_engine]*32+:32];
+      engine_index[stage_engine]   <= correlate_index[pick_context[stage_engine]*INDEX_W+:INDEX_W];
+      engine_data[stage_engine]    <= correlate_data[pick_context[stage_engine]*DATA_W+:DATA_W];
     end
   end
 
@@ -73,18 +90,22 @@ module bmcd_tmon_correlator #(
     ) begin : g_context
       wire use0 = engine_valid[0] && engine_context[0] == slot_context;
       wire use1 = engine_valid[1] && engine_context[1] == slot_context;
-      wire [5:0] index = use1 ? engine_index[1] : engine_index[0];
-      wire [31:0] data = use1 ? engine_data[1] : engine_data[0];
-      wire signed [C_W-1:0] sample_i = {{(C_W - 16) {data[15]}}, data[15:0]};
-      wire signed [C_W-1:0] sample_q = {{(C_W - 16) {data[31]}}, data[31:16]};
+      wire [INDEX_W-1:0] index = use1 ? engine_index[1] : engine_index[0];
+      wire [DATA_W-1:0] data = use1 ? engine_data[1] : engine_data[0];
+      wire signed [C_W-1:0] sample_i = {
+        {(C_W - BMCD_SAMPLE_W) {data[BMCD_SAMPLE_W-1]}}, data[BMCD_SAMPLE_W-1:0]
+      };
+      wire signed [C_W-1:0] sample_q = {
+        {(C_W - BMCD_SAMPLE_W) {data[DATA_W-1]}}, data[DATA_W-1:BMCD_SAMPLE_W]
+      };
 
       for (
           slot_candidate = 0; slot_candidate < CANDIDATES; slot_candidate = slot_candidate + 1
       ) begin : g_candidate
         localparam integer ENTRY = slot_context * CANDIDATES + slot_candidate;
-        wire [6:0] tap = {1'b0, index} - slot_candidate;
-        wire       covered = !tap[6] && !tap[5];
-        wire       negative = UNIQUE_WORD[tap[4:0]];
+        wire [INDEX_W:0] tap = {1'b0, index} - slot_candidate[INDEX_W:0];
+        wire covered = !tap[INDEX_W] && !tap[INDEX_W-1];
+        wire negative = BMCD_UNIQUE_WORD[tap[4:0]];
 
         always @(posedge clk) begin
           if (load[slot_context]) begin
@@ -99,7 +120,8 @@ module bmcd_tmon_correlator #(
     end
   endgenerate
 
-  wire [7:0] read_entry = {5'd0, read_context} * CANDIDATES[7:0] + {3'd0, read_candidate};
+  wire [ENTRY_W-1:0] read_entry = read_context * CANDIDATES[ENTRY_W-1:0] +
+      {{(ENTRY_W - BMCD_JOB_W) {1'b0}}, read_candidate};
 
   assign read_i = c_i_reg[read_entry];
   assign read_q = c_q_reg[read_entry];

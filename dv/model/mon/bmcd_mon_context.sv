@@ -2,7 +2,9 @@
 
 class bmcd_mon_context;
   static bit [31:0] UNIQUE_WORD = 32'h2D766F08;
-  static int CANDIDATES = 17;
+  static int REACH = 10;
+  static int CANDIDATES = 2 * REACH + 1;
+  static int WINDOW = 8;
 
   // Burst descriptor
   int kind;
@@ -24,7 +26,7 @@ class bmcd_mon_context;
   // Tone sums by half, [half][rail], rail 0 is I
   longint even_sum[2][2];
   longint odd_sum[2][2];
-  longint word_sum[17][2];
+  longint word_sum[21][2];
   int samples;
 
   function new(bit [BMCD_DESC_W-1:0] desc, int frame_ticks);
@@ -99,8 +101,8 @@ class bmcd_mon_context;
 
     // Unique-word candidates
     if (kind == BMCD_TYPE_ACQ && on_time && n >= 0) begin
-      j = (n >>> 1) - (length - 40);
-      if (j >= 0 && j <= 47) begin
+      j = (n >>> 1) - (length - 32 - REACH);
+      if (j >= 0 && j <= 31 + 2 * REACH) begin
         for (int c = 0; c < CANDIDATES; c++) begin
           if (j - c >= 0 && j - c <= 31) begin
             sign = UNIQUE_WORD[j-c] ? -1 : 1;
@@ -126,12 +128,10 @@ class bmcd_mon_context;
     longint magnitude_p1, magnitude_q1, magnitude_p2, magnitude_q2, magnitude_p, magnitude_q;
     int difference;
     int word_angle;
-    longint word_magnitude[17];
+    longint word_magnitude[21];
     longint peak;
     longint neighbour_before;
     longint neighbour_after;
-    longint inner_limit;
-    bit interior;
     longint pair;
     longint level_first;
     longint level_second;
@@ -160,8 +160,10 @@ class bmcd_mon_context;
           odd_sum[0][0] + odd_sum[1][0], odd_sum[0][1] + odd_sum[1][1], angle_p, magnitude_p,
           angle_q, magnitude_q);
     meas.level = magnitude_p + magnitude_q;
+    // An acquisition burst without signal is flagged as well
     if (meas.level < longint'(symbols) * signal_level) begin
       meas.cause = BMCD_CAUSE_NO_SIGNAL;
+      meas.outside = (kind == BMCD_TYPE_ACQ);
       return meas;
     end
     meas.fraction = bmcd_mon_math::wrap16(angle_q - angle_p);
@@ -172,7 +174,7 @@ class bmcd_mon_context;
       );
     if (kind != BMCD_TYPE_ACQ) return meas;
 
-    // Peak over the 17 whole-symbol candidates
+    // Peak over the whole-symbol candidates
     best = 0;
     for (int c = 0; c < CANDIDATES; c++) begin
       bmcd_mon_math::cordic(word_sum[c][0], word_sum[c][1], word_angle, word_magnitude[c]);
@@ -180,22 +182,15 @@ class bmcd_mon_context;
     end
     peak = word_magnitude[best];
 
-    // Half-peak stand-in beyond the ends, which only the pair sum uses
-    neighbour_before = (best == 0) ? peak >>> 1 : word_magnitude[best-1];
-    neighbour_after = (best == CANDIDATES - 1) ? peak >>> 1 : word_magnitude[best+1];
+    // Neighbours beyond the ends count as zero
+    neighbour_before = (best == 0) ? 0 : word_magnitude[best-1];
+    neighbour_after = (best == CANDIDATES - 1) ? 0 : word_magnitude[best+1];
     meas.peak = best;
 
     // Whole symbol decided with the fraction
-    whole = best - 8;
-    inner_limit = (peak >>> 1) + (peak >>> 2);
-    interior = best > 0 && best < CANDIDATES - 1;
-    if (meas.fraction < -24576 &&
-        (interior && neighbour_after > neighbour_before || best == 0 && neighbour_after > inner_limit))
-      offset = whole + 1;
-    else if (meas.fraction > 24576 &&
-             (interior && neighbour_after <= neighbour_before ||
-              best == CANDIDATES - 1 && neighbour_before >= inner_limit))
-      offset = whole - 1;
+    whole = best - REACH;
+    if (meas.fraction < -24576 && neighbour_after > neighbour_before) offset = whole + 1;
+    else if (meas.fraction > 24576 && neighbour_after <= neighbour_before) offset = whole - 1;
     else offset = whole;
 
     // Peak pair against the level per symbol of each half
@@ -206,7 +201,9 @@ class bmcd_mon_context;
     meas.level_first = level_first;
     meas.level_second = level_second;
     if (pair * first_half < 2 * longint'(uw_threshold) * level_first ||
-        pair * (symbols - first_half) < 2 * longint'(uw_threshold) * level_second) begin
+        pair * (symbols - first_half) < 2 * longint'(uw_threshold) * level_second ||
+        offset > WINDOW || offset < -WINDOW || offset == WINDOW && meas.fraction > 16384 ||
+        offset == -WINDOW && meas.fraction < -16384) begin
       meas.outside   = 1'b1;
       meas.fraction  = 0;
       meas.frequency = 0;

@@ -58,6 +58,12 @@ class bmcd_mon_model;
     flags = desc[BMCD_DESC_FLAGS_LSB+:BMCD_DESC_FLAGS_W];
     if (kind != BMCD_TYPE_SYNC && kind != BMCD_TYPE_ACQ) return -1;
 
+    // RELOCK alone aborts the named burst if a context still measures it, else it is ignored
+    if (flags[BMCD_FLAG_RELOCK] && !flags[BMCD_FLAG_ERASE] && !flags[BMCD_FLAG_PLAN_ERROR]) begin
+      abort(desc, cycle);
+      return -1;
+    end
+
     // Flagged markers are missed at once
     meas = new();
     meas.kind = kind;
@@ -87,6 +93,37 @@ class bmcd_mon_model;
     no_monitor++;
     add(meas, -1);
     return -1;
+  endfunction
+
+  // Close a context without a measurement
+  function void close_relock(int index, longint cycle);
+    bmcd_mon_meas meas;
+    meas = new();
+    meas.kind = contexts[index].kind;
+    meas.terminal = contexts[index].terminal;
+    meas.frame = contexts[index].frame;
+    meas.slot = contexts[index].slot;
+    meas.time_slot = contexts[index].time_slot;
+    meas.cause = BMCD_CAUSE_RELOCK;
+    meas.cycle = cycle;
+    closed[index] = 1'b1;
+    add(meas, index);
+  endfunction
+
+  function void abort(bit [BMCD_DESC_W-1:0] desc, longint cycle);
+    foreach (contexts[index]) begin
+      if (contexts[index] != null && !closed[index] &&
+          contexts[index].slot == int'(desc[BMCD_DESC_SLOT_LSB+:BMCD_SLOT_W]) &&
+          contexts[index].frame == int'(desc[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W]) &&
+          contexts[index].time_slot == int'(desc[BMCD_DESC_TS_LSB+:BMCD_TS_W]))
+        close_relock(index, cycle);
+    end
+  endfunction
+
+  // A re-lock closes every open context
+  function void relock(longint cycle);
+    foreach (contexts[index])
+    if (contexts[index] != null && !closed[index]) close_relock(index, cycle);
   endfunction
 
   // One sample beat, feeds every open context of its slot

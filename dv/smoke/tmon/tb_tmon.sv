@@ -9,6 +9,8 @@ module tb_tmon;
   localparam int DESC_W = BMCD_DESC_W;
   localparam real PI = 3.14159265358979;
   localparam int UNIQUE_WORD = 32'h2D766F08;
+  localparam int REACH = 10;
+  localparam int CANDIDATES = 2 * REACH + 1;
   localparam int WATCHDOG = 20_000_000;
   localparam int FRAME_TICKS = 6000;
 
@@ -143,7 +145,7 @@ module tb_tmon;
   burst_c lane_bursts[2][$];
   int beats_seen;
   int failures;
-  int outward_held;
+  int beyond_flagged;
 
   // Random numbers
   function automatic real uniform();
@@ -285,10 +287,11 @@ module tb_tmon;
   endfunction
 
   function automatic void model(burst_c burst);
-    longint e_i[2], e_q[2], o_i[2], o_q[2], c_i[17], c_q[17];
-    longint p_x[3], p_y[3], q_x[3], q_y[3], level, magnitude, peak_magnitude[17];
+    longint e_i[2], e_q[2], o_i[2], o_q[2], c_i[CANDIDATES], c_q[CANDIDATES];
+    longint p_x[3], p_y[3], q_x[3], q_y[3], level, magnitude, peak_magnitude[CANDIDATES];
     int p_angle[3], q_angle[3], low, measured, half, fraction, change, peak, offset;
-    longint product, rounded, lower_neighbour, upper_neighbour, pair, end_level;
+    longint product, rounded, lower_neighbour, upper_neighbour, pair;
+    bit beyond;
     bit acquisition = (burst.kind == BMCD_TYPE_ACQ);
     burst.expect_valid = 1;
     burst.expect_outside = 0;
@@ -322,7 +325,7 @@ module tb_tmon;
       int n = burst.position[index];
       int h = (n >= low + 2 * half) ? 1 : 0;
       int sign = (((n % 4) + 4) % 4 >= 2) ? -1 : 1;
-      int j = n / 2 - (burst.len - 40);
+      int j = n / 2 - (burst.len - 32 - REACH);
       if (n >= low && n < low + 2 * measured) begin
         if (n % 2 == 0) begin
           e_i[h] += sign * burst.sample_i[index];
@@ -332,8 +335,8 @@ module tb_tmon;
           o_q[h] += sign * burst.sample_q[index];
         end
       end
-      if (acquisition && n % 2 == 0 && n >= 0 && j >= 0 && j <= 47) begin
-        for (int c = 0; c < 17; c++) begin
+      if (acquisition && n % 2 == 0 && n >= 0 && j >= 0 && j <= 31 + 2 * REACH) begin
+        for (int c = 0; c < CANDIDATES; c++) begin
           if (j - c >= 0 && j - c <= 31) begin
             int word_sign = UNIQUE_WORD[j-c] ? -1 : 1;
             c_i[c] += word_sign * burst.sample_i[index];
@@ -354,7 +357,8 @@ module tb_tmon;
     fraction = wrap16(q_angle[2] - p_angle[2]);
     change = wrap16((p_angle[1] + q_angle[1]) - (p_angle[0] + q_angle[0]));
     if (level < longint'(measured) * signal_level) begin
-      burst.expect_cause = BMCD_CAUSE_NO_SIGNAL;
+      burst.expect_cause   = BMCD_CAUSE_NO_SIGNAL;
+      burst.expect_outside = acquisition;
       return;
     end
     burst.expect_cause = BMCD_CAUSE_NONE;
@@ -369,32 +373,25 @@ module tb_tmon;
     if (acquisition) begin
       int dummy;
       peak = 0;
-      for (int c = 0; c < 17; c++) begin
+      for (int c = 0; c < CANDIDATES; c++) begin
         cordic(c_i[c], c_q[c], dummy, peak_magnitude[c]);
         if (peak_magnitude[c] > peak_magnitude[peak]) peak = c;
       end
-      lower_neighbour = (peak == 0) ? peak_magnitude[peak] >>> 1 : peak_magnitude[peak-1];
-      upper_neighbour = (peak == 16) ? peak_magnitude[peak] >>> 1 : peak_magnitude[peak+1];
-      // Step only inward from an end candidate, against three quarters of the peak
-      end_level = (peak_magnitude[peak] >>> 1) + (peak_magnitude[peak] >>> 2);
-      offset = peak - 8;
-      if (peak == 0) begin
-        if (fraction < -24576 && peak_magnitude[1] > end_level) offset += 1;
-        else if (fraction > 24576) outward_held++;
-      end else if (peak == 16) begin
-        if (fraction > 24576 && peak_magnitude[15] >= end_level) offset -= 1;
-        else if (fraction < -24576) outward_held++;
-      end else if (upper_neighbour > lower_neighbour && fraction < -24576) begin
-        offset += 1;
-      end else if (upper_neighbour <= lower_neighbour && fraction > 24576) begin
-        offset -= 1;
-      end
+      lower_neighbour = (peak == 0) ? 0 : peak_magnitude[peak-1];
+      upper_neighbour = (peak == CANDIDATES - 1) ? 0 : peak_magnitude[peak+1];
+      // Step towards the larger neighbour, then hold the timing within 8.25 symbols
+      offset = peak - REACH;
+      if (upper_neighbour > lower_neighbour && fraction < -24576) offset += 1;
+      else if (upper_neighbour <= lower_neighbour && fraction > 24576) offset -= 1;
+      beyond = offset > 8 || offset < -8 || offset == 8 && fraction > 16384 ||
+          offset == -8 && fraction < -16384;
+      if (beyond) beyond_flagged++;
 
       // Test the peak pair against the level of each half
       pair = peak_magnitude[peak] +
           ((upper_neighbour > lower_neighbour) ? upper_neighbour : lower_neighbour);
       if (pair * half < 2 * longint'(uw_threshold) * (p_x[0] + q_x[0]) ||
-          pair * (measured - half) < 2 * longint'(uw_threshold) * (p_x[1] + q_x[1])) begin
+          pair * (measured - half) < 2 * longint'(uw_threshold) * (p_x[1] + q_x[1]) || beyond) begin
         burst.expect_outside   = 1;
         burst.expect_fraction  = 0;
         burst.expect_frequency = 0;
@@ -635,10 +632,10 @@ module tb_tmon;
       end
       launch(batch);
       wait_all();
+      // Inside within 8.2 symbols and outside beyond 8.3, either in between
       foreach (batch[index]) begin
         real timing = batch[index].timing;
-        int  whole = int'($floor(timing + 0.5));
-        if (whole >= -8 && whole <= 8) begin
+        if (timing <= 8.2 && timing >= -8.2) begin
           real total = batch[index].expect_offset + batch[index].expect_fraction / 65536.0;
           in_window++;
           if (!batch[index].expect_outside && (total - timing < 0.1) && (timing - total < 0.1))
@@ -652,7 +649,7 @@ module tb_tmon;
                 batch[index].expect_fraction / 65536.0,
                 batch[index].expect_outside
             );
-        end else begin
+        end else if (timing >= 8.3 || timing <= -8.3) begin
           outside++;
           if (batch[index].expect_outside) flagged++;
           else
@@ -681,7 +678,7 @@ module tb_tmon;
     model_outside++;
     $display("MEASURE acquisition offsets in the right whole symbol %0d of %0d", right, in_window);
     $display("MEASURE acquisition offsets outside the window flagged %0d of %0d", flagged, outside);
-    $display("MEASURE end-candidate peaks with the fraction pointing outward %0d", outward_held);
+    $display("MEASURE acquisition bursts flagged beyond the window edge %0d", beyond_flagged);
     if (right != in_window || flagged != outside) begin
       $display("ERROR acquisition offsets wrong");
       failures++;

@@ -13,7 +13,8 @@ typedef struct {
 
 class bmcd_tmon_env;
   static int UNIT_CYCLES = BMCD_UNIT_CYCLES;
-  static int RESULT_LATENCY = 210;
+  static int RESULT_LATENCY = 240;
+  static int NO_BEAT = -2;
   static int LANE0_SLOTS[4] = '{3, 9, 17, 30};
   static int LANE1_SLOTS[4] = '{32, 40, 51, 63};
 
@@ -180,6 +181,21 @@ class bmcd_tmon_env;
         list.push_back(beat);
       end
     end
+  endfunction
+
+  // Opening or flagged marker of a burst, sent alone
+  function bmcd_tmon_beat_t marker_beat(bmcd_tmon_burst burst);
+    bmcd_tmon_beat_t beat;
+    beat = idle_beat();
+    beat.valid = 1'b1;
+    beat.marker = 1'b1;
+    beat.slot = burst.slot;
+    beat.tag = tag_of(burst.origin);
+    beat.rate = burst.rate;
+    beat.on_time = 1'b0;
+    beat.data = '0;
+    beat.desc = burst.desc();
+    return beat;
   endfunction
 
   // Drive both lanes for one cycle and show them to the model
@@ -376,7 +392,8 @@ class bmcd_tmon_env;
   // Stated outcome of every burst that must have a beat
   function void check_outcomes();
     foreach (bursts[b]) begin
-      if (bursts[b].kind != BMCD_TYPE_SYNC && bursts[b].kind != BMCD_TYPE_ACQ) begin
+      if (bursts[b].kind != BMCD_TYPE_SYNC && bursts[b].kind != BMCD_TYPE_ACQ ||
+          bursts[b].expect_cause == NO_BEAT) begin
         if (bursts[b].seen != null) error($sformatf("beat for %s", bursts[b].describe()));
         continue;
       end
@@ -421,6 +438,8 @@ class bmcd_tmon_env;
       "contexts": test_contexts();
       "no_signal": test_no_signal();
       "reset": test_reset();
+      "grid": test_acquisition_grid();
+      "relock": test_relock();
       default: $fatal(1, "unknown test %s", test);
     endcase
     $display("MEASURE tmon_result_latency_max_cycles %0d", worst_latency);

@@ -43,4 +43,7 @@ interface bmcd_tmon_tb_if (
   logic [           31:0] stat_no_signal;
   logic [           31:0] stat_outside;
   logic [           31:0] stat_lost;
+
+  // Miss queue level, watched for the worst case
+  logic [            6:0] miss_depth;
 endinterface

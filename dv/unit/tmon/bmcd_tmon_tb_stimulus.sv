@@ -19,7 +19,7 @@ class bmcd_tmon_burst;
   real phase;
   real frequency;
 
-  // Outcome the test states for this burst, -1 when only the model decides
+  // Outcome the test states for this burst, -1 when only the model decides, -2 for no beat
   int expect_cause;
   int expect_outside;
 

@@ -133,7 +133,7 @@ task automatic test_acquisition();
   if (!$value$plusargs("outside_percent=%d", outside_percent)) outside_percent = 0;
   if (!$value$plusargs("far_percent=%d", far_percent)) far_percent = 0;
   if (!$value$plusargs("short=%d", short_burst)) short_burst = 0;
-  if (!$value$plusargs("window=%f", window)) window = 8.4;
+  if (!$value$plusargs("window=%f", window)) window = 8.2;
   if (!$value$plusargs("edge=%d", window_edge)) window_edge = 0;
   $display(
       "INFO acquisition, %0d bursts at Es/N0 %0.1f dB, %0d%% 10.5 to 16 and %0d%% 16 to 20 symbols off",
@@ -171,12 +171,12 @@ task automatic test_acquisition();
     );
     if (index == 5 && short_burst) burst.length = 60;
     burst.expect_cause   = BMCD_CAUSE_NONE;
-    burst.expect_outside = (burst.length < 64 || timing_offset > 8.4 || timing_offset < -8.4);
+    burst.expect_outside = (burst.length < 64 || timing_offset > 8.3 || timing_offset < -8.3);
 
-    // Beyond 16 symbols neither flag nor level is certain, so the model alone decides
+    // Beyond 16 symbols the burst may also be flagged for want of signal
     if (far[index]) begin
       burst.expect_cause   = -1;
-      burst.expect_outside = -1;
+      burst.expect_outside = 1;
     end
   end
   play();
@@ -200,28 +200,19 @@ task automatic test_acquisition();
     if (bursts[b].seen == null) continue;
     ratio = word_ratio(bursts[b].seen, bursts[b].length);
 
-    // Check the offset range and count end peaks
+    // Check the offset range and count peaks on the window edge
     if (bursts[b].seen.offset < -8 || bursts[b].seen.offset > 8)
       error($sformatf("offset %0d beyond the window for %s", bursts[b].seen.offset,
                       bursts[b].describe()));
     if (!bursts[b].seen.outside && bursts[b].seen.cause == BMCD_CAUSE_NONE &&
-        (bursts[b].seen.peak == 0 || bursts[b].seen.peak == 16)) begin
+        (bursts[b].seen.peak == 2 || bursts[b].seen.peak == 18)) begin
       end_peaks++;
-      if (bursts[b].seen.offset != bursts[b].seen.peak - 8) end_moves++;
+      if (bursts[b].seen.offset != bursts[b].seen.peak - 10) end_moves++;
     end
-    if (bursts[b].expect_outside < 0) begin
+    if (bursts[b].timing_offset > 16.0 || bursts[b].timing_offset < -16.0) begin
       far_count++;
       if (bursts[b].seen.outside) far_flag_count++;
-      else if (bursts[b].seen.cause != BMCD_CAUSE_NONE) far_missed++;
-      if (!bursts[b].seen.outside)
-        $display(
-            "INFO not flagged: %s, reported cause %0d offset %0d fraction %0d, ratio %0.2f",
-            bursts[b].describe(),
-            bursts[b].seen.cause,
-            bursts[b].seen.offset,
-            bursts[b].seen.fraction,
-            ratio
-        );
+      if (bursts[b].seen.cause == BMCD_CAUSE_NO_SIGNAL) far_missed++;
       continue;
     end
     if (bursts[b].expect_outside) begin
@@ -255,8 +246,8 @@ task automatic test_acquisition();
     $display("MEASURE tmon_acq_far_flagged %0d of %0d", far_flag_count, far_count);
     $display("MEASURE tmon_acq_far_no_signal %0d of %0d", far_missed, far_count);
   end
-  $display("MEASURE tmon_acq_end_peaks %0d", end_peaks);
-  $display("MEASURE tmon_acq_end_inward_moves %0d", end_moves);
+  $display("MEASURE tmon_acq_edge_peaks %0d", end_peaks);
+  $display("MEASURE tmon_acq_edge_inward_moves %0d", end_moves);
   if (window_right > 0)
     $display(
         "MEASURE tmon_acq_timing_rms_percent %0.3f", 100.0 * $sqrt(square_sum / window_right)
@@ -311,7 +302,7 @@ task automatic test_contexts();
   burst.expect_cause = BMCD_CAUSE_PLAN_ERROR;
   burst = plan(9, 0, BMCD_TYPE_SYNC, 128, 3, 0.0);
   burst.flags[BMCD_FLAG_RELOCK] = 1'b1;
-  burst.expect_cause = BMCD_CAUSE_RELOCK;
+  burst.expect_cause = NO_BEAT;
   burst = plan(32, 0, BMCD_TYPE_ACQ, 128, 3, 0.0);
   burst.flags[BMCD_FLAG_PLAN_ERROR] = 1'b1;
   burst.flags[BMCD_FLAG_RELOCK] = 1'b1;
@@ -356,9 +347,10 @@ task automatic test_no_signal();
       );
       burst.expect_cause = BMCD_CAUSE_NONE;
       if ((index == 0 || index == 2 || index == 4) && time_slot == 0 ||
-        index == 2 && time_slot == 1) begin
+        (index == 2 || index == 3) && time_slot == 1) begin
         burst.level = 0.0;
         burst.expect_cause = BMCD_CAUSE_NO_SIGNAL;
+        burst.expect_outside = (index == 3);
       end
     end
   end
@@ -369,7 +361,8 @@ task automatic test_no_signal();
   check_outcomes();
   check_counters();
   $display("MEASURE tmon_no_signal_misses %0d", vif.stat_no_signal);
-  if (model.no_signal != 4) error($sformatf("%0d no-signal misses, stated 4", model.no_signal));
+  if (model.no_signal != 5) error($sformatf("%0d no-signal misses, stated 5", model.no_signal));
+  if (model.outside != 1) error($sformatf("%0d bursts flagged outside, stated 1", model.outside));
 
   // Clear every counter
   vif.stat_clear = '1;
@@ -430,4 +423,168 @@ task automatic test_reset();
   play();
   check_outcomes();
   check_counters();
+endtask
+
+// Acquisition bursts at set offsets around the window edge and beyond, both signs
+task automatic test_acquisition_grid();
+  real offsets[9] = '{7.5, 8.0, 8.5, 9.0, 10.0, 10.5, 12.0, 16.0, 20.0};
+  int rates[8] = '{0, 1, 2, 0, 1, 2, 0, 1};
+  int repeats;
+  int index;
+  int total[string];
+  int good[string];
+  string label;
+  real deviation;
+  bmcd_tmon_burst burst;
+  if (!$value$plusargs("repeats=%d", repeats)) repeats = 4;
+  $display("INFO acquisition grid, %0d bursts per offset and sign at Es/N0 %0.1f dB", repeats,
+           esn0_db);
+  start(176, 2);
+
+  // Inside the window the burst is measured, beyond it flagged with any cause
+  index = 0;
+  foreach (offsets[step]) begin
+    for (int sign = 1; sign >= -1; sign -= 2) begin
+      for (int copy = 0; copy < repeats; copy++) begin
+        burst = plan(
+            ALL_SLOTS[index%8],
+            rates[index%8],
+            BMCD_TYPE_ACQ,
+            64 + $urandom % 65,
+            index / 8,
+            sign * offsets[step]
+        );
+        burst.expect_cause   = (offsets[step] <= 8.0) ? BMCD_CAUSE_NONE : -1;
+        burst.expect_outside = (offsets[step] <= 8.0) ? 0 : 1;
+        index++;
+      end
+    end
+  end
+  play();
+  check_outcomes();
+  check_counters();
+
+  // Tally each offset, and check the whole symbol of every burst inside
+  foreach (bursts[b]) begin
+    if (bursts[b].seen == null) continue;
+    label = $sformatf("%0.1f", bursts[b].timing_offset);
+    if (!total.exists(label)) begin
+      total[label] = 0;
+      good[label]  = 0;
+    end
+    total[label]++;
+    if (bursts[b].expect_outside == 1) begin
+      if (bursts[b].seen.outside) good[label]++;
+      continue;
+    end
+    deviation = bursts[b].seen.offset + bursts[b].seen.fraction / 65536.0 -
+        bursts[b].timing_offset;
+    if (!bursts[b].seen.outside && deviation < 0.25 && deviation > -0.25) good[label]++;
+    else
+      error($sformatf(
+            "offset %0d fraction %0d outside %0d for %s",
+            bursts[b].seen.offset,
+            bursts[b].seen.fraction,
+            bursts[b].seen.outside,
+            bursts[b].describe()
+            ));
+  end
+  foreach (total[key]) begin
+    if (key.atoreal() > 8.0 || key.atoreal() < -8.0)
+      $display("MEASURE tmon_acq_grid %s symbols: flagged %0d of %0d", key, good[key], total[key]);
+    else
+      $display("MEASURE tmon_acq_grid %s symbols: right whole symbol %0d of %0d", key, good[key],
+               total[key]);
+  end
+  if (bursts.size() != 2 * repeats * 9) error("grid run without every burst");
+endtask
+
+// Re-lock with eight open contexts, abort markers and an erased burst in every slot
+task automatic test_relock();
+  int late_slots[2] = '{5, 37};
+  bmcd_tmon_burst opened[$];
+  bmcd_tmon_burst erased[$];
+  bmcd_tmon_burst burst;
+  bmcd_tmon_beat_t lane_beats[2];
+  int depth_max;
+  int waited;
+  bit [BMCD_DESC_FLAGS_W-1:0] flags;
+  gap_percent = 0;
+  depth_max = 0;
+  $display("INFO re-lock with 8 open contexts, then 64 erased markers at two per cycle");
+  start(40, 8);
+
+  // Open eight contexts, one marker per lane every 8 cycles
+  foreach (ALL_SLOTS[index]) begin
+    burst = plan(ALL_SLOTS[index], 0, BMCD_TYPE_SYNC, 128, 0, 0.0);
+    burst.expect_cause = BMCD_CAUSE_RELOCK;
+    opened.push_back(burst);
+  end
+  for (int index = 0; index < 4; index++) begin
+    for (int lane = 0; lane < 2; lane++) lane_beats[lane] = marker_beat(opened[4*lane+index]);
+    tick(lane_beats);
+    idle(7);
+  end
+  idle(20);
+  if (model.open_contexts() != 8) error("re-lock: eight contexts not open");
+
+  // Re-lock, then two bursts open after it
+  vif.frame_relock = 1'b1;
+  idle(1);
+  model.relock(cycle);
+  vif.frame_relock = 1'b0;
+  idle(60);
+  if (model.busy() != 0) error("re-lock: contexts not freed");
+  foreach (late_slots[lane]) begin
+    burst = plan(late_slots[lane], 0, BMCD_TYPE_SYNC, 128, 0, 0.0);
+    burst.expect_cause = BMCD_CAUSE_RELOCK;
+    opened.push_back(burst);
+    lane_beats[lane] = marker_beat(burst);
+  end
+  tick(lane_beats);
+  idle(8);
+
+  // Abort markers for all ten, of which only the two opened late still hold a context
+  for (int index = 0; index < 5; index++) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      burst = (index < 4) ? opened[4*lane+index] : opened[8+lane];
+      flags = burst.flags;
+      burst.flags[BMCD_FLAG_RELOCK] = 1'b1;
+      lane_beats[lane] = marker_beat(burst);
+      burst.flags = flags;
+    end
+    tick(lane_beats);
+  end
+
+  // Erased synchronization markers in every slot, both lanes in every cycle
+  for (int slot = 0; slot < 64; slot++) begin
+    burst = plan(slot, 0, BMCD_TYPE_SYNC, 128, 1, 0.0);
+    burst.flags[BMCD_FLAG_RELOCK] = 1'b1;
+    burst.flags[BMCD_FLAG_ERASE] = 1'b1;
+    burst.expect_cause = BMCD_CAUSE_RELOCK;
+    erased.push_back(burst);
+  end
+  for (int index = 0; index < 32; index++) begin
+    for (int lane = 0; lane < 2; lane++) lane_beats[lane] = marker_beat(erased[32*lane+index]);
+    tick(lane_beats);
+    if (vif.miss_depth > depth_max) depth_max = vif.miss_depth;
+  end
+
+  // Wait for every beat
+  waited = 0;
+  while (model.expected.size() > 0 && waited < 4000) begin
+    idle(1);
+    if (vif.miss_depth > depth_max) depth_max = vif.miss_depth;
+    waited++;
+  end
+  idle(600);
+  foreach (model.expected[key]) error($sformatf("no beat for %s", model.expected[key].show()));
+  check_outcomes();
+  check_counters();
+  $display("MEASURE tmon_relock_beats %0d for %0d bursts", beats, opened.size() + erased.size());
+  $display("MEASURE tmon_relock_miss_queue_max %0d of 64", depth_max);
+  $display("MEASURE tmon_relock_drain_cycles %0d", waited);
+  if (beats != opened.size() + erased.size())
+    error($sformatf("%0d beats for %0d bursts", beats, opened.size() + erased.size()));
+  if (erased.size() != 64) error("re-lock: not every slot erased");
 endtask

@@ -59,6 +59,8 @@ module tb_bmcd_tmon;
       .stat_lost            (tmon_if.stat_lost)
   );
 
+  assign tmon_if.miss_depth = dut.miss_count;
+
   // Cycle watchdog
   longint cycles = 0;
   longint max_cycles = 4_000_000;
