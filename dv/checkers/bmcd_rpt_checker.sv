@@ -1,20 +1,25 @@
 // Report checker
 
-module bmcd_rpt_checker (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        s_meas_valid,
-    input logic        meas_full,
-    input logic [ 1:0] state_reg,
-    input logic        work_bank_reg,
-    input logic        drain_active_reg,
-    input logic        drain_bank_reg,
-    input logic        sweep_reg,
-    input logic        meas_pop,
-    input logic        m_report_tvalid,
-    input logic        m_report_tready,
-    input logic [63:0] m_report_tdata,
-    input logic        m_report_tlast
+module bmcd_rpt_checker #(
+    parameter int RECORD_COUNT_W = 5
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      s_meas_valid,
+    input logic                      meas_full,
+    input logic [               1:0] state_reg,
+    input logic                      work_bank_reg,
+    input logic                      drain_active_reg,
+    input logic                      drain_bank_reg,
+    input logic                      sweep_reg,
+    input logic                      meas_pop,
+    input logic                      m_report_tvalid,
+    input logic                      m_report_tready,
+    input logic [              63:0] m_report_tdata,
+    input logic                      m_report_tlast,
+    input logic                      record_push,
+    input logic                      dropped,
+    input logic [RECORD_COUNT_W-1:0] record_count
 );
 
   int beats;
@@ -60,9 +65,45 @@ module bmcd_rpt_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !(s_meas_valid && meas_full))
   else $error("rpt input queue overflow");
 
+  // A stall is remembered until the record queue has emptied
+  logic stalled_reg;
+  wire  stalling = m_report_tvalid && !m_report_tready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stalled_reg <= 1'b0;
+    end else if (stalling) begin
+      stalled_reg <= 1'b1;
+    end else if (record_count == '0 && !record_push) begin
+      stalled_reg <= 1'b0;
+    end
+  end
+
+  // Records are dropped only within six cycles of tready low
+  int ready_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_age <= 0;
+    end else if (!m_report_tready) begin
+      ready_age <= 0;
+    end else if (ready_age < 1000) begin
+      ready_age <= ready_age + 1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) dropped |-> !m_report_tready || ready_age < 6)
+  else $error("rpt dropped a record with tready high for %0d cycles", ready_age + 1);
+
+  // Without a stall the queue stays far from full
+  assert property (@(posedge clk) disable iff (!rst_n) !stalled_reg |-> record_count <= 8)
+  else $error("rpt record queue at %0d without a stall", record_count);
+
 endmodule
 
-bind bmcd_rpt bmcd_rpt_checker rpt_checker (
+bind bmcd_rpt bmcd_rpt_checker #(
+    .RECORD_COUNT_W(RECORD_COUNT_W)
+) rpt_checker (
     .clk             (clk),
     .rst_n           (rst_n),
     .s_meas_valid    (s_meas_valid),
@@ -76,5 +117,8 @@ bind bmcd_rpt bmcd_rpt_checker rpt_checker (
     .m_report_tvalid (m_report_tvalid),
     .m_report_tready (m_report_tready),
     .m_report_tdata  (m_report_tdata),
-    .m_report_tlast  (m_report_tlast)
+    .m_report_tlast  (m_report_tlast),
+    .record_push     (record_push),
+    .dropped         (dropped),
+    .record_count    (record_count)
 );

@@ -1,51 +1,82 @@
 // Timing reports
 
 module bmcd_rpt (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        s_meas_valid,
-    input  wire [ 1:0] s_meas_type,
-    input  wire [ 2:0] s_meas_cause,
-    input  wire        s_meas_outside,
-    input  wire [11:0] s_meas_terminal,
-    input  wire [ 7:0] s_meas_frame,
-    input  wire [ 5:0] s_meas_slot,
-    input  wire [ 4:0] s_meas_time_slot,
-    input  wire [ 4:0] s_meas_offset,
-    input  wire [15:0] s_meas_fraction,
-    input  wire [15:0] s_meas_frequency,
-    input  wire        frame_start,
-    input  wire [ 7:0] frame_number,
-    input  wire [ 7:0] cfg_period_frames,
-    output wire        m_report_tvalid,
-    input  wire        m_report_tready,
-    output wire [63:0] m_report_tdata,
-    output wire        m_report_tlast,
-    input  wire        stat_clear_dropped,
-    input  wire        stat_clear_late,
-    input  wire        stat_clear_lost,
-    output wire [31:0] stat_dropped,
-    output wire [31:0] stat_late,
-    output wire [31:0] stat_lost,
-    output reg         stat_drop_event
+    clk,
+    rst_n,
+    s_meas_valid,
+    s_meas_type,
+    s_meas_cause,
+    s_meas_outside,
+    s_meas_terminal,
+    s_meas_frame,
+    s_meas_slot,
+    s_meas_time_slot,
+    s_meas_offset,
+    s_meas_fraction,
+    s_meas_frequency,
+    frame_start,
+    frame_number,
+    cfg_period_frames,
+    m_report_tvalid,
+    m_report_tready,
+    m_report_tdata,
+    m_report_tlast,
+    stat_clear_dropped,
+    stat_clear_late,
+    stat_clear_lost,
+    stat_dropped,
+    stat_late,
+    stat_lost,
+    stat_drop_event
 );
 
   `include "bmcd_defs.vh"
 
-  localparam integer TERMINALS = 4096;
-  localparam integer ENTRY_W = 83;
-  localparam integer MEAS_W = 74;
+  input wire clk;
+  input wire rst_n;
+  input wire s_meas_valid;
+  input wire [BMCD_TYPE_W-1:0] s_meas_type;
+  input wire [BMCD_CAUSE_W-1:0] s_meas_cause;
+  input wire s_meas_outside;
+  input wire [BMCD_TERMINAL_W-1:0] s_meas_terminal;
+  input wire [BMCD_FRAME_W-1:0] s_meas_frame;
+  input wire [BMCD_SLOT_W-1:0] s_meas_slot;
+  input wire [BMCD_TS_W-1:0] s_meas_time_slot;
+  input wire [BMCD_OFFSET_W-1:0] s_meas_offset;
+  input wire [BMCD_FRACTION_W-1:0] s_meas_fraction;
+  input wire [BMCD_MEAS_FREQ_W-1:0] s_meas_frequency;
+  input wire frame_start;
+  input wire [BMCD_FRAME_W-1:0] frame_number;
+  input wire [BMCD_PERIOD_W-1:0] cfg_period_frames;
+  output wire m_report_tvalid;
+  input wire m_report_tready;
+  output wire [BMCD_REPORT_W-1:0] m_report_tdata;
+  output wire m_report_tlast;
+  input wire stat_clear_dropped;
+  input wire stat_clear_late;
+  input wire stat_clear_lost;
+  output wire [BMCD_STAT_W-1:0] stat_dropped;
+  output wire [BMCD_STAT_W-1:0] stat_late;
+  output wire [BMCD_STAT_W-1:0] stat_lost;
+  output reg stat_drop_event;
+
+  localparam integer TERMINALS = 1 << BMCD_TERMINAL_W;
+  localparam integer LIST_W = BMCD_TERMINAL_W + 1;
+  localparam integer ENTRY_W = BMCD_ENTRY_W;
+  localparam integer MEAS_W = BMCD_MEAS_W;
   localparam integer INPUT_DEPTH = 32;
+  localparam integer INPUT_COUNT_W = $clog2(INPUT_DEPTH + 1);
   localparam integer RECORD_DEPTH = 16;
-  localparam [13:0] DRAIN_DELAY = 14'd8192;
-  localparam [1:0] KIND_ACQUISITION = 2'd2;
+  localparam integer RECORD_COUNT_W = $clog2(RECORD_DEPTH + 1);
+  localparam integer DELAY_W = 14;
+  localparam [DELAY_W-1:0] DRAIN_DELAY = 8192;
 
   // Input queue
-  wire [MEAS_W-1:0] meas_head;
-  wire              meas_empty;
-  wire              meas_full;
-  wire              meas_pop;
-  wire [       5:0] meas_count;
+  wire [       MEAS_W-1:0] meas_head;
+  wire                     meas_empty;
+  wire                     meas_full;
+  wire                     meas_pop;
+  wire [INPUT_COUNT_W-1:0] meas_count;
 
   bmcd_fifo #(
       .WIDTH(MEAS_W),
@@ -73,30 +104,34 @@ module bmcd_rpt (
       .count(meas_count)
   );
 
-  wire [1:0] head_type = meas_head[73:72];
-  wire [2:0] head_cause = meas_head[71:69];
-  wire head_outside = meas_head[68];
-  wire [11:0] head_terminal = meas_head[67:56];
-  wire [7:0] head_frame = meas_head[55:48];
-  wire [5:0] head_slot = meas_head[47:42];
-  wire [4:0] head_time_slot = meas_head[41:37];
-  wire [4:0] head_offset = meas_head[36:32];
-  wire [15:0] head_fraction = meas_head[31:16];
-  wire [15:0] head_frequency = meas_head[15:0];
+  wire [BMCD_TYPE_W-1:0] head_type = meas_head[BMCD_MEAS_TYPE_LSB+:BMCD_TYPE_W];
+  wire [BMCD_CAUSE_W-1:0] head_cause = meas_head[BMCD_MEAS_CAUSE_LSB+:BMCD_CAUSE_W];
+  wire head_outside = meas_head[BMCD_MEAS_OUTSIDE_LSB];
+  wire [BMCD_TERMINAL_W-1:0] head_terminal = meas_head[BMCD_MEAS_TERMINAL_LSB+:BMCD_TERMINAL_W];
+  wire [BMCD_FRAME_W-1:0] head_frame = meas_head[BMCD_MEAS_FRAME_LSB+:BMCD_FRAME_W];
+  wire [BMCD_SLOT_W-1:0] head_slot = meas_head[BMCD_MEAS_SLOT_LSB+:BMCD_SLOT_W];
+  wire [BMCD_TS_W-1:0] head_time_slot = meas_head[BMCD_MEAS_TS_LSB+:BMCD_TS_W];
+  wire [BMCD_OFFSET_W-1:0] head_offset = meas_head[BMCD_MEAS_OFFSET_LSB+:BMCD_OFFSET_W];
+  wire [BMCD_FRACTION_W-1:0] head_fraction = meas_head[BMCD_MEAS_FRACTION_LSB+:BMCD_FRACTION_W];
+  wire [BMCD_MEAS_FREQ_W-1:0] head_frequency = meas_head[BMCD_MEAS_FREQ_LSB+:BMCD_MEAS_FREQ_W];
 
   // Correction periods
   reg started_reg;
   reg fill_bank_reg;
-  reg [7:0] frames_reg;
-  reg [7:0] period_frames_reg;
-  reg [7:0] first_frame_reg[0:1];
-  reg [7:0] last_frame_reg[0:1];
+  reg [BMCD_PERIOD_W-1:0] frames_reg;
+  reg [BMCD_PERIOD_W-1:0] period_frames_reg;
+  reg [BMCD_FRAME_W-1:0] first_frame_reg[0:1];
+  reg [BMCD_FRAME_W-1:0] last_frame_reg[0:1];
   reg [1:0] closed_reg;
   reg [1:0] pending_reg;
-  reg [13:0] delay_reg[0:1];
+  reg [DELAY_W-1:0] delay_reg[0:1];
 
-  wire [ 7:0] period_frames = (cfg_period_frames == 8'd0) ? 8'd1 :
-                              (cfg_period_frames > 8'd128) ? 8'd128 : cfg_period_frames;
+  localparam [BMCD_PERIOD_W-1:0] PERIOD_MAX = 128;
+  localparam [BMCD_PERIOD_W-1:0] PERIOD_ONE = 1;
+
+  wire [BMCD_PERIOD_W-1:0] period_frames = (cfg_period_frames == {BMCD_PERIOD_W{1'b0}}) ? PERIOD_ONE :
+                                           (cfg_period_frames > PERIOD_MAX) ? PERIOD_MAX :
+                                           cfg_period_frames;
   wire period_end = started_reg && frame_start && (frames_reg >= period_frames_reg);
   wire open_bank = fill_bank_reg;
   wire closed_bank = ~fill_bank_reg;
@@ -112,27 +147,27 @@ module bmcd_rpt (
     if (!rst_n) begin
       started_reg        <= 1'b0;
       fill_bank_reg      <= 1'b0;
-      frames_reg         <= 8'd0;
-      period_frames_reg  <= 8'd1;
+      frames_reg         <= {BMCD_PERIOD_W{1'b0}};
+      period_frames_reg  <= PERIOD_ONE;
       closed_reg         <= 2'b00;
       pending_reg        <= 2'b00;
-      delay_reg[0]       <= 14'd0;
-      delay_reg[1]       <= 14'd0;
-      first_frame_reg[0] <= 8'd0;
-      first_frame_reg[1] <= 8'd0;
-      last_frame_reg[0]  <= 8'd0;
-      last_frame_reg[1]  <= 8'd0;
+      delay_reg[0]       <= {DELAY_W{1'b0}};
+      delay_reg[1]       <= {DELAY_W{1'b0}};
+      first_frame_reg[0] <= {BMCD_FRAME_W{1'b0}};
+      first_frame_reg[1] <= {BMCD_FRAME_W{1'b0}};
+      last_frame_reg[0]  <= {BMCD_FRAME_W{1'b0}};
+      last_frame_reg[1]  <= {BMCD_FRAME_W{1'b0}};
     end else begin
       if (frame_start && !started_reg) begin
         started_reg <= 1'b1;
         fill_bank_reg <= 1'b0;
-        frames_reg <= 8'd1;
+        frames_reg <= PERIOD_ONE;
         period_frames_reg <= period_frames;
         first_frame_reg[0] <= frame_number;
         last_frame_reg[0] <= frame_number;
       end else if (period_end) begin
         fill_bank_reg <= closed_bank;
-        frames_reg <= 8'd1;
+        frames_reg <= PERIOD_ONE;
         period_frames_reg <= period_frames;
         first_frame_reg[closed_bank] <= frame_number;
         last_frame_reg[closed_bank] <= frame_number;
@@ -144,35 +179,35 @@ module bmcd_rpt (
         frames_reg <= frames_reg + 8'd1;
         last_frame_reg[open_bank] <= frame_number;
       end
-      if (delay_reg[0] != 14'd0) delay_reg[0] <= delay_reg[0] - 14'd1;
-      if (delay_reg[1] != 14'd0) delay_reg[1] <= delay_reg[1] - 14'd1;
+      if (delay_reg[0] != {DELAY_W{1'b0}}) delay_reg[0] <= delay_reg[0] - 1'b1;
+      if (delay_reg[1] != {DELAY_W{1'b0}}) delay_reg[1] <= delay_reg[1] - 1'b1;
       if (drain_start) closed_reg[start_bank] <= 1'b0;
       if (drain_finish) pending_reg[drain_bank_reg] <= 1'b0;
     end
   end
 
   // Bank of the head beat
-  wire [ 7:0] open_age = head_frame - first_frame_reg[open_bank];
-  wire [ 7:0] open_span = last_frame_reg[open_bank] - first_frame_reg[open_bank];
-  wire [ 7:0] closed_age = head_frame - first_frame_reg[closed_bank];
-  wire [ 7:0] closed_span = last_frame_reg[closed_bank] - first_frame_reg[closed_bank];
-  wire        in_open = started_reg && (open_age <= open_span);
-  wire        in_closed = closed_reg[closed_bank] && (closed_age <= closed_span);
-  wire        target_bank = in_open ? open_bank : closed_bank;
-  wire        head_late = !in_open && !in_closed;
-  wire        head_blocked = in_open && pending_reg[open_bank];
+  wire [BMCD_FRAME_W-1:0] open_age = head_frame - first_frame_reg[open_bank];
+  wire [BMCD_FRAME_W-1:0] open_span = last_frame_reg[open_bank] - first_frame_reg[open_bank];
+  wire [BMCD_FRAME_W-1:0] closed_age = head_frame - first_frame_reg[closed_bank];
+  wire [BMCD_FRAME_W-1:0] closed_span = last_frame_reg[closed_bank] - first_frame_reg[closed_bank];
+  wire in_open = started_reg && (open_age <= open_span);
+  wire in_closed = closed_reg[closed_bank] && (closed_age <= closed_span);
+  wire target_bank = in_open ? open_bank : closed_bank;
+  wire head_late = !in_open && !in_closed;
+  wire head_blocked = in_open && pending_reg[open_bank];
 
   // Reset sweep of both banks
-  reg         sweep_reg;
-  reg  [11:0] sweep_address_reg;
+  reg sweep_reg;
+  reg [BMCD_TERMINAL_W-1:0] sweep_address_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       sweep_reg         <= 1'b1;
-      sweep_address_reg <= 12'd0;
+      sweep_address_reg <= {BMCD_TERMINAL_W{1'b0}};
     end else if (sweep_reg) begin
-      sweep_address_reg <= sweep_address_reg + 12'd1;
-      if (sweep_address_reg == 12'hfff) sweep_reg <= 1'b0;
+      sweep_address_reg <= sweep_address_reg + 1'b1;
+      if (sweep_address_reg == {BMCD_TERMINAL_W{1'b1}}) sweep_reg <= 1'b0;
     end
   end
 
@@ -180,33 +215,45 @@ module bmcd_rpt (
   localparam [1:0] STATE_IDLE = 2'd0;
   localparam [1:0] STATE_READ = 2'd1;
   localparam [1:0] STATE_WRITE = 2'd2;
+  localparam [BMCD_COUNT_W-1:0] COUNT_FULL = {BMCD_COUNT_W{1'b1}};
+  localparam [BMCD_COUNT_W-1:0] COUNT_ONE = 1;
+  localparam integer EXTEND_W = BMCD_SUM_W - BMCD_FRACTION_W;
 
   reg [1:0] state_reg;
   reg work_bank_reg;
-  reg [11:0] work_terminal_reg;
-  reg [2:0] work_cause_reg;
-  reg [15:0] work_fraction_reg;
-  reg [15:0] work_frequency_reg;
+  reg [BMCD_TERMINAL_W-1:0] work_terminal_reg;
+  reg [BMCD_CAUSE_W-1:0] work_cause_reg;
+  reg [BMCD_FRACTION_W-1:0] work_fraction_reg;
+  reg [BMCD_MEAS_FREQ_W-1:0] work_frequency_reg;
   reg [ENTRY_W-1:0] work_entry_reg;
   reg work_new_reg;
-  reg [12:0] list_count_reg[0:1];
+  reg [LIST_W-1:0] list_count_reg[0:1];
 
   wire [ENTRY_W-1:0] entry_read_data[0:1];
   wire [ENTRY_W-1:0] old_entry = entry_read_data[work_bank_reg];
-  wire [15:0] old_first = old_entry[15:0];
-  wire [23:0] old_differences = old_entry[39:16];
-  wire [23:0] old_frequencies = old_entry[63:40];
-  wire [7:0] old_count = old_entry[71:64];
-  wire [7:0] old_missed = old_entry[79:72];
-  wire [15:0] wrapped = work_fraction_reg - old_first;
+  wire [BMCD_FRACTION_W-1:0] old_first = old_entry[BMCD_ENTRY_FIRST_LSB+:BMCD_FRACTION_W];
+  wire [BMCD_SUM_W-1:0] old_differences = old_entry[BMCD_ENTRY_DIFF_LSB+:BMCD_SUM_W];
+  wire [BMCD_SUM_W-1:0] old_frequencies = old_entry[BMCD_ENTRY_FREQ_LSB+:BMCD_SUM_W];
+  wire [BMCD_COUNT_W-1:0] old_count = old_entry[BMCD_ENTRY_COUNT_LSB+:BMCD_COUNT_W];
+  wire [BMCD_COUNT_W-1:0] old_missed = old_entry[BMCD_ENTRY_MISSED_LSB+:BMCD_COUNT_W];
+  wire [BMCD_FRACTION_W-1:0] wrapped = work_fraction_reg - old_first;
+  wire [BMCD_SUM_W-1:0] wrapped_wide = {{EXTEND_W{wrapped[BMCD_FRACTION_W-1]}}, wrapped};
+  wire [BMCD_SUM_W-1:0] frequency_wide = {
+    {EXTEND_W{work_frequency_reg[BMCD_MEAS_FREQ_W-1]}}, work_frequency_reg
+  };
 
   wire drain_record_valid;
-  wire [127:0] drain_record;
+  wire [BMCD_RECORD_W-1:0] drain_record;
   wire record_full;
+
+  // Acquisition records take every second cycle at most, and each one holds the drain back
+  reg acquisition_taken_reg;
+  wire hold_records;
 
   wire engine_ready = !sweep_reg && state_reg == STATE_IDLE && !meas_empty;
   wire head_acquisition = (head_type == BMCD_TYPE_ACQ);
-  wire take_acquisition = engine_ready && head_acquisition && !drain_record_valid;
+  wire take_acquisition = engine_ready && head_acquisition && !drain_record_valid &&
+                          !acquisition_taken_reg && !hold_records;
   wire take_late = engine_ready && !head_acquisition && head_late;
   wire take_sync = engine_ready && !head_acquisition && !head_late && !head_blocked;
 
@@ -214,19 +261,27 @@ module bmcd_rpt (
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      acquisition_taken_reg <= 1'b0;
+    end else begin
+      acquisition_taken_reg <= take_acquisition;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
       state_reg <= STATE_IDLE;
-      list_count_reg[0] <= 13'd0;
-      list_count_reg[1] <= 13'd0;
+      list_count_reg[0] <= {LIST_W{1'b0}};
+      list_count_reg[1] <= {LIST_W{1'b0}};
     end else begin
       case (state_reg)
         STATE_IDLE: if (take_sync) state_reg <= STATE_READ;
         STATE_READ: state_reg <= STATE_WRITE;
         default: begin
           state_reg <= STATE_IDLE;
-          if (work_new_reg) list_count_reg[work_bank_reg] <= list_count_reg[work_bank_reg] + 13'd1;
+          if (work_new_reg) list_count_reg[work_bank_reg] <= list_count_reg[work_bank_reg] + 1'b1;
         end
       endcase
-      if (drain_finish) list_count_reg[drain_bank_reg] <= 13'd0;
+      if (drain_finish) list_count_reg[drain_bank_reg] <= {LIST_W{1'b0}};
     end
   end
 
@@ -243,41 +298,44 @@ module bmcd_rpt (
   // New entry from the old one
   always @(posedge clk) begin
     if (state_reg == STATE_READ) begin
-      work_new_reg   <= (old_count == 8'd0) && (old_missed == 8'd0);
+      work_new_reg   <= (old_count == {BMCD_COUNT_W{1'b0}}) && (old_missed == {BMCD_COUNT_W{1'b0}});
       work_entry_reg <= old_entry;
       if (work_cause_reg != BMCD_CAUSE_NONE) begin
-        work_entry_reg[79:72] <= (old_missed == 8'hff) ? old_missed : old_missed + 8'd1;
-        work_entry_reg[82:80] <= work_cause_reg;
-      end else if (old_count == 8'd0) begin
-        work_entry_reg[15:0]  <= work_fraction_reg;
-        work_entry_reg[39:16] <= 24'd0;
-        work_entry_reg[63:40] <= {{8{work_frequency_reg[15]}}, work_frequency_reg};
-        work_entry_reg[71:64] <= 8'd1;
-      end else if (old_count != 8'hff) begin
-        work_entry_reg[39:16] <= old_differences + {{8{wrapped[15]}}, wrapped};
-        work_entry_reg[63:40] <= old_frequencies + {{8{work_frequency_reg[15]}}, work_frequency_reg};
-        work_entry_reg[71:64] <= old_count + 8'd1;
+        work_entry_reg[BMCD_ENTRY_MISSED_LSB+:BMCD_COUNT_W] <= (old_missed == COUNT_FULL) ?
+            old_missed : old_missed + 1'b1;
+        work_entry_reg[BMCD_ENTRY_CAUSE_LSB+:BMCD_CAUSE_W] <= work_cause_reg;
+      end else if (old_count == {BMCD_COUNT_W{1'b0}}) begin
+        work_entry_reg[BMCD_ENTRY_FIRST_LSB+:BMCD_FRACTION_W] <= work_fraction_reg;
+        work_entry_reg[BMCD_ENTRY_DIFF_LSB+:BMCD_SUM_W]       <= {BMCD_SUM_W{1'b0}};
+        work_entry_reg[BMCD_ENTRY_FREQ_LSB+:BMCD_SUM_W]       <= frequency_wide;
+        work_entry_reg[BMCD_ENTRY_COUNT_LSB+:BMCD_COUNT_W]    <= COUNT_ONE;
+      end else if (old_count != COUNT_FULL) begin
+        work_entry_reg[BMCD_ENTRY_DIFF_LSB+:BMCD_SUM_W] <= old_differences + wrapped_wide;
+        work_entry_reg[BMCD_ENTRY_FREQ_LSB+:BMCD_SUM_W] <= old_frequencies + frequency_wide;
+        work_entry_reg[BMCD_ENTRY_COUNT_LSB+:BMCD_COUNT_W] <= old_count + 1'b1;
       end
     end
   end
 
   // Drain list reads every second cycle
   reg drain_phase_reg;
-  reg [12:0] drain_index_reg;
-  reg [12:0] drain_count_reg;
-  reg [7:0] drain_frame_reg;
+  reg [LIST_W-1:0] drain_index_reg;
+  reg [LIST_W-1:0] drain_count_reg;
+  reg [BMCD_FRAME_W-1:0] drain_frame_reg;
   reg list_valid_reg;
   reg entry_valid_reg;
-  reg [11:0] entry_terminal_reg;
+  reg [BMCD_TERMINAL_W-1:0] entry_terminal_reg;
 
-  wire drain_ready_0 = pending_reg[0] && delay_reg[0] == 14'd0;
-  wire drain_ready_1 = pending_reg[1] && delay_reg[1] == 14'd0;
+  wire drain_ready_0 = pending_reg[0] && delay_reg[0] == {DELAY_W{1'b0}};
+  wire drain_ready_1 = pending_reg[1] && delay_reg[1] == {DELAY_W{1'b0}};
   wire engine_on_0 = (state_reg != STATE_IDLE) && !work_bank_reg;
   wire engine_on_1 = (state_reg != STATE_IDLE) && work_bank_reg;
   wire start_0 = drain_ready_0 && !engine_on_0 && !(take_sync && !target_bank);
   wire start_1 = drain_ready_1 && !engine_on_1 && !(take_sync && target_bank);
-  wire list_issue = drain_active_reg && !drain_phase_reg && (drain_index_reg < drain_count_reg);
-  wire [11:0] list_read_data[0:1];
+  wire record_slot_free = !take_acquisition && !acquisition_taken_reg;
+  wire list_issue = drain_active_reg && !drain_phase_reg && (drain_index_reg < drain_count_reg) &&
+                    record_slot_free && !hold_records;
+  wire [BMCD_TERMINAL_W-1:0] list_read_data[0:1];
 
   assign start_bank = !start_0;
   assign drain_start = !drain_active_reg && (start_0 || start_1);
@@ -289,8 +347,8 @@ module bmcd_rpt (
       drain_active_reg <= 1'b0;
       drain_bank_reg   <= 1'b0;
       drain_phase_reg  <= 1'b0;
-      drain_index_reg  <= 13'd0;
-      drain_count_reg  <= 13'd0;
+      drain_index_reg  <= {LIST_W{1'b0}};
+      drain_count_reg  <= {LIST_W{1'b0}};
       list_valid_reg   <= 1'b0;
       entry_valid_reg  <= 1'b0;
     end else begin
@@ -298,13 +356,13 @@ module bmcd_rpt (
         drain_active_reg <= 1'b1;
         drain_bank_reg   <= start_bank;
         drain_phase_reg  <= 1'b0;
-        drain_index_reg  <= 13'd0;
+        drain_index_reg  <= {LIST_W{1'b0}};
         drain_count_reg  <= list_count_reg[start_bank];
       end else if (drain_finish) begin
         drain_active_reg <= 1'b0;
       end else if (drain_active_reg) begin
         drain_phase_reg <= ~drain_phase_reg;
-        if (list_issue) drain_index_reg <= drain_index_reg + 13'd1;
+        if (list_issue) drain_index_reg <= drain_index_reg + 1'b1;
       end
       list_valid_reg  <= list_issue;
       entry_valid_reg <= list_valid_reg;
@@ -323,17 +381,18 @@ module bmcd_rpt (
       wire drain_here = drain_active_reg && drain_bank_reg == bank;
       wire engine_read = take_sync && target_bank == bank;
       wire engine_write = state_reg == STATE_WRITE && work_bank_reg == bank;
-      wire        entry_enable = sweep_reg || (drain_here && (list_valid_reg || entry_valid_reg)) ||
-                                 engine_read || engine_write;
+      wire entry_enable = sweep_reg || (drain_here && (list_valid_reg || entry_valid_reg)) ||
+                          engine_read || engine_write;
       wire entry_write = sweep_reg || (drain_here && entry_valid_reg) || engine_write;
-      wire [11:0] entry_address = sweep_reg ? sweep_address_reg :
-                                  drain_here && list_valid_reg ? list_read_data[bank] :
-                                  drain_here && entry_valid_reg ? entry_terminal_reg :
-                                  engine_read ? head_terminal : work_terminal_reg;
+      wire [BMCD_TERMINAL_W-1:0] entry_address = sweep_reg ? sweep_address_reg :
+                                                 drain_here && list_valid_reg ? list_read_data[bank] :
+                                                 drain_here && entry_valid_reg ? entry_terminal_reg :
+                                                 engine_read ? head_terminal : work_terminal_reg;
       wire [ENTRY_W-1:0] entry_write_data = (sweep_reg || drain_here) ? {ENTRY_W{1'b0}} : work_entry_reg;
       wire list_append = engine_write && work_new_reg;
       wire list_enable = (drain_here && list_issue) || list_append;
-      wire [11:0] list_address = list_append ? list_count_reg[bank][11:0] : drain_index_reg[11:0];
+      wire [BMCD_TERMINAL_W-1:0] list_address = list_append ?
+          list_count_reg[bank][BMCD_TERMINAL_W-1:0] : drain_index_reg[BMCD_TERMINAL_W-1:0];
 
       bmcd_ram_sp #(
           .DEPTH     (TERMINALS),
@@ -351,7 +410,7 @@ module bmcd_rpt (
 
       bmcd_ram_sp #(
           .DEPTH     (TERMINALS),
-          .WIDTH     (12),
+          .WIDTH     (BMCD_TERMINAL_W),
           .OUTPUT_REG(0)
       ) touched (
           .clk       (clk),
@@ -366,9 +425,7 @@ module bmcd_rpt (
   endgenerate
 
   // Averages
-  bmcd_rpt_drain #(
-      .ENTRY_W(ENTRY_W)
-  ) averaging (
+  bmcd_rpt_drain averaging (
       .clk       (clk),
       .rst_n     (rst_n),
       .s_valid   (entry_valid_reg),
@@ -380,33 +437,54 @@ module bmcd_rpt (
   );
 
   // Record queue, the drain goes first
-  wire [127:0] acquisition_record = {
-    43'd0,
-    head_offset,
-    head_frequency,
-    head_fraction,
-    3'd0,
-    head_time_slot,
-    2'd0,
-    head_slot,
-    6'd0,
-    head_outside,
-    head_cause,
-    head_frame,
-    head_terminal,
-    KIND_ACQUISITION
-  };
+  reg [BMCD_RECORD_W-1:0] acquisition_record;
+
+  always @(*) begin
+    acquisition_record = {BMCD_RECORD_W{1'b0}};
+    acquisition_record[BMCD_REC_KIND_LSB+:2] = BMCD_RECORD_ACQ;
+    acquisition_record[BMCD_REC_TERMINAL_LSB+:BMCD_TERMINAL_W] = head_terminal;
+    acquisition_record[BMCD_REC_FRAME_LSB+:BMCD_FRAME_W] = head_frame;
+    acquisition_record[BMCD_REC_CAUSE_LSB+:BMCD_CAUSE_W] = head_cause;
+    acquisition_record[BMCD_REC_OUTSIDE_LSB] = head_outside;
+    acquisition_record[BMCD_REC_SLOT_LSB+:BMCD_SLOT_W] = head_slot;
+    acquisition_record[BMCD_REC_TS_LSB+:BMCD_TS_W] = head_time_slot;
+    acquisition_record[BMCD_REC_FRACTION_LSB+:BMCD_FRACTION_W] = head_fraction;
+    acquisition_record[BMCD_REC_FREQ_LSB+:BMCD_MEAS_FREQ_W] = head_frequency;
+    acquisition_record[BMCD_REC_OFFSET_LSB+:BMCD_OFFSET_W] = head_offset;
+  end
+
+  // While the formatter takes records, new ones wait for room instead of being dropped
+  localparam integer FLIGHT_W = 3;
+  localparam integer ROOM_W = RECORD_COUNT_W + 1;
+
+  reg [FLIGHT_W-1:0] drain_flight_reg;
+  reg tready_reg;
+  wire [RECORD_COUNT_W-1:0] record_count;
+  wire [ROOM_W-1:0] record_demand = {1'b0, record_count} +
+                                    {{(ROOM_W - FLIGHT_W) {1'b0}}, drain_flight_reg};
+
+  assign hold_records = tready_reg && (record_demand >= RECORD_DEPTH[ROOM_W-1:0]);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain_flight_reg <= {FLIGHT_W{1'b0}};
+      tready_reg       <= 1'b0;
+    end else begin
+      drain_flight_reg <= drain_flight_reg + list_issue - drain_record_valid;
+      tready_reg       <= m_report_tready;
+    end
+  end
+
   wire record_push = drain_record_valid || take_acquisition;
-  wire [127:0] record_data = drain_record_valid ? drain_record : acquisition_record;
-  wire [127:0] record_head;
+  wire [BMCD_RECORD_W-1:0] record_data = drain_record_valid ? drain_record : acquisition_record;
+  wire [BMCD_RECORD_W-1:0] record_head;
   wire record_empty;
-  wire [4:0] record_count;
   reg beat_reg;
   wire record_pop = m_report_tvalid && m_report_tready && beat_reg;
   wire dropped = record_push && record_full;
 
   bmcd_fifo #(
-      .WIDTH(128),
+      .WIDTH(BMCD_RECORD_W),
       .DEPTH(RECORD_DEPTH)
   ) record_queue (
       .clk      (clk),
@@ -431,8 +509,9 @@ module bmcd_rpt (
   end
 
   assign m_report_tvalid = !record_empty;
-  assign m_report_tdata  = beat_reg ? record_head[127:64] : record_head[63:0];
-  assign m_report_tlast  = beat_reg;
+  assign m_report_tdata  = beat_reg ? record_head[BMCD_REPORT_W+:BMCD_REPORT_W] :
+                                      record_head[BMCD_REPORT_W-1:0];
+  assign m_report_tlast = beat_reg;
 
   // Queue levels are watched by the checker only
   /* verilator lint_off UNUSEDSIGNAL */

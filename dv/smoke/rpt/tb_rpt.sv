@@ -161,6 +161,13 @@ module tb_rpt;
 
   task automatic send(int kind, int cause, int terminal, int frame, int fraction, int frequency);
     @(posedge clk);
+    present(kind, cause, terminal, frame, fraction, frequency);
+    @(posedge clk);
+    meas_valid <= 0;
+  endtask
+
+  // Put one beat on the input for the coming cycle
+  task automatic present(int kind, int cause, int terminal, int frame, int fraction, int frequency);
     meas_valid <= 1;
     meas_type <= kind[1:0];
     meas_cause <= cause[2:0];
@@ -172,8 +179,6 @@ module tb_rpt;
     meas_offset <= kind == BMCD_TYPE_ACQ ? 5'(terminal % 17 - 8) : 5'd0;
     meas_fraction <= kind == BMCD_TYPE_ACQ || cause == 0 ? fraction[15:0] : 16'd0;
     meas_frequency <= kind == BMCD_TYPE_ACQ || cause == 0 ? frequency[15:0] : 16'd0;
-    @(posedge clk);
-    meas_valid <= 0;
   endtask
 
   // One synchronization or acquisition beat for a frame
@@ -339,6 +344,112 @@ module tb_rpt;
     end
   end
 
+  // Acquisition record as the input beat of present() gives it
+  function automatic logic [127:0] acquisition_record(int terminal, int frame, int fraction,
+                                                     int frequency);
+    return {
+      43'd0,
+      5'(terminal % 17 - 8),
+      16'(frequency),
+      16'(fraction),
+      3'd0,
+      5'(terminal),
+      2'd0,
+      6'(terminal),
+      6'd0,
+      1'b0,
+      3'd0,
+      8'(frame),
+      12'(terminal),
+      2'd2
+    };
+  endfunction
+
+  task automatic strobe();
+    while (cycles % frame_cycles != 0) @(posedge clk);
+    frame_index++;
+    @(posedge clk);
+    frame_start  <= 1;
+    frame_number <= 8'((FIRST_FRAME + frame_index) % 256);
+    @(posedge clk);
+    frame_start <= 0;
+    frame_start_cycle.push_back(cycles);
+  endtask
+
+  // Queue levels seen while the worst case runs
+  int input_level_max = 0;
+  int record_level_max = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && int'(dut.meas_count) > input_level_max) input_level_max = int'(dut.meas_count);
+    if (rst_n && int'(dut.record_count) > record_level_max) record_level_max = int'(dut.record_count);
+  end
+
+  // One beat for the worst case, sync beats go to the period model
+  task automatic worst_beat(int kind, int cause, int terminal, int period, int frame);
+    int fraction = $urandom_range(0, 65535);
+    int frequency = $urandom_range(0, 2000) - 1000;
+    @(posedge clk);
+    if (kind == BMCD_TYPE_ACQ) begin
+      expected_acquisitions.push_back(acquisition_record(terminal, (FIRST_FRAME + frame) % 256,
+                                                         fraction, frequency));
+    end else begin
+      accumulate(period, terminal, cause, cause == 0 ? fraction : 0, frequency);
+    end
+    present(kind, cause, terminal, (FIRST_FRAME + frame) % 256, fraction, frequency);
+  endtask
+
+  task automatic pause(int count);
+    repeat (count) begin
+      @(posedge clk);
+      meas_valid <= 0;
+    end
+  endtask
+
+  // A long drain meets the beats of a re-lock that erased every slot, with tready high
+  task automatic run_burst();
+    int drainers;
+    if (!$value$plusargs("drainers=%d", drainers)) drainers = 1000;
+    tready <= 1;
+
+    // Period 0 touches many terminals, so its drain is long
+    strobe();
+    for (int index = 0; index < drainers; index++) begin
+      worst_beat(BMCD_TYPE_SYNC, 0, 2048 + index, 0, 0);
+      pause(3);
+    end
+    strobe();
+    strobe();
+    strobe();
+    close_period(0);
+    strobe();
+
+    // Beats of period 1 while the drain of period 0 runs
+    while (cycles < frame_start_cycle[3] + DRAIN_DELAY + 200) @(posedge clk);
+    $display("INFO worst case starts at cycle %0d, %0d records received", cycles,
+             received_reports);
+    for (int index = 0; index < 8; index++)
+      worst_beat(BMCD_TYPE_SYNC, BMCD_CAUSE_RELOCK, 3200 + index, 1, 4);
+    for (int index = 0; index < 64; index++) begin
+      worst_beat(BMCD_TYPE_SYNC, BMCD_CAUSE_RELOCK, 3300 + index, 1, 4);
+      if (index % 4 == 0) worst_beat(BMCD_TYPE_ACQ, 0, 3400 + index, 1, 4);
+      else pause(1);
+      pause(2);
+    end
+    for (int index = 0; index < 8; index++)
+      worst_beat(index % 2 ? BMCD_TYPE_ACQ : BMCD_TYPE_SYNC, 0, 3500 + index, 1, 4);
+    pause(1);
+    $display("INFO worst case sent at cycle %0d, drain of period 0 still running: %0d", cycles,
+             dut.drain_active_reg);
+    strobe();
+    strobe();
+    close_period(1);
+    strobe();
+    strobe();
+    $display("MEASURE worst case input queue level at most %0d of 32", input_level_max);
+    $display("MEASURE worst case record queue level at most %0d of 16", record_level_max);
+  endtask
+
   initial begin
     repeat (WATCHDOG) @(posedge clk);
     $fatal(1, "watchdog expired");
@@ -372,17 +483,22 @@ module tb_rpt;
       forever begin
         @(posedge clk);
         if (test == "stall") tready <= (frame_index % period_frames == 1) ? 1'b0 : 1'b1;
+        else if (test == "burst") tready <= 1'b1;
         else tready <= ($urandom_range(0, 9) < 7);
       end
     join_none
-    for (int period = 0; period < count; period++) begin
-      for (int frame = 0; frame < period_frames; frame++) begin
-        run_frame(frame == 0 ? 8 : 0, frame == period_frames - 1);
+    if (test == "burst") begin
+      run_burst();
+    end else begin
+      for (int period = 0; period < count; period++) begin
+        for (int frame = 0; frame < period_frames; frame++) begin
+          run_frame(frame == 0 ? 8 : 0, frame == period_frames - 1);
+        end
+        $display("INFO period %0d sent, %0d reports and %0d acquisition records received",
+                 period, received_reports, received_acquisitions);
       end
-      $display("INFO period %0d sent, %0d reports and %0d acquisition records received", period,
-               received_reports, received_acquisitions);
+      for (int frame = 0; frame < period_frames + 2; frame++) run_frame(8, 0);
     end
-    for (int frame = 0; frame < period_frames + 2; frame++) run_frame(8, 0);
     tready <= 1;
     repeat (20000) @(posedge clk);
     expected_total = expected_pushed;
