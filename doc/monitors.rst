@@ -103,48 +103,68 @@ The fraction is the timing error, positive when the terminal is late. The code -
 Unique word
 -----------
 
-A context of an acquisition burst also correlates its on-time samples with the unique word at the 17 whole-symbol offsets ``d`` from -8 to 8. With ``k = n / 2`` for an on-time sample and ``j = k - (len - 40)``, every on-time sample with ``0 <= j <= 47`` updates each candidate ``c = d + 8`` for which ``0 <= j - c <= 31``:
+A context of an acquisition burst also correlates its on-time samples with the unique word at the 21 whole-symbol offsets ``d`` from -10 to 10. With ``k = n / 2`` for an on-time sample and ``j = k - (len - 42)``, every on-time sample with ``0 <= j <= 51`` updates each candidate ``c = d + 10`` for which ``0 <= j - c <= 31``:
 
 .. code-block:: text
 
    C[c] += r_k    when bit (j - c) of BMCD_UNIQUE_WORD is 0
    C[c] -= r_k    when it is 1
 
-Each ``C[c]`` is complex with 22 bits per rail. The CORDIC gives ``M(C[c])`` for every candidate. The peak ``c*`` is the lowest index with the largest magnitude, and ``M_before`` and ``M_after`` are the magnitudes of its neighbours. The peak alone cannot tell a burst half a symbol late from one half a symbol early, so the whole-symbol offset is decided with the fraction:
+Each ``C[c]`` is complex with 22 bits per rail. The context closes at symbol ``len + 7``, so candidates 19 and 20 see 31 and 30 of the 32 word symbols. The candidates beyond ±8 serve only to recognise bursts outside the window.
+
+The CORDIC gives ``M(C[c])`` for every candidate. The peak ``c*`` is the lowest index with the largest magnitude, and ``M_before`` and ``M_after`` are the magnitudes of its neighbours, 0 beyond candidates 0 and 20. The peak alone cannot tell a burst half a symbol late from one half a symbol early, so the whole-symbol offset is decided with the fraction:
 
 .. code-block:: text
 
-   d* = c* - 8
-   E  = (M(C[c*]) >> 1) + (M(C[c*]) >> 2)
-   offset = d* + 1   if fraction < -24576  and 0 < c* < 16  and M_after > M_before
-            d* + 1   if fraction < -24576  and c* = 0        and M_after > E
-            d* - 1   if fraction >  24576  and 0 < c* < 16  and M_after <= M_before
-            d* - 1   if fraction >  24576  and c* = 16       and M_before >= E
+   d* = c* - 10
+   offset = d* + 1   if fraction < -24576 and M_after > M_before
+            d* - 1   if fraction >  24576 and M_after <= M_before
             d*       otherwise
 
 The peak can fall on the wrong whole symbol only when the burst lies nearly half a symbol off the grid, and then the larger neighbour shows the side reliably. Closer to the grid the neighbours are too alike to decide, so the fraction must exceed three eighths of a symbol before the offset moves.
 
-At the ends of the window the offset moves only inward, so it always lies from -8 to 8. A burst 7.5 to 7.625 symbols off has its peak on candidate 0 or 16 and a fraction pointing outward, and it stays on the end candidate. A burst 8.5 to 8.625 symbols off gives the same peak and fraction, and the inner neighbours of the two overlap (0.54 to 0.95 of the peak inside the window and 0.44 to 0.56 outside, for late bursts without noise), so no threshold can separate them. An inward move needs the inner neighbour above ``E``, three quarters of the peak. The pattern before the word raises the inner neighbour of a burst 8.375 to 8.5 symbols late to 0.36 to 0.44 of the peak, while a burst 7.375 to 7.5 symbols off whose peak noise has moved to the end candidate has an inner neighbour close to the peak.
-
-The peak is tested against the level of each half of the measured region, with ``h = m >> 1`` as above. The pair sum ``S`` adds the peak and its larger neighbour, because a burst half a symbol off the grid splits the word between two candidates:
+The burst's timing is ``offset + fraction``. The window holds timings from -8.25 to 8.25 symbols, and a burst is flagged outside it when any of the following holds:
 
 .. code-block:: text
 
-   S  = M(C[c*]) + M_after    if M_after > M_before
-        M(C[c*]) + M_before   otherwise
+   beyond  = offset > 8  or  offset < -8
+          or (offset =  8 and fraction >  16384)
+          or (offset = -8 and fraction < -16384)
+
+   S  = M(C[c*]) + max(M_before, M_after)
    L1 = M(P1) + M(Q1)
    L2 = M(P2) + M(Q2)
+   weak = S * h < 2 * cfg_uw_threshold * L1
+       or S * (m - h) < 2 * cfg_uw_threshold * L2
 
-   outside = S * h       < 2 * cfg_uw_threshold * L1
-          or S * (m - h) < 2 * cfg_uw_threshold * L2
-          or len < 64
+   outside = beyond or weak or len < 64
 
-A neighbour beyond the ends counts as ``M(C[c*]) >> 1`` in ``S``, because the peak of a burst just inside the window edge has no neighbour there. The threshold compares the mean of the pair with the level per symbol of each half. A burst more than 8 symbols off moves pattern out of one end of the measured region, which lowers the whole-burst level and would inflate a test against it, but the other half keeps its full level and decides the flag. At Es/N0 10 dB an in-window burst gives ``S * h / (2 L1)`` and ``S * (m - h) / (2 L2)`` of about 7 or more, and a burst 10.5 to 16 symbols off about 5 or less, so the default of 6 lies between them. A burst 8.5 to 10.5 symbols off is not certain to be flagged either, and when it is not, it is reported at a wrong whole symbol inside the window. A burst more than 16 symbols off is not certain to be flagged, because a short burst can then lose pattern from both halves. The burst's timing is ``offset + fraction``.
+The pair sum ``S`` adds the peak and its larger neighbour, because a burst half a symbol off the grid splits the word between two candidates. The threshold compares the mean of the pair with the level per symbol of each half of the measured region (``h = m >> 1`` as above). A burst more than 8 symbols off moves pattern out of one end of the measured region, which lowers the whole-burst level, but the other half keeps its full level and decides the flag.
+
+An acquisition burst that fails the level test of `Results`_ is reported with cause no signal and is flagged outside the window as well, because its pattern can have left the measured region. Its beat is counted in both ``stat_no_signal`` and ``stat_outside``.
+
+Each flag covers one range of offsets:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset of the burst
+     - Outcome
+   * - Within ±8.25 symbols
+     - Reported at the right whole symbol, with the fraction
+   * - 8.25 to 10.5 symbols
+     - Flagged by ``beyond``, because the peak lies on a candidate past ±8, or on ±8 with the fraction pointing out
+   * - 10.5 to 16 symbols
+     - Flagged by ``beyond`` or ``weak``. The default threshold of 6 lies between the smallest ratio ``S * h / (2 L1)`` or ``S * (m - h) / (2 L2)`` of an in-window burst and the largest of these bursts at Es/N0 10 dB (see `Verification`_)
+   * - More than 16 symbols
+     - Flagged by ``weak``, or flagged with cause no signal when the pattern has left both halves
+
+Exactly ±8 symbols lies inside the window and ±8.5 outside it. Within a few hundredths of a symbol of ±8.25 the noise on the fraction decides.
 
 Jobs and latency
 ----------------
 
-A context closes when it sees a sample of its slot at or beyond its closing position. Closed contexts are served in increasing context order, and each issues its CORDIC jobs in consecutive cycles: the 17 candidates ``C[0]`` to ``C[16]`` for an acquisition burst, then ``P1``, ``Q1``, ``P2``, ``Q2``, ``P`` and ``Q``. A context closed by a re-lock or a time-out, or an acquisition burst shorter than 64 symbols, issues one empty job. The result beat appears on ``m_meas_*`` 21 cycles after the last job is issued. Eight acquisition bursts that close together are all written within 210 cycles, well inside ``BMCD_MONITOR_TAIL``.
+A context closes when it sees a sample of its slot at or beyond its closing position. Closed contexts are served in increasing context order, and each issues its CORDIC jobs in consecutive cycles: the 21 candidates ``C[0]`` to ``C[20]`` for an acquisition burst, then ``P1``, ``Q1``, ``P2``, ``Q2``, ``P`` and ``Q``. A context closed by a re-lock, an abort marker or a time-out, or an acquisition burst shorter than 64 symbols, issues one empty job. The result beat appears on ``m_meas_*`` 21 cycles after the last job is issued. Eight acquisition bursts that close together are all written within 240 cycles, inside the 320 cycles of ``BMCD_MONITOR_TAIL``.
 
 Contexts
 --------
@@ -160,7 +180,7 @@ A marker is not given a context, and its burst is reported missed at once, in th
      - Cause
    * - ``PLAN_ERROR`` flag set
      - plan error (4)
-   * - ``RELOCK`` flag set, ``PLAN_ERROR`` clear
+   * - ``RELOCK`` and ``ERASE`` flags set, ``PLAN_ERROR`` clear
      - relock (5)
    * - ``ERASE`` flag alone
      - plan error (4)
@@ -169,10 +189,12 @@ A marker is not given a context, and its burst is reported missed at once, in th
 
 ``frame_relock`` closes every open context, and its burst is reported missed with cause relock. A context that sees no beat of its slot for 1,024 cycles is closed the same way, because its stream has stopped (a re-lock or a slot forced off). The ``COEF_ERROR`` flag and the sample marks do not change the measurement. Markers of data and empty bursts are ignored.
 
+A marker with ``RELOCK`` alone is the abort marker of a re-lock flush. It takes no context and gives no beat of its own. If a context still measures the burst it names (same slot, frame and time slot), that context is closed and its burst is reported missed with cause relock. Otherwise the burst's beat has been sent or is on its way, and the marker is ignored. In this way a burst opened between ``frame_relock`` and the flush is closed as well, and a burst that was measured before the re-lock is not reported twice.
+
 Measurement stream
 ------------------
 
-``bmcd_tmon`` sends one beat on ``m_meas_*`` for every synchronization and acquisition marker it receives, at most one beat per cycle and without backpressure. Context results go first. Markers reported missed at once wait in a queue of 8 and leave in cycles without a result. Fields a beat does not use are zero, and so are the offset, fraction and frequency of a missed burst and of an acquisition burst flagged outside the window.
+``bmcd_tmon`` sends one beat on ``m_meas_*`` for every synchronization and acquisition marker it receives, abort markers excepted, at most one beat per cycle and without backpressure. Context results go first. Markers reported missed at once wait in a queue of 64 and leave in cycles without a result, at most one in every four cycles, so that ``bmcd_rpt`` keeps up with them (an entry update takes three cycles). The queue holds an erased marker for every slot even if none has left yet, so a re-lock that erases the synchronization bursts of all 64 slots at once loses none of them. Misses that find the queue full are lost and counted in ``stat_lost``, which an accepted plan never causes. Fields a beat does not use are zero, and so are the offset, fraction and frequency of a missed burst and of an acquisition burst flagged outside the window.
 
 .. list-table::
    :header-rows: 1
@@ -243,26 +265,28 @@ A synchronization beat goes to the bank whose period holds its own frame: the op
    measured, count = 255:       no change
    missed:                      missed = min(missed + 1, 255), cause = the beat's cause
 
-An entry found with zero counts is new in the period, and its terminal is appended to the bank's touched list (4,096 words of 12 bits behind ``bmcd_ram_sp``). Beats wait in an input queue of 32. A beat that finds it full is lost and counted in ``stat_lost``, and beats for a bank that is still draining wait at the head of the queue.
+An entry found with zero counts is new in the period, and its terminal is appended to the bank's touched list (4,096 words of 12 bits behind ``bmcd_ram_sp``). Beats wait in an input queue of 32, and beats for a bank that is still draining wait at its head. A synchronization beat takes three cycles and an acquisition beat one. ``bmcd_tmon`` sends misses no faster than one in four cycles, so on top of them the queue only has to hold the eight context results that can arrive back to back, and it never fills while the period and sweep rules below are kept. A beat that finds it full is lost and counted in ``stat_lost``.
 
 Drain
 -----
 
-The closed bank is drained from 8,192 cycles after the ``frame_start`` that closed its period, so every synchronization measurement must reach ``bmcd_rpt`` within that time after its period ends. The drain reads the touched list in order, two cycles per terminal. For each terminal it reads the entry, writes it back as zero and forms the averages with a reciprocal table ``Rc(c) = round(65536 / c)`` for ``c`` from 1 to 255:
+The closed bank is drained from 8,192 cycles after the ``frame_start`` that closed its period, so every synchronization measurement must reach ``bmcd_rpt`` within that time after its period ends. The drain reads the touched list in order, two cycles per terminal, and each acquisition record taken while it runs delays it by two more cycles. For each terminal it reads the entry, writes it back as zero and forms the averages with a reciprocal table ``Rc(c) = round(65536 / c)`` for ``c`` from 1 to 255:
 
 .. code-block:: text
 
    fraction  = wrap16(first + ((sum_d * Rc(count) + 32768) >> 16))
    frequency = sat16((sum_f * Rc(count) + 32768) >> 16)
 
-A terminal with only misses is reported with count 0, fraction 0 and frequency 0. The drain then empties the list, and the bank is ready for its next period. A period must therefore last at least 16,448 cycles (three frames of the shortest length are enough). If it is shorter, beats of the new period wait for the drain and can fill the input queue.
+A terminal with only misses is reported with count 0, fraction 0 and frequency 0. The drain then empties the list, and the bank is ready for its next period. A period must therefore last at least 16,448 cycles, plus two cycles for every acquisition record taken during the drain (three frames of the shortest length are enough). If it is shorter, beats of the new period wait for the drain and can fill the input queue.
 
-After reset ``bmcd_rpt`` writes zero to every entry of both banks, which takes 4,096 cycles. Beats wait in the input queue until the sweep has ended.
+After reset ``bmcd_rpt`` writes zero to every entry of both banks, which takes 4,096 cycles. Beats wait in the input queue until the sweep has ended. The plan is empty after reset, so no burst can be measured that early.
 
 Report records
 --------------
 
-Each record is two beats on ``m_report_*``, and ``tlast`` is asserted on the second. A drained terminal gives a timing report. Every acquisition beat gives an acquisition record at once, without a bank. Records wait in a queue of 16 records. A record that finds it full is dropped, ``stat_dropped`` counts it and ``stat_drop_event`` pulses for one cycle. When the drain and an acquisition beat offer a record in one cycle the drain goes first.
+Each record is two beats on ``m_report_*``, and ``tlast`` is asserted on the second. A drained terminal gives a timing report. Every acquisition beat gives an acquisition record at once, without a bank. Records wait in a queue of 16 records. When the drain and an acquisition beat offer a record in one cycle the drain goes first. Acquisition records are taken at most every second cycle, and each one holds the drain back by one terminal, so records enter the queue no faster than the formatter takes them while ``m_report_tready`` stays high. If ``m_report_tready`` was high in the previous cycle, a new record also waits until the queue has room for it and for the drain's records in flight.
+
+A record is therefore dropped only when the formatter has held ``m_report_tready`` low, in the same cycle or in one of the six cycles before. A record that finds the queue full is dropped, ``stat_dropped`` counts it and ``stat_drop_event`` pulses for one cycle. The drain and the monitors are never stalled by the formatter. While the formatter takes records, the drain runs at the output rate.
 
 .. list-table:: Beat 0
    :header-rows: 1
@@ -314,7 +338,7 @@ Each record is two beats on ``m_report_*``, and ``tlast`` is asserted on the sec
      - 0
      - 0
 
-Reports of a period leave in the order of their terminals' first beats in it. The output follows the AXI4-Stream rules, and a stalled formatter never stalls the drain or the monitors.
+Reports of a period leave in the order of their terminals' first beats in it. The output follows the AXI4-Stream rules.
 
 Ports
 -----
@@ -381,13 +405,13 @@ Ports
    * - ``stat_outside``
      - Acquisition beats flagged outside the window
    * - ``stat_lost`` (tmon)
-     - Missed markers lost because the miss queue was full
+     - Missed markers lost because the miss queue was full, never under an accepted plan
    * - ``stat_dropped``
-     - Records dropped because the report queue was full
+     - Records dropped because the report queue was full, only after ``m_report_tready`` low
    * - ``stat_late``
      - Synchronization beats that found no open or undrained period
    * - ``stat_lost`` (rpt)
-     - Beats lost because the input queue was full
+     - Beats lost because the input queue was full, only when a period is shorter than the drain rule
 
 Counters are 32 bits, stop at their maximum, and a clear pulse in the same cycle as an increment leaves the counter at 1.
 
@@ -410,7 +434,7 @@ Counters are 32 bits, stop at their maximum, and a clear pulse in the same cycle
 Verification
 ------------
 
-The designer smoke benches drive the units from behavioural code written from this page. Run them with ``scripts/run_tests.sh smoke/tmon smoke/rpt``. The checkers ``bmcd_tmon_checker`` and ``bmcd_rpt_checker`` are bound in both.
+The designer smoke benches drive the units from behavioural code written from this page. Run them with ``scripts/run_tests.sh smoke/tmon smoke/rpt``. The checkers ``bmcd_tmon_checker`` and ``bmcd_rpt_checker`` are bound in both. They assert that the miss queue loses nothing and releases misses at most one in four cycles, that the report input queue never overflows, and that a record is dropped only within six cycles of ``m_report_tready`` low. The worst case of a re-lock is run on the monitor bench as ``unit/tmon`` ``relock_erase_all`` and on the report bench as ``smoke/rpt`` ``burst``, and the offsets around the window edge as ``unit/tmon`` ``acquisition_grid``.
 
 .. list-table::
    :header-rows: 1
@@ -425,11 +449,14 @@ The designer smoke benches drive the units from behavioural code written from th
      - The same with 32 bursts at rate code 1
      - RMS 0.615%
    * - ``smoke/tmon/acquisition``, ``acquisition_long``
-     - 48 and 160 acquisition bursts, offsets within ±8.5 symbols and at 11 and -12 symbols, one burst too short
-     - whole symbol right in 40 of 40 and 134 of 134, outside flagged in 8 of 8 and 26 of 26
+     - 48 and 160 acquisition bursts, offsets within ±8.5 symbols and at 11 and -12 symbols, one burst too short. Offsets within ±8.2 symbols count as inside and from ±8.3 on as outside
+     - whole symbol right in 37 of 37 and 125 of 125, outside flagged in 11 of 11 and 32 of 32
    * - ``smoke/tmon/acquisition_far``, ``acquisition_far_rate2``
      - 96 bursts at rate code 0 and 48 at rate code 2, lengths 64 to 128, one in three 10.5 to 16 symbols off, counters against the model
-     - whole symbol right in 64 of 64 and 32 of 32, outside flagged in 32 of 32 and 16 of 16
+     - whole symbol right in 61 of 61 and 29 of 29, outside flagged in 35 of 35 and 17 of 17
+   * - ``smoke/tmon/acquisition_edge``, ``acquisition_edge_rate2``
+     - 160 bursts at rate code 0 and 96 at rate code 2, half 7.5 to 7.625 and half 8.375 to 8.475 symbols off, early and late
+     - whole symbol right in 80 of 80 and 48 of 48, outside flagged in 80 of 80 and 48 of 48
    * - ``smoke/tmon/rules``
      - Nine bursts at once, erased markers, a re-lock in mid-burst, a stopped stream and a noise-only burst
      - one no-monitor miss, causes as stated, one no-signal miss
@@ -442,6 +469,9 @@ The designer smoke benches drive the units from behavioural code written from th
    * - ``smoke/rpt/stall``
      - ``tready`` held low for a frame of every period
      - 59 records dropped and counted, the others in order
+   * - ``smoke/rpt/burst``
+     - A drain of 1,000 terminals meets, with ``tready`` high, 8 relock beats back to back, 64 relock misses one in four cycles with 16 acquisition beats among them, and 8 more beats back to back
+     - 1,076 of 1,076 reports and 20 acquisition records bit exact, none dropped or lost, input queue at most 7 of 32, record queue at most 3 of 16
 
 The per-burst figures come from samples built in the bench (the raised-cosine pattern at two samples per symbol with white noise), not from the channelizer.
 
@@ -451,7 +481,7 @@ Limits
 The design relies on the following, which plan and post guarantee:
 
 - Lane 0 carries only slots 0 to 31 and lane 1 only slots 32 to 63, and the samples of a slot arrive in tag order.
-- A lane carries at most one marker in any 8 cycles.
+- A lane carries at most one opening marker in any 8 cycles. Erased and abort markers can come in every cycle.
 - A slot's stream never pauses for more than 1,000 cycles while one of its bursts has a context.
 - At most two contexts hold bursts of one slot, and no sample lies in the measured regions or unique-word windows of two of them.
 

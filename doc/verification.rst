@@ -513,15 +513,15 @@ The monitor bench in ``dv/unit/tmon`` drives ``bmcd_tmon`` alone through its two
    * - ``bmcd_mon_math``
      - Vectoring CORDIC of 14 iterations with its 26-bit input and 28-bit range checks, ``wrap16``, ``sat16`` and ``R(m)``
    * - ``bmcd_mon_context``
-     - One burst: the half-symbol position of each tag across frame edges, the measured region and its halves, the tone sums, the 17 unique-word sums, the closing position and the result with the no-signal rule, the peak and neighbour rules (with the three-quarter test at the window ends) and the outside rule on the peak pair against the level of each half
+     - One burst: the half-symbol position of each tag across frame edges, the measured region and its halves, the tone sums, the 21 unique-word sums, the closing position and the result with the no-signal rule (flagged for acquisition bursts), the peak and neighbour rules, the window edge at ±8.25 symbols and the outside rule on the peak pair against the level of each half
    * - ``bmcd_mon_model``
-     - Eight contexts taken lowest first, flagged markers, no-monitor misses, the expected beat of every burst and the counters
+     - Eight contexts taken lowest first, flagged markers, abort markers, ``frame_relock``, no-monitor misses, the expected beat of every burst and the counters
    * - ``bmcd_tmon_burst``, ``bmcd_tmon_stream``
      - Planned bursts with their terminal signal, and the matched-filter samples of each slot
    * - ``bmcd_tmon_env``
      - Lane schedule, drive, scoreboard, counter checks and the figures of each test
 
-The model does not time the CORDIC. It frees a context in the cycle in which the DUT's beat for that burst appears, and the scoreboard checks that every result beat leaves within 210 cycles of the sample that closed its context.
+The model does not time the CORDIC. It frees a context in the cycle in which the DUT's beat for that burst appears, and the scoreboard checks that every result beat leaves within 240 cycles of the sample that closed its context.
 
 Samples
 ^^^^^^^
@@ -533,7 +533,7 @@ Each unit of 8 ticks lasts 320 cycles. In every unit each lane sends one block p
 Figures
 ^^^^^^^
 
-The timing error of a burst is ``fraction / 65536`` minus the set offset, wrapped to ±0.5 symbol. The RMS is taken over single bursts, and its one-sided 95% upper bound is ``RMS / (1 - 1.645 / sqrt(2 N))`` for ``N`` bursts, so 256 bursts tell an RMS of 0.93% from 1%. An acquisition burst inside the window has the right whole symbol when it is not flagged and ``offset + fraction / 65536`` lies within a quarter symbol of the set offset. An end peak is a measured burst whose peak lies on candidate 0 or 16, and it counts as an inward move when its offset is not ``c* - 8``. The unique-word ratio of a burst is the smaller of ``S * h / (2 L1)`` and ``S * (m - h) / (2 L2)``, taken from the model's sums, and the outside rule flags a burst when it falls below ``cfg_uw_threshold``. The frequency error is the reported frequency in 2^-20 cycle per symbol minus the set one.
+The timing error of a burst is ``fraction / 65536`` minus the set offset, wrapped to ±0.5 symbol. The RMS is taken over single bursts, and its one-sided 95% upper bound is ``RMS / (1 - 1.645 / sqrt(2 N))`` for ``N`` bursts, so 256 bursts tell an RMS of 0.93% from 1%. An acquisition burst inside the window has the right whole symbol when it is not flagged and ``offset + fraction / 65536`` lies within a quarter symbol of the set offset. An edge peak is a measured burst whose peak lies on candidate 2 or 18 (an offset of ±8), and it counts as an inward move when its offset is not ``c* - 10``. The unique-word ratio of a burst is the smaller of ``S * h / (2 L1)`` and ``S * (m - h) / (2 L2)``, taken from the model's sums, and the outside rule flags a burst when it falls below ``cfg_uw_threshold``. The frequency error is the reported frequency in 2^-20 cycle per symbol minus the set one.
 
 Running the bench
 ^^^^^^^^^^^^^^^^^
@@ -557,36 +557,42 @@ The suite takes about 85 s, build included.
      - As ``sweep_rate0`` with 64 bursts at 60 dB
      - As above
    * - ``acquisition``
-     - 160 acquisition bursts of 64 to 128 symbols at all three rates, offsets within ±8.4 symbols with half of the fractions within 0.06 of half a symbol
+     - 160 acquisition bursts of 64 to 128 symbols at all three rates, offsets within ±8.2 symbols with half of the fractions within 0.06 of half a symbol
      - Every beat bit exact, right whole symbol in every burst, every offset from -8 to 8
    * - ``acquisition_outside``
      - As ``acquisition`` with 20% of the bursts 10.5 to 16 symbols off, and one burst of 60 symbols
      - Every beat bit exact, every burst outside the window flagged, counters as described
    * - ``acquisition_far``
      - 480 acquisition bursts, 60% of them 16 to 20 symbols off, the others as in ``acquisition``
-     - Every beat bit exact, right whole symbol inside the window. The far bursts that are flagged or missed are counted and do not fail the run.
+     - Every beat bit exact, right whole symbol inside the window, every far burst flagged (with cause 0 or no signal)
    * - ``acquisition_edge``
      - 160 acquisition bursts 7.5 to 7.625 symbols early or late
      - Every beat bit exact, right whole symbol in every burst
    * - ``contexts``
-     - Eight bursts open when an acquisition and a synchronization marker arrive in one cycle, two contexts in one slot with an acquisition marker finding all eight busy, flagged, data and empty markers, then recovery
-     - Every beat bit exact, three no-monitor misses at the stated bursts, causes of the flagged markers, no beat for data and empty markers
+     - Eight bursts open when an acquisition and a synchronization marker arrive in one cycle, two contexts in one slot with an acquisition marker finding all eight busy, flagged, data and empty markers, an abort marker for a burst that has no context, then recovery
+     - Every beat bit exact, three no-monitor misses at the stated bursts, causes of the flagged markers, no beat for data, empty and abort markers
    * - ``no_signal``
-     - Synchronization bursts at rate code 1 on empty carriers, with noise and with all-zero samples, among measured bursts, then a clear of every counter
-     - Four no-signal misses at the stated bursts, counters zero after the clear
+     - Synchronization and acquisition bursts at rate code 1 on empty carriers, with noise and with all-zero samples, among measured bursts, then a clear of every counter
+     - Five no-signal misses at the stated bursts, the acquisition among them flagged outside, counters zero after the clear
    * - ``reset``
      - Reset for 8 cycles with eight open contexts and a no-monitor miss just queued, then new bursts with markers on both lanes in the first cycle after reset
      - No beat for bursts from before the reset, counters zero after it, every later beat bit exact
    * - ``scoreboard_self_check``
      - One sample corrupted in the model's view only
      - Exactly one mismatch
+   * - ``acquisition_grid``, ``acquisition_grid_long``
+     - Acquisition bursts of 64 to 128 symbols at 7.5, 8, 8.5, 9, 10, 10.5, 12, 16 and 20 symbols, early and late, 4 and 8 of each at all three rates
+     - Every beat bit exact. Up to 8 symbols, right whole symbol and cause 0 in every burst. From 8.5 symbols on, every burst flagged
+   * - ``relock_erase_all``
+     - Eight open contexts, ``frame_relock``, two bursts opened after it, abort markers for all ten, then an erased synchronization marker for each of the 64 slots, two per cycle on the two lanes
+     - Every beat bit exact, one relock beat for each of the 74 bursts and none for the eight abort markers whose contexts had closed, ``stat_lost`` zero
 
 Every test also checks that ``stat_lost`` stays zero and that no beat appears during reset or in the first cycle after it.
 
 Results
 ^^^^^^^
 
-All 12 runs pass, and every beat matches the model. The per-burst bound of the monitor description is 0.63% at these conditions.
+All 15 runs pass, and every beat matches the model. The per-burst bound of the monitor description is 0.63% at these conditions.
 
 .. list-table::
    :header-rows: 1
@@ -630,29 +636,29 @@ Over the 768 bursts the RMS is 0.679%. Without noise the RMS is 0.227%, with a m
      - Flagged outside
      - Least ratio inside
      - Largest ratio 10.5 to 16 symbols off
-     - End peaks (inward moves)
+     - Edge peaks (inward moves)
      - Timing RMS inside
    * - ``acquisition``
      - 160 of 160
      - none planned
-     - 7.48
+     - 7.39
      - none planned
-     - 12 (0)
-     - 1.01%
+     - 11 (1)
+     - 1.08%
    * - ``acquisition_outside``
      - 122 of 122
      - 38 of 38
-     - 7.63
-     - 4.25
+     - 7.33
+     - 5.39
      - 12 (1)
      - 1.02%
    * - ``acquisition_far``
-     - 181 of 181
-     - 299 of 299 (16 to 20 symbols off)
+     - 182 of 182
+     - 298 of 298 (16 to 20 symbols off, none with cause no signal)
      - 7.49
      - none planned
-     - 15 (1)
-     - 1.11%
+     - 14 (1)
+     - 1.13%
    * - ``acquisition_edge``
      - 160 of 160
      - none planned
@@ -661,16 +667,12 @@ Over the 768 bursts the RMS is 0.679%. Without noise the RMS is 0.227%, with a m
      - 149 (8)
      - 1.21%
 
-The ratios lie on either side of the default threshold of 6 as the monitor description expects. Every burst 16 to 20 symbols off in ``acquisition_far`` was flagged and none was reported missed. No offset left the range -8 to 8. The edge and far draws were also run with six further seeds each (204 to 209 and 304 to 309), and every burst inside the window had the right whole symbol, with 2 to 6 inward moves in each of those edge runs.
+The largest ratio among the bursts 10.5 to 16 symbols off belongs to a burst whose peak lies on a candidate past ±8, which the window edge flags whatever its ratio. In ``acquisition_grid`` (4 bursts per offset and sign) and ``acquisition_grid_long`` (8), every burst at ±7.5 and ±8 symbols had the right whole symbol, and every burst at ±8.5, ±9, ±10, ±10.5, ±12, ±16 and ±20 symbols was flagged. In ``relock_erase_all`` the miss queue reached 56 of its 64 entries, and the last of the 74 beats left 226 cycles after the last erased marker.
 
 Known issues
 ^^^^^^^^^^^^
 
-No run fails. A burst 8.5 to 10.5 symbols off is not certain to be flagged, and when it is not it is reported at a wrong whole symbol inside the window, as the monitor description states. The bench draws no burst in that range or between 8.4 and 8.5 symbols, so the requirement that outside offsets are flagged is not shown there.
-
-A burst more than 16 symbols off is not certain to be flagged, and the requirement that outside offsets are flagged is met there only as far as ``tmon_acq_far_flagged`` shows. A burst that far off can also lose enough pattern from its measured region to be reported missed with cause no signal, which ``tmon_acq_far_no_signal`` counts. In a run of 240 bursts with seed 205 (60% far), a burst of 65 symbols at rate code 1 set 19.5 symbols early was reported missed in this way, and the other 141 far bursts were flagged.
-
-The bench does not yet cover ``frame_relock``, the 1,024-cycle time-out, a full miss queue, a counter clear in the cycle of an increment, or an acquisition burst without signal, for which the description does not say whether the beat is flagged outside.
+No run fails. Within a few hundredths of a symbol of ±8.25 the noise decides between a report and a flag, as the monitor description states, and the bench draws no burst between ±8.2 and ±8.3 symbols. Offsets beyond 20 symbols are not drawn, and the flag beyond 16 symbols rests on the margins of the threshold and the level test, which the runs show but do not prove. The bench does not yet cover the 1,024-cycle time-out or a counter clear in the cycle of an increment.
 
 Build A bench
 -------------
