@@ -557,11 +557,7 @@ module bmcd_top (
 
   // Burst demodulator
 `ifdef BMCD_BUILD_A
-  `define BMCD_DEMOD bmcd_pre
-`else
-  `define BMCD_DEMOD bmcd_vv
-`endif
-  `BMCD_DEMOD demod (
+  bmcd_pre demod (
       .clk              (clk),
       .rst_n            (rst_n),
       .s0_valid         (post0_valid),
@@ -616,8 +612,63 @@ module bmcd_top (
       .m1_marked        (demod1_marked),
       .m1_coef_error    (demod1_coef_error)
   );
-
-  `undef BMCD_DEMOD
+`else
+  bmcd_vv demod (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s0_valid         (post0_valid),
+      .s0_marker        (post0_marker),
+      .s0_slot          (post0_slot),
+      .s0_tag           (post0_tag),
+      .s0_rate          (post0_rate),
+      .s0_on_time       (post0_on_time),
+      .s0_data          (post0_data),
+      .s0_saturated     (post0_saturated),
+      .s0_coef_error    (post0_coef_error),
+      .s0_desc          (post0_desc),
+      .s1_valid         (post1_valid),
+      .s1_marker        (post1_marker),
+      .s1_slot          (post1_slot),
+      .s1_tag           (post1_tag),
+      .s1_rate          (post1_rate),
+      .s1_on_time       (post1_on_time),
+      .s1_data          (post1_data),
+      .s1_saturated     (post1_saturated),
+      .s1_coef_error    (post1_coef_error),
+      .s1_desc          (post1_desc),
+      .cfg_half_window  (cfg_half_window),
+      .stat_clear_bursts(stat_clear_demod_bursts),
+      .stat_clear_erased(stat_clear_demod_erased),
+      .stat_clear_missed(stat_clear_demod_missed),
+      .stat_bursts      (stat_demod_bursts),
+      .stat_erased      (stat_demod_erased),
+      .stat_missed      (stat_demod_missed),
+      .m0_valid         (demod0_valid),
+      .m0_kind          (demod0_kind),
+      .m0_slot          (demod0_slot),
+      .m0_modulation    (demod0_modulation),
+      .m0_current       (demod0_current),
+      .m0_previous      (demod0_previous),
+      .m0_decision      (demod0_decision),
+      .m0_last          (demod0_last),
+      .m0_desc          (demod0_desc),
+      .m0_esn0          (demod0_esn0),
+      .m0_marked        (demod0_marked),
+      .m0_coef_error    (demod0_coef_error),
+      .m1_valid         (demod1_valid),
+      .m1_kind          (demod1_kind),
+      .m1_slot          (demod1_slot),
+      .m1_modulation    (demod1_modulation),
+      .m1_current       (demod1_current),
+      .m1_previous      (demod1_previous),
+      .m1_decision      (demod1_decision),
+      .m1_last          (demod1_last),
+      .m1_desc          (demod1_desc),
+      .m1_esn0          (demod1_esn0),
+      .m1_marked        (demod1_marked),
+      .m1_coef_error    (demod1_coef_error)
+  );
+`endif
 
   // Soft decisions and records
   bmcd_soft soft_output (
