@@ -52,7 +52,7 @@ Ports
      - out
      - Lane 0 and lane 1 outputs (``valid``, ``marker``, ``slot``, ``tag``, ``rate``, ``on_time``, ``data``, ``saturated``, ``coef_error``, ``desc``)
 
-The parameter ``MARKER_LEAD_DATA`` sets the marker lead of data bursts in symbols. It is 8 in build S and 4 in build A.
+The parameter ``MARKER_LEAD_DATA`` sets the marker lead of data bursts in symbols. It is 8 in build S and 4 in build A. The parameter ``BUILD_A`` is 1 in build A and 0 in build S, and it only sets the header length ``H`` of `Bursts`_.
 
 Corner turn
 -----------
@@ -216,7 +216,9 @@ Two more times are derived for every burst, the boundary ``B`` half a symbol ahe
 .. code-block:: text
 
    boundary  B = (f, b) + 12 - T_r / 2
-   release   E = (f, b) + (len - 1) T_r + T_r / 2 + D_r
+   release   E = (f, b) + (H + len - 1) T_r + T_r / 2 + D_r
+
+The descriptor's length counts data symbols only. A data burst in build A sends its 56-symbol preamble and unique word ahead of them, so ``H`` is 56 for data bursts when ``BUILD_A`` is 1, and 0 for every other burst. The last symbol on the air is then ``e = (f, b) + (H + len - 1) T_r``, so the word of a preamble burst is held until its last data symbol has been filtered, or until the next burst's boundary if that comes first.
 
 At a switch from an old burst with release ``E_O`` to a new burst with boundary ``B_N`` the word time is ``W = min(B_N, E_O)``. If the unit holding ``B_N`` or ``E_O`` is earlier than the switch unit, or the slot holds no old burst, the switch block takes the new word from beat 0. Otherwise the word is pending until the unit holding ``W``. The outcome is as follows.
 

@@ -1,7 +1,8 @@
 // Slot processing
 
 module bmcd_post #(
-    parameter integer MARKER_LEAD_DATA = 8
+    parameter integer MARKER_LEAD_DATA = 8,
+    parameter integer BUILD_A          = 0
 ) (
     input  wire        clk,
     input  wire        rst_n,
@@ -110,7 +111,8 @@ module bmcd_post #(
 
   // Descriptors and frequency words
   bmcd_post_intake #(
-      .MARKER_LEAD_DATA(MARKER_LEAD_DATA)
+      .MARKER_LEAD_DATA(MARKER_LEAD_DATA),
+      .BUILD_A         (BUILD_A)
   ) intake (
       .clk             (clk),
       .rst_n           (rst_n),

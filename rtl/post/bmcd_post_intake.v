@@ -1,7 +1,8 @@
 // Descriptor intake
 
 module bmcd_post_intake #(
-    parameter integer MARKER_LEAD_DATA = 8
+    parameter integer MARKER_LEAD_DATA = 8,
+    parameter integer BUILD_A          = 0
 ) (
     input  wire         clk,
     input  wire         rst_n,
@@ -211,7 +212,11 @@ module bmcd_post_intake #(
   end
 
   // Word boundary ahead of the burst and release after its last output
-  wire [BMCD_LEN_W-1:0] length_less = desc1_reg[BMCD_DESC_LEN_LSB+:BMCD_LEN_W] - 1'b1;
+  // A build A data burst starts with the preamble and unique word, which its
+  // length does not count, so they are added before the release is timed.
+  localparam integer HEADER_SYMBOLS = (BUILD_A != 0) ? 56 : 0;
+  wire [BMCD_LEN_W-1:0] header_length = data_burst ? HEADER_SYMBOLS[BMCD_LEN_W-1:0] : {BMCD_LEN_W{1'b0}};
+  wire [BMCD_LEN_W-1:0] length_less = desc1_reg[BMCD_DESC_LEN_LSB+:BMCD_LEN_W] + header_length - 1'b1;
   localparam integer RELEASE_BASE0 = 1 + POST_CHAIN_DELAY0;
   localparam integer RELEASE_BASE1 = 2 + POST_CHAIN_DELAY1;
   localparam integer RELEASE_BASE2 = 4 + POST_CHAIN_DELAY2;

@@ -508,7 +508,8 @@ module bmcd_top (
 
   // Slot processing
   bmcd_post #(
-      .MARKER_LEAD_DATA(MARKER_LEAD_DATA)
+      .MARKER_LEAD_DATA(MARKER_LEAD_DATA),
+      .BUILD_A         (BUILD_A)
   ) post (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -199,6 +199,7 @@ endclass
 class bmcd_post_model;
   int frame_ticks;
   int marker_lead_data;
+  int header_symbols;
   int term_frequency[1 << BMCD_TERMINAL_W];
   bit term_error[1 << BMCD_TERMINAL_W];
   int slot_phase[BMCD_SLOTS];
@@ -211,9 +212,10 @@ class bmcd_post_model;
   int markers;
   int samples;
 
-  function new(int frame_ticks, int marker_lead_data = 8);
+  function new(int frame_ticks, int marker_lead_data = 8, int header_symbols = 0);
     this.frame_ticks = frame_ticks;
     this.marker_lead_data = marker_lead_data;
+    this.header_symbols = header_symbols;
     foreach (term_frequency[t]) begin
       term_frequency[t] = 0;
       term_error[t] = 0;
@@ -344,6 +346,13 @@ class bmcd_post_model;
                      12 - symbol_ticks / 2);
   endfunction
 
+  // Symbols on the air, with the preamble and unique word of a build A data burst
+  function int span_symbols(bit [BMCD_DESC_W-1:0] desc);
+    if (bmcd_desc_fields::kind(desc) == BMCD_TYPE_DATA)
+      return header_symbols + bmcd_desc_fields::length(desc);
+    return bmcd_desc_fields::length(desc);
+  endfunction
+
   // Release E after the output half a symbol past the last symbol
   function bit [BMCD_TAG_W-1:0] release_tag(bit [BMCD_DESC_W-1:0] desc);
     int rate;
@@ -351,7 +360,7 @@ class bmcd_post_model;
     rate = effective_rate(bmcd_desc_fields::rate(desc));
     symbol_ticks = 2 << rate;
     return tag_shift(bmcd_desc_fields::frame(desc), bmcd_desc_fields::start(desc),
-                     (bmcd_desc_fields::length(desc) - 1) * symbol_ticks + symbol_ticks / 2 +
+                     (span_symbols(desc) - 1) * symbol_ticks + symbol_ticks / 2 +
                          chain_delay(rate));
   endfunction
 

@@ -49,12 +49,14 @@ class bmcd_post_config;
   int reset_length;
   int max_cycles;
   int marker_lead_data;
+  int header_symbols;
   bit require_markers;
   int inject;
   int max_rate;
 
-  function new(int marker_lead_data);
+  function new(int marker_lead_data, int header_symbols);
     this.marker_lead_data = marker_lead_data;
+    this.header_symbols = header_symbols;
     mode = "mixed";
     seed = 1;
     rate = 0;
@@ -100,8 +102,8 @@ class bmcd_post_config;
   endfunction
 
   function void show();
-    $display("INFO mode %s seed %0d rate %0d N_TS %0d L_TS %0d frames %0d words %0d", mode, seed,
-             rate, n_ts, l_ts, frames, words);
+    $display("INFO mode %s seed %0d rate %0d N_TS %0d L_TS %0d frames %0d words %0d header %0d",
+             mode, seed, rate, n_ts, l_ts, frames, words, header_symbols);
     $display("INFO marks sat %0d%% coef %0d%% term_error %0d%% amplitude %0d reset at %0d",
              sat_pct, coef_pct, term_error_pct, amplitude, reset_cycle);
   endfunction

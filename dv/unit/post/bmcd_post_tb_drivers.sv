@@ -256,7 +256,8 @@ class bmcd_post_lookup;
     this.cfg = cfg;
     this.rng = rng;
     foreach (term_freq[t]) begin
-      term_freq[t]  = cfg.words ? rng.range(-32768, 32767) : 0;
+      term_freq[t] = cfg.words ? rng.range(-32768, 32767) : 0;
+      if (cfg.words && term_freq[t] == 0) term_freq[t] = 1;
       term_error[t] = rng.percent(cfg.term_error_pct);
     end
     foreach (slot_phase[s]) slot_phase[s] = cfg.words ? rng.below(65536) : 0;

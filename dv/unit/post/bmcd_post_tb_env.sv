@@ -19,9 +19,9 @@ class bmcd_post_env;
   int units_done;
   int restarts;
 
-  function new(virtual bmcd_post_tb_if vif, int marker_lead_data);
+  function new(virtual bmcd_post_tb_if vif, int marker_lead_data, int header_symbols);
     this.vif = vif;
-    cfg = new(marker_lead_data);
+    cfg = new(marker_lead_data, header_symbols);
     rng = new(cfg.seed);
     gen = new(cfg, rng);
     stream = new(vif, cfg, rng, gen);
@@ -30,7 +30,7 @@ class bmcd_post_env;
     scoreboard = new(gen);
     monitor = new(vif, scoreboard);
     monitor.inject = cfg.inject;
-    model = new(cfg.frame_ticks(), marker_lead_data);
+    model = new(cfg.frame_ticks(), marker_lead_data, header_symbols);
     lookup.load(model);
     cycle = 0;
     reset_low_last = 1;
@@ -143,6 +143,58 @@ class bmcd_post_env;
     report();
   endtask
 
+  // Word changes between neighbouring bursts of a slot, and how many of them the preamble and
+  // unique word move, against a release timed from the data length alone
+  function void check_word_pairs();
+    bmcd_post_burst slot_list[BMCD_SLOTS][$];
+    bmcd_post_burst old_burst;
+    bmcd_post_burst new_burst;
+    int pairs;
+    int differing;
+    int moved;
+    int old_word;
+    int new_word;
+    int ticks;
+    longint delay;
+    longint boundary;
+    longint word_time;
+    longint length_only;
+    pairs = 0;
+    differing = 0;
+    moved = 0;
+    foreach (gen.bursts[i]) slot_list[gen.bursts[i].slot].push_back(gen.bursts[i]);
+    foreach (slot_list[s])
+    for (int i = 0; i + 1 < slot_list[s].size(); i++) begin
+      old_burst = slot_list[s][i];
+      new_burst = slot_list[s][i+1];
+      if (old_burst.effective_rate() != new_burst.effective_rate()) continue;
+      pairs++;
+      old_word = lookup.term_error[old_burst.terminal] ? 0 : lookup.term_freq[old_burst.terminal];
+      new_word = lookup.term_error[new_burst.terminal] ? 0 : lookup.term_freq[new_burst.terminal];
+      if (old_word != 0 && new_word != 0 && old_word != new_word) differing++;
+
+      // Compare word times in absolute ticks
+      ticks = old_burst.symbol_ticks();
+      delay = bmcd_post_generator::chain_delay(old_burst.effective_rate());
+      boundary = new_burst.start + 12 - ticks / 2;
+      word_time = old_burst.last_symbol() + ticks / 2 + delay;
+      if (boundary < word_time) word_time = boundary;
+      length_only = old_burst.start + longint'(old_burst.length - 1) * ticks + ticks / 2 + delay;
+      if (length_only < word_time) moved++;
+    end
+    $display("MEASURE word_pairs %0d with_different_nonzero_words %0d moved_by_header %0d", pairs,
+             differing, moved);
+    if (cfg.mode == "preamble") begin
+      if (pairs == 0) scoreboard.fail("no pair of neighbouring bursts");
+      if (differing != pairs)
+        scoreboard.fail($sformatf("%0d of %0d pairs change to a different nonzero word", differing,
+                                  pairs));
+      if (cfg.header_symbols > 0 && moved != pairs)
+        scoreboard.fail($sformatf("the header moves the word time of %0d of %0d pairs", moved,
+                                  pairs));
+    end
+  endfunction
+
   function void report();
     int marked;
     int complete;
@@ -176,6 +228,7 @@ class bmcd_post_env;
              complete);
     $display("MEASURE lookups term %0d phase %0d descriptors %0d", lookup.term_lookups,
              lookup.phase_lookups, descriptors.issued);
+    check_word_pairs();
     switched = gen.switched_on_time(followed);
     $display("MEASURE on_time_after_next_switch %0d of %0d in bursts followed by another",
              switched, followed);

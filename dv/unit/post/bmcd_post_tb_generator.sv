@@ -6,6 +6,7 @@ class bmcd_post_burst;
   int rate;
   int modulation;
   int length;
+  int header;
   int terminal;
   int time_slot;
   longint start;
@@ -21,8 +22,13 @@ class bmcd_post_burst;
     return 2 << effective_rate();
   endfunction
 
+  // Symbols on the air, with the preamble and unique word of a build A data burst
+  function int span();
+    return header + length;
+  endfunction
+
   function longint last_symbol();
-    return start + longint'(length - 1) * symbol_ticks();
+    return start + longint'(span() - 1) * symbol_ticks();
   endfunction
 
   function string describe();
@@ -137,7 +143,8 @@ class bmcd_post_generator;
     return rng.range(1, capacity(rate));
   endfunction
 
-  function bmcd_post_burst add_burst(int slot, int time_slot, int kind, int rate, int length);
+  function bmcd_post_burst add_burst(int slot, int time_slot, int kind, int rate, int length,
+                                     int avoid_terminal = -1);
     bmcd_post_burst burst;
     int effective;
     longint first_unit;
@@ -148,7 +155,8 @@ class bmcd_post_generator;
     burst.rate = rate;
     burst.modulation = rng.below(2);
     burst.length = length;
-    burst.terminal = rng.below(1 << BMCD_TERMINAL_W);
+    burst.header = (kind == BMCD_TYPE_DATA) ? cfg.header_symbols : 0;
+    do burst.terminal = rng.below(1 << BMCD_TERMINAL_W); while (burst.terminal == avoid_terminal);
     burst.time_slot = time_slot;
     burst.start = longint'(BMCD_UNIT_TICKS) * cfg.l_ts * time_slot;
     burst.desc = bmcd_desc_fields::pack(
@@ -169,7 +177,7 @@ class bmcd_post_generator;
     // Enable from the opening block to the closing block
     effective = burst.effective_rate();
     first_unit = (burst.start - open_ticks(kind, effective)) / BMCD_UNIT_TICKS;
-    last_unit = (burst.start + longint'(length) * burst.symbol_ticks() - 1 +
+    last_unit = (burst.start + longint'(burst.span()) * burst.symbol_ticks() - 1 +
                  close_ticks(kind, effective)) / BMCD_UNIT_TICKS;
     for (longint unit = first_unit; unit <= last_unit; unit++) begin
       if (!enables.exists(unit)) enables[unit] = '0;
@@ -181,11 +189,13 @@ class bmcd_post_generator;
   // Random bursts in one slot, with the rate guard wherever the rate changes
   function void plan_slot(int slot, int empty_pct, int fixed_rate, int from_ts);
     bmcd_post_burst previous;
+    bmcd_post_burst longest;
     int rate;
     int kind;
     int effective;
     longint start;
     previous = null;
+    longest = null;
     for (int time_slot = from_ts; time_slot <= last_ts(); time_slot++) begin
       if (rng.percent(empty_pct)) continue;
       if (fixed_rate >= 0) rate = fixed_rate;
@@ -199,8 +209,38 @@ class bmcd_post_generator;
                 previous.kind, previous.effective_rate(), kind, effective
             ))
           continue;
+
+      // A build A data burst can outlast the bursts planned after it
+      if (longest != null && longest.effective_rate() != effective)
+        if (start - longest.last_symbol() < rate_guard(
+                longest.kind, longest.effective_rate(), kind, effective
+            ))
+          continue;
       previous = add_burst(slot, time_slot, kind, rate, random_length(effective));
+      if (longest == null || previous.last_symbol() > longest.last_symbol()) longest = previous;
     end
+  endfunction
+
+  // Data bursts of one rate in every time slot, each as long as the build A plan allows, so the
+  // planned end of one lies exactly 8 symbols before the start of the next, of another terminal
+  function void plan_headed_slot(int slot, int from_ts);
+    bmcd_post_burst previous;
+    int rate;
+    int length;
+    previous = null;
+    rate = rng.below(3);
+    length = BMCD_UNIT_TICKS * cfg.l_ts / (2 << rate) - cfg.header_symbols - 8;
+    if (length > BMCD_MAX_BURST) length = BMCD_MAX_BURST;
+    if (length < 1) $fatal(1, "L_TS %0d leaves no data symbol at rate %0d", cfg.l_ts, rate);
+    for (int time_slot = from_ts; time_slot <= last_ts(); time_slot++)
+    previous = add_burst(
+        slot,
+        time_slot,
+        BMCD_TYPE_DATA,
+        rate,
+        length,
+        (previous == null) ? -1 : previous.terminal
+    );
   endfunction
 
   // Old and new rates for each directed slot
@@ -273,6 +313,7 @@ class bmcd_post_generator;
         for (int s = 0; s < BMCD_SLOTS; s++)
         if (!is_pair_slot(s)) plan_slot(s, cfg.empty_pct, -1, first_ts + 1);
       end
+      "preamble": for (int s = 0; s < BMCD_SLOTS; s++) plan_headed_slot(s, first_ts + 1);
       default: for (int s = 0; s < BMCD_SLOTS; s++) plan_slot(s, cfg.empty_pct, -1, first_ts + 1);
     endcase
 
@@ -303,8 +344,8 @@ class bmcd_post_generator;
       switch_unit_start = new_burst.start - (marker_lead(new_burst.kind) * new_burst.symbol_ticks()
                                              + chain_delay(new_burst.effective_rate()) - 24);
       switch_unit_start = switch_unit_start - switch_unit_start % BMCD_UNIT_TICKS;
-      total += old_burst.length;
-      for (int j = 0; j < old_burst.length; j++)
+      total += old_burst.span();
+      for (int j = 0; j < old_burst.span(); j++)
       if (old_burst.start + longint'(j) * old_burst.symbol_ticks() + chain_delay(
               old_burst.effective_rate()
           ) >= switch_unit_start)

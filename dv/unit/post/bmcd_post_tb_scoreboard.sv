@@ -124,7 +124,7 @@ class bmcd_post_scoreboard;
       if (gen.bursts[i].markers == 1) marked++;
       else if (require_markers)
         fail($sformatf("%s has %0d markers", gen.bursts[i].describe(), gen.bursts[i].markers));
-      if (gen.bursts[i].on_time == gen.bursts[i].length) complete++;
+      if (gen.bursts[i].on_time == gen.bursts[i].span()) complete++;
       else if (require_complete)
         fail($sformatf(
              "%s has %0d of its on-time samples", gen.bursts[i].describe(), gen.bursts[i].on_time));

@@ -1,7 +1,8 @@
 // Post unit testbench
 
 module tb_bmcd_post #(
-    parameter int MARKER_LEAD_DATA = 8
+    parameter int MARKER_LEAD_DATA = 8,
+    parameter int BUILD_A = 0
 );
 
   import bmcd_post_tb_pkg::*;
@@ -12,7 +13,8 @@ module tb_bmcd_post #(
   bmcd_post_tb_if post_if (.clk(clk));
 
   bmcd_post #(
-      .MARKER_LEAD_DATA(MARKER_LEAD_DATA)
+      .MARKER_LEAD_DATA(MARKER_LEAD_DATA),
+      .BUILD_A         (BUILD_A)
   ) dut (
       .clk            (clk),
       .rst_n          (post_if.rst_n),
@@ -65,7 +67,7 @@ module tb_bmcd_post #(
 
   initial begin
     bmcd_post_env env;
-    env = new(post_if, MARKER_LEAD_DATA);
+    env = new(post_if, MARKER_LEAD_DATA, (BUILD_A != 0) ? 56 : 0);
     frame_ticks = 18'(env.cfg.frame_ticks());
     env.run();
     $display("TEST PASSED");
