@@ -60,9 +60,9 @@ The LLRs of a burst are numbered from 0 in the order above. LLR ``i`` is placed 
 
 The packing registers, write pointers, open-burst headers and open bits of the 32 slots of a lane are held in one two-port memory per lane, with a valid bit per slot in flops, so a slot that has not been written since reset reads as empty. Beats of one slot can follow each other in consecutive cycles, and the last two context writes are forwarded to a read that is still in flight.
 
-The LLR buffer holds 128 words for each of the 64 slots (524,288 bits in two banks of 4,096 words) and works as one first-in first-out queue per slot. The 128 words hold one maximum-length 8PSK burst (255 data symbols, 765 LLRs, 96 words) and 32 words of the same slot's next burst while the first one drains. Even-numbered words of a slot sit in bank 0 and odd ones in bank 1. The output reads consecutive words of a slot, so it alternates banks. A buffer write waits in an eight-word write queue while the output reads its bank, until the queue holds four words, and from then on the write takes the bank and the read waits. This is needed because both lanes together can complete up to 0.75 words per cycle for a short time when all slots close in the same block.
+The LLR buffer holds 256 words for each of the 64 slots (1,048,576 bits in two banks of 8,192 words) and works as one first-in first-out queue per slot. The size follows from the worst case in `Buffer sizing`_. Even-numbered words of a slot sit in bank 0 and odd ones in bank 1. The output reads consecutive words of a slot, so it alternates banks. A buffer write waits in an eight-word write queue while the output reads its bank, until the queue holds four words, and from then on the write takes the bank and the read waits. This is needed because both lanes together can complete up to 0.75 words per cycle for a short time when all slots close in the same block.
 
-A word that finds its slot's 128 words occupied is not written, and the burst is marked as overflowed. Its words already written are released when it closes, and its record becomes a header-only record with cause overflow.
+A word that finds its slot's 256 words occupied is not written, and the burst is marked as overflowed. Its words already written are released when it closes, and its record becomes a header-only record with cause overflow.
 
 A word of a record with LLRs is released when its LLR beat is transferred at the output, not when it is read from the buffer. The space test of a word completed by a beat that arrives at the input in cycle *t* sees every LLR beat transferred up to cycle *t* + 7, and none transferred later.
 
@@ -147,14 +147,49 @@ A closed burst gets the first cause that applies, in this order:
      - 0
      - Otherwise, and the record carries its LLRs
 
+Buffer sizing
+-------------
+
+The buffer is sized for full load at the highest rate with 8PSK, where each slot delivers 4 symbols (12 LLRs, 1.5 words) per 320-cycle block. The worst case is every slot ending a 256-symbol burst (255 data symbols, 765 LLRs, 96 words) in the same block, with the next 256-symbol burst following at once. The 64 records then leave one after another, and the slot drained last holds its 96 words until its first LLR beat is transferred, while its next burst keeps writing.
+
+With ``m_soft_tready`` high a record occupies the output for its 2 header beats and 96 LLR beats, plus at most 5 cycles in the sequencer (3 to fetch the record and up to 2 while the write queue empties), so 103 cycles at most. The slot drained last therefore transfers its first LLR beat within 6,819 cycles of the start of the block in which the bursts ended (63 records of 103 cycles, the closing block and the record's own lead), which is within 22 blocks. Its next burst has then delivered at most 88 symbols, the first of which is the differential reference, so at most 87 data symbols, 261 LLRs and 32 words. The peak is therefore 128 words, and ``smoke/soft`` ``full_load`` measures 127.
+
+A decoder stall during these 6,819 cycles delays the slot drained last cycle for cycle, and its next burst grows by one word every 213 cycles. The slot stays within its 256 words as long as its first LLR beat leaves within 107 blocks (34,240 cycles), that is for a total stall of up to 27,421 cycles after the bursts end. The specification therefore allows ``m_soft_tready`` to be low for up to 27,000 cycles in total between the start of the block in which the bursts end and the transfer of the last record's first LLR beat, in one stall or in several, and no burst is then erased for overflow. Low cycles before that block do not count, because the previous round has drained by then. A stall that repeats every round is held to the same rule, and it must also leave the output the 6,819 cycles it needs per round. At an ``L_TS`` of 64, where a round is 20,480 cycles, a stall of up to 13,000 cycles per time slot meets both at any phase.
+
+.. list-table:: Slot drained last, full load, 256-symbol 8PSK bursts ending in one block
+   :header-rows: 1
+
+   * - ``m_soft_tready``
+     - Bound
+     - Measured peak
+     - Test
+   * - High
+     - 128 words
+     - 127 words
+     - ``smoke/soft`` ``full_load``
+   * - High in 50% of cycles at random
+     - 256 words
+     - 156 words
+     - ``smoke/soft`` ``full_load_half_ready``
+   * - Low for 27,000 cycles from the first close
+     - 256 words
+     - 255 words
+     - ``smoke/soft`` ``full_load_stall``
+   * - Low for 33,000 cycles from the first close
+     - above 256 words
+     - 256 words and 50 overflow erasures
+     - ``smoke/soft`` ``full_load_overstall``
+
+At shorter time slots the bursts are shorter and the words a slot holds are fewer. At the smallest ``L_TS`` of 19 a burst has at most 76 symbols (29 words of 8PSK).
+
 Decoder stall
 -------------
 
 ``m_soft_tready`` low never stalls the datapath. While the output waits, the LLR buffer and the record queue fill, and their limits turn into erasure records and dropped records.
 
-No record is dropped while ``m_soft_tready`` stays low for at most ``2 * L_TS * 320`` cycles (12,160 cycles at the smallest ``L_TS`` of 19) from a moment when the record queue is empty. Every planned burst gives one record, by its close or by an erase beat, and a slot has at most one burst per time slot. Within any window that long each slot can therefore queue at most four records, so the 64 slots queue at most 256, which the queue holds. During a longer stall records are dropped and counted. The limit does not cover the erasure run after a re-lock, which can queue the records of many time slots at once, so a long stall at a re-lock can drop records.
+The longest decoder stall that loses no record is ``2 * L_TS * 320`` cycles (12,160 cycles at the smallest ``L_TS`` of 19), counted from a moment when the record queue is empty. Every planned burst gives one record, by its close or by an erase beat, and a slot has at most one burst per time slot. A burst closes between its start and the end of its time slot plus the demodulator's lag of at most 16 symbols and the chain delay, so the records that one slot can queue within ``2 * L_TS`` units come from at most ``3 * L_TS + 17`` units of bursts, which is four time slots when ``L_TS`` is at least 19. The 64 slots therefore queue at most 256 records, which the queue holds. During a longer stall records are dropped and counted. The limit does not cover the erasure run after a re-lock, which can queue the records of many time slots at once, so a long stall at a re-lock can drop records.
 
-A burst gets an overflow erasure rather than its LLRs when its own slot still holds undelivered words and the sum exceeds 128 words. The sizing below does not depend on ``L_TS``. A 256-symbol burst at 4.096 Msymbol/s needs an ``L_TS`` of at least 64, and with shorter time slots the bursts, and the words that a slot can hold while the others drain, are smaller. At the smallest ``L_TS`` of 19 a burst has at most 76 symbols (29 words of 8PSK), and when every slot ends one in the same block the same count gives about 40 words in the slot drained last. With ``m_soft_tready`` high the output sends close to one word per cycle, which at full load is more than three times the rate at which LLR words are written. Each record also costs five cycles in the output sequencer besides its beats. When every slot ends a maximum-length 8PSK burst in the same block and the next maximum-length burst follows at once, the slot drained last peaks at 127 of its 128 words, so no overflow occurs, but with a margin of one word.
+Overflow erasures come earlier than drops when bursts are long, because a burst gets an overflow erasure rather than its LLRs when its own slot still holds undelivered words and the sum exceeds 256 words. The sizing above gives the stall that avoids them at full load.
 
 Ports
 -----
@@ -245,16 +280,25 @@ The testbench in ``dv/smoke/soft`` drives both input lanes with bursts on up to 
      - 453 records, no overflow
    * - ``slow_ready``
      - Ready high in 12% of cycles, bursts of 120 to 256 symbols
-     - 358 records, 34 overflow erasures
+     - 358 records, no overflow, peak 223 words in one slot
    * - ``stall_overflow``
      - Ready low for up to 12,000 cycles at a time, long bursts
-     - 414 records, 74 overflow erasures, 10 drops
+     - 403 records, 1 overflow erasure, 21 drops
    * - ``stall_drop``
      - Ready low for up to 30,000 cycles, bursts of 1 to 8 symbols
      - 591 records, 5,999 drops
    * - ``full_load``
      - Every slot ends a 256-symbol 8PSK burst in the same block, three times, ready high
      - 192 records, no overflow, peak 127 words in one slot
+   * - ``full_load_half_ready``
+     - As ``full_load``, ready high in 50% of cycles
+     - 192 records, no overflow, peak 156 words
+   * - ``full_load_stall``
+     - As ``full_load``, ready low for 27,000 cycles from the first close, then high
+     - 192 records, no overflow, peak 255 words
+   * - ``full_load_overstall``
+     - As ``full_load``, ready low for 33,000 cycles from the first close, which must give overflow erasures
+     - 192 records, 50 overflow erasures
    * - ``reset``
      - Reset in mid-block with records queued and bursts open, a beat in the first cycle after it
      - Records before the reset match up to the cut, all records after it match
@@ -263,10 +307,10 @@ The testbench in ``dv/smoke/soft`` drives both input lanes with bursts on up to 
      - 6,638 records, 2,219 drops
    * - ``dense_slots``
      - Four slots per lane with 60 symbols per block, ready 10%
-     - 390 records, 253 overflow erasures
+     - 390 records, 232 overflow erasures
    * - ``aborts``
      - Erase beats that end open bursts, and erase beats of bursts just closed, ready 40%
      - 759 records, 398 open bursts ended by erase beats, no overflow
    * - ``aborts_stall``
      - As ``aborts`` with long bursts and ready low for up to 12,000 cycles
-     - 591 records, 277 open bursts ended by erase beats, 9 overflow erasures, 69 drops
+     - 589 records, 277 open bursts ended by erase beats, no overflow, 71 drops

@@ -20,9 +20,9 @@ module bmcd_soft_checker (
     input logic [63:0] m_soft_tdata,
     input logic        m_soft_tlast,
     input logic        out_push,
-    input logic [79:0] out_data,
+    input logic [80:0] out_data,
     input logic        out_full,
-    input logic [79:0] out_head,
+    input logic [80:0] out_head,
     input logic        out_empty
 );
 
@@ -74,7 +74,7 @@ module bmcd_soft_checker (
   else $error("soft lost a record");
 
   // Output FIFO order
-  logic [79:0] out_expected[$];
+  logic [80:0] out_expected[$];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

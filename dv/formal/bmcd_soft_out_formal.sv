@@ -4,14 +4,14 @@ module bmcd_soft_out_formal (
     input logic         clk,
     input logic         rst_n,
     input logic         record_push0,
-    input logic [135:0] record_data0,
+    input logic [136:0] record_data0,
     input logic         record_push1,
-    input logic [135:0] record_data1,
+    input logic [136:0] record_data1,
     input logic         word_push0,
-    input logic [ 12:0] word_address0,
+    input logic [ 13:0] word_address0,
     input logic [ 63:0] word_data0,
     input logic         word_push1,
-    input logic [ 12:0] word_address1,
+    input logic [ 13:0] word_address1,
     input logic [ 63:0] word_data1,
     input logic         m_soft_tready
 );

@@ -119,4 +119,10 @@ localparam [2:0] BMCD_CAUSE_NO_MONITOR = 3'd6;
 localparam integer BMCD_SECDED32_W = 39;
 localparam integer BMCD_SECDED64_W = 72;
 
+// Soft LLR buffer, 2^BMCD_SOFT_OFFSET_W words per slot
+localparam integer BMCD_SOFT_OFFSET_W = 8;
+localparam integer BMCD_SOFT_POINTER_W = BMCD_SOFT_OFFSET_W + 1;
+localparam integer BMCD_SOFT_ADDRESS_W = BMCD_SLOT_W + BMCD_SOFT_OFFSET_W;
+localparam integer BMCD_SOFT_RECORD_W = BMCD_SOFT_POINTER_W + 128;
+
 /* verilator lint_on UNUSEDPARAM */

@@ -64,7 +64,7 @@ module bmcd_soft #(
   endgenerate
 
   localparam integer SIDE_W = 2 + 6 + 1 + DESC_W + 8 + 9 + 1;
-  localparam integer RECORD_W = 136;
+  localparam integer RECORD_W = BMCD_SOFT_RECORD_W;
   localparam [8:0] QUEUE_DEPTH = 9'd256;
 
   // LLRs of both lanes
@@ -109,17 +109,17 @@ module bmcd_soft #(
   );
 
   // Releases from the output, steered to the lane of their slot
-  wire       release_valid;
-  wire [5:0] release_slot;
-  wire [7:0] release_pointer;
-  wire       record_done;
-  wire       release_lane = release_slot[LANE_BIT];
+  wire                           release_valid;
+  wire [                    5:0] release_slot;
+  wire [BMCD_SOFT_POINTER_W-1:0] release_pointer;
+  wire                           record_done;
+  wire                           release_lane = release_slot[LANE_BIT];
 
   // Record queue places, taken at the close and given back after tlast
-  reg  [8:0] record_count_reg;
-  wire       record_request                        [0:1];
-  wire       record_accept                         [0:1];
-  wire [1:0] records_taken;
+  reg  [                    8:0] record_count_reg;
+  wire                           record_request                        [0:1];
+  wire                           record_accept                         [0:1];
+  wire [                    1:0] records_taken;
 
   assign record_accept[0] = (record_count_reg < QUEUE_DEPTH);
   assign record_accept[1] = (record_count_reg + {8'd0, record_request[0] & record_accept[0]}) < QUEUE_DEPTH;
@@ -135,13 +135,13 @@ module bmcd_soft #(
   end
 
   // Pack each lane
-  wire                word_push   [0:1];
-  wire [        12:0] word_address[0:1];
-  wire [        63:0] word_data   [0:1];
-  wire                record_push [0:1];
-  wire [RECORD_W-1:0] record_data [0:1];
-  wire [         2:0] record_cause[0:1];
-  wire                dropped     [0:1];
+  wire                           word_push   [0:1];
+  wire [BMCD_SOFT_ADDRESS_W-1:0] word_address[0:1];
+  wire [                   63:0] word_data   [0:1];
+  wire                           record_push [0:1];
+  wire [           RECORD_W-1:0] record_data [0:1];
+  wire [                    2:0] record_cause[0:1];
+  wire                           dropped     [0:1];
 
   genvar lane;
   generate

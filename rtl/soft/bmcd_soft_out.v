@@ -4,14 +4,14 @@ module bmcd_soft_out (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         record_push0,
-    input  wire [135:0] record_data0,
+    input  wire [136:0] record_data0,
     input  wire         record_push1,
-    input  wire [135:0] record_data1,
+    input  wire [136:0] record_data1,
     input  wire         word_push0,
-    input  wire [ 12:0] word_address0,
+    input  wire [ 13:0] word_address0,
     input  wire [ 63:0] word_data0,
     input  wire         word_push1,
-    input  wire [ 12:0] word_address1,
+    input  wire [ 13:0] word_address1,
     input  wire [ 63:0] word_data1,
     output wire         m_soft_tvalid,
     input  wire         m_soft_tready,
@@ -19,14 +19,19 @@ module bmcd_soft_out (
     output wire         m_soft_tlast,
     output reg          release_valid,
     output reg  [  5:0] release_slot,
-    output reg  [  7:0] release_pointer,
+    output reg  [  8:0] release_pointer,
     output reg          record_done
 );
 
-  localparam integer RECORD_W = 136;
+  `include "bmcd_defs.vh"
+
+  localparam integer RECORD_W = BMCD_SOFT_RECORD_W;
   localparam integer QUEUE_DEPTH = 256;
-  localparam integer WORD_W = 13 + 64;
-  localparam integer OUT_W = 1 + 1 + 6 + 8 + 64;
+  localparam integer POINTER_W = BMCD_SOFT_POINTER_W;
+  localparam integer ADDRESS_W = BMCD_SOFT_ADDRESS_W;
+  localparam integer BANK_DEPTH = 1 << (ADDRESS_W - 1);
+  localparam integer WORD_W = ADDRESS_W + 64;
+  localparam integer OUT_W = 1 + 1 + 6 + POINTER_W + 64;
 
   // Stage records into the queue
   wire [RECORD_W-1:0] stage_head;
@@ -86,23 +91,23 @@ module bmcd_soft_out (
   end
 
   // Words waiting for a free bank
-  wire [WORD_W-1:0] write_head;
-  wire              write_empty;
-  wire [       3:0] write_count;
-  wire              drain_wanted;
-  wire              drain_read;
-  wire [      12:0] drain_address;
-  wire              write_bank = write_head[64];
-  wire              bank_conflict = drain_wanted & (drain_address[0] == write_bank);
+  wire [   WORD_W-1:0] write_head;
+  wire                 write_empty;
+  wire [          3:0] write_count;
+  wire                 drain_wanted;
+  wire                 drain_read;
+  wire [ADDRESS_W-1:0] drain_address;
+  wire                 write_bank = write_head[64];
+  wire                 bank_conflict = drain_wanted & (drain_address[0] == write_bank);
   /* verilator lint_off UNUSEDSIGNAL */
-  wire              write_overrun;
+  wire                 write_overrun;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // A read wins a bank unless the write queue is half full. Both lanes can
   // write faster than every other cycle for a while when all slots close
   // together, and a read that always won would let the queue overflow.
-  wire              write_urgent = (write_count >= 4'd4);
-  wire              write_go = ~write_empty & (~bank_conflict | write_urgent);
+  wire                 write_urgent = (write_count >= 4'd4);
+  wire                 write_go = ~write_empty & (~bank_conflict | write_urgent);
 
   assign drain_read = drain_wanted & ~(write_go & (drain_address[0] == write_bank));
 
@@ -133,14 +138,14 @@ module bmcd_soft_out (
       wire bank_write_now = write_go & (write_bank == bank);
 
       bmcd_ram_sp #(
-          .DEPTH(4096),
+          .DEPTH(BANK_DEPTH),
           .WIDTH(64)
       ) buffer_ram (
           .clk       (clk),
           .rst_n     (rst_n),
           .enable    (bank_read_now | bank_write_now),
           .write     (bank_write_now),
-          .address   (bank_read_now ? drain_address[12:1] : write_head[76:65]),
+          .address   (bank_read_now ? drain_address[ADDRESS_W-1:1] : write_head[WORD_W-1:65]),
           .write_data(write_head[63:0]),
           .read_data (bank_read[bank])
       );
@@ -163,7 +168,7 @@ module bmcd_soft_out (
   reg [1:0] pipe_last_reg;
   reg [1:0] pipe_bank_reg;
   reg [5:0] pipe_slot_reg[0:1];
-  reg [7:0] pipe_pointer_reg[0:1];
+  reg [POINTER_W-1:0] pipe_pointer_reg[0:1];
   wire [3:0] out_count;
   wire out_empty;
   reg out_push;
@@ -172,8 +177,8 @@ module bmcd_soft_out (
   wire [9:0] record_llrs = record_reg[64+27:64+18];
   wire [6:0] record_words = record_llrs[9:3] + {6'd0, record_llrs[2:0] != 3'd0};
   wire [5:0] record_slot = record_reg[5:0];
-  wire [7:0] record_start = record_reg[135:128];
-  wire [7:0] word_pointer = record_start + {1'b0, word_index_reg};
+  wire [POINTER_W-1:0] record_start = record_reg[RECORD_W-1:128];
+  wire [POINTER_W-1:0] word_pointer = record_start + {{(POINTER_W - 7) {1'b0}}, word_index_reg};
   wire [3:0] out_pending = out_count + {3'd0, pipe_valid_reg[0]} + {3'd0, pipe_valid_reg[1]};
   wire last_word = (word_index_reg + 7'd1 == record_words);
   /* verilator lint_off UNUSEDSIGNAL */
@@ -182,7 +187,7 @@ module bmcd_soft_out (
 
   assign queue_pop = (drain_state_reg == DR_IDLE) & (queue_count_reg != 9'd0) & (out_pending < 4'd5);
   assign drain_wanted = (drain_state_reg == DR_WORDS) & (out_pending < 4'd6);
-  assign drain_address = {record_slot, word_pointer[6:0]};
+  assign drain_address = {record_slot, word_pointer[POINTER_W-2:0]};
 
   // Words reach the buffer after their record enters the queue, so a record
   // waits before its first read until the write queue has emptied once.
@@ -235,7 +240,7 @@ module bmcd_soft_out (
     pipe_bank_reg       <= {pipe_bank_reg[0], drain_address[0]};
     pipe_slot_reg[0]    <= record_slot;
     pipe_slot_reg[1]    <= pipe_slot_reg[0];
-    pipe_pointer_reg[0] <= word_pointer + 8'd1;
+    pipe_pointer_reg[0] <= word_pointer + 1'b1;
     pipe_pointer_reg[1] <= pipe_pointer_reg[0];
     if (drain_state_reg == DR_TAKE) begin
       record_reg <= queue_read;
@@ -252,10 +257,10 @@ module bmcd_soft_out (
       };
     end else if (drain_state_reg == DR_HEAD0) begin
       out_push = 1'b1;
-      out_data = {2'b00, 14'd0, record_reg[63:0]};
+      out_data = {2'b00, {(6 + POINTER_W) {1'b0}}, record_reg[63:0]};
     end else if (drain_state_reg == DR_HEAD1) begin
       out_push = 1'b1;
-      out_data = {record_words == 7'd0, 1'b0, 14'd0, record_reg[127:64]};
+      out_data = {record_words == 7'd0, 1'b0, {(6 + POINTER_W) {1'b0}}, record_reg[127:64]};
     end
   end
 
@@ -294,8 +299,8 @@ module bmcd_soft_out (
 
   always @(posedge clk) begin
     if (transfer) begin
-      release_slot    <= out_head[64+8+:6];
-      release_pointer <= out_head[64+:8];
+      release_slot    <= out_head[64+POINTER_W+:6];
+      release_pointer <= out_head[64+:POINTER_W];
     end
   end
 

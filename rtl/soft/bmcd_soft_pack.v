@@ -19,14 +19,14 @@ module bmcd_soft_pack #(
     input  wire              s_coef_error,
     input  wire              release_valid,
     input  wire [       5:0] release_slot,
-    input  wire [       7:0] release_pointer,
+    input  wire [       8:0] release_pointer,
     output wire              record_request,
     input  wire              record_accept,
     output reg               word_push,
-    output reg  [      12:0] word_address,
+    output reg  [      13:0] word_address,
     output reg  [      63:0] word_data,
     output reg               record_push,
-    output reg  [     135:0] record_data,
+    output reg  [     136:0] record_data,
     output reg  [       2:0] record_cause,
     output reg               dropped
 );
@@ -44,7 +44,8 @@ module bmcd_soft_pack #(
   localparam [1:0] KIND_OPEN = 2'd1;
   localparam [1:0] KIND_CLOSE = 2'd2;
   localparam [1:0] KIND_ERASE = 2'd3;
-  localparam [7:0] SLOT_WORDS = 8'd128;
+  localparam integer POINTER_W = BMCD_SOFT_POINTER_W;
+  localparam [POINTER_W-1:0] SLOT_WORDS = 1 << BMCD_SOFT_OFFSET_W;
 
   // Header fields kept from the open beat
   localparam integer F_RATE = 0;
@@ -62,8 +63,8 @@ module bmcd_soft_pack #(
   localparam integer C_FILL = 64;
   localparam integer C_OVERFLOW = 67;
   localparam integer C_WRITE = 68;
-  localparam integer C_START = 76;
-  localparam integer C_FIELDS = 84;
+  localparam integer C_START = C_WRITE + POINTER_W;
+  localparam integer C_FIELDS = C_START + POINTER_W;
   localparam integer C_OPEN = C_FIELDS + FIELDS_W;
   localparam integer CONTEXT_W = C_OPEN + 1;
 
@@ -106,7 +107,7 @@ module bmcd_soft_pack #(
   // Read the slot context and read pointer
   wire [            4:0] arrive_index = slot_index(s_slot);
   wire [  CONTEXT_W-1:0] context_read;
-  wire [            7:0] pointer_read;
+  wire [  POINTER_W-1:0] pointer_read;
   reg  [           31:0] context_valid_reg;
   reg  [           31:0] pointer_valid_reg;
   reg                    write_back;
@@ -152,7 +153,7 @@ module bmcd_soft_pack #(
 
   bmcd_ram_1r1w #(
       .DEPTH(32),
-      .WIDTH(8)
+      .WIDTH(POINTER_W)
   ) pointer_ram (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -209,7 +210,7 @@ module bmcd_soft_pack #(
   reg [CONTEXT_W-1:0] recent_context_reg  [0:1];
   reg                 released_valid_reg  [0:1];
   reg [          5:0] released_slot_reg   [0:1];
-  reg [          7:0] released_pointer_reg[0:1];
+  reg [POINTER_W-1:0] released_pointer_reg[0:1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -249,7 +250,7 @@ module bmcd_soft_pack #(
   end
 
   reg [CONTEXT_W-1:0] slot_context;
-  reg [          7:0] read_pointer;
+  reg [POINTER_W-1:0] read_pointer;
 
   always @(*) begin
     if (recent_valid_reg[0] && recent_slot_reg[0] == slot2_reg) begin
@@ -268,7 +269,7 @@ module bmcd_soft_pack #(
     end else if (pointer_known2_reg) begin
       read_pointer = pointer_read;
     end else begin
-      read_pointer = 8'd0;
+      read_pointer = {POINTER_W{1'b0}};
     end
   end
 
@@ -276,8 +277,8 @@ module bmcd_soft_pack #(
   wire [          63:0] word = slot_context[C_WORD+:64];
   wire [           2:0] fill = slot_context[C_FILL+:3];
   wire                  overflow = slot_context[C_OVERFLOW];
-  wire [           7:0] write_pointer = slot_context[C_WRITE+:8];
-  wire [           7:0] start_pointer = slot_context[C_START+:8];
+  wire [ POINTER_W-1:0] write_pointer = slot_context[C_WRITE+:POINTER_W];
+  wire [ POINTER_W-1:0] start_pointer = slot_context[C_START+:POINTER_W];
   wire [  FIELDS_W-1:0] open_fields = slot_context[C_FIELDS+:FIELDS_W];
 
   wire                  symbol = (kind2_reg == KIND_SYMBOL);
@@ -287,11 +288,11 @@ module bmcd_soft_pack #(
   wire [         127:0] combined = {64'd0, word} | ({104'd0, llr2_reg} << {fill, 3'b000});
   wire [           3:0] fill_sum = {1'b0, fill} + (eight2_reg ? 4'd3 : 4'd2);
   wire                  emit = symbol ? fill_sum[3] : (close & (fill != 3'd0));
-  wire [           7:0] occupied = write_pointer - read_pointer;
+  wire [ POINTER_W-1:0] occupied = write_pointer - read_pointer;
   wire                  room = (occupied != SLOT_WORDS);
   wire                  store = emit & room & ~overflow;
   wire                  overflow_after = overflow | (emit & ~room);
-  wire [           7:0] pointer_after = write_pointer + {7'd0, store};
+  wire [ POINTER_W-1:0] pointer_after = write_pointer + {{(POINTER_W - 1) {1'b0}}, store};
 
   // Cause of a closing or erased burst
   wire [  FIELDS_W-1:0] desc_fields = descriptor_fields(desc2_reg);
@@ -361,22 +362,22 @@ module bmcd_soft_pack #(
         context_next[C_WORD+:64]         = 64'd0;
         context_next[C_FILL+:3]          = 3'd0;
         context_next[C_OVERFLOW]         = 1'b0;
-        context_next[C_START+:8]         = write_pointer;
+        context_next[C_START+:POINTER_W] = write_pointer;
         context_next[C_FIELDS+:FIELDS_W] = desc_fields;
         context_next[C_OPEN]             = 1'b1;
       end
       KIND_SYMBOL: begin
         context_next[C_WORD+:64] = fill_sum[3] ? combined[127:64] : combined[63:0];
-        context_next[C_FILL+:3]  = fill_sum[2:0];
+        context_next[C_FILL+:3] = fill_sum[2:0];
         context_next[C_OVERFLOW] = overflow_after;
-        context_next[C_WRITE+:8] = pointer_after;
+        context_next[C_WRITE+:POINTER_W] = pointer_after;
       end
       default: begin
-        context_next[C_WORD+:64] = 64'd0;
-        context_next[C_FILL+:3]  = 3'd0;
-        context_next[C_OVERFLOW] = 1'b0;
-        context_next[C_WRITE+:8] = keep_words ? pointer_after : start_pointer;
-        context_next[C_OPEN]     = 1'b0;
+        context_next[C_WORD+:64]         = 64'd0;
+        context_next[C_FILL+:3]          = 3'd0;
+        context_next[C_OVERFLOW]         = 1'b0;
+        context_next[C_WRITE+:POINTER_W] = keep_words ? pointer_after : start_pointer;
+        context_next[C_OPEN]             = 1'b0;
       end
     endcase
   end
@@ -396,7 +397,7 @@ module bmcd_soft_pack #(
 
   always @(posedge clk) begin
     if (valid2_reg) begin
-      word_address <= {slot2_reg, write_pointer[6:0]};
+      word_address <= {slot2_reg, write_pointer[POINTER_W-2:0]};
       word_data    <= symbol ? combined[63:0] : word;
       record_data  <= {start_pointer, header1, header0};
       record_cause <= cause;

@@ -8,7 +8,7 @@ module tb_soft;
 
   localparam int LANES = 2;
   localparam int PERIOD = 320;
-  localparam int SLOT_WORDS = 128;
+  localparam int SLOT_WORDS = 256;
   localparam int QUEUE_RECORDS = 256;
   // Output transfers up to this many cycles after an input beat count as
   // released for that beat's space tests
@@ -645,6 +645,8 @@ module tb_soft;
   string ready_mode;
   int stall_low, stall_high, stall_left, ready_percent;
   bit stall_state;
+  bit stall_started;
+  int low_run, longest_low;
 
   bit release_reset = 0;
 
@@ -670,9 +672,15 @@ module tb_soft;
       s_coef[lane] = 0;
       if (generate_beats && lane_queue[lane].size() > 0) begin
         beat = lane_queue[lane].pop_front();
+        if (ready_mode == "close" && beat.kind == KIND_CLOSE && !stall_started) begin
+          stall_started = 1;
+          stall_left = stall_low;
+          $display("INFO tready low for %0d cycles from the first close, cycle %0d", stall_low,
+                   cycle);
+        end
         s_valid[lane] = 1;
-        s_kind[lane] = 2'(beat.kind);
-        s_slot[lane] = 6'(beat.slot);
+        s_kind[lane]  = 2'(beat.kind);
+        s_slot[lane]  = 6'(beat.slot);
         if (beat.kind != KIND_ERASE)
           s_modulation[lane] = beat.eight ? BMCD_MOD_8PSK : BMCD_MOD_QPSK;
         s_current[lane] = beat.current;
@@ -688,6 +696,10 @@ module tb_soft;
     case (ready_mode)
       "high":   m_soft_tready = 1;
       "random": m_soft_tready = ($urandom_range(0, 99) < ready_percent);
+      "close": begin
+        m_soft_tready = (stall_left == 0);
+        if (stall_left > 0) stall_left--;
+      end
       default: begin
         if (stall_left == 0) begin
           stall_state = !stall_state;
@@ -698,6 +710,11 @@ module tb_soft;
         m_soft_tready = stall_state;
       end
     endcase
+    if (m_soft_tready) low_run = 0;
+    else begin
+      low_run++;
+      if (low_run > longest_low) longest_low = low_run;
+    end
   endtask
 
   initial begin
@@ -707,6 +724,7 @@ module tb_soft;
     int seed_scale;
     int idle;
     int last_transfers;
+    int expect_overflow;
 
     if (!$value$plusargs("blocks=%d", blocks)) blocks = 300;
     if (!$value$plusargs("len_min=%d", len_min)) len_min = 1;
@@ -728,6 +746,7 @@ module tb_soft;
     if (!$value$plusargs("watchdog=%d", watchdog_limit)) watchdog_limit = 4_000_000;
     if (!$value$plusargs("aborts=%d", abort_rate)) abort_rate = 0;
     if (!$value$plusargs("stale=%d", stale_rate)) stale_rate = 0;
+    if (!$value$plusargs("expect_overflow=%d", expect_overflow)) expect_overflow = 0;
     llr_scale = 12'(seed_scale);
     esn0_threshold = 8'd24;
     sat_threshold = 9'd12;
@@ -735,6 +754,9 @@ module tb_soft;
     m_soft_tready = 1;
     stall_left = 0;
     stall_state = 1;
+    stall_started = 0;
+    low_run = 0;
+    longest_low = 0;
     $display("INFO %0d blocks, lengths %0d to %0d, ready %s, scale %0d, full load %0d", blocks,
              len_min, len_max, ready_mode, seed_scale, full_load);
     restart_slots();
@@ -806,10 +828,14 @@ module tb_soft;
     $display("MEASURE open_bursts_erased %0d", erased_open);
     $display("MEASURE peak_slot_words %0d", peak_words);
     $display("MEASURE peak_queued_records %0d", peak_records);
+    $display("MEASURE longest_tready_low %0d", longest_low);
     $display("MEASURE cycles %0d", cycle);
     if (total_records == 0) $fatal(1, "no record was checked");
     if (abort_rate > 0 && erased_open == 0) $fatal(1, "no erase beat met an open burst");
-    if (full_load && total_overflow != 0) $fatal(1, "overflow at full load with tready high");
+    if (expect_overflow && total_overflow == 0)
+      $fatal(1, "no overflow erasure with tready low beyond the stated limit");
+    if (full_load && !expect_overflow && total_overflow != 0)
+      $fatal(1, "overflow at full load within the stated decoder stall");
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
     $display("TEST PASSED");
     $finish;
