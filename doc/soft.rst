@@ -71,7 +71,7 @@ Records
 
 A record is queued when its burst closes, or at once for an erase beat. A slot's burst is open from its open beat until its close beat, or until an erase beat whose descriptor has the open burst's frame number and start tick. Such an erase beat ends the burst. Its buffer words are released, its packing register is cleared and only the header-only record of the erase beat is queued, so the burst still has exactly one record. An erase beat that matches no open burst of its slot leaves the slot's state alone. Records enter the record queue in the order of their close and erase beats at the input of ``bmcd_soft``. Beats of lanes 0 and 1 in the same cycle are taken lane 0 first. The record queue holds 256 records apart from the LLR buffer, so a header-only record never waits for buffer space. A record keeps its place in the queue until its ``tlast`` beat is transferred, so the count includes the record being sent. A close or erase beat that arrives in cycle *t* finds the queue full when 256 records are queued and not completed by a ``tlast`` transfer up to cycle *t* + 7. That record is dropped. Its buffer words are released, ``stat_dropped`` counts it and ``stat_drop_event`` pulses for one cycle. Two records dropped in the same cycle give one pulse.
 
-Every record is two header beats, followed by the LLR beats of a record without a cause. ``tlast`` is asserted on the last beat.
+Every record is two header beats, followed by the LLR beats of a record without a cause. ``tlast`` is asserted on the last beat. The output fetches the next record from the queue while it sends the current one, so with ``m_soft_tready`` high header-only records leave at one beat per cycle.
 
 .. list-table:: Header beat 0
    :header-rows: 1
@@ -152,7 +152,7 @@ Buffer sizing
 
 The buffer is sized for full load at the highest rate with 8PSK, where each slot delivers 4 symbols (12 LLRs, 1.5 words) per 320-cycle block. The worst case is every slot ending a 256-symbol burst (255 data symbols, 765 LLRs, 96 words) in the same block, with the next 256-symbol burst following at once. The 64 records then leave one after another, and the slot drained last holds its 96 words until its first LLR beat is transferred, while its next burst keeps writing.
 
-With ``m_soft_tready`` high a record occupies the output for its 2 header beats and 96 LLR beats, plus at most 5 cycles in the sequencer (3 to fetch the record and up to 2 while the write queue empties), so 103 cycles at most. The slot drained last therefore transfers its first LLR beat within 6,819 cycles of the start of the block in which the bursts ended (63 records of 103 cycles, the closing block and the record's own lead), which is within 22 blocks. Its next burst has then delivered at most 88 symbols, the first of which is the differential reference, so at most 87 data symbols, 261 LLRs and 32 words. The peak is therefore 128 words, and ``smoke/soft`` ``full_load`` measures 127.
+With ``m_soft_tready`` high a record occupies the output for its 2 header beats and 96 LLR beats, plus at most 5 cycles in the sequencer (2 while the previous record's last word reads leave the pipeline and up to 3 while the write queue empties), so 103 cycles at most. The slot drained last therefore transfers its first LLR beat within 6,819 cycles of the start of the block in which the bursts ended (63 records of 103 cycles, the closing block and the record's own lead), which is within 22 blocks. Its next burst has then delivered at most 88 symbols, the first of which is the differential reference, so at most 87 data symbols, 261 LLRs and 32 words. The peak is therefore 128 words, and ``smoke/soft`` ``full_load`` measures 127.
 
 A decoder stall during these 6,819 cycles delays the slot drained last cycle for cycle, and its next burst grows by one word every 213 cycles. The slot stays within its 256 words as long as its first LLR beat leaves within 107 blocks (34,240 cycles), that is for a total stall of up to 27,421 cycles after the bursts end. The specification therefore allows ``m_soft_tready`` to be low for up to 27,000 cycles in total between the start of the block in which the bursts end and the transfer of the last record's first LLR beat, in one stall or in several, and no burst is then erased for overflow. Low cycles before that block do not count, because the previous round has drained by then. A stall that repeats every round is held to the same rule, and it must also leave the output the 6,819 cycles it needs per round. At an ``L_TS`` of 64, where a round is 20,480 cycles, a stall of up to 13,000 cycles per time slot meets both at any phase.
 
@@ -187,7 +187,7 @@ Decoder stall
 
 ``m_soft_tready`` low never stalls the datapath. While the output waits, the LLR buffer and the record queue fill, and their limits turn into erasure records and dropped records.
 
-The longest decoder stall that loses no record is ``2 * L_TS * 320`` cycles (12,160 cycles at the smallest ``L_TS`` of 19), counted from a moment when the record queue is empty. Every planned burst gives one record, by its close or by an erase beat, and a slot has at most one burst per time slot. A burst closes between its start and the end of its time slot plus the demodulator's lag of at most 16 symbols and the chain delay, so the records that one slot can queue within ``2 * L_TS`` units come from at most ``3 * L_TS + 17`` units of bursts, which is four time slots when ``L_TS`` is at least 19. The 64 slots therefore queue at most 256 records, which the queue holds. During a longer stall records are dropped and counted. The limit does not cover the erasure run after a re-lock, which can queue the records of many time slots at once, so a long stall at a re-lock can drop records.
+The longest decoder stall that loses no record is ``2 * L_TS * 320`` cycles (12,160 cycles at the smallest ``L_TS`` of 19), counted from a moment when the record queue is empty. Every planned burst gives one record, by its close or by an erase beat, and a slot has at most one burst per time slot. Within any window that long each slot can therefore queue at most four records, so the 64 slots queue at most 256, which the queue holds. During a longer stall records are dropped and counted. The limit does not cover the erasure run after a re-lock, which can queue the records of many time slots at once, so a long stall at a re-lock can drop records.
 
 Overflow erasures come earlier than drops when bursts are long, because a burst gets an overflow erasure rather than its LLRs when its own slot still holds undelivered words and the sum exceeds 256 words. The sizing above gives the stall that avoids them at full load.
 
@@ -283,10 +283,10 @@ The testbench in ``dv/smoke/soft`` drives both input lanes with bursts on up to 
      - 358 records, no overflow, peak 223 words in one slot
    * - ``stall_overflow``
      - Ready low for up to 12,000 cycles at a time, long bursts
-     - 403 records, 1 overflow erasure, 21 drops
+     - 406 records, 1 overflow erasure, 18 drops
    * - ``stall_drop``
      - Ready low for up to 30,000 cycles, bursts of 1 to 8 symbols
-     - 591 records, 5,999 drops
+     - 693 records, 5,897 drops
    * - ``full_load``
      - Every slot ends a 256-symbol 8PSK burst in the same block, three times, ready high
      - 192 records, no overflow, peak 127 words in one slot
@@ -304,7 +304,7 @@ The testbench in ``dv/smoke/soft`` drives both input lanes with bursts on up to 
      - Records before the reset match up to the cut, all records after it match
    * - ``short_bursts``
      - Bursts of 1 to 4 symbols, ready 60%, scale 4,095
-     - 6,638 records, 2,219 drops
+     - 8,191 records, 666 drops
    * - ``dense_slots``
      - Four slots per lane with 60 symbols per block, ready 10%
      - 390 records, 232 overflow erasures
@@ -313,4 +313,4 @@ The testbench in ``dv/smoke/soft`` drives both input lanes with bursts on up to 
      - 759 records, 398 open bursts ended by erase beats, no overflow
    * - ``aborts_stall``
      - As ``aborts`` with long bursts and ready low for up to 12,000 cycles
-     - 589 records, 277 open bursts ended by erase beats, no overflow, 71 drops
+     - 613 records, 277 open bursts ended by erase beats, no overflow, 47 drops

@@ -154,8 +154,6 @@ module bmcd_soft_out (
 
   // Drain records to the output
   localparam [2:0] DR_IDLE = 3'd0;
-  localparam [2:0] DR_WAIT = 3'd1;
-  localparam [2:0] DR_TAKE = 3'd2;
   localparam [2:0] DR_HEAD0 = 3'd3;
   localparam [2:0] DR_HEAD1 = 3'd4;
   localparam [2:0] DR_FLUSH = 3'd5;
@@ -163,6 +161,10 @@ module bmcd_soft_out (
 
   reg [2:0] drain_state_reg;
   reg [RECORD_W-1:0] record_reg;
+  reg fetch1_reg;
+  reg fetch2_reg;
+  reg next_valid_reg;
+  reg [RECORD_W-1:0] next_record_reg;
   reg [6:0] word_index_reg;
   reg [1:0] pipe_valid_reg;
   reg [1:0] pipe_last_reg;
@@ -185,7 +187,15 @@ module bmcd_soft_out (
   wire out_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign queue_pop = (drain_state_reg == DR_IDLE) & (queue_count_reg != 9'd0) & (out_pending < 4'd5);
+  // Fetch the next record while the current one is sent
+  // A record starts once no word read of the previous one can still land in
+  // the output FIFO together with its header beats, so a header-only record
+  // takes two cycles and the next record's fetch overlaps it.
+  wire record_ready = next_valid_reg | fetch2_reg;
+  wire header_only_end = (drain_state_reg == DR_HEAD1) & (record_words == 7'd0);
+  wire idle_clear = (drain_state_reg == DR_IDLE) & ~pipe_valid_reg[0];
+  wire record_begin = record_ready & (idle_clear | header_only_end) & (out_pending < 4'd5);
+  assign queue_pop = (queue_count_reg != 9'd0) & ~fetch1_reg & ((~next_valid_reg & ~fetch2_reg) | record_begin);
   assign drain_wanted = (drain_state_reg == DR_WORDS) & (out_pending < 4'd6);
   assign drain_address = {record_slot, word_pointer[POINTER_W-2:0]};
 
@@ -202,17 +212,15 @@ module bmcd_soft_out (
       pipe_last_reg  <= {pipe_last_reg[0], drain_read & last_word};
       case (drain_state_reg)
         DR_IDLE: begin
-          if (queue_pop) begin
-            drain_state_reg <= DR_WAIT;
+          if (record_begin) begin
+            drain_state_reg <= DR_HEAD0;
           end
         end
-        DR_WAIT:  drain_state_reg <= DR_TAKE;
-        DR_TAKE:  drain_state_reg <= DR_HEAD0;
         DR_HEAD0: drain_state_reg <= DR_HEAD1;
         DR_HEAD1: begin
           word_index_reg <= 7'd0;
           if (record_words == 7'd0) begin
-            drain_state_reg <= DR_IDLE;
+            drain_state_reg <= record_begin ? DR_HEAD0 : DR_IDLE;
           end else if (write_empty) begin
             drain_state_reg <= DR_WORDS;
           end else begin
@@ -242,8 +250,27 @@ module bmcd_soft_out (
     pipe_slot_reg[1]    <= pipe_slot_reg[0];
     pipe_pointer_reg[0] <= word_pointer + 1'b1;
     pipe_pointer_reg[1] <= pipe_pointer_reg[0];
-    if (drain_state_reg == DR_TAKE) begin
-      record_reg <= queue_read;
+    if (record_begin) begin
+      record_reg <= next_valid_reg ? next_record_reg : queue_read;
+    end
+    if (fetch2_reg & ~(record_begin & ~next_valid_reg)) begin
+      next_record_reg <= queue_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch1_reg     <= 1'b0;
+      fetch2_reg     <= 1'b0;
+      next_valid_reg <= 1'b0;
+    end else begin
+      fetch1_reg <= queue_pop;
+      fetch2_reg <= fetch1_reg;
+      if (fetch2_reg & ~(record_begin & ~next_valid_reg)) begin
+        next_valid_reg <= 1'b1;
+      end else if (record_begin) begin
+        next_valid_reg <= 1'b0;
+      end
     end
   end
 
