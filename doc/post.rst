@@ -309,6 +309,8 @@ Reset and re-lock
 
 Reset clears the corner-turn state, the lane schedules, every pending and open bit and every context valid bit, so every slot restarts with zero histories, a zero NCO and no descriptor. No output is valid during reset or in the first cycle after it. The first unit after reset is handed over at the first swap, with its unwritten tick positions processed as absent samples.
 
-At ``frame_relock`` every slot whose context has been written since reset, or whose next descriptor is pending, is marked for a flush. A marked slot gets a flush block in place of its next block, whatever ``slot_enable`` says, so a slot already fetched for the unit in progress is flushed in that unit. A flush block reads the slot's context and next descriptor as usual but sends no sample and closes the slot. It sends the current descriptor as a marker with ``RELOCK`` set, and with ``ERASE`` as well if its opening marker was still pending. It then clears the current descriptor, the pending marker and any pending word. The rate, the NCO phase and word and the filter histories are kept. If a next descriptor is pending and there was no current one, it sends that with ``RELOCK`` and ``ERASE`` and clears it. A slot that had both gets a second flush block at the following hand-over. A marked slot without either sends nothing. The stream definitions give the meaning of these markers downstream.
+At ``frame_relock`` every slot whose context has been written since reset, or whose next descriptor is pending, is marked for a flush. A marked slot gets a flush block in place of its next block, whatever ``slot_enable`` says, so a slot already fetched for the unit in progress is flushed in that unit. A flush block reads the slot's context and next descriptor as usual but sends no sample and closes the slot. It sends the current descriptor as a marker with ``RELOCK`` set, and with ``ERASE`` as well if its opening marker was still pending. It then clears the current descriptor, the pending marker and any pending word. The rate, the NCO phase and word and the filter histories are kept. If a next descriptor is pending, the block then sends it with ``RELOCK`` and ``ERASE`` in its next beat and clears it. A slot that holds both therefore gets two markers in one flush block, the current descriptor's first. A marked slot without either sends nothing. The stream definitions give the meaning of these markers downstream.
+
+Every flush must end before plan stores a new descriptor in the slot, because that descriptor would replace a pending one that still owes its marker, or be erased in its place. The first descriptor that plan issues after a re-lock is for the new frame's time slot 1, at least one unit after ``frame_relock``. Slot enables are low at the first hand-over after the re-lock, so that unit holds flush blocks only. A flush block takes 5 cycles, so a lane finishes its 32 flush blocks 160 cycles after the hand-over, which itself comes about 155 cycles after ``frame_relock``. The bound checker flags a descriptor stored for a slot whose flush is still owed.
 
 A re-lock can hand a unit to the lanes while they still process the previous one. The lanes then finish the old unit and take the newest pending one, and a unit that was overtaken is not processed. Reads of a buffer that the writer has reached return the new data. This loses or corrupts samples only in the units around a re-lock, whose bursts are erased anyway.

@@ -183,7 +183,7 @@ Re-lock
 
 ``bmcd_plan`` pulses ``frame_relock`` for one cycle, two cycles after a strobe that re-locks. Every descriptor that post received before that cycle belongs to a burst in flight, and each of them must still yield exactly one record. Post settles them per slot and the demodulator and ``bmcd_soft`` finish the job.
 
-Post marks every slot that holds a current or a pending next descriptor and flushes the marked slots at the next unit hand-over, in slot order, whether or not ``slot_enable`` selects them. A flush block carries no samples. It sends at most one marker and closes the slot, so the slot's samples stop until a new opening marker. The flush handles the current descriptor first and a pending next descriptor on a second pass.
+Post marks every slot that holds a current or a pending next descriptor and flushes the marked slots at the next unit hand-over, in slot order, whether or not ``slot_enable`` selects them. A flush block carries no samples. It sends at most two markers and closes the slot, so the slot's samples stop until a new opening marker. The current descriptor's marker comes first and the pending next descriptor's marker follows it in the next beat.
 
 .. list-table:: Flush markers
    :header-rows: 1

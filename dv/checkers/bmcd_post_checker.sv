@@ -79,6 +79,38 @@ module bmcd_post_checker (
       !(lane1.output_stage.erase_push && lane1.output_stage.erase_fifo.full))
   else $error("lane 1 erasure queue overflow");
 
+  // Every flush after a re-lock ends before a new descriptor reaches its slot
+  logic flush_owed;
+  assign flush_owed = intake.write_slot[5] ? lane1.issue.flush_reg[intake.write_slot[4:0]] :
+      lane0.issue.flush_reg[intake.write_slot[4:0]];
+
+  flush_before_store :
+  assert property (@(posedge clk) disable iff (!rst_n) !(intake.store && flush_owed))
+  else $error("descriptor stored for slot %0d before its re-lock flush", intake.write_slot);
+
+  // Markers in flight through the filters fit their record queue
+  int markers_in_flight[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      markers_in_flight[0] <= 0;
+      markers_in_flight[1] <= 0;
+    end else begin
+      markers_in_flight[0] <= markers_in_flight[0] + int'(lane0.output_stage.marker_push) -
+          int'(lane0.output_stage.pop);
+      markers_in_flight[1] <= markers_in_flight[1] + int'(lane1.output_stage.marker_push) -
+          int'(lane1.output_stage.pop);
+    end
+  end
+
+  marker_queue_lane0 :
+  assert property (@(posedge clk) disable iff (!rst_n) markers_in_flight[0] <= 16)
+  else $error("lane 0 marker queue overflow");
+
+  marker_queue_lane1 :
+  assert property (@(posedge clk) disable iff (!rst_n) markers_in_flight[1] <= 16)
+  else $error("lane 1 marker queue overflow");
+
   // Pending state of the slot a descriptor was written for, one cycle on
   logic erase_cleared;
   logic stored_reg;

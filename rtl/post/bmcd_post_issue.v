@@ -134,6 +134,8 @@ module bmcd_post_issue (
   reg prep_flush_reg;
   reg [2:0] prep_marker_tick_reg;
   reg [MARKER_W-1:0] prep_marker_record_reg;
+  reg prep_second_reg;
+  reg [MARKER_W-1:0] prep_second_record_reg;
   reg [CONTROL_W-1:0] prep_control_reg;
 
   // Block being issued
@@ -148,9 +150,12 @@ module bmcd_post_issue (
   reg block_flush_reg;
   reg [2:0] block_marker_tick_reg;
   reg [MARKER_W-1:0] block_marker_record_reg;
+  reg block_second_reg;
+  reg [MARKER_W-1:0] block_second_record_reg;
   reg block_open_reg;
   reg block_started_reg;
   reg block_marker_done_reg;
+  reg block_second_done_reg;
   reg [2:0] tick_reg;
 
   wire [CONTROL_W-1:0] control_data;
@@ -160,6 +165,8 @@ module bmcd_post_issue (
   wire block_take;
   wire block_end;
   wire emit_marker;
+  wire emit_first;
+  wire emit_second;
   wire finished;
   wire take_new;
   wire take_held;
@@ -325,21 +332,27 @@ module bmcd_post_issue (
   );
   wire switch_now = switch_due & ~flush2_reg;
 
-  // Flush after a re-lock, the current descriptor first and the next one on a later pass
+  // Flush after a re-lock, the current descriptor first and then the next one
+  // Both leave in the same flush block. A second pass would come a unit later,
+  // after plan may already have replaced the pending descriptor with a new one.
   wire [BMCD_DESC_W-1:0] control_desc = control[CONTROL_DESC_LSB+:BMCD_DESC_W];
   wire [BMCD_DESC_W-1:0] waiting_desc = next_data[NEXT_DESC_LSB+:BMCD_DESC_W];
   wire control_held = control_desc[BMCD_DESC_TYPE_LSB+:BMCD_TYPE_W] != BMCD_TYPE_EMPTY;
   wire flush_current = flush2_reg & control_held;
   wire flush_next = flush2_reg & ~control_held & pending2_reg;
-  wire flush_again = flush_current & pending2_reg;
+  wire flush_both = flush_current & pending2_reg;
   wire flush_erase = flush_next | control[CONTROL_PENDING];
   reg [BMCD_DESC_W-1:0] flush_desc;
+  reg [BMCD_DESC_W-1:0] erase_desc;
 
   always @(*) begin
     flush_desc = flush_current ? control_desc : waiting_desc;
     flush_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
     flush_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = flush_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] |
         flush_erase;
+    erase_desc = waiting_desc;
+    erase_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
+    erase_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
   end
 
   wire [BMCD_RATE_W-1:0] flush_rate = flush_current ? control[CONTROL_RATE_LSB+:BMCD_RATE_W] :
@@ -432,6 +445,8 @@ module bmcd_post_issue (
         prep_word_tick_reg <= word_here ? word_tick[2:0] : 3'd0;
         prep_freq_reg <= word_context[WORD_FREQ_LSB+:BMCD_FREQ_W];
       end
+      prep_second_reg <= flush_both;
+      prep_second_record_reg <= {next_data[NEXT_RATE_LSB+:BMCD_RATE_W], erase_desc};
       if (flush2_reg) begin
         prep_marker_reg <= flush_current | flush_next;
         prep_marker_tick_reg <= 3'd0;
@@ -454,17 +469,18 @@ module bmcd_post_issue (
       flush_reg <= {POST_LANE_SLOTS{1'b0}};
     end else if (frame_relock) begin
       flush_reg <= flush_reg | control_valid_reg | next_pending;
-    end else if (fetch2_reg & flush2_reg & ~flush_again) begin
+    end else if (fetch2_reg & flush2_reg) begin
       flush_reg[fetch2_slot_reg] <= 1'b0;
     end
   end
 
-  assign next_clear = fetch2_reg & (switch_now | flush_next);
+  assign next_clear = fetch2_reg & (switch_now | flush_next | flush_both);
   assign next_clear_slot = fetch2_slot_reg;
 
   // Issue beats, one block after another
-  assign emit_marker = block_valid_reg & block_marker_reg & ~block_marker_done_reg &
-      (tick_reg == block_marker_tick_reg);
+  assign emit_first = block_marker_reg & ~block_marker_done_reg & (tick_reg == block_marker_tick_reg);
+  assign emit_second = block_second_reg & block_marker_done_reg & ~block_second_done_reg;
+  assign emit_marker = block_valid_reg & (emit_first | emit_second);
   assign block_end = block_valid_reg & ~emit_marker & ((tick_reg == 3'd7) | block_flush_reg);
   assign block_take = prep_valid_reg & ~prep_write_reg & phase_ready_reg & (~block_valid_reg | block_end);
 
@@ -473,6 +489,7 @@ module bmcd_post_issue (
       block_valid_reg       <= 1'b0;
       block_started_reg     <= 1'b0;
       block_marker_done_reg <= 1'b0;
+      block_second_done_reg <= 1'b0;
       tick_reg              <= 3'd0;
       open_reg              <= {POST_LANE_SLOTS{1'b0}};
     end else begin
@@ -480,6 +497,7 @@ module bmcd_post_issue (
         block_valid_reg       <= 1'b1;
         block_started_reg     <= 1'b0;
         block_marker_done_reg <= 1'b0;
+        block_second_done_reg <= 1'b0;
         tick_reg              <= 3'd0;
       end else if (block_end) begin
         block_valid_reg <= 1'b0;
@@ -487,6 +505,7 @@ module bmcd_post_issue (
         block_started_reg <= 1'b1;
         if (emit_marker) begin
           block_marker_done_reg <= 1'b1;
+          block_second_done_reg <= block_marker_done_reg;
         end else begin
           tick_reg <= tick_reg + 3'd1;
         end
@@ -515,6 +534,8 @@ module bmcd_post_issue (
       block_flush_reg         <= prep_flush_reg;
       block_marker_tick_reg   <= prep_marker_tick_reg;
       block_marker_record_reg <= prep_marker_record_reg;
+      block_second_reg        <= prep_second_reg;
+      block_second_record_reg <= prep_second_record_reg;
       block_open_reg          <= open_reg[prep_slot_reg] & ~prep_flush_reg & ~prep_close_reg;
     end
   end
@@ -569,6 +590,6 @@ module bmcd_post_issue (
   assign beat_freq = settings2_reg[31:16];
   assign beat_word = settings2_reg[32];
   assign marker_push = emit_marker;
-  assign marker_record = block_marker_record_reg;
+  assign marker_record = emit_second ? block_second_record_reg : block_marker_record_reg;
 
 endmodule

@@ -434,12 +434,11 @@ class bmcd_post_model;
   function void relock();
     foreach (slots[s]) begin
       if (!slots[s].written && !slots[s].next_pending) continue;
-      slots[s].flushes = int'(slots[s].current_valid) + int'(slots[s].next_pending);
-      if (slots[s].flushes == 0) slots[s].flushes = 1;
+      slots[s].flushes = 1;
     end
   endfunction
 
-  // Flush block, one marker and no samples, then the slot is closed
+  // Flush block, the current and then the next descriptor as markers, no samples, slot closed
   function void flush(int s, ref bmcd_post_beat beats[$]);
     bmcd_post_slot state;
     bit [BMCD_DESC_W-1:0] desc;
@@ -453,11 +452,10 @@ class bmcd_post_model;
       if (state.marker_pending) desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
       beats.push_back(marker_beat(s, desc));
 
-      // Rate, NCO and filter histories stay, the next descriptor waits for the second pass
+      // Rate, NCO and filter histories stay
       state.current_valid = 0;
       state.marker_pending = 0;
       state.word_pending = 0;
-      return;
     end
     if (state.next_pending) begin
       desc = state.next_desc;
