@@ -443,7 +443,7 @@ You run the bench, and its build A variant with a data marker lead of 4, with:
    * - ``scoreboard_self_check``
      - One lane 0 beat corrupted in the monitor, which must give exactly one mismatch
 
-The build A variant in ``dv/unit/post/lead4`` builds post with ``BUILD_A`` set, so every data burst carries the 56-symbol preamble and unique word ahead of its data and the accounting expects on-time samples over all of them. It runs ``mixed``, ``rate2_full`` and ``rate_guard`` as above, plus ``mixed_rate01`` (rate codes 0 and 1 with random words), ``rate2_long_time_slot`` (rate code 2 with ``L_TS`` of 27) and ``words_preamble``. In ``words_preamble`` every slot carries data bursts of one rate in every time slot (``N_TS`` of 2, ``L_TS`` of 72), each as long as the build A plan allows, so the planned end of one lies 8 symbols before the start of the next. Neighbouring bursts belong to different terminals with different nonzero frequency words, and the test fails unless every such pair has a word time that the preamble and unique word move, compared with a release timed from the data length alone. With the release timed from the length alone the same run fails on the first samples after the early word change.
+The build A variant in ``dv/unit/post/lead4`` builds post with ``BUILD_A`` set, so every data burst carries the 56-symbol preamble and unique word ahead of its data and the accounting expects on-time samples over all of them. It runs ``mixed``, ``rate2_full`` and ``rate_guard`` as above, plus ``mixed_rate01`` (rate codes 0 and 1 with random words), ``rate2_long_time_slot`` (rate code 2 with ``L_TS`` of 27) and ``words_preamble``. In ``words_preamble`` every slot carries data bursts of one rate in every time slot (``N_TS`` of 2, ``L_TS`` of 72), each as long as the build A plan allows, so the planned end of one lies 8 symbols before the start of the next. Neighbouring bursts belong to different terminals with different nonzero frequency words, and the test fails unless every such pair has a word time that the preamble and unique word move, compared with a release timed from the data length alone. The run plans 256 bursts with 192 such pairs, all of which the header moves, and every burst gets one marker and all of its on-time samples. With the release timed from the length alone the same run fails on the first samples after the early word change.
 
 Every switch in the runs with random words checks the word time ``W``. In ``reset``, ``min_time_slot_rate01``, ``lead4/mixed_rate01`` and ``lead4/mixed`` some switches have ``W`` in the switch unit itself, where the switch block keeps the old word and the slot's next block takes the new word from beat 0. If the word is taken at ``W mod 8`` in the switch block instead, these four runs fail with samples one or two LSB off at rate codes 1 and 2.
 
