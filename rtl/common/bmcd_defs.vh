@@ -194,4 +194,10 @@ localparam integer BMCD_REC_FRACTION_LSB = 48;
 localparam integer BMCD_REC_FREQ_LSB = 64;
 localparam integer BMCD_REC_OFFSET_LSB = 80;
 
+// Soft LLR buffer, 2^BMCD_SOFT_OFFSET_W words per slot
+localparam integer BMCD_SOFT_OFFSET_W = 8;
+localparam integer BMCD_SOFT_POINTER_W = BMCD_SOFT_OFFSET_W + 1;
+localparam integer BMCD_SOFT_ADDRESS_W = BMCD_SLOT_W + BMCD_SOFT_OFFSET_W;
+localparam integer BMCD_SOFT_RECORD_W = BMCD_SOFT_POINTER_W + 128;
+
 /* verilator lint_on UNUSEDPARAM */
