@@ -201,6 +201,8 @@ The decision for symbol ``k`` needs symbols up to ``k + L``. The unit decides on
 
 Each decision leaves within 64 cycles of the on-time sample of symbol ``k + L``.
 
+After a re-lock flush the next burst of a slot can start before an earlier short burst has made its first decision, because the flush removes the earlier burst's lag symbols. Each burst still gets its own descriptor and its own window sums. The context holds the sum and descriptor of one such burst besides those of the arriving burst, which the 9-symbol spacing of starts always allows for ``L`` up to 16.
+
 Output stream to soft
 ---------------------
 
@@ -312,7 +314,7 @@ The design relies on the following, which the plan and post guarantee:
 
 - Lane 0 carries only slots 0 to 31 and lane 1 only slots 32 to 63. The lane bit is a parameter (``LANE_BIT``, default 5).
 - The on-time samples of one slot arrive in runs (the blocks of post). Two runs of the same slot are at least 64 cycles apart.
-- The starts of two data bursts in one slot are at least ``max(L, 12)`` symbols apart, and a burst's marker arrives at least 2 symbols before its first symbol. The smallest time slot (``L_TS`` of 19, so 19 symbols at 1.024 Msymbol/s) meets this for every ``L`` up to 16.
+- A burst's marker arrives at least 8 symbols of the slot before its first symbol, so the starts of two data bursts in one slot are at least 9 symbols apart. Post sends every opening marker 8 symbols ahead and delivers the slot's samples in between, after a re-lock flush as well. In normal operation the starts are a time slot apart, at least 19 symbols.
 - A marker's ``tag`` equals the frame number and start tick of its descriptor. The unit carries an opening or abort marker through its pipeline without those fields and rebuilds them from the tag.
 - ``cfg_half_window`` changes only while no slot has a burst open, because the window length of a slot in progress would change under it.
 
@@ -324,7 +326,7 @@ Reset clears every slot's context valid bit, so after reset every slot starts wi
 Verification
 ------------
 
-The testbench in ``dv/smoke/vv`` drives both lanes with four slots each, eight samples and four symbols per slot in every 320-cycle block, and a free beat after each block for extra markers. Each slot keeps one random rate, and its tags follow that rate's symbol grid. It keeps each slot's stream of symbols and markers in order and walks it as this page describes, which gives the expected open, symbol, close and ordered erase beats of every slot bit for bit. Erase beats made at once are compared as a set. The counters and the decision latency are checked as well. Run it with ``scripts/run_tests.sh smoke/vv``.
+The testbench in ``dv/smoke/vv`` drives both lanes with four slots each, eight samples and four symbols per slot in every 320-cycle block, and a free beat after each block for extra markers. Its gaps never remove the 8 symbols ahead of a planned start. Each slot keeps one random rate, and its tags follow that rate's symbol grid. It keeps each slot's stream of symbols and markers in order and walks it as this page describes, which gives the expected open, symbol, close and ordered erase beats of every slot bit for bit. Erase beats made at once are compared as a set. The counters and the decision latency are checked as well. Run it with ``scripts/run_tests.sh smoke/vv``.
 
 .. list-table::
    :header-rows: 1
@@ -343,4 +345,6 @@ The testbench in ``dv/smoke/vv`` drives both lanes with four slots each, eight s
      - Slots whose samples stop for 1 to 40 symbols, some of them followed by a new frame number with ticks restarting from the gap, and opening markers whose start lies inside the slot's open burst, with ``L`` of 8 and 0
    * - ``cuts_mix``
      - Gaps and overlapping markers together with aborts, skipped starts, phantom and side markers, with ``L`` of 16
+   * - ``tails``, ``tails_mix``
+     - Gaps from the end of a burst to 8 symbols before the next start, so a short burst is followed by the next one before its first decision, with ``L`` of 16, and of 12 together with everything above
 

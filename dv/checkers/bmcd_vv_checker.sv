@@ -6,6 +6,7 @@ module bmcd_vv_checker #(
     input logic              clk,
     input logic              rst_n,
     input logic              overrun,
+    input logic              crowded,
     input logic              m_valid,
     input logic [       1:0] m_kind,
     input logic [       5:0] m_slot,
@@ -42,6 +43,10 @@ module bmcd_vv_checker #(
   // No queue inside the lane overflows
   assert property (@(posedge clk) disable iff (!rst_n) !overrun)
   else $error("vv lane queue overflow");
+
+  // At most two bursts of a slot wait for their first decision
+  assert property (@(posedge clk) disable iff (!rst_n) !crowded)
+  else $error("vv burst started behind two bursts still waiting for their first decision");
 
   // Open, symbols and close alternate per slot
   assert property (@(posedge clk) disable iff (!rst_n) m_valid && m_kind == 2'd1 |-> !open_reg[m_slot])
@@ -83,6 +88,7 @@ bind bmcd_vv_lane bmcd_vv_checker vv_checker (
     .clk     (clk),
     .rst_n   (rst_n),
     .overrun (overrun),
+    .crowded (crowded),
     .m_valid (m_valid),
     .m_kind  (m_kind),
     .m_slot  (m_slot),

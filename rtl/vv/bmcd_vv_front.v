@@ -28,6 +28,7 @@ module bmcd_vv_front #(
     output reg        [DESC_W-1:0] m_desc,
     output reg                     started,
     output reg                     missed,
+    output wire                    crowded,
     output wire                    overrun
 );
 
@@ -70,7 +71,11 @@ module bmcd_vv_front #(
   localparam integer C_REMAINING = C_PENDING_DESC + BMCD_DESC_W;
   localparam integer C_ARRIVE_EIGHT = C_REMAINING + BMCD_LEN_W;
   localparam integer C_ARRIVE_DESC = C_ARRIVE_EIGHT + 1;
-  localparam integer CONTEXT_W = C_ARRIVE_DESC + BMCD_DESC_W;
+  localparam integer C_NEXT_VALID = C_ARRIVE_DESC + BMCD_DESC_W;
+  localparam integer C_NEXT_X = C_NEXT_VALID + 1;
+  localparam integer C_NEXT_Y = C_NEXT_X + SUM_W;
+  localparam integer C_NEXT_DESC = C_NEXT_Y + SUM_W;
+  localparam integer CONTEXT_W = C_NEXT_DESC + BMCD_DESC_W;
 
   // Token body, a symbol or the descriptor fields of a marker
   localparam integer B_ANGLE = 0;
@@ -244,6 +249,10 @@ module bmcd_vv_front #(
   reg                          arrive_eight_reg;
   reg        [BMCD_DESC_W-1:0] arrive_desc_reg;
   reg        [BMCD_TICK_W-1:0] arrive_end_reg;
+  reg                          next_valid_reg;
+  reg signed [      SUM_W-1:0] next_x_reg;
+  reg signed [      SUM_W-1:0] next_y_reg;
+  reg        [BMCD_DESC_W-1:0] next_desc_reg;
 
   reg        [           31:0] context_valid_reg;
   reg                          load_valid_reg;
@@ -261,6 +270,10 @@ module bmcd_vv_front #(
 
   // Context memory
   wire [CONTEXT_W-1:0] context_write = {
+    next_desc_reg,
+    next_y_reg,
+    next_x_reg,
+    next_valid_reg,
     arrive_desc_reg,
     arrive_eight_reg,
     remaining_reg,
@@ -321,17 +334,23 @@ module bmcd_vv_front #(
   wire end_passed = (end_frame_ahead == {BMCD_FRAME_W{1'b0}}) ? end_tick_ahead : ~end_frame_ahead[BMCD_FRAME_W-1];
   assign cut = here & ~head_marker & (remaining_reg != {BMCD_LEN_W{1'b0}}) & (starts | end_passed);
 
-  // Is the arriving burst still open, with symbols to come or to decide
+  // Arriving burst still open, or not yet opened
   wire [BMCD_FRAME_W-1:0] arrive_frame = arrive_desc_reg[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W];
   wire [BMCD_TICK_W-1:0] arrive_start = arrive_desc_reg[BMCD_DESC_START_LSB+:BMCD_TICK_W];
   reg undecided;
+  reg unopened;
   integer scan;
 
   always @(*) begin
     undecided = remaining_reg != {BMCD_LEN_W{1'b0}};
+    unopened  = 1'b0;
     for (scan = 0; scan < MAX_HALF; scan = scan + 1) begin
       if (scan < half && window_reg[scan*ENTRY_W+E_DATA] && window_reg[scan*ENTRY_W+E_ID+:2] == id_reg) begin
         undecided = 1'b1;
+      end
+      if (scan + 1 < half && window_reg[scan*ENTRY_W+E_DATA] && window_reg[scan*ENTRY_W+E_FIRST]
+          && window_reg[scan*ENTRY_W+E_ID+:2] == id_reg) begin
+        unopened = 1'b1;
       end
     end
   end
@@ -428,10 +447,19 @@ module bmcd_vv_front #(
   wire add_arrive = entry_new[E_DATA] & ~add_decide;
   wire remove_decide = entry_leave[E_DATA] & decide_data & (entry_leave[E_ID+:2] == entry_decide[E_ID+:2]);
 
-  wire signed [SUM_W-1:0] base_decide_x = decide_first ? arrive_x_reg : decide_x_reg;
-  wire signed [SUM_W-1:0] base_decide_y = decide_first ? arrive_y_reg : decide_y_reg;
-  wire signed [SUM_W-1:0] base_arrive_x = decide_first ? {SUM_W{1'b0}} : arrive_x_reg;
-  wire signed [SUM_W-1:0] base_arrive_y = decide_first ? {SUM_W{1'b0}} : arrive_y_reg;
+  // Park the arriving burst when the next one starts before its first decision
+  // Its sum then waits beside the new burst's sum until its first decision.
+  wire park = starts & unopened;
+  wire take_next = decide_first & next_valid_reg;
+  wire take_arrive = decide_first & ~next_valid_reg;
+  assign crowded = step & park & next_valid_reg & ~take_next;
+
+  wire signed [SUM_W-1:0] opened_x = next_valid_reg ? next_x_reg : arrive_x_reg;
+  wire signed [SUM_W-1:0] opened_y = next_valid_reg ? next_y_reg : arrive_y_reg;
+  wire signed [SUM_W-1:0] base_decide_x = decide_first ? opened_x : decide_x_reg;
+  wire signed [SUM_W-1:0] base_decide_y = decide_first ? opened_y : decide_y_reg;
+  wire signed [SUM_W-1:0] base_arrive_x = (take_arrive | park) ? {SUM_W{1'b0}} : arrive_x_reg;
+  wire signed [SUM_W-1:0] base_arrive_y = (take_arrive | park) ? {SUM_W{1'b0}} : arrive_y_reg;
   wire signed [SUM_W-1:0] new_x = {{(SUM_W - 11) {new_cos[10]}}, new_cos};
   wire signed [SUM_W-1:0] new_y = {{(SUM_W - 11) {new_sin[10]}}, new_sin};
   wire signed [SUM_W-1:0] leave_x = {{(SUM_W - 11) {leave_cos_reg[10]}}, leave_cos_reg};
@@ -444,7 +472,8 @@ module bmcd_vv_front #(
   wire signed [SUM_W-1:0] arrive_y_next = base_arrive_y + (add_arrive ? new_y : {SUM_W{1'b0}});
 
   // Descriptor of a burst whose first decision this is
-  wire [BMCD_DESC_W-1:0] open_desc = (half == 5'd0) ? pending_desc_reg : arrive_desc_reg;
+  wire [BMCD_DESC_W-1:0] open_desc = (half == 5'd0) ? pending_desc_reg :
+      (next_valid_reg ? next_desc_reg : arrive_desc_reg);
 
   // Window with the symbols of an aborted burst taken out
   reg [WINDOW_W-1:0] window_dropped;
@@ -503,6 +532,16 @@ module bmcd_vv_front #(
   // Load or step the active context
   always @(posedge clk) begin
     if (!rst_n) begin
+      next_valid_reg <= 1'b0;
+    end else if (state_reg == ST_LOAD) begin
+      next_valid_reg <= load_valid_reg & context_read[C_NEXT_VALID];
+    end else if (step) begin
+      next_valid_reg <= park | (next_valid_reg & ~decide_first);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
       pending_valid_reg <= 1'b0;
       remaining_reg     <= {BMCD_LEN_W{1'b0}};
     end else if (state_reg == ST_LOAD) begin
@@ -539,6 +578,9 @@ module bmcd_vv_front #(
         arrive_eight_reg <= context_read[C_ARRIVE_EIGHT];
         arrive_desc_reg  <= context_read[C_ARRIVE_DESC+:BMCD_DESC_W];
         arrive_end_reg   <= loaded_end;
+        next_x_reg       <= context_read[C_NEXT_X+:SUM_W];
+        next_y_reg       <= context_read[C_NEXT_Y+:SUM_W];
+        next_desc_reg    <= context_read[C_NEXT_DESC+:BMCD_DESC_W];
       end else begin
         window_reg       <= {WINDOW_W{1'b0}};
         decide_x_reg     <= {SUM_W{1'b0}};
@@ -549,6 +591,9 @@ module bmcd_vv_front #(
         arrive_eight_reg <= 1'b0;
         arrive_desc_reg  <= {BMCD_DESC_W{1'b0}};
         arrive_end_reg   <= {BMCD_TICK_W{1'b0}};
+        next_x_reg       <= {SUM_W{1'b0}};
+        next_y_reg       <= {SUM_W{1'b0}};
+        next_desc_reg    <= {BMCD_DESC_W{1'b0}};
       end
       if (load_valid_reg) begin
         pending_desc_reg <= context_read[C_PENDING_DESC+:BMCD_DESC_W];
@@ -579,6 +624,11 @@ module bmcd_vv_front #(
         arrive_eight_reg <= pending_eight;
         arrive_desc_reg  <= pending_desc_reg;
         arrive_end_reg   <= pending_end;
+      end
+      if (park) begin
+        next_x_reg    <= arrive_x_reg;
+        next_y_reg    <= arrive_y_reg;
+        next_desc_reg <= arrive_desc_reg;
       end
     end
   end

@@ -149,6 +149,7 @@ module bmcd_vv_lane #(
   wire desc_valid;
   wire [BMCD_DESC_W-1:0] front_desc;
   wire front_overrun;
+  wire crowded;
 
   bmcd_vv_front #(
       .LANE_BIT(LANE_BIT)
@@ -177,6 +178,7 @@ module bmcd_vv_lane #(
       .m_desc         (front_desc),
       .started        (started),
       .missed         (missed),
+      .crowded        (crowded),
       .overrun        (front_overrun)
   );
 
@@ -400,7 +402,7 @@ module bmcd_vv_lane #(
 
   // Bits the lane does not use
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_bits = ^{angle_rounded[3:0], polar_magnitude[1:0], overrun, desc_empty};
+  wire unused_bits = ^{angle_rounded[3:0], polar_magnitude[1:0], overrun, crowded, desc_empty};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -159,6 +159,8 @@ module tb_vv;
   int cut_by_start = 0;
   int cut_and_given_up = 0;
   int model_ordered = 0;
+  int model_parked = 0;
+  int tails_wanted = 0;
   int aborts_seen[4];
 
   // Reference arithmetic
@@ -419,6 +421,7 @@ module tb_vv;
           end
           if (pending && ev.tag == desc_tag(pending_desc)) begin
             opened_t burst;
+            foreach (opened[b]) if (!opened[b].dropped && opened[b].s > arrived - half) model_parked++;
             burst.s = arrived;
             burst.e = arrived + int'(pending_desc[BMCD_DESC_LEN_LSB+:BMCD_LEN_W]) - 1;
             burst.eight = (pending_desc[BMCD_DESC_MOD_LSB+:BMCD_MOD_W] == BMCD_MOD_8PSK);
@@ -627,6 +630,9 @@ module tb_vv;
     int cuts;
     int jumps;
     int overlaps;
+    int tails;
+    bit tail_cut[64][int];
+    bit lead_kept[64][int];
     int gap_start[64];
     int gap_end[64];
     int gaps = 0;
@@ -648,6 +654,8 @@ module tb_vv;
     if (!$value$plusargs("cuts=%d", cuts)) cuts = 0;
     if (!$value$plusargs("jumps=%d", jumps)) jumps = 0;
     if (!$value$plusargs("overlaps=%d", overlaps)) overlaps = 0;
+    if (!$value$plusargs("tails=%d", tails)) tails = 0;
+    tails_wanted = tails;
     cuts_wanted = cuts;
     overlaps_wanted = overlaps;
     half_window = half[4:0];
@@ -657,6 +665,8 @@ module tb_vv;
         aborts, skips, phantoms, sides);
     $display("INFO per mille: gaps %0d, frame jumps in gaps %0d, overlapping markers %0d", cuts,
              jumps, overlaps);
+    $display("INFO per mille: gaps from a burst's end to 8 symbols before the next start %0d",
+             tails);
 
     for (int lane = 0; lane < LANES; lane++) begin
       s_valid[lane]  = 0;
@@ -688,6 +698,17 @@ module tb_vv;
         if (spacing < 12) spacing = 12;
         if (spacing < half) spacing = half;
         position += spacing;
+      end
+
+      // Keep the 8 symbols ahead of every start, as post delivers them after a flush
+      foreach (bursts[slot][b]) begin
+        for (int j = 1; j <= 8; j++) lead_kept[slot][bursts[slot][b].start-j] = 1;
+        if (b > 0 && $urandom_range(0, 999) < tails) begin
+          automatic burst_t previous = bursts[slot][b-1];
+          for (int j = previous.start + previous.length + $urandom_range(0, 2);
+               j < bursts[slot][b].start - 8; j++)
+            tail_cut[slot][j] = 1;
+        end
       end
     end
 
@@ -749,8 +770,10 @@ module tb_vv;
               end
               s_tag[lane] = 26'(desc_tag(s_desc[lane]));
             end else if (offset >= 1 && offset <= 8 &&
-                         !((block * 8 + offset - 1) / 2 >= gap_start[slot] &&
-                           (block * 8 + offset - 1) / 2 < gap_end[slot])) begin
+                         (lead_kept[slot].exists((block * 8 + offset - 1) / 2) ||
+                          !(tail_cut[slot].exists((block * 8 + offset - 1) / 2) ||
+                            ((block * 8 + offset - 1) / 2 >= gap_start[slot] &&
+                             (block * 8 + offset - 1) / 2 < gap_end[slot])))) begin
               automatic int half_symbol = block * 8 + offset - 1;
               automatic int tick = (1 << slot_rate[slot]) * half_symbol - tick_offset[slot];
               automatic bit on_time = (half_symbol % 2 == 0);
@@ -892,6 +915,7 @@ module tb_vv;
     $display("MEASURE max_decision_latency %0d cycles", max_latency);
     $display("MEASURE erase_beats immediate %0d ordered %0d", erase_observed.size(), ordered_seen);
     $display("MEASURE given_up %0d", model_missed);
+    $display("MEASURE started_before_previous_opened %0d", model_parked);
     $display("MEASURE cut %0d by_start_only %0d with_give_up %0d", model_cut, cut_by_start,
              cut_and_given_up);
     $display("MEASURE aborts pending %0d open_undecided %0d open_decided %0d ignored %0d",
@@ -901,6 +925,8 @@ module tb_vv;
     if (model_started == 0) $fatal(1, "no burst was opened");
     if (cuts_wanted > 0 && model_cut == 0) $fatal(1, "no burst was cut");
     if (overlaps_wanted > 0 && cut_by_start == 0) $fatal(1, "no burst was cut by a start alone");
+    if (tails_wanted > 0 && model_parked == 0)
+      $fatal(1, "no burst started before the previous one was opened");
     if (max_latency > 64) $fatal(1, "a decision left %0d cycles after symbol k + L", max_latency);
     if (stat_bursts != model_started) $fatal(1, "bursts counter is %0d", stat_bursts);
     if (stat_missed != model_missed) $fatal(1, "missed counter is %0d", stat_missed);
