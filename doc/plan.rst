@@ -211,7 +211,9 @@ A re-lock cuts the current frame and starts a new frame with the next frame numb
 
 ``frame_relock`` pulses two cycles after the strobe that re-locks. Descriptors presented before that cycle belong to bursts in flight, and the downstream units give those an erasure record when they see ``frame_relock``. Every descriptor of the cut frame or of the new frame's time slot 0 presented from that cycle on is an erasure. If the re-lock falls after the cutoff, the new frame's time slot 0 was already issued under the new frame number, and those descriptors are treated as bursts in flight in the same way.
 
-A normal issue point that arrives while an erasure run is active joins the run, so that time slot is issued as erasures too. After a re-lock early in a long frame the run lasts up to 2,048 cycles, so you can lose the new frame's time slot 1 as well. A re-lock during a run extends the run to the newest frame's time slot 0. A cutoff during a run takes no commit.
+Erasure descriptors of a run leave at least 8 cycles apart. A header-only record takes 7 cycles at the output of ``bmcd_soft`` with ``m_soft_tready`` high (two beats and five cycles of sequencing), so the run adds records to the record queue more slowly than they leave, and none of them is dropped while the decoder is ready. The monitors get the same spacing for the erasures of synchronization and acquisition bursts. After an erasure descriptor, plan drops the reads already issued behind it and reads the next entry again after the wait, so an empty entry still costs one cycle. A run of ``R`` entries of which ``E`` are planned lasts about ``R + 7 E`` cycles.
+
+A normal issue point that arrives while an erasure run is active joins the run, so that time slot is issued as erasures too. The run counts as active until its last read has been answered. After a re-lock early in the longest frame (32 time slots with every entry planned) the run erases 2,048 entries, and at the smallest ``L_TS`` of 19 the issue points of the new frame's time slots 1 to 3 fall inside it. The ``smoke/plan`` run ``relock_long`` measures this case at 2,240 erasures over 17,912 cycles. A re-lock during a run extends the run to the newest frame's time slot 0. A cutoff during a run takes no commit.
 
 Reset
 -----
@@ -312,3 +314,18 @@ Ports
      -
      - out
      - Status levels and one-cycle event pulses for ``bmcd_csr``
+
+Verification
+------------
+
+The testbench in ``dv/smoke/plan`` drives the strobe, the commits and both plan banks, and keeps its own time base and plan model. At the end of a run it checks that every planned entry of every finished frame got exactly one descriptor with the fields of the entry, and that the descriptor carries ``RELOCK`` and ``ERASE`` exactly when it was issued after the re-lock that cut its frame. In a frame started by a re-lock it accepts a later time slot issued entirely as erasures, provided every time slot before it was too. It also checks that erasure descriptors are at least 8 cycles apart, which ``bmcd_plan_checker`` asserts as well. Run it with ``scripts/run_tests.sh smoke/plan smoke/plan/build_a``.
+
+.. list-table:: Re-lock runs
+   :header-rows: 1
+
+   * - Run
+     - Content
+   * - ``relock_early``, ``relock_late``
+     - Early and late strobes at eight points of a 3-time-slot frame (around the issue points and the cutoff), a second re-lock during a run, and a missing strobe followed by an early one after the cutoff
+   * - ``relock_long``
+     - The longest frame, 32 time slots of 19 units with every entry planned, cut by a strobe 100 cycles after a frame start. The run must erase all 2,048 entries

@@ -73,6 +73,20 @@ module bmcd_plan_checker (
         last_key_reg[10:0]
     );
 
+  // Erasure descriptors of a run leave at most one per 8 cycles
+  localparam int RUN_SPACING = 8;
+  int since_erasure_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_erasure_reg <= RUN_SPACING;
+    else if (desc_valid && flags[BMCD_FLAG_RELOCK]) since_erasure_reg <= 1;
+    else if (since_erasure_reg < RUN_SPACING) since_erasure_reg <= since_erasure_reg + 1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   desc_valid && flags[BMCD_FLAG_RELOCK] |-> since_erasure_reg >= RUN_SPACING)
+  else $error("erasure descriptor %0d cycles after the previous one", since_erasure_reg);
+
   assert property (@(posedge clk) disable iff (!rst_n) desc_valid && (flags[BMCD_FLAG_RELOCK] ||
       flags[BMCD_FLAG_PLAN_ERROR]) |-> flags[BMCD_FLAG_ERASE])
   else $error("erasure flag missing");

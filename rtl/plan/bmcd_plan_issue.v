@@ -41,6 +41,11 @@ module bmcd_plan_issue #(
   localparam [5:0] LAST_SLOT = LAST_SLOT_VALUE[5:0];
   localparam [12:0] ISSUE_UNITS = ISSUE_OFFSET[12:0];
 
+  // Erasure descriptors of a run leave at most one per RUN_SPACING cycles
+  localparam integer RUN_SPACING = 8;
+  localparam integer RUN_WAIT_VALUE = RUN_SPACING - READ_LATENCY - 1;
+  localparam [2:0] RUN_WAIT = RUN_WAIT_VALUE[2:0];
+
   reg                        active_reg;
   reg                        erase_reg;
   reg     [BMCD_FRAME_W-1:0] seq_frame_reg;
@@ -49,7 +54,17 @@ module bmcd_plan_issue #(
   reg     [BMCD_FRAME_W-1:0] stop_frame_reg;
   reg     [   BMCD_TS_W-1:0] stop_ts_reg;
   reg     [            12:0] target_unit_reg;
-  reg     [       TAG_W-1:0] pipe_reg        [0:READ_LATENCY-1];
+  reg     [             2:0] pace_reg;
+  reg     [       TAG_W-1:0] pipe_reg         [0:READ_LATENCY-1];
+
+  reg                        active_next;
+  reg                        erase_next;
+  reg     [BMCD_FRAME_W-1:0] seq_frame_next;
+  reg     [   BMCD_TS_W-1:0] seq_ts_next;
+  reg     [ BMCD_SLOT_W-1:0] seq_slot_next;
+  reg     [BMCD_FRAME_W-1:0] stop_frame_next;
+  reg     [   BMCD_TS_W-1:0] stop_ts_next;
+  reg     [            12:0] target_unit_next;
 
   wire                       seq_next_frame;
   wire    [             5:0] seq_n_ts;
@@ -60,6 +75,10 @@ module bmcd_plan_issue #(
   wire    [   BMCD_TS_W-1:0] target_ts;
   wire    [BMCD_FRAME_W-1:0] stop_distance;
   wire                       run_pending;
+  wire                       pipe_busy;
+  wire                       run_tail;
+  wire                       reading;
+  wire                       run_emit;
   wire    [       TAG_W-1:0] tag_in;
   wire    [       TAG_W-1:0] tag_out;
   integer                    stage;
@@ -80,16 +99,91 @@ module bmcd_plan_issue #(
   // The sequence lies at most a frame ahead of the new time slot 0, so a
   // forward distance of more than half the frame-number range means it is
   // already past it.
-  assign stop_distance = event_frame - seq_frame_reg;
+  assign stop_distance = event_frame - seq_frame_next;
   assign run_pending = (stop_distance != {BMCD_FRAME_W{1'b0}}) ? ~stop_distance[BMCD_FRAME_W-1] :
-      (seq_ts_reg == {BMCD_TS_W{1'b0}});
+      (seq_ts_next == {BMCD_TS_W{1'b0}});
 
-  // Read request
-  assign issue_req = active_reg;
+  // Reads still in flight, and a run whose last read is among them
+  assign pipe_busy = pipe_reg[0][TAG_W-1] | pipe_reg[1][TAG_W-1] | pipe_reg[2][TAG_W-1];
+  assign run_tail = ~active_reg & erase_reg & pipe_busy;
+
+  // Read request, held while an erasure run is paced
+  assign reading = active_reg & (pace_reg == 3'd0);
+  assign issue_req = reading;
   assign issue_address = {seq_ts_reg, seq_slot_reg};
-  assign run_active = active_reg & erase_reg;
+  assign run_active = erase_reg & (active_reg | pipe_busy);
+
+  // Entry after the one leaving the read pipeline
+  wire [BMCD_FRAME_W-1:0] out_frame = tag_out[BMCD_TS_W+BMCD_SLOT_W+BMCD_LTS_W+:BMCD_FRAME_W];
+  wire [BMCD_TS_W-1:0] out_ts = tag_out[BMCD_SLOT_W+BMCD_LTS_W+:BMCD_TS_W];
+  wire [BMCD_SLOT_W-1:0] out_slot = tag_out[BMCD_LTS_W+:BMCD_SLOT_W];
+  wire [5:0] out_n_ts = (out_frame == frame + 1'b1) ? next_n_ts : n_ts;
+  wire out_last_ts = {1'b0, out_ts} == out_n_ts - 1'b1;
+  wire out_at_stop = (out_frame == stop_frame_reg) & (out_ts == stop_ts_reg) & (out_slot == LAST_SLOT);
 
   // Sequence and run control
+  // A paced erasure steps the sequence back to the entry after it, because
+  // the reads issued behind it are dropped and made again after the wait.
+  always @(*) begin
+    active_next      = active_reg;
+    erase_next       = erase_reg;
+    seq_frame_next   = seq_frame_reg;
+    seq_ts_next      = seq_ts_reg;
+    seq_slot_next    = seq_slot_reg;
+    stop_frame_next  = stop_frame_reg;
+    stop_ts_next     = stop_ts_reg;
+    target_unit_next = target_unit_reg;
+
+    // Advance on every read
+    if (reading) begin
+      seq_slot_next = seq_slot_reg + 1'b1;
+      if (seq_slot_reg == LAST_SLOT) begin
+        seq_ts_next = seq_last_ts ? {BMCD_TS_W{1'b0}} : seq_ts_reg + 1'b1;
+        seq_frame_next = seq_last_ts ? seq_frame_reg + 1'b1 : seq_frame_reg;
+      end
+      if (seq_at_stop) begin
+        active_next = 1'b0;
+      end
+    end
+
+    // Step back behind a paced erasure
+    if (run_emit) begin
+      seq_slot_next = out_slot + 1'b1;
+      seq_ts_next = out_ts;
+      seq_frame_next = out_frame;
+      if (out_slot == LAST_SLOT) begin
+        seq_ts_next = out_last_ts ? {BMCD_TS_W{1'b0}} : out_ts + 1'b1;
+        seq_frame_next = out_last_ts ? out_frame + 1'b1 : out_frame;
+      end
+      active_next = ~out_at_stop;
+    end
+
+    // Extend the run, join it, or start an issue
+    if (event_relock) begin
+      if (active_next | run_pending) begin
+        active_next = 1'b1;
+        erase_next = 1'b1;
+        stop_frame_next = event_frame;
+        stop_ts_next = {BMCD_TS_W{1'b0}};
+      end
+    end else if (event_issue) begin
+      if (active_reg | run_tail) begin
+        active_next = 1'b1;
+        stop_frame_next = target_frame;
+        stop_ts_next = target_ts;
+      end else begin
+        active_next = 1'b1;
+        erase_next = 1'b0;
+        seq_frame_next = target_frame;
+        seq_ts_next = target_ts;
+        seq_slot_next = {BMCD_SLOT_W{1'b0}};
+        stop_frame_next = target_frame;
+        stop_ts_next = target_ts;
+        target_unit_next = event_abs_unit + {3'b000, l_ts} - ISSUE_UNITS;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       active_reg <= 1'b0;
@@ -100,55 +194,27 @@ module bmcd_plan_issue #(
       stop_frame_reg <= {BMCD_FRAME_W{1'b0}};
       stop_ts_reg <= {BMCD_TS_W{1'b0}};
       target_unit_reg <= 13'd0;
-    end else if (event_relock) begin
-      if (active_reg | run_pending) begin
-        active_reg <= 1'b1;
-        erase_reg <= 1'b1;
-        stop_frame_reg <= event_frame;
-        stop_ts_reg <= {BMCD_TS_W{1'b0}};
-      end
-      if (active_reg) begin
-        seq_slot_reg <= seq_slot_reg + 1'b1;
-        if (seq_slot_reg == LAST_SLOT) begin
-          seq_ts_reg <= seq_last_ts ? {BMCD_TS_W{1'b0}} : seq_ts_reg + 1'b1;
-          seq_frame_reg <= seq_last_ts ? seq_frame_reg + 1'b1 : seq_frame_reg;
-        end
-        if (seq_at_stop & (stop_frame_reg == event_frame)) begin
-          active_reg <= 1'b0;
-        end
-      end
+      pace_reg <= 3'd0;
     end else begin
-      if (event_issue) begin
-        if (active_reg) begin
-          stop_frame_reg <= target_frame;
-          stop_ts_reg <= target_ts;
-        end else begin
-          active_reg <= 1'b1;
-          erase_reg <= 1'b0;
-          seq_frame_reg <= target_frame;
-          seq_ts_reg <= target_ts;
-          seq_slot_reg <= {BMCD_SLOT_W{1'b0}};
-          stop_frame_reg <= target_frame;
-          stop_ts_reg <= target_ts;
-          target_unit_reg <= event_abs_unit + {3'b000, l_ts} - ISSUE_UNITS;
-        end
-      end
-      if (active_reg) begin
-        seq_slot_reg <= seq_slot_reg + 1'b1;
-        if (seq_slot_reg == LAST_SLOT) begin
-          seq_ts_reg <= seq_last_ts ? {BMCD_TS_W{1'b0}} : seq_ts_reg + 1'b1;
-          seq_frame_reg <= seq_last_ts ? seq_frame_reg + 1'b1 : seq_frame_reg;
-        end
-        if (seq_at_stop & ~(event_issue & erase_reg)) begin
-          active_reg <= 1'b0;
-        end
+      active_reg <= active_next;
+      erase_reg <= erase_next;
+      seq_frame_reg <= seq_frame_next;
+      seq_ts_reg <= seq_ts_next;
+      seq_slot_reg <= seq_slot_next;
+      stop_frame_reg <= stop_frame_next;
+      stop_ts_reg <= stop_ts_next;
+      target_unit_reg <= target_unit_next;
+      if (run_emit) begin
+        pace_reg <= RUN_WAIT;
+      end else if (pace_reg != 3'd0) begin
+        pace_reg <= pace_reg - 3'd1;
       end
     end
   end
 
   // Read pipeline, marked as erasure by a re-lock
   assign tag_in = {
-    active_reg, erase_reg | event_relock, seq_frame_reg, seq_ts_reg, seq_slot_reg, seq_l_ts
+    reading, erase_reg | event_relock, seq_frame_reg, seq_ts_reg, seq_slot_reg, seq_l_ts
   };
   assign tag_out = pipe_reg[READ_LATENCY-1];
 
@@ -159,8 +225,10 @@ module bmcd_plan_issue #(
       end
     end else begin
       pipe_reg[0] <= tag_in;
+      pipe_reg[0][TAG_W-1] <= reading & ~run_emit;
       for (stage = 1; stage < READ_LATENCY; stage = stage + 1) begin
         pipe_reg[stage] <= pipe_reg[stage-1];
+        pipe_reg[stage][TAG_W-1] <= pipe_reg[stage-1][TAG_W-1] & ~run_emit;
         pipe_reg[stage][TAG_W-2] <= pipe_reg[stage-1][TAG_W-2] | event_relock;
       end
     end
@@ -181,6 +249,7 @@ module bmcd_plan_issue #(
   wire [14:0] ts_units = tag_ts * tag_l_ts;
   wire [BMCD_TICK_W-1:0] start_tick = {ts_units, 3'b000};
   wire emit = tag_valid & (issue_error | (entry_type != BMCD_TYPE_EMPTY));
+  assign run_emit = emit & tag_erase;
   wire [BMCD_DESC_FLAGS_W-1:0] flags;
 
   // Reserved bits are the checker's concern

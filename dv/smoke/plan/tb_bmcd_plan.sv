@@ -643,6 +643,10 @@ module tb_bmcd_plan #(
   int            desc_erased = 0;
   int            desc_erase_only = 0;
   logic          rst_last = 1'b1;
+  localparam int RUN_SPACING = 8;
+  longint        run_last = -1;
+  longint        run_first = -1;
+  longint        run_spacing_min = -1;
 
   function automatic int key(int frame, int ts, int slot);
     return ((frame & 255) << 11) | (ts << 6) | slot;
@@ -656,7 +660,15 @@ module tb_bmcd_plan #(
           desc[BMCD_DESC_FRAME_LSB+:8], desc[BMCD_DESC_TS_LSB+:5], desc[BMCD_DESC_SLOT_LSB+:6]
       );
       desc_total++;
-      if (desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK]) desc_erased++;
+      if (desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK]) begin
+        desc_erased++;
+        if (run_last >= 0 && cycle - run_last < RUN_SPACING)
+          error($sformatf("erasure descriptors %0d cycles apart", cycle - run_last));
+        if (run_last >= 0 && (run_spacing_min < 0 || cycle - run_last < run_spacing_min))
+          run_spacing_min = cycle - run_last;
+        if (run_last < 0 || cycle - run_last > 1000) run_first = cycle;
+        run_last = cycle;
+      end
       if (desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE]) desc_erase_only++;
       if (!rst_last) error("descriptor during reset or in the first cycle after it");
       desc_count[k] = desc_count.exists(k) ? desc_count[k] + 1 : 1;
@@ -669,10 +681,13 @@ module tb_bmcd_plan #(
   // Every finished frame against its plan
   task automatic check_frames();
     bit expected_key[int];
+    int ts_mode[int];
+    int joined;
     int planned;
     int checked;
     planned = 0;
     checked = 0;
+    joined = 0;
     for (int i = 0; i + 1 < frames.size(); i++) begin
       bmcd_plan_frame frame;
       frame = frames[i];
@@ -722,9 +737,18 @@ module tb_bmcd_plan #(
           erase_from = frame.relock_pulse;
         base  = bad ? 4'b1001 : 4'b0000;
         flags = d[BMCD_DESC_FLAGS_LSB+:4];
-        if (ts == 1 && frame.relock_pulse >= 0) begin
+        if (ts >= 1 && frame.relock_pulse >= 0) begin
+          // A time slot whose issue point falls inside the run is erased as a whole
+          int mode_key;
+          mode_key = frame.number * 32 + ts;
           if (flags != base && flags != (base | 4'b1010))
-            error($sformatf("frame %0d ts 1 slot %0d flags %b", frame.number, slot, flags));
+            error($sformatf("frame %0d ts %0d slot %0d flags %b", frame.number, ts, slot, flags));
+          else if (ts_mode.exists(mode_key) && ts_mode[mode_key] != int'(flags[1]))
+            error($sformatf("frame %0d ts %0d partly erased", frame.number, ts));
+          else if (ts > 1 && flags[1] && ts_mode.exists(mode_key - 1) && ts_mode[mode_key-1] == 0)
+            error($sformatf("frame %0d ts %0d erased after a time slot issued normally",
+                            frame.number, ts));
+          ts_mode[mode_key] = int'(flags[1]);
         end else if (flags != ((desc_cycle[k] >= erase_from) ? (base | 4'b1010) : base)) begin
           error($sformatf(
                 "frame %0d ts %0d slot %0d flags %b at cycle %0d, erasures from %0d",
@@ -750,6 +774,9 @@ module tb_bmcd_plan #(
     $display("INFO: %0d frames checked, %0d planned bursts, %0d descriptors, %0d erasures",
              checked, planned, desc_total, desc_erased);
     $display("MEASURE planned_bursts %0d", planned);
+    foreach (ts_mode[k]) if (ts_mode[k] == 1 && k % 32 > 1) joined++;
+    $display("MEASURE erasure_spacing_min %0d cycles, later time slots erased after a re-lock %0d",
+             run_spacing_min, joined);
   endtask
 
   // Waiting on the time base, from a negative edge
@@ -1044,6 +1071,22 @@ module tb_bmcd_plan #(
     wait_frames(2);
     strobe_at(frame_length - 1750);
     wait_frames(3);
+  endtask
+
+  // Longest frame, every entry planned, cut early by a strobe
+  task automatic test_relock_long();
+    bmcd_plan_image p;
+    p = full_plan(32, 19, 0);
+    start_with(p);
+    wait_frames(1);
+    $display("INFO: early strobe at index 100 of frame %0d, 2,048 entries to erase",
+             model_number);
+    strobe_at(100);
+    wait_frames(1);
+    $display("MEASURE run_cycles %0d from the first to the last erasure descriptor",
+             run_last - run_first);
+    if (run_last - run_first < 2047 * RUN_SPACING)
+      error($sformatf("run of %0d cycles is too short for 2,048 erasures", run_last - run_first));
   endtask
 
   // Enable margins of the plan description, in ticks
@@ -1578,6 +1621,7 @@ module tb_bmcd_plan #(
       "self_edge_monitor": test_self_edge_monitor();
       "relock_early": relock_points(0);
       "relock_late": relock_points(1);
+      "relock_long": test_relock_long();
       "acq_hold": test_acq_hold();
       "double_bit_recheck": test_double_bit_recheck();
       "build_a_gap": test_build_a_gap();
