@@ -50,8 +50,18 @@ A pending burst whose first on-time symbol never arrives, for example because a 
 
 - An on-time sample arrives whose tag lies after the burst's frame number and start tick. The frame difference is taken modulo 256 and read as a signed 8-bit number, so a tag counts as later if the difference is 1 to 127, or if the frames are equal and its tick is larger. The sample is then processed as a symbol with no pending burst.
 - An opening marker arrives. The new marker then becomes the pending burst.
+- The slot has been silent for 16 units of the time base (see `Silent slots`_).
 
-The unit then sends one erase beat with the pending burst's descriptor and the ``RELOCK`` flag added, so ``bmcd_soft`` gives it a header-only record with cause relock, and ``stat_missed`` counts it. A pending burst whose slot gets no further sample or marker stays pending and gets its record only when one arrives.
+The unit then sends one erase beat with the pending burst's descriptor and the ``RELOCK`` flag added, so ``bmcd_soft`` gives it a header-only record with cause relock, and ``stat_missed`` counts it.
+
+Silent slots
+~~~~~~~~~~~~
+
+Every sample or marker of a slot, of any kind, restarts a count of ``unit_start`` pulses for that slot. When the count reaches 16 the unit places a silence token in the slot's stream. The token enters in a cycle in which the lane's input carries no beat and the lane's symbol queue is empty, and tokens of one lane enter at least 64 cycles apart. It keeps its place in the stream like a sample, so it acts after everything the slot delivered before it.
+
+The token is processed as ``max(L, 1)`` on-time samples of the slot that belong to no burst. The first of them cuts a burst still short of its ``len`` symbols (see `Bursts cut short`_) and gives up the pending burst, in that order, and the following ones let every burst that waits only for its lag symbols make its remaining decisions and close. Because the window sums never reach past a burst's last symbol, these decisions and the Es/N0 code are exactly those that the missing lag symbols would have given, so such a burst gets its normal record. The token symbols count as symbols of the slot in the numbering of the following sections.
+
+In normal operation a slot with a pending or open burst receives a block in every unit, so a token only finds bursts to end when the slot's stream has stopped: after a re-lock flush, after the end of its enable interval, or when it is forced off. A slot that simply falls idle after its last burst gets one token, which changes nothing. The count runs on the time base alone, so every burst of a silent slot gets its record within 17 units (5,440 cycles) of the slot's last sample or marker, plus 64 cycles for every other token of the lane due at the same time.
 
 Bursts cut short
 ----------------
@@ -272,6 +282,7 @@ Ports
      input                   s0_coef_error, s1_coef_error
      input  [BMCD_DESC_W-1:0] s0_desc, s1_desc
      input  [4:0]            cfg_half_window          L, values above 16 read as 16
+     input                   unit_start               time-base unit start, one-cycle pulse
      input                   stat_clear_bursts        one-cycle clear pulses
      input                   stat_clear_erased
      input                   stat_clear_missed
@@ -303,7 +314,7 @@ Ports
    * - ``stat_erased``
      - Erase beats sent, of every kind
    * - ``stat_missed``
-     - Pending data bursts given up (see `Bursts that never start`_)
+     - Pending data bursts given up, by a silence token as well (see `Bursts that never start`_)
 
 Counters are 32 bits, stop at their maximum, and a clear pulse in the same cycle as an increment leaves the counter at 1.
 
@@ -315,6 +326,7 @@ The design relies on the following, which the plan and post guarantee:
 - Lane 0 carries only slots 0 to 31 and lane 1 only slots 32 to 63. The lane bit is a parameter (``LANE_BIT``, default 5).
 - The on-time samples of one slot arrive in runs (the blocks of post). Two runs of the same slot are at least 64 cycles apart.
 - A burst's marker arrives at least 8 symbols of the slot before its first symbol, so the starts of two data bursts in one slot are at least 9 symbols apart. Post sends every opening marker 8 symbols ahead and delivers the slot's samples in between, after a re-lock flush as well. In normal operation the starts are a time slot apart, at least 19 symbols.
+- A slot with a pending or open burst receives a sample or marker at least once every 15 units of the time base, unless its stream has stopped.
 - A marker's ``tag`` equals the frame number and start tick of its descriptor. The unit carries an opening or abort marker through its pipeline without those fields and rebuilds them from the tag.
 - ``cfg_half_window`` changes only while no slot has a burst open, because the window length of a slot in progress would change under it.
 
@@ -326,7 +338,7 @@ Reset clears every slot's context valid bit, so after reset every slot starts wi
 Verification
 ------------
 
-The testbench in ``dv/smoke/vv`` drives both lanes with four slots each, eight samples and four symbols per slot in every 320-cycle block, and a free beat after each block for extra markers. Its gaps never remove the 8 symbols ahead of a planned start. Each slot keeps one random rate, and its tags follow that rate's symbol grid. It keeps each slot's stream of symbols and markers in order and walks it as this page describes, which gives the expected open, symbol, close and ordered erase beats of every slot bit for bit. Erase beats made at once are compared as a set. The counters and the decision latency are checked as well. Run it with ``scripts/run_tests.sh smoke/vv``.
+The testbench in ``dv/smoke/vv`` drives both lanes with four slots each, eight samples and four symbols per slot in every 320-cycle block, and a free beat after each block for extra markers. It pulses ``unit_start`` in cycle 100 of every block, when the lanes are idle, so each silence token falls between two blocks. Its gaps never remove the 8 symbols ahead of a planned start. Each slot keeps one random rate, and its tags follow that rate's symbol grid. It keeps each slot's stream of symbols and markers in order and walks it as this page describes, which gives the expected open, symbol, close and ordered erase beats of every slot bit for bit. Erase beats made at once are compared as a set. The counters and the decision latency are checked as well. Run it with ``scripts/run_tests.sh smoke/vv``.
 
 .. list-table::
    :header-rows: 1
@@ -345,6 +357,8 @@ The testbench in ``dv/smoke/vv`` drives both lanes with four slots each, eight s
      - Slots whose samples stop for 1 to 40 symbols, some of them followed by a new frame number with ticks restarting from the gap, and opening markers whose start lies inside the slot's open burst, with ``L`` of 8 and 0
    * - ``cuts_mix``
      - Gaps and overlapping markers together with aborts, skipped starts, phantom and side markers, with ``L`` of 16
+   * - ``quiet``, ``quiet_mix``
+     - Opening markers that never start, after which the slot sends nothing for 24 blocks, so a silence token gives up the pending burst and closes the burst before it, with ``L`` of 16, and of 12 with skipped starts, aborts, gaps and early next starts. The bench checks that each such erase beat leaves within 17 units of the slot's last beat
    * - ``tails``, ``tails_mix``
      - Gaps from the end of a burst to 8 symbols before the next start, so a short burst is followed by the next one before its first decision, with ``L`` of 16, and of 12 together with everything above
 

@@ -274,6 +274,10 @@ Ports
      - 8
      - out
      - Number of the frame that starts with ``frame_start``, held until the next one
+   * - ``unit_start``
+     - 1
+     - out
+     - One-cycle pulse one cycle after every unit start of the time base, to the demodulator
    * - ``frame_ticks``
      - 18
      - out

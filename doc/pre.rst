@@ -83,8 +83,13 @@ A pending burst whose pair 0 never arrives, for example because a re-lock flush 
 
 - An on-time sample arrives whose tag lies after the burst's frame number and start tick. The frame difference is taken modulo 256 and read as a signed 8-bit number, so a tag counts as later if the difference is 1 to 127, or if the frames are equal and its tick is larger. The pair is then processed with no pending burst.
 - An opening marker arrives. The new marker then becomes the pending burst.
+- The time base starts its 16th unit since the opening marker arrived.
 
-The unit then sends one erase beat with the pending burst's descriptor and the ``RELOCK`` flag added, so ``bmcd_soft`` gives it a header-only record with cause relock, and ``stat_missed`` counts it. A pending burst whose slot gets no further sample or marker stays pending and gets its record only when one arrives.
+The unit then sends one erase beat with the pending burst's descriptor and the ``RELOCK`` flag added, so ``bmcd_soft`` gives it a header-only record with cause relock, and ``stat_missed`` counts it.
+
+Every opening marker starts a count of ``unit_start`` pulses for its slot, and a later opening marker starts it again. At the 16th pulse the unit places a give-up token in the slot's pair queue, in a cycle in which the lane's input carries no beat and no sample waits for its partner, so it never overtakes a pair of its slot. The token gives up the slot's pending burst, if there is one, and is otherwise ignored. The erase beat of a pending burst therefore leaves within 17 units (5,440 cycles) of the cycle in which its opening marker reached the unit, whatever the slot receives afterwards. Pair 0 of a burst arrives at most 5 units after its marker (4 symbols at 1.024 Msymbol/s and one block), so a burst that can still start is never given up this way.
+
+The token ends pending bursts only. A started burst whose slot falls silent before its last data symbol is interpolated stays open until the slot delivers more pairs. The build S demodulator closes such bursts with its silence token, and build A does not yet.
 
 Bursts cut short
 ----------------
@@ -187,7 +192,7 @@ The counters are those of ``bmcd_vv``. ``stat_bursts`` counts bursts whose pair 
 Ports
 -----
 
-The ports are those of ``bmcd_vv``, with the same parameters (``LANE_BIT``, ``DESC_W``). ``cfg_half_window`` and ``s0_rate``, ``s1_rate`` are not used, because the loop gains are fixed and the pairs need no rate.
+The ports are those of ``bmcd_vv``, ``unit_start`` included, with the same parameters (``LANE_BIT``, ``DESC_W``). ``cfg_half_window`` and ``s0_rate``, ``s1_rate`` are not used, because the loop gains are fixed and the pairs need no rate.
 
 Timing inside the unit
 ----------------------
@@ -228,6 +233,8 @@ The testbench in ``dv/smoke/pre`` drives both lanes with three slots each, one p
    * - ``low_level``, ``low_level_noisy``
      - Amplitude of a few hundred, as from a loaded beam
    * - ``relock``
-     - Every other burst disturbed as a re-lock flush would: aborted or cut during its search or its data, aborted while pending, and given up by the next marker or by a late pair
+     - Every other burst disturbed as a re-lock flush would: aborted or cut during its search or its data, aborted while pending, and given up by the next marker, by a late pair or by time. A burst whose slot stays quiet from its marker to the next marker is given up by time when that gap is longer than 16 units, which the bench checks within 17 units of the marker
+   * - ``relock_untimed``
+     - As ``relock`` without ``unit_start`` pulses, so such bursts are given up by the next marker
 
-The relock run records what each slot was sent and walks it as the sections on markers, bursts that never start and bursts cut short describe. This gives the expected open, symbol, close and erase beats in order, and the three counters.
+The bench pulses ``unit_start`` in cycle 100 of every block, when the lanes are idle. The relock run records what each slot was sent and walks it as the sections on markers, bursts that never start and bursts cut short describe. This gives the expected open, symbol, close and erase beats in order, and the three counters.

@@ -11,6 +11,7 @@ rtl/common/bmcd_saturate.v
 rtl/common/bmcd_round_shift.v
 rtl/common/bmcd_counter.v
 rtl/common/bmcd_fifo.v
+rtl/common/bmcd_give_up_timers.v
 rtl/common/bmcd_fifo2.v
 rtl/common/bmcd_cordic.v
 rtl/common/bmcd_quarter_table.v

@@ -29,6 +29,7 @@ module bmcd_plan_formal (
       .frame_relock         (),
       .frame_start          (),
       .frame_number         (),
+      .unit_start           (),
       .frame_ticks          (),
       .plan_slot_enable     (),
       .cfg_n_ts             (cfg_n_ts),

@@ -13,6 +13,7 @@ module bmcd_plan #(
     output wire        frame_relock,
     output wire        frame_start,
     output wire [ 7:0] frame_number,
+    output wire        unit_start,
     output reg  [17:0] frame_ticks,
     output wire [63:0] plan_slot_enable,
     input  wire [ 5:0] cfg_n_ts,
@@ -71,7 +72,6 @@ module bmcd_plan #(
   wire        missed;
   wire        frame_begin;
   wire        relock;
-  wire        unit_start;
   wire        issue_point;
   wire        cutoff;
   wire [ 7:0] event_frame;

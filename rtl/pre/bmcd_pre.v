@@ -27,6 +27,7 @@ module bmcd_pre #(
     input  wire              s1_coef_error,
     input  wire [DESC_W-1:0] s1_desc,
     input  wire [       4:0] cfg_half_window,
+    input  wire              unit_start,
     input  wire              stat_clear_bursts,
     input  wire              stat_clear_erased,
     input  wire              stat_clear_missed,
@@ -76,10 +77,12 @@ module bmcd_pre #(
   wire erased1;
 
   bmcd_pre_lane #(
-      .LANE_BIT(LANE_BIT)
+      .LANE_BIT(LANE_BIT),
+      .LANE    (0)
   ) lane0 (
       .clk         (clk),
       .rst_n       (rst_n),
+      .unit_start  (unit_start),
       .s_valid     (s0_valid),
       .s_marker    (s0_marker),
       .s_slot      (s0_slot),
@@ -107,10 +110,12 @@ module bmcd_pre #(
   );
 
   bmcd_pre_lane #(
-      .LANE_BIT(LANE_BIT)
+      .LANE_BIT(LANE_BIT),
+      .LANE    (1)
   ) lane1 (
       .clk         (clk),
       .rst_n       (rst_n),
+      .unit_start  (unit_start),
       .s_valid     (s1_valid),
       .s_marker    (s1_marker),
       .s_slot      (s1_slot),

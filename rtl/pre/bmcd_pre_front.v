@@ -120,6 +120,7 @@ module bmcd_pre_front #(
   wire       [           31:0] head_off = s_entry[35+:32];
   wire       [           31:0] head_on = s_entry[67+:32];
   wire       [BMCD_DESC_W-1:0] head_desc = s_entry[9+:BMCD_DESC_W];
+  wire                         head_probe = head_marker & s_entry[98];
   wire       [            4:0] head_index = slot_index(head_slot);
 
   // Active context
@@ -245,8 +246,9 @@ module bmcd_pre_front #(
   wire incomplete = (remaining_reg != {BMCD_LEN_W{1'b0}});
   assign cut = pair_here & ((incomplete & (starts | end_passed)) | (acquire_reg & starts));
 
-  // Markers in stream order
+  // Markers and probes in stream order
   wire head_relock = head_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK];
+  wire abort = marker_step & head_relock & ~head_probe;
   wire [BMCD_FRAME_W+BMCD_TICK_W-1:0] head_named = {
     head_desc[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W], head_desc[BMCD_DESC_START_LSB+:BMCD_TICK_W]
   };
@@ -259,11 +261,11 @@ module bmcd_pre_front #(
     emit_desc_reg[BMCD_DESC_START_LSB+:BMCD_TICK_W]
   };
   wire [BMCD_FRAME_W+BMCD_TICK_W-1:0] open_named = acquire_reg ? acquire_named : emit_named;
-  wire give_up_early = marker_step & ~head_relock & pending_reg;
-  wire abort_pending = marker_step & head_relock & pending_reg & (head_named == {pending_frame, pending_start});
-  wire abort_open = marker_step & head_relock & ~abort_pending & (acquire_reg | emit_reg)
-      & (head_named == open_named);
-  wire give_up = give_up_early | give_up_late;
+  wire give_up_early = marker_step & ~head_relock & ~head_probe & pending_reg;
+  wire give_up_timed = marker_step & head_probe & pending_reg;
+  wire abort_pending = abort & pending_reg & (head_named == {pending_frame, pending_start});
+  wire abort_open = abort & ~abort_pending & (acquire_reg | emit_reg) & (head_named == open_named);
+  wire give_up = give_up_early | give_up_late | give_up_timed;
   wire erase_now = give_up | abort_pending | abort_open | cut;
   reg [BMCD_DESC_W-1:0] erase_desc;
 
@@ -445,7 +447,7 @@ module bmcd_pre_front #(
       acquire_reg <= load_valid_reg & context_read[C_ACQUIRE];
       emit_reg    <= load_valid_reg & context_read[C_EMIT];
     end else if (marker_step) begin
-      pending_reg <= ~head_relock | (pending_reg & ~abort_pending);
+      pending_reg <= ~head_probe & (~head_relock | (pending_reg & ~abort_pending));
       if (abort_open) begin
         acquire_reg <= 1'b0;
         emit_reg    <= emit_reg & acquire_reg;
@@ -517,7 +519,7 @@ module bmcd_pre_front #(
         history_reg      <= {HISTORY_W{1'b0}};
       end
     end else if (marker_step) begin
-      if (!head_relock) begin
+      if (!head_relock && !head_probe) begin
         pending_desc_reg <= head_desc;
       end
       if (abort_open) begin

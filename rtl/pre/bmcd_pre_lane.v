@@ -2,10 +2,12 @@
 
 module bmcd_pre_lane #(
     parameter integer LANE_BIT = 5,
+    parameter integer LANE     = 0,
     parameter integer DESC_W   = 68
 ) (
     input  wire              clk,
     input  wire              rst_n,
+    input  wire              unit_start,
     input  wire              s_valid,
     input  wire              s_marker,
     input  wire [       5:0] s_slot,
@@ -49,6 +51,7 @@ module bmcd_pre_lane #(
   localparam integer JOB_SIDE_W = 12;
   localparam integer BUNDLE_W = 95;
   localparam integer ERASE_W = 6 + BMCD_DESC_W;
+  localparam integer GIVE_UP_UNITS = 16;
 
   // Register the post lane
   reg                   valid_reg;
@@ -141,13 +144,40 @@ module bmcd_pre_lane #(
     end
   end
 
-  // Queue pairs and markers in arrival order
+  // Give-up timers, one per slot
+  // An opening marker arms its slot's timer, which counts time-base units.
+  // When it runs out a probe token takes a free input cycle and gives up the
+  // slot's pending burst, if it still has one. The probe also waits while a
+  // sample waits for its partner, so it never overtakes a pair of its slot.
+  wire opening = queued_marker & ~flags[BMCD_FLAG_RELOCK];
+  wire probe_due;
+  wire [5:0] probe_slot;
+  wire probe = probe_due & ~valid_reg & ~held_reg & ~stash_reg;
+
+  bmcd_give_up_timers #(
+      .UNITS   (GIVE_UP_UNITS),
+      .LANE_BIT(LANE_BIT),
+      .LANE    (LANE)
+  ) give_up_timers (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_start(unit_start),
+      .arm       (opening),
+      .arm_slot  (slot_reg),
+      .take      (probe),
+      .due       (probe_due),
+      .due_slot  (probe_slot)
+  );
+
+  // Queue pairs, markers and probes in arrival order
   reg  [ENTRY_W-1:0] entry;
-  wire               entry_push = pair_push | marker_now | stash_push;
+  wire               entry_push = pair_push | marker_now | stash_push | probe;
   wire [       31:0] partner = completes ? data_reg : 32'd0;
 
   always @(*) begin
-    if (pair_push) begin
+    if (probe) begin
+      entry = {1'b1, 21'd0, {BMCD_DESC_W{1'b0}}, 2'b00, probe_slot, 1'b1};
+    end else if (pair_push) begin
       entry = {held_data_reg, partner, held_tag_reg, held_marks_reg, held_slot_reg, 1'b0};
     end else if (stash_push) begin
       entry = {22'd0, stash_desc_reg, 2'b00, stash_slot_reg, 1'b1};

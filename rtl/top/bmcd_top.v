@@ -43,6 +43,7 @@ module bmcd_top (
   wire                       frame_relock;
   wire                       frame_start;
   wire [   BMCD_FRAME_W-1:0] frame_number;
+  wire                       unit_start;
   wire [    BMCD_TICK_W-1:0] frame_ticks;
 
   // Input conditioning
@@ -394,6 +395,7 @@ module bmcd_top (
       .frame_relock         (frame_relock),
       .frame_start          (frame_start),
       .frame_number         (frame_number),
+      .unit_start           (unit_start),
       .frame_ticks          (frame_ticks),
       .plan_slot_enable     (plan_slot_enable),
       .cfg_n_ts             (cfg_n_ts),
@@ -585,6 +587,7 @@ module bmcd_top (
       .s1_coef_error    (post1_coef_error),
       .s1_desc          (post1_desc),
       .cfg_half_window  (cfg_half_window),
+      .unit_start       (unit_start),
       .stat_clear_bursts(stat_clear_demod_bursts),
       .stat_clear_erased(stat_clear_demod_erased),
       .stat_clear_missed(stat_clear_demod_missed),

@@ -9,6 +9,7 @@ module bmcd_vv_front #(
     input  wire       [       4:0] cfg_half_window,
     input  wire                    s_valid,
     input  wire                    s_marker,
+    input  wire                    s_probe,
     input  wire       [       5:0] s_slot,
     input  wire       [      25:0] s_tag,
     input  wire       [      31:0] s_body,
@@ -29,6 +30,7 @@ module bmcd_vv_front #(
     output reg                     started,
     output reg                     missed,
     output wire                    crowded,
+    output wire                    idle,
     output wire                    overrun
 );
 
@@ -44,7 +46,7 @@ module bmcd_vv_front #(
   localparam integer MAX_HALF = 16;
   localparam integer WINDOW = 2 * MAX_HALF + 1;
   localparam integer SUM_W = 17;
-  localparam integer FIFO_W = 6 + BMCD_TAG_W + 32 + 1;
+  localparam integer FIFO_W = 6 + BMCD_TAG_W + 32 + 2;
   localparam integer FIFO_DEPTH = 32;
 
   // Window entry fields
@@ -143,7 +145,7 @@ module bmcd_vv_front #(
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (s_valid),
-      .push_data({s_marker, s_body, s_tag, s_slot}),
+      .push_data({s_probe, s_marker, s_body, s_tag, s_slot}),
       .pop      (pop),
       .head     (fifo_head),
       .empty    (fifo_empty),
@@ -163,6 +165,7 @@ module bmcd_vv_front #(
   reg signed  [      10:0] head_cos8_reg;
   reg signed  [      10:0] head_sin8_reg;
   wire                     step;
+  wire                     consume;
   wire                     mark;
   wire signed [      10:0] fifo_cos4;
   wire signed [      10:0] fifo_sin4;
@@ -170,7 +173,8 @@ module bmcd_vv_front #(
   wire signed [      10:0] fifo_sin8;
   wire        [       9:0] fifo_angle = fifo_head[6+BMCD_TAG_W+:10];
 
-  assign pop = ~fifo_empty & (~head_valid_reg | step | mark);
+  assign pop  = ~fifo_empty & (~head_valid_reg | consume | mark);
+  assign idle = fifo_empty & ~head_valid_reg;
 
   bmcd_vv_power_table quad_table (
       .index (power_index(fifo_angle[9:0], 1'b0)),
@@ -189,7 +193,7 @@ module bmcd_vv_front #(
       head_valid_reg <= 1'b0;
     end else if (pop) begin
       head_valid_reg <= 1'b1;
-    end else if (step | mark) begin
+    end else if (consume | mark) begin
       head_valid_reg <= 1'b0;
     end
   end
@@ -207,7 +211,8 @@ module bmcd_vv_front #(
   wire [            5:0] head_slot = head_reg[5:0];
   wire [ BMCD_TAG_W-1:0] head_tag = head_reg[6+:BMCD_TAG_W];
   wire [           31:0] head_body = head_reg[6+BMCD_TAG_W+:32];
-  wire                   head_marker = head_reg[FIFO_W-1];
+  wire                   head_probe = head_reg[FIFO_W-1];
+  wire                   head_marker = head_reg[FIFO_W-2];
   wire [           11:0] head_angle = head_body[B_ANGLE+:12];
   wire [           14:0] head_magnitude = head_body[B_MAGNITUDE+:15];
   wire                   head_saturated = head_body[B_SATURATED];
@@ -308,12 +313,29 @@ module bmcd_vv_front #(
   // Half window
   wire [4:0] half = (cfg_half_window > MAX_HALF[4:0]) ? MAX_HALF[4:0] : cfg_half_window;
 
+  // Repeat a silence token as L symbols of no burst
+  // Every burst that waits only for its lag symbols then makes its remaining
+  // decisions, which the window sums take from the burst's own symbols alone.
+  reg [4:0] drain_reg;
+  wire drain_last = ~head_probe | (drain_reg + 5'd1 >= half);
+  assign consume = step & drain_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain_reg <= 5'd0;
+    end else if (consume) begin
+      drain_reg <= 5'd0;
+    end else if (step) begin
+      drain_reg <= drain_reg + 5'd1;
+    end
+  end
+
   // Classify the arriving symbol
   wire [BMCD_TICK_W-1:0] pending_start = pending_desc_reg[BMCD_DESC_START_LSB+:BMCD_TICK_W];
   wire [BMCD_FRAME_W-1:0] pending_frame = pending_desc_reg[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W];
   wire [BMCD_LEN_W-1:0] pending_length = pending_desc_reg[BMCD_DESC_LEN_LSB+:BMCD_LEN_W];
   wire pending_eight = (pending_desc_reg[BMCD_DESC_MOD_LSB+:BMCD_MOD_W] == BMCD_MOD_8PSK);
-  wire starts = pending_valid_reg & (head_tag == {pending_frame, pending_start});
+  wire starts = pending_valid_reg & ~head_probe & (head_tag == {pending_frame, pending_start});
   wire continues = ~starts & (remaining_reg != {BMCD_LEN_W{1'b0}});
   wire [1:0] new_id = starts ? id_reg + 2'd1 : id_reg;
 
@@ -323,7 +345,7 @@ module bmcd_vv_front #(
   wire [BMCD_FRAME_W-1:0] frame_ahead = head_tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W] - pending_frame;
   wire tick_ahead = head_tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W] > pending_start;
   wire start_passed = (frame_ahead == {BMCD_FRAME_W{1'b0}}) ? tick_ahead : ~frame_ahead[BMCD_FRAME_W-1];
-  assign give_up_late = here & ~head_marker & ~cut & pending_valid_reg & start_passed;
+  assign give_up_late = here & ~head_marker & ~cut & pending_valid_reg & (start_passed | head_probe);
 
   // Cut a burst short of its symbols
   // The cut takes a cycle of its own, and the symbol that caused it is then
@@ -332,7 +354,8 @@ module bmcd_vv_front #(
       - arrive_desc_reg[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W];
   wire end_tick_ahead = head_tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W] > arrive_end_reg;
   wire end_passed = (end_frame_ahead == {BMCD_FRAME_W{1'b0}}) ? end_tick_ahead : ~end_frame_ahead[BMCD_FRAME_W-1];
-  assign cut = here & ~head_marker & (remaining_reg != {BMCD_LEN_W{1'b0}}) & (starts | end_passed);
+  assign cut = here & ~head_marker & (remaining_reg != {BMCD_LEN_W{1'b0}})
+      & (starts | end_passed | head_probe);
 
   // Arriving burst still open, or not yet opened
   wire [BMCD_FRAME_W-1:0] arrive_frame = arrive_desc_reg[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W];
@@ -355,10 +378,11 @@ module bmcd_vv_front #(
     end
   end
 
-  // Markers in stream order
+  // Markers and probes in stream order
   wire give_up_early = mark & ~head_relock & pending_valid_reg;
-  wire abort_pending = mark & head_relock & pending_valid_reg & (head_tag == {pending_frame, pending_start});
-  wire abort_open = mark & head_relock & ~abort_pending & undecided & (head_tag == {arrive_frame, arrive_start});
+  wire abort = mark & head_relock;
+  wire abort_pending = abort & pending_valid_reg & (head_tag == {pending_frame, pending_start});
+  wire abort_open = abort & ~abort_pending & undecided & (head_tag == {arrive_frame, arrive_start});
   wire give_up = give_up_early | give_up_late;
   wire erase_now = give_up | abort_pending | abort_open | cut;
   reg [BMCD_DESC_W-1:0] given_up_desc;

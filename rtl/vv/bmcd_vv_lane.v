@@ -2,11 +2,13 @@
 
 module bmcd_vv_lane #(
     parameter integer LANE_BIT = 5,
+    parameter integer LANE     = 0,
     parameter integer DESC_W   = 68
 ) (
     input  wire              clk,
     input  wire              rst_n,
     input  wire [       4:0] cfg_half_window,
+    input  wire              unit_start,
     input  wire              s_valid,
     input  wire              s_marker,
     input  wire [       5:0] s_slot,
@@ -46,7 +48,8 @@ module bmcd_vv_lane #(
   localparam [1:0] KIND_OPEN = 2'd1;
   localparam [1:0] KIND_CLOSE = 2'd2;
   localparam [1:0] KIND_ERASE = 2'd3;
-  localparam integer POLAR_SIDE_W = 6 + BMCD_TAG_W + 32 + 1;
+  localparam integer POLAR_SIDE_W = 6 + BMCD_TAG_W + 32 + 2;
+  localparam integer GIVE_UP_UNITS = 16;
   localparam integer BUNDLE_W = 95;
   localparam integer ERASE_W = 6 + BMCD_DESC_W;
 
@@ -104,6 +107,46 @@ module bmcd_vv_lane #(
   };
   wire [31:0] polar_body = stream_marker ? marker_body : {30'd0, coef_reg, saturated_reg};
 
+  // Silence timers, one per slot
+  // Every beat of a slot restarts its timer, which counts time-base units.
+  // When it runs out a silence token enters the stream while the front is
+  // idle. Tokens are kept PROBE_GAP cycles apart, so the front has repeated
+  // one as L symbols before the next one arrives.
+  localparam integer PROBE_GAP = 64;
+  wire probe_due;
+  wire [5:0] probe_slot;
+  wire front_idle;
+  reg [5:0] probe_wait_reg;
+  wire probe = probe_due & ~valid_reg & front_idle & (probe_wait_reg == 6'd0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      probe_wait_reg <= 6'd0;
+    end else if (probe) begin
+      probe_wait_reg <= PROBE_GAP[5:0] - 6'd1;
+    end else if (probe_wait_reg != 6'd0) begin
+      probe_wait_reg <= probe_wait_reg - 6'd1;
+    end
+  end
+
+  bmcd_give_up_timers #(
+      .UNITS   (GIVE_UP_UNITS),
+      .LANE_BIT(LANE_BIT),
+      .LANE    (LANE)
+  ) give_up_timers (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .unit_start(unit_start),
+      .arm       (valid_reg),
+      .arm_slot  (slot_reg),
+      .take      (probe),
+      .due       (probe_due),
+      .due_slot  (probe_slot)
+  );
+
+  wire [POLAR_SIDE_W-1:0] token_side = probe ? {2'b10, 32'd0, {BMCD_TAG_W{1'b0}}, probe_slot} :
+      {1'b0, stream_marker, polar_body, tag_reg, slot_reg};
+
   // Angle and magnitude of each symbol
   wire polar_valid;
   wire [15:0] polar_angle;
@@ -116,10 +159,10 @@ module bmcd_vv_lane #(
   ) polar_cordic (
       .clk        (clk),
       .rst_n      (rst_n),
-      .s_valid    (symbol | stream_marker),
+      .s_valid    (symbol | stream_marker | probe),
       .s_x        (data_reg[15:0]),
       .s_y        (data_reg[31:16]),
-      .s_side     ({stream_marker, polar_body, tag_reg, slot_reg}),
+      .s_side     (token_side),
       .m_valid    (polar_valid),
       .m_angle    (polar_angle),
       .m_magnitude(polar_magnitude),
@@ -127,7 +170,8 @@ module bmcd_vv_lane #(
   );
 
   wire [15:0] angle_rounded = polar_angle + 16'd8;
-  wire polar_marker = polar_side[POLAR_SIDE_W-1];
+  wire polar_probe = polar_side[POLAR_SIDE_W-1];
+  wire polar_marker = polar_side[POLAR_SIDE_W-2];
   wire [31:0] polar_side_body = polar_side[6+BMCD_TAG_W+:32];
   wire        [           31:0] front_body = polar_marker ? polar_side_body : {
     3'd0, polar_side_body[1:0], polar_magnitude[16:2], angle_rounded[15:4]
@@ -159,6 +203,7 @@ module bmcd_vv_lane #(
       .cfg_half_window(cfg_half_window),
       .s_valid        (polar_valid),
       .s_marker       (polar_marker),
+      .s_probe        (polar_probe),
       .s_slot         (polar_side[5:0]),
       .s_tag          (polar_side[6+:BMCD_TAG_W]),
       .s_body         (front_body),
@@ -179,6 +224,7 @@ module bmcd_vv_lane #(
       .started        (started),
       .missed         (missed),
       .crowded        (crowded),
+      .idle           (front_idle),
       .overrun        (front_overrun)
   );
 

@@ -179,9 +179,12 @@ class bmcd_vv_slot;
   bmcd_vv_burst burst;
   bmcd_vv_burst waiting[$];
   longint symbols;
+  // Units since the slot's last sample or marker
+  int quiet_units;
 endclass
 
 class bmcd_vv_model;
+  localparam int SILENCE_UNITS = 16;
   int half_window;
   bmcd_vv_slot slots[BMCD_SLOTS];
   int unit_cos[256];
@@ -214,6 +217,7 @@ class bmcd_vv_model;
       slots[s].burst = null;
       slots[s].waiting.delete();
       slots[s].symbols = 0;
+      slots[s].quiet_units = 0;
     end
     stat_bursts = 0;
     stat_erased = 0;
@@ -297,6 +301,31 @@ class bmcd_vv_model;
   static function longint last_tick(bit [BMCD_DESC_W-1:0] desc);
     return longint'(bmcd_desc_fields::start(desc)) +
         longint'(bmcd_desc_fields::length(desc) - 1) * (2 << bmcd_desc_fields::rate(desc));
+  endfunction
+
+  // Silence token: cut, give up, then L symbols of no burst
+  function void silence(int slot, ref bmcd_vv_beat out[$]);
+    bmcd_vv_slot state;
+    state = slots[slot];
+    if (state.burst != null) cut(slot, out);
+    if (state.pending) give_up(slot, out);
+    for (int n = 0; n < ((half_window > 0) ? half_window : 1); n++) begin
+      state.symbols++;
+      while (state.waiting.size() > 0 && state.waiting[0].due <= state.symbols)
+        finish(slot, state.waiting.pop_front(), out);
+    end
+  endfunction
+
+  // One time-base unit has passed, with or without beats in each slot
+  function void unit_end(bit active[BMCD_SLOTS], ref bmcd_vv_beat out[$]);
+    foreach (slots[s]) begin
+      if (active[s]) begin
+        slots[s].quiet_units = 0;
+      end else if (slots[s].quiet_units < SILENCE_UNITS) begin
+        slots[s].quiet_units++;
+        if (slots[s].quiet_units == SILENCE_UNITS) silence(s, out);
+      end
+    end
   endfunction
 
   // One post beat in, demodulator beats out in slot order

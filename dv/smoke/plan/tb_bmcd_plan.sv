@@ -333,6 +333,7 @@ module tb_bmcd_plan #(
       .frame_relock         (frame_relock),
       .frame_start          (frame_start),
       .frame_number         (frame_number),
+      .unit_start           (),
       .frame_ticks          (frame_ticks),
       .plan_slot_enable     (plan_slot_enable),
       .cfg_n_ts             (cfg_n_ts),

@@ -25,6 +25,7 @@ rtl/macros/fakeregfile_32x46.v
 rtl/macros/fakeregfile_64x64.v
 rtl/common/bmcd_counter.v
 rtl/common/bmcd_fifo.v
+rtl/common/bmcd_give_up_timers.v
 rtl/common/bmcd_cordic.v
 rtl/common/bmcd_quarter_table.v
 rtl/common/bmcd_polar_rebuild.v

@@ -24,31 +24,33 @@ module tb_pre;
   always #1 clk = ~clk;
 
   // Stimulus per lane
-  logic                   s_valid     [LANES];
-  logic                   s_marker    [LANES];
-  logic [            5:0] s_slot      [LANES];
-  logic [           25:0] s_tag       [LANES];
-  logic                   s_on_time   [LANES];
-  logic [           31:0] s_data      [LANES];
-  logic                   s_saturated [LANES];
-  logic                   s_coef      [LANES];
-  logic [BMCD_DESC_W-1:0] s_desc      [LANES];
+  logic                   s_valid           [LANES];
+  logic                   s_marker          [LANES];
+  logic [            5:0] s_slot            [LANES];
+  logic [           25:0] s_tag             [LANES];
+  logic                   s_on_time         [LANES];
+  logic [           31:0] s_data            [LANES];
+  logic                   s_saturated       [LANES];
+  logic                   s_coef            [LANES];
+  logic [BMCD_DESC_W-1:0] s_desc            [LANES];
 
-  wire                    m_valid     [LANES];
-  wire  [            1:0] m_kind      [LANES];
-  wire  [            5:0] m_slot      [LANES];
-  wire  [            1:0] m_mod       [LANES];
-  wire  [           31:0] m_current   [LANES];
-  wire  [           31:0] m_previous  [LANES];
-  wire  [            2:0] m_decision  [LANES];
-  wire                    m_last      [LANES];
-  wire  [BMCD_DESC_W-1:0] m_desc      [LANES];
-  wire  [            7:0] m_esn0      [LANES];
-  wire  [            8:0] m_marked    [LANES];
-  wire                    m_coef      [LANES];
+  wire                    m_valid           [LANES];
+  wire  [            1:0] m_kind            [LANES];
+  wire  [            5:0] m_slot            [LANES];
+  wire  [            1:0] m_mod             [LANES];
+  wire  [           31:0] m_current         [LANES];
+  wire  [           31:0] m_previous        [LANES];
+  wire  [            2:0] m_decision        [LANES];
+  wire                    m_last            [LANES];
+  wire  [BMCD_DESC_W-1:0] m_desc            [LANES];
+  wire  [            7:0] m_esn0            [LANES];
+  wire  [            8:0] m_marked          [LANES];
+  wire                    m_coef            [LANES];
   wire  [           31:0] stat_bursts;
   wire  [           31:0] stat_erased;
   wire  [           31:0] stat_missed;
+
+  logic                   unit_start = 1'b0;
 
   bmcd_pre dut (
       .clk              (clk),
@@ -74,6 +76,7 @@ module tb_pre;
       .s1_coef_error    (s_coef[1]),
       .s1_desc          (s_desc[1]),
       .cfg_half_window  (5'd0),
+      .unit_start       (unit_start),
       .stat_clear_bursts(1'b0),
       .stat_clear_erased(1'b0),
       .stat_clear_missed(1'b0),
@@ -127,6 +130,9 @@ module tb_pre;
   localparam int EVENT_OPEN = 0;
   localparam int EVENT_ABORT = 1;
   localparam int EVENT_PAIR = 2;
+  localparam int EVENT_PROBE = 3;
+  localparam int GIVE_UP_UNITS = 16;
+  localparam int UNIT_BEAT = 100;
 
   // Fates of a disturbed burst in the relock test
   localparam int FATE_NORMAL = 0;
@@ -149,6 +155,7 @@ module tb_pre;
   int abort_block[64][int];
   int fate_count[FATES];
   bit relock;
+  bit untimed;
 
   burst_t bursts[64][$];
   int sample_i[64][$];
@@ -596,6 +603,47 @@ module tb_pre;
     if (cycle > 3_000_000) $fatal(1, "watchdog expired at cycle %0d", cycle);
   end
 
+  // Give-up timers of the unit page, and the time from a marker to its erase beat
+  bit armed[64];
+  int age[64];
+  int marker_cycle[string];
+  int erase_cycle[string];
+  bit timed_key[string];
+
+  function automatic string burst_key(int slot, logic [BMCD_DESC_W-1:0] desc);
+    return $sformatf(
+        "%0d %0d %0d",
+        slot,
+        desc[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W],
+        desc[BMCD_DESC_START_LSB+:BMCD_TICK_W]
+    );
+  endfunction
+
+  always @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++)
+    if (rst_n && m_valid[lane] && m_kind[lane] == 2'd3)
+      erase_cycle[burst_key(m_slot[lane], m_desc[lane])] = cycle;
+  end
+
+  function automatic void open_event(int slot, int tick, int index);
+    slot_events[slot].push_back('{EVENT_OPEN, tick, index});
+    marker_cycle[burst_key(slot, bursts[slot][index].desc)] = cycle;
+    armed[slot] = 1;
+    age[slot] = 0;
+  endfunction
+
+  function automatic void unit_event();
+    for (int slot = 0; slot < 64; slot++) begin
+      if (armed[slot]) begin
+        age[slot]++;
+        if (age[slot] == GIVE_UP_UNITS) begin
+          slot_events[slot].push_back('{EVENT_PROBE, 0, 0});
+          armed[slot] = 0;
+        end
+      end
+    end
+  endfunction
+
   function automatic logic [BMCD_DESC_W-1:0] make_desc(int slot, int rate, int length, bit eight,
                                                        int start_tick);
     logic [BMCD_DESC_W-1:0] desc = '0;
@@ -725,6 +773,7 @@ module tb_pre;
   int walk_started = 0;
   int walk_erased = 0;
   int walk_missed = 0;
+  int walk_timed = 0;
 
   function automatic logic [BMCD_DESC_W-1:0] with_relock(logic [BMCD_DESC_W-1:0] desc);
     desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
@@ -760,6 +809,17 @@ module tb_pre;
           end
           pending = 1;
           pending_index = item.index;
+        end
+        EVENT_PROBE: begin
+          if (pending) begin
+            expected[slot].push_back(erase_text(slot, with_relock(bursts[slot][pending_index].desc)
+                                     ));
+            timed_key[burst_key(slot, bursts[slot][pending_index].desc)] = 1;
+            walk_erased++;
+            walk_missed++;
+            walk_timed++;
+            pending = 0;
+          end
         end
         EVENT_ABORT: begin
           if (pending && pending_index == item.index) begin
@@ -873,7 +933,8 @@ module tb_pre;
     if (!$value$plusargs("blocks=%d", blocks)) blocks = 200;
     if (!$value$plusargs("sigma=%d", sigma)) sigma = 400;
     if (!$value$plusargs("amplitude=%f", amplitude)) amplitude = 6000.0;
-    relock = $test$plusargs("relock");
+    relock  = $test$plusargs("relock");
+    untimed = $test$plusargs("untimed");
     $display("INFO %0d blocks, amplitude %0.0f, noise sigma %0d per rail%s", blocks, amplitude,
              sigma, relock ? ", relock flushes" : "");
 
@@ -923,6 +984,8 @@ module tb_pre;
     for (int block = 0; block < blocks; block++) begin
       if (block % 100 == 0) $display("INFO block %0d of %0d", block, blocks);
       for (int beat = 0; beat < PERIOD; beat++) begin
+        unit_start = (beat == UNIT_BEAT) && !untimed;
+        if (unit_start) unit_event();
         for (int lane = 0; lane < LANES; lane++) begin
           automatic int k = beat / 10;
           automatic int offset = beat % 10;
@@ -959,9 +1022,8 @@ module tb_pre;
               s_data[lane] = '0;
               s_saturated[lane] = 0;
               s_coef[lane] = 0;
-              slot_events[slot].push_back(
-                  '{EVENT_OPEN, TICK_BASE + (2 << k) * bursts[slot][burst_index[slot]].start,
-                  burst_index[slot]});
+              open_event(slot, TICK_BASE + (2 << k) * bursts[slot][burst_index[slot]].start,
+                         burst_index[slot]);
               burst_index[slot]++;
             end else if (offset >= 1 && offset <= 2 * pairs && !dropped(
                     slot, block * 2 * pairs + offset - 1
@@ -994,6 +1056,7 @@ module tb_pre;
 
   task automatic check_results(int blocks);
     int errors = 0;
+    int timed_latency = 0;
     int checked_bursts = 0;
     int checked_beats = 0;
     int symbol_errors = 0;
@@ -1073,6 +1136,17 @@ module tb_pre;
                fate_count[FATE_GIVE_UP_LATE]);
       $display("MEASURE expected started %0d erased %0d missed %0d", walk_started, walk_erased,
                walk_missed);
+      foreach (timed_key[key]) begin
+        if (!erase_cycle.exists(key) || !marker_cycle.exists(key))
+          $fatal(1, "no erase beat for the timed give-up of %s", key);
+        if (erase_cycle[key] - marker_cycle[key] > timed_latency)
+          timed_latency = erase_cycle[key] - marker_cycle[key];
+      end
+      $display("MEASURE timed_give_up %0d max_latency_from_marker %0d cycles", walk_timed,
+               timed_latency);
+      if (!untimed && walk_timed == 0) $fatal(1, "no pending burst was given up by time");
+      if (timed_latency > (GIVE_UP_UNITS + 1) * PERIOD)
+        $fatal(1, "a timed give-up left %0d cycles after its marker", timed_latency);
       foreach (fate_count[f]) if (fate_count[f] == 0) $fatal(1, "fate %0d never drawn", f);
       if (stat_bursts != walk_started || stat_erased != walk_erased || stat_missed != walk_missed)
         $fatal(1, "counters differ from the model");

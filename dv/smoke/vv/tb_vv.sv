@@ -26,6 +26,7 @@ module tb_vv;
   logic                   s_coef      [LANES];
   logic [BMCD_DESC_W-1:0] s_desc      [LANES];
   logic [            4:0] half_window;
+  logic                   unit_start;
 
   wire                    m_valid     [LANES];
   wire  [            1:0] m_kind      [LANES];
@@ -67,6 +68,7 @@ module tb_vv;
       .s1_coef_error    (s_coef[1]),
       .s1_desc          (s_desc[1]),
       .cfg_half_window  (half_window),
+      .unit_start       (unit_start),
       .stat_clear_bursts(1'b0),
       .stat_clear_erased(1'b0),
       .stat_clear_missed(1'b0),
@@ -120,6 +122,9 @@ module tb_vv;
   localparam int EVENT_SYMBOL = 0;
   localparam int EVENT_OPEN = 1;
   localparam int EVENT_ABORT = 2;
+  localparam int EVENT_PROBE = 3;
+  localparam int GIVE_UP_UNITS = 16;
+  localparam int UNIT_BEAT = 100;
 
   typedef struct {
     int kind;
@@ -160,6 +165,14 @@ module tb_vv;
   int cut_and_given_up = 0;
   int model_ordered = 0;
   int model_parked = 0;
+  int model_timed = 0;
+  int quiet_wanted = 0;
+  int timed_base[string];
+  int erase_seen[string];
+  int model_drained = 0;
+  bit armed[64];
+  int age[64];
+  int last_beat[64];
   int tails_wanted = 0;
   int aborts_seen[4];
 
@@ -421,7 +434,8 @@ module tb_vv;
           end
           if (pending && ev.tag == desc_tag(pending_desc)) begin
             opened_t burst;
-            foreach (opened[b]) if (!opened[b].dropped && opened[b].s > arrived - half) model_parked++;
+            foreach (opened[b])
+            if (!opened[b].dropped && opened[b].s > arrived - half) model_parked++;
             burst.s = arrived;
             burst.e = arrived + int'(pending_desc[BMCD_DESC_LEN_LSB+:BMCD_LEN_W]) - 1;
             burst.eight = (pending_desc[BMCD_DESC_MOD_LSB+:BMCD_MOD_W] == BMCD_MOD_8PSK);
@@ -437,6 +451,37 @@ module tb_vv;
             if (!opened[b].dropped && k >= opened[b].s && k <= opened[b].e) begin
               opened[b].decided = k;
               items.push_back('{b, k, ""});
+            end
+          end
+        end
+        EVENT_PROBE: begin
+          // Silence token: cut, give up, then L symbols of no burst
+          int newest = opened.size() - 1;
+          if (newest >= 0 && !opened[newest].dropped && arrived <= opened[newest].e) begin
+            logic [BMCD_DESC_W-1:0] cut_desc = opened[newest].desc;
+            cut_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
+            items.push_back('{-1, 0, erase_text(slot, cut_desc)});
+            opened[newest].dropped = 1;
+            model_cut++;
+          end
+          if (pending) begin
+            logic [BMCD_DESC_W-1:0] given_up = pending_desc;
+            given_up[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
+            items.push_back('{-1, 0, erase_text(slot, given_up)});
+            timed_base[$sformatf("%0d %0d", slot, desc_tag(pending_desc))] = ev.tag;
+            model_missed++;
+            model_timed++;
+            pending = 0;
+          end
+          for (int n = 0; n < ((half > 0) ? half : 1); n++) begin
+            int k = arrived - half;
+            arrived++;
+            foreach (opened[b]) begin
+              if (!opened[b].dropped && k >= opened[b].s && k <= opened[b].e) begin
+                opened[b].decided = k;
+                items.push_back('{b, k, ""});
+                if (k == opened[b].e) model_drained++;
+              end
             end
           end
         end
@@ -504,7 +549,8 @@ module tb_vv;
     if (open) decided[slot] = arrival_of[slot][desc_tag(desc)];
     else decided[slot]++;
     k = decided[slot] + int'(half_window);
-    if (k < sample_cycle[slot].size() && cycle - sample_cycle[slot][k] > max_latency)
+    if (k < sample_cycle[slot].size() && sample_cycle[slot][k] >= 0 &&
+        cycle - sample_cycle[slot][k] > max_latency)
       max_latency = cycle - sample_cycle[slot][k];
   endfunction
 
@@ -555,7 +601,10 @@ module tb_vv;
             if (m_mod[lane] != 2'd0) $fatal(1, "erase beat with modulation %0d", m_mod[lane]);
             if (flags[BMCD_FLAG_ERASE] || flags[BMCD_FLAG_PLAN_ERROR])
               erase_observed.push_back(erase_text(slot, m_desc[lane]));
-            else observed[slot].push_back(erase_text(slot, m_desc[lane]));
+            else begin
+              observed[slot].push_back(erase_text(slot, m_desc[lane]));
+              erase_seen[$sformatf("%0d %0d", slot, desc_tag(m_desc[lane]))] = cycle;
+            end
           end
         endcase
       end
@@ -613,6 +662,30 @@ module tb_vv;
     return desc;
   endfunction
 
+  // Opening marker
+  function automatic void open_event(int slot, logic [BMCD_DESC_W-1:0] desc);
+    events[slot].push_back('{EVENT_OPEN, desc_tag(desc), desc});
+  endfunction
+
+  // Time-base unit start, with the silence tokens of timers that run out
+  function automatic void unit_event();
+    for (int slot = 0; slot < 64; slot++) begin
+      if (armed[slot]) begin
+        age[slot]++;
+        if (age[slot] == GIVE_UP_UNITS) begin
+          events[slot].push_back('{EVENT_PROBE, last_beat[slot], '0});
+          armed[slot] = 0;
+
+          // Symbols of no burst that the token stands for
+          for (int n = 0; n < ((half_window > 0) ? int'(half_window) : 1); n++) begin
+            symbols[slot].push_back('{0, 0, 0, 0});
+            sample_cycle[slot].push_back(-1);
+          end
+        end
+      end
+    end
+  endfunction
+
   function automatic int gaussian(int sigma);
     int sum = 0;
     for (int i = 0; i < 12; i++) sum += $urandom_range(0, 4095);
@@ -631,6 +704,8 @@ module tb_vv;
     int jumps;
     int overlaps;
     int tails;
+    int quiet;
+    int quiet_until[64];
     bit tail_cut[64][int];
     bit lead_kept[64][int];
     int gap_start[64];
@@ -655,6 +730,8 @@ module tb_vv;
     if (!$value$plusargs("jumps=%d", jumps)) jumps = 0;
     if (!$value$plusargs("overlaps=%d", overlaps)) overlaps = 0;
     if (!$value$plusargs("tails=%d", tails)) tails = 0;
+    if (!$value$plusargs("quiet=%d", quiet)) quiet = 0;
+    quiet_wanted = quiet;
     tails_wanted = tails;
     cuts_wanted = cuts;
     overlaps_wanted = overlaps;
@@ -667,6 +744,7 @@ module tb_vv;
              jumps, overlaps);
     $display("INFO per mille: gaps from a burst's end to 8 symbols before the next start %0d",
              tails);
+    $display("INFO per mille: phantom markers followed by 24 silent blocks %0d", quiet);
 
     for (int lane = 0; lane < LANES; lane++) begin
       s_valid[lane]  = 0;
@@ -682,6 +760,9 @@ module tb_vv;
       tick_offset[slot] = 0;
       gap_start[slot] = 0;
       gap_end[slot] = 0;
+      quiet_until[slot] = 0;
+      armed[slot] = 0;
+      age[slot] = 0;
       phase[slot] = $urandom_range(0, 6283) / 1000.0;
       burst_index[slot] = 0;
       has_last[slot] = 0;
@@ -705,9 +786,12 @@ module tb_vv;
         for (int j = 1; j <= 8; j++) lead_kept[slot][bursts[slot][b].start-j] = 1;
         if (b > 0 && $urandom_range(0, 999) < tails) begin
           automatic burst_t previous = bursts[slot][b-1];
-          for (int j = previous.start + previous.length + $urandom_range(0, 2);
-               j < bursts[slot][b].start - 8; j++)
-            tail_cut[slot][j] = 1;
+          for (
+              int j = previous.start + previous.length + $urandom_range(0, 2);
+              j < bursts[slot][b].start - 8;
+              j++
+          )
+          tail_cut[slot][j] = 1;
         end
       end
     end
@@ -737,6 +821,8 @@ module tb_vv;
         end
       end
       for (int beat = 0; beat < PERIOD; beat++) begin
+        unit_start = (beat == UNIT_BEAT);
+        if (unit_start) unit_event();
         for (int lane = 0; lane < LANES; lane++) begin
           automatic int k = beat / 10;
           automatic int offset = beat % 10;
@@ -748,7 +834,12 @@ module tb_vv;
           s_coef[lane] = 0;
           if (k < SLOTS_PER_LANE) begin
             automatic int slot = lane_slots[lane][k];
-            if (offset == 0 && burst_index[slot] < bursts[slot].size() &&
+            if (block < quiet_until[slot]) begin
+              // Drop the bursts planned inside a silence
+              while (burst_index[slot] < bursts[slot].size() &&
+                     bursts[slot][burst_index[slot]].start <= block * 4 + 8)
+              burst_index[slot]++;
+            end else if (offset == 0 && burst_index[slot] < bursts[slot].size() &&
                 bursts[slot][burst_index[slot]].start <= block * 4 + 8) begin
               automatic burst_t burst = bursts[slot][burst_index[slot]];
               automatic int start_tick = (2 << slot_rate[slot]) * burst.start - tick_offset[slot];
@@ -764,16 +855,17 @@ module tb_vv;
                 s_desc[lane][BMCD_DESC_FLAGS_LSB+BMCD_FLAG_PLAN_ERROR] = 1'b1;
                 erase_expected.push_back(erase_text(slot, s_desc[lane]));
               end else begin
-                events[slot].push_back('{EVENT_OPEN, desc_tag(burst.desc), burst.desc});
+                open_event(slot, burst.desc);
                 last_desc[slot] = burst.desc;
                 has_last[slot]  = 1;
               end
               s_tag[lane] = 26'(desc_tag(s_desc[lane]));
-            end else if (offset >= 1 && offset <= 8 &&
-                         (lead_kept[slot].exists((block * 8 + offset - 1) / 2) ||
-                          !(tail_cut[slot].exists((block * 8 + offset - 1) / 2) ||
-                            ((block * 8 + offset - 1) / 2 >= gap_start[slot] &&
-                             (block * 8 + offset - 1) / 2 < gap_end[slot])))) begin
+            end else if (offset >= 1 && offset <= 8 && (lead_kept[slot].exists(
+                    (block * 8 + offset - 1) / 2
+                ) || !(tail_cut[slot].exists(
+                    (block * 8 + offset - 1) / 2
+                ) || ((block * 8 + offset - 1) / 2 >= gap_start[slot] &&
+                      (block * 8 + offset - 1) / 2 < gap_end[slot])))) begin
               automatic int half_symbol = block * 8 + offset - 1;
               automatic int tick = (1 << slot_rate[slot]) * half_symbol - tick_offset[slot];
               automatic bit on_time = (half_symbol % 2 == 0);
@@ -825,8 +917,9 @@ module tb_vv;
                     (1 << slot_rate[slot]) * (block * 8 + 2 * $urandom_range(
                         0, 6) + 9) - tick_offset[slot]
                 );
-                events[slot].push_back('{EVENT_OPEN, desc_tag(s_desc[lane]), s_desc[lane]});
+                open_event(slot, s_desc[lane]);
                 s_valid[lane] = 1;
+                if ($urandom_range(0, 999) < quiet) quiet_until[slot] = block + 25;
               end else if (pick < aborts + phantoms + overlaps) begin
                 // Open a burst inside the slot's newest burst, so that its start cuts it
                 automatic int current = burst_index[slot] - 1;
@@ -846,7 +939,7 @@ module tb_vv;
                       )),
                       (2 << slot_rate[slot]) * start - tick_offset[slot]
                   );
-                  events[slot].push_back('{EVENT_OPEN, desc_tag(s_desc[lane]), s_desc[lane]});
+                  open_event(slot, s_desc[lane]);
                   last_desc[slot] = s_desc[lane];
                   s_valid[lane]   = 1;
                   overlap_markers++;
@@ -860,6 +953,11 @@ module tb_vv;
               s_marker[lane] = s_valid[lane];
               s_tag[lane] = 26'(desc_tag(s_desc[lane]));
             end
+          end
+          if (s_valid[lane]) begin
+            armed[s_slot[lane]] = 1;
+            age[s_slot[lane]] = 0;
+            last_beat[s_slot[lane]] = cycle;
           end
         end
         @(posedge clk);
@@ -877,6 +975,7 @@ module tb_vv;
     int errors = 0;
     int checked_beats = 0;
     int ordered_seen = 0;
+    int timed_latency = 0;
     for (int slot = 0; slot < 64; slot++) begin
       model_slot(slot, half);
       for (int i = 0; i < expected[slot].size(); i++) begin
@@ -922,6 +1021,17 @@ module tb_vv;
              aborts_seen[0], aborts_seen[1], aborts_seen[2], aborts_seen[3]);
     $display("MEASURE stat_bursts %0d stat_erased %0d stat_missed %0d", stat_bursts, stat_erased,
              stat_missed);
+    foreach (timed_base[key]) begin
+      if (!erase_seen.exists(key)) $fatal(1, "no erase beat for the timed give-up of %s", key);
+      if (erase_seen[key] - timed_base[key] > timed_latency)
+        timed_latency = erase_seen[key] - timed_base[key];
+    end
+    $display("MEASURE silence give_up %0d closed %0d max_latency_from_last_beat %0d cycles",
+             model_timed, model_drained, timed_latency);
+    if (quiet_wanted > 0 && model_timed == 0) $fatal(1, "no pending burst was given up by time");
+    if (quiet_wanted > 0 && model_drained == 0) $fatal(1, "no burst was closed by a silence token");
+    if (timed_latency > (GIVE_UP_UNITS + 1) * PERIOD)
+      $fatal(1, "a timed give-up left %0d cycles after the slot's last beat", timed_latency);
     if (model_started == 0) $fatal(1, "no burst was opened");
     if (cuts_wanted > 0 && model_cut == 0) $fatal(1, "no burst was cut");
     if (overlaps_wanted > 0 && cut_by_start == 0) $fatal(1, "no burst was cut by a start alone");

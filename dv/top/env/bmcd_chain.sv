@@ -21,6 +21,9 @@ endclass
 // Cycles from a unit's first tick_last at the beam port to post's hand-over of the unit before it
 localparam int HAND_OVER_LAG = 86;
 
+// Cycles the plan's erasure run spends on every entry it erases
+localparam int RUN_SPACING = 8;
+
 class bmcd_chain;
   bmcd_schedule schedule;
   bmcd_in_model front;
@@ -180,13 +183,16 @@ class bmcd_chain;
     if (frame.epoch != epoch || frame.start > edge_index) frame = null;
   endfunction
 
-  // Descriptors of one time slot of a frame, in slot order
-  function void issue(bmcd_plan_bank plan, int frame_number, int t, int flags = 0);
+  // Descriptors of one time slot of a frame, in slot order, giving their count
+  function int issue(bmcd_plan_bank plan, int frame_number, int t, int flags = 0);
     bit [31:0] e;
     bit [BMCD_DESC_W-1:0] desc;
+    int count;
+    count = 0;
     for (int s = 0; s < BMCD_SLOTS; s++) begin
       e = plan.entry[t][s];
       if (bmcd_entry::kind(e) == BMCD_TYPE_EMPTY) continue;
+      count++;
       desc = bmcd_desc_fields::pack(bmcd_entry::kind(e), bmcd_entry::rate(e),
                                     bmcd_entry::modulation(e), bmcd_entry::length(e),
                                     bmcd_entry::terminal(e), s, t, frame_number % 256,
@@ -196,29 +202,35 @@ class bmcd_chain;
     end
     issued_frame = frame_number;
     issued_slot = t;
+    return count;
   endfunction
 
   // Issue point of a time slot, taken into a running erasure run
+  // The run reads one entry per cycle and spends RUN_SPACING cycles on every
+  // entry it erases.
   function void issue_point(bmcd_plan_bank plan, int frame_number, int t, longint edge_index);
+    int erased;
     if (edge_index < erase_end) begin
-      issue(plan, frame_number, t, (1 << BMCD_FLAG_RELOCK) | (1 << BMCD_FLAG_ERASE));
-      erase_end += BMCD_SLOTS;
-    end else issue(plan, frame_number, t);
+      erased = issue(plan, frame_number, t, (1 << BMCD_FLAG_RELOCK) | (1 << BMCD_FLAG_ERASE));
+      erase_end += BMCD_SLOTS + (RUN_SPACING - 1) * erased;
+    end else void'(issue(plan, frame_number, t));
   endfunction
 
   // Re-lock pulse: flush marks in post, then erasures for what the cut frame had not issued
   function void relock(bmcd_frame cut, longint edge_index);
     int slots_erased;
+    int erased;
     post.relock();
     if (cut == null || issued_frame != cut.number) return;
     slots_erased = 0;
+    erased = 0;
     for (int t = issued_slot + 1; t < cut.plan.n_ts; t++) begin
-      issue(cut.plan, cut.number, t, (1 << BMCD_FLAG_RELOCK) | (1 << BMCD_FLAG_ERASE));
+      erased += issue(cut.plan, cut.number, t, (1 << BMCD_FLAG_RELOCK) | (1 << BMCD_FLAG_ERASE));
       slots_erased++;
     end
-    issue(frame.plan, frame.number, 0, (1 << BMCD_FLAG_RELOCK) | (1 << BMCD_FLAG_ERASE));
+    erased += issue(frame.plan, frame.number, 0, (1 << BMCD_FLAG_RELOCK) | (1 << BMCD_FLAG_ERASE));
     slots_erased++;
-    erase_end = edge_index + longint'(BMCD_SLOTS) * slots_erased;
+    erase_end = edge_index + longint'(BMCD_SLOTS) * slots_erased + (RUN_SPACING - 1) * erased;
   endfunction
 
   // Hand a unit to the post model and run the demodulator and packer on its beats
@@ -227,8 +239,14 @@ class bmcd_chain;
     bmcd_vv_beat demod[$];
     bmcd_soft_record out[$];
     bmcd_model_record labelled;
+    bit active[BMCD_SLOTS];
     post.process_unit(handed, lanes);
-    for (int l = 0; l < 2; l++) foreach (lanes[l][b]) vv.put(lanes[l][b], demod);
+    foreach (active[s]) active[s] = 0;
+    for (int l = 0; l < 2; l++) foreach (lanes[l][b]) begin
+      vv.put(lanes[l][b], demod);
+      active[lanes[l][b].slot] = 1;
+    end
+    vv.unit_end(active, demod);
     foreach (demod[d]) packer.put(demod[d], out);
     foreach (out[r]) begin
       labelled = new();
