@@ -10,6 +10,9 @@ run [UNIT ...]                    apply each enabled row to a copy of the
                                   a row with dv/mutants/eqy/ID.eqy is
                                   instead proved equivalent by eqy;
                                   MUTANT_JOBS rows run at once (4)
+follow                            move each row's line number to where its
+                                  old text now stands in the file (nearest
+                                  match), after edits above it
 """
 
 import concurrent.futures
@@ -183,6 +186,9 @@ def run_one(row, work):
     )
     if "build FAILED" in result.stdout:
         return "build error"
+    # A wall-clock time-out is no kill, only the testbench's own watchdog is
+    if "(exit 124" in result.stdout:
+        return "time-out"
     if result.returncode != 0:
         return "killed"
     return "survived"
@@ -226,10 +232,31 @@ def run(units):
     return 1 if problems else 0
 
 
+def follow():
+    rows = read_table()
+    lost = 0
+    for row in rows:
+        with open(os.path.join(ROOT, row["file"])) as handle:
+            lines = [line.strip() for line in handle.read().split("\n")]
+        matches = [index + 1 for index, line in enumerate(lines) if line == row["old"]]
+        if not matches:
+            print("mutant %s: old text gone from %s" % (row["id"], row["file"]))
+            lost += 1
+            continue
+        nearest = min(matches, key=lambda number: abs(number - int(row["line"])))
+        if nearest != int(row["line"]):
+            print("mutant %s: %s line %s -> %d" % (row["id"], row["file"], row["line"], nearest))
+            row["line"] = str(nearest)
+    write_table(rows)
+    return 1 if lost else 0
+
+
 def main():
     if len(sys.argv) >= 2 and sys.argv[1] == "draw" and len(sys.argv) == 7:
         draw(sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5], sys.argv[6])
         return 0
+    if len(sys.argv) == 2 and sys.argv[1] == "follow":
+        return follow()
     if len(sys.argv) >= 2 and sys.argv[1] == "run":
         return run(sys.argv[2:])
     print(__doc__)
