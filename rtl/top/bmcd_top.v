@@ -641,6 +641,7 @@ module bmcd_top (
       .s1_coef_error    (post1_coef_error),
       .s1_desc          (post1_desc),
       .cfg_half_window  (cfg_half_window),
+      .unit_start       (unit_start),
       .stat_clear_bursts(stat_clear_demod_bursts),
       .stat_clear_erased(stat_clear_demod_erased),
       .stat_clear_missed(stat_clear_demod_missed),
