@@ -150,7 +150,7 @@ The plusargs ``+slot``, ``+dc_enable`` and ``+dc_shift`` move the plan to anothe
      - 0.24 dB (37 errors)
      - 1.01 dB (73 errors)
 
-Errors come in pairs through the differential decoding, so a run of about 2,500 symbols gives the loss to within a few tenths of a dB. Runs at rate code 2 with 1,260 symbols per modulation (``+test=slot_zero +rate=2 +cycles=800000`` with ``+dc_shift=18``, ``+dc_shift=20`` or ``+dc_enable=0``) compared the loop with no DC removal under the same noise. With seed 23 a shift of 18 gave 26 QPSK and 32 8PSK errors, a shift of 20 gave 29 and 32, and no DC removal 29 and 32. With seed 24 a shift of 18 gave 23 and 32 errors against 27 and 33 without DC removal. The loop's cost is therefore below what the test can resolve, as the 0.076 dB of the loop bandwidth calculation predicts.
+Errors come in pairs through the differential decoding, so a run of about 2,500 symbols gives the loss to within a few tenths of a dB. Runs at rate code 2 with 1,260 symbols per modulation (``+test=slot_zero +rate=2 +cycles=800000`` with ``+dc_shift=18``, ``+dc_shift=20`` or ``+dc_enable=0``) compared the loop with no DC removal under the same noise. With seed 23 a shift of 18 gave 26 QPSK and 32 8PSK errors, a shift of 20 gave 29 and 32, and no DC removal 29 and 32. With seed 24 a shift of 18 gave 23 and 32 errors against 27 and 33 without DC removal. The loop's cost is therefore below what the test can resolve, as the 0.076 dB of the loop bandwidth calculation predicts. The same run as ``slot_zero_rate2`` with the plan in slot 5 (``+slot=5``) gave 24 QPSK and 60 8PSK errors (-0.21 and 0.76 dB), within the spread of these runs. The 8PSK loss at rate code 2 is thus not a slot-0 effect.
 
 The ``ambiguity`` test of ``top_s`` places every data burst of a full load within 0.5 degree of an ambiguity boundary, QPSK at 12 dB and 8PSK at 18 dB. With ``DC_SHIFT`` at 18 it passes with at most 2 symbol errors in any burst of either modulation.
 

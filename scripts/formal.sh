@@ -3,6 +3,8 @@
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD_DIR:-$root/build}/formal
+# Keep a relative build folder where it was asked for, since the tools run elsewhere
+[[ $build == /* ]] || build=$PWD/$build
 mkdir -p "$build"
 export TMPDIR=/tmp
 
@@ -22,17 +24,26 @@ if [ ${#files[@]} -eq 0 ]; then
   exit 1
 fi
 
+# Run every task of every file, a task folder per proof, FORMAL_JOBS files at once
+run_file() {
+  local name=$1 start=$SECONDS
+  rm -rf "$build/$name" "$build/${name}"_*
+  (cd "$root/dv/formal" && timeout "${FORMAL_TIMEOUT:-1800}" sby -f --prefix "$build/$name" "$name.sby") \
+    >"$build/$name.log" 2>&1
+  echo "== done $name ($((SECONDS - start)) s)"
+}
+for file in "${files[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "${FORMAL_JOBS:-4}" ]; do sleep 1; done
+  echo "== start $(basename "$file" .sby)"
+  run_file "$(basename "$file" .sby)" &
+done
+wait
+
+# Report each task folder
 printf '%-22s %-6s %6s  %-8s %s\n' proof mode depth result time
 for file in "${files[@]}"; do
   name=$(basename "$file" .sby)
   log=$build/$name.log
-
-  # Run every task of the file, a task folder per proof
-  rm -rf "$build/$name" "$build/${name}"_*
-  (cd "$root/dv/formal" && timeout "${FORMAL_TIMEOUT:-1800}" sby -f --prefix "$build/$name" "$name.sby") \
-    >"$log" 2>&1
-
-  # Report each task folder
   dirs=()
   for dir in "$build/$name" "$build/${name}"_*; do
     [ -f "$dir/config.sby" ] && dirs+=("$dir")

@@ -3,6 +3,8 @@
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD_DIR:-$root/build}
+# Keep a relative build folder where it was asked for, since the tools run elsewhere
+[[ $build == /* ]] || build=$PWD/$build
 parallel=${PARALLEL:-1}
 coverage=${COVERAGE:-0}
 first_fail=${FIRST_FAIL:-0}
