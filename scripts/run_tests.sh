@@ -90,6 +90,7 @@ run_test() {
   log=$out/$test.log
   if [ "$first_fail" = 1 ] && [ -e "$stop_file" ]; then
     echo "skipped" >"$out/$test.verdict"
+    echo "== skipped $bench/$test"
     return
   fi
   data=()
@@ -212,7 +213,9 @@ for bench in "${benches[@]}"; do
   fi
   while IFS=$'\t' read -r _ test _; do
     log=$out/$test.log
-    read -r verdict rc <"$out/$test.verdict" 2>/dev/null || verdict=missing
+    verdict=missing
+    rc=none
+    [ -f "$out/$test.verdict" ] && read -r verdict rc <"$out/$test.verdict"
     echo "== test $bench/$test"
     if [ "$verdict" = passed ]; then
       grep -E "^(MEASURE|INFO)" "$log" | sed 's/^/   /'
@@ -223,10 +226,10 @@ for bench in "${benches[@]}"; do
       failures+=("$bench/$test")
       failed=$((failed + 1))
     elif [[ $test == known_* ]]; then
-      echo "   FAILED, listed as a known issue (exit ${rc:-none}, see $log)"
+      echo "   FAILED, listed as a known issue (exit $rc, see $log)"
       known=$((known + 1))
     else
-      echo "   FAILED (exit ${rc:-none}, see $log)"
+      echo "   FAILED (exit $rc, see $log)"
       tail -15 "$log" 2>/dev/null | sed 's/^/   /'
       failures+=("$bench/$test")
       failed=$((failed + 1))
