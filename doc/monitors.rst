@@ -141,7 +141,13 @@ The burst's timing is ``offset + fraction``. The window holds timings from -8.25
 
 The pair sum ``S`` adds the peak and its larger neighbour, because a burst half a symbol off the grid splits the word between two candidates. The threshold compares the mean of the pair with the level per symbol of each half of the measured region (``h = m >> 1`` as above). A burst more than 8 symbols off moves pattern out of one end of the measured region, which lowers the whole-burst level, but the other half keeps its full level and decides the flag.
 
-An acquisition burst that fails the level test of `Results`_ is reported with cause no signal and is flagged outside the window as well, because its pattern can have left the measured region. Its beat is counted in both ``stat_no_signal`` and ``stat_outside``.
+An acquisition burst must also carry signal in each half of its measured region. It is reported with cause no signal when it fails the level test of `Results`_ or when either half falls short:
+
+.. code-block:: text
+
+   L1 < h * cfg_signal_level   or   L2 < (m - h) * cfg_signal_level
+
+Such a burst is flagged outside the window as well, because its pattern can have left one half of the measured region, which also makes the ratio of that half meaningless. Its beat is counted in both ``stat_no_signal`` and ``stat_outside``.
 
 Each flag covers one range of offsets:
 
@@ -155,9 +161,9 @@ Each flag covers one range of offsets:
    * - 8.25 to 10.5 symbols
      - Flagged by ``beyond``, because the peak lies on a candidate past ±8, or on ±8 with the fraction pointing out
    * - 10.5 to 16 symbols
-     - Flagged by ``beyond`` or ``weak``. The default threshold of 6 lies between the smallest ratio ``S * h / (2 L1)`` or ``S * (m - h) / (2 L2)`` of an in-window burst and the largest of these bursts at Es/N0 10 dB (see `Verification`_)
+     - Flagged by ``beyond`` or ``weak``, or with cause no signal when one half has lost its pattern. At Es/N0 10 dB an in-window burst gives a ratio ``S * h / (2 L1)`` and ``S * (m - h) / (2 L2)`` of about 7 or more, so the default threshold is 6
    * - More than 16 symbols
-     - Flagged by ``weak``, or flagged with cause no signal when the pattern has left both halves
+     - Flagged by ``weak``, or with cause no signal when one half has lost its pattern
 
 Exactly ±8 symbols lies inside the window and ±8.5 outside it. Within a few hundredths of a symbol of ±8.25 the noise on the fraction decides.
 

@@ -565,6 +565,9 @@ The suite takes about 85 s, build included.
    * - ``acquisition_far``
      - 480 acquisition bursts, 60% of them 16 to 20 symbols off, the others as in ``acquisition``
      - Every beat bit exact, right whole symbol inside the window, every far burst flagged (with cause 0 or no signal)
+   * - ``acquisition_far_short``
+     - 240 acquisition bursts with seed 206, 60% of them 16 to 20 symbols off. One of them (64 symbols, 19.9 symbols late) had signal in one half only and was reported inside at offset 3 before the level test of each half was added
+     - As ``acquisition_far``
    * - ``acquisition_edge``
      - 160 acquisition bursts 7.5 to 7.625 symbols early or late
      - Every beat bit exact, right whole symbol in every burst
@@ -592,7 +595,7 @@ Every test also checks that ``stat_lost`` stays zero and that no beat appears du
 Results
 ^^^^^^^
 
-All 15 runs pass, and every beat matches the model. The per-burst bound of the monitor description is 0.63% at these conditions.
+All 16 runs pass, and every beat matches the model. The per-burst bound of the monitor description is 0.63% at these conditions.
 
 .. list-table::
    :header-rows: 1
@@ -654,7 +657,7 @@ Over the 768 bursts the RMS is 0.679%. Without noise the RMS is 0.227%, with a m
      - 1.02%
    * - ``acquisition_far``
      - 182 of 182
-     - 298 of 298 (16 to 20 symbols off, none with cause no signal)
+     - 298 of 298 (16 to 20 symbols off, 27 with cause no signal)
      - 7.49
      - none planned
      - 14 (1)
@@ -667,7 +670,7 @@ Over the 768 bursts the RMS is 0.679%. Without noise the RMS is 0.227%, with a m
      - 149 (8)
      - 1.21%
 
-The largest ratio among the bursts 10.5 to 16 symbols off belongs to a burst whose peak lies on a candidate past ±8, which the window edge flags whatever its ratio. In ``acquisition_grid`` (4 bursts per offset and sign) and ``acquisition_grid_long`` (8), every burst at ±7.5 and ±8 symbols had the right whole symbol, and every burst at ±8.5, ±9, ±10, ±10.5, ±12, ±16 and ±20 symbols was flagged. In ``relock_erase_all`` the miss queue reached 56 of its 64 entries, and the last of the 74 beats left 226 cycles after the last erased marker.
+In ``acquisition_grid`` (4 bursts per offset and sign) and ``acquisition_grid_long`` (8), every burst at ±7.5 and ±8 symbols had the right whole symbol, and every burst at ±8.5, ±9, ±10, ±10.5, ±12, ±16 and ±20 symbols was flagged. Outside the suite, ``acquisition_far`` at 240 bursts with seeds 205 to 210, ``acquisition_grid_long`` with seeds 211 to 213 and ``acquisition_outside`` with 40% outside and seeds 301 to 303 also passed, so every burst outside the window was flagged there. In ``relock_erase_all`` the miss queue reached 56 of its 64 entries, and the last of the 74 beats left 226 cycles after the last erased marker.
 
 Known issues
 ^^^^^^^^^^^^

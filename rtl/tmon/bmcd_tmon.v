@@ -108,6 +108,7 @@ module bmcd_tmon #(
   localparam integer C_W = 22;
   localparam integer CORDIC_W = 26;
   localparam integer SIDE_W = BMCD_CONTEXT_W + BMCD_JOB_W;
+  localparam integer WINDOW_INDEX_W = 6;
   localparam integer MISS_DEPTH = 64;
   localparam integer MISS_COUNT_W = $clog2(MISS_DEPTH + 1);
   localparam integer MISS_SPACING = 4;
@@ -266,7 +267,7 @@ module bmcd_tmon #(
   wire [      BMCD_TS_W*CONTEXTS-1:0] time_slot;
   wire [         8*EO_W*CONTEXTS-1:0] sums;
   wire [                CONTEXTS-1:0] correlate;
-  wire [              6*CONTEXTS-1:0] correlate_index;
+  wire [ WINDOW_INDEX_W*CONTEXTS-1:0] correlate_index;
   wire [         DATA_W*CONTEXTS-1:0] correlate_data;
   reg  [                CONTEXTS-1:0] free_context;
 
@@ -312,7 +313,7 @@ module bmcd_tmon #(
           .time_slot(time_slot[context_index*BMCD_TS_W+:BMCD_TS_W]),
           .sums(sums[context_index*8*EO_W+:8*EO_W]),
           .correlate(correlate[context_index]),
-          .correlate_index(correlate_index[context_index*6+:6]),
+          .correlate_index(correlate_index[context_index*WINDOW_INDEX_W+:WINDOW_INDEX_W]),
           .correlate_data(correlate_data[context_index*DATA_W+:DATA_W])
       );
     end

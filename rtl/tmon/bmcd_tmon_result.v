@@ -217,6 +217,10 @@ module bmcd_tmon_result #(
   reg signed [PRODUCT_W-1:0] second_product_reg;
   reg [LEVEL_W-1:0] second_level_reg;
   reg [NEED_W-1:0] second_need_reg;
+  reg [LEVEL_W-1:0] second_level_first_reg;
+  reg [LEVEL_W-1:0] second_level_second_reg;
+  reg [NEED_W-2:0] second_need_half_first_reg;
+  reg [NEED_W-1:0] second_need_half_second_reg;
   reg [LEVEL_W+HALF_W-1:0] second_pair_first_reg;
   reg [LEVEL_W+BMCD_MEASURED_W-1:0] second_pair_second_reg;
   reg [LEVEL_W+BMCD_UW_THRESHOLD_W-1:0] second_need_first_reg;
@@ -233,21 +237,25 @@ module bmcd_tmon_result #(
 
   always @(posedge clk) begin
     if (first_valid_reg) begin
-      second_context_reg     <= first_context_reg;
-      second_relock_reg      <= first_relock_reg;
-      second_too_short_reg   <= first_short_reg;
+      second_context_reg <= first_context_reg;
+      second_relock_reg <= first_relock_reg;
+      second_too_short_reg <= first_short_reg;
       second_acquisition_reg <= acquisition;
-      second_short_reg       <= (measured < MIN_MEASURED[BMCD_MEASURED_W-1:0]);
-      second_beyond_reg      <= beyond;
-      second_fraction_reg    <= first_fraction_reg;
-      second_product_reg     <= $signed(first_change_reg) * $signed({1'b0, reciprocal[measured]});
-      second_level_reg       <= first_level_reg;
-      second_need_reg        <= measured * cfg_signal_level;
-      second_pair_first_reg  <= first_pair_reg * half_first;
+      second_short_reg <= (measured < MIN_MEASURED[BMCD_MEASURED_W-1:0]);
+      second_beyond_reg <= beyond;
+      second_fraction_reg <= first_fraction_reg;
+      second_product_reg <= $signed(first_change_reg) * $signed({1'b0, reciprocal[measured]});
+      second_level_reg <= first_level_reg;
+      second_need_reg <= measured * cfg_signal_level;
+      second_level_first_reg <= first_level_first_reg;
+      second_level_second_reg <= first_level_second_reg;
+      second_need_half_first_reg <= half_first * cfg_signal_level;
+      second_need_half_second_reg <= half_second * cfg_signal_level;
+      second_pair_first_reg <= first_pair_reg * half_first;
       second_pair_second_reg <= first_pair_reg * half_second;
-      second_need_first_reg  <= cfg_uw_threshold * first_level_first_reg;
+      second_need_first_reg <= cfg_uw_threshold * first_level_first_reg;
       second_need_second_reg <= cfg_uw_threshold * first_level_second_reg;
-      second_offset_reg      <= offset;
+      second_offset_reg <= offset;
     end
   end
 
@@ -257,7 +265,11 @@ module bmcd_tmon_result #(
                                           (rounded > 32767) ? 16'h7fff :
                                           (rounded < -32768) ? 16'h8000 :
                                           rounded[BMCD_MEAS_FREQ_W-1:0];
-  wire no_signal = (second_level_reg < {{(LEVEL_W - NEED_W) {1'b0}}, second_need_reg});
+  // An acquisition burst needs signal in both halves, because a burst far off can leave one empty
+  wire faint_first = (second_level_first_reg < {{(LEVEL_W - NEED_W + 1) {1'b0}}, second_need_half_first_reg});
+  wire faint_second = (second_level_second_reg < {{(LEVEL_W - NEED_W) {1'b0}}, second_need_half_second_reg});
+  wire no_signal = (second_level_reg < {{(LEVEL_W - NEED_W) {1'b0}}, second_need_reg}) ||
+                   (second_acquisition_reg && (faint_first || faint_second));
 
   // Each half level is doubled because the pair holds two candidates
   wire weak_first = (second_pair_first_reg < {1'b0, second_need_first_reg, 1'b0});

@@ -160,8 +160,10 @@ class bmcd_mon_context;
           odd_sum[0][0] + odd_sum[1][0], odd_sum[0][1] + odd_sum[1][1], angle_p, magnitude_p,
           angle_q, magnitude_q);
     meas.level = magnitude_p + magnitude_q;
-    // An acquisition burst without signal is flagged as well
-    if (meas.level < longint'(symbols) * signal_level) begin
+    // An acquisition burst without signal in either half is flagged as well
+    if (meas.level < longint'(symbols) * signal_level ||
+        kind == BMCD_TYPE_ACQ && (magnitude_p1 + magnitude_q1 < longint'(first_half) * signal_level ||
+        magnitude_p2 + magnitude_q2 < longint'(symbols - first_half) * signal_level)) begin
       meas.cause = BMCD_CAUSE_NO_SIGNAL;
       meas.outside = (kind == BMCD_TYPE_ACQ);
       return meas;

@@ -356,7 +356,9 @@ module tb_tmon;
     level = p_x[2] + q_x[2];
     fraction = wrap16(q_angle[2] - p_angle[2]);
     change = wrap16((p_angle[1] + q_angle[1]) - (p_angle[0] + q_angle[0]));
-    if (level < longint'(measured) * signal_level) begin
+    if (level < longint'(measured) * signal_level ||
+        acquisition && (p_x[0] + q_x[0] < longint'(half) * signal_level ||
+        p_x[1] + q_x[1] < longint'(measured - half) * signal_level)) begin
       burst.expect_cause   = BMCD_CAUSE_NO_SIGNAL;
       burst.expect_outside = acquisition;
       return;

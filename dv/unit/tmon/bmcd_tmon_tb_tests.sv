@@ -119,6 +119,7 @@ task automatic test_acquisition();
   int far_count;
   int far_flag_count;
   int far_missed;
+  int outside_faint;
   int short_burst;
   real ratio;
   real window_ratio_min;
@@ -173,8 +174,8 @@ task automatic test_acquisition();
     burst.expect_cause   = BMCD_CAUSE_NONE;
     burst.expect_outside = (burst.length < 64 || timing_offset > 8.3 || timing_offset < -8.3);
 
-    // Beyond 16 symbols the burst may also be flagged for want of signal
-    if (far[index]) begin
+    // Far outside the burst may also be flagged for want of signal in one half
+    if (timing_offset > 10.0 || timing_offset < -10.0) begin
       burst.expect_cause   = -1;
       burst.expect_outside = 1;
     end
@@ -191,6 +192,7 @@ task automatic test_acquisition();
   far_count = 0;
   far_flag_count = 0;
   far_missed = 0;
+  outside_faint = 0;
   window_ratio_min = 1.0e9;
   outside_ratio_max = 0.0;
   square_sum = 0.0;
@@ -215,6 +217,7 @@ task automatic test_acquisition();
       if (bursts[b].seen.cause == BMCD_CAUSE_NO_SIGNAL) far_missed++;
       continue;
     end
+    if (bursts[b].expect_outside && bursts[b].seen.cause == BMCD_CAUSE_NO_SIGNAL) outside_faint++;
     if (bursts[b].expect_outside) begin
       outside_count++;
       if (bursts[b].seen.outside) outside_flag_count++;
@@ -240,6 +243,7 @@ task automatic test_acquisition();
   end
   $display("MEASURE tmon_acq_whole_symbol_right %0d of %0d", window_right, window_count);
   $display("MEASURE tmon_acq_outside_flagged %0d of %0d", outside_flag_count, outside_count);
+  $display("MEASURE tmon_acq_outside_no_signal %0d", outside_faint);
   if (window_count > 0) $display("MEASURE tmon_acq_window_ratio_min %0.2f", window_ratio_min);
   if (outside_count > 0) $display("MEASURE tmon_acq_outside_ratio_max %0.2f", outside_ratio_max);
   if (far_percent > 0) begin
