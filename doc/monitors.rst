@@ -149,7 +149,7 @@ An acquisition burst must also carry signal in each half of its measured region.
 
 Such a burst is flagged outside the window as well, because its pattern can have left one half of the measured region, which also makes the ratio of that half meaningless. Its beat is counted in both ``stat_no_signal`` and ``stat_outside``.
 
-Each flag covers one range of offsets:
+The flags cover the offsets as follows:
 
 .. list-table::
    :header-rows: 1
@@ -163,7 +163,7 @@ Each flag covers one range of offsets:
    * - 10.5 to 16 symbols
      - Flagged by ``beyond`` or ``weak``, or with cause no signal when one half has lost its pattern. At Es/N0 10 dB an in-window burst gives a ratio ``S * h / (2 L1)`` and ``S * (m - h) / (2 L2)`` of about 7 or more, so the default threshold is 6
    * - More than 16 symbols
-     - Flagged by ``weak``, or with cause no signal when one half has lost its pattern
+     - Flagged by ``weak`` or ``beyond``, or with cause no signal when one half has lost its pattern
 
 Exactly ±8 symbols lies inside the window and ±8.5 outside it. Within a few hundredths of a symbol of ±8.25 the noise on the fraction decides.
 
