@@ -28,6 +28,11 @@ localparam integer BMCD_TAG_FRAME_LSB = BMCD_TICK_W;
 // Sample widths
 localparam integer BMCD_ADC_W = 10;
 localparam integer BMCD_IN_W = 12;
+
+// DC loop shift range
+// Shifts below 18 cost a 1.024 Msymbol/s carrier in slot 0 more than 0.1 dB.
+localparam integer BMCD_DC_SHIFT_MIN = 18;
+localparam integer BMCD_DC_SHIFT_MAX = 20;
 localparam integer BMCD_COEF_W = 16;
 localparam integer BMCD_PROTO_TAPS = 1024;
 localparam integer BMCD_BRANCHES = 64;
@@ -188,5 +193,11 @@ localparam integer BMCD_REC_TS_LSB = 40;
 localparam integer BMCD_REC_FRACTION_LSB = 48;
 localparam integer BMCD_REC_FREQ_LSB = 64;
 localparam integer BMCD_REC_OFFSET_LSB = 80;
+
+// Soft LLR buffer, 2^BMCD_SOFT_OFFSET_W words per slot
+localparam integer BMCD_SOFT_OFFSET_W = 8;
+localparam integer BMCD_SOFT_POINTER_W = BMCD_SOFT_OFFSET_W + 1;
+localparam integer BMCD_SOFT_ADDRESS_W = BMCD_SLOT_W + BMCD_SOFT_OFFSET_W;
+localparam integer BMCD_SOFT_RECORD_W = BMCD_SOFT_POINTER_W + 128;
 
 /* verilator lint_on UNUSEDPARAM */
