@@ -440,6 +440,7 @@ class bmcd_tmon_env;
       "reset": test_reset();
       "grid": test_acquisition_grid();
       "relock": test_relock();
+      "stopped": test_stopped();
       default: $fatal(1, "unknown test %s", test);
     endcase
     $display("MEASURE tmon_result_latency_max_cycles %0d", worst_latency);

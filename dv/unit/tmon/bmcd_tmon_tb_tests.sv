@@ -588,3 +588,28 @@ task automatic test_relock();
     error($sformatf("%0d beats for %0d bursts", beats, opened.size() + erased.size()));
   if (erased.size() != 64) error("re-lock: not every slot erased");
 endtask
+
+// Contexts whose slot stops after the opening marker
+task automatic test_stopped();
+  bmcd_tmon_burst burst;
+  bmcd_tmon_beat_t lane_beats[2];
+  gap_percent = 0;
+  $display("INFO two opening markers, then no beat of either slot for 1,200 cycles");
+  start(40, 8);
+
+  // Open one context per lane
+  foreach (lane_beats[lane]) begin
+    burst = plan(ALL_SLOTS[4*lane], 0, BMCD_TYPE_SYNC, 128, 0, 0.0);
+    burst.expect_cause = BMCD_CAUSE_RELOCK;
+    lane_beats[lane] = marker_beat(burst);
+  end
+  tick(lane_beats);
+  if (model.open_contexts() != 2) error("stopped: two contexts not open");
+
+  // Wait past the time-out with both streams stopped
+  idle(1200);
+  foreach (model.expected[key]) error($sformatf("no beat for %s", model.expected[key].show()));
+  if (model.busy() != 0) error($sformatf("stopped: %0d contexts still held", model.busy()));
+  check_outcomes();
+  check_counters();
+endtask
