@@ -119,6 +119,7 @@ module bmcd_post #(
       .cfg_frame_ticks (cfg_frame_ticks),
       .desc_valid      (desc_valid),
       .desc            (desc),
+      .frame_relock    (frame_relock),
       .term_req        (term_req),
       .term_index      (term_index),
       .term_freq       (term_freq),

@@ -9,6 +9,7 @@ module bmcd_post_intake #(
     input  wire [ 17:0] cfg_frame_ticks,
     input  wire         desc_valid,
     input  wire [ 67:0] desc,
+    input  wire         frame_relock,
     output wire         term_req,
     output wire [ 11:0] term_index,
     input  wire [ 15:0] term_freq,
@@ -268,15 +269,33 @@ module bmcd_post_intake #(
     end
   end
 
+  // Mark descriptors still on their way in at a re-lock
+  // The lanes mark their flushes from the pending bits in the re-lock cycle, so
+  // a descriptor received before it but stored later becomes an erasure here.
+  reg [LATENCY:1] relock_pipe_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      relock_pipe_reg <= {LATENCY{1'b0}};
+    end else begin
+      relock_pipe_reg <= {relock_pipe_reg[LATENCY-1:1], 1'b0} | {LATENCY{frame_relock}};
+    end
+  end
+
   // Store the record for the slot's lane
   wire write = valid_pipe_reg[LATENCY];
   wire [STAGE_W-1:0] staged = stage_pipe_reg[LATENCY];
+  wire in_flight = relock_pipe_reg[LATENCY] | frame_relock;
   reg [BMCD_DESC_W-1:0] stored_desc;
 
   always @(*) begin
     stored_desc = staged[BMCD_DESC_W-1:0];
     stored_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] = stored_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] |
         term_error;
+    if (in_flight) begin
+      stored_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
+      stored_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE]  = 1'b1;
+    end
   end
 
   wire [BMCD_SLOT_W-1:0] write_slot = stored_desc[BMCD_DESC_SLOT_LSB+:BMCD_SLOT_W];

@@ -340,11 +340,26 @@ module tb_post;
     return term_bad[b.terminal] ? 0 : int'($signed(term_table[b.terminal]));
   endfunction
 
-  // Flush block after a re-lock, current descriptor first
-  function automatic void flush_block(int s);
+  // Flush marker of one descriptor
+  function automatic void flush_marker(int s, logic [67:0] d, int r);
     beat_t m;
-    logic [67:0] d = '0;
-    int r = 0;
+    m = '{
+        marker: 1,
+        tag: {d[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W], d[BMCD_DESC_START_LSB+:BMCD_TICK_W]},
+        rate: 2'(r),
+        on_time: 0,
+        data: 0,
+        saturated: 0,
+        coef_error: 0,
+        desc: d
+    };
+    expected[s].push_back(m);
+    flush_markers++;
+  endfunction
+
+  // Flush block after a re-lock, current descriptor first and then the next one
+  function automatic void flush_block(int s);
+    logic [67:0] d;
     context_valid[s] = 1;
     if (have_current[s]) begin
       d = current[s].desc;
@@ -353,32 +368,19 @@ module tb_post;
         d[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
         marked[s][current_index[s]] = 1;
       end
-      r = rate_now[s];
-    end else if (next_index[s] >= 0) begin
+      flush_marker(s, d, rate_now[s]);
+    end
+    if (next_index[s] >= 0) begin
       burst_t b = bursts[s][next_index[s]];
       d = b.desc;
       d[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] |= term_bad[b.terminal];
       d[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
       d[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
       marked[s][next_index[s]] = 1;
-      r = b.rate == 3 ? 2 : b.rate;
+      flush_marker(s, d, b.rate == 3 ? 2 : b.rate);
       next_index[s] = -1;
     end
-    if (have_current[s] || d[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK]) begin
-      m = '{
-          marker: 1,
-          tag: {d[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W], d[BMCD_DESC_START_LSB+:BMCD_TICK_W]},
-          rate: 2'(r),
-          on_time: 0,
-          data: 0,
-          saturated: 0,
-          coef_error: 0,
-          desc: d
-      };
-      expected[s].push_back(m);
-      flush_markers++;
-    end
-    flush_flag[s] = have_current[s] && next_index[s] >= 0;
+    flush_flag[s] = 0;
     have_current[s] = 0;
     marker_pending[s] = 0;
     word_pending[s] = 0;
@@ -426,7 +428,8 @@ module tb_post;
             word_time[s] = release_time[s] < boundary ? release_time[s] : boundary;
           end
           word_value[s] = frequency_of(b);
-          release_time[s] = b.start + (b.length - 1) * symbol + symbol / 2 + 12 + filter_delay(new_rate);
+          release_time[s] = b.start + (b.length - 1) * symbol + symbol / 2 + 12 +
+              filter_delay(new_rate);
           next_index[s] = -1;
           current_index[s] = send_index[s] - 1;
           switched_unit[s] = unit;
@@ -556,7 +559,8 @@ module tb_post;
           int found[$];
           found = erase_expected.find_first_index(e) with (e.desc == m_desc[lane] && e.slot == s);
           if (found.size() == 0) begin
-            $display("ERROR cycle %0d slot %0d: unexpected erase marker %h", cycle, s, m_desc[lane]);
+            $display("ERROR cycle %0d slot %0d: unexpected erase marker %h", cycle, s,
+                     m_desc[lane]);
             errors++;
           end else if (erase_expected[found[0]].tag != m_tag[lane] ||
                        erase_expected[found[0]].rate != m_rate[lane] || m_data[lane] != 0 ||
@@ -707,7 +711,7 @@ module tb_post;
         desc <= e.desc;
         e.desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] |= term_bad[b.terminal];
         e.slot = slot;
-        e.tag = tag_of(b.start);
+        e.tag  = tag_of(b.start);
         e.rate = 2'(b.rate == 3 ? 2 : b.rate);
         erase_expected.push_back(e);
         erase_sent++;
@@ -801,8 +805,8 @@ module tb_post;
     for (int s = 0; s < 64; s++)
     for (int j = 0; j < bursts[s].size(); j++)
     if (!marked[s][j] && j < send_index[s]) begin
-      $display("ERROR slot %0d burst %0d (start %0d rate %0d) got no marker", s, j, bursts[s][j].start,
-               bursts[s][j].rate);
+      $display("ERROR slot %0d burst %0d (start %0d rate %0d) got no marker", s, j,
+               bursts[s][j].start, bursts[s][j].rate);
       errors++;
     end
     $display("MEASURE samples_compared %0d", compared_samples);
