@@ -54,15 +54,6 @@ A pending burst whose first on-time symbol never arrives, for example because a 
 
 The unit then sends one erase beat with the pending burst's descriptor and the ``RELOCK`` flag added, so ``bmcd_soft`` gives it a header-only record with cause relock, and ``stat_missed`` counts it.
 
-Silent slots
-~~~~~~~~~~~~
-
-Every sample or marker of a slot, of any kind, restarts a count of ``unit_start`` pulses for that slot. When the count reaches 16 the unit places a silence token in the slot's stream. The token enters in a cycle in which the lane's input carries no beat and the lane's symbol queue is empty, and tokens of one lane enter at least 64 cycles apart. It keeps its place in the stream like a sample, so it acts after everything the slot delivered before it.
-
-The token is processed as ``max(L, 1)`` on-time samples of the slot that belong to no burst. The first of them cuts a burst still short of its ``len`` symbols (see `Bursts cut short`_) and gives up the pending burst, in that order, and the following ones let every burst that waits only for its lag symbols make its remaining decisions and close. Because the window sums never reach past a burst's last symbol, these decisions and the Es/N0 code are exactly those that the missing lag symbols would have given, so such a burst gets its normal record. The token symbols count as symbols of the slot in the numbering of the following sections.
-
-In normal operation a slot with a pending or open burst receives a block in every unit, so a token only finds bursts to end when the slot's stream has stopped: after a re-lock flush, after the end of its enable interval, or when it is forced off. A slot that simply falls idle after its last burst gets one token, which changes nothing. The count runs on the time base alone, so every burst of a silent slot gets its record within 17 units (5,440 cycles) of the slot's last sample or marker, plus 64 cycles for every other token of the lane due at the same time.
-
 Bursts cut short
 ----------------
 
@@ -70,15 +61,25 @@ A re-lock flush can end a slot's samples in the middle of a burst without an abo
 
 - Its slot's pending burst starts.
 - An on-time sample arrives whose tag lies after the tick of the burst's last symbol, ``start + (len - 1) T``, where ``T`` is 2, 4 or 8 ticks per symbol at rate code 0, 1 or 2. A tag counts as later by the rule of the previous section.
+- The slot has been silent for 16 units of the time base (see `Silent slots`_).
 
 A cut burst gets no further open, symbol or close beat, and its symbols still in the window no longer count as burst symbols, as after an abort. The unit sends one erase beat with the burst's descriptor and the ``RELOCK`` flag added, so ``bmcd_soft`` gives it a header-only record with cause relock. The cut is counted in ``stat_erased`` and not in ``stat_missed``. The sample that caused the cut is then taken as if the burst had ended, so it can start the pending burst or give it up. When one sample both cuts a burst and gives up the pending burst, the cut burst's erase beat comes first.
 
-A burst that has taken all its ``len`` symbols and is only waiting for its ``L`` lag symbols is never cut. Its last decisions overlap the next burst's first symbols in normal operation (see `Fixed lag`_).
+A burst that has taken all its ``len`` symbols and is only waiting for its ``L`` lag symbols is never cut. Its last decisions overlap the next burst's first symbols in normal operation (see `Fixed lag`_), and a silence token closes it when its slot falls silent.
 
-The modulation of the burst sets ``M`` (4 for QPSK, 8 for 8PSK) and ``B = log2 M`` bits per symbol.
+Silent slots
+------------
+
+Every sample or marker of a slot, of any kind, restarts a count of ``unit_start`` pulses for that slot. When the count reaches 16 the unit places a silence token in the slot's stream. The token enters in a cycle in which the lane's input carries no beat and the lane's symbol queue is empty, and tokens of one lane enter at least 64 cycles apart. It keeps its place in the stream like a sample, so it acts after everything the slot delivered before it.
+
+The token is processed as ``max(L, 1)`` on-time samples of the slot that belong to no burst. The first of them cuts a burst still short of its ``len`` symbols (see `Bursts cut short`_) and gives up the pending burst, in that order, and the following ones let every burst that waits only for its lag symbols make its remaining decisions and close. Because the window sums never reach past a burst's last symbol, these decisions and the Es/N0 code are exactly those that the missing lag symbols would have given, so such a burst gets its normal record. The token symbols count as symbols of the slot in the numbering of the following sections.
+
+In normal operation a slot with a pending or open burst receives a block in every unit, so a token only finds bursts to end when the slot's stream has stopped: after a re-lock flush, after the end of its enable interval, or when it is forced off. A slot that simply falls idle after its last burst gets one token, which changes nothing. The count runs on the time base alone, so every burst of a silent slot gets its record within 17 units (5,440 cycles) of the slot's last sample or marker, plus 64 cycles for every other token of the lane due at the same time.
 
 Polar conversion
 ----------------
+
+The modulation of the burst sets ``M`` (4 for QPSK, 8 for 8PSK) and ``B = log2 M`` bits per symbol.
 
 Every symbol ``j`` with I and Q of 16 bits is converted by the vectoring CORDIC ``cordic(I, Q)``:
 
