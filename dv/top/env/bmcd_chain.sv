@@ -208,12 +208,15 @@ class bmcd_chain;
   // Issue point of a time slot, taken into a running erasure run
   // The run reads one entry per cycle and spends RUN_SPACING cycles on every
   // entry it erases.
-  function void issue_point(bmcd_plan_bank plan, int frame_number, int t, longint edge_index);
+  function bit issue_point(bmcd_plan_bank plan, int frame_number, int t, longint edge_index);
     int erased;
     if (edge_index < erase_end) begin
       erased = issue(plan, frame_number, t, (1 << BMCD_FLAG_RELOCK) | (1 << BMCD_FLAG_ERASE));
       erase_end += BMCD_SLOTS + (RUN_SPACING - 1) * erased;
-    end else void'(issue(plan, frame_number, t));
+      return 1;
+    end
+    void'(issue(plan, frame_number, t));
+    return 0;
   endfunction
 
   // Re-lock pulse: flush marks in post, then erasures for what the cut frame had not issued
@@ -306,11 +309,12 @@ class bmcd_chain;
       if (index % BMCD_UNIT_CYCLES == 0 &&
           (index / BMCD_UNIT_CYCLES) % frame.plan.l_ts == ISSUE_OFFSET) begin
         t = int'(index / BMCD_UNIT_CYCLES) / frame.plan.l_ts;
-        if (t < frame.plan.n_ts - 1) issue_point(frame.plan, frame.number, t + 1, cycle.edge_index);
+        if (t < frame.plan.n_ts - 1)
+          frame.run_erased[t+1] = issue_point(frame.plan, frame.number, t + 1, cycle.edge_index);
         else if (t == frame.plan.n_ts - 1) begin
           if (!frame.next_known)
             $fatal(1, "chain: commit decision of frame %0d unresolved at its cutoff", frame.number);
-          issue_point(frame.next_plan, frame.number + 1, 0, cycle.edge_index);
+          void'(issue_point(frame.next_plan, frame.number + 1, 0, cycle.edge_index));
         end
       end
     end

@@ -16,6 +16,8 @@ class bmcd_expect;
   bmcd_record record;
   bmcd_model_record model;
   bit compared;
+  // Record with cause relock, accepted if its time slot was taken into an erasure run
+  bit run_relock;
 
   function bit allows(int cause);
     return allowed[cause];
@@ -238,7 +240,9 @@ class bmcd_scoreboard;
         record.start != plan.slot_ticks() * item.time_slot)
       error($sformatf("header does not match plan %0d entry %08h: %s", plan.generation, e,
                       record.describe()));
-    if (!item.allows(record.cause))
+    // The chain may mark a time slot taken into an erasure run after the record arrives
+    if (record.cause == BMCD_CAUSE_RELOCK && !item.allows(record.cause)) item.run_relock = 1;
+    else if (!item.allows(record.cause))
       error($sformatf("cause %0d not expected: %s", record.cause, record.describe()));
     if (record.cause == BMCD_CAUSE_NONE && record.llr_count != (record.length - 1) * bits)
       error($sformatf("LLR count %0d, expected %0d: %s", record.llr_count,
@@ -337,6 +341,9 @@ class bmcd_scoreboard;
     unchecked = 0;
     foreach (expects[k]) begin
       if (expects[k].frame.slot_start(expects[k].time_slot) > horizon) continue;
+      if (expects[k].run_relock && !expects[k].frame.run_erased[expects[k].time_slot])
+        error($sformatf("cause %0d not expected: %s", BMCD_CAUSE_RELOCK,
+                        expects[k].record.describe()));
       if (expects[k].count == 0 && !expects[k].optional) begin
         missing++;
         error($sformatf("no record for burst %s, entry %08h of plan %0d", k, expects[k].entry,
