@@ -309,7 +309,7 @@ module bmcd_soft_out (
   // No transfer is offered while in reset
   assign m_soft_tvalid = rst_n & ~out_empty;
   assign m_soft_tdata  = out_head[63:0];
-  assign m_soft_tlast  = out_head[OUT_W-1];
+  assign m_soft_tlast  = m_soft_tvalid & out_head[OUT_W-1];
 
   // Release words and records as they leave
   wire transfer = m_soft_tvalid & m_soft_tready;
