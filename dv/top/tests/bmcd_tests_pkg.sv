@@ -15,6 +15,8 @@ package bmcd_tests_pkg;
   `include "bmcd_test_corners.sv"
   `include "bmcd_test_faults.sv"
   `include "bmcd_test_ambiguity.sv"
+  `include "bmcd_test_strobe_faults.sv"
+  `include "bmcd_test_soft_margin.sv"
 
   // Test by name
   function automatic bmcd_test create(string name, bmcd_env env);
@@ -29,6 +31,12 @@ package bmcd_tests_pkg;
     bmcd_test_bad_input bad_input;
     bmcd_test_strobe strobe;
     bmcd_test_ambiguity ambiguity;
+    bmcd_test_strobe_faults strobe_faults;
+    bmcd_test_relock_long relock_long;
+    bmcd_test_silence silence;
+    bmcd_test_soft_margin soft_margin;
+    bmcd_test_soft_overflow soft_overflow;
+    bmcd_test_rate_wrap rate_wrap;
     case (name)
       "full_load": begin
         full_load = new(env);
@@ -73,6 +81,30 @@ package bmcd_tests_pkg;
       "ambiguity": begin
         ambiguity = new(env);
         return ambiguity;
+      end
+      "strobe_faults": begin
+        strobe_faults = new(env);
+        return strobe_faults;
+      end
+      "relock_long": begin
+        relock_long = new(env);
+        return relock_long;
+      end
+      "silence": begin
+        silence = new(env);
+        return silence;
+      end
+      "soft_margin": begin
+        soft_margin = new(env);
+        return soft_margin;
+      end
+      "soft_overflow": begin
+        soft_overflow = new(env);
+        return soft_overflow;
+      end
+      "rate_wrap": begin
+        rate_wrap = new(env);
+        return rate_wrap;
       end
       default: $fatal(1, "tests: unknown test %s", name);
     endcase
