@@ -4,14 +4,16 @@
 class bmcd_test_soft_margin extends bmcd_test;
   int frames;
   int stall;
+  int release_cycles;
   int phase;
   bit overflow_wanted;
 
   function new(bmcd_env env, string name = "soft_margin");
     super.new(env, name);
     if (!$value$plusargs("frames=%d", frames)) frames = 2;
-    if (!$value$plusargs("stall=%d", stall)) stall = 0;
-    if (!$value$plusargs("stall_phase=%d", phase)) phase = 2600;
+    if (!$value$plusargs("stall=%d", stall)) stall = 13000;
+    if (!$value$plusargs("stall_phase=%d", phase)) phase = $urandom % (64 * BMCD_UNIT_CYCLES);
+    release_cycles = 64 * BMCD_UNIT_CYCLES - stall;
     overflow_wanted = 0;
   endfunction
 
@@ -52,9 +54,9 @@ class bmcd_test_soft_margin extends bmcd_test;
       env.scoreboard.relax(from_edge, to_edge, 1 << BMCD_CAUSE_OVERFLOW, 0, 0, 0);
     if (stall > 0) begin
       env.wait_until(from_edge);
-      env.decoder.configure(READY_STALL, 50, stall, int'(period) - stall);
-      $display("INFO m_soft_tready low for %0d of every %0d cycles from edge %0d", stall, period,
-               from_edge);
+      env.decoder.configure(READY_STALL, 50, stall, release_cycles);
+      $display("INFO m_soft_tready low for %0d cycles, then high for %0d, from edge %0d", stall,
+               release_cycles, from_edge);
     end
     run_until(to_edge);
     env.decoder.configure(READY_ALWAYS);
@@ -80,11 +82,13 @@ class bmcd_test_soft_margin extends bmcd_test;
   endtask
 endclass
 
-// The same traffic with a stall beyond the limit, then recovery
+// The same traffic with one stall beyond the limit from the block in which the bursts end
 class bmcd_test_soft_overflow extends bmcd_test_soft_margin;
   function new(bmcd_env env);
     super.new(env, "soft_overflow");
-    if (!$value$plusargs("stall=%d", stall)) stall = 4000;
+    if (!$value$plusargs("stall=%d", stall)) stall = 33000;
+    if (!$value$plusargs("stall_phase=%d", phase)) phase = 0;
+    release_cycles = 1000000;
     overflow_wanted = 1;
   endfunction
 endclass
@@ -121,5 +125,63 @@ class bmcd_test_rate_wrap extends bmcd_test;
     env.check_counters();
     env.finish(env.schedule.current.start, 1);
     if (env.scoreboard.compared == 0) fail("no record was compared with the model");
+  endtask
+endclass
+
+// A slot forced off across the switch of its next burst, so the following descriptor replaces it
+class bmcd_test_replace extends bmcd_test;
+  function new(bmcd_env env);
+    super.new(env, "replace");
+  endfunction
+
+  virtual task body();
+    bmcd_plan_bank plan;
+    bmcd_check_result result;
+    bmcd_frame frame;
+    bmcd_expect item;
+    string key;
+    int slot;
+    int word;
+    env.settings.noise_rms = 10.0;
+    env.settings.esn0_db = 20.0;
+    env.beam.noise_rms = env.settings.noise_rms;
+    plan = env.generator.valid_plan(env.schedule.active, 4, 24, 100, 0, 0, 0);
+
+    // The chosen slot has two bursts at rate code 0 in time slots 1 and 2 only
+    slot = $urandom % BMCD_SLOTS;
+    for (int t = 0; t < plan.n_ts; t++) plan.entry[t][slot] = '0;
+    for (int t = 1; t <= 2; t++)
+      plan.entry[t][slot] = bmcd_entry::pack(BMCD_TYPE_DATA, BMCD_RATE_4096, $urandom % 2,
+                                             8 + $urandom % 40, $urandom % 4096);
+    result = bmcd_plan_checker::check(plan, env.schedule.active);
+    if (!result.passed() || result.doubtful) $fatal(1, "%s: plan rejected by the model", name);
+    start_traffic(plan);
+    next_frame();
+    frame = env.schedule.current;
+
+    // Force off from after the time slot 1 descriptor arrives until the time slot 2 one has
+    word = REG_SLOT_FORCE_OFF + 4 * (slot / 32);
+    env.wait_until(frame.slot_start(0) + 1000);
+    env.apb.write(word, 32'(1) << (slot % 32));
+    env.wait_until(frame.slot_start(1) + (ISSUE_OFFSET + 1) * BMCD_UNIT_CYCLES + 200);
+    env.apb.write(word, 32'h0);
+    $display("INFO slot %0d forced off from edge %0d to %0d", slot, frame.slot_start(0) + 1000,
+             env.vif.cycle + 1);
+
+    // The replaced burst gets no record, the model does not know the override
+    key = bmcd_scoreboard::key_of(frame.epoch, frame.number, 1, slot);
+    item = env.scoreboard.expects[key];
+    item.optional = 1;
+    item.compare = 0;
+    key = bmcd_scoreboard::key_of(frame.epoch, frame.number, 2, slot);
+    env.scoreboard.expects[key].compare = 0;
+    repeat (2) next_frame();
+    env.check_counters();
+    env.finish(env.schedule.current.start, 1);
+    $display("MEASURE replaced_burst_records %0d", item.count);
+    if (item.count != 0) fail($sformatf("replaced burst %s has %0d records", item.key, item.count));
+    if (env.scoreboard.expects[key].count != 1 ||
+        env.scoreboard.expects[key].record.cause != BMCD_CAUSE_NONE)
+      fail($sformatf("burst %s after the replacement has no clean record", key));
   endtask
 endclass

@@ -37,6 +37,7 @@ package bmcd_tests_pkg;
     bmcd_test_soft_margin soft_margin;
     bmcd_test_soft_overflow soft_overflow;
     bmcd_test_rate_wrap rate_wrap;
+    bmcd_test_replace replace;
     case (name)
       "full_load": begin
         full_load = new(env);
@@ -105,6 +106,10 @@ package bmcd_tests_pkg;
       "rate_wrap": begin
         rate_wrap = new(env);
         return rate_wrap;
+      end
+      "replace": begin
+        replace = new(env);
+        return replace;
       end
       default: $fatal(1, "tests: unknown test %s", name);
     endcase
