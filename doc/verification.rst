@@ -161,6 +161,96 @@ These figures were measured with the runs listed in ``tests.txt`` of each bench.
    * - Model path speed
      - About 120,000 cycles of a loaded beam in 5.2 s
 
+Re-locks and the soft buffer
+----------------------------
+
+The ``top_s`` tests below check the rule that every planned data burst yields exactly one record, with the cause that the specification gives it, when strobes come early, late or not at all and when the decoder stalls. They share the environment of the other ``top_s`` tests and are in ``dv/top/tests/bmcd_test_strobe_faults.sv`` and ``dv/top/tests/bmcd_test_soft_margin.sv``. You run one of them on its own after a build of the bench:
+
+.. code-block:: text
+
+   BUILD_DIR=build JOBS=2 scripts/run_tests.sh top_s
+   build/top_s/obj/Vtb_bmcd_top +verilator+rand+reset+2 +test=strobe_faults +seed=21
+
+Cause rules
+^^^^^^^^^^^
+
+Besides the scoreboard's count of records, a judge gives every planned data burst one of three rules from the schedule of frame starts and strobes, and checks the cause of its record at the end of the run. It counts every burst of a cut frame, including the time slots that the cut frame never reached. ``T`` is the symbol period in ticks, ``D_r`` the chain delay, ``L`` the half window and ``c`` the cycle of a strobe that re-locks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Bursts
+   * - Relock
+     - Time slot 0 of every frame started by a re-lock. Time slot 1 of such a frame when the erasure run (64 cycles for every time slot it reads, from two cycles after ``c``) ends more than 70 cycles after the time slot 1 issue point. Every burst whose last on-time sample needs a tick that the first later re-lock suppresses, that is when ``40 (b + (len - 1) T + D_r) + 31`` cycles after its frame start is at or after ``c``.
+   * - Clean (cause none)
+     - Every other burst whose lag symbol ``e + L`` lies in a unit that ended at least 840 cycles before the next re-lock
+   * - Either
+     - The rest: bursts that took all their symbols but may be aborted while they wait for their lag symbols, time slot 1 after a run that ends within 70 cycles of its issue point, and time slot 1 after a re-lock that falls inside an earlier run
+
+A relock record must be header-only with Es/N0 code 0, mark count 0, the relock flag set and the plan-error flag clear. Clean records of cut frames, which the scoreboard does not compare, are compared with the model bit for bit by the judge. ``SOFT_RELOCK`` must equal the number of relock records received, and ``SOFT_DROPPED`` must read 0.
+
+Tests
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks beyond the scoreboard
+   * - ``strobe_faults``
+     - 14 frames of 2 to 4 time slots with ``L_TS`` of 19 to 26, every slot and time slot planned, a new plan committed at a random point of every frame. The strobe ending each frame is drawn at random: on time (35%), missing (15%), early at a random cycle (30%) or late by a random delay after a missing strobe (15%). Early and late strobes avoid the cycles from 2 before to 60 after a cutoff, so the commit decision is read back before the frame ends. Bursts are put on the beam at the timing of the frame that really runs, and the last three frames are on time.
+     - Cause rules, strobe and commit counters, ``INT_STATUS`` strobe bits, relock and drop counters
+   * - ``relock_long``
+     - ``N_TS`` of 32 and ``L_TS`` of 19 with every entry a data burst, cut 80 cycles after the start of its unit 2, so the erasure run covers time slots 2 to 31 and the new frame's time slots 0 and 1. The decoder is always ready.
+     - ``CNT_RELOCK_ERASURES`` rises by exactly 2,048, no record is dropped, cause rules up to the new frame's time slot 2
+   * - ``silence``
+     - Four rounds of ``N_TS`` 2 and ``L_TS`` 24. Every slot has a burst in time slot 1, odd slots also a full-length burst in time slot 0 at the same rate. The next frame is empty, and in rounds 2 to 4 an early strobe 640 to 5,640 cycles into time slot 1 starts it.
+     - Cause rules, and a deadline for every record. Without a re-lock it is the burst's last on-time sample plus ``L`` symbols. When a re-lock comes before that, it is the re-lock plus 2 units for the flush, the 17 units after which the demodulator closes a silent slot and 64 cycles for each of the 32 slots of a lane. Both allow 8 more units for the pipeline and the record queue
+   * - ``soft_margin``
+     - ``N_TS`` 2 and ``L_TS`` 64, every slot at rate code 0 with a 256-symbol 8PSK burst in both time slots, so every slot ends a burst in the same block and the next follows at once. For two frames ``m_soft_tready`` is low for 13,000 cycles in every time slot (``+stall``), from a random phase (``+stall_phase``), which is the limit that the soft-output description gives for this traffic with 256 buffer words per slot. A frame with the decoder ready follows.
+     - No overflow erasure, no drop, ``SOFT_OVERFLOW`` equal to the overflow records, every record bit exact
+   * - ``soft_overflow``
+     - The same traffic with one stall of 33,000 cycles from the block in which every slot ends its first burst, beyond the 27,000-cycle limit, then the decoder ready
+     - At least one overflow erasure, ``SOFT_OVERFLOW`` equal to the overflow records, no drop, every other record bit exact
+   * - ``rate_wrap``
+     - ``N_TS`` 2 and ``L_TS`` 40 with every slot planned, and every fifth slot switching from a 4-symbol burst at rate code 2 in time slot 0 to an 8-symbol burst at rate code 0 in time slot 1, so the rate changes at every frame edge with its guard
+     - Every record bit exact
+   * - ``replace``
+     - ``N_TS`` 4 and ``L_TS`` 24 with every slot planned. One slot has bursts at rate code 0 in time slots 1 and 2 only, and in the second frame it is forced off with ``SLOT_FORCE_OFF`` from 1,000 cycles into time slot 0 until 200 cycles after the time slot 2 descriptor is issued, so that descriptor replaces the pending one
+     - The replaced burst has no record, the next burst of the slot a clean one, every other record bit exact
+
+Results
+^^^^^^^
+
+The tests were run on the RTL of the branch they were written on, before the re-lock, flush and buffer changes that they are meant to check. The four that fail are listed as ``known_`` tests in ``tests.txt``. The times are CPU times of one run on a loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (seed)
+     - Result
+   * - ``known_strobe_faults`` (21)
+     - Fails. Six re-locks, 3,839 records, 274 clean records of cut frames compared bit for bit. 209 planned bursts have no record: a cut frame's time slot 2 descriptor, still pending in post at the re-lock, is replaced by the new frame's time slot 1 descriptor, which then gets a relock erasure instead of its LLRs. Erasure records come twice for some slots at the end of a lane, data bursts in time slot 1 after a re-lock get two clean records, and ``SOFT_RELOCK`` reads 112 more than the relock records delivered. 1.5 min.
+   * - ``known_relock_long`` (22)
+     - Fails. ``CNT_RELOCK_ERASURES`` rises by 2,048 as expected, but 1,512 records are dropped with the decoder ready, so 178 bursts up to the horizon have no record. 0.3 min.
+   * - ``known_silence`` (23)
+     - Fails. A full-length burst that waits for its lag symbols when the flush aborts the slot's next burst never closes: 32 bursts of the last round have no record, and those of earlier rounds arrive only when the slot is used again, 16,000 to 22,500 cycles after the burst's last sample. 0.5 min.
+   * - ``known_soft_margin`` (24)
+     - Fails with the 128-word buffer: the 13,000-cycle stalls give 64 overflow erasures. 1.3 min.
+   * - ``soft_overflow`` (25)
+     - Passes. 128 overflow erasures, ``SOFT_OVERFLOW`` 128, no drop, the other 256 records bit exact. 1.1 min.
+   * - ``rate_wrap`` (26)
+     - Passes. 13 slots change rate at every frame edge, 477 records bit exact. 0.5 min.
+   * - ``replace`` (27)
+     - Passes. The replaced burst has no record, the burst after it a clean one, and the other 905 records are bit exact. 0.8 min.
+
+Cover points
+^^^^^^^^^^^^
+
+``strobe_faults`` reaches the early, late and missing strobe and the relock erasure, ``soft_overflow`` the overflow erasure, ``rate_wrap`` the rate change across a frame edge, and ``replace`` the post checker's ``descriptor_replaced``, which the ``top_s`` bench binds for that reason. ``make coverage`` skips ``known_`` tests, so the strobe points count only once ``strobe_faults`` passes. ``plan_error_on_issue`` and ``plan_error_erasure`` cannot be reached from the ports of ``bmcd_top``. ``ECC_INJECT`` corrupts only what APB writes, APB writes only the shadow bank, and the checker rejects a commit with an uncorrectable entry below ``N_TS``, so an uncorrectable entry never becomes active. The issue path of such an entry is checked in ``smoke/csr`` and ``smoke/plan``.
+
 Test plan
 ---------
 
@@ -350,9 +440,9 @@ Design review rows
      - Every burst counted once
      - Not yet written
    * - 10
-     - Full-load 8PSK at maximum length with ``m_soft_tready`` high
+     - Full-load 8PSK at maximum length with ``m_soft_tready`` high, then low for 13,000 cycles per time slot
      - No overflow erasure
-     - Not yet written
+     - ``top_s`` ``known_soft_margin`` (failing until the buffer holds 256 words per slot)
    * - 11
      - Full and 25% occupancy beams for the activity run
      - Per-unit power, then the 45% ratio
@@ -372,7 +462,7 @@ Design review rows
    * - 15
      - Early and late strobe with every slot planned
      - Erasure records with cause relock for the cut frame and the new time slot 0
-     - Not yet written
+     - ``top_s`` ``known_strobe_faults``, ``known_relock_long`` (failing)
    * - 16
      - Acquisition burst 7 symbols late with ``L`` of 4
      - Unique word found, context freed

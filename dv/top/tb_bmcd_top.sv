@@ -40,6 +40,7 @@ module tb_bmcd_top;
   );
 
   bind bmcd_top bmcd_top_checker top_checker (.*);
+  bind bmcd_post bmcd_post_checker post_checker (.*);
 
   initial begin
     bmcd_env env;

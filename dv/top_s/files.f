@@ -10,4 +10,5 @@ dv/top/env/bmcd_top_if.sv
 dv/top/env/bmcd_env_pkg.sv
 dv/top/tests/bmcd_tests_pkg.sv
 dv/checkers/bmcd_top_checker.sv
+dv/checkers/bmcd_post_checker.sv
 dv/top/tb_bmcd_top.sv

@@ -455,7 +455,6 @@ class bmcd_test_silence extends bmcd_relock_test;
   int rounds;
   int n_ts;
   int l_ts;
-  longint bound;
   longint worst[3];
 
   function new(bmcd_env env);
@@ -463,8 +462,7 @@ class bmcd_test_silence extends bmcd_relock_test;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 4;
     n_ts = 2;
     l_ts = 24;
-    if (!$value$plusargs("silence_bound=%d", bound)) bound = -1;
-    foreach (worst[i]) worst[i] = 0;
+    foreach (worst[i]) worst[i] = -1000000;
   endfunction
 
   // Every slot gets a burst in the last time slot, short ones often. Odd slots also get a
@@ -487,45 +485,50 @@ class bmcd_test_silence extends bmcd_relock_test;
     return env.generator.finish(plan, "lone");
   endfunction
 
-  // Give-up time of a pending burst, its lag and chain delay, and room for the pipeline and queue
-  function longint delay_limit(int rate);
-    if (bound >= 0) return bound;
-    return 17 * BMCD_UNIT_CYCLES + BMCD_TICK_CYCLES * (16 * bmcd_entry::symbol_ticks(rate) +
-        bmcd_plan_checker::chain_delay(rate)) + 4 * BMCD_UNIT_CYCLES;
-  endfunction
-
-  // Record delay from the burst's last sample, or from the re-lock that cut it
-  function void check_delays(longint horizon);
-    bmcd_expect item;
+  // Latest edge for the record: the lag decisions after the last on-time sample, or after a
+  // re-lock that comes first the flush, the 17-unit silence count, one token per slot of a lane
+  // and the pipeline. Each limit also allows 8 units for the pipeline and the record queue.
+  function longint deadline(bmcd_expect item);
     bmcd_frame other;
-    bmcd_cause_rule_e verdict;
-    longint anchor;
-    longint delay;
+    longint last_cycle;
+    longint normal;
     int index;
     int rate;
+    rate = bmcd_entry::rate(item.entry);
+    last_cycle = bmcd_relock_judge::tick_cycle(item.frame,
+        longint'(item.time_slot) * item.frame.plan.slot_ticks() +
+        longint'(bmcd_entry::length(item.entry) - 1) * bmcd_entry::symbol_ticks(rate) +
+        bmcd_plan_checker::chain_delay(rate));
+    normal = last_cycle + BMCD_TICK_CYCLES * longint'(env.chain.half_window) *
+        bmcd_entry::symbol_ticks(rate) + 8 * BMCD_UNIT_CYCLES;
+    index = judge.index_of(item.frame);
+    for (int i = index + 1; i < env.schedule.frames.size(); i++) begin
+      other = env.schedule.frames[i];
+      if (!other.relock) continue;
+      if (other.start < normal)
+        return other.start + (2 + 17 + 8) * BMCD_UNIT_CYCLES + (BMCD_SLOTS / 2) * 64;
+      break;
+    end
+    return normal;
+  endfunction
+
+  // Every record against its deadline
+  function void check_delays(longint horizon);
+    bmcd_expect item;
+    bmcd_cause_rule_e verdict;
+    longint late;
     foreach (env.scoreboard.expects[k]) begin
       item = env.scoreboard.expects[k];
       if (item.record == null || !bmcd_relock_judge::counted(item, horizon)) continue;
-      rate = bmcd_entry::rate(item.entry);
-      anchor = bmcd_relock_judge::tick_cycle(item.frame,
-          longint'(item.time_slot) * item.frame.plan.slot_ticks() +
-          longint'(bmcd_entry::length(item.entry) - 1) * bmcd_entry::symbol_ticks(rate) +
-          bmcd_plan_checker::chain_delay(rate));
-      index = judge.index_of(item.frame);
-      if (index + 1 < env.schedule.frames.size()) begin
-        other = env.schedule.frames[index+1];
-        if (other.relock && other.start < anchor) anchor = other.start;
-      end
       verdict = judge.rule(item);
-      delay = item.record.last_edge - anchor;
-      if (delay > worst[verdict]) worst[verdict] = delay;
-      if (delay > delay_limit(rate))
-        fail($sformatf("record left %0d cycles after its last sample or re-lock, limit %0d: %s",
-                       delay, delay_limit(rate), item.record.describe()));
+      late = item.record.last_edge - deadline(item);
+      if (late > worst[verdict]) worst[verdict] = late;
+      if (late > 0)
+        fail($sformatf("record left %0d cycles after its deadline: %s", late,
+                       item.record.describe()));
     end
-    $display("MEASURE worst_delay clean %0d relock %0d either %0d limit %0d to %0d",
-             worst[RULE_CLEAN], worst[RULE_RELOCK], worst[RULE_EITHER], delay_limit(0),
-             delay_limit(2));
+    $display("MEASURE latest_against_deadline clean %0d relock %0d either %0d", worst[RULE_CLEAN],
+             worst[RULE_RELOCK], worst[RULE_EITHER]);
   endfunction
 
   virtual task body();
