@@ -183,7 +183,7 @@ Re-lock
 
 ``bmcd_plan`` pulses ``frame_relock`` for one cycle, two cycles after a strobe that re-locks. Every descriptor that post received before that cycle belongs to a burst in flight, and each of them must still yield exactly one record. Post settles them per slot and the demodulator and ``bmcd_soft`` finish the job.
 
-Post marks every slot that holds a current or a pending next descriptor and flushes the marked slots at the next unit hand-over, in slot order, whether or not ``slot_enable`` selects them. A flush block carries no samples. It sends at most one marker and closes the slot, so the slot's samples stop until a new opening marker. The flush handles the current descriptor first and a pending next descriptor on a second pass.
+Post marks every slot that holds a current or a pending next descriptor and flushes the marked slots at the next unit hand-over, in slot order, whether or not ``slot_enable`` selects them. A flush block carries no samples. It sends at most two markers and closes the slot, so the slot's samples stop until a new opening marker. The current descriptor's marker comes first and the pending next descriptor's marker follows it in the next beat.
 
 .. list-table:: Flush markers
    :header-rows: 1
@@ -247,7 +247,7 @@ The ports below are fixed. Every unit also has ``clk`` and the synchronous activ
      input         tick_last           aligned with the beam port
      input  [25:0] tick_tag
      input         cfg_dc_enable
-     input  [4:0]  cfg_dc_shift        8 to 20
+     input  [4:0]  cfg_dc_shift        18 to 20
      input  [15:0] cfg_gain            4096 is unity
      input  [5:0]  cfg_sat_threshold
      input  [4:0]  cfg_power_window    W, 8 to 20, other values clamped to that range
