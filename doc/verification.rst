@@ -182,11 +182,11 @@ Besides the scoreboard's count of records, a judge gives every planned data burs
    * - Rule
      - Bursts
    * - Relock
-     - Time slot 0 of every frame started by a re-lock. Time slot 1 of such a frame when the erasure run (64 cycles for every time slot it reads, from two cycles after ``c``) ends more than 70 cycles after the time slot 1 issue point. Every burst whose last on-time sample needs a tick that the first later re-lock suppresses, that is when ``40 (b + (len - 1) T + D_r) + 31`` cycles after its frame start is at or after ``c``.
+     - Time slot 0 of every frame started by a re-lock, and every later time slot of that frame whose issue point comes more than 70 cycles before the erasure run ends. The run starts two cycles after ``c`` and takes ``R + 7 E`` cycles for ``R`` entries read and ``E`` of them planned, each swallowed time slot adding its own. Every burst whose last on-time sample needs a tick that the first later re-lock suppresses, that is when ``40 (b + (len - 1) T + D_r) + 31`` cycles after its frame start is at or after ``c``.
    * - Clean (cause none)
      - Every other burst whose lag symbol ``e + L`` lies in a unit that ended at least 840 cycles before the next re-lock
    * - Either
-     - The rest: bursts that took all their symbols but may be aborted while they wait for their lag symbols, time slot 1 after a run that ends within 70 cycles of its issue point, and time slot 1 after a re-lock that falls inside an earlier run
+     - The rest: bursts that took all their symbols but may be aborted while they wait for their lag symbols, a time slot whose issue point lies within 70 cycles of the run's end, and every time slot after time slot 0 when the re-lock falls inside an earlier run
 
 A relock record must be header-only with Es/N0 code 0, mark count 0, the relock flag set and the plan-error flag clear. Clean records of cut frames, which the scoreboard does not compare, are compared with the model bit for bit by the judge. ``SOFT_RELOCK`` must equal the number of relock records received, and ``SOFT_DROPPED`` must read 0.
 
@@ -203,8 +203,8 @@ Tests
      - 14 frames of 2 to 4 time slots with ``L_TS`` of 19 to 26, every slot and time slot planned, a new plan committed at a random point of every frame. The strobe ending each frame is drawn at random: on time (35%), missing (15%), early at a random cycle (30%) or late by a random delay after a missing strobe (15%). Early and late strobes avoid the cycles from 2 before to 60 after a cutoff, so the commit decision is read back before the frame ends. Bursts are put on the beam at the timing of the frame that really runs, and the last three frames are on time.
      - Cause rules, strobe and commit counters, ``INT_STATUS`` strobe bits, relock and drop counters
    * - ``relock_long``
-     - ``N_TS`` of 32 and ``L_TS`` of 19 with every entry a data burst, cut 80 cycles after the start of its unit 2, so the erasure run covers time slots 2 to 31 and the new frame's time slots 0 and 1. The decoder is always ready.
-     - ``CNT_RELOCK_ERASURES`` rises by exactly 2,048, no record is dropped, cause rules up to the new frame's time slot 2
+     - ``N_TS`` of 32 and ``L_TS`` of 19 with every entry a data burst, cut 80 cycles after the start of its unit 2, so the erasure run covers time slots 2 to 31 and the new frame's time slots 0 to 3, 2,176 entries. The decoder is always ready.
+     - ``CNT_RELOCK_ERASURES`` rises by the run's erasures, no record is dropped, cause rules up to the new frame's first time slot after the run
    * - ``silence``
      - Four rounds of ``N_TS`` 2 and ``L_TS`` 24. Every slot has a burst in time slot 1, odd slots also a full-length burst in time slot 0 at the same rate. The next frame is empty, and in rounds 2 to 4 an early strobe 640 to 5,640 cycles into time slot 1 starts it.
      - Cause rules, and a deadline for every record. Without a re-lock it is the burst's last on-time sample plus ``L`` symbols. When a re-lock comes before that, it is the re-lock plus 2 units for the flush, the 17 units after which the demodulator closes a silent slot and 64 cycles for each of the 32 slots of a lane. Both allow 8 more units for the pipeline and the record queue
@@ -224,27 +224,29 @@ Tests
 Results
 ^^^^^^^
 
-The tests were run on the RTL of the branch they were written on, before the re-lock, flush and buffer changes that they are meant to check. The four that fail are listed as ``known_`` tests in ``tests.txt``. The times are CPU times of one run on a loaded machine.
+These results come from one run of each test with the seed in ``tests.txt``. The times are CPU times on a loaded machine.
 
 .. list-table::
    :header-rows: 1
 
    * - Test (seed)
      - Result
-   * - ``known_strobe_faults`` (21)
-     - Fails. Six re-locks, 3,839 records, 274 clean records of cut frames compared bit for bit. 209 planned bursts have no record: a cut frame's time slot 2 descriptor, still pending in post at the re-lock, is replaced by the new frame's time slot 1 descriptor, which then gets a relock erasure instead of its LLRs. Erasure records come twice for some slots at the end of a lane, data bursts in time slot 1 after a re-lock get two clean records, and ``SOFT_RELOCK`` reads 112 more than the relock records delivered. 1.5 min.
-   * - ``known_relock_long`` (22)
-     - Fails. ``CNT_RELOCK_ERASURES`` rises by 2,048 as expected, but 1,512 records are dropped with the decoder ready, so 178 bursts up to the horizon have no record. 0.3 min.
-   * - ``known_silence`` (23)
-     - Fails. A full-length burst that waits for its lag symbols when the flush aborts the slot's next burst never closes: 32 bursts of the last round have no record, and those of earlier rounds arrive only when the slot is used again, 16,000 to 22,500 cycles after the burst's last sample. 0.5 min.
-   * - ``known_soft_margin`` (24)
-     - Fails with the 128-word buffer: the 13,000-cycle stalls give 64 overflow erasures. 1.3 min.
+   * - ``strobe_faults`` (21)
+     - Passes. 6 re-locks (4 early, 2 late after a missing strobe), 4,015 records of which 1,659 are relock erasures, none missing and none dropped. The rules gave 2,108 clean, 1,618 relock and 178 either (137 ended clean, 41 relock), and the judge compared 41 clean records of cut frames with the model. ``CNT_RELOCK_ERASURES`` 1,024, ``SOFT_RELOCK`` 1,659. 1.5 min.
+   * - ``relock_long`` (22)
+     - ``CNT_RELOCK_ERASURES`` rises by 2,176 as expected, 2,533 records, none missing and none dropped. 0.4 min.
+   * - ``silence`` (23)
+     - Passes. 384 records of which 259 are relock erasures. Every record leaves before its deadline, the closest with 1,630 cycles to spare. 0.5 min.
+   * - ``soft_margin`` (24)
+     - Passes. 384 records bit exact, no overflow erasure and no drop with ``m_soft_tready`` low for 13,000 cycles in every time slot. 1 min.
    * - ``soft_overflow`` (25)
-     - Passes. 128 overflow erasures, ``SOFT_OVERFLOW`` 128, no drop, the other 256 records bit exact. 1.1 min.
+     - Passes. 19 overflow erasures, ``SOFT_OVERFLOW`` 19, no drop, the other 365 records bit exact. 1.2 min.
    * - ``rate_wrap`` (26)
-     - Passes. 13 slots change rate at every frame edge, 477 records bit exact. 0.5 min.
+     - Passes. 13 slots change rate at every frame edge, 477 records bit exact. 0.6 min.
    * - ``replace`` (27)
-     - Passes. The replaced burst has no record, the burst after it a clean one, and the other 905 records are bit exact. 0.8 min.
+     - Passes. The replaced burst has no record, the burst after it a clean one, and the other 905 records are bit exact. 0.7 min.
+
+Before the re-lock, flush, silent-slot and buffer changes, ``strobe_faults`` found bursts without a record, doubled relock and clean records and a ``SOFT_RELOCK`` count above the records delivered, ``relock_long`` lost 1,512 records to the full record queue, ``silence`` left a burst that waited for its lag symbols open until its slot was used again, and ``soft_margin`` gave 64 overflow erasures.
 
 Cover points
 ^^^^^^^^^^^^
@@ -442,7 +444,7 @@ Design review rows
    * - 10
      - Full-load 8PSK at maximum length with ``m_soft_tready`` high, then low for 13,000 cycles per time slot
      - No overflow erasure
-     - ``top_s`` ``known_soft_margin`` (failing until the buffer holds 256 words per slot)
+     - ``top_s`` ``soft_margin``
    * - 11
      - Full and 25% occupancy beams for the activity run
      - Per-unit power, then the 45% ratio
@@ -462,7 +464,7 @@ Design review rows
    * - 15
      - Early and late strobe with every slot planned
      - Erasure records with cause relock for the cut frame and the new time slot 0
-     - ``top_s`` ``known_strobe_faults``, ``known_relock_long`` (failing)
+     - ``top_s`` ``strobe_faults``, ``relock_long``
    * - 16
      - Acquisition burst 7 symbols late with ``L`` of 4
      - Unique word found, context freed

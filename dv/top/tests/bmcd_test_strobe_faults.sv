@@ -43,32 +43,86 @@ class bmcd_relock_judge;
     return frame.start + BMCD_TICK_CYCLES * tick + BMCD_TICK_POINT;
   endfunction
 
-  // Last cycle of the erasure run started by the re-lock that opened frames[i]
-  function void erasure_run(int i, output longint finish, output bit unsure);
+  // Planned entries of one time slot
+  static function int planned(bmcd_plan_bank plan, int t);
+    int count;
+    count = 0;
+    for (int s = 0; s < BMCD_SLOTS; s++) if (bmcd_entry::kind(plan.entry[t][s]) != BMCD_TYPE_EMPTY) count++;
+    return count;
+  endfunction
+
+  // Erasure run started by the re-lock that opened frames[i]. It reads every entry in one cycle
+  // and spends 7 more on each planned one. Gives its end, the new frame's time slots 1 to joined
+  // that it swallows, whether the next one is in doubt, and the erasures it issues.
+  function void erasure_run(int i, output longint finish, output int joined, output bit doubtful,
+                            output int erased);
     bmcd_frame frame;
     bmcd_frame cut;
     longint issue_at;
+    longint last_issue;
     longint previous_finish;
-    bit previous_unsure;
+    int previous_joined;
+    bit previous_doubtful;
+    int previous_erased;
+    int margin;
     int passed;
-    int slots;
+    int count;
     frame = env.schedule.frames[i];
     cut = env.schedule.frames[i-1];
-    unsure = 0;
+    joined = 0;
+    doubtful = 0;
+    erased = 0;
+    margin = RUN_MARGIN;
 
     // Count the issue points of the cut frame that came before the strobe
     passed = 0;
+    last_issue = -1;
     for (int j = 0; j < cut.plan.n_ts; j++) begin
       issue_at = cut.start + longint'(j * cut.plan.l_ts + ISSUE_OFFSET) * BMCD_UNIT_CYCLES;
-      if (issue_at < frame.start) passed++;
+      if (issue_at < frame.start) begin
+        passed++;
+        last_issue = issue_at;
+      end
     end
-    slots = (passed < cut.plan.n_ts) ? cut.plan.n_ts - passed : 0;
-    finish = frame.start + 2 + longint'(BMCD_SLOTS) * slots;
+    finish = frame.start + 2;
+    if (passed < cut.plan.n_ts) begin
+      // A strobe inside an issue leaves the rest of that time slot to the run
+      if (last_issue >= 0 && frame.start - last_issue < BMCD_SLOTS + 8) begin
+        count = 0;
+        for (int s = int'(frame.start - last_issue) - 4; s < BMCD_SLOTS; s++)
+          if (s >= 0 && bmcd_entry::kind(cut.plan.entry[passed][s]) != BMCD_TYPE_EMPTY) count++;
+        finish += BMCD_SLOTS + 7 * count;
+        erased += count;
+        margin += 8 * BMCD_SLOTS;
+      end
+      for (int t = passed + 1; t < cut.plan.n_ts; t++) begin
+        finish += BMCD_SLOTS + 7 * planned(cut.plan, t);
+        erased += planned(cut.plan, t);
+      end
+      finish += BMCD_SLOTS + 7 * planned(frame.plan, 0);
+      erased += planned(frame.plan, 0);
+    end
 
-    // A re-lock inside an earlier run extends that run instead
+    // Issue points of the new frame that come while the run is active join it
+    for (int t = 1; t < frame.plan.n_ts; t++) begin
+      issue_at = frame.start + longint'((t - 1) * frame.plan.l_ts + ISSUE_OFFSET) * BMCD_UNIT_CYCLES;
+      if (issue_at > finish + margin) break;
+      if (issue_at >= finish - margin) begin
+        doubtful = 1;
+        break;
+      end
+      joined = t;
+      finish += BMCD_SLOTS + 7 * planned(frame.plan, t);
+      erased += planned(frame.plan, t);
+    end
+
+    // A re-lock inside an earlier run extends that run, which is not worked out here
     if (cut.relock && i >= 2 && env.schedule.frames[i-2].epoch == cut.epoch) begin
-      erasure_run(i - 1, previous_finish, previous_unsure);
-      if (previous_unsure || frame.start < previous_finish + RUN_MARGIN) unsure = 1;
+      erasure_run(i - 1, previous_finish, previous_joined, previous_doubtful, previous_erased);
+      if (frame.start < previous_finish + margin) begin
+        joined = 0;
+        doubtful = 1;
+      end
     end
   endfunction
 
@@ -82,8 +136,9 @@ class bmcd_relock_judge;
     longint lag_tick;
     longint settled;
     longint finish;
-    longint joins;
-    bit unsure;
+    int joined;
+    bit doubtful;
+    int erased;
     int index;
     int rate;
     int ticks;
@@ -101,16 +156,11 @@ class bmcd_relock_judge;
     settled = frame.start + BMCD_UNIT_CYCLES * (lag_tick / BMCD_UNIT_TICKS + 1) + FLUSH_MARGIN;
     verdict = RULE_CLEAN;
 
-    // Time slot 0 after a re-lock is always erased, time slot 1 when the run swallows its issue
+    // Time slot 0 after a re-lock is always erased, later ones when the run swallows their issue
     if (frame.relock && index > 0 && env.schedule.frames[index-1].epoch == frame.epoch) begin
-      if (item.time_slot == 0) verdict = RULE_RELOCK;
-      if (item.time_slot == 1) begin
-        erasure_run(index, finish, unsure);
-        joins = frame.start + ISSUE_OFFSET * BMCD_UNIT_CYCLES;
-        if (unsure) verdict = RULE_EITHER;
-        else if (finish > joins + RUN_MARGIN) verdict = RULE_RELOCK;
-        else if (finish >= joins - RUN_MARGIN) verdict = RULE_EITHER;
-      end
+      erasure_run(index, finish, joined, doubtful, erased);
+      if (item.time_slot <= joined) verdict = RULE_RELOCK;
+      else if (doubtful && (item.time_slot == joined + 1 || joined == 0)) verdict = RULE_EITHER;
     end
 
     // The first re-lock after the frame start cuts the burst or may abort its lag
@@ -195,6 +245,8 @@ class bmcd_relock_test extends bmcd_test;
   function new(bmcd_env env, string name);
     super.new(env, name);
     judge = new(env);
+    // A paced run can swallow several time slots, and the judge decides which
+    env.scoreboard.relock_slots = PLAN_TIME_SLOTS;
   endfunction
 
   // Take off the beam every burst that starts at or after an edge
@@ -411,6 +463,10 @@ class bmcd_test_relock_long extends bmcd_relock_test;
     bit passed;
     int erasures_before;
     int erasures_after;
+    longint run_end;
+    int joined;
+    bit doubtful;
+    int erased;
     env.settings.noise_rms = 10.0;
     env.settings.esn0_db = 20.0;
     env.beam.noise_rms = env.settings.noise_rms;
@@ -427,23 +483,28 @@ class bmcd_test_relock_long extends bmcd_relock_test;
     frame = env.schedule.current;
     if (frame.plan != long_plan) $fatal(1, "%s: long plan not active", name);
 
-    // Cut after time slot 1 was issued, so the run erases time slots 2 to 31 and the new 0 and 1
+    // Cut after time slot 1 was issued, so the run erases time slots 2 to 31, the new time
+    // slot 0 and the new time slots whose issue points fall inside the run
     cut_edge = frame.start + (ISSUE_OFFSET + 1) * BMCD_UNIT_CYCLES + 80;
     env.regs.read_counter(REG_CNT_RELOCK_ERASURES, erasures_before);
     clear_beam_from(cut_edge);
-    place_slots(long_plan, frame.number + 1, cut_edge, 1, 3);
+    place_slots(long_plan, frame.number + 1, cut_edge, 1, 6);
     env.strobe.set(frame.number + 1, STROBE_EARLY, int'(frame.expected_end() - cut_edge));
     $display("INFO frame %0d cut at edge %0d", frame.number, cut_edge);
     while (env.schedule.current == frame) @(posedge env.vif.clk);
     next = env.schedule.current;
 
-    // Three time slots of the new frame, then score up to its time slot 2
-    env.wait_until(next.slot_start(3));
+    // Score up to the first time slot after the run, once the run has ended
+    judge.erasure_run(judge.index_of(next), run_end, joined, doubtful, erased);
+    $display("INFO run expected to end at edge %0d, swallowing time slots 1 to %0d", run_end, joined);
+    if (doubtful) $fatal(1, "%s: the run's end falls on an issue point", name);
+    env.wait_until(next.slot_start(joined + 2));
     env.regs.read_counter(REG_CNT_RELOCK_ERASURES, erasures_after);
-    $display("MEASURE relock_erasures %0d expected %0d", erasures_after - erasures_before, 2 * BMCD_SLOTS * 16);
-    if (erasures_after - erasures_before != 2 * BMCD_SLOTS * 16)
-      fail($sformatf("%0d erasure descriptors, expected %0d", erasures_after - erasures_before, 2 * BMCD_SLOTS * 16));
-    horizon = next.slot_start(2);
+    $display("MEASURE relock_erasures %0d expected %0d", erasures_after - erasures_before, erased);
+    if (erasures_after - erasures_before != erased)
+      fail($sformatf("%0d erasure descriptors, expected %0d", erasures_after - erasures_before,
+                     erased));
+    horizon = next.slot_start(joined + 1);
     env.check_counters();
     score(horizon);
     check_soft_counters(0);
