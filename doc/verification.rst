@@ -251,7 +251,7 @@ Before the re-lock, flush, silent-slot and buffer changes, ``strobe_faults`` fou
 Cover points
 ^^^^^^^^^^^^
 
-``strobe_faults`` reaches the early, late and missing strobe and the relock erasure, ``soft_overflow`` the overflow erasure, ``rate_wrap`` the rate change across a frame edge, and ``replace`` the post checker's ``descriptor_replaced``, which the ``top_s`` bench binds for that reason. ``make coverage`` skips ``known_`` tests, so the strobe points count only once ``strobe_faults`` passes. ``plan_error_on_issue`` and ``plan_error_erasure`` cannot be reached from the ports of ``bmcd_top``. ``ECC_INJECT`` corrupts only what APB writes, APB writes only the shadow bank, and the checker rejects a commit with an uncorrectable entry below ``N_TS``, so an uncorrectable entry never becomes active. The issue path of such an entry is checked in ``smoke/csr`` and ``smoke/plan``.
+``strobe_faults`` reaches the early, late and missing strobe and the relock erasure, ``soft_overflow`` the overflow erasure, ``rate_wrap`` the rate change across a frame edge, and ``replace`` the post checker's ``descriptor_replaced``, which the ``top_s`` bench binds for that reason. ``plan_error_on_issue`` and ``plan_error_erasure`` cannot be reached from the ports of ``bmcd_top``. ``ECC_INJECT`` corrupts only what APB writes, APB writes only the shadow bank, and the checker rejects a commit with an uncorrectable entry below ``N_TS``, so an uncorrectable entry never becomes active. The issue path of such an entry is checked in ``smoke/csr`` and ``smoke/plan``.
 
 Test plan
 ---------

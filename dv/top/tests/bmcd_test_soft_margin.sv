@@ -1,4 +1,4 @@
-// Soft buffer margin, overflow and frame-edge rate tests
+// Soft buffer, frame-edge rate and replacement tests
 
 // Every slot ends a 256-symbol 8PSK burst in the same block, with a decoder stall in every time slot
 class bmcd_test_soft_margin extends bmcd_test;
@@ -46,7 +46,7 @@ class bmcd_test_soft_margin extends bmcd_test;
     $display("INFO %s", plan.describe());
     start_traffic(plan);
 
-    // Stall once per time slot at a fixed phase from the time-slot start
+    // Stall once per time slot at one phase from the time-slot start
     period = plan.l_ts * BMCD_UNIT_CYCLES;
     from_edge = traffic_start + period + phase;
     to_edge = traffic_start + frames * plan.frame_cycles();

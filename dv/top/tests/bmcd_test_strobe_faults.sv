@@ -546,9 +546,9 @@ class bmcd_test_silence extends bmcd_relock_test;
     return env.generator.finish(plan, "lone");
   endfunction
 
-  // Latest edge for the record: the lag decisions after the last on-time sample, or after a
-  // re-lock that comes first the flush, the 17-unit silence count, one token per slot of a lane
-  // and the pipeline. Each limit also allows 8 units for the pipeline and the record queue.
+  // Latest edge for the record. Without a re-lock the lag decisions follow the last on-time
+  // sample. A re-lock that comes first adds the flush, the 17-unit silence count and one token
+  // per slot of a lane. Both allow 8 units for the pipeline and the record queue.
   function longint deadline(bmcd_expect item);
     bmcd_frame other;
     longint last_cycle;
