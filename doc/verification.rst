@@ -232,9 +232,9 @@ These results come from one run of each test with the seed in ``tests.txt``. The
    * - Test (seed)
      - Result
    * - ``strobe_faults`` (21)
-     - Passes. 6 re-locks (4 early, 2 late after a missing strobe), 4,015 records of which 1,659 are relock erasures, none missing and none dropped. The rules gave 2,108 clean, 1,618 relock and 178 either (137 ended clean, 41 relock), and the judge compared 41 clean records of cut frames with the model. ``CNT_RELOCK_ERASURES`` 1,024, ``SOFT_RELOCK`` 1,659. 1.5 min.
+     - Passes. 6 re-locks (4 early, 2 late after a missing strobe), 4,015 records of which 1,659 are relock erasures, none missing and none dropped. The rules gave 2,108 clean, 1,618 relock and 178 either (137 ended clean, 41 relock). The scoreboard compared 1,788 records with the model and the judge 431 more clean records of cut and re-locked frames. ``CNT_RELOCK_ERASURES`` 1,024, ``SOFT_RELOCK`` 1,659. 1.3 min.
    * - ``relock_long`` (22)
-     - ``CNT_RELOCK_ERASURES`` rises by 2,176 as expected, 2,533 records, none missing and none dropped. 0.4 min.
+     - Passes. ``CNT_RELOCK_ERASURES`` rises by 2,176 as expected, 2,533 records of which 2,304 are relock erasures, none missing and none dropped. The 64 clean records of the first time slot after the run match the model. 0.3 min.
    * - ``silence`` (23)
      - Passes. 384 records of which 259 are relock erasures. Every record leaves before its deadline, the closest with 1,630 cycles to spare. 0.5 min.
    * - ``soft_margin`` (24)
@@ -251,7 +251,7 @@ Before the re-lock, flush, silent-slot and buffer changes, ``strobe_faults`` fou
 Cover points
 ^^^^^^^^^^^^
 
-``strobe_faults`` reaches the early, late and missing strobe and the relock erasure, ``soft_overflow`` the overflow erasure, ``rate_wrap`` the rate change across a frame edge, and ``replace`` the post checker's ``descriptor_replaced``, which the ``top_s`` bench binds for that reason. ``plan_error_on_issue`` and ``plan_error_erasure`` cannot be reached from the ports of ``bmcd_top``. ``ECC_INJECT`` corrupts only what APB writes, APB writes only the shadow bank, and the checker rejects a commit with an uncorrectable entry below ``N_TS``, so an uncorrectable entry never becomes active. The issue path of such an entry is checked in ``smoke/csr`` and ``smoke/plan``.
+``strobe_faults`` is meant to reach the early, late and missing strobe and the relock erasure, ``soft_overflow`` the overflow erasure, ``rate_wrap`` the rate change across a frame edge, and ``replace`` the post checker's ``descriptor_replaced``, which the ``top_s`` bench binds for that reason. ``make coverage`` has not yet been run with these tests, so the table of hits in the coverage results does not count them. ``plan_error_on_issue`` and ``plan_error_erasure`` cannot be reached from the ports of ``bmcd_top``. ``ECC_INJECT`` corrupts only what APB writes, APB writes only the shadow bank, and the checker rejects a commit with an uncorrectable entry below ``N_TS``, so an uncorrectable entry never becomes active. The issue path of such an entry is checked in ``smoke/csr`` and ``smoke/plan``.
 
 Test plan
 ---------
