@@ -17,6 +17,7 @@ package bmcd_tests_pkg;
   `include "bmcd_test_ambiguity.sv"
   `include "bmcd_test_strobe_faults.sv"
   `include "bmcd_test_soft_margin.sv"
+  `include "bmcd_test_slot_zero.sv"
 
   // Test by name
   function automatic bmcd_test create(string name, bmcd_env env);
@@ -38,6 +39,7 @@ package bmcd_tests_pkg;
     bmcd_test_soft_overflow soft_overflow;
     bmcd_test_rate_wrap rate_wrap;
     bmcd_test_replace replace;
+    bmcd_test_slot_zero slot_zero;
     case (name)
       "full_load": begin
         full_load = new(env);
@@ -110,6 +112,10 @@ package bmcd_tests_pkg;
       "replace": begin
         replace = new(env);
         return replace;
+      end
+      "slot_zero": begin
+        slot_zero = new(env);
+        return slot_zero;
       end
       default: $fatal(1, "tests: unknown test %s", name);
     endcase
