@@ -195,6 +195,8 @@ A marker is not given a context, and its burst is reported missed at once, in th
 
 ``frame_relock`` closes every open context, and its burst is reported missed with cause relock. A context that sees no beat of its slot for 1,024 cycles is closed the same way, because its stream has stopped (a re-lock or a slot forced off). The ``COEF_ERROR`` flag and the sample marks do not change the measurement. Markers of data and empty bursts are ignored.
 
+The time-out count starts with the opening marker. Every valid beat of the slot restarts it, whether a sample or a marker of any type and flags, and whether or not the context takes it. If the last beat of the slot came in cycle ``c`` and none comes in cycles ``c + 1`` to ``c + 1024``, the context is closed in cycle ``c + 1024``, so a beat in that cycle keeps it open. The beat of a timed-out burst is the same as after ``frame_relock``. It carries cause relock and the fields of the descriptor, with the outside flag, offset, fraction and frequency zero, also for an acquisition burst shorter than 64 symbols. It is a context result, so it is served with the other closed contexts in increasing context order as described in `Jobs and latency`_, and it goes ahead of the misses waiting in the queue.
+
 A marker with ``RELOCK`` alone is the abort marker of a re-lock flush. It takes no context and gives no beat of its own. If a context still measures the burst it names (same slot, frame and time slot), that context is closed and its burst is reported missed with cause relock. Otherwise the burst's beat has been sent or is on its way, and the marker is ignored. In this way a burst opened between ``frame_relock`` and the flush is closed as well, and a burst that was measured before the re-lock is not reported twice.
 
 Measurement stream
@@ -478,6 +480,8 @@ The designer smoke benches drive the units from behavioural code written from th
    * - ``smoke/rpt/burst``
      - A drain of 1,000 terminals meets, with ``tready`` high, 8 relock beats back to back, 64 relock misses one in four cycles with 16 acquisition beats among them, and 8 more beats back to back
      - 1,076 of 1,076 reports and 20 acquisition records bit exact, none dropped or lost, input queue at most 7 of 32, record queue at most 3 of 16
+
+The time-out is run on the monitor bench as ``unit/tmon`` ``stopped_stream``, where two contexts lose their streams after the opening marker, and ``paused_stream_1023`` and ``paused_stream_1024``, where a context receives a data marker and two samples of its slot after gaps of 1,000, 1,023 or 1,024, and 1,000 cycles and then closes on its last sample.
 
 The per-burst figures come from samples built in the bench (the raised-cosine pattern at two samples per symbol with white noise), not from the channelizer.
 

@@ -515,13 +515,13 @@ The monitor bench in ``dv/unit/tmon`` drives ``bmcd_tmon`` alone through its two
    * - ``bmcd_mon_context``
      - One burst: the half-symbol position of each tag across frame edges, the measured region and its halves, the tone sums, the 21 unique-word sums, the closing position and the result with the no-signal rule (flagged for acquisition bursts), the peak and neighbour rules, the window edge at ±8.25 symbols and the outside rule on the peak pair against the level of each half
    * - ``bmcd_mon_model``
-     - Eight contexts taken lowest first, flagged markers, abort markers, ``frame_relock``, no-monitor misses, the expected beat of every burst and the counters
+     - Eight contexts taken lowest first, flagged markers, abort markers, ``frame_relock``, the 1,024-cycle time-out, no-monitor misses, the expected beat of every burst and the counters
    * - ``bmcd_tmon_burst``, ``bmcd_tmon_stream``
      - Planned bursts with their terminal signal, and the matched-filter samples of each slot
    * - ``bmcd_tmon_env``
      - Lane schedule, drive, scoreboard, counter checks and the figures of each test
 
-The model does not time the CORDIC. It frees a context in the cycle in which the DUT's beat for that burst appears, and the scoreboard checks that every result beat leaves within 240 cycles of the sample that closed its context.
+The model does not time the CORDIC. It frees a context in the cycle in which the DUT's beat for that burst appears, and the scoreboard checks that every result beat leaves within 240 cycles of the sample that closed its context. The bench shows the model the slot of every valid beat, marker or sample, and the model keeps the cycle of the last one for each open context. After the beats of each cycle it closes with cause relock every context whose slot has been silent for 1,024 cycles, and a timed-out context counts as closed in that cycle for the 240-cycle check.
 
 Samples
 ^^^^^^^
@@ -589,6 +589,12 @@ The suite takes about 85 s, build included.
    * - ``relock_erase_all``
      - Eight open contexts, ``frame_relock``, two bursts opened after it, abort markers for all ten, then an erased synchronization marker for each of the 64 slots, two per cycle on the two lanes
      - Every beat bit exact, one relock beat for each of the 74 bursts and none for the eight abort markers whose contexts had closed, ``stat_lost`` zero
+   * - ``stopped_stream``
+     - Two synchronization markers in one cycle on the two lanes, then no beat of either slot for 1,200 cycles
+     - A relock beat for each burst, context 0 first, each at least 21 cycles after the time-out closes its context, both contexts free
+   * - ``paused_stream_1023``, ``known_paused_stream_1024``
+     - One synchronization context on lane 0 whose slot then sends a data marker after 1,000 cycles, a sample inside the region after 1,023 or 1,024 more cycles and the closing sample after 1,000 more, all samples zero
+     - No time-out, then one no-signal beat for the burst
 
 Every test also checks that ``stat_lost`` stays zero and that no beat appears during reset or in the first cycle after it.
 

@@ -2,6 +2,7 @@
 
 class bmcd_mon_model;
   static int CONTEXTS = 8;
+  static int TIME_OUT = 1024;
 
   int frame_ticks;
   int signal_level;
@@ -10,6 +11,7 @@ class bmcd_mon_model;
   bmcd_mon_context contexts[8];
   bit closed[8];
   int context_key[8];
+  longint last_beat[8];
 
   // Expected beats by burst key, with the context that will free on each
   bmcd_mon_meas expected[int];
@@ -85,6 +87,7 @@ class bmcd_mon_model;
       if (contexts[index] == null) begin
         contexts[index] = new(desc, frame_ticks);
         closed[index] = 1'b0;
+        last_beat[index] = cycle;
         context_key[index] = meas.key();
         return index;
       end
@@ -124,6 +127,20 @@ class bmcd_mon_model;
   function void relock(longint cycle);
     foreach (contexts[index])
     if (contexts[index] != null && !closed[index]) close_relock(index, cycle);
+  endfunction
+
+  // Any beat of a slot, sample or marker, restarts the time-out of its open contexts
+  function void slot_beat(int slot, longint cycle);
+    foreach (contexts[index])
+    if (contexts[index] != null && !closed[index] && contexts[index].slot == slot)
+      last_beat[index] = cycle;
+  endfunction
+
+  // Close contexts whose slot has been silent for the time-out, after the beats of this cycle
+  function void expire(longint cycle);
+    foreach (contexts[index])
+    if (contexts[index] != null && !closed[index] && cycle - last_beat[index] >= TIME_OUT)
+      close_relock(index, cycle);
   endfunction
 
   // One sample beat, feeds every open context of its slot

@@ -212,6 +212,7 @@ class bmcd_tmon_env;
       vif.s_coef_error[lane] = 1'($urandom);
       vif.s_desc[lane] = lane_beats[lane].desc;
       if (!vif.rst_n || !lane_beats[lane].valid) continue;
+      model.slot_beat(lane_beats[lane].slot, cycle);
       if (lane_beats[lane].marker) begin
         void'(model.marker(lane_beats[lane].desc, cycle));
         if (key_of(lane_beats[lane].desc) == cut_key) stop_cycle = cycle + 1;
@@ -224,6 +225,7 @@ class bmcd_tmon_env;
                      lane_beats[lane].data, cycle);
       end
     end
+    if (vif.rst_n) model.expire(cycle);
   endtask
 
   // Take the measurement beat of this cycle
@@ -441,6 +443,7 @@ class bmcd_tmon_env;
       "grid": test_acquisition_grid();
       "relock": test_relock();
       "stopped": test_stopped();
+      "paused": test_paused();
       default: $fatal(1, "unknown test %s", test);
     endcase
     $display("MEASURE tmon_result_latency_max_cycles %0d", worst_latency);

@@ -595,25 +595,97 @@ endtask
 
 // Contexts whose slot stops after the opening marker
 task automatic test_stopped();
-  bmcd_tmon_burst burst;
+  bmcd_tmon_burst opened[2];
   bmcd_tmon_beat_t lane_beats[2];
+  longint close_cycle;
   gap_percent = 0;
   $display("INFO two opening markers, then no beat of either slot for 1,200 cycles");
   start(40, 8);
 
   // Open one context per lane
   foreach (lane_beats[lane]) begin
-    burst = plan(ALL_SLOTS[4*lane], 0, BMCD_TYPE_SYNC, 128, 0, 0.0);
-    burst.expect_cause = BMCD_CAUSE_RELOCK;
-    lane_beats[lane] = marker_beat(burst);
+    opened[lane] = plan(ALL_SLOTS[4*lane], 0, BMCD_TYPE_SYNC, 128, 0, 0.0);
+    opened[lane].expect_cause = BMCD_CAUSE_RELOCK;
+    lane_beats[lane] = marker_beat(opened[lane]);
   end
   tick(lane_beats);
+  close_cycle = cycle + bmcd_mon_model::TIME_OUT;
   if (model.open_contexts() != 2) error("stopped: two contexts not open");
 
   // Wait past the time-out with both streams stopped
   idle(1200);
   foreach (model.expected[key]) error($sformatf("no beat for %s", model.expected[key].show()));
   if (model.busy() != 0) error($sformatf("stopped: %0d contexts still held", model.busy()));
+  check_outcomes();
+  check_counters();
+
+  // Check that each empty job left after the close, context 0 first
+  if (opened[0].seen != null && opened[1].seen != null) begin
+    $display("INFO time-out beats at cycles %0d and %0d, close at cycle %0d", opened[0].seen.cycle,
+             opened[1].seen.cycle, close_cycle);
+    if (opened[0].seen.cycle < close_cycle + 21)
+      error($sformatf("stopped: beat %0d cycles after the close, before its empty job",
+                      opened[0].seen.cycle - close_cycle));
+    if (opened[1].seen.cycle <= opened[0].seen.cycle)
+      error("stopped: context 1 left before context 0");
+  end
+endtask
+
+// Zero sample of a burst at half-symbol position n, rate 0
+function bmcd_tmon_beat_t zero_sample(bmcd_tmon_burst burst, int n);
+  bmcd_tmon_beat_t beat;
+  beat = idle_beat();
+  beat.valid = 1'b1;
+  beat.marker = 1'b0;
+  beat.slot = burst.slot;
+  beat.tag = tag_of(burst.origin + n);
+  beat.rate = 0;
+  beat.on_time = (n % 2 == 0);
+  beat.data = '0;
+  beat.desc = '0;
+  return beat;
+endfunction
+
+// Context whose slot pauses up to the time-out, then closes on its last sample
+task automatic test_paused();
+  bmcd_tmon_burst burst;
+  bmcd_tmon_burst data_burst;
+  bmcd_tmon_beat_t lane_beats[2];
+  bmcd_tmon_beat_t restart[3];
+  int gaps[3] = '{1000, 1024, 1000};
+  gap_percent = 0;
+  void'($value$plusargs("gap=%d", gaps[1]));
+  $display("INFO one context, beats of its slot after gaps of %0d, %0d and %0d cycles", gaps[0],
+           gaps[1], gaps[2]);
+  start(40, 8);
+  burst = plan(ALL_SLOTS[0], 0, BMCD_TYPE_SYNC, 128, 0, 0.0);
+  burst.expect_cause = BMCD_CAUSE_NO_SIGNAL;
+  data_burst = plan(ALL_SLOTS[0], 0, BMCD_TYPE_DATA, 128, 1, 0.0);
+
+  // A data marker, a sample inside the region and the closing sample
+  restart[0] = marker_beat(data_burst);
+  restart[1] = zero_sample(burst, 1);
+  restart[2] = zero_sample(burst, 2 * burst.length - 1);
+
+  // Open the context on lane 0
+  lane_beats[0] = marker_beat(burst);
+  lane_beats[1] = idle_beat();
+  tick(lane_beats);
+
+  // Send each beat after its gap, counted from the previous beat
+  foreach (gaps[index]) begin
+    idle(gaps[index] - 1);
+    if (model.open_contexts() != 1)
+      error($sformatf("paused: context closed before beat %0d", index));
+    lane_beats[0] = restart[index];
+    tick(lane_beats);
+    $display("INFO paused: beat %0d at cycle %0d after %0d cycles", index, cycle, gaps[index]);
+  end
+
+  // Wait for the result
+  idle(600);
+  foreach (model.expected[key]) error($sformatf("no beat for %s", model.expected[key].show()));
+  if (model.busy() != 0) error($sformatf("paused: %0d contexts still held", model.busy()));
   check_outcomes();
   check_counters();
 endtask
