@@ -601,7 +601,7 @@ Every test also checks that ``stat_lost`` stays zero and that no beat appears du
 Results
 ^^^^^^^
 
-All 16 runs pass, and every beat matches the model. The per-burst bound of the monitor description is 0.63% at these conditions.
+Of the 19 runs, 18 pass and ``known_paused_stream_1024`` fails, and every beat of the passing runs matches the model. The per-burst bound of the monitor description is 0.63% at these conditions.
 
 .. list-table::
    :header-rows: 1
@@ -676,12 +676,12 @@ Over the 768 bursts the RMS is 0.679%. Without noise the RMS is 0.227%, with a m
      - 149 (8)
      - 1.21%
 
-In ``acquisition_grid`` (4 bursts per offset and sign) and ``acquisition_grid_long`` (8), every burst at ±7.5 and ±8 symbols had the right whole symbol, and every burst at ±8.5, ±9, ±10, ±10.5, ±12, ±16 and ±20 symbols was flagged. Outside the suite, ``acquisition_far`` at 240 bursts with seeds 205 to 210, ``acquisition_grid_long`` with seeds 211 to 213 and ``acquisition_outside`` with 40% outside and seeds 301 to 303 also passed, so every burst outside the window was flagged there. In ``relock_erase_all`` the miss queue reached 56 of its 64 entries, and the last of the 74 beats left 226 cycles after the last erased marker.
+In ``acquisition_grid`` (4 bursts per offset and sign) and ``acquisition_grid_long`` (8), every burst at ±7.5 and ±8 symbols had the right whole symbol, and every burst at ±8.5, ±9, ±10, ±10.5, ±12, ±16 and ±20 symbols was flagged. Outside the suite, ``acquisition_far`` at 240 bursts with seeds 205 to 210, ``acquisition_grid_long`` with seeds 211 to 213 and ``acquisition_outside`` with 40% outside and seeds 301 to 303 also passed, so every burst outside the window was flagged there. In ``relock_erase_all`` the miss queue reached 56 of its 64 entries, and the last of the 74 beats left 226 cycles after the last erased marker. In ``stopped_stream`` the markers came in cycle 11, the model closed both contexts in cycle 1035, and their relock beats left in cycles 1059 and 1060. In ``paused_stream_1023`` the data marker and the sample after 1,023 cycles kept the context open, and it closed on its last sample.
 
 Known issues
 ^^^^^^^^^^^^
 
-No run fails. Within a few hundredths of a symbol of ±8.25 the noise decides between a report and a flag, as the monitor description states, and the bench draws no burst between ±8.2 and ±8.3 symbols. Offsets beyond 20 symbols are not drawn, and the flag beyond 16 symbols rests on the margins of the threshold and the level test, which the runs show but do not prove. The bench does not yet cover the 1,024-cycle time-out or a counter clear in the cycle of an increment.
+``known_paused_stream_1024`` fails. A beat of the slot 1,024 cycles after the previous one does not keep the context open. The time-out closes it in that cycle and gives a relock beat 24 cycles later, where the monitor description keeps it open, and the burst then has no beat of its own. The count is otherwise right, because the same test with a gap of 1,023 cycles passes. The difference lies beyond the 1,000-cycle pause that the description allows a stream. Within a few hundredths of a symbol of ±8.25 the noise decides between a report and a flag, as the monitor description states, and the bench draws no burst between ±8.2 and ±8.3 symbols. Offsets beyond 20 symbols are not drawn, and the flag beyond 16 symbols rests on the margins of the threshold and the level test, which the runs show but do not prove. The bench does not yet cover a counter clear in the cycle of an increment, a time-out of an acquisition context, or a time-out that meets other closing contexts or queued misses.
 
 Build A bench
 -------------
