@@ -589,9 +589,9 @@ The suite takes about 85 s, build included.
    * - ``relock_erase_all``
      - Eight open contexts, ``frame_relock``, two bursts opened after it, abort markers for all ten, then an erased synchronization marker for each of the 64 slots, two per cycle on the two lanes
      - Every beat bit exact, one relock beat for each of the 74 bursts and none for the eight abort markers whose contexts had closed, ``stat_lost`` zero
-   * - ``stopped_stream``
-     - Two synchronization markers in one cycle on the two lanes, then no beat of either slot for 1,200 cycles
-     - A relock beat for each burst, context 0 first, each at least 21 cycles after the time-out closes its context, both contexts free
+   * - ``stopped_stream``, ``stopped_acquisition``
+     - Two synchronization markers of 128 symbols, or two acquisition markers of 60 and 96 symbols, in one cycle on the two lanes, then no beat of either slot for 1,200 cycles
+     - A relock beat for each burst with the outside flag clear, context 0 first, each at least 21 cycles after the time-out closes its context, both contexts free
    * - ``paused_stream_1023``, ``known_paused_stream_1024``
      - One synchronization context on lane 0 whose slot then sends a data marker after 1,000 cycles, a sample inside the region after 1,023 or 1,024 more cycles and the closing sample after 1,000 more, all samples zero
      - No time-out, then one no-signal beat for the burst
@@ -601,7 +601,7 @@ Every test also checks that ``stat_lost`` stays zero and that no beat appears du
 Results
 ^^^^^^^
 
-Of the 19 runs, 18 pass and ``known_paused_stream_1024`` fails, and every beat of the passing runs matches the model. The per-burst bound of the monitor description is 0.63% at these conditions.
+Of the 20 runs, 19 pass and ``known_paused_stream_1024`` fails, and every beat of the passing runs matches the model. The per-burst bound of the monitor description is 0.63% at these conditions.
 
 .. list-table::
    :header-rows: 1

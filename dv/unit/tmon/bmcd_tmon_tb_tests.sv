@@ -598,14 +598,23 @@ task automatic test_stopped();
   bmcd_tmon_burst opened[2];
   bmcd_tmon_beat_t lane_beats[2];
   longint close_cycle;
+  int acquisition;
+  int lengths[2] = '{128, 128};
   gap_percent = 0;
-  $display("INFO two opening markers, then no beat of either slot for 1,200 cycles");
+  if (!$value$plusargs("acquisition=%d", acquisition)) acquisition = 0;
+
+  // A short acquisition burst on lane 0 gets a relock beat without the outside flag
+  if (acquisition) lengths = '{60, 96};
+  $display("INFO two %s markers, then no beat of either slot for 1,200 cycles",
+           acquisition ? "acquisition" : "synchronization");
   start(40, 8);
 
   // Open one context per lane
   foreach (lane_beats[lane]) begin
-    opened[lane] = plan(ALL_SLOTS[4*lane], 0, BMCD_TYPE_SYNC, 128, 0, 0.0);
+    opened[lane] = plan(ALL_SLOTS[4*lane], 0, acquisition ? BMCD_TYPE_ACQ : BMCD_TYPE_SYNC,
+                        lengths[lane], 0, 0.0);
     opened[lane].expect_cause = BMCD_CAUSE_RELOCK;
+    opened[lane].expect_outside = 0;
     lane_beats[lane] = marker_beat(opened[lane]);
   end
   tick(lane_beats);
