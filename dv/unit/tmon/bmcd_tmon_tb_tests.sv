@@ -600,13 +600,17 @@ task automatic test_stopped();
   longint close_cycle;
   int acquisition;
   int lengths[2] = '{128, 128};
+  string kind_name;
   gap_percent = 0;
   if (!$value$plusargs("acquisition=%d", acquisition)) acquisition = 0;
 
   // A short acquisition burst on lane 0 gets a relock beat without the outside flag
-  if (acquisition) lengths = '{60, 96};
-  $display("INFO two %s markers, then no beat of either slot for 1,200 cycles",
-           acquisition ? "acquisition" : "synchronization");
+  kind_name = "synchronization";
+  if (acquisition) begin
+    lengths   = '{60, 96};
+    kind_name = "acquisition";
+  end
+  $display("INFO two %s markers, then no beat of either slot for 1,200 cycles", kind_name);
   start(40, 8);
 
   // Open one context per lane
