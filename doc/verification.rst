@@ -607,13 +607,13 @@ The monitor bench in ``dv/unit/tmon`` drives ``bmcd_tmon`` alone through its two
    * - ``bmcd_mon_context``
      - One burst: the half-symbol position of each tag across frame edges, the measured region and its halves, the tone sums, the 21 unique-word sums, the closing position and the result with the no-signal rule (flagged for acquisition bursts), the peak and neighbour rules, the window edge at ±8.25 symbols and the outside rule on the peak pair against the level of each half
    * - ``bmcd_mon_model``
-     - Eight contexts taken lowest first, flagged markers, abort markers, ``frame_relock``, no-monitor misses, the expected beat of every burst and the counters
+     - Eight contexts taken lowest first, flagged markers, abort markers, ``frame_relock``, the 1,024-cycle time-out, no-monitor misses, the expected beat of every burst and the counters
    * - ``bmcd_tmon_burst``, ``bmcd_tmon_stream``
      - Planned bursts with their terminal signal, and the matched-filter samples of each slot
    * - ``bmcd_tmon_env``
      - Lane schedule, drive, scoreboard, counter checks and the figures of each test
 
-The model does not time the CORDIC. It frees a context in the cycle in which the DUT's beat for that burst appears, and the scoreboard checks that every result beat leaves within 240 cycles of the sample that closed its context.
+The model does not time the CORDIC. It frees a context in the cycle in which the DUT's beat for that burst appears, and the scoreboard checks that every result beat leaves within 240 cycles of the sample that closed its context. The bench shows the model the slot of every valid beat, marker or sample, and the model keeps the cycle of the last one for each open context. After the beats of each cycle it closes with cause relock every context whose slot has been silent for 1,024 cycles, and a timed-out context counts as closed in that cycle for the 240-cycle check.
 
 Samples
 ^^^^^^^
@@ -681,13 +681,19 @@ The suite takes about 85 s, build included.
    * - ``relock_erase_all``
      - Eight open contexts, ``frame_relock``, two bursts opened after it, abort markers for all ten, then an erased synchronization marker for each of the 64 slots, two per cycle on the two lanes
      - Every beat bit exact, one relock beat for each of the 74 bursts and none for the eight abort markers whose contexts had closed, ``stat_lost`` zero
+   * - ``stopped_stream``, ``stopped_acquisition``
+     - Two synchronization markers of 128 symbols, or two acquisition markers of 60 and 96 symbols, in one cycle on the two lanes, then no beat of either slot for 1,200 cycles
+     - A relock beat for each burst with the outside flag clear, context 0 first, each at least 21 cycles after the time-out closes its context, both contexts free
+   * - ``paused_stream_1023``, ``known_paused_stream_1024``
+     - One synchronization context on lane 0 whose slot then sends a data marker after 1,000 cycles, a sample inside the region after 1,023 or 1,024 more cycles and the closing sample after 1,000 more, all samples zero
+     - No time-out, then one no-signal beat for the burst
 
 Every test also checks that ``stat_lost`` stays zero and that no beat appears during reset or in the first cycle after it.
 
 Results
 ^^^^^^^
 
-All 16 runs pass, and every beat matches the model. The per-burst bound of the monitor description is 0.63% at these conditions.
+Of the 20 runs, 19 pass and ``known_paused_stream_1024`` fails, and every beat of the passing runs matches the model. The per-burst bound of the monitor description is 0.63% at these conditions.
 
 .. list-table::
    :header-rows: 1
@@ -762,12 +768,12 @@ Over the 768 bursts the RMS is 0.679%. Without noise the RMS is 0.227%, with a m
      - 149 (8)
      - 1.21%
 
-In ``acquisition_grid`` (4 bursts per offset and sign) and ``acquisition_grid_long`` (8), every burst at ±7.5 and ±8 symbols had the right whole symbol, and every burst at ±8.5, ±9, ±10, ±10.5, ±12, ±16 and ±20 symbols was flagged. Outside the suite, ``acquisition_far`` at 240 bursts with seeds 205 to 210, ``acquisition_grid_long`` with seeds 211 to 213 and ``acquisition_outside`` with 40% outside and seeds 301 to 303 also passed, so every burst outside the window was flagged there. In ``relock_erase_all`` the miss queue reached 56 of its 64 entries, and the last of the 74 beats left 226 cycles after the last erased marker.
+In ``acquisition_grid`` (4 bursts per offset and sign) and ``acquisition_grid_long`` (8), every burst at ±7.5 and ±8 symbols had the right whole symbol, and every burst at ±8.5, ±9, ±10, ±10.5, ±12, ±16 and ±20 symbols was flagged. Outside the suite, ``acquisition_far`` at 240 bursts with seeds 205 to 210, ``acquisition_grid_long`` with seeds 211 to 213 and ``acquisition_outside`` with 40% outside and seeds 301 to 303 also passed, so every burst outside the window was flagged there. In ``relock_erase_all`` the miss queue reached 56 of its 64 entries, and the last of the 74 beats left 226 cycles after the last erased marker. In ``stopped_stream`` the markers came in cycle 11, the model closed both contexts in cycle 1035, and their relock beats left in cycles 1059 and 1060. In ``paused_stream_1023`` the data marker and the sample after 1,023 cycles kept the context open, and it closed on its last sample.
 
 Known issues
 ^^^^^^^^^^^^
 
-No run fails. Within a few hundredths of a symbol of ±8.25 the noise decides between a report and a flag, as the monitor description states, and the bench draws no burst between ±8.2 and ±8.3 symbols. Offsets beyond 20 symbols are not drawn, and the flag beyond 16 symbols rests on the margins of the threshold and the level test, which the runs show but do not prove. The bench does not yet cover the 1,024-cycle time-out or a counter clear in the cycle of an increment.
+``known_paused_stream_1024`` fails. A beat of the slot 1,024 cycles after the previous one does not keep the context open. The time-out closes it in that cycle and gives a relock beat 24 cycles later, where the monitor description keeps it open, and the burst then has no beat of its own. The count is otherwise right, because the same test with a gap of 1,023 cycles passes. The difference lies beyond the 1,000-cycle pause that the description allows a stream. Within a few hundredths of a symbol of ±8.25 the noise decides between a report and a flag, as the monitor description states, and the bench draws no burst between ±8.2 and ±8.3 symbols. Offsets beyond 20 symbols are not drawn, and the flag beyond 16 symbols rests on the margins of the threshold and the level test, which the runs show but do not prove. The bench does not yet cover a counter clear in the cycle of an increment, a time-out of an acquisition context, or a time-out that meets other closing contexts or queued misses.
 
 Build A bench
 -------------
