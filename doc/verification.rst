@@ -161,6 +161,98 @@ These figures were measured with the runs listed in ``tests.txt`` of each bench.
    * - Model path speed
      - About 120,000 cycles of a loaded beam in 5.2 s
 
+Re-locks and the soft buffer
+----------------------------
+
+The ``top_s`` tests below check the rule that every planned data burst yields exactly one record, with the cause that the specification gives it, when strobes come early, late or not at all and when the decoder stalls. They share the environment of the other ``top_s`` tests and are in ``dv/top/tests/bmcd_test_strobe_faults.sv`` and ``dv/top/tests/bmcd_test_soft_margin.sv``. You run one of them on its own after a build of the bench:
+
+.. code-block:: text
+
+   BUILD_DIR=build JOBS=2 scripts/run_tests.sh top_s
+   build/top_s/obj/Vtb_bmcd_top +verilator+rand+reset+2 +test=strobe_faults +seed=21
+
+Cause rules
+^^^^^^^^^^^
+
+Besides the scoreboard's count of records, a judge gives every planned data burst one of three rules from the schedule of frame starts and strobes, and checks the cause of its record at the end of the run. It counts every burst of a cut frame, including the time slots that the cut frame never reached. ``T`` is the symbol period in ticks, ``D_r`` the chain delay, ``L`` the half window and ``c`` the cycle of a strobe that re-locks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Bursts
+   * - Relock
+     - Time slot 0 of every frame started by a re-lock, and every later time slot of that frame whose issue point comes more than 70 cycles before the erasure run ends. The run starts two cycles after ``c`` and takes ``R + 7 E`` cycles for ``R`` entries read and ``E`` of them planned, each swallowed time slot adding its own. Every burst whose last on-time sample needs a tick that the first later re-lock suppresses, that is when ``40 (b + (len - 1) T + D_r) + 31`` cycles after its frame start is at or after ``c``.
+   * - Clean (cause none)
+     - Every other burst whose lag symbol ``e + L`` lies in a unit that ended at least 840 cycles before the next re-lock
+   * - Either
+     - The rest: bursts that took all their symbols but may be aborted while they wait for their lag symbols, a time slot whose issue point lies within 70 cycles of the run's end, and every time slot after time slot 0 when the re-lock falls inside an earlier run
+
+A relock record must be header-only with Es/N0 code 0, mark count 0, the relock flag set and the plan-error flag clear. Clean records of cut frames, which the scoreboard does not compare, are compared with the model bit for bit by the judge. ``SOFT_RELOCK`` must equal the number of relock records received, and ``SOFT_DROPPED`` must read 0.
+
+Tests
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks beyond the scoreboard
+   * - ``strobe_faults``
+     - 14 frames of 2 to 4 time slots with ``L_TS`` of 19 to 26, every slot and time slot planned, a new plan committed at a random point of every frame. The strobe ending each frame is drawn at random: on time (35%), missing (15%), early at a random cycle (30%) or late by a random delay after a missing strobe (15%). Early and late strobes avoid the cycles from 2 before to 60 after a cutoff, so the commit decision is read back before the frame ends. Bursts are put on the beam at the timing of the frame that really runs, and the last three frames are on time.
+     - Cause rules, strobe and commit counters, ``INT_STATUS`` strobe bits, relock and drop counters
+   * - ``relock_long``
+     - ``N_TS`` of 32 and ``L_TS`` of 19 with every entry a data burst, cut 80 cycles after the start of its unit 2, so the erasure run covers time slots 2 to 31 and the new frame's time slots 0 to 3, 2,176 entries. The decoder is always ready.
+     - ``CNT_RELOCK_ERASURES`` rises by the run's erasures, no record is dropped, cause rules up to the new frame's first time slot after the run
+   * - ``silence``
+     - Four rounds of ``N_TS`` 2 and ``L_TS`` 24. Every slot has a burst in time slot 1, odd slots also a full-length burst in time slot 0 at the same rate. The next frame is empty, and in rounds 2 to 4 an early strobe 640 to 5,640 cycles into time slot 1 starts it.
+     - Cause rules, and a deadline for every record. Without a re-lock it is the burst's last on-time sample plus ``L`` symbols. When a re-lock comes before that, it is the re-lock plus 2 units for the flush, the 17 units after which the demodulator closes a silent slot and 64 cycles for each of the 32 slots of a lane. Both allow 8 more units for the pipeline and the record queue
+   * - ``soft_margin``
+     - ``N_TS`` 2 and ``L_TS`` 64, every slot at rate code 0 with a 256-symbol 8PSK burst in both time slots, so every slot ends a burst in the same block and the next follows at once. For two frames ``m_soft_tready`` is low for 13,000 cycles in every time slot (``+stall``), from a random phase (``+stall_phase``), which is the limit that the soft-output description gives for this traffic with 256 buffer words per slot. A frame with the decoder ready follows.
+     - No overflow erasure, no drop, ``SOFT_OVERFLOW`` equal to the overflow records, every record bit exact
+   * - ``soft_overflow``
+     - The same traffic with one stall of 33,000 cycles from the block in which every slot ends its first burst, beyond the 27,000-cycle limit, then the decoder ready
+     - At least one overflow erasure, ``SOFT_OVERFLOW`` equal to the overflow records, no drop, every other record bit exact
+   * - ``rate_wrap``
+     - ``N_TS`` 2 and ``L_TS`` 40 with every slot planned, and every fifth slot switching from a 4-symbol burst at rate code 2 in time slot 0 to an 8-symbol burst at rate code 0 in time slot 1, so the rate changes at every frame edge with its guard
+     - Every record bit exact
+   * - ``replace``
+     - ``N_TS`` 4 and ``L_TS`` 24 with every slot planned. One slot has bursts at rate code 0 in time slots 1 and 2 only, and in the second frame it is forced off with ``SLOT_FORCE_OFF`` from 1,000 cycles into time slot 0 until 200 cycles after the time slot 2 descriptor is issued, so that descriptor replaces the pending one
+     - The replaced burst has no record, the next burst of the slot a clean one, every other record bit exact
+
+Results
+^^^^^^^
+
+These results come from one run of each test with the seed in ``tests.txt``. The times are CPU times on a loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (seed)
+     - Result
+   * - ``strobe_faults`` (21)
+     - Passes. 6 re-locks (4 early, 2 late after a missing strobe), 4,015 records of which 1,659 are relock erasures, none missing and none dropped. The rules gave 2,108 clean, 1,618 relock and 178 either (137 ended clean, 41 relock). The scoreboard compared 1,788 records with the model and the judge 431 more clean records of cut and re-locked frames. ``CNT_RELOCK_ERASURES`` 1,024, ``SOFT_RELOCK`` 1,659. 1.3 min.
+   * - ``relock_long`` (22)
+     - Passes. ``CNT_RELOCK_ERASURES`` rises by 2,176 as expected, 2,533 records of which 2,304 are relock erasures, none missing and none dropped. The 64 clean records of the first time slot after the run match the model. 0.3 min.
+   * - ``silence`` (23)
+     - Passes. 384 records of which 259 are relock erasures. Every record leaves before its deadline, the closest with 1,630 cycles to spare. 0.5 min.
+   * - ``soft_margin`` (24)
+     - Passes. 384 records bit exact, no overflow erasure and no drop with ``m_soft_tready`` low for 13,000 cycles in every time slot. 1 min.
+   * - ``soft_overflow`` (25)
+     - Passes. 19 overflow erasures, ``SOFT_OVERFLOW`` 19, no drop, the other 365 records bit exact. 1.2 min.
+   * - ``rate_wrap`` (26)
+     - Passes. 13 slots change rate at every frame edge, 477 records bit exact. 0.6 min.
+   * - ``replace`` (27)
+     - Passes. The replaced burst has no record, the burst after it a clean one, and the other 905 records are bit exact. 0.7 min.
+
+Before the re-lock, flush, silent-slot and buffer changes, ``strobe_faults`` found bursts without a record, doubled relock and clean records and a ``SOFT_RELOCK`` count above the records delivered, ``relock_long`` lost 1,512 records to the full record queue, ``silence`` left a burst that waited for its lag symbols open until its slot was used again, and ``soft_margin`` gave 64 overflow erasures.
+
+Cover points
+^^^^^^^^^^^^
+
+``strobe_faults`` is meant to reach the early, late and missing strobe and the relock erasure, ``soft_overflow`` the overflow erasure, ``rate_wrap`` the rate change across a frame edge, and ``replace`` the post checker's ``descriptor_replaced``, which the ``top_s`` bench binds for that reason. ``make coverage`` has not yet been run with these tests, so the table of hits in the coverage results does not count them. ``plan_error_on_issue`` and ``plan_error_erasure`` cannot be reached from the ports of ``bmcd_top``. ``ECC_INJECT`` corrupts only what APB writes, APB writes only the shadow bank, and the checker rejects a commit with an uncorrectable entry below ``N_TS``, so an uncorrectable entry never becomes active. The issue path of such an entry is checked in ``smoke/csr`` and ``smoke/plan``.
+
 Test plan
 ---------
 
@@ -350,9 +442,9 @@ Design review rows
      - Every burst counted once
      - Not yet written
    * - 10
-     - Full-load 8PSK at maximum length with ``m_soft_tready`` high
+     - Full-load 8PSK at maximum length with ``m_soft_tready`` high, then low for 13,000 cycles per time slot
      - No overflow erasure
-     - Not yet written
+     - ``top_s`` ``soft_margin``
    * - 11
      - Full and 25% occupancy beams for the activity run
      - Per-unit power, then the 45% ratio
@@ -372,7 +464,7 @@ Design review rows
    * - 15
      - Early and late strobe with every slot planned
      - Erasure records with cause relock for the cut frame and the new time slot 0
-     - Not yet written
+     - ``top_s`` ``strobe_faults``, ``relock_long``
    * - 16
      - Acquisition burst 7 symbols late with ``L`` of 4
      - Unique word found, context freed
@@ -443,7 +535,7 @@ You run the bench, and its build A variant with a data marker lead of 4, with:
    * - ``scoreboard_self_check``
      - One lane 0 beat corrupted in the monitor, which must give exactly one mismatch
 
-The build A variant in ``dv/unit/post/lead4`` runs ``mixed``, ``rate2_full`` and ``rate_guard`` as above, plus ``mixed_rate01`` (rate codes 0 and 1 with random words) and ``rate2_long_time_slot`` (rate code 2 with ``L_TS`` of 27).
+The build A variant in ``dv/unit/post/lead4`` builds post with ``BUILD_A`` set, so every data burst carries the 56-symbol preamble and unique word ahead of its data and the accounting expects on-time samples over all of them. It runs ``mixed``, ``rate2_full`` and ``rate_guard`` as above, plus ``mixed_rate01`` (rate codes 0 and 1 with random words), ``rate2_long_time_slot`` (rate code 2 with ``L_TS`` of 27) and ``words_preamble``. In ``words_preamble`` every slot carries data bursts of one rate in every time slot (``N_TS`` of 2, ``L_TS`` of 72), each as long as the build A plan allows, so the planned end of one lies 8 symbols before the start of the next. Neighbouring bursts belong to different terminals with different nonzero frequency words, and the test fails unless every such pair has a word time that the preamble and unique word move, compared with a release timed from the data length alone. The run plans 256 bursts with 192 such pairs, all of which the header moves, and every burst gets one marker and all of its on-time samples. With the release timed from the length alone the same run fails on the first samples after the early word change.
 
 Every switch in the runs with random words checks the word time ``W``. In ``reset``, ``min_time_slot_rate01``, ``lead4/mixed_rate01`` and ``lead4/mixed`` some switches have ``W`` in the switch unit itself, where the switch block keeps the old word and the slot's next block takes the new word from beat 0. If the word is taken at ``W mod 8`` in the switch block instead, these four runs fail with samples one or two LSB off at rate codes 1 and 2.
 
@@ -513,15 +605,15 @@ The monitor bench in ``dv/unit/tmon`` drives ``bmcd_tmon`` alone through its two
    * - ``bmcd_mon_math``
      - Vectoring CORDIC of 14 iterations with its 26-bit input and 28-bit range checks, ``wrap16``, ``sat16`` and ``R(m)``
    * - ``bmcd_mon_context``
-     - One burst: the half-symbol position of each tag across frame edges, the measured region and its halves, the tone sums, the 17 unique-word sums, the closing position and the result with the no-signal rule, the peak and neighbour rules (with the three-quarter test at the window ends) and the outside rule on the peak pair against the level of each half
+     - One burst: the half-symbol position of each tag across frame edges, the measured region and its halves, the tone sums, the 21 unique-word sums, the closing position and the result with the no-signal rule (flagged for acquisition bursts), the peak and neighbour rules, the window edge at ±8.25 symbols and the outside rule on the peak pair against the level of each half
    * - ``bmcd_mon_model``
-     - Eight contexts taken lowest first, flagged markers, no-monitor misses, the expected beat of every burst and the counters
+     - Eight contexts taken lowest first, flagged markers, abort markers, ``frame_relock``, the 1,024-cycle time-out, no-monitor misses, the expected beat of every burst and the counters
    * - ``bmcd_tmon_burst``, ``bmcd_tmon_stream``
      - Planned bursts with their terminal signal, and the matched-filter samples of each slot
    * - ``bmcd_tmon_env``
      - Lane schedule, drive, scoreboard, counter checks and the figures of each test
 
-The model does not time the CORDIC. It frees a context in the cycle in which the DUT's beat for that burst appears, and the scoreboard checks that every result beat leaves within 210 cycles of the sample that closed its context.
+The model does not time the CORDIC. It frees a context in the cycle in which the DUT's beat for that burst appears, and the scoreboard checks that every result beat leaves within 240 cycles of the sample that closed its context. The bench shows the model the slot of every valid beat, marker or sample, and the model keeps the cycle of the last one for each open context. After the beats of each cycle it closes with cause relock every context whose slot has been silent for 1,024 cycles, and a timed-out context counts as closed in that cycle for the 240-cycle check.
 
 Samples
 ^^^^^^^
@@ -533,7 +625,7 @@ Each unit of 8 ticks lasts 320 cycles. In every unit each lane sends one block p
 Figures
 ^^^^^^^
 
-The timing error of a burst is ``fraction / 65536`` minus the set offset, wrapped to ±0.5 symbol. The RMS is taken over single bursts, and its one-sided 95% upper bound is ``RMS / (1 - 1.645 / sqrt(2 N))`` for ``N`` bursts, so 256 bursts tell an RMS of 0.93% from 1%. An acquisition burst inside the window has the right whole symbol when it is not flagged and ``offset + fraction / 65536`` lies within a quarter symbol of the set offset. An end peak is a measured burst whose peak lies on candidate 0 or 16, and it counts as an inward move when its offset is not ``c* - 8``. The unique-word ratio of a burst is the smaller of ``S * h / (2 L1)`` and ``S * (m - h) / (2 L2)``, taken from the model's sums, and the outside rule flags a burst when it falls below ``cfg_uw_threshold``. The frequency error is the reported frequency in 2^-20 cycle per symbol minus the set one.
+The timing error of a burst is ``fraction / 65536`` minus the set offset, wrapped to ±0.5 symbol. The RMS is taken over single bursts, and its one-sided 95% upper bound is ``RMS / (1 - 1.645 / sqrt(2 N))`` for ``N`` bursts, so 256 bursts tell an RMS of 0.93% from 1%. An acquisition burst inside the window has the right whole symbol when it is not flagged and ``offset + fraction / 65536`` lies within a quarter symbol of the set offset. An edge peak is a measured burst whose peak lies on candidate 2 or 18 (an offset of ±8), and it counts as an inward move when its offset is not ``c* - 10``. The unique-word ratio of a burst is the smaller of ``S * h / (2 L1)`` and ``S * (m - h) / (2 L2)``, taken from the model's sums, and the outside rule flags a burst when it falls below ``cfg_uw_threshold``. The frequency error is the reported frequency in 2^-20 cycle per symbol minus the set one.
 
 Running the bench
 ^^^^^^^^^^^^^^^^^
@@ -557,36 +649,51 @@ The suite takes about 85 s, build included.
      - As ``sweep_rate0`` with 64 bursts at 60 dB
      - As above
    * - ``acquisition``
-     - 160 acquisition bursts of 64 to 128 symbols at all three rates, offsets within ±8.4 symbols with half of the fractions within 0.06 of half a symbol
+     - 160 acquisition bursts of 64 to 128 symbols at all three rates, offsets within ±8.2 symbols with half of the fractions within 0.06 of half a symbol
      - Every beat bit exact, right whole symbol in every burst, every offset from -8 to 8
    * - ``acquisition_outside``
      - As ``acquisition`` with 20% of the bursts 10.5 to 16 symbols off, and one burst of 60 symbols
      - Every beat bit exact, every burst outside the window flagged, counters as described
    * - ``acquisition_far``
      - 480 acquisition bursts, 60% of them 16 to 20 symbols off, the others as in ``acquisition``
-     - Every beat bit exact, right whole symbol inside the window. The far bursts that are flagged or missed are counted and do not fail the run.
+     - Every beat bit exact, right whole symbol inside the window, every far burst flagged (with cause 0 or no signal)
+   * - ``acquisition_far_short``
+     - 240 acquisition bursts with seed 206, 60% of them 16 to 20 symbols off. One of them (64 symbols, 19.9 symbols late) had signal in one half only and was reported inside at offset 3 before the level test of each half was added
+     - As ``acquisition_far``
    * - ``acquisition_edge``
      - 160 acquisition bursts 7.5 to 7.625 symbols early or late
      - Every beat bit exact, right whole symbol in every burst
    * - ``contexts``
-     - Eight bursts open when an acquisition and a synchronization marker arrive in one cycle, two contexts in one slot with an acquisition marker finding all eight busy, flagged, data and empty markers, then recovery
-     - Every beat bit exact, three no-monitor misses at the stated bursts, causes of the flagged markers, no beat for data and empty markers
+     - Eight bursts open when an acquisition and a synchronization marker arrive in one cycle, two contexts in one slot with an acquisition marker finding all eight busy, flagged, data and empty markers, an abort marker for a burst that has no context, then recovery
+     - Every beat bit exact, three no-monitor misses at the stated bursts, causes of the flagged markers, no beat for data, empty and abort markers
    * - ``no_signal``
-     - Synchronization bursts at rate code 1 on empty carriers, with noise and with all-zero samples, among measured bursts, then a clear of every counter
-     - Four no-signal misses at the stated bursts, counters zero after the clear
+     - Synchronization and acquisition bursts at rate code 1 on empty carriers, with noise and with all-zero samples, among measured bursts, then a clear of every counter
+     - Five no-signal misses at the stated bursts, the acquisition among them flagged outside, counters zero after the clear
    * - ``reset``
      - Reset for 8 cycles with eight open contexts and a no-monitor miss just queued, then new bursts with markers on both lanes in the first cycle after reset
      - No beat for bursts from before the reset, counters zero after it, every later beat bit exact
    * - ``scoreboard_self_check``
      - One sample corrupted in the model's view only
      - Exactly one mismatch
+   * - ``acquisition_grid``, ``acquisition_grid_long``
+     - Acquisition bursts of 64 to 128 symbols at 7.5, 8, 8.5, 9, 10, 10.5, 12, 16 and 20 symbols, early and late, 4 and 8 of each at all three rates
+     - Every beat bit exact. Up to 8 symbols, right whole symbol and cause 0 in every burst. From 8.5 symbols on, every burst flagged
+   * - ``relock_erase_all``
+     - Eight open contexts, ``frame_relock``, two bursts opened after it, abort markers for all ten, then an erased synchronization marker for each of the 64 slots, two per cycle on the two lanes
+     - Every beat bit exact, one relock beat for each of the 74 bursts and none for the eight abort markers whose contexts had closed, ``stat_lost`` zero
+   * - ``stopped_stream``, ``stopped_acquisition``
+     - Two synchronization markers of 128 symbols, or two acquisition markers of 60 and 96 symbols, in one cycle on the two lanes, then no beat of either slot for 1,200 cycles
+     - A relock beat for each burst with the outside flag clear, context 0 first, each at least 21 cycles after the time-out closes its context, both contexts free
+   * - ``paused_stream_1023``, ``known_paused_stream_1024``
+     - One synchronization context on lane 0 whose slot then sends a data marker after 1,000 cycles, a sample inside the region after 1,023 or 1,024 more cycles and the closing sample after 1,000 more, all samples zero
+     - No time-out, then one no-signal beat for the burst
 
 Every test also checks that ``stat_lost`` stays zero and that no beat appears during reset or in the first cycle after it.
 
 Results
 ^^^^^^^
 
-All 12 runs pass, and every beat matches the model. The per-burst bound of the monitor description is 0.63% at these conditions.
+Of the 20 runs, 19 pass and ``known_paused_stream_1024`` fails, and every beat of the passing runs matches the model. The per-burst bound of the monitor description is 0.63% at these conditions.
 
 .. list-table::
    :header-rows: 1
@@ -630,29 +737,29 @@ Over the 768 bursts the RMS is 0.679%. Without noise the RMS is 0.227%, with a m
      - Flagged outside
      - Least ratio inside
      - Largest ratio 10.5 to 16 symbols off
-     - End peaks (inward moves)
+     - Edge peaks (inward moves)
      - Timing RMS inside
    * - ``acquisition``
      - 160 of 160
      - none planned
-     - 7.48
+     - 7.39
      - none planned
-     - 12 (0)
-     - 1.01%
+     - 11 (1)
+     - 1.08%
    * - ``acquisition_outside``
      - 122 of 122
      - 38 of 38
-     - 7.63
-     - 4.25
+     - 7.33
+     - 5.39
      - 12 (1)
      - 1.02%
    * - ``acquisition_far``
-     - 181 of 181
-     - 299 of 299 (16 to 20 symbols off)
+     - 182 of 182
+     - 298 of 298 (16 to 20 symbols off, 27 with cause no signal)
      - 7.49
      - none planned
-     - 15 (1)
-     - 1.11%
+     - 14 (1)
+     - 1.13%
    * - ``acquisition_edge``
      - 160 of 160
      - none planned
@@ -661,16 +768,12 @@ Over the 768 bursts the RMS is 0.679%. Without noise the RMS is 0.227%, with a m
      - 149 (8)
      - 1.21%
 
-The ratios lie on either side of the default threshold of 6 as the monitor description expects. Every burst 16 to 20 symbols off in ``acquisition_far`` was flagged and none was reported missed. No offset left the range -8 to 8. The edge and far draws were also run with six further seeds each (204 to 209 and 304 to 309), and every burst inside the window had the right whole symbol, with 2 to 6 inward moves in each of those edge runs.
+In ``acquisition_grid`` (4 bursts per offset and sign) and ``acquisition_grid_long`` (8), every burst at ±7.5 and ±8 symbols had the right whole symbol, and every burst at ±8.5, ±9, ±10, ±10.5, ±12, ±16 and ±20 symbols was flagged. Outside the suite, ``acquisition_far`` at 240 bursts with seeds 205 to 210, ``acquisition_grid_long`` with seeds 211 to 213 and ``acquisition_outside`` with 40% outside and seeds 301 to 303 also passed, so every burst outside the window was flagged there. In ``relock_erase_all`` the miss queue reached 56 of its 64 entries, and the last of the 74 beats left 226 cycles after the last erased marker. In ``stopped_stream`` the markers came in cycle 11, the model closed both contexts in cycle 1035, and their relock beats left in cycles 1059 and 1060. In ``paused_stream_1023`` the data marker and the sample after 1,023 cycles kept the context open, and it closed on its last sample.
 
 Known issues
 ^^^^^^^^^^^^
 
-No run fails. A burst 8.5 to 10.5 symbols off is not certain to be flagged, and when it is not it is reported at a wrong whole symbol inside the window, as the monitor description states. The bench draws no burst in that range or between 8.4 and 8.5 symbols, so the requirement that outside offsets are flagged is not shown there.
-
-A burst more than 16 symbols off is not certain to be flagged, and the requirement that outside offsets are flagged is met there only as far as ``tmon_acq_far_flagged`` shows. A burst that far off can also lose enough pattern from its measured region to be reported missed with cause no signal, which ``tmon_acq_far_no_signal`` counts. In a run of 240 bursts with seed 205 (60% far), a burst of 65 symbols at rate code 1 set 19.5 symbols early was reported missed in this way, and the other 141 far bursts were flagged.
-
-The bench does not yet cover ``frame_relock``, the 1,024-cycle time-out, a full miss queue, a counter clear in the cycle of an increment, or an acquisition burst without signal, for which the description does not say whether the beat is flagged outside.
+``known_paused_stream_1024`` fails. A beat of the slot 1,024 cycles after the previous one does not keep the context open. The time-out closes it in that cycle and gives a relock beat 24 cycles later, where the monitor description keeps it open, and the burst then has no beat of its own. The count is otherwise right, because the same test with a gap of 1,023 cycles passes. The difference lies beyond the 1,000-cycle pause that the description allows a stream. Within a few hundredths of a symbol of ±8.25 the noise decides between a report and a flag, as the monitor description states, and the bench draws no burst between ±8.2 and ±8.3 symbols. Offsets beyond 20 symbols are not drawn, and the flag beyond 16 symbols rests on the margins of the threshold and the level test, which the runs show but do not prove. The bench does not yet cover a counter clear in the cycle of an increment, a time-out of an acquisition context, or a time-out that meets other closing contexts or queued misses.
 
 Build A bench
 -------------
@@ -882,7 +985,7 @@ The ``fifo2`` proof assumes that ``overrun`` stays low. ``tmon_owner`` proves th
 Coverage
 --------
 
-``make coverage`` builds every bench of ``make test`` that compiles RTL with Verilator line and user coverage, runs all of its tests except those named ``known_``, and merges the results with ``verilator_coverage``. Only files under ``rtl/`` are counted. The testbench is not instrumented (``dv/coverage/coverage.vlt``), and the cover points below are bound into ``bmcd_top`` in every bench that builds the whole block. You can also run the script on its own:
+``make coverage`` builds every bench of ``make test`` with Verilator line and user coverage, runs all of its tests, and merges the data of every passing test not named ``known_`` with ``verilator_coverage``. When you ask for ``make test coverage`` in one call, as CI does, the test target builds and runs the instrumented benches itself and gives the test verdicts, and the coverage target only merges their data, so every bench is built and run once. ``make test`` alone builds without coverage. Only files under ``rtl/`` are counted. The testbench is not instrumented (``dv/coverage/coverage.vlt``), and the cover points below are bound into ``bmcd_top`` in every bench that builds the whole block. You can also run the script on its own:
 
 .. code-block:: text
 

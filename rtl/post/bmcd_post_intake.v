@@ -1,13 +1,15 @@
 // Descriptor intake
 
 module bmcd_post_intake #(
-    parameter integer MARKER_LEAD_DATA = 8
+    parameter integer MARKER_LEAD_DATA = 8,
+    parameter integer BUILD_A          = 0
 ) (
     input  wire         clk,
     input  wire         rst_n,
     input  wire [ 17:0] cfg_frame_ticks,
     input  wire         desc_valid,
     input  wire [ 67:0] desc,
+    input  wire         frame_relock,
     output wire         term_req,
     output wire [ 11:0] term_index,
     input  wire [ 15:0] term_freq,
@@ -211,7 +213,11 @@ module bmcd_post_intake #(
   end
 
   // Word boundary ahead of the burst and release after its last output
-  wire [BMCD_LEN_W-1:0] length_less = desc1_reg[BMCD_DESC_LEN_LSB+:BMCD_LEN_W] - 1'b1;
+  // A build A data burst starts with the preamble and unique word, which its
+  // length does not count, so they are added before the release is timed.
+  localparam integer HEADER_SYMBOLS = (BUILD_A != 0) ? 56 : 0;
+  wire [BMCD_LEN_W-1:0] header_length = data_burst ? HEADER_SYMBOLS[BMCD_LEN_W-1:0] : {BMCD_LEN_W{1'b0}};
+  wire [BMCD_LEN_W-1:0] length_less = desc1_reg[BMCD_DESC_LEN_LSB+:BMCD_LEN_W] + header_length - 1'b1;
   localparam integer RELEASE_BASE0 = 1 + POST_CHAIN_DELAY0;
   localparam integer RELEASE_BASE1 = 2 + POST_CHAIN_DELAY1;
   localparam integer RELEASE_BASE2 = 4 + POST_CHAIN_DELAY2;
@@ -263,15 +269,33 @@ module bmcd_post_intake #(
     end
   end
 
+  // Mark descriptors still on their way in at a re-lock
+  // The lanes mark their flushes from the pending bits in the re-lock cycle, so
+  // a descriptor received before it but stored later becomes an erasure here.
+  reg [LATENCY:1] relock_pipe_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      relock_pipe_reg <= {LATENCY{1'b0}};
+    end else begin
+      relock_pipe_reg <= {relock_pipe_reg[LATENCY-1:1], 1'b0} | {LATENCY{frame_relock}};
+    end
+  end
+
   // Store the record for the slot's lane
   wire write = valid_pipe_reg[LATENCY];
   wire [STAGE_W-1:0] staged = stage_pipe_reg[LATENCY];
+  wire in_flight = relock_pipe_reg[LATENCY] | frame_relock;
   reg [BMCD_DESC_W-1:0] stored_desc;
 
   always @(*) begin
     stored_desc = staged[BMCD_DESC_W-1:0];
     stored_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] = stored_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] |
         term_error;
+    if (in_flight) begin
+      stored_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
+      stored_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE]  = 1'b1;
+    end
   end
 
   wire [BMCD_SLOT_W-1:0] write_slot = stored_desc[BMCD_DESC_SLOT_LSB+:BMCD_SLOT_W];
