@@ -72,7 +72,7 @@ Power
 Results
 -------
 
-Synthesis of build S (``make synth``, slow corner, 3,051 ps, data pins only) gives the figures below. Each build takes more than an hour on a shared machine, most of it in ABC, because every module of the kept hierarchy is mapped on its own. Cells include the macros, and area includes the macro area.
+Synthesis of build S (``make synth``, slow corner, 3,051 ps, data pins only) gave the figures below. They were taken before the latest changes to ``bmcd_in`` (the wider DC loop), ``bmcd_tmon``, ``bmcd_post`` and ``bmcd_soft``, so run ``make synth`` again for current figures. Each build takes more than an hour on a shared machine, most of it in ABC, because every module of the kept hierarchy is mapped on its own. Cells include the macros, and area includes the macro area.
 
 .. list-table::
    :header-rows: 1
@@ -214,6 +214,6 @@ Layout results (``make pnr``) are given per unit. Runtime is wall time on a shar
 
 The other units have not been laid out yet. The flow needs about 18 GB for 60,000 cells on ASAP7, so ``bmcd_soft``, ``bmcd_tmon``, ``bmcd_vv``, ``bmcd_pre``, ``bmcd_post`` and ``bmcd_pfb`` need a machine with more memory or a layout at reduced sizes.
 
-The reset check of ``make gate`` fails on the build S netlist. ``m_soft_tlast`` is unknown in the last reset cycle and in every cycle after it, because it comes straight from the head word of the soft output FIFO, whose storage is not reset. Every other control output is known and low, and ``ID`` reads 0x424D4344 without error. The macros print a warning at the first clock edge, before reset has reached their enables, and lose their contents, which is expected from an unknown start.
+The reset check of ``make gate`` failed on that build S netlist. ``m_soft_tlast`` was unknown in the last reset cycle and in every cycle after it, because it came straight from the head word of the soft output FIFO, whose storage is not reset. Every other control output was known and low, and ``ID`` read 0x424D4344 without error. ``m_soft_tlast`` is now gated with ``m_soft_tvalid``, and the check has not been run again since. The macros print a warning at the first clock edge, before reset has reached their enables, and lose their contents, which is expected from an unknown start.
 
 The traffic check and ``make power`` have not been run to the end on the full netlist. The netlist holds about 960,000 cells, and its Verilator build had passed 9 GB before it was stopped to keep the shared machine out of memory. The netlist bench itself has been run on the RTL in place of the netlist, where it compares 303 records at full load and 28 records at 25% occupancy with the reference model without error.
