@@ -12,12 +12,12 @@ package bmcd_gate_pkg;
   // Set by the test while the activity window is open
   bit dump_open = 0;
 
-  // Every time slot of every fourth or every slot busy, the other slots idle
+  // Full-length bursts in every time slot of the chosen slots, the other slots idle
   class bmcd_test_power extends bmcd_test;
     int slots;
     int n_ts;
     int l_ts;
-    int warmup;
+    int warmup_frames;
     int window;
     bit drain;
 
@@ -26,8 +26,8 @@ package bmcd_gate_pkg;
       if (!$value$plusargs("slots=%d", slots)) slots = 64;
       if (!$value$plusargs("n_ts=%d", n_ts)) n_ts = 2;
       if (!$value$plusargs("l_ts=%d", l_ts)) l_ts = 24;
-      if (!$value$plusargs("warmup=%d", warmup)) warmup = 1;
-      if (warmup < 1) warmup = 1;
+      if (!$value$plusargs("warmup_frames=%d", warmup_frames)) warmup_frames = 1;
+      if (warmup_frames < 1) warmup_frames = 1;
       if (!$value$plusargs("window=%d", window)) window = 10000;
       drain = $test$plusargs("drain");
     endfunction
@@ -66,7 +66,7 @@ package bmcd_gate_pkg;
       start_traffic(plan);
 
       // Open the window after whole frames of traffic
-      repeat (warmup) begin
+      repeat (warmup_frames) begin
         next_frame();
         env.check_status();
       end
