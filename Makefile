@@ -12,7 +12,7 @@ LINT_TOPS ?= bmcd_top
 # Testbenches run by make test, as folders under dv/
 TEST_BENCHES ?= unit/common model/check unit/in unit/pfb unit/fft unit/frontend unit/post unit/post/lead4 smoke/in smoke/pfb smoke/fft smoke/post smoke/vv smoke/soft smoke/pre smoke/plan smoke/plan/build_a smoke/csr smoke/tmon smoke/rpt unit/tmon smoke/top top_stim model/slot/check top_s top_a
 
-.PHONY: all lint lint-verilator lint-slang test elab fxp formal coverage synth synth-frontend mutants mutants-draw clean
+.PHONY: all lint lint-verilator lint-slang test elab fxp formal coverage synth synth-frontend mutants mutants-draw closed-loop clean
 
 all: lint elab test
 
@@ -37,6 +37,10 @@ lint-slang:
 
 test: fxp
 	PARALLEL=$${PARALLEL:-4} JOBS=$${JOBS:-2} scripts/run_tests.sh $(TEST_BENCHES)
+
+# Closed timing loop of 256 terminals, outside CI because it runs for about 20 minutes
+closed-loop: fxp
+	JOBS=$${JOBS:-2} scripts/run_tests.sh top_loop
 
 elab:
 	@for build in s a; do \

@@ -61,6 +61,33 @@ The check bench of these models (``dv/model/slot/check``) joins them into one pa
 
 All three models are bit exact to their pages. The demodulator model decides a burst once its last symbol has arrived, so it reproduces the beats of each slot in order but not their timing. The soft model does not model buffer space, so the scoreboard supplies the overflow and queue-full decisions from the counters it reads.
 
+Monitor and report model
+------------------------
+
+The top-level bench also follows every synchronization and acquisition burst to the timing-report port. The lane beats that the slot-path model gives for each unit go on into the monitor model of ``dv/model/mon`` and from there into a report model written from the monitor description. The report scoreboard compares every record on ``m_report_*`` with it, field for field, while both ``m_soft_tready`` and ``m_report_tready`` can be driven at random.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Contents
+   * - ``bmcd_monitor_path`` (``dv/top/env``)
+     - Feeds the lanes of each unit to ``bmcd_mon_model``, closes every open context at ``frame_relock``, follows the frame starts of the schedule and the writes of ``RPT_PERIOD_FRAMES``, and passes each burst outcome to the report model with a model time
+   * - ``bmcd_rpt_model`` (``dv/model/mon``)
+     - Correction periods opened and closed at frame starts, the bank of a beat chosen by its own frame, late beats, the accumulator entry of each terminal, the averages with ``Rc(c)``, acquisition records, and the bits of both record formats
+   * - ``bmcd_report_port``
+     - Formatter model on ``m_report_tready`` (always ready, random or stalled) and the record monitor, which checks the two-beat framing and the reserved bits
+   * - ``bmcd_report_scoreboard``
+     - Record comparison, missing and extra records, the order of reports within a period, and one outcome per planned monitor burst counted from the plans of the schedule
+   * - ``bmcd_monitor_plans``
+     - Turns data bursts of a random plan into synchronization and acquisition bursts while the plan checker passes, and places a synchronization burst on a silent carrier
+
+Timing reports are matched by terminal and first frame of the period, and acquisition records by frame, time slot and slot. A timing report must carry as many measured and missed bursts as the plans of its period hold for the terminal, and every planned acquisition burst must give one record. At the end of a run the scoreboard reads ``TMON_MEASURED``, ``TMON_NO_MONITOR``, ``TMON_NO_SIGNAL`` and ``TMON_OUTSIDE`` and checks each against the model's outcomes, counting outcomes within 1,000 cycles of the read as either in or out. ``TMON_LOST``, ``RPT_LOST`` and ``RPT_LATE`` must match the model, and ``RPT_DROPPED`` must be 0 unless the test stalls the formatter. In that case the number of model records that never arrived must equal ``RPT_DROPPED``.
+
+The monitor model runs a unit at a time, so its outcomes carry the time of the unit's hand-over plus 400 cycles rather than the cycle of the DUT's beat. This matters in two places. A synchronization beat whose model time lies within 1,500 cycles of the drain start of its period could be late or in time, so its report is compared only for its totals. An outcome from a unit handed over less than 500 cycles before a re-lock pulse could be closed by the re-lock in the DUT, so it may also come out missed with cause relock. Neither case occurs in the runs below without a re-lock. The model does not close a context after 1,024 cycles without a beat, because no top-level run stops a slot while a burst is open.
+
+The checker ``bmcd_monitor_checker`` is bound into ``bmcd_top`` beside ``bmcd_top_checker``. It takes the descriptors that plan issues, the frame starts, the measurement stream of ``bmcd_tmon`` and the report port, and it follows ``RPT_PERIOD_FRAMES`` from the APB writes. It checks that a measurement beat names a monitor burst with a legal cause, that no more beats than planned bursts appear, that every timing report holds exactly the synchronization bursts planned for its terminal in its period, and that every acquisition burst gives exactly one record. At the end of the run an outcome still missing after 60,000 cycles (timing reports) or 120,000 cycles (acquisition records) is an error unless a report was dropped.
+
 Running the tests
 -----------------
 
@@ -189,20 +216,20 @@ Use cases
      - ``loss_db``
      - Model passing, top level not yet written
    * - Timing measurement
-     - 128-symbol synchronization bursts at 10 dB, offsets swept over one symbol including the ±0.5 wrap
-     - RMS error of single measurements at most 1%
-     - RMS error
-     - Not yet written
+     - 128-symbol synchronization bursts at 10 dB, offsets swept over one symbol including the ±0.5 wrap, residual frequency up to 1e-3 of the symbol rate, one run per rate (``top_s`` ``timing_sweep_rate0`` to ``timing_sweep_rate2``)
+     - RMS error of single measurements read from the report port at most 1%, every report bit exact against the model
+     - ``top_timing_rms_rate<N>_pct``
+     - Passing
    * - Acquisition window
-     - Acquisition bursts with whole offsets from -8 to +8 symbols and outside the window
-     - Right whole symbol inside the window, flag outside
+     - 128-symbol acquisition bursts at 10 dB, 7.5, 8, 8.5, 9, 10, 10.5, 12, 16 and 20 symbols early and late (``top_s`` ``acquisition``)
+     - Within 0.05 symbol of the offset up to 8 symbols, flagged from 10.5 symbols on, flagged or inside the window from 8.5 to 10 symbols, every record bit exact
      - Hits, flags
-     - Not yet written
+     - Passing
    * - Closed timing loop
-     - 256 terminal models with phase-locked clocks, phase shifters, round-trip delay and Doppler drift, correction periods of a few frames
+     - 256 terminal models with phase-locked clocks, phase shifters, round-trip delay and Doppler drift, correction periods of a few frames (``make closed-loop``)
      - Every terminal within 5% of a symbol after three corrections and from then on
      - Worst offset per period
-     - Not yet written
+     - Written
    * - Plan changed every frame
      - Random plans committed at random points of the frame
      - One record per planned burst, made under its own frame's plan
@@ -262,10 +289,10 @@ Invariants and corner cases
      -
      - Not yet written
    * - One burst per monitor context, every synchronization burst measured or reported missed
-     - Monitor load up to and past eight contexts
-     - Bound checker on the free mask, report count per planned burst
-     -
-     - Not yet written
+     - Synchronization and acquisition bursts mixed into ``full_load``, ``min_slot``, ``plan_rewrite``, ``rate_edge``, ``coef_error``, ``reset_traffic`` and ``bad_input``
+     - ``bmcd_monitor_checker`` and the report scoreboard: measured and missed counts of every timing report equal to the planned bursts, one record per acquisition burst
+     - Records
+     - Passing
    * - Back-to-back bursts with per-terminal frequency words
      - Random NCO words, bursts in consecutive time slots (``known_nco_back_to_back``), and with two empty time slots between bursts (``nco_sparse``)
      - No symbol error without noise
@@ -287,10 +314,10 @@ Invariants and corner cases
      -
      - Not yet written
    * - All eight monitors busy when an acquisition burst arrives
-     - Eight synchronization windows open, then an acquisition burst, after an early strobe
+     - Nine markers on eight contexts at unit level (``unit/tmon`` ``contexts``)
      - Missed report with cause no monitor and its count
      -
-     - Not yet written
+     - Unit level only. At the top level the plan checker keeps the windows of two neighbouring time slots to eight, and a re-lock closes every context, so no legal stimulus reaches it
    * - Coefficient double-bit error during traffic
      - Two bits flipped in one coefficient codeword while bursts run
      - Coefficient-error flag in the header of every burst in flight, row captured, interrupt
@@ -330,9 +357,9 @@ Design review rows
      - No record for the cleared plan
      - Not yet written
    * - 5
-     - Timing sweep across the ±0.5 symbol wrap
+     - Timing sweep across the ±0.5 symbol wrap (``top_s`` ``timing_sweep_rate0`` to ``timing_sweep_rate2``)
      - Report RMS at most 1%
-     - Not yet written
+     - Passing
    * - 6
      - Cross-edge monitor overload, all monitors busy
      - Commit rejected, missed report with its count
@@ -346,9 +373,9 @@ Design review rows
      - No lost decision, no overflow count
      - Not yet written
    * - 9
-     - Synchronization bursts at both sides of a correction-period edge
-     - Every burst counted once
-     - Not yet written
+     - Synchronization bursts at both sides of a correction-period edge, in every run with monitor bursts (periods of one frame)
+     - Every burst counted once, in the period of its own frame
+     - Passing
    * - 10
      - Full-load 8PSK at maximum length with ``m_soft_tready`` high
      - No overflow erasure
@@ -358,13 +385,13 @@ Design review rows
      - Per-unit power, then the 45% ratio
      - Not yet written
    * - 12
-     - Timing sweep on single synchronization bursts
+     - Timing sweep on single synchronization bursts (``top_s`` ``timing_sweep_rate0`` to ``timing_sweep_rate2``)
      - Per-burst RMS at most 1%
-     - Not yet written
+     - Passing
    * - 13
-     - Closed loop with 256 terminal models
+     - Closed loop with 256 terminal models (``make closed-loop``)
      - Within 5% after three corrections
-     - Not yet written
+     - Written
    * - 14
      - A plan whose own frame edge breaks the rate guard or overloads the monitors
      - Commit rejected

@@ -59,6 +59,8 @@ class bmcd_chain;
   longint coef_edge[$];
   int coef_row[$];
   int coef_codeword[$];
+  bmcd_monitor_path monitors;
+  longint now;
 
   function new(bmcd_schedule schedule, int lag, int half_window, int llr_scale,
                int esn0_threshold, int sat_threshold);
@@ -81,6 +83,8 @@ class bmcd_chain;
     epoch = 0;
     in_reset = 0;
     coef_error_mark = 0;
+    monitors = null;
+    now = 0;
     reset_state();
   endfunction
 
@@ -210,6 +214,7 @@ class bmcd_chain;
   function void relock(bmcd_frame cut, longint edge_index);
     int slots_erased;
     post.relock();
+    if (monitors != null) monitors.relock(edge_index);
     if (cut == null || issued_frame != cut.number) return;
     slots_erased = 0;
     for (int t = issued_slot + 1; t < cut.plan.n_ts; t++) begin
@@ -228,6 +233,7 @@ class bmcd_chain;
     bmcd_soft_record out[$];
     bmcd_model_record labelled;
     post.process_unit(handed, lanes);
+    if (monitors != null) monitors.put_lanes(lanes, now);
     for (int l = 0; l < 2; l++) foreach (lanes[l][b]) vv.put(lanes[l][b], demod);
     foreach (demod[d]) packer.put(demod[d], out);
     foreach (out[r]) begin
@@ -252,11 +258,13 @@ class bmcd_chain;
       if (!in_reset) begin
         epoch++;
         reset_state();
+        if (monitors != null) monitors.reset(cycle.edge_index);
       end
       in_reset = 1;
       return;
     end
     in_reset = 0;
+    now = cycle.edge_index;
     apply_coefficients(cycle.edge_index);
 
     // Time base from the schedule's frames

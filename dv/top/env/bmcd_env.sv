@@ -70,6 +70,10 @@ class bmcd_env;
   bmcd_soft_monitor monitor;
   bmcd_chain chain;
   bmcd_scoreboard scoreboard;
+  bmcd_monitor_path monitor_path;
+  bmcd_report_port report_port;
+  bmcd_report_scoreboard report_scoreboard;
+  int report_period_frames;
   bmcd_plan_generator generator;
   bmcd_beam beam;
   bmcd_beam_settings settings;
@@ -94,6 +98,7 @@ class bmcd_env;
 
   function new(virtual bmcd_top_if vif, int lag, int half_window, int llr_scale,
                int esn0_threshold, int sat_threshold);
+    int percent;
     this.vif = vif;
     apb = new(vif);
     regs = new(apb);
@@ -103,6 +108,13 @@ class bmcd_env;
     monitor = new(vif);
     chain = new(schedule, lag, half_window, llr_scale, esn0_threshold, sat_threshold);
     scoreboard = new(schedule);
+    monitor_path = new(schedule);
+    chain.monitors = monitor_path;
+    report_port = new(vif);
+    report_scoreboard = new(schedule, monitor_path);
+    if (!$value$plusargs("period_frames=%d", report_period_frames)) report_period_frames = 1;
+    if ($value$plusargs("soft_ready=%d", percent)) decoder.configure(READY_RANDOM, percent);
+    if ($value$plusargs("report_ready=%d", percent)) report_port.configure(READY_RANDOM, percent);
     generator = new();
     settings = new();
     beam = new(2, 0.0);
@@ -237,6 +249,7 @@ class bmcd_env;
     bmcd_frame frame;
     bmcd_record record;
     bmcd_model_record model;
+    bmcd_report report;
     while (schedule.new_frames.try_get(frame)) begin
       scoreboard.add_frame(frame);
       if (frame.relock && schedule.frames.size() > 1) begin
@@ -247,6 +260,7 @@ class bmcd_env;
     end
     while (monitor.records.try_get(record)) scoreboard.put_record(record);
     while (chain.records.try_get(model)) scoreboard.put_model(model);
+    while (report_port.records.try_get(report)) report_scoreboard.put_record(report);
   endfunction
 
   // Clock loop: time base, beam, strobe and reset, in one place so their order is fixed
@@ -267,6 +281,7 @@ class bmcd_env;
           scoreboard.epoch_reset(schedule.epoch);
           schedule.apply_reset(edge_index);
           monitor.epoch = schedule.epoch;
+          report_port.epoch = schedule.epoch;
         end
         in_reset = 1;
       end else begin
@@ -295,6 +310,7 @@ class bmcd_env;
       run_clock();
       decoder.run_forever();
       monitor.run_forever();
+      report_port.run_forever();
     join_none
   endtask
 
@@ -330,6 +346,7 @@ class bmcd_env;
     end
     apb.write(REG_INT_ENABLE, 32'h3FF);
     program_slot_path();
+    program_reports(report_period_frames);
     $display("INFO bring-up done at edge %0d", vif.cycle + 1);
   endtask
 
@@ -486,9 +503,70 @@ class bmcd_env;
     chain.drain();
     collect();
     scoreboard.final_check(horizon, need_model);
+    check_reports();
+  endtask
+
+  // Correction period, noted for the model at the edge of the write
+  task program_reports(int frames);
+    apb.write(REG_RPT_PERIOD_FRAMES, 32'(frames));
+    monitor_path.set_period_frames(vif.cycle + 1, frames);
+    apb.read_expect(REG_RPT_PERIOD_FRAMES, 32'(frames), '1, "RPT_PERIOD_FRAMES");
+    $display("INFO correction period of %0d frames", frames);
+  endtask
+
+  // Monitor counters lie between the model's outcomes that are surely in and those that may be
+  function void compare_range(string name, int value, int low, int high);
+    $display("MEASURE %s %0d expected %0d to %0d", name, value, low, high);
+    if (value < low || value > high) begin
+      $display("ERROR: %s is %0d, model gives %0d to %0d", name, value, low, high);
+      errors++;
+    end
+  endfunction
+
+  task check_reports();
+    int value;
+    int dropped;
+    int low[4];
+    int high[4];
+    int index;
+    longint read_edge;
+    bmcd_mon_meas meas;
+    read_edge = vif.cycle + 1;
+    low = '{0, 0, 0, 0};
+    high = '{0, 0, 0, 0};
+    foreach (monitor_path.outcomes[i]) begin
+      if (monitor_path.outcomes[i].epoch != monitor_path.epoch) continue;
+      meas = monitor_path.outcomes[i].meas;
+      if (meas.cause == BMCD_CAUSE_NONE && !meas.outside) index = 0;
+      else if (meas.cause == BMCD_CAUSE_NO_MONITOR) index = 1;
+      else if (meas.cause == BMCD_CAUSE_NO_SIGNAL) index = 2;
+      else if (meas.outside) index = 3;
+      else continue;
+      if (monitor_path.outcomes[i].time_stamp < read_edge - 1000) low[index]++;
+      if (monitor_path.outcomes[i].time_stamp < read_edge + 1000) high[index]++;
+    end
+    regs.read_counter(REG_TMON_MEASURED, value);
+    compare_range("TMON_MEASURED", value, low[0], high[0]);
+    regs.read_counter(REG_TMON_NO_MONITOR, value);
+    compare_range("TMON_NO_MONITOR", value, low[1], high[1]);
+    regs.read_counter(REG_TMON_NO_SIGNAL, value);
+    compare_range("TMON_NO_SIGNAL", value, low[2], high[2]);
+    regs.read_counter(REG_TMON_OUTSIDE, value);
+    compare_range("TMON_OUTSIDE", value, low[3], high[3]);
+    regs.read_counter(REG_TMON_LOST, value);
+    compare("TMON_LOST", value, 0);
+    regs.read_counter(REG_RPT_LATE, value);
+    compare("RPT_LATE", value, int'(monitor_path.reports.late));
+    regs.read_counter(REG_RPT_LOST, value);
+    compare("RPT_LOST", value, 0);
+    regs.read_counter(REG_RPT_DROPPED, dropped);
+    $display("MEASURE RPT_DROPPED %0d", dropped);
+    collect();
+    report_scoreboard.final_check(vif.cycle + 1, dropped);
   endtask
 
   function int total_errors();
-    return errors + apb.errors + monitor.errors + scoreboard.errors + schedule.errors;
+    return errors + apb.errors + monitor.errors + scoreboard.errors + schedule.errors +
+        report_port.errors + report_scoreboard.errors;
   endfunction
 endclass

@@ -119,7 +119,6 @@ class bmcd_decoder;
     forever begin
       ready = next_ready();
       vif.m_soft_tready <= ready;
-      vif.m_report_tready <= 1'b1;
       @(posedge vif.clk);
       if (!ready) begin
         run++;

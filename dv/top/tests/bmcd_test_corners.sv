@@ -16,6 +16,7 @@ class bmcd_test_rate_edge extends bmcd_test;
     env.settings.esn0_db = 20.0;
     env.beam.noise_rms = env.settings.noise_rms;
     first = env.generator.valid_plan(env.schedule.active, 4, 32, 100, 0, 0, 1);
+    void'(bmcd_monitor_plans::mix(first, env.schedule.active, bmcd_monitor_plans::wanted()));
     start_traffic(first);
 
     // Without the guard the commit is rejected and the active plan runs on
@@ -27,6 +28,7 @@ class bmcd_test_rate_edge extends bmcd_test;
 
     // With quiet time slots ahead of the new rate the change is taken
     plan = env.generator.valid_plan(env.schedule.active, 4, 32, 100, 0, 0, 1);
+    void'(bmcd_monitor_plans::mix(plan, env.schedule.active, bmcd_monitor_plans::wanted()));
     changed = 0;
     for (int s = 0; s < BMCD_SLOTS; s++)
       if (plan.slot_rate(s) != bmcd_plan_generator::last_rate(env.schedule.active, s)) changed++;
@@ -79,6 +81,7 @@ class bmcd_test_coef_error extends bmcd_test;
     env.settings.esn0_db = 20.0;
     env.beam.noise_rms = env.settings.noise_rms;
     first = env.generator.valid_plan(env.schedule.active, 4, 24, 100, 0, 0, 0);
+    void'(bmcd_monitor_plans::mix(first, env.schedule.active, bmcd_monitor_plans::wanted()));
     start_traffic(first);
     next_frame();
 

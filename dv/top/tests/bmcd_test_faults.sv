@@ -16,6 +16,7 @@ class bmcd_test_reset_traffic extends bmcd_test;
     env.settings.esn0_db = 20.0;
     env.beam.noise_rms = env.settings.noise_rms;
     first = env.generator.valid_plan(env.schedule.active, 4, 24, 100, 0, 0, 0);
+    void'(bmcd_monitor_plans::mix(first, env.schedule.active, bmcd_monitor_plans::wanted()));
     start_traffic(first);
     next_frame();
 
@@ -43,6 +44,7 @@ class bmcd_test_reset_traffic extends bmcd_test;
     env.program_slot_path();
     env.check_status();
     second = env.generator.valid_plan(env.schedule.active, 4, 24, 100, 0, 0, 0);
+    void'(bmcd_monitor_plans::mix(second, env.schedule.active, bmcd_monitor_plans::wanted()));
     write_shadow(second);
     begin
       bit passed;
@@ -85,8 +87,16 @@ class bmcd_test_bad_input extends bmcd_test;
     // Allow both erasure causes anywhere, the model decides each burst's cause bit for bit
     env.scoreboard.extra_causes = (1 << BMCD_CAUSE_NO_SIGNAL) | (1 << BMCD_CAUSE_SATURATION);
     first = env.generator.valid_plan(env.schedule.active, 4, 24, 100, 0, 0, 0);
+    if (bmcd_monitor_plans::wanted() > 0 &&
+        !bmcd_monitor_plans::place_silent(first, env.schedule.active, env.settings.empty_slot))
+      fail("no synchronization burst fits an empty carrier");
+    void'(bmcd_monitor_plans::mix(first, env.schedule.active, bmcd_monitor_plans::wanted()));
     start_traffic(first);
     next_frame();
+
+    // Formatter held off for two frames, so the reports of two periods overflow its queue
+    env.report_scoreboard.drops_allowed = 1;
+    env.report_port.configure(READY_STALL, 0, int'(2 * first.frame_cycles()), 1 << 30);
 
     // One frame of input far above the ADC range
     env.settings.saturate_gain = 40.0;
@@ -111,6 +121,7 @@ class bmcd_test_bad_input extends bmcd_test;
     env.decoder.configure(READY_RANDOM, 30);
     next_frame();
     env.decoder.configure(READY_ALWAYS);
+    env.report_port.configure(READY_RANDOM, 70);
     next_frame();
     $display("MEASURE longest_tready_low %0d", env.decoder.longest_low);
     check_front_end();
@@ -131,6 +142,11 @@ class bmcd_test_bad_input extends bmcd_test;
     if (queued != env.monitor.received)
       fail($sformatf("SOFT_RECORDS is %0d, %0d records received", queued, env.monitor.received));
     if (dropped == 0) fail("the long stall dropped no record");
+    if (bmcd_monitor_plans::wanted() > 0 && env.report_scoreboard.dropped == 0)
+      fail("the formatter stall dropped no report");
+    if (bmcd_monitor_plans::wanted() > 0 &&
+        env.monitor_path.count(BMCD_TYPE_SYNC, BMCD_CAUSE_NO_SIGNAL) == 0)
+      fail("no synchronization burst missed with cause no signal");
     report_soft_counters();
   endtask
 

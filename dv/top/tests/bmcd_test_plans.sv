@@ -25,6 +25,7 @@ class bmcd_test_plan_rewrite extends bmcd_test;
     end
     result = bmcd_plan_checker::check(plan, active);
     if (!result.passed() || result.doubtful) $fatal(1, "%s: time slot 0 fill broke the plan", name);
+    void'(bmcd_monitor_plans::mix(plan, active, bmcd_monitor_plans::wanted()));
     return plan;
   endfunction
 
@@ -71,6 +72,7 @@ class bmcd_test_plan_rewrite extends bmcd_test;
     env.settings.esn0_db = 20.0;
     env.beam.noise_rms = env.settings.noise_rms;
     first = env.generator.valid_plan(env.schedule.active, 4, 24, 100, 0, 0, 0);
+    void'(bmcd_monitor_plans::mix(first, env.schedule.active, bmcd_monitor_plans::wanted()));
     start_traffic(first);
 
     for (int f = 0; f < frames; f++) begin

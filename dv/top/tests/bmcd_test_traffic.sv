@@ -6,10 +6,12 @@ class bmcd_test_full_load extends bmcd_test;
   int n_ts;
   int l_ts;
   bit full_length;
+  int monitors;
 
   function new(bmcd_env env, string name = "full_load");
     super.new(env, name);
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 200000;
+    monitors = bmcd_monitor_plans::wanted();
     if (!$value$plusargs("n_ts=%d", n_ts)) n_ts = 8;
     if (!$value$plusargs("l_ts=%d", l_ts)) l_ts = 24;
     full_length = 0;
@@ -26,6 +28,9 @@ class bmcd_test_full_load extends bmcd_test;
     setup();
     env.beam.noise_rms = env.settings.noise_rms;
     plan = env.generator.valid_plan(env.schedule.active, n_ts, l_ts, 100, 0, 0, full_length);
+    if (monitors > 0)
+      $display("INFO %0d monitor bursts mixed in",
+               bmcd_monitor_plans::mix(plan, env.schedule.active, monitors));
     $display("INFO %s", plan.describe());
     start_traffic(plan);
     run_until(traffic_start + cycles);

@@ -5,6 +5,7 @@ package bmcd_tests_pkg;
   import bmcd_model_pkg::*;
   import bmcd_top_pkg::*;
   import bmcd_slot_pkg::*;
+  import bmcd_mon_pkg::*;
   import bmcd_env_pkg::*;
 
   `include "bmcd_defs.vh"
@@ -15,6 +16,8 @@ package bmcd_tests_pkg;
   `include "bmcd_test_corners.sv"
   `include "bmcd_test_faults.sv"
   `include "bmcd_test_ambiguity.sv"
+  `include "bmcd_test_monitors.sv"
+  `include "bmcd_test_closed_loop.sv"
 
   // Test by name
   function automatic bmcd_test create(string name, bmcd_env env);
@@ -29,6 +32,9 @@ package bmcd_tests_pkg;
     bmcd_test_bad_input bad_input;
     bmcd_test_strobe strobe;
     bmcd_test_ambiguity ambiguity;
+    bmcd_test_timing_sweep timing_sweep;
+    bmcd_test_acquisition acquisition;
+    bmcd_test_closed_loop closed_loop;
     case (name)
       "full_load": begin
         full_load = new(env);
@@ -73,6 +79,18 @@ package bmcd_tests_pkg;
       "ambiguity": begin
         ambiguity = new(env);
         return ambiguity;
+      end
+      "timing_sweep": begin
+        timing_sweep = new(env);
+        return timing_sweep;
+      end
+      "acquisition": begin
+        acquisition = new(env);
+        return acquisition;
+      end
+      "closed_loop": begin
+        closed_loop = new(env);
+        return closed_loop;
       end
       default: $fatal(1, "tests: unknown test %s", name);
     endcase

@@ -1,0 +1,237 @@
+// Monitor and report tests
+
+class bmcd_test_monitor_base extends bmcd_test;
+  // Terminal offset in symbols by terminal number
+  real truth[int];
+
+  function new(bmcd_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Monitor bursts of one type and rate in the listed time slots, distinct slots per time slot
+  function bmcd_plan_bank monitor_plan(int n_ts, int l_ts, int rate, int kind, int length,
+                                       int time_slot_step, int first_terminal);
+    bmcd_plan_bank plan;
+    bmcd_plan_bank empty;
+    bmcd_check_result result;
+    bmcd_check_result repeated;
+    int terminal;
+    int slots[$];
+    plan = new(n_ts, l_ts);
+    empty = new(n_ts, l_ts);
+    terminal = first_terminal;
+    for (int t = 0; t < n_ts; t += time_slot_step) begin
+      slots.delete();
+      for (int s = 0; s < BMCD_SLOTS; s++) slots.push_back(s);
+      slots.shuffle();
+      foreach (slots[i]) begin
+        plan.entry[t][slots[i]] = bmcd_entry::pack(kind, rate, BMCD_MOD_QPSK, length, terminal);
+        result = bmcd_plan_checker::check(plan, empty);
+        repeated = bmcd_plan_checker::check(plan, plan);
+        if (!result.passed() || result.doubtful || !repeated.passed() || repeated.doubtful) begin
+          plan.entry[t][slots[i]] = '0;
+          break;
+        end
+        terminal++;
+      end
+    end
+    return env.generator.finish(plan, "monitors");
+  endfunction
+
+  // Give every terminal of a plan its own timing offset
+  function void set_offsets(bmcd_plan_bank plan, real offsets[$]);
+    int index;
+    bmcd_terminal source;
+    index = 0;
+    for (int t = 0; t < plan.n_ts; t++)
+      for (int s = 0; s < BMCD_SLOTS; s++) begin
+        if (!bmcd_entry::monitor(plan.entry[t][s])) continue;
+        source = env.terminal(bmcd_entry::terminal(plan.entry[t][s]));
+        source.timing_offset = offsets[index % offsets.size()];
+        truth[source.number] = source.timing_offset;
+        index++;
+      end
+  endfunction
+
+  // Run a plan from frame 1 for some frames, then let the last period drain
+  task run_plan(bmcd_plan_bank plan, int frames);
+    start_traffic(plan);
+    repeat (frames) next_frame();
+    env.finish(env.schedule.current.start, 1);
+  endtask
+
+  static function real wrap_symbol(real value);
+    while (value >= 0.5) value -= 1.0;
+    while (value < -0.5) value += 1.0;
+    return value;
+  endfunction
+
+  static function real fraction_of(bmcd_report record);
+    return real'($signed(record.beats[0][63:48])) / 65536.0;
+  endfunction
+endclass
+
+// Single-burst timing error over one symbol of offsets at one rate
+class bmcd_test_timing_sweep extends bmcd_test_monitor_base;
+  int rate;
+  int n_ts;
+  int l_ts;
+  real limit_pct;
+  // Terminal offsets by frame number, a period being one frame
+  real frame_truth[int][int];
+
+  function new(bmcd_env env);
+    super.new(env, "timing_sweep");
+    if (!$value$plusargs("rate=%d", rate)) rate = 0;
+    // A time slot longer than the burst keeps each window out of the next time slot
+    if (!$value$plusargs("n_ts=%d", n_ts)) n_ts = (rate == 2) ? 3 : 8 >> rate;
+    if (!$value$plusargs("l_ts=%d", l_ts)) l_ts = 40 << rate;
+    limit_pct = 1.0;
+  endfunction
+
+  // Offsets of one frame, interleaved with those of the other frames over one symbol
+  function void frame_offsets(bmcd_plan_bank plan, int frame_number, int index, int frames);
+    real offsets[$];
+    int bursts;
+    bursts = plan.bursts(BMCD_TYPE_SYNC);
+    for (int i = 0; i < bursts; i++)
+      offsets.push_back(-0.5 + (i * frames + index + 0.5) / (bursts * frames));
+    set_offsets(plan, offsets);
+    foreach (truth[terminal]) frame_truth[frame_number % 256][terminal] = truth[terminal];
+  endfunction
+
+  virtual task body();
+    bmcd_plan_bank plan;
+    real error;
+    real sum;
+    real worst;
+    int count;
+    int bursts;
+    int frames;
+    env.settings.noise_rms = 40.0;
+    env.settings.esn0_db = 10.0;
+    env.settings.max_frequency_ratio = 1e-3;
+    env.beam.noise_rms = env.settings.noise_rms;
+    plan = monitor_plan(n_ts, l_ts, rate, BMCD_TYPE_SYNC, 128, 1, 1000);
+    bursts = plan.bursts(BMCD_TYPE_SYNC);
+    frames = (32 + bursts - 1) / bursts;
+    $display("INFO %s, %0d frames", plan.describe(), frames);
+
+    // Each frame's bursts take new offsets before the frame is placed on the beam
+    frame_offsets(plan, 1, 0, frames);
+    start_traffic(plan);
+    for (int k = 1; k < frames; k++) begin
+      frame_offsets(plan, k + 1, k, frames);
+      next_frame();
+    end
+    next_frame();
+    env.finish(env.schedule.current.start, 1);
+
+    // One measurement per report, since each terminal sends once a period
+    sum = 0.0;
+    worst = 0.0;
+    count = 0;
+    foreach (env.report_scoreboard.received[k]) begin
+      bmcd_report record;
+      record = env.report_scoreboard.received[k];
+      if (record.kind != 1 || !frame_truth.exists(record.frame) ||
+          !frame_truth[record.frame].exists(record.terminal))
+        continue;
+      if (record.count() != 1 || record.missed() != 0) begin
+        fail($sformatf("%s is not a single measurement", record.show()));
+        continue;
+      end
+      error = wrap_symbol(fraction_of(record) - frame_truth[record.frame][record.terminal]);
+      sum += error * error;
+      if (error > worst || -error > worst) worst = (error > 0) ? error : -error;
+      count++;
+    end
+    if (count < 32) fail($sformatf("only %0d single-burst reports", count));
+    if (count == 0) return;
+    $display("MEASURE top_timing_rms_rate%0d_pct %0.3f over %0d bursts, worst %0.3f, limit %0.1f",
+             rate, 100.0 * $sqrt(sum / count), count, 100.0 * worst, limit_pct);
+    if (100.0 * $sqrt(sum / count) > limit_pct)
+      fail($sformatf("timing RMS %0.3f%% of a symbol at rate code %0d", 100.0 * $sqrt(sum / count),
+                     rate));
+  endtask
+endclass
+
+// Acquisition offsets inside and outside the window
+class bmcd_test_acquisition extends bmcd_test_monitor_base;
+  static real DISTANCES[9] = '{7.5, 8.0, 8.5, 9.0, 10.0, 10.5, 12.0, 16.0, 20.0};
+
+  function new(bmcd_env env);
+    super.new(env, "acquisition");
+  endfunction
+
+  virtual task body();
+    bmcd_plan_bank plan;
+    real offsets[$];
+    real timing;
+    real error;
+    real x;
+    int whole;
+    int fraction;
+    int seen[int];
+    int hits;
+    int flagged;
+    int bursts;
+    env.settings.noise_rms = 40.0;
+    env.settings.esn0_db = 10.0;
+    env.beam.noise_rms = env.settings.noise_rms;
+
+    // Empty time slots on both sides leave room for offsets of up to 20 symbols
+    plan = monitor_plan(16, 32, 0, BMCD_TYPE_ACQ, 128, 2, 2000);
+    bursts = plan.bursts(BMCD_TYPE_ACQ);
+    $display("INFO %s", plan.describe());
+    foreach (DISTANCES[i]) begin
+      offsets.push_back(DISTANCES[i]);
+      offsets.push_back(-DISTANCES[i]);
+    end
+    if (bursts < offsets.size()) fail($sformatf("only %0d acquisition bursts for %0d offsets",
+                                                 bursts, offsets.size()));
+    set_offsets(plan, offsets);
+    run_plan(plan, 1);
+
+    // Every record against the outcome the window rules promise
+    hits = 0;
+    flagged = 0;
+    foreach (env.report_scoreboard.received[k]) begin
+      bmcd_report record;
+      record = env.report_scoreboard.received[k];
+      if (record.kind != 2 || !truth.exists(record.terminal)) continue;
+      x = truth[record.terminal];
+      seen[int'(10.0 * x)] = seen.exists(int'(10.0 * x)) ? seen[int'(10.0 * x)] + 1 : 1;
+      whole = int'($signed(record.beats[1][20:16]));
+      fraction = int'($signed(record.beats[0][63:48]));
+      timing = whole + fraction / 65536.0;
+      error = timing - x;
+      // The half-symbol code stands for early or late alike
+      if (fraction == -32768 && (error + 1.0 < 0.05 && error + 1.0 > -0.05)) error += 1.0;
+      $display("INFO acquisition at %0.1f symbols: %s, timing %0.3f", x, record.show(), timing);
+      if (record.beats[0][24:22] != 0) begin
+        fail($sformatf("acquisition at %0.1f symbols missed: %s", x, record.show()));
+        continue;
+      end
+      if (x <= 8.0 && x >= -8.0) begin
+        if (record.beats[0][25]) fail($sformatf("%0.1f symbols flagged outside", x));
+        else if (error > 0.05 || error < -0.05)
+          fail($sformatf("%0.1f symbols reported at %0.3f", x, timing));
+        else hits++;
+      end else if ((x >= 10.5 && x <= 16.0) || (x <= -10.5 && x >= -16.0) || x >= 20.0 ||
+                   x <= -20.0) begin
+        if (!record.beats[0][25]) fail($sformatf("%0.1f symbols not flagged, reported at %0.3f", x,
+                                                timing));
+        else flagged++;
+      end else begin
+        // Between 8.5 and 10 symbols the flag is not certain, but a report stays in the window
+        if (record.beats[0][25]) flagged++;
+        else if (whole < -8 || whole > 8) fail($sformatf("%0.1f symbols reported at %0d", x, whole));
+      end
+    end
+    foreach (offsets[i])
+      if (!seen.exists(int'(10.0 * offsets[i]))) fail($sformatf("no record at %0.1f symbols", offsets[i]));
+    $display("MEASURE top_acquisition_inside_right %0d flagged %0d of %0d records", hits,
+             flagged, env.report_scoreboard.acquisitions);
+  endtask
+endclass
