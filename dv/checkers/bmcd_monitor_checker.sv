@@ -68,7 +68,7 @@ module bmcd_monitor_checker (
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    meas_valid && meas_outside |-> meas_type == BMCD_TYPE_ACQ &&
-      meas_cause == BMCD_CAUSE_NONE)
+      (meas_cause == BMCD_CAUSE_NONE || meas_cause == BMCD_CAUSE_NO_SIGNAL))
   else $error("monitor checker: outside flag on type %0d cause %0d", meas_type, meas_cause);
 
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -528,7 +528,7 @@ class bmcd_env;
     int dropped;
     int low[4];
     int high[4];
-    int index;
+    bit counted[4];
     longint read_edge;
     bmcd_mon_meas meas;
     read_edge = vif.cycle + 1;
@@ -537,13 +537,16 @@ class bmcd_env;
     foreach (monitor_path.outcomes[i]) begin
       if (monitor_path.outcomes[i].epoch != monitor_path.epoch) continue;
       meas = monitor_path.outcomes[i].meas;
-      if (meas.cause == BMCD_CAUSE_NONE && !meas.outside) index = 0;
-      else if (meas.cause == BMCD_CAUSE_NO_MONITOR) index = 1;
-      else if (meas.cause == BMCD_CAUSE_NO_SIGNAL) index = 2;
-      else if (meas.outside) index = 3;
-      else continue;
-      if (monitor_path.outcomes[i].time_stamp < read_edge - 1000) low[index]++;
-      if (monitor_path.outcomes[i].time_stamp < read_edge + 1000) high[index]++;
+
+      // An acquisition burst without signal counts as no signal and as outside
+      counted = '{meas.cause == BMCD_CAUSE_NONE && !meas.outside,
+                  meas.cause == BMCD_CAUSE_NO_MONITOR, meas.cause == BMCD_CAUSE_NO_SIGNAL,
+                  meas.outside};
+      foreach (counted[index]) begin
+        if (!counted[index]) continue;
+        if (monitor_path.outcomes[i].time_stamp < read_edge - 1000) low[index]++;
+        if (monitor_path.outcomes[i].time_stamp < read_edge + 1000) high[index]++;
+      end
     end
     regs.read_counter(REG_TMON_MEASURED, value);
     compare_range("TMON_MEASURED", value, low[0], high[0]);

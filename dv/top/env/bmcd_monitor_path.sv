@@ -133,21 +133,9 @@ class bmcd_monitor_path;
 
   // frame_relock closes every open context with cause relock
   function void relock(longint edge_index);
-    bmcd_mon_meas meas;
     frame_starts(edge_index);
     relock_edges.push_back(edge_index);
-    foreach (contexts.contexts[i]) begin
-      if (contexts.contexts[i] == null || contexts.closed[i]) continue;
-      meas = new();
-      meas.kind = contexts.contexts[i].kind;
-      meas.cause = BMCD_CAUSE_RELOCK;
-      meas.terminal = contexts.contexts[i].terminal;
-      meas.frame = contexts.contexts[i].frame;
-      meas.slot = contexts.contexts[i].slot;
-      meas.time_slot = contexts.contexts[i].time_slot;
-      contexts.closed[i] = 1'b1;
-      contexts.add(meas, i);
-    end
+    contexts.relock(edge_index);
     collect(edge_index + 30, 0);
   endfunction
 

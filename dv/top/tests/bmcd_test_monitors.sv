@@ -209,25 +209,22 @@ class bmcd_test_acquisition extends bmcd_test_monitor_base;
       // The half-symbol code stands for early or late alike
       if (fraction == -32768 && (error + 1.0 < 0.05 && error + 1.0 > -0.05)) error += 1.0;
       $display("INFO acquisition at %0.1f symbols: %s, timing %0.3f", x, record.show(), timing);
-      if (record.beats[0][24:22] != 0) begin
-        fail($sformatf("acquisition at %0.1f symbols missed: %s", x, record.show()));
-        continue;
-      end
       if (x <= 8.0 && x >= -8.0) begin
-        if (record.beats[0][25]) fail($sformatf("%0.1f symbols flagged outside", x));
+        if (record.beats[0][24:22] != 0 || record.beats[0][25])
+          fail($sformatf("%0.1f symbols missed or flagged outside: %s", x, record.show()));
         else if (error > 0.05 || error < -0.05)
           fail($sformatf("%0.1f symbols reported at %0.3f", x, timing));
         else hits++;
-      end else if ((x >= 10.5 && x <= 16.0) || (x <= -10.5 && x >= -16.0) || x >= 20.0 ||
-                   x <= -20.0) begin
-        if (!record.beats[0][25]) fail($sformatf("%0.1f symbols not flagged, reported at %0.3f", x,
-                                                timing));
-        else flagged++;
-      end else begin
-        // Between 8.5 and 10 symbols the flag is not certain, but a report stays in the window
-        if (record.beats[0][25]) flagged++;
-        else if (whole < -8 || whole > 8) fail($sformatf("%0.1f symbols reported at %0d", x, whole));
+        continue;
       end
+
+      // Beyond 8.25 symbols every burst is flagged, and past 16 it may have no signal as well
+      if (!record.beats[0][25])
+        fail($sformatf("%0.1f symbols not flagged, reported at %0.3f", x, timing));
+      else if (record.beats[0][24:22] != 0 &&
+               !(record.beats[0][24:22] == BMCD_CAUSE_NO_SIGNAL && (x > 16.0 || x < -16.0)))
+        fail($sformatf("%0.1f symbols flagged with cause %0d", x, record.beats[0][24:22]));
+      else flagged++;
     end
     foreach (offsets[i])
       if (!seen.exists(int'(10.0 * offsets[i]))) fail($sformatf("no record at %0.1f symbols", offsets[i]));
