@@ -41,7 +41,7 @@ SHARED_COVERAGE := $(if $(filter test,$(MAKECMDGOALS)),$(if $(filter coverage,$(
 test: fxp
 	COVERAGE=$(SHARED_COVERAGE) PARALLEL=$${PARALLEL:-4} JOBS=$${JOBS:-2} scripts/run_tests.sh $(TEST_BENCHES)
 
-# Closed timing loop of 256 terminals, outside CI because it runs for about 20 minutes
+# Closed timing loop of 256 terminals, outside CI because it runs for half an hour
 closed-loop: fxp
 	JOBS=$${JOBS:-2} scripts/run_tests.sh top_loop
 

@@ -90,6 +90,36 @@ No top-level run reaches a marker that finds all eight contexts busy, and the co
 
 The checker ``bmcd_monitor_checker`` is bound into ``bmcd_top`` beside ``bmcd_top_checker``. It takes the descriptors that plan issues, the frame starts, the measurement stream of ``bmcd_tmon`` and the report port, and it follows ``RPT_PERIOD_FRAMES`` from the APB writes. It checks that a measurement beat names a monitor burst with a legal cause, that no more beats than planned bursts appear, that every timing report holds exactly the synchronization bursts planned for its terminal in its period, and that every acquisition burst gives exactly one record. At the end of the run an outcome still missing after 60,000 cycles (timing reports) or 120,000 cycles (acquisition records) is an error unless a report was dropped.
 
+Monitor runs
+^^^^^^^^^^^^
+
+The monitor tests are part of ``top_s`` (``BUILD_DIR=build JOBS=2 scripts/run_tests.sh top_s``). The closed loop runs outside CI with ``make closed-loop``, which builds the same bench as ``top_loop``. Synchronization bursts use 12 terminals in the traffic runs, so every timing report averages a few bursts, and the correction period is one frame unless ``+period_frames`` says otherwise. Add ``+monitors=N`` to a traffic run to mix in ``N`` monitor bursts, ``+soft_ready=P`` and ``+report_ready=P`` to drive the two ready inputs high with probability ``P`` percent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Result
+   * - ``timing_sweep_rate0``, ``timing_sweep_rate1``, ``timing_sweep_rate2``
+     - 32 synchronization bursts of 128 symbols at Es/N0 10 dB and one rate code, each with its own terminal and offset on an even grid over one symbol, residual frequency up to 1e-3 of the symbol rate, ``m_report_tready`` high 70% of the cycles. Each terminal sends once a period, so every report holds one measurement.
+     - RMS error 0.598%, 0.681% and 0.637% of a symbol (worst burst 1.23%, 1.92% and 1.05%), 32 of 32 reports bit exact in each
+   * - ``acquisition``
+     - 32 acquisition bursts of 128 symbols a frame at rate code 0 and Es/N0 10 dB, each terminal 7.5, 8, 8.5, 9, 10, 10.5, 12, 16 or 20 symbols early or late
+     - 12 of 12 bursts within ±8 symbols at the right timing (error at most 0.01 symbol), 28 of 28 from 8.5 symbols on flagged, 40 of 40 records bit exact
+   * - ``full_load``
+     - As before, with 24 data bursts turned into monitor bursts and both ready inputs at random
+     - 58 of 58 records bit exact (24 timing reports, 34 acquisition records)
+   * - ``min_slot``
+     - As before, with 12 monitor bursts
+     - 73 of 73 records bit exact
+   * - ``bad_input``
+     - As before, with 12 monitor bursts, one synchronization burst on a silent carrier, and ``m_report_tready`` low for two frames
+     - 67 records bit exact, 4 dropped and counted in ``RPT_DROPPED``, 7 no-signal misses, every planned outcome present or dropped
+   * - ``closed_loop`` (``make closed-loop``)
+     - 256 terminals, 128 synchronization bursts of 64 symbols per frame at Es/N0 12 dB (``N_TS`` 32, ``L_TS`` 19) in two alternating plans, periods of two frames, starting offsets within ±0.4 symbol, drift up to 0.002 symbol per frame, corrections applied 30,000 cycles into the frame after the report and counted only from a period that measured the previous one, 17 frames
+     - Every terminal corrected at least four times, worst offset after the third correction 2.73% of a symbol (limit 5%), 1,920 reports bit exact. The run takes about 30 minutes on a loaded machine.
+
 Running the tests
 -----------------
 
