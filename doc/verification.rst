@@ -116,6 +116,12 @@ The monitor tests are part of ``top_s`` (``BUILD_DIR=build JOBS=2 scripts/run_te
    * - ``bad_input``
      - As before, with 12 monitor bursts, one synchronization burst on a silent carrier, and ``m_report_tready`` low for two frames
      - 67 records bit exact, 4 dropped and counted in ``RPT_DROPPED``, 7 no-signal misses, every planned outcome present or dropped
+   * - ``plan_rewrite``, ``rate_edge``, ``reset_traffic``
+     - As before, with 8 or 12 monitor bursts and both ready inputs at random
+     - 76, 33 and 19 records bit exact
+   * - ``known_coef_error_monitors``
+     - ``coef_error`` with 12 monitor bursts and both ready inputs at random, which draws another coefficient
+     - Fails. After the repair, data records and timing reports still differ from the model in the last bit. The plain ``coef_error`` passes.
    * - ``closed_loop`` (``make closed-loop``)
      - 256 terminals, 128 synchronization bursts of 64 symbols per frame at Es/N0 12 dB (``N_TS`` 32, ``L_TS`` 19) in two alternating plans, periods of two frames, starting offsets within ±0.4 symbol, drift up to 0.002 symbol per frame, corrections applied 30,000 cycles into the frame after the report and counted only from a period that measured the previous one, 17 frames
      - Every terminal corrected at least four times, worst offset after the third correction 2.73% of a symbol (limit 5%), 1,920 reports bit exact. The run takes about 30 minutes on a loaded machine.
@@ -395,7 +401,7 @@ Design review rows
    * - 6
      - Cross-edge monitor overload, all monitors busy
      - Commit rejected, missed report with its count
-     - Not yet written
+     - Missed report at unit level only (``unit/tmon`` ``contexts``), not reachable at the top level (see `Monitor and report model`_)
    * - 7
      - Minimum time-slot length with back-to-back bursts in every slot, acquisition bursts at -8 and +8 symbols
      - One record per burst, acquisition hits

@@ -107,15 +107,19 @@ module bmcd_monitor_checker (
     if (beat0[1:0] == 2'd2) begin
       key = (frame << 11) | (int'(beat0[37:32]) << 5) | int'(beat0[44:40]);
       if (!acq_pending.exists(key))
-        $error("monitor checker: acquisition record of frame %0d slot %0d time slot %0d, none pending",
-               frame, beat0[37:32], beat0[44:40]);
+        $error(
+            "monitor checker: acquisition record of frame %0d slot %0d time slot %0d, none pending",
+            frame,
+            beat0[37:32],
+            beat0[44:40]
+        );
       else acq_pending.delete(key);
       acq_checked++;
       return;
     end
     index = -1;
     for (int i = period_first.size() - 1; i >= 0 && index < 0; i--)
-      if (period_close[i] >= 0 && period_first[i] % 256 == frame) index = i;
+    if (period_close[i] >= 0 && period_first[i] % 256 == frame) index = i;
     if (index < 0) begin
       $error("monitor checker: timing report for frame %0d, no closed period starts there", frame);
       return;
@@ -123,11 +127,18 @@ module bmcd_monitor_checker (
     name = $sformatf("%0d/%0d", period_first[index], terminal);
     if (reported.exists(name)) $error("monitor checker: second timing report %s", name);
     reported[name] = 1;
-    if (int'(beat0[39:32]) + int'(beat0[47:40]) != planned(period_first[index], period_run[index],
-                                                          terminal))
-      $error("monitor checker: terminal %0d reports %0d measured and %0d missed, %0d planned",
-             terminal, beat0[39:32], beat0[47:40],
-             planned(period_first[index], period_run[index], terminal));
+    if (int'(beat0[39:32]) + int'(beat0[47:40]) != planned(
+            period_first[index], period_run[index], terminal
+        ))
+      $error(
+          "monitor checker: terminal %0d reports %0d measured and %0d missed, %0d planned",
+          terminal,
+          beat0[39:32],
+          beat0[47:40],
+          planned(
+              period_first[index], period_run[index], terminal
+          )
+      );
     timing_checked++;
   endfunction
 
@@ -144,9 +155,9 @@ module bmcd_monitor_checker (
       acq_pending.delete();
       reported.delete();
       sync_bursts = 0;
-      acq_bursts = 0;
-      sync_beats = 0;
-      acq_beats = 0;
+      acq_bursts  = 0;
+      sync_beats  = 0;
+      acq_beats   = 0;
       second_beat = 0;
     end else begin
       // Period length as software set it
@@ -177,8 +188,12 @@ module bmcd_monitor_checker (
       if (desc_valid && desc_type == BMCD_TYPE_ACQ) begin
         key = (int'(desc_frame) << 11) | (int'(desc_slot) << 5) | int'(desc_ts);
         if (acq_pending.exists(key))
-          $error("monitor checker: acquisition burst %0d/%0d/%0d issued twice", desc_frame,
-                 desc_ts, desc_slot);
+          $error(
+              "monitor checker: acquisition burst %0d/%0d/%0d issued twice",
+              desc_frame,
+              desc_ts,
+              desc_slot
+          );
         acq_pending[key] = edge_count + 1;
         acq_bursts++;
       end
@@ -187,8 +202,13 @@ module bmcd_monitor_checker (
       if (meas_valid && meas_type == BMCD_TYPE_SYNC) sync_beats++;
       if (meas_valid && meas_type == BMCD_TYPE_ACQ) acq_beats++;
       if (sync_beats > sync_bursts || acq_beats > acq_bursts)
-        $error("monitor checker: %0d and %0d outcomes for %0d and %0d planned bursts", sync_beats,
-               acq_beats, sync_bursts, acq_bursts);
+        $error(
+            "monitor checker: %0d and %0d outcomes for %0d and %0d planned bursts",
+            sync_beats,
+            acq_beats,
+            sync_bursts,
+            acq_bursts
+        );
 
       if (stat_rpt_drop_event) drops++;
 
@@ -210,15 +230,22 @@ module bmcd_monitor_checker (
     foreach (period_first[i]) begin
       if (period_close[i] < 0 || period_close[i] > edge_count - REPORT_DUE) continue;
       for (int terminal = 0; terminal < 4096; terminal++)
-        if (planned(period_first[i], period_run[i], terminal) > 0 &&
-            !reported.exists($sformatf("%0d/%0d", period_first[i], terminal)))
-          due++;
+      if (planned(
+              period_first[i], period_run[i], terminal
+          ) > 0 && !reported.exists(
+              $sformatf("%0d/%0d", period_first[i], terminal)
+          ))
+        due++;
     end
-    $display("INFO monitor checker saw %0d timing reports and %0d acquisition records, %0d and %0d overdue, %0d dropped",
-             timing_checked, acq_checked, due, overdue, drops);
+    $display(
+        "INFO monitor checker saw %0d timing reports and %0d acquisition records, %0d and %0d overdue, %0d dropped",
+        timing_checked, acq_checked, due, overdue, drops);
     if (due + overdue > drops)
-      $error("monitor checker: %0d planned outcomes never reached the report port, %0d dropped",
-             due + overdue, drops);
+      $error(
+          "monitor checker: %0d planned outcomes never reached the report port, %0d dropped",
+          due + overdue,
+          drops
+      );
   end
 
 endmodule

@@ -1,4 +1,4 @@
-// Report model: correction periods, averages and records
+// Report model
 
 // One report record as two beats, with what the model knows about it
 class bmcd_report;
@@ -304,18 +304,18 @@ class bmcd_rpt_model;
     frequency = 0;
     if (entry.count > 0) begin
       reciprocal = bmcd_mon_math::reciprocal(entry.count);
-      fraction = bmcd_mon_math::wrap16(
-          entry.first + ((entry.sum_difference * reciprocal + 32768) >>> 16));
+      fraction =
+          bmcd_mon_math::wrap16(entry.first + ((entry.sum_difference * reciprocal + 32768) >>> 16));
       frequency = bmcd_mon_math::sat16((entry.sum_frequency * reciprocal + 32768) >>> 16);
     end
-    record.beats[0][1:0] = 2'd1;
-    record.beats[0][13:2] = 12'(entry.terminal);
+    record.beats[0][1:0]   = 2'd1;
+    record.beats[0][13:2]  = 12'(entry.terminal);
     record.beats[0][21:14] = 8'(first_frame);
     record.beats[0][24:22] = 3'(entry.missed > 0 ? entry.cause : 0);
     record.beats[0][39:32] = 8'(entry.count);
     record.beats[0][47:40] = 8'(entry.missed);
     record.beats[0][63:48] = 16'(fraction);
-    record.beats[1][15:0] = 16'(frequency);
+    record.beats[1][15:0]  = 16'(frequency);
     return record;
   endfunction
 
@@ -324,8 +324,9 @@ class bmcd_rpt_model;
     foreach (periods[i]) begin
       if (periods[i].close_edge < 0 || periods[i].drain_edge() > edge_index) continue;
       foreach (periods[i].order[k])
-        out.push_back(timing_record(periods[i].entries[periods[i].order[k]],
-                                    periods[i].first_frame, periods[i].epoch));
+      out.push_back(
+          timing_record(
+          periods[i].entries[periods[i].order[k]], periods[i].first_frame, periods[i].epoch));
     end
   endfunction
 endclass

@@ -1,4 +1,4 @@
-// Monitor and report reference path fed with the slot-path model's lanes
+// Monitor and report path
 
 // One burst outcome of the monitor model with its model time
 class bmcd_monitor_outcome;
@@ -81,8 +81,8 @@ class bmcd_monitor_path;
 
   function bit near_relock(longint edge_index);
     foreach (relock_edges[i])
-      if (relock_edges[i] >= edge_index && relock_edges[i] < edge_index + MONITOR_RELOCK_REACH)
-        return 1;
+    if (relock_edges[i] >= edge_index && relock_edges[i] < edge_index + MONITOR_RELOCK_REACH)
+      return 1;
     return 0;
   endfunction
 
@@ -124,8 +124,8 @@ class bmcd_monitor_path;
         index[l]++;
         if (beat.marker) void'(contexts.marker(beat.desc, time_stamp));
         else
-          contexts.sample(beat.slot, beat.tag, beat.on_time,
-                          {16'(beat.data_q), 16'(beat.data_i)}, time_stamp);
+          contexts.sample(beat.slot, beat.tag, beat.on_time, {16'(beat.data_q), 16'(beat.data_i)},
+                          time_stamp);
         collect(time_stamp, loose);
       end
     end
@@ -151,9 +151,9 @@ class bmcd_monitor_path;
     int total;
     total = 0;
     foreach (outcomes[i])
-      if (outcomes[i].epoch == epoch && outcomes[i].meas.kind == kind &&
+    if (outcomes[i].epoch == epoch && outcomes[i].meas.kind == kind &&
           outcomes[i].meas.cause == cause)
-        total++;
+      total++;
     return total;
   endfunction
 endclass

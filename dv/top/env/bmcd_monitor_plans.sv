@@ -25,12 +25,9 @@ class bmcd_monitor_plans;
     return count;
   endfunction
 
-  // Longest burst of a type that the time slot holds at a rate
-  static function int length_for(bmcd_plan_bank plan, int kind, int rate);
-    int capacity;
-    capacity = plan.capacity(rate);
-    if (kind == BMCD_TYPE_SYNC) return (capacity > 128) ? 128 : capacity;
-    return (capacity > 128) ? 128 : capacity;
+  // Monitor bursts of 128 symbols, or as long as the time slot holds
+  static function int length_for(bmcd_plan_bank plan, int rate);
+    return (plan.capacity(rate) > 128) ? 128 : plan.capacity(rate);
   endfunction
 
   // Turn data bursts into synchronization and acquisition bursts while the checker passes
@@ -51,7 +48,7 @@ class bmcd_monitor_plans;
       if (bmcd_entry::kind(saved) != BMCD_TYPE_DATA) continue;
       rate = bmcd_entry::rate(saved);
       kind = (($urandom % 100) < acquisition_percent) ? BMCD_TYPE_ACQ : BMCD_TYPE_SYNC;
-      plan.entry[t][s] = bmcd_entry::pack(kind, rate, BMCD_MOD_QPSK, length_for(plan, kind, rate),
+      plan.entry[t][s] = bmcd_entry::pack(kind, rate, BMCD_MOD_QPSK, length_for(plan, rate),
                                           first_terminal + $urandom % terminals);
       result = bmcd_plan_checker::check(plan, active);
       if (!result.passed() || result.doubtful) plan.entry[t][s] = saved;
@@ -61,22 +58,22 @@ class bmcd_monitor_plans;
   endfunction
 
   // One synchronization burst on a silent carrier, to be missed with cause no signal
-  static function bit place_silent(bmcd_plan_bank plan, bmcd_plan_bank active, bit silent[BMCD_SLOTS]);
+  static function bit place_silent(bmcd_plan_bank plan, bmcd_plan_bank active,
+                                   bit silent[BMCD_SLOTS]);
     bmcd_check_result result;
     bit [31:0] saved;
     int rate;
     for (int t = 0; t < plan.n_ts; t++)
-      for (int s = 0; s < BMCD_SLOTS; s++) begin
-        saved = plan.entry[t][s];
-        if (!silent[s] || bmcd_entry::kind(saved) != BMCD_TYPE_DATA) continue;
-        rate = bmcd_entry::rate(saved);
-        plan.entry[t][s] = bmcd_entry::pack(BMCD_TYPE_SYNC, rate, BMCD_MOD_QPSK,
-                                            length_for(plan, BMCD_TYPE_SYNC, rate),
-                                            first_terminal + terminals);
-        result = bmcd_plan_checker::check(plan, active);
-        if (result.passed() && !result.doubtful) return 1;
-        plan.entry[t][s] = saved;
-      end
+    for (int s = 0; s < BMCD_SLOTS; s++) begin
+      saved = plan.entry[t][s];
+      if (!silent[s] || bmcd_entry::kind(saved) != BMCD_TYPE_DATA) continue;
+      rate = bmcd_entry::rate(saved);
+      plan.entry[t][s] = bmcd_entry::pack(BMCD_TYPE_SYNC, rate, BMCD_MOD_QPSK,
+                                          length_for(plan, rate), first_terminal + terminals);
+      result = bmcd_plan_checker::check(plan, active);
+      if (result.passed() && !result.doubtful) return 1;
+      plan.entry[t][s] = saved;
+    end
     return 0;
   endfunction
 endclass

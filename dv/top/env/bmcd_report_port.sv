@@ -54,7 +54,7 @@ class bmcd_report_port;
       READY_RANDOM: return ($urandom % 100) < ready_percent;
       default: begin
         if (countdown == 0) begin
-          stalled = !stalled;
+          stalled   = !stalled;
           countdown = stalled ? stall_cycles : release_cycles;
         end
         countdown--;
@@ -66,14 +66,13 @@ class bmcd_report_port;
   // Framing and reserved bits of a whole record
   function void close_record();
     bmcd_report record;
-    record = partial;
+    record  = partial;
     partial = null;
     record.decode();
-    record.epoch = epoch;
+    record.epoch   = epoch;
     record.arrival = vif.cycle + 1;
     if (record.kind != 1 && record.kind != 2) error($sformatf("record type %0d", record.kind));
-    if (record.kind == 1 &&
-        (record.beats[0][31:25] != 0 || record.beats[1][63:16] != 0))
+    if (record.kind == 1 && (record.beats[0][31:25] != 0 || record.beats[1][63:16] != 0))
       error($sformatf("reserved bits set in %s", record.show()));
     if (record.kind == 2 &&
         (record.beats[0][31:26] != 0 || record.beats[0][39:38] != 0 ||

@@ -70,8 +70,13 @@ class bmcd_report_scoreboard;
     end
     loose_compared++;
     if (want.kind == 1 && seen.count() + seen.missed() != want.total)
-      error($sformatf("%s holds %0d beats, model gives %0d (%s)", seen.show(),
-                      seen.count() + seen.missed(), want.total, want.show()));
+      error($sformatf(
+            "%s holds %0d beats, model gives %0d (%s)",
+            seen.show(),
+            seen.count() + seen.missed(),
+            want.total,
+            want.show()
+            ));
     if (want.kind == 2 && seen.beats[0] != want.beats[0] &&
         seen.beats[0][24:22] != BMCD_CAUSE_RELOCK)
       error($sformatf("%s, model gives %s or a re-lock miss", seen.show(), want.show()));
@@ -87,10 +92,13 @@ class bmcd_report_scoreboard;
           schedule.frames[i].number >= period.first_number + period.frames_run)
         continue;
       for (int t = 0; t < schedule.frames[i].plan.n_ts; t++)
-        for (int s = 0; s < BMCD_SLOTS; s++)
-          if (bmcd_entry::kind(schedule.frames[i].plan.entry[t][s]) == BMCD_TYPE_SYNC &&
-              bmcd_entry::terminal(schedule.frames[i].plan.entry[t][s]) == terminal)
-            count++;
+      for (int s = 0; s < BMCD_SLOTS; s++)
+      if (bmcd_entry::kind(
+              schedule.frames[i].plan.entry[t][s]
+          ) == BMCD_TYPE_SYNC && bmcd_entry::terminal(
+              schedule.frames[i].plan.entry[t][s]
+          ) == terminal)
+        count++;
     end
     return count;
   endfunction
@@ -108,7 +116,8 @@ class bmcd_report_scoreboard;
     unmet = 0;
     foreach (path.reports.periods[p]) begin
       period = path.reports.periods[p];
-      if (period.close_edge < 0 || period.drain_edge() > end_edge - REPORT_DRAIN_ALLOWANCE) continue;
+      if (period.close_edge < 0 || period.drain_edge() > end_edge - REPORT_DRAIN_ALLOWANCE)
+        continue;
       if (cut_by_reset(period.epoch, period.drain_edge() + REPORT_DRAIN_ALLOWANCE)) continue;
       for (int i = 0; i < 4096; i++) begin
         planned = planned_sync(period, i);
@@ -121,8 +130,12 @@ class bmcd_report_scoreboard;
         end
         record = received[key];
         if (record.count() + record.missed() != planned)
-          error($sformatf("%s holds %0d bursts, %0d planned", record.show(),
-                          record.count() + record.missed(), planned));
+          error($sformatf(
+                "%s holds %0d bursts, %0d planned",
+                record.show(),
+                record.count() + record.missed(),
+                planned
+                ));
       end
     end
 
@@ -132,8 +145,11 @@ class bmcd_report_scoreboard;
       for (int t = 0; t < frame.plan.n_ts; t++) begin
         finish = frame.slot_start(t) + longint'(frame.plan.l_ts) * BMCD_UNIT_CYCLES;
         if (finish > end_edge - REPORT_ACQ_ALLOWANCE - 10000) continue;
-        if (frame.stop >= 0 && frame.stop <= frame.slot_start(t) + 4000 &&
-            cut_by_reset(frame.epoch, frame.stop))
+        if (frame.stop >= 0 && frame.stop <= frame.slot_start(
+                t
+            ) + 4000 && cut_by_reset(
+                frame.epoch, frame.stop
+            ))
           continue;
         if (cut_by_reset(frame.epoch, finish + 10000)) continue;
         for (int s = 0; s < BMCD_SLOTS; s++) begin
@@ -157,10 +173,13 @@ class bmcd_report_scoreboard;
     foreach (arrivals[i]) begin
       if (arrivals[i].kind != 1 || arrivals[i].time_stamp < 0) continue;
       period = $sformatf("%0d:%0d", arrivals[i].epoch, arrivals[i].frame);
-      if (last.exists(period) &&
-          arrivals[i].time_stamp + REPORT_ORDER_SLACK < last[period].time_stamp)
-        error($sformatf("%s left after %s, whose first beat came later", arrivals[i].show(),
-                        last[period].show()));
+      if (last.exists(
+              period
+          ) && arrivals[i].time_stamp + REPORT_ORDER_SLACK < last[period].time_stamp)
+        error(
+            $sformatf(
+            "%s left after %s, whose first beat came later", arrivals[i].show(), last[period].show()
+            ));
       last[period] = arrivals[i];
     end
   endfunction
@@ -200,8 +219,8 @@ class bmcd_report_scoreboard;
     // Records the model does not make
     foreach (received[k]) begin
       received[k].time_stamp = known.exists(k) ? received[k].time_stamp : -1;
-      if (!known.exists(k)) error($sformatf("record the model does not make: %s",
-                                            received[k].show()));
+      if (!known.exists(k))
+        error($sformatf("record the model does not make: %s", received[k].show()));
     end
     check_order();
     check_outcomes(end_edge, dropped);
@@ -209,23 +228,24 @@ class bmcd_report_scoreboard;
     if (drops_allowed && missing != dropped)
       error($sformatf("%0d model records missing, %0d dropped", missing, dropped));
     foreach (path.outcome_count[k])
-      if (path.outcome_count[k] > 1)
-        error($sformatf("model made %0d outcomes for burst %s", path.outcome_count[k], k));
-    $display("MEASURE report_records %0d timing %0d acquisition %0d compared %0d loose %0d missing %0d not_due %0d",
-             records, reports, acquisitions, compared, loose_compared, missing, optional_missing);
+    if (path.outcome_count[k] > 1)
+      error($sformatf("model made %0d outcomes for burst %s", path.outcome_count[k], k));
+    $display(
+        "MEASURE report_records %0d timing %0d acquisition %0d compared %0d loose %0d missing %0d not_due %0d",
+        records, reports, acquisitions, compared, loose_compared, missing, optional_missing);
   endfunction
 
   // A timing report is due once its period has drained, unless a reset came first
   function bit report_due(bmcd_report want, longint end_edge);
     foreach (path.reports.periods[p])
-      if (path.reports.periods[p].epoch == want.epoch &&
+    if (path.reports.periods[p].epoch == want.epoch &&
           path.reports.periods[p].first_frame == want.frame &&
           path.reports.periods[p].close_edge >= 0) begin
-        if (path.reports.periods[p].drain_edge() > end_edge - REPORT_DRAIN_ALLOWANCE) return 0;
-        if (cut_by_reset(want.epoch, path.reports.periods[p].drain_edge() + REPORT_DRAIN_ALLOWANCE))
-          return 0;
-        return 1;
-      end
+      if (path.reports.periods[p].drain_edge() > end_edge - REPORT_DRAIN_ALLOWANCE) return 0;
+      if (cut_by_reset(want.epoch, path.reports.periods[p].drain_edge() + REPORT_DRAIN_ALLOWANCE))
+        return 0;
+      return 1;
+    end
     return 0;
   endfunction
 endclass

@@ -2,18 +2,18 @@
 
 // Terminal clocks corrected from the timing reports
 class bmcd_test_closed_loop extends bmcd_test_monitor_base;
-  int terminal_count;
-  int frames;
-  int round_trip;
+  int  terminal_count;
+  int  frames;
+  int  round_trip;
   real limit;
   real drift_limit;
   real drift[int];
-  int corrections[int];
+  int  corrections[int];
   // First frame whose period measures the latest correction, and when the third took effect
-  int valid_from[int];
-  int settled_from[int];
+  int  valid_from[int];
+  int  settled_from[int];
   real worst_settled[int];
-  int reports_seen;
+  int  reports_seen;
 
   function new(bmcd_env env);
     super.new(env, "closed_loop");
@@ -33,9 +33,22 @@ class bmcd_test_closed_loop extends bmcd_test_monitor_base;
     foreach (other.entry[t, s]) begin
       e = other.entry[t][s];
       if (!bmcd_entry::monitor(e)) continue;
-      other.entry[t][s] = bmcd_entry::pack(bmcd_entry::kind(e), bmcd_entry::rate(e),
-                                           bmcd_entry::modulation(e), bmcd_entry::length(e),
-                                           bmcd_entry::terminal(e) + shift);
+      other.entry[t][s] = bmcd_entry::pack(
+          bmcd_entry::kind(
+              e
+          ),
+          bmcd_entry::rate(
+              e
+          ),
+          bmcd_entry::modulation(
+              e
+          ),
+          bmcd_entry::length(
+              e
+          ),
+          bmcd_entry::terminal(
+              e) + shift
+      );
     end
     return env.generator.finish(other, "monitors, second half");
   endfunction
@@ -103,8 +116,13 @@ class bmcd_test_closed_loop extends bmcd_test_monitor_base;
     plans[1] = monitor_plan(32, 19, 0, BMCD_TYPE_SYNC, 64, 1, 100);
     plans[0] = other_half(plans[1], plans[1].bursts(BMCD_TYPE_SYNC));
     if (2 * plans[1].bursts(BMCD_TYPE_SYNC) != terminal_count)
-      fail($sformatf("%0d terminals fit two frames, %0d wanted", 2 * plans[1].bursts(BMCD_TYPE_SYNC),
-                     terminal_count));
+      fail($sformatf(
+           "%0d terminals fit two frames, %0d wanted",
+           2 * plans[1].bursts(
+               BMCD_TYPE_SYNC
+           ),
+           terminal_count
+           ));
     $display("INFO %s and %s, period of %0d frames", plans[1].describe(), plans[0].describe(),
              env.report_period_frames);
 
@@ -112,11 +130,11 @@ class bmcd_test_closed_loop extends bmcd_test_monitor_base;
     for (int i = 0; i < terminal_count; i++) begin
       source = env.terminal(100 + i);
       source.timing_offset = 0.4 * (2.0 * ($urandom % 10001) / 10000.0 - 1.0);
-      drift[100 + i] = drift_limit * (2.0 * ($urandom % 10001) / 10000.0 - 1.0);
-      corrections[100 + i] = 0;
-      valid_from[100 + i] = 0;
-      settled_from[100 + i] = 0;
-      worst_settled[100 + i] = 0.0;
+      drift[100+i] = drift_limit * (2.0 * ($urandom % 10001) / 10000.0 - 1.0);
+      corrections[100+i] = 0;
+      valid_from[100+i] = 0;
+      settled_from[100+i] = 0;
+      worst_settled[100+i] = 0.0;
     end
 
     start_traffic(plans[1]);
@@ -125,8 +143,8 @@ class bmcd_test_closed_loop extends bmcd_test_monitor_base;
       env.wait_until(env.schedule.current.start + round_trip);
       apply_reports(frame_number);
       advance(frame_number + 1);
-      write_shadow(plans[(frame_number + 1) % 2]);
-      commit_plan(plans[(frame_number + 1) % 2], passed);
+      write_shadow(plans[(frame_number+1)%2]);
+      commit_plan(plans[(frame_number+1)%2], passed);
       if (!passed) fail($sformatf("plan for frame %0d rejected", frame_number + 1));
       next_frame();
       frame_number = env.schedule.current.number;
@@ -142,11 +160,14 @@ class bmcd_test_closed_loop extends bmcd_test_monitor_base;
       if (corrections[terminal] < 3 || settled_from[terminal] > frames - 2) unsettled++;
       else if (worst_settled[terminal] > worst) worst = worst_settled[terminal];
       if (worst_settled[terminal] > limit)
-        fail($sformatf("terminal %0d at %0.4f symbol after three corrections", terminal,
-                       worst_settled[terminal]));
+        fail($sformatf(
+             "terminal %0d at %0.4f symbol after three corrections",
+             terminal,
+             worst_settled[terminal]
+             ));
     end
-    $display("MEASURE closed_loop_terminals %0d fewest_corrections %0d unsettled %0d", drift.size(),
-             fewest, unsettled);
+    $display("MEASURE closed_loop_terminals %0d fewest_corrections %0d unsettled %0d",
+             drift.size(), fewest, unsettled);
     $display("MEASURE closed_loop_worst_after_three_pct %0.3f limit %0.1f", 100.0 * worst,
              100.0 * limit);
     if (unsettled != 0)

@@ -44,13 +44,13 @@ class bmcd_test_monitor_base extends bmcd_test;
     bmcd_terminal source;
     index = 0;
     for (int t = 0; t < plan.n_ts; t++)
-      for (int s = 0; s < BMCD_SLOTS; s++) begin
-        if (!bmcd_entry::monitor(plan.entry[t][s])) continue;
-        source = env.terminal(bmcd_entry::terminal(plan.entry[t][s]));
-        source.timing_offset = offsets[index % offsets.size()];
-        truth[source.number] = source.timing_offset;
-        index++;
-      end
+    for (int s = 0; s < BMCD_SLOTS; s++) begin
+      if (!bmcd_entry::monitor(plan.entry[t][s])) continue;
+      source = env.terminal(bmcd_entry::terminal(plan.entry[t][s]));
+      source.timing_offset = offsets[index%offsets.size()];
+      truth[source.number] = source.timing_offset;
+      index++;
+    end
   endfunction
 
   // Run a plan from frame 1 for some frames, then let the last period drain
@@ -73,9 +73,9 @@ endclass
 
 // Single-burst timing error over one symbol of offsets at one rate
 class bmcd_test_timing_sweep extends bmcd_test_monitor_base;
-  int rate;
-  int n_ts;
-  int l_ts;
+  int  rate;
+  int  n_ts;
+  int  l_ts;
   real limit_pct;
   // Terminal offsets by frame number, a period being one frame
   real frame_truth[int][int];
@@ -92,12 +92,12 @@ class bmcd_test_timing_sweep extends bmcd_test_monitor_base;
   // Offsets of one frame, interleaved with those of the other frames over one symbol
   function void frame_offsets(bmcd_plan_bank plan, int frame_number, int index, int frames);
     real offsets[$];
-    int bursts;
+    int  bursts;
     bursts = plan.bursts(BMCD_TYPE_SYNC);
     for (int i = 0; i < bursts; i++)
-      offsets.push_back(-0.5 + (i * frames + index + 0.5) / (bursts * frames));
+    offsets.push_back(-0.5 + (i * frames + index + 0.5) / (bursts * frames));
     set_offsets(plan, offsets);
-    foreach (truth[terminal]) frame_truth[frame_number % 256][terminal] = truth[terminal];
+    foreach (truth[terminal]) frame_truth[frame_number%256][terminal] = truth[terminal];
   endfunction
 
   virtual task body();
@@ -128,14 +128,17 @@ class bmcd_test_timing_sweep extends bmcd_test_monitor_base;
     env.finish(env.schedule.current.start, 1);
 
     // One measurement per report, since each terminal sends once a period
-    sum = 0.0;
+    sum   = 0.0;
     worst = 0.0;
     count = 0;
     foreach (env.report_scoreboard.received[k]) begin
       bmcd_report record;
       record = env.report_scoreboard.received[k];
-      if (record.kind != 1 || !frame_truth.exists(record.frame) ||
-          !frame_truth[record.frame].exists(record.terminal))
+      if (record.kind != 1 || !frame_truth.exists(
+              record.frame
+          ) || !frame_truth[record.frame].exists(
+              record.terminal
+          ))
         continue;
       if (record.count() != 1 || record.missed() != 0) begin
         fail($sformatf("%s is not a single measurement", record.show()));
@@ -151,8 +154,8 @@ class bmcd_test_timing_sweep extends bmcd_test_monitor_base;
     $display("MEASURE top_timing_rms_rate%0d_pct %0.3f over %0d bursts, worst %0.3f, limit %0.1f",
              rate, 100.0 * $sqrt(sum / count), count, 100.0 * worst, limit_pct);
     if (100.0 * $sqrt(sum / count) > limit_pct)
-      fail($sformatf("timing RMS %0.3f%% of a symbol at rate code %0d", 100.0 * $sqrt(sum / count),
-                     rate));
+      fail($sformatf(
+           "timing RMS %0.3f%% of a symbol at rate code %0d", 100.0 * $sqrt(sum / count), rate));
   endtask
 endclass
 
@@ -188,8 +191,8 @@ class bmcd_test_acquisition extends bmcd_test_monitor_base;
       offsets.push_back(DISTANCES[i]);
       offsets.push_back(-DISTANCES[i]);
     end
-    if (bursts < offsets.size()) fail($sformatf("only %0d acquisition bursts for %0d offsets",
-                                                 bursts, offsets.size()));
+    if (bursts < offsets.size())
+      fail($sformatf("only %0d acquisition bursts for %0d offsets", bursts, offsets.size()));
     set_offsets(plan, offsets);
     run_plan(plan, 1);
 
@@ -201,7 +204,7 @@ class bmcd_test_acquisition extends bmcd_test_monitor_base;
       record = env.report_scoreboard.received[k];
       if (record.kind != 2 || !truth.exists(record.terminal)) continue;
       x = truth[record.terminal];
-      seen[int'(10.0 * x)] = seen.exists(int'(10.0 * x)) ? seen[int'(10.0 * x)] + 1 : 1;
+      seen[int'(10.0*x)] = seen.exists(int'(10.0 * x)) ? seen[int'(10.0*x)] + 1 : 1;
       whole = int'($signed(record.beats[1][20:16]));
       fraction = int'($signed(record.beats[0][63:48]));
       timing = whole + fraction / 65536.0;
@@ -227,8 +230,9 @@ class bmcd_test_acquisition extends bmcd_test_monitor_base;
       else flagged++;
     end
     foreach (offsets[i])
-      if (!seen.exists(int'(10.0 * offsets[i]))) fail($sformatf("no record at %0.1f symbols", offsets[i]));
-    $display("MEASURE top_acquisition_inside_right %0d flagged %0d of %0d records", hits,
-             flagged, env.report_scoreboard.acquisitions);
+      if (!seen.exists(int'(10.0 * offsets[i])))
+        fail($sformatf("no record at %0.1f symbols", offsets[i]));
+    $display("MEASURE top_acquisition_inside_right %0d flagged %0d of %0d records", hits, flagged,
+             env.report_scoreboard.acquisitions);
   endtask
 endclass
