@@ -84,7 +84,7 @@ The top-level bench also follows every synchronization and acquisition burst to 
 
 Timing reports are matched by terminal and first frame of the period, and acquisition records by frame, time slot and slot. A timing report must carry as many measured and missed bursts as the plans of its period hold for the terminal, and every planned acquisition burst must give one record. At the end of a run the scoreboard reads ``TMON_MEASURED``, ``TMON_NO_MONITOR``, ``TMON_NO_SIGNAL`` and ``TMON_OUTSIDE`` and checks each against the model's outcomes, counting outcomes within 1,000 cycles of the read as either in or out. ``TMON_LOST``, ``RPT_LOST`` and ``RPT_LATE`` must match the model, and ``RPT_DROPPED`` must be 0 unless the test stalls the formatter. In that case the number of model records that never arrived must equal ``RPT_DROPPED``.
 
-The monitor model runs a unit at a time, so its outcomes carry the time of the unit's hand-over plus 400 cycles rather than the cycle of the DUT's beat. This matters in two places. A synchronization beat whose model time lies within 1,500 cycles of the drain start of its period could be late or in time, so its report is compared only for its totals. An outcome from a unit handed over less than 500 cycles before a re-lock pulse could be closed by the re-lock in the DUT, so it may also come out missed with cause relock. Neither case occurs in the runs below without a re-lock. The model does not close a context after 1,024 cycles without a beat, because no top-level run stops a slot while a burst is open.
+The monitor model runs a unit at a time, so its outcomes carry the time of the unit's hand-over plus 400 cycles rather than the cycle of the DUT's beat. This matters in two places. A synchronization beat whose model time lies within 1,500 cycles of the drain start of its period could be late or in time, so its report is compared only for its totals. An outcome from a unit handed over less than 500 cycles before a re-lock pulse could be closed by the re-lock in the DUT, so it may also come out missed with cause relock. Neither case occurs in the runs below without a re-lock. The model does not close a context after 1,024 cycles without a beat, because no top-level run stops a slot while a burst is open. Neither the model nor the checker follows a period shorter than the drain rule allows, in which beats of the new period wait for the drain, so a test that re-locks must keep its periods long enough.
 
 No top-level run reaches a marker that finds all eight contexts busy, and the cover point ``acquisition_with_monitors_busy`` stays unhit there. The plan checker counts every monitor window in each time slot it touches, its own and the one before, so the windows open at any moment belong to at most two neighbouring time slots and number at most eight (plan description, monitor demand). An early or late strobe does not change this, because ``frame_relock`` closes every open context, the erased markers of the new frame take none, and the only markers that can arrive before the closed contexts are free again belong to the time slot after the closed bursts, which the same count covers (monitor description, contexts). The behaviour is run at unit level by ``unit/tmon`` ``contexts`` and ``smoke/tmon`` ``rules``.
 
@@ -119,6 +119,9 @@ The monitor tests are part of ``top_s`` (``BUILD_DIR=build JOBS=2 scripts/run_te
    * - ``plan_rewrite``, ``rate_edge``, ``reset_traffic``
      - As before, with 8 or 12 monitor bursts and both ready inputs at random
      - 76, 33 and 19 records bit exact
+   * - ``strobe_monitors``
+     - ``strobe`` (missing, early and late strobe) with 12 monitor bursts and periods of three frames, because the late strobe leaves a frame of 873 cycles and a one-frame period would break the period rule of the monitor description
+     - 47 of 47 records bit exact (15 timing reports, 32 acquisition records), no record open to a re-lock
    * - ``known_coef_error_monitors``
      - ``coef_error`` with 12 monitor bursts and both ready inputs at random, which draws another coefficient
      - Fails. After the repair, data records and timing reports still differ from the model in the last bit. The plain ``coef_error`` passes.

@@ -177,6 +177,7 @@ class bmcd_test_strobe extends bmcd_test;
     env.settings.esn0_db = 20.0;
     env.beam.noise_rms = env.settings.noise_rms;
     first = env.generator.valid_plan(env.schedule.active, 4, 24, 100, 0, 0, 0);
+    void'(bmcd_monitor_plans::mix(first, env.schedule.active, bmcd_monitor_plans::wanted()));
     env.strobe.set(3, STROBE_MISSING);
     // Early and late strobes fall after the cutoff so the next frame's plan is already fixed
     env.strobe.set(5, STROBE_EARLY, 1000 + $urandom % 2000);
