@@ -62,6 +62,8 @@ class bmcd_chain;
   longint coef_edge[$];
   int coef_row[$];
   int coef_codeword[$];
+  bmcd_monitor_path monitors;
+  longint now;
 
   function new(bmcd_schedule schedule, int lag, int half_window, int llr_scale,
                int esn0_threshold, int sat_threshold);
@@ -84,6 +86,8 @@ class bmcd_chain;
     epoch = 0;
     in_reset = 0;
     coef_error_mark = 0;
+    monitors = null;
+    now = 0;
     reset_state();
   endfunction
 
@@ -224,6 +228,7 @@ class bmcd_chain;
     int slots_erased;
     int erased;
     post.relock();
+    if (monitors != null) monitors.relock(edge_index);
     if (cut == null || issued_frame != cut.number) return;
     slots_erased = 0;
     erased = 0;
@@ -244,6 +249,7 @@ class bmcd_chain;
     bmcd_model_record labelled;
     bit active[BMCD_SLOTS];
     post.process_unit(handed, lanes);
+    if (monitors != null) monitors.put_lanes(lanes, now);
     foreach (active[s]) active[s] = 0;
     for (int l = 0; l < 2; l++) foreach (lanes[l][b]) begin
       vv.put(lanes[l][b], demod);
@@ -273,11 +279,13 @@ class bmcd_chain;
       if (!in_reset) begin
         epoch++;
         reset_state();
+        if (monitors != null) monitors.reset(cycle.edge_index);
       end
       in_reset = 1;
       return;
     end
     in_reset = 0;
+    now = cycle.edge_index;
     apply_coefficients(cycle.edge_index);
 
     // Time base from the schedule's frames

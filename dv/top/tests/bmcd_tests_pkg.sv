@@ -5,6 +5,7 @@ package bmcd_tests_pkg;
   import bmcd_model_pkg::*;
   import bmcd_top_pkg::*;
   import bmcd_slot_pkg::*;
+  import bmcd_mon_pkg::*;
   import bmcd_env_pkg::*;
 
   `include "bmcd_defs.vh"
@@ -18,6 +19,8 @@ package bmcd_tests_pkg;
   `include "bmcd_test_strobe_faults.sv"
   `include "bmcd_test_soft_margin.sv"
   `include "bmcd_test_slot_zero.sv"
+  `include "bmcd_test_monitors.sv"
+  `include "bmcd_test_closed_loop.sv"
 
   // Test by name
   function automatic bmcd_test create(string name, bmcd_env env);
@@ -40,6 +43,9 @@ package bmcd_tests_pkg;
     bmcd_test_rate_wrap rate_wrap;
     bmcd_test_replace replace;
     bmcd_test_slot_zero slot_zero;
+    bmcd_test_timing_sweep timing_sweep;
+    bmcd_test_acquisition acquisition;
+    bmcd_test_closed_loop closed_loop;
     case (name)
       "full_load": begin
         full_load = new(env);
@@ -116,6 +122,18 @@ package bmcd_tests_pkg;
       "slot_zero": begin
         slot_zero = new(env);
         return slot_zero;
+      end
+      "timing_sweep": begin
+        timing_sweep = new(env);
+        return timing_sweep;
+      end
+      "acquisition": begin
+        acquisition = new(env);
+        return acquisition;
+      end
+      "closed_loop": begin
+        closed_loop = new(env);
+        return closed_loop;
       end
       default: $fatal(1, "tests: unknown test %s", name);
     endcase
