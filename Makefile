@@ -39,7 +39,7 @@ lint-slang:
 SHARED_COVERAGE := $(if $(filter test,$(MAKECMDGOALS)),$(if $(filter coverage,$(MAKECMDGOALS)),1,0),0)
 
 test: fxp
-	COVERAGE=$(SHARED_COVERAGE) PARALLEL=$${PARALLEL:-4} JOBS=$${JOBS:-2} scripts/run_tests.sh $(TEST_BENCHES)
+	COVERAGE=$(SHARED_COVERAGE) PARALLEL=$${PARALLEL:-$$(nproc)} JOBS=$${JOBS:-2} scripts/run_tests.sh $(TEST_BENCHES)
 
 # Closed timing loop of 256 terminals, outside CI because it runs for half an hour
 closed-loop: fxp
@@ -60,7 +60,7 @@ fxp:
 	$(PYTHON) dv/fxp/gen_fft_twiddle.py --check
 
 coverage: fxp $(if $(filter 1,$(SHARED_COVERAGE)),test)
-	COVERAGE_RUN=$(if $(filter 1,$(SHARED_COVERAGE)),0,1) PARALLEL=$${PARALLEL:-4} JOBS=$${JOBS:-2} \
+	COVERAGE_RUN=$(if $(filter 1,$(SHARED_COVERAGE)),0,1) PARALLEL=$${PARALLEL:-$$(nproc)} JOBS=$${JOBS:-2} \
 	  scripts/coverage.sh $(TEST_BENCHES)
 
 formal:
