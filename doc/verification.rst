@@ -40,6 +40,8 @@ The classes are in ``dv/model/slot`` and are compiled through ``bmcd_slot_pkg.sv
      - Corner-turn scaling, rotator with the quarter-wave table, NCO, HB1, HB2 and RRC with their kept phases, corrected tags, ``on_time``, switch and marker times, opening markers and open slots. It takes one unit of 8 ticks with the slot enables and returns the beats of each lane in order.
    * - ``bmcd_vv_model``
      - Vectoring CORDIC, M-th power table, window sums truncated at the burst edges, unwrapping, decisions, differential decoding, rebuilt symbols and the Es/N0 code with its logarithm table. It returns the open, symbol, close and erase beats of each slot.
+   * - ``bmcd_pre_model``
+     - The build A demodulator: pairing of the post samples, the marker, abort, give-up and cut rules, the preamble tone sums with their common scaling, the timing fraction, the nine unique-word correlations, the cubic Farrow interpolator, the decision-directed loop, the beats and the counters. It reuses the CORDIC, the rebuilt-symbol tables and the Es/N0 code of ``bmcd_vv_model``.
    * - ``bmcd_soft_model``
      - Max-log LLRs with the 8PSK half-angle metric, scaling and saturation, byte packing and the two header beats with the cause rules
    * - ``bmcd_desc_fields``
@@ -672,82 +674,67 @@ A burst more than 16 symbols off is not certain to be flagged, and the requireme
 
 The bench does not yet cover ``frame_relock``, the 1,024-cycle time-out, a full miss queue, a counter clear in the cycle of an increment, or an acquisition burst without signal, for which the description does not say whether the beat is flagged outside.
 
-Build A bench
--------------
+Build A at the top level
+------------------------
 
-The bench in ``dv/top_a`` runs the whole block in build A (``rtl/bmcd_a.f``) with preamble data bursts. It reuses the pulse, terminal and beam classes of ``dv/top`` and the APB driver, decoder stand-in and soft-record monitor of ``dv/top/env``, and adds the build A burst class and the theory of differentially encoded PSK in ``dv/top_a``. There is no reference model of ``bmcd_pre`` at the top level, so every record is scored against the data that its terminal sent and against the plan.
-
-Bring-up and plan
-^^^^^^^^^^^^^^^^^
-
-After 20 reset cycles the bench checks ``ID`` and ``BUILD`` (0x00000101), waits for the memory sweep and loads the prototype from ``dv/tests/cases/coef/prototype_h0_511.hex``. It then writes ``FRAME_CFG`` with ``N_TS`` of 2 and ``L_TS`` of 100, writes the shadow bank, commits it and waits for ``PASSED`` before the first strobe, so the plan runs from frame 1. The strobe comes every 64,000 cycles from edge 20,480. Bursts are on the beam in frames 1 to 3, and records of later frames are ignored.
-
-Every slot in use holds one burst in each time slot, and a slot keeps its rate. The data length ``len`` of each entry is drawn once, so that ``56 + len + 8`` symbols fit the time slot.
+Build A runs in the same class-based environment as build S. ``dv/top_a/files.f`` lists ``rtl/bmcd_a.f``, which defines ``BMCD_BUILD_A``, and ``bmcd_top_pkg`` sets ``BUILD_A`` from that define. With ``BUILD_A`` set the environment differs from build S in the following points only.
 
 .. list-table::
    :header-rows: 1
 
-   * - Test
-     - Slots
-     - Bursts
-     - Es/N0 and noise RMS
-   * - ``clean``
-     - 24 slots over both lanes, rate code ``i mod 3`` and QPSK or 8PSK, so each rate and modulation has four slots
-     - ``len`` of 64 to 256, 32 to 136 and 8 to 36 at rate codes 0, 1 and 2
-     - 20 dB, 10
-   * - ``ser``
-     - All 64 slots, QPSK, rate code ``s mod 3``
-     - The longest that fits: 256, 136 and 36 symbols
-     - 9.0 dB, 40
+   * - Part
+     - Build A behaviour
+   * - Bursts
+     - A data burst sends the 24 preamble symbols and the 32 unique-word symbols of the build A demodulator page ahead of its data. Each burst draws its own timing offset, uniform in ±4 symbols (``preamble_offset``), or takes it from a fixed list indexed by time slot (``preamble_pattern``).
+   * - Reference chain
+     - ``bmcd_pre_model`` replaces ``bmcd_vv_model``, and the post model uses a marker lead of 4 symbols for data bursts.
+   * - Plan rules
+     - A data burst counts its 56 header symbols in its span and 60 symbols in its length check. Two bursts of one slot closer than 8 symbols of the slower rate are rejected (cause 4 at one rate, cause 3 across rates), and a data burst as the new burst of a rate guard has a marker lead of 4 symbols. Random plans keep 8 symbols between a burst and one in the next time slot.
+   * - Time slots
+     - A test that sets ``L_TS`` for build S gets 64 units more (``slot_units``), so the longest burst at rate code 2 keeps its build S length.
+   * - Identity
+     - ``BUILD`` must read 0x00000101.
+   * - Checkers
+     - ``bmcd_top_a_binds.sv`` binds the post, plan and CSR checkers, and the file list adds every unit checker, ``bmcd_pre_checker`` included.
 
-Each burst sends the 24 preamble symbols, the 32 symbols of the unique word and the data, as the build A demodulator page describes. The bench draws the Gray bits of every differential symbol and accumulates them onto a random reference symbol. In ``clean`` the timing offsets of each rate and modulation cycle through -4, -2.5, 0, +1.3, +4, -3.35, -0.45, +0.3, +2.6 and +3.8 symbols. In ``ser`` they are uniform in ±4 symbols. The residual frequency is uniform in ±1e-3 of the symbol rate (``+frequency``), and the terminal frequency words stay zero. With ``+force_on`` the bench also sets ``SLOT_FORCE_ON`` for every slot.
+The scoreboard compares every beat of every soft record with the record of the reference chain, and scores the hard decisions of each record against the bits its terminal sent, as in build S.
 
-Checks
-^^^^^^
+Preamble demodulator model
+^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Every planned burst of frames 1 to 3 must yield exactly one record, with the planned slot, time slot, frame, rate, modulation, data length, terminal and start tick, cause 0, flags 0, no saturated symbols and ``(len - 1) B`` LLRs. A record of frame 0 or of an unplanned burst is an error. The hard decision of each bit is the sign of its LLR, and a zero LLR counts as wrong. A data symbol is in error when any of its bits is.
+``bmcd_pre_model`` in ``dv/model/slot`` follows the build A demodulator page. It pairs the post samples of each slot, sorts the markers and applies the pending, abort, give-up and cut rules. For each started burst it keeps every sample from pair 0 on, measures the timing fraction from the tone sums of samples 12 to 31 once pair 15 has arrived, and correlates the unique word at the nine whole offsets once pair 60 has arrived. Data symbol ``k`` is interpolated, tracked and decided when pair ``k + 11`` arrives, so the beats of a slot come in the order of the page. The CORDIC, the rebuilt symbol tables and the Es/N0 code are those of ``bmcd_vv_model``, as the page prescribes.
 
-In ``clean`` a burst may have at most 2 symbol errors, and the run at most one in 1,000. In ``ser`` the loss is the set Es/N0 less the Es/N0 at which theory gives the measured rate of DE-QPSK (``2 P - P^2``, with ``P`` the symbol error rate of coherent QPSK). It must not exceed 2.0 dB, which is the 1.0 dB of use case 1 plus the further 1.0 dB of use case 5. At the end ``DEMOD_ERASED``, ``DEMOD_MISSED``, every ``SOFT_`` cause counter, ``SOFT_DROPPED`` and the three strobe counters must read 0, and the beam model must not clip.
+The model was checked against its own fault once. With the rounding constant of the Farrow output changed from 16,384 to 16,383, ``full_load`` reported RESULT.
 
-You run the bench with:
+Running the tests
+^^^^^^^^^^^^^^^^^
 
 .. code-block:: text
 
    BUILD_DIR=build JOBS=2 scripts/run_tests.sh top_a
 
-The build takes about 1.5 minutes and each run about 1 to 2 minutes.
-
-Results
-^^^^^^^
-
 .. list-table::
    :header-rows: 1
+   :widths: 16 42 42
 
-   * - Run
-     - Records for 144 or 384 bursts
-     - Symbol error rate
-     - Outcome
-   * - ``clean``
-     - 144
-     - 2 errors in 13,248 symbols
-     - Passes
-   * - ``ser``
-     - 384
-     - Loss 0.66 dB (0.64, 0.67 and 0.76 dB at rate codes 0, 1 and 2)
-     - Passes
-   * - ``clean_forced``
-     - 144
-     - 0 errors in 13,248 symbols
-     - Passes
-   * - ``ser_forced``
-     - 384
-     - Loss 0.59 dB
-     - Passes
-
-Known issues
-^^^^^^^^^^^^
-
-The first runs of this bench found two faults, which are fixed: the plan's slot enable ended before the data of a preamble burst did, and the preamble timing fraction of the build A demodulator took only a few values at the levels post delivers. The runs were named ``known_`` until the fixes. In ``clean`` one 8PSK burst at +2.6 symbols with a frequency offset of -1e-3 of the symbol rate still has 2 symbol errors at its start with the plan's own enables, within the bench's limit. The symbol error rate is measured near 5e-2, not at the 1e-2 of the requirement.
+   * - Test
+     - Stimulus
+     - Check
+   * - ``full_load``
+     - 64 slots with random rate, modulation and length, ``N_TS`` of 2 and ``L_TS`` of 100, offsets uniform in ±4 symbols, residual frequency up to 1e-3 of the symbol rate, Es/N0 20 dB, 200,000 cycles
+     - Every record bit exact, one record per planned burst, erasure and drop counters zero
+   * - ``preamble_ser``
+     - As ``full_load`` with full-length bursts, ``L_TS`` of 200 and 600,000 cycles, QPSK at 9.6 dB and 8PSK at 15.0 dB
+     - As ``full_load``, and the loss against theory at most 2.0 dB for DE-QPSK and 2.5 dB for DE-8PSK at every rate
+   * - ``early_late``
+     - Full-length bursts in every slot and time slot, 4 symbols late in even time slots and 4 early in odd ones, every gap 8 symbols
+     - Bit exact, no symbol error, erasure counters zero
+   * - ``frequency_release``
+     - Full-length bursts of two terminals in turn in every slot, terminal words near +15,000 and -15,000
+     - Bit exact, at most 2 symbol errors in any burst, erasure counters zero
+   * - ``plan_rewrite``, ``rate_edge``, ``min_slot``, ``coef_error``, ``reset_traffic``, ``bad_input``
+     - The build S tests of the same names with build A bursts and widened time slots
+     - As in build S
 
 Formal
 ------

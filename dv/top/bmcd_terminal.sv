@@ -4,6 +4,11 @@
 class bmcd_burst;
   // Bit i of the unique word is symbol i, a set bit sends the point M / 2
   static bit [31:0] UNIQUE_WORD = 32'h2D766F08;
+  // Build A unique word, symbol u at (2 u + 1) / 8 turn
+  static int PREAMBLE_WORD[32] = '{
+      0, 3, 1, 0, 0, 2, 0, 0, 0, 3, 1, 2, 3, 0, 3, 2,
+      1, 2, 1, 3, 0, 3, 1, 3, 0, 1, 0, 0, 0, 1, 2, 3
+  };
 
   int slot;
   int rate;
@@ -19,8 +24,10 @@ class bmcd_burst;
   real carrier_phase;
   real amplitude;
   bit [31:0] unique_word;
+  // Preamble and unique-word symbols ahead of the data, 0 or 56
+  int header;
 
-  // Sent symbols, point c stands for c / M turn
+  // Sent symbols, point c stands for c / M turn, or c / 8 turn in a burst with a header
   int symbols[];
   // Gray bits of the differential symbol, entry 0 unused
   int bits[];
@@ -53,6 +60,12 @@ class bmcd_burst;
     carrier_phase = 0.0;
     amplitude = 16.0;
     unique_word = UNIQUE_WORD;
+    header = 0;
+  endfunction
+
+  // Points per turn of the sent symbols
+  function int symbol_points();
+    return (header > 0) ? 8 : points();
   endfunction
 
   function int points();
@@ -83,15 +96,22 @@ class bmcd_burst;
     int n;
     int pattern;
     m = points();
-    symbols = new[length];
+    symbols = new[header + length];
     bits = new[length];
     if (kind == BMCD_TYPE_DATA) begin
-      symbols[0] = $urandom % m;
+      symbols[header] = $urandom % m;
       bits[0] = 0;
       for (int k = 1; k < length; k++) begin
         bits[k] = $urandom % m;
         n = gray_to_binary(bits[k]);
-        symbols[k] = (symbols[k-1] + n) % m;
+        symbols[header+k] = (symbols[header+k-1] + n) % m;
+      end
+
+      // Preamble of alternating points and the unique word, data moved to eighths
+      if (header > 0) begin
+        for (int k = 0; k < PREAMBLE_HEADER - 32; k++) symbols[k] = (k % 2) ? 4 : 0;
+        for (int i = 0; i < 32; i++) symbols[PREAMBLE_HEADER-32+i] = 2 * PREAMBLE_WORD[i] + 1;
+        for (int k = 0; k < length; k++) symbols[header+k] *= 8 / m;
       end
     end else begin
       pattern = (kind == BMCD_TYPE_ACQ) ? length - 32 : length;
@@ -120,7 +140,7 @@ class bmcd_burst;
     real pi;
     pi = 3.14159265358979323846;
     period = symbol_cycles(rate);
-    if (symbols.size() != length) fill();
+    if (symbols.size() != header + length) fill();
 
     // Split the first pulse centre into a whole cycle and a quantized fraction
     centre = ideal_centre(0) + timing_offset * period;
@@ -133,12 +153,12 @@ class bmcd_burst;
     end
     pulse = bank.get(period, phase);
     first_cycle = base - longint'(bank.span) * period;
-    last_cycle = base + longint'(length - 1) * period + longint'(bank.span) * period;
+    last_cycle = base + longint'(header + length - 1) * period + longint'(bank.span) * period;
 
-    symbol_re = new[length];
-    symbol_im = new[length];
+    symbol_re = new[header + length];
+    symbol_im = new[header + length];
     foreach (symbols[k]) begin
-      angle = 2.0 * pi * symbols[k] / points();
+      angle = 2.0 * pi * symbols[k] / symbol_points();
       symbol_re[k] = $cos(angle);
       symbol_im[k] = $sin(angle);
     end
@@ -168,7 +188,7 @@ class bmcd_burst;
     index = int'(relative) + reach;
     first = (relative - reach <= 0) ? 0 : int'((relative - reach + period - 1) / period);
     last = (relative + reach) / period;
-    if (last > length - 1) last = length - 1;
+    if (last > header + length - 1) last = header + length - 1;
     sum_re = 0.0;
     sum_im = 0.0;
     index -= first * period;

@@ -1,10 +1,15 @@
-+incdir+dv/top
 +incdir+dv/top/env
-+incdir+dv/top_a
++incdir+dv/top/tests
++incdir+dv/top
++incdir+dv/model/slot
 -f rtl/bmcd_a.f
++define+BMCD_BUILD_A
+dv/model/bmcd_model_pkg.sv
 dv/top/bmcd_top_pkg.sv
+dv/model/slot/bmcd_slot_pkg.sv
 dv/top/env/bmcd_top_if.sv
-dv/top_a/bmcd_top_a_pkg.sv
+dv/top/env/bmcd_env_pkg.sv
+dv/top/tests/bmcd_tests_pkg.sv
 dv/checkers/bmcd_in_checker.sv
 dv/checkers/bmcd_pfb_checker.sv
 dv/checkers/bmcd_fft_checker.sv
@@ -15,4 +20,6 @@ dv/checkers/bmcd_soft_checker.sv
 dv/checkers/bmcd_tmon_checker.sv
 dv/checkers/bmcd_rpt_checker.sv
 dv/checkers/bmcd_csr_checker.sv
-dv/top_a/tb_bmcd_top_a.sv
+dv/checkers/bmcd_top_checker.sv
+dv/top_a/bmcd_top_a_binds.sv
+dv/top/tb_bmcd_top.sv

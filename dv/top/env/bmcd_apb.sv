@@ -84,6 +84,7 @@ localparam int INT_SWEEP_DONE = 9;
 
 localparam bit [31:0] BMCD_ID_VALUE = 32'h424D4344;
 localparam bit [31:0] BMCD_BUILD_S = 32'h00000100;
+localparam bit [31:0] BMCD_BUILD_A_VALUE = 32'h00000101;
 
 // The reset sweep takes about 4,100 cycles, so a table access may wait that long
 localparam int APB_WAIT_LIMIT = 20000;
@@ -232,7 +233,7 @@ class bmcd_registers;
 
   task check_identity();
     apb.read_expect(REG_ID, BMCD_ID_VALUE, '1, "ID");
-    apb.read_expect(REG_BUILD, BMCD_BUILD_S, '1, "BUILD");
+    apb.read_expect(REG_BUILD, BUILD_A ? BMCD_BUILD_A_VALUE : BMCD_BUILD_S, '1, "BUILD");
   endtask
 
   task wait_sweep();

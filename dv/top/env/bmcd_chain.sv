@@ -28,6 +28,7 @@ class bmcd_chain;
   bmcd_fft_model fft;
   bmcd_post_model post;
   bmcd_vv_model vv;
+  bmcd_pre_model pre;
   bmcd_soft_model packer;
   bmcd_post_unit unit;
   int last_position;
@@ -72,8 +73,9 @@ class bmcd_chain;
     front = new();
     pfb = new();
     fft = new();
-    post = new(BMCD_UNIT_TICKS, 8);
+    post = new(BMCD_UNIT_TICKS, BUILD_A ? 4 : 8);
     vv = new(half_window);
+    pre = new();
     packer = new(llr_scale, esn0_threshold, sat_threshold);
     foreach (prototype[i]) prototype[i] = 0;
     ticks = 0;
@@ -94,6 +96,7 @@ class bmcd_chain;
     pfb.reset();
     post.reset();
     vv.reset();
+    pre.reset();
     packer.reset();
     unit = new();
     unit.slot_enable = '1;
@@ -107,6 +110,11 @@ class bmcd_chain;
     erase_end = -1;
     frame = null;
     frame_index = -1;
+  endfunction
+
+  // Symbols a burst's decisions run past its planned data, the header counted in build A
+  function int decision_lag();
+    return BUILD_A ? PREAMBLE_HEADER + 15 : half_window;
   endfunction
 
   function void load_prototype(int h[BMCD_PROTO_TAPS/2]);
@@ -228,7 +236,10 @@ class bmcd_chain;
     bmcd_soft_record out[$];
     bmcd_model_record labelled;
     post.process_unit(handed, lanes);
-    for (int l = 0; l < 2; l++) foreach (lanes[l][b]) vv.put(lanes[l][b], demod);
+    for (int l = 0; l < 2; l++)
+      foreach (lanes[l][b])
+        if (BUILD_A) pre.put(lanes[l][b], demod);
+        else vv.put(lanes[l][b], demod);
     foreach (demod[d]) packer.put(demod[d], out);
     foreach (out[r]) begin
       labelled = new();

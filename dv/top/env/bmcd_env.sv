@@ -1,5 +1,8 @@
 // Top-level environment
 
+// Terminal frequency word of 1 in Hz, 2^-22 turn per tick
+localparam real WORD_HZ = 327.68e6 / BMCD_TICK_CYCLES / 4194304.0;
+
 // Model handles for the bound top checker
 class bmcd_top_expect;
   static bmcd_schedule schedule;
@@ -45,6 +48,9 @@ class bmcd_beam_settings;
   real boundary_window;
   real boundary_drift;
   real boundary_offset;
+  // Build A data bursts start up to this many symbols off, or cycle through a fixed list
+  real preamble_offset;
+  real preamble_pattern[$];
 
   function new();
     noise_rms = 40.0;
@@ -57,6 +63,7 @@ class bmcd_beam_settings;
     boundary_window = 0.0;
     boundary_drift = 0.0;
     boundary_offset = 0.0;
+    preamble_offset = 4.0;
   endfunction
 endclass
 
@@ -74,6 +81,8 @@ class bmcd_env;
   bmcd_beam beam;
   bmcd_beam_settings settings;
   bmcd_terminal terminals[int];
+  // Terminal frequency words written to the block, 2^-22 turn per tick
+  int terminal_words[int];
   bmcd_frame planned_frames[$];
   int prototype[BMCD_PROTO_TAPS/2];
 
@@ -200,6 +209,14 @@ class bmcd_env;
         burst.timing_offset += real'(first % BMCD_TICK_CYCLES) / period;
         burst.frequency_offset = settings.max_frequency_ratio * (327.68e6 / period) *
             (2.0 * ($urandom % 10001) / 10000.0 - 1.0);
+        if (terminal_words.exists(source.number))
+          burst.frequency_offset += terminal_words[source.number] * WORD_HZ;
+        if (BUILD_A && bmcd_entry::kind(e) == BMCD_TYPE_DATA) begin
+          burst.header = PREAMBLE_HEADER;
+          burst.timing_offset = (settings.preamble_pattern.size() > 0) ?
+              settings.preamble_pattern[t % settings.preamble_pattern.size()] :
+              settings.preamble_offset * (2.0 * ($urandom % 10001) / 10000.0 - 1.0);
+        end
         if (settings.boundary_window > 0.0 && bmcd_entry::kind(e) == BMCD_TYPE_DATA)
           place_at_boundary(burst, period);
         burst.fill();
@@ -242,7 +259,7 @@ class bmcd_env;
       if (frame.relock && schedule.frames.size() > 1) begin
         scoreboard.frame_cut(schedule.frames[schedule.frames.size()-2]);
         scoreboard.tail_cut(schedule.frames[schedule.frames.size()-2], frame.start,
-                            chain.half_window);
+                            chain.decision_lag());
       end
     end
     while (monitor.records.try_get(record)) scoreboard.put_record(record);
@@ -331,6 +348,13 @@ class bmcd_env;
     apb.write(REG_INT_ENABLE, 32'h3FF);
     program_slot_path();
     $display("INFO bring-up done at edge %0d", vif.cycle + 1);
+  endtask
+
+  // Terminal frequency word in the block and in the model, before its bursts are planned
+  task set_terminal_word(int number, int word);
+    regs.write_terminal(number, word);
+    terminal_words[number] = word;
+    chain.post.term_frequency[number] = word;
   endtask
 
   // Demodulator and soft settings that the model uses, read back
@@ -483,6 +507,8 @@ class bmcd_env;
   // Let the pipeline and the model empty, then score
   task finish(longint horizon, bit need_model);
     wait_edges(chain.lag + 20000);
+    // A build A burst can outlast the fixed wait, so wait one more time slot
+    if (BUILD_A) wait_edges(schedule.active.l_ts * BMCD_UNIT_CYCLES);
     chain.drain();
     collect();
     scoreboard.final_check(horizon, need_model);

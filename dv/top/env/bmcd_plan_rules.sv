@@ -110,6 +110,13 @@ class bmcd_plan_bank;
     return (symbols > BMCD_MAX_BURST) ? BMCD_MAX_BURST : symbols;
   endfunction
 
+  // Longest data burst, which in build A leaves room for the header and 4 symbols of lateness
+  function int data_capacity(int rate);
+    int symbols;
+    symbols = ((4 * l_ts) >> rate) - (BUILD_A ? PREAMBLE_HEADER + PREAMBLE_LATE : 0);
+    return (symbols > BMCD_MAX_BURST) ? BMCD_MAX_BURST : symbols;
+  endfunction
+
   function bit data_burst(int t, int s);
     return t < n_ts && bmcd_entry::kind(entry[t][s]) == BMCD_TYPE_DATA;
   endfunction
@@ -190,6 +197,9 @@ class bmcd_plan_checker;
     r = bmcd_entry::rate(e);
     if (r == 3) return 1;
     if (bmcd_entry::modulation(e) > 1) return 1;
+    if (BUILD_A && bmcd_entry::kind(e) == BMCD_TYPE_DATA)
+      return ((bmcd_entry::length(e) + PREAMBLE_HEADER + PREAMBLE_LATE) << (r + 1)) >
+          plan.slot_ticks();
     return (bmcd_entry::length(e) << (r + 1)) > plan.slot_ticks();
   endfunction
 
@@ -206,6 +216,8 @@ class bmcd_plan_checker;
       span.rate = bmcd_entry::rate(e);
       span.kind = bmcd_entry::kind(e);
       span.stop = span.start + (bmcd_entry::length(e) << (span.rate + 1));
+      if (BUILD_A && span.kind == BMCD_TYPE_DATA)
+        span.stop += PREAMBLE_HEADER << (span.rate + 1);
       list.push_back(span);
     end
   endfunction
@@ -217,6 +229,9 @@ class bmcd_plan_checker;
         (old_burst.kind == BMCD_TYPE_ACQ) ? MARGIN_CLOSE_ACQ[old_burst.rate] :
         (old_burst.kind == BMCD_TYPE_SYNC) ? MARGIN_CLOSE_SYNC[old_burst.rate] :
         MARGIN_CLOSE_DATA[old_burst.rate];
+    // A build A data burst opens with a marker lead of 4 symbols instead of 8
+    if (BUILD_A && new_burst.kind == BMCD_TYPE_DATA)
+      return close + MARGIN_OPEN[new_burst.rate] + 8 - 4 * bmcd_entry::symbol_ticks(new_burst.rate);
     return close + MARGIN_OPEN[new_burst.rate] + 8;
   endfunction
 
@@ -232,7 +247,7 @@ class bmcd_plan_checker;
     f_old = chain_delay(old_burst.rate) - 12;
     f_new = chain_delay(new_burst.rate) - 12;
     tail = (old_burst.kind == BMCD_TYPE_ACQ) ? 8 * t_old : 16 * t_old;
-    lead = 8;
+    lead = (BUILD_A && new_burst.kind == BMCD_TYPE_DATA) ? 4 : 8;
     // Post counts from the last symbol's on-time tick, one symbol before the plain gap
     return tail + f_old + 13 + lead * t_new + 8 * ((f_new - 12 + 7) / 8) - t_old;
   endfunction
@@ -245,11 +260,19 @@ class bmcd_plan_checker;
     endcase
   endfunction
 
+  // The build A gap between bursts at one rate has a cause of its own
+  static function int guard_cause(burst_span_t old_burst, burst_span_t new_burst);
+    return (old_burst.rate == new_burst.rate) ? CAUSE_GAP : CAUSE_RATE_GUARD;
+  endfunction
+
   // Guard between two bursts with a given gap: 0 pass, 1 reject, 2 doubtful
   static function int guard_verdict(burst_span_t old_burst, burst_span_t new_burst, int gap);
     int low;
     int high;
     int values[3];
+    if (BUILD_A && gap < PREAMBLE_GAP * bmcd_entry::symbol_ticks((old_burst.rate > new_burst.rate) ?
+        old_burst.rate : new_burst.rate))
+      return 1;
     if (old_burst.rate == new_burst.rate) return 0;
     values[0] = guard_plan(old_burst, new_burst, 1);
     values[1] = guard_plan(old_burst, new_burst, 0);
@@ -347,20 +370,20 @@ class bmcd_plan_checker;
       for (int i = 1; i < list.size(); i++) begin
         gap = list[i].start - list[i-1].stop;
         verdict = guard_verdict(list[i-1], list[i], gap);
-        if (verdict == 1) fault(result, CAUSE_RATE_GUARD, 64 * list[i].time_slot + s);
+        if (verdict == 1) fault(result, guard_cause(list[i-1], list[i]), 64 * list[i].time_slot + s);
         if (verdict == 2) result.doubtful = 1;
       end
       previous = list[list.size()-1];
       gap = shadow.frame_ticks() - previous.stop + list[0].start;
       verdict = guard_verdict(previous, list[0], gap);
-      if (verdict == 1) fault(result, CAUSE_RATE_GUARD, 64 * list[0].time_slot + s);
+      if (verdict == 1) fault(result, guard_cause(previous, list[0]), 64 * list[0].time_slot + s);
       if (verdict == 2) result.doubtful = 1;
       spans(active, s, old_list);
       if (old_list.size() == 0) continue;
       previous = old_list[old_list.size()-1];
       gap = active.frame_ticks() - previous.stop + list[0].start;
       verdict = guard_verdict(previous, list[0], gap);
-      if (verdict == 1) fault(result, CAUSE_RATE_GUARD, 64 * list[0].time_slot + s);
+      if (verdict == 1) fault(result, guard_cause(previous, list[0]), 64 * list[0].time_slot + s);
       if (verdict == 2) result.doubtful = 1;
     end
     return result;
@@ -393,7 +416,11 @@ class bmcd_plan_generator;
 
   function int random_length(bmcd_plan_bank plan, int rate, bit full);
     int capacity;
-    capacity = plan.capacity(rate);
+    capacity = plan.data_capacity(rate);
+    // Keep the build A gap to a burst in the next time slot
+    if (BUILD_A && capacity > ((4 * plan.l_ts) >> rate) - PREAMBLE_HEADER - PREAMBLE_GAP)
+      capacity = ((4 * plan.l_ts) >> rate) - PREAMBLE_HEADER - PREAMBLE_GAP;
+    if (capacity < 2) $fatal(1, "plan generator: L_TS %0d holds no burst at rate code %0d", plan.l_ts, rate);
     if (full) return capacity;
     return 2 + $urandom % (capacity - 1);
   endfunction
@@ -528,9 +555,9 @@ class bmcd_plan_generator;
         rate = last_rate(active, s);
         if (rate < 0) rate = 2;
         // One symbol more than the time slot holds needs a capacity below the 256-symbol field
-        if (plan.capacity(rate) >= BMCD_MAX_BURST) rate = 2;
+        if (plan.data_capacity(rate) >= BMCD_MAX_BURST) rate = 2;
         clear_slot(plan, s);
-        plan.entry[t][s] = bmcd_entry::pack(BMCD_TYPE_DATA, rate, 0, plan.capacity(rate) + 1, 1);
+        plan.entry[t][s] = bmcd_entry::pack(BMCD_TYPE_DATA, rate, 0, plan.data_capacity(rate) + 1, 1);
       end
       BREAK_MONITOR_SLOT: begin
         cause = CAUSE_MONITOR;
@@ -555,7 +582,7 @@ class bmcd_plan_generator;
         clear_slot(plan, s);
         rate = last_rate(active, s);
         if (rate < 0) rate = 2;
-        plan.entry[t][s] = bmcd_entry::pack(BMCD_TYPE_DATA, rate, 0, plan.capacity(rate), 1);
+        plan.entry[t][s] = bmcd_entry::pack(BMCD_TYPE_DATA, rate, 0, plan.data_capacity(rate), 1);
         plan.entry[t+1][s] = bmcd_entry::pack(BMCD_TYPE_DATA, (rate + 1 + $urandom % 2) % 3, 0, 4,
                                               2);
       end

@@ -50,6 +50,9 @@ class bmcd_scoreboard;
   longint symbols[2];
   longint symbol_errors[2];
   longint bit_errors;
+  // The same split by rate code
+  longint rate_symbols[2][3];
+  longint rate_symbol_errors[2][3];
   // Worst burst by symbol errors and by longest run of them, per modulation
   int burst_errors_max[2];
   int burst_run_max[2];
@@ -74,6 +77,10 @@ class bmcd_scoreboard;
     symbols = '{0, 0};
     symbol_errors = '{0, 0};
     bit_errors = 0;
+    foreach (rate_symbols[m, r]) begin
+      rate_symbols[m][r] = 0;
+      rate_symbol_errors[m][r] = 0;
+    end
     burst_errors_max = '{0, 0};
     burst_run_max = '{0, 0};
     burst_error_limit = -1;
@@ -295,6 +302,8 @@ class bmcd_scoreboard;
     int burst_errors;
     int run;
     int longest;
+    int first_wrong;
+    int last_wrong;
     if (item.burst == null) return;
     modulation = bmcd_entry::modulation(item.entry);
     bits = item.burst.bits_per_symbol();
@@ -302,6 +311,8 @@ class bmcd_scoreboard;
     burst_errors = 0;
     run = 0;
     longest = 0;
+    first_wrong = -1;
+    last_wrong = -1;
     for (int k = 1; k < item.burst.length; k++) begin
       wrong = 0;
       for (int j = bits - 1; j >= 0; j--) begin
@@ -313,7 +324,11 @@ class bmcd_scoreboard;
       end
       symbols[modulation]++;
       symbol_errors[modulation] += wrong;
+      rate_symbols[modulation][bmcd_entry::rate(item.entry)]++;
+      rate_symbol_errors[modulation][bmcd_entry::rate(item.entry)] += wrong;
       burst_errors += wrong;
+      if (wrong && first_wrong < 0) first_wrong = k;
+      if (wrong) last_wrong = k;
       run = wrong ? run + 1 : 0;
       if (run > longest) longest = run;
     end
@@ -323,9 +338,9 @@ class bmcd_scoreboard;
     if (longest > burst_run_max[modulation]) burst_run_max[modulation] = longest;
     if (burst_error_limit >= 0 && burst_errors > burst_error_limit) begin
       bursts_over_limit++;
-      $display("INFO %0d symbol errors, longest run %0d, phase %0.4f rad, frequency %0.1f Hz: %s",
-               burst_errors, longest, item.burst.carrier_phase, item.burst.frequency_offset,
-               item.burst.describe());
+      $display("INFO %0d symbol errors from %0d to %0d, longest run %0d, phase %0.4f rad, frequency %0.1f Hz: %s",
+               burst_errors, first_wrong, last_wrong, longest, item.burst.carrier_phase,
+               item.burst.frequency_offset, item.burst.describe());
     end
   endfunction
 

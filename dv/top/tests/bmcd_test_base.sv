@@ -1,5 +1,9 @@
 // Common test flow
 
+// One wrong decision gives two wrong differential symbols, so a clean burst may have two
+localparam int CLEAN_BURST_ERRORS = 2;
+localparam real CLEAN_SER = 1e-3;
+
 class bmcd_test;
   bmcd_env env;
   string name;
@@ -39,6 +43,12 @@ class bmcd_test;
     $display("MEASURE soft_records %0d soft_beats %0d report_beats %0d bursts_sent %0d",
              env.monitor.received, env.monitor.beats, env.monitor.report_beats, env.bursts_sent);
     if (total != 0) $fatal(1, "%s: %0d errors", name, total);
+  endfunction
+
+  // Time slot for a build S length, widened in build A so that the longest burst at rate code 2
+  // keeps its build S length
+  static function int slot_units(int length);
+    return BUILD_A ? length + PREAMBLE_HEADER + PREAMBLE_GAP : length;
   endfunction
 
   // Reset from the first edges, then identity, sweep and coefficients
@@ -120,6 +130,38 @@ class bmcd_test;
     if (env.beam_valid && data != 0) fail($sformatf("%0d beam gaps with the beam always valid", data));
     env.apb.read(REG_IN_SATURATED, data);
     $display("MEASURE in_saturated %0d adc_clipped %0d", data, env.beam.clipped);
+  endtask
+
+  // Symbol errors of clean traffic at 20 dB, per burst and over the run
+  function void check_clean_errors();
+    longint symbols;
+    longint wrong;
+    symbols = env.scoreboard.symbols[0] + env.scoreboard.symbols[1];
+    wrong = env.scoreboard.symbol_errors[0] + env.scoreboard.symbol_errors[1];
+    $display("MEASURE bursts_over_limit %0d limit %0d symbols %0d symbol_errors %0d",
+             env.scoreboard.bursts_over_limit, CLEAN_BURST_ERRORS, symbols, wrong);
+    if (env.scoreboard.bursts_over_limit > 0)
+      fail($sformatf("%0d bursts with more than %0d symbol errors",
+                     env.scoreboard.bursts_over_limit, CLEAN_BURST_ERRORS));
+    if (symbols == 0) fail("no symbol was scored");
+    else if (real'(wrong) / symbols > CLEAN_SER)
+      fail($sformatf("%0d symbol errors in %0d symbols", wrong, symbols));
+    report_ser(1.0, 1.5, 0);
+  endfunction
+
+  // Erasure and drop counters of clean traffic, all zero
+  task check_no_erasures();
+    int value;
+    string names[8] = '{"DEMOD_ERASED", "DEMOD_MISSED", "SOFT_OVERFLOW", "SOFT_NO_SIGNAL",
+                        "SOFT_SATURATION", "SOFT_PLAN_ERROR", "SOFT_RELOCK", "SOFT_DROPPED"};
+    int addresses[8] = '{REG_DEMOD_ERASED, REG_DEMOD_MISSED, REG_SOFT_OVERFLOW, REG_SOFT_NO_SIGNAL,
+                         REG_SOFT_SATURATION, REG_SOFT_PLAN_ERROR, REG_SOFT_RELOCK,
+                         REG_SOFT_DROPPED};
+    foreach (names[i]) begin
+      env.regs.read_counter(addresses[i], value);
+      $display("MEASURE %s %0d", names[i], value);
+      if (value != 0) fail($sformatf("%s is %0d on clean traffic", names[i], value));
+    end
   endtask
 
   // Symbol error rate of differentially encoded M-PSK with coherent detection

@@ -15,7 +15,7 @@ class bmcd_test_rate_edge extends bmcd_test;
     env.settings.noise_rms = 10.0;
     env.settings.esn0_db = 20.0;
     env.beam.noise_rms = env.settings.noise_rms;
-    first = env.generator.valid_plan(env.schedule.active, 4, 32, 100, 0, 0, 1);
+    first = env.generator.valid_plan(env.schedule.active, 4, slot_units(32), 100, 0, 0, 1);
     start_traffic(first);
 
     // Without the guard the commit is rejected and the active plan runs on
@@ -26,7 +26,7 @@ class bmcd_test_rate_edge extends bmcd_test;
     next_frame();
 
     // With quiet time slots ahead of the new rate the change is taken
-    plan = env.generator.valid_plan(env.schedule.active, 4, 32, 100, 0, 0, 1);
+    plan = env.generator.valid_plan(env.schedule.active, 4, slot_units(32), 100, 0, 0, 1);
     changed = 0;
     for (int s = 0; s < BMCD_SLOTS; s++)
       if (plan.slot_rate(s) != bmcd_plan_generator::last_rate(env.schedule.active, s)) changed++;
@@ -78,7 +78,7 @@ class bmcd_test_coef_error extends bmcd_test;
     env.settings.noise_rms = 10.0;
     env.settings.esn0_db = 20.0;
     env.beam.noise_rms = env.settings.noise_rms;
-    first = env.generator.valid_plan(env.schedule.active, 4, 24, 100, 0, 0, 0);
+    first = env.generator.valid_plan(env.schedule.active, 4, slot_units(24), 100, 0, 0, 0);
     start_traffic(first);
     next_frame();
 

@@ -15,7 +15,7 @@ class bmcd_test_reset_traffic extends bmcd_test;
     env.settings.noise_rms = 10.0;
     env.settings.esn0_db = 20.0;
     env.beam.noise_rms = env.settings.noise_rms;
-    first = env.generator.valid_plan(env.schedule.active, 4, 24, 100, 0, 0, 0);
+    first = env.generator.valid_plan(env.schedule.active, 4, slot_units(24), 100, 0, 0, 0);
     start_traffic(first);
     next_frame();
 
@@ -42,7 +42,7 @@ class bmcd_test_reset_traffic extends bmcd_test;
     env.regs.write_coefficients(env.prototype);
     env.program_slot_path();
     env.check_status();
-    second = env.generator.valid_plan(env.schedule.active, 4, 24, 100, 0, 0, 0);
+    second = env.generator.valid_plan(env.schedule.active, 4, slot_units(24), 100, 0, 0, 0);
     write_shadow(second);
     begin
       bit passed;
@@ -84,7 +84,7 @@ class bmcd_test_bad_input extends bmcd_test;
 
     // Allow both erasure causes anywhere, the model decides each burst's cause bit for bit
     env.scoreboard.extra_causes = (1 << BMCD_CAUSE_NO_SIGNAL) | (1 << BMCD_CAUSE_SATURATION);
-    first = env.generator.valid_plan(env.schedule.active, 4, 24, 100, 0, 0, 0);
+    first = env.generator.valid_plan(env.schedule.active, 4, slot_units(24), 100, 0, 0, 0);
     start_traffic(first);
     next_frame();
 
@@ -160,7 +160,7 @@ class bmcd_test_strobe extends bmcd_test;
     env.settings.noise_rms = 10.0;
     env.settings.esn0_db = 20.0;
     env.beam.noise_rms = env.settings.noise_rms;
-    first = env.generator.valid_plan(env.schedule.active, 4, 24, 100, 0, 0, 0);
+    first = env.generator.valid_plan(env.schedule.active, 4, slot_units(24), 100, 0, 0, 0);
     env.strobe.set(3, STROBE_MISSING);
     // Early and late strobes fall after the cutoff so the next frame's plan is already fixed
     env.strobe.set(5, STROBE_EARLY, 1000 + $urandom % 2000);

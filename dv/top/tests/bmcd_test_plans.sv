@@ -70,7 +70,7 @@ class bmcd_test_plan_rewrite extends bmcd_test;
     env.settings.noise_rms = 10.0;
     env.settings.esn0_db = 20.0;
     env.beam.noise_rms = env.settings.noise_rms;
-    first = env.generator.valid_plan(env.schedule.active, 4, 24, 100, 0, 0, 0);
+    first = env.generator.valid_plan(env.schedule.active, 4, slot_units(24), 100, 0, 0, 0);
     start_traffic(first);
 
     for (int f = 0; f < frames; f++) begin

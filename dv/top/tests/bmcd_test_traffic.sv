@@ -6,13 +6,16 @@ class bmcd_test_full_load extends bmcd_test;
   int n_ts;
   int l_ts;
   bit full_length;
+  // Traffic at 20 dB, scored for symbol errors in build A
+  bit clean;
 
   function new(bmcd_env env, string name = "full_load");
     super.new(env, name);
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 200000;
     if (!$value$plusargs("n_ts=%d", n_ts)) n_ts = 8;
-    if (!$value$plusargs("l_ts=%d", l_ts)) l_ts = 24;
+    if (!$value$plusargs("l_ts=%d", l_ts)) l_ts = slot_units(24);
     full_length = 0;
+    clean = 1;
   endfunction
 
   virtual function void setup();
@@ -32,11 +35,14 @@ class bmcd_test_full_load extends bmcd_test;
     horizon = traffic_start + cycles - plan.slot_ticks() * BMCD_TICK_CYCLES;
     check_front_end();
     env.check_counters();
+    if (BUILD_A) check_no_erasures();
+    if (BUILD_A && clean) env.scoreboard.burst_error_limit = CLEAN_BURST_ERRORS;
     env.finish(horizon, 1);
     $display("MEASURE traffic_cycles %0d expected_bursts %0d", cycles,
              env.scoreboard.expected_count(horizon));
     if (env.scoreboard.compared == 0) fail("no record was compared with the model");
-    report_ser(1.0, 1.5, 0);
+    if (BUILD_A && clean) check_clean_errors();
+    else report_ser(1.0, 1.5, 0);
   endtask
 endclass
 
@@ -48,6 +54,7 @@ class bmcd_test_ser extends bmcd_test_full_load;
     super.new(env, "ser");
     if (!$value$plusargs("esn0=%f", esn0)) esn0 = 7.3;
     full_length = 1;
+    clean = 0;
   endfunction
 
   virtual function void setup();
@@ -67,7 +74,7 @@ endclass
 class bmcd_test_min_slot extends bmcd_test_full_load;
   function new(bmcd_env env);
     super.new(env, "min_slot");
-    l_ts = 19;
+    l_ts = slot_units(19);
     n_ts = 4;
     full_length = 1;
   endfunction

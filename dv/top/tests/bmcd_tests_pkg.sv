@@ -15,6 +15,7 @@ package bmcd_tests_pkg;
   `include "bmcd_test_corners.sv"
   `include "bmcd_test_faults.sv"
   `include "bmcd_test_ambiguity.sv"
+  `include "bmcd_test_preamble.sv"
 
   // Test by name
   function automatic bmcd_test create(string name, bmcd_env env);
@@ -29,6 +30,9 @@ package bmcd_tests_pkg;
     bmcd_test_bad_input bad_input;
     bmcd_test_strobe strobe;
     bmcd_test_ambiguity ambiguity;
+    bmcd_test_preamble_ser preamble_ser;
+    bmcd_test_frequency_release frequency_release;
+    bmcd_test_early_late early_late;
     case (name)
       "full_load": begin
         full_load = new(env);
@@ -73,6 +77,18 @@ package bmcd_tests_pkg;
       "ambiguity": begin
         ambiguity = new(env);
         return ambiguity;
+      end
+      "preamble_ser": begin
+        preamble_ser = new(env);
+        return preamble_ser;
+      end
+      "frequency_release": begin
+        frequency_release = new(env);
+        return frequency_release;
+      end
+      "early_late": begin
+        early_late = new(env);
+        return early_late;
       end
       default: $fatal(1, "tests: unknown test %s", name);
     endcase
