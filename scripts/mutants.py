@@ -8,7 +8,11 @@ run [UNIT ...]                    apply each enabled row to a copy of the
                                   tree and run its test; a row is killed
                                   when the test fails after a clean build;
                                   a row with dv/mutants/eqy/ID.eqy is
-                                  instead proved equivalent by eqy
+                                  instead proved equivalent by eqy;
+                                  MUTANT_JOBS rows run at once (4)
+follow                            move each row's line number to where its
+                                  old text now stands in the file (nearest
+                                  match), after edits above it
 """
 
 import concurrent.futures
@@ -173,13 +177,18 @@ def run_one(row, work):
             return "test missing"
         with open(os.path.join(bench_dir, "tests.txt"), "w") as handle:
             handle.writelines(wanted)
-    env = dict(os.environ, BUILD_DIR=os.path.join(tree, "build"), JOBS="2")
+    # Stop at the first failing test, which is all a kill needs
+    env = dict(os.environ, BUILD_DIR=os.path.join(tree, "build"), JOBS="2", PARALLEL="1",
+               FIRST_FAIL="1", COVERAGE="0")
     result = subprocess.run(
         [os.path.join(tree, "scripts", "run_tests.sh"), row["bench"]],
         cwd=tree, env=env, capture_output=True, text=True,
     )
     if "build FAILED" in result.stdout:
         return "build error"
+    # A wall-clock time-out is no kill, only the testbench's own watchdog is
+    if "(exit 124" in result.stdout:
+        return "time-out"
     if result.returncode != 0:
         return "killed"
     return "survived"
@@ -201,10 +210,18 @@ def run(units):
             shutil.rmtree(os.path.join(work, "tree%s" % row["id"]), ignore_errors=True)
             return outcome
 
-        # Run four mutants at a time
-        with concurrent.futures.ThreadPoolExecutor(max_workers=4) as pool:
-            outcomes = list(pool.map(task, selected))
-        for row, outcome in zip(selected, outcomes):
+        # Run MUTANT_JOBS mutants at a time, reporting each as it ends
+        workers = int(os.environ.get("MUTANT_JOBS", "4"))
+        print("running %d mutants, %d at a time" % (len(selected), workers), flush=True)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+            futures = {pool.submit(task, row): row for row in selected}
+            outcomes = {}
+            for future in concurrent.futures.as_completed(futures):
+                row = futures[future]
+                outcomes[row["id"]] = future.result()
+                print("done mutant %s: %s" % (row["id"], outcomes[row["id"]]), flush=True)
+        for row in selected:
+            outcome = outcomes[row["id"]]
             waived = outcome == "survived" and row["waiver"]
             print("mutant %s %s:%s %s%s" % (
                 row["id"], row["file"], row["line"], outcome, " (waived)" if waived else ""))
@@ -215,10 +232,31 @@ def run(units):
     return 1 if problems else 0
 
 
+def follow():
+    rows = read_table()
+    lost = 0
+    for row in rows:
+        with open(os.path.join(ROOT, row["file"])) as handle:
+            lines = [line.strip() for line in handle.read().split("\n")]
+        matches = [index + 1 for index, line in enumerate(lines) if line == row["old"]]
+        if not matches:
+            print("mutant %s: old text gone from %s" % (row["id"], row["file"]))
+            lost += 1
+            continue
+        nearest = min(matches, key=lambda number: abs(number - int(row["line"])))
+        if nearest != int(row["line"]):
+            print("mutant %s: %s line %s -> %d" % (row["id"], row["file"], row["line"], nearest))
+            row["line"] = str(nearest)
+    write_table(rows)
+    return 1 if lost else 0
+
+
 def main():
     if len(sys.argv) >= 2 and sys.argv[1] == "draw" and len(sys.argv) == 7:
         draw(sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5], sys.argv[6])
         return 0
+    if len(sys.argv) == 2 and sys.argv[1] == "follow":
+        return follow()
     if len(sys.argv) >= 2 and sys.argv[1] == "run":
         return run(sys.argv[2:])
     print(__doc__)

@@ -9,6 +9,7 @@ module bmcd_vv_front #(
     input  wire       [       4:0] cfg_half_window,
     input  wire                    s_valid,
     input  wire                    s_marker,
+    input  wire                    s_probe,
     input  wire       [       5:0] s_slot,
     input  wire       [      25:0] s_tag,
     input  wire       [      31:0] s_body,
@@ -28,6 +29,8 @@ module bmcd_vv_front #(
     output reg        [DESC_W-1:0] m_desc,
     output reg                     started,
     output reg                     missed,
+    output wire                    crowded,
+    output wire                    idle,
     output wire                    overrun
 );
 
@@ -43,7 +46,7 @@ module bmcd_vv_front #(
   localparam integer MAX_HALF = 16;
   localparam integer WINDOW = 2 * MAX_HALF + 1;
   localparam integer SUM_W = 17;
-  localparam integer FIFO_W = 6 + BMCD_TAG_W + 32 + 1;
+  localparam integer FIFO_W = 6 + BMCD_TAG_W + 32 + 2;
   localparam integer FIFO_DEPTH = 32;
 
   // Window entry fields
@@ -70,7 +73,11 @@ module bmcd_vv_front #(
   localparam integer C_REMAINING = C_PENDING_DESC + BMCD_DESC_W;
   localparam integer C_ARRIVE_EIGHT = C_REMAINING + BMCD_LEN_W;
   localparam integer C_ARRIVE_DESC = C_ARRIVE_EIGHT + 1;
-  localparam integer CONTEXT_W = C_ARRIVE_DESC + BMCD_DESC_W;
+  localparam integer C_NEXT_VALID = C_ARRIVE_DESC + BMCD_DESC_W;
+  localparam integer C_NEXT_X = C_NEXT_VALID + 1;
+  localparam integer C_NEXT_Y = C_NEXT_X + SUM_W;
+  localparam integer C_NEXT_DESC = C_NEXT_Y + SUM_W;
+  localparam integer CONTEXT_W = C_NEXT_DESC + BMCD_DESC_W;
 
   // Token body, a symbol or the descriptor fields of a marker
   localparam integer B_ANGLE = 0;
@@ -138,7 +145,7 @@ module bmcd_vv_front #(
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (s_valid),
-      .push_data({s_marker, s_body, s_tag, s_slot}),
+      .push_data({s_probe, s_marker, s_body, s_tag, s_slot}),
       .pop      (pop),
       .head     (fifo_head),
       .empty    (fifo_empty),
@@ -158,6 +165,7 @@ module bmcd_vv_front #(
   reg signed  [      10:0] head_cos8_reg;
   reg signed  [      10:0] head_sin8_reg;
   wire                     step;
+  wire                     consume;
   wire                     mark;
   wire signed [      10:0] fifo_cos4;
   wire signed [      10:0] fifo_sin4;
@@ -165,7 +173,8 @@ module bmcd_vv_front #(
   wire signed [      10:0] fifo_sin8;
   wire        [       9:0] fifo_angle = fifo_head[6+BMCD_TAG_W+:10];
 
-  assign pop = ~fifo_empty & (~head_valid_reg | step | mark);
+  assign pop  = ~fifo_empty & (~head_valid_reg | consume | mark);
+  assign idle = fifo_empty & ~head_valid_reg;
 
   bmcd_vv_power_table quad_table (
       .index (power_index(fifo_angle[9:0], 1'b0)),
@@ -184,7 +193,7 @@ module bmcd_vv_front #(
       head_valid_reg <= 1'b0;
     end else if (pop) begin
       head_valid_reg <= 1'b1;
-    end else if (step | mark) begin
+    end else if (consume | mark) begin
       head_valid_reg <= 1'b0;
     end
   end
@@ -202,7 +211,8 @@ module bmcd_vv_front #(
   wire [            5:0] head_slot = head_reg[5:0];
   wire [ BMCD_TAG_W-1:0] head_tag = head_reg[6+:BMCD_TAG_W];
   wire [           31:0] head_body = head_reg[6+BMCD_TAG_W+:32];
-  wire                   head_marker = head_reg[FIFO_W-1];
+  wire                   head_probe = head_reg[FIFO_W-1];
+  wire                   head_marker = head_reg[FIFO_W-2];
   wire [           11:0] head_angle = head_body[B_ANGLE+:12];
   wire [           14:0] head_magnitude = head_body[B_MAGNITUDE+:15];
   wire                   head_saturated = head_body[B_SATURATED];
@@ -244,6 +254,10 @@ module bmcd_vv_front #(
   reg                          arrive_eight_reg;
   reg        [BMCD_DESC_W-1:0] arrive_desc_reg;
   reg        [BMCD_TICK_W-1:0] arrive_end_reg;
+  reg                          next_valid_reg;
+  reg signed [      SUM_W-1:0] next_x_reg;
+  reg signed [      SUM_W-1:0] next_y_reg;
+  reg        [BMCD_DESC_W-1:0] next_desc_reg;
 
   reg        [           31:0] context_valid_reg;
   reg                          load_valid_reg;
@@ -261,6 +275,10 @@ module bmcd_vv_front #(
 
   // Context memory
   wire [CONTEXT_W-1:0] context_write = {
+    next_desc_reg,
+    next_y_reg,
+    next_x_reg,
+    next_valid_reg,
     arrive_desc_reg,
     arrive_eight_reg,
     remaining_reg,
@@ -295,12 +313,29 @@ module bmcd_vv_front #(
   // Half window
   wire [4:0] half = (cfg_half_window > MAX_HALF[4:0]) ? MAX_HALF[4:0] : cfg_half_window;
 
+  // Repeat a silence token as L symbols of no burst
+  // Every burst that waits only for its lag symbols then makes its remaining
+  // decisions, which the window sums take from the burst's own symbols alone.
+  reg [4:0] drain_reg;
+  wire drain_last = ~head_probe | (drain_reg + 5'd1 >= half);
+  assign consume = step & drain_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain_reg <= 5'd0;
+    end else if (consume) begin
+      drain_reg <= 5'd0;
+    end else if (step) begin
+      drain_reg <= drain_reg + 5'd1;
+    end
+  end
+
   // Classify the arriving symbol
   wire [BMCD_TICK_W-1:0] pending_start = pending_desc_reg[BMCD_DESC_START_LSB+:BMCD_TICK_W];
   wire [BMCD_FRAME_W-1:0] pending_frame = pending_desc_reg[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W];
   wire [BMCD_LEN_W-1:0] pending_length = pending_desc_reg[BMCD_DESC_LEN_LSB+:BMCD_LEN_W];
   wire pending_eight = (pending_desc_reg[BMCD_DESC_MOD_LSB+:BMCD_MOD_W] == BMCD_MOD_8PSK);
-  wire starts = pending_valid_reg & (head_tag == {pending_frame, pending_start});
+  wire starts = pending_valid_reg & ~head_probe & (head_tag == {pending_frame, pending_start});
   wire continues = ~starts & (remaining_reg != {BMCD_LEN_W{1'b0}});
   wire [1:0] new_id = starts ? id_reg + 2'd1 : id_reg;
 
@@ -310,7 +345,7 @@ module bmcd_vv_front #(
   wire [BMCD_FRAME_W-1:0] frame_ahead = head_tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W] - pending_frame;
   wire tick_ahead = head_tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W] > pending_start;
   wire start_passed = (frame_ahead == {BMCD_FRAME_W{1'b0}}) ? tick_ahead : ~frame_ahead[BMCD_FRAME_W-1];
-  assign give_up_late = here & ~head_marker & ~cut & pending_valid_reg & start_passed;
+  assign give_up_late = here & ~head_marker & ~cut & pending_valid_reg & (start_passed | head_probe);
 
   // Cut a burst short of its symbols
   // The cut takes a cycle of its own, and the symbol that caused it is then
@@ -319,27 +354,35 @@ module bmcd_vv_front #(
       - arrive_desc_reg[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W];
   wire end_tick_ahead = head_tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W] > arrive_end_reg;
   wire end_passed = (end_frame_ahead == {BMCD_FRAME_W{1'b0}}) ? end_tick_ahead : ~end_frame_ahead[BMCD_FRAME_W-1];
-  assign cut = here & ~head_marker & (remaining_reg != {BMCD_LEN_W{1'b0}}) & (starts | end_passed);
+  assign cut = here & ~head_marker & (remaining_reg != {BMCD_LEN_W{1'b0}})
+      & (starts | end_passed | head_probe);
 
-  // Is the arriving burst still open, with symbols to come or to decide
+  // Arriving burst still open, or not yet opened
   wire [BMCD_FRAME_W-1:0] arrive_frame = arrive_desc_reg[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W];
   wire [BMCD_TICK_W-1:0] arrive_start = arrive_desc_reg[BMCD_DESC_START_LSB+:BMCD_TICK_W];
   reg undecided;
+  reg unopened;
   integer scan;
 
   always @(*) begin
     undecided = remaining_reg != {BMCD_LEN_W{1'b0}};
+    unopened  = 1'b0;
     for (scan = 0; scan < MAX_HALF; scan = scan + 1) begin
       if (scan < half && window_reg[scan*ENTRY_W+E_DATA] && window_reg[scan*ENTRY_W+E_ID+:2] == id_reg) begin
         undecided = 1'b1;
       end
+      if (scan + 1 < half && window_reg[scan*ENTRY_W+E_DATA] && window_reg[scan*ENTRY_W+E_FIRST]
+          && window_reg[scan*ENTRY_W+E_ID+:2] == id_reg) begin
+        unopened = 1'b1;
+      end
     end
   end
 
-  // Markers in stream order
+  // Markers and probes in stream order
   wire give_up_early = mark & ~head_relock & pending_valid_reg;
-  wire abort_pending = mark & head_relock & pending_valid_reg & (head_tag == {pending_frame, pending_start});
-  wire abort_open = mark & head_relock & ~abort_pending & undecided & (head_tag == {arrive_frame, arrive_start});
+  wire abort = mark & head_relock;
+  wire abort_pending = abort & pending_valid_reg & (head_tag == {pending_frame, pending_start});
+  wire abort_open = abort & ~abort_pending & undecided & (head_tag == {arrive_frame, arrive_start});
   wire give_up = give_up_early | give_up_late;
   wire erase_now = give_up | abort_pending | abort_open | cut;
   reg [BMCD_DESC_W-1:0] given_up_desc;
@@ -428,10 +471,19 @@ module bmcd_vv_front #(
   wire add_arrive = entry_new[E_DATA] & ~add_decide;
   wire remove_decide = entry_leave[E_DATA] & decide_data & (entry_leave[E_ID+:2] == entry_decide[E_ID+:2]);
 
-  wire signed [SUM_W-1:0] base_decide_x = decide_first ? arrive_x_reg : decide_x_reg;
-  wire signed [SUM_W-1:0] base_decide_y = decide_first ? arrive_y_reg : decide_y_reg;
-  wire signed [SUM_W-1:0] base_arrive_x = decide_first ? {SUM_W{1'b0}} : arrive_x_reg;
-  wire signed [SUM_W-1:0] base_arrive_y = decide_first ? {SUM_W{1'b0}} : arrive_y_reg;
+  // Park the arriving burst when the next one starts before its first decision
+  // Its sum then waits beside the new burst's sum until its first decision.
+  wire park = starts & unopened;
+  wire take_next = decide_first & next_valid_reg;
+  wire take_arrive = decide_first & ~next_valid_reg;
+  assign crowded = step & park & next_valid_reg & ~take_next;
+
+  wire signed [SUM_W-1:0] opened_x = next_valid_reg ? next_x_reg : arrive_x_reg;
+  wire signed [SUM_W-1:0] opened_y = next_valid_reg ? next_y_reg : arrive_y_reg;
+  wire signed [SUM_W-1:0] base_decide_x = decide_first ? opened_x : decide_x_reg;
+  wire signed [SUM_W-1:0] base_decide_y = decide_first ? opened_y : decide_y_reg;
+  wire signed [SUM_W-1:0] base_arrive_x = (take_arrive | park) ? {SUM_W{1'b0}} : arrive_x_reg;
+  wire signed [SUM_W-1:0] base_arrive_y = (take_arrive | park) ? {SUM_W{1'b0}} : arrive_y_reg;
   wire signed [SUM_W-1:0] new_x = {{(SUM_W - 11) {new_cos[10]}}, new_cos};
   wire signed [SUM_W-1:0] new_y = {{(SUM_W - 11) {new_sin[10]}}, new_sin};
   wire signed [SUM_W-1:0] leave_x = {{(SUM_W - 11) {leave_cos_reg[10]}}, leave_cos_reg};
@@ -444,7 +496,8 @@ module bmcd_vv_front #(
   wire signed [SUM_W-1:0] arrive_y_next = base_arrive_y + (add_arrive ? new_y : {SUM_W{1'b0}});
 
   // Descriptor of a burst whose first decision this is
-  wire [BMCD_DESC_W-1:0] open_desc = (half == 5'd0) ? pending_desc_reg : arrive_desc_reg;
+  wire [BMCD_DESC_W-1:0] open_desc = (half == 5'd0) ? pending_desc_reg :
+      (next_valid_reg ? next_desc_reg : arrive_desc_reg);
 
   // Window with the symbols of an aborted burst taken out
   reg [WINDOW_W-1:0] window_dropped;
@@ -503,6 +556,16 @@ module bmcd_vv_front #(
   // Load or step the active context
   always @(posedge clk) begin
     if (!rst_n) begin
+      next_valid_reg <= 1'b0;
+    end else if (state_reg == ST_LOAD) begin
+      next_valid_reg <= load_valid_reg & context_read[C_NEXT_VALID];
+    end else if (step) begin
+      next_valid_reg <= park | (next_valid_reg & ~decide_first);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
       pending_valid_reg <= 1'b0;
       remaining_reg     <= {BMCD_LEN_W{1'b0}};
     end else if (state_reg == ST_LOAD) begin
@@ -539,6 +602,9 @@ module bmcd_vv_front #(
         arrive_eight_reg <= context_read[C_ARRIVE_EIGHT];
         arrive_desc_reg  <= context_read[C_ARRIVE_DESC+:BMCD_DESC_W];
         arrive_end_reg   <= loaded_end;
+        next_x_reg       <= context_read[C_NEXT_X+:SUM_W];
+        next_y_reg       <= context_read[C_NEXT_Y+:SUM_W];
+        next_desc_reg    <= context_read[C_NEXT_DESC+:BMCD_DESC_W];
       end else begin
         window_reg       <= {WINDOW_W{1'b0}};
         decide_x_reg     <= {SUM_W{1'b0}};
@@ -549,6 +615,9 @@ module bmcd_vv_front #(
         arrive_eight_reg <= 1'b0;
         arrive_desc_reg  <= {BMCD_DESC_W{1'b0}};
         arrive_end_reg   <= {BMCD_TICK_W{1'b0}};
+        next_x_reg       <= {SUM_W{1'b0}};
+        next_y_reg       <= {SUM_W{1'b0}};
+        next_desc_reg    <= {BMCD_DESC_W{1'b0}};
       end
       if (load_valid_reg) begin
         pending_desc_reg <= context_read[C_PENDING_DESC+:BMCD_DESC_W];
@@ -579,6 +648,11 @@ module bmcd_vv_front #(
         arrive_eight_reg <= pending_eight;
         arrive_desc_reg  <= pending_desc_reg;
         arrive_end_reg   <= pending_end;
+      end
+      if (park) begin
+        next_x_reg    <= arrive_x_reg;
+        next_y_reg    <= arrive_y_reg;
+        next_desc_reg <= arrive_desc_reg;
       end
     end
   end

@@ -50,6 +50,8 @@ endclass
 class bmcd_pre_slot;
   bit pending;
   bit [BMCD_DESC_W-1:0] pending_desc;
+  // Units since the opening marker
+  int marker_units;
   // Held on-time sample waiting for its partner
   bit held;
   int held_i;
@@ -68,6 +70,8 @@ class bmcd_pre_model;
   };
   static int WORD_I[4] = '{1, -1, -1, 1};
   static int WORD_Q[4] = '{1, 1, -1, -1};
+  // Units after an opening marker at which its pending burst is given up
+  static int GIVE_UP_UNITS = 16;
 
   bmcd_pre_slot slots[BMCD_SLOTS];
   int rebuild_cos[1024];
@@ -186,6 +190,7 @@ class bmcd_pre_model;
       if (state.pending) give_up(beat.slot, out);
       state.pending_desc = beat.desc;
       state.pending = 1;
+      state.marker_units = 0;
       return;
     end
 
@@ -201,6 +206,16 @@ class bmcd_pre_model;
       return;
     end
     if (state.held) take_pair(beat.slot, bmcd_sext(beat.data_i, 16), bmcd_sext(beat.data_q, 16), out);
+  endfunction
+
+  // Give-up token of a pending burst whose pair 0 has not come within 16 units of its marker.
+  // The model counts the units it is handed, which can differ from the time base by one unit.
+  function void unit_end(ref bmcd_vv_beat out[$]);
+    foreach (slots[s]) begin
+      if (!slots[s].pending) continue;
+      slots[s].marker_units++;
+      if (slots[s].marker_units >= GIVE_UP_UNITS) give_up(s, out);
+    end
   endfunction
 
   function void give_up(int slot, ref bmcd_vv_beat out[$]);
