@@ -216,10 +216,10 @@ Use cases
      - Power ratio
      - Not yet written
    * - Build A preamble bursts
-     - Preamble and unique-word bursts with offsets up to ±4 symbols
-     - Use case 1 within a further 1 dB
+     - Preamble and unique-word bursts with offsets up to ±4 symbols (``top_a`` ``full_load``, ``preamble_ser``)
+     - Every record bit exact against the model, use case 1 within a further 1 dB at every rate
      - ``loss_db``
-     - Not yet written
+     - Passing
    * - Saturated input
      - Bursts driven past the ADC range in one slot
      - Erasure record with cause saturation, input and output saturation counters
@@ -384,9 +384,9 @@ Design review rows
      - Commit accepted after the overwrite, rejected before it
      - Not yet written
    * - 18
-     - Build A bursts 8 symbols apart at offsets of -4 and +4 symbols
-     - Both bursts decoded
-     - Not yet written
+     - Build A bursts 8 symbols apart at offsets of -4 and +4 symbols (``top_a`` ``early_late``)
+     - Both bursts bit exact against the model
+     - Passing
 
 Post unit bench
 ---------------
@@ -741,6 +741,89 @@ Running the tests
      - As in build S
 
 A clean burst may have 2 symbol errors because one wrong decision gives two wrong differential symbols. These limits are those of the earlier flat build A bench. Note that at 20 dB the theory of DE-8PSK gives about 1e-7, while the runs see an occasional 8PSK burst with one wrong decision (4 errors in 60,861 8PSK symbols in ``early_late``, all in bursts 4 symbols late).
+
+Results
+^^^^^^^
+
+The runs below were made one by one with the bench binary, on the commit given. ``36c2b2c`` is this environment on the main branch before the word-release change of post, and ``ee81528`` the same after merging it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Test
+     - Commit
+     - Result
+   * - ``full_load``
+     - ``ee81528``
+     - 600 records, all bit exact, none missing of the 384 planned up to the horizon. 0 symbol errors in 43,391 symbols. Erasure and drop counters 0
+   * - ``preamble_ser``
+     - ``36c2b2c``
+     - 704 records, all bit exact. DE-QPSK 710 errors in 87,660 symbols (8.1e-3) at 9.6 dB, loss 0.43 dB. DE-8PSK 828 errors in 56,220 symbols (1.47e-2) at 15.0 dB, loss 1.11 dB
+   * - ``early_late``
+     - ``ee81528``
+     - 108 gaps of exactly 8 symbols in the plan. 832 records, all bit exact. 2 symbol errors in 121,888 symbols
+   * - ``frequency_release``
+     - ``ee81528``
+     - 832 records, all bit exact. 3 symbol errors in 101,192 symbols
+   * - ``reset_traffic``
+     - ``36c2b2c``
+     - Reset at edge 239,068, the ID read in the first cycle after it completed at edge 239,077. 858 records, all bit exact
+
+.. list-table:: Loss at every rate (``preamble_ser``)
+   :header-rows: 1
+
+   * - Modulation
+     - Rate code
+     - Symbols
+     - Symbol error rate
+     - Loss
+     - Limit
+   * - DE-QPSK
+     - 0
+     - 30,600
+     - 8.0e-3
+     - 0.43 dB
+     - 2.0 dB
+   * - DE-QPSK
+     - 1
+     - 37,485
+     - 8.1e-3
+     - 0.43 dB
+     - 2.0 dB
+   * - DE-QPSK
+     - 2
+     - 19,575
+     - 8.3e-3
+     - 0.45 dB
+     - 2.0 dB
+   * - DE-8PSK
+     - 0
+     - 14,280
+     - 9.2e-3
+     - 0.63 dB
+     - 2.5 dB
+   * - DE-8PSK
+     - 1
+     - 21,420
+     - 1.11e-2
+     - 0.81 dB
+     - 2.5 dB
+   * - DE-8PSK
+     - 2
+     - 20,520
+     - 2.23e-2
+     - 1.59 dB
+     - 2.5 dB
+
+Known issues
+^^^^^^^^^^^^
+
+On ``36c2b2c`` ``frequency_release`` failed: every record matched the model, but 113 bursts had 3 to 7 symbol errors in their last 4 to 8 data symbols (926 errors in 101,192 symbols), because post released the terminal's frequency word from the data length alone. The release after the 56 header symbols on the main branch removes them.
+
+DE-8PSK at rate code 2 loses 1.59 dB, about 1 dB more than at rate code 0, with the same relative residual frequency. It is within its limit, and the cause has not been looked into.
+
+The tests ``plan_rewrite``, ``rate_edge``, ``min_slot``, ``coef_error`` and ``bad_input`` are listed but have not yet been run in build A. The soft records are scored, and the timing reports of build A are not yet compared with a model.
 
 Formal
 ------
