@@ -769,6 +769,12 @@ The runs below were made one by one with the bench binary, on the commit given. 
    * - ``reset_traffic``
      - ``36c2b2c``
      - Reset at edge 239,068, the ID read in the first cycle after it completed at edge 239,077. 858 records, all bit exact
+   * - ``plan_rewrite``
+     - ``ee81528``
+     - Five commits, among them one a cycle before and two a cycle after the cutoff. 1,587 records, all bit exact, none missing
+   * - ``bad_input``
+     - ``ee81528``
+     - 10 empty slots, one saturated frame and ``m_soft_tready`` low for up to 168,960 cycles. 1,755 records, all bit exact, with 285 no-signal and 212 saturation erasures. 127 records dropped, equal to ``SOFT_DROPPED`` and to the planned bursts without a record
 
 .. list-table:: Loss at every rate (``preamble_ser``)
    :header-rows: 1
@@ -823,7 +829,7 @@ On ``36c2b2c`` ``frequency_release`` failed: every record matched the model, but
 
 DE-8PSK at rate code 2 loses 1.59 dB, about 1 dB more than at rate code 0, with the same relative residual frequency. It is within its limit, and the cause has not been looked into.
 
-The tests ``plan_rewrite``, ``rate_edge``, ``min_slot``, ``coef_error`` and ``bad_input`` are listed but have not yet been run in build A. The soft records are scored, and the timing reports of build A are not yet compared with a model.
+The tests ``rate_edge``, ``min_slot`` and ``coef_error`` are listed but have not yet been run in build A. The soft records are scored, and the timing reports of build A are not yet compared with a model.
 
 Formal
 ------
