@@ -772,6 +772,12 @@ The runs below were made one by one with the bench binary, on the commit given. 
    * - ``plan_rewrite``
      - ``ee81528``
      - Five commits, among them one a cycle before and two a cycle after the cutoff. 1,587 records, all bit exact, none missing
+   * - ``coef_error``
+     - ``ee81528``
+     - Double-bit error in ``h[226]`` (row 29, codeword 3) during traffic, then repaired. 1,366 records, of which 1,226 compared bit for bit (the test does not compare records that overlap the error), 192 flagged with the coefficient error, 790 clean after the repair
+   * - ``min_slot``
+     - ``ee81528``
+     - ``L_TS`` of 83 and full-length bursts in every slot and time slot, 8 symbols apart. 576 records, all bit exact. 1 symbol error in 73,944 symbols
    * - ``bad_input``
      - ``ee81528``
      - 10 empty slots, one saturated frame and ``m_soft_tready`` low for up to 168,960 cycles. 1,755 records, all bit exact, with 285 no-signal and 212 saturation erasures. 127 records dropped, equal to ``SOFT_DROPPED`` and to the planned bursts without a record
@@ -829,7 +835,7 @@ On ``36c2b2c`` ``frequency_release`` failed: every record matched the model, but
 
 DE-8PSK at rate code 2 loses 1.59 dB, about 1 dB more than at rate code 0, with the same relative residual frequency. It is within its limit, and the cause has not been looked into.
 
-The tests ``rate_edge``, ``min_slot`` and ``coef_error`` are listed but have not yet been run in build A. The soft records are scored, and the timing reports of build A are not yet compared with a model.
+The test ``rate_edge`` is listed but has not yet been run in build A. The soft records are scored, and the timing reports of build A are not yet compared with a model.
 
 Formal
 ------
