@@ -777,7 +777,7 @@ The runs below were made one by one with the bench binary, on the commit given. 
      - Double-bit error in ``h[226]`` (row 29, codeword 3) during traffic, then repaired. 1,366 records, of which 1,226 compared bit for bit (the test does not compare records that overlap the error), 192 flagged with the coefficient error, 790 clean after the repair
    * - ``min_slot``
      - ``ee81528``
-     - ``L_TS`` of 83 and full-length bursts in every slot and time slot, 8 symbols apart. 576 records, all bit exact. 1 symbol error in 73,944 symbols
+     - ``L_TS`` of 83 and full-length bursts in every slot and time slot, 8 symbols apart at rate codes 1 and 2. 576 records, all bit exact. 1 symbol error in 73,944 symbols
    * - ``bad_input``
      - ``ee81528``
      - 10 empty slots, one saturated frame and ``m_soft_tready`` low for up to 168,960 cycles. 1,755 records, all bit exact, with 285 no-signal and 212 saturation erasures. 127 records dropped, equal to ``SOFT_DROPPED`` and to the planned bursts without a record
@@ -835,7 +835,7 @@ On ``36c2b2c`` ``frequency_release`` failed: every record matched the model, but
 
 DE-8PSK at rate code 2 loses 1.59 dB, about 1 dB more than at rate code 0, with the same relative residual frequency. It is within its limit, and the cause has not been looked into.
 
-The test ``rate_edge`` is listed but has not yet been run in build A. The soft records are scored, and the timing reports of build A are not yet compared with a model.
+The test ``rate_edge`` stopped in its first build A run because its plan without the guard kept the build S time slot, which holds no preamble burst at rate code 1. The time slot is now widened like the others, and the test has not been run since. The soft records are scored, and the timing reports of build A are not yet compared with a model.
 
 Formal
 ------

@@ -19,7 +19,8 @@ class bmcd_test_rate_edge extends bmcd_test;
     start_traffic(first);
 
     // Without the guard the commit is rejected and the active plan runs on
-    plan = env.generator.broken_plan(env.schedule.active, BREAK_RATE_GUARD_EDGE, 4, 32, cause);
+    plan = env.generator.broken_plan(env.schedule.active, BREAK_RATE_GUARD_EDGE, 4, slot_units(32),
+                                       cause);
     write_shadow(plan);
     commit_plan(plan, passed);
     if (passed) fail("model passes a rate change without its guard");
