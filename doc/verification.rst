@@ -40,6 +40,8 @@ The classes are in ``dv/model/slot`` and are compiled through ``bmcd_slot_pkg.sv
      - Corner-turn scaling, rotator with the quarter-wave table, NCO, HB1, HB2 and RRC with their kept phases, corrected tags, ``on_time``, switch and marker times, opening markers and open slots. It takes one unit of 8 ticks with the slot enables and returns the beats of each lane in order.
    * - ``bmcd_vv_model``
      - Vectoring CORDIC, M-th power table, window sums truncated at the burst edges, unwrapping, decisions, differential decoding, rebuilt symbols and the Es/N0 code with its logarithm table. It returns the open, symbol, close and erase beats of each slot.
+   * - ``bmcd_pre_model``
+     - The build A demodulator: pairing of the post samples, the marker, abort, give-up and cut rules, the preamble tone sums with their common scaling, the timing fraction, the nine unique-word correlations, the cubic Farrow interpolator, the decision-directed loop, the beats and the counters. It reuses the CORDIC, the rebuilt-symbol tables and the Es/N0 code of ``bmcd_vv_model``.
    * - ``bmcd_soft_model``
      - Max-log LLRs with the 8PSK half-angle metric, scaling and saturation, byte packing and the two header beats with the cause rules
    * - ``bmcd_desc_fields``
@@ -374,10 +376,10 @@ Use cases
      - Power ratio
      - ``make power`` with the ``dv/gate`` bench, not yet run to the end on the full netlist
    * - Build A preamble bursts
-     - Preamble and unique-word bursts with offsets up to ±4 symbols
-     - Use case 1 within a further 1 dB
+     - Preamble and unique-word bursts with offsets up to ±4 symbols (``top_a`` ``full_load``, ``preamble_ser``)
+     - Every record bit exact against the model, use case 1 within a further 1 dB at every rate
      - ``loss_db``
-     - Not yet written
+     - Passing
    * - Saturated input
      - Bursts driven past the ADC range in one slot
      - Erasure record with cause saturation, input and output saturation counters
@@ -542,9 +544,9 @@ Design review rows
      - Commit accepted after the overwrite, rejected before it
      - Not yet written
    * - 18
-     - Build A bursts 8 symbols apart at offsets of -4 and +4 symbols
-     - Both bursts decoded
-     - Not yet written
+     - Build A bursts 8 symbols apart at offsets of -4 and +4 symbols (``top_a`` ``early_late``)
+     - Both bursts bit exact against the model
+     - Passing
 
 Post unit bench
 ---------------
@@ -843,82 +845,166 @@ Known issues
 
 ``known_paused_stream_1024`` fails. A beat of the slot 1,024 cycles after the previous one does not keep the context open. The time-out closes it in that cycle and gives a relock beat 24 cycles later, where the monitor description keeps it open, and the burst then has no beat of its own. The count is otherwise right, because the same test with a gap of 1,023 cycles passes. The difference lies beyond the 1,000-cycle pause that the description allows a stream. Within a few hundredths of a symbol of ±8.25 the noise decides between a report and a flag, as the monitor description states, and the bench draws no burst between ±8.2 and ±8.3 symbols. Offsets beyond 20 symbols are not drawn, and the flag beyond 16 symbols rests on the margins of the threshold and the level test, which the runs show but do not prove. The bench does not yet cover a counter clear in the cycle of an increment, a time-out of an acquisition context, or a time-out that meets other closing contexts or queued misses.
 
-Build A bench
--------------
+Build A at the top level
+------------------------
 
-The bench in ``dv/top_a`` runs the whole block in build A (``rtl/bmcd_a.f``) with preamble data bursts. It reuses the pulse, terminal and beam classes of ``dv/top`` and the APB driver, decoder stand-in and soft-record monitor of ``dv/top/env``, and adds the build A burst class and the theory of differentially encoded PSK in ``dv/top_a``. There is no reference model of ``bmcd_pre`` at the top level, so every record is scored against the data that its terminal sent and against the plan.
-
-Bring-up and plan
-^^^^^^^^^^^^^^^^^
-
-After 20 reset cycles the bench checks ``ID`` and ``BUILD`` (0x00000101), waits for the memory sweep and loads the prototype from ``dv/tests/cases/coef/prototype_h0_511.hex``. It then writes ``FRAME_CFG`` with ``N_TS`` of 2 and ``L_TS`` of 100, writes the shadow bank, commits it and waits for ``PASSED`` before the first strobe, so the plan runs from frame 1. The strobe comes every 64,000 cycles from edge 20,480. Bursts are on the beam in frames 1 to 3, and records of later frames are ignored.
-
-Every slot in use holds one burst in each time slot, and a slot keeps its rate. The data length ``len`` of each entry is drawn once, so that ``56 + len + 8`` symbols fit the time slot.
+Build A runs in the same class-based environment as build S. ``dv/top_a/files.f`` lists ``rtl/bmcd_a.f``, which defines ``BMCD_BUILD_A``, and ``bmcd_top_pkg`` sets ``BUILD_A`` from that define. With ``BUILD_A`` set the environment differs from build S in the following points only.
 
 .. list-table::
    :header-rows: 1
 
-   * - Test
-     - Slots
-     - Bursts
-     - Es/N0 and noise RMS
-   * - ``clean``
-     - 24 slots over both lanes, rate code ``i mod 3`` and QPSK or 8PSK, so each rate and modulation has four slots
-     - ``len`` of 64 to 256, 32 to 136 and 8 to 36 at rate codes 0, 1 and 2
-     - 20 dB, 10
-   * - ``ser``
-     - All 64 slots, QPSK, rate code ``s mod 3``
-     - The longest that fits: 256, 136 and 36 symbols
-     - 9.0 dB, 40
+   * - Part
+     - Build A behaviour
+   * - Bursts
+     - A data burst sends the 24 preamble symbols and the 32 unique-word symbols of the build A demodulator page ahead of its data. Each burst draws its own timing offset, uniform in ±4 symbols (``preamble_offset``), or takes it from a fixed list indexed by time slot (``preamble_pattern``).
+   * - Reference chain
+     - ``bmcd_pre_model`` replaces ``bmcd_vv_model``, and the post model uses a marker lead of 4 symbols and a word release after the 56 header symbols for data bursts.
+   * - Plan rules
+     - A data burst counts its 56 header symbols in its span and 60 symbols in its length check. Two bursts of one slot closer than 8 symbols of the slower rate are rejected (cause 4 at one rate, cause 3 across rates), and a data burst as the new burst of a rate guard has a marker lead of 4 symbols. Random plans keep 8 symbols between a burst and one in the next time slot.
+   * - Time slots
+     - A test that sets ``L_TS`` for build S gets 64 units more (``slot_units``), so the longest burst at rate code 2 keeps its build S length.
+   * - Identity
+     - ``BUILD`` must read 0x00000101.
+   * - Checkers
+     - ``bmcd_top_a_binds.sv`` binds the post, plan and CSR checkers, and the file list adds every unit checker, ``bmcd_pre_checker`` included.
 
-Each burst sends the 24 preamble symbols, the 32 symbols of the unique word and the data, as the build A demodulator page describes. The bench draws the Gray bits of every differential symbol and accumulates them onto a random reference symbol. In ``clean`` the timing offsets of each rate and modulation cycle through -4, -2.5, 0, +1.3, +4, -3.35, -0.45, +0.3, +2.6 and +3.8 symbols. In ``ser`` they are uniform in ±4 symbols. The residual frequency is uniform in ±1e-3 of the symbol rate (``+frequency``), and the terminal frequency words stay zero. With ``+force_on`` the bench also sets ``SLOT_FORCE_ON`` for every slot.
+The scoreboard compares every beat of every soft record with the record of the reference chain, and scores the hard decisions of each record against the bits its terminal sent, as in build S.
 
-Checks
-^^^^^^
+Preamble demodulator model
+^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Every planned burst of frames 1 to 3 must yield exactly one record, with the planned slot, time slot, frame, rate, modulation, data length, terminal and start tick, cause 0, flags 0, no saturated symbols and ``(len - 1) B`` LLRs. A record of frame 0 or of an unplanned burst is an error. The hard decision of each bit is the sign of its LLR, and a zero LLR counts as wrong. A data symbol is in error when any of its bits is.
+``bmcd_pre_model`` in ``dv/model/slot`` follows the build A demodulator page. It pairs the post samples of each slot, sorts the markers and applies the pending, abort, give-up and cut rules. For each started burst it keeps every sample from pair 0 on, measures the timing fraction from the tone sums of samples 12 to 31 once pair 15 has arrived, and correlates the unique word at the nine whole offsets once pair 60 has arrived. Data symbol ``k`` is interpolated, tracked and decided when pair ``k + 11`` arrives, so the beats of a slot come in the order of the page. The CORDIC, the rebuilt symbol tables and the Es/N0 code are those of ``bmcd_vv_model``, as the page prescribes.
 
-In ``clean`` a burst may have at most 2 symbol errors, and the run at most one in 1,000. In ``ser`` the loss is the set Es/N0 less the Es/N0 at which theory gives the measured rate of DE-QPSK (``2 P - P^2``, with ``P`` the symbol error rate of coherent QPSK). It must not exceed 2.0 dB, which is the 1.0 dB of use case 1 plus the further 1.0 dB of use case 5. At the end ``DEMOD_ERASED``, ``DEMOD_MISSED``, every ``SOFT_`` cause counter, ``SOFT_DROPPED`` and the three strobe counters must read 0, and the beam model must not clip.
+``bmcd_pre_model`` counts the units it is handed for the give-up token of a pending burst, which can differ from the time base by one unit. Pair 0 of a burst comes at most 5 units after its marker, so the difference matters only after a re-lock flush, where the scoreboard relaxes the records anyway.
 
-You run the bench with:
+The comparison was tried once against a deliberate fault in a copy of the model. With the integral gain of the loop halved (``nu + 2 e``), ``full_load`` reported 488 errors over its 600 records. A change of the Farrow rounding constant from 16,384 to 16,383 went unnoticed in the same run, because it alters an interpolated value only when ``5461 H1 + 16384`` is a multiple of 32,768.
+
+Running the tests
+^^^^^^^^^^^^^^^^^
 
 .. code-block:: text
 
    BUILD_DIR=build JOBS=2 scripts/run_tests.sh top_a
 
-The build takes about 1.5 minutes and each run about 1 to 2 minutes.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Test
+     - Stimulus
+     - Check
+   * - ``full_load``
+     - 64 slots with random rate, modulation and length, ``N_TS`` of 2 and ``L_TS`` of 100, offsets uniform in ±4 symbols, residual frequency up to 1e-3 of the symbol rate, Es/N0 20 dB, 200,000 cycles
+     - Every record bit exact, one record per planned burst, erasure and drop counters zero, at most 2 symbol errors in any burst and a symbol error rate of at most 1e-3
+   * - ``preamble_ser``
+     - As ``full_load`` with full-length bursts, ``L_TS`` of 200 and 600,000 cycles, QPSK at 9.6 dB and 8PSK at 15.0 dB
+     - As ``full_load``, and the loss against theory at most 2.0 dB for DE-QPSK and 2.5 dB for DE-8PSK at every rate
+   * - ``early_late``
+     - Full-length bursts in every slot and time slot, 4 symbols late in even time slots and 4 early in odd ones, every gap 8 symbols
+     - As ``full_load``, after a check that the plan holds gaps of exactly 8 symbols
+   * - ``frequency_release``
+     - Full-length bursts of two terminals in turn in every slot, terminal words near +15,000 and -15,000
+     - As ``full_load``
+   * - ``plan_rewrite``, ``rate_edge``, ``min_slot``, ``coef_error``, ``reset_traffic``, ``bad_input``
+     - The build S tests of the same names with build A bursts and widened time slots
+     - As in build S
+
+A clean burst may have 2 symbol errors because one wrong decision gives two wrong differential symbols. These limits are those of the earlier flat build A bench. Note that at 20 dB the theory of DE-8PSK gives about 1e-7, while the runs see an occasional 8PSK burst with one wrong decision (4 errors in 60,861 8PSK symbols in ``early_late``, all in bursts 4 symbols late).
 
 Results
 ^^^^^^^
 
+The runs below were made one by one with the bench binary, on the commit given. ``36c2b2c`` is this environment on the main branch before the word-release change of post, and ``ee81528`` the same after merging it.
+
 .. list-table::
    :header-rows: 1
+   :widths: 18 12 70
 
-   * - Run
-     - Records for 144 or 384 bursts
+   * - Test
+     - Commit
+     - Result
+   * - ``full_load``
+     - ``ee81528``
+     - 600 records, all bit exact, none missing of the 384 planned up to the horizon. 0 symbol errors in 43,391 symbols. Erasure and drop counters 0
+   * - ``preamble_ser``
+     - ``36c2b2c``
+     - 704 records, all bit exact. DE-QPSK 710 errors in 87,660 symbols (8.1e-3) at 9.6 dB, loss 0.43 dB. DE-8PSK 828 errors in 56,220 symbols (1.47e-2) at 15.0 dB, loss 1.11 dB
+   * - ``early_late``
+     - ``ee81528``
+     - 108 gaps of exactly 8 symbols in the plan. 832 records, all bit exact. 2 symbol errors in 121,888 symbols
+   * - ``frequency_release``
+     - ``ee81528``
+     - 832 records, all bit exact. 3 symbol errors in 101,192 symbols
+   * - ``reset_traffic``
+     - ``36c2b2c``
+     - Reset at edge 239,068, the ID read in the first cycle after it completed at edge 239,077. 858 records, all bit exact
+   * - ``plan_rewrite``
+     - ``ee81528``
+     - Five commits, among them one a cycle before and two a cycle after the cutoff. 1,587 records, all bit exact, none missing
+   * - ``coef_error``
+     - ``ee81528``
+     - Double-bit error in ``h[226]`` (row 29, codeword 3) during traffic, then repaired. 1,366 records, of which 1,226 compared bit for bit (the test does not compare records that overlap the error), 192 flagged with the coefficient error, 790 clean after the repair
+   * - ``min_slot``
+     - ``ee81528``
+     - ``L_TS`` of 83 and full-length bursts in every slot and time slot, 8 symbols apart at rate codes 1 and 2. 576 records, all bit exact. 1 symbol error in 73,944 symbols
+   * - ``bad_input``
+     - ``ee81528``
+     - 10 empty slots, one saturated frame and ``m_soft_tready`` low for up to 168,960 cycles. 1,755 records, all bit exact, with 285 no-signal and 212 saturation erasures. 127 records dropped, equal to ``SOFT_DROPPED`` and to the planned bursts without a record
+
+.. list-table:: Loss at every rate (``preamble_ser``)
+   :header-rows: 1
+
+   * - Modulation
+     - Rate code
+     - Symbols
      - Symbol error rate
-     - Outcome
-   * - ``clean``
-     - 144
-     - 2 errors in 13,248 symbols
-     - Passes
-   * - ``ser``
-     - 384
-     - Loss 0.66 dB (0.64, 0.67 and 0.76 dB at rate codes 0, 1 and 2)
-     - Passes
-   * - ``clean_forced``
-     - 144
-     - 0 errors in 13,248 symbols
-     - Passes
-   * - ``ser_forced``
-     - 384
-     - Loss 0.59 dB
-     - Passes
+     - Loss
+     - Limit
+   * - DE-QPSK
+     - 0
+     - 30,600
+     - 8.0e-3
+     - 0.43 dB
+     - 2.0 dB
+   * - DE-QPSK
+     - 1
+     - 37,485
+     - 8.1e-3
+     - 0.43 dB
+     - 2.0 dB
+   * - DE-QPSK
+     - 2
+     - 19,575
+     - 8.3e-3
+     - 0.45 dB
+     - 2.0 dB
+   * - DE-8PSK
+     - 0
+     - 14,280
+     - 9.2e-3
+     - 0.63 dB
+     - 2.5 dB
+   * - DE-8PSK
+     - 1
+     - 21,420
+     - 1.11e-2
+     - 0.81 dB
+     - 2.5 dB
+   * - DE-8PSK
+     - 2
+     - 20,520
+     - 2.23e-2
+     - 1.59 dB
+     - 2.5 dB
 
 Known issues
 ^^^^^^^^^^^^
 
-The first runs of this bench found two faults, which are fixed: the plan's slot enable ended before the data of a preamble burst did, and the preamble timing fraction of the build A demodulator took only a few values at the levels post delivers. The runs were named ``known_`` until the fixes. In ``clean`` one 8PSK burst at +2.6 symbols with a frequency offset of -1e-3 of the symbol rate still has 2 symbol errors at its start with the plan's own enables, within the bench's limit. The symbol error rate is measured near 5e-2, not at the 1e-2 of the requirement.
+On ``36c2b2c`` ``frequency_release`` failed: every record matched the model, but 113 bursts had 3 to 7 symbol errors in their last 4 to 8 data symbols (926 errors in 101,192 symbols), because post released the terminal's frequency word from the data length alone. The release after the 56 header symbols on the main branch removes them.
+
+DE-8PSK at rate code 2 loses 1.59 dB, about 1 dB more than at rate code 0, with the same relative residual frequency. It is within its limit, and the cause has not been looked into.
+
+The test ``rate_edge`` stopped in its first build A run because its plan without the guard kept the build S time slot, which holds no preamble burst at rate code 1. The time slot is now widened like the others, and the test has not been run since. The soft records are scored, and the timing reports of build A are not yet compared with a model.
 
 Formal
 ------

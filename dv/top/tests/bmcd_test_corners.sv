@@ -15,19 +15,20 @@ class bmcd_test_rate_edge extends bmcd_test;
     env.settings.noise_rms = 10.0;
     env.settings.esn0_db = 20.0;
     env.beam.noise_rms = env.settings.noise_rms;
-    first = env.generator.valid_plan(env.schedule.active, 4, 32, 100, 0, 0, 1);
+    first = env.generator.valid_plan(env.schedule.active, 4, slot_units(32), 100, 0, 0, 1);
     void'(bmcd_monitor_plans::mix(first, env.schedule.active, bmcd_monitor_plans::wanted()));
     start_traffic(first);
 
     // Without the guard the commit is rejected and the active plan runs on
-    plan = env.generator.broken_plan(env.schedule.active, BREAK_RATE_GUARD_EDGE, 4, 32, cause);
+    plan = env.generator.broken_plan(env.schedule.active, BREAK_RATE_GUARD_EDGE, 4, slot_units(32),
+                                       cause);
     write_shadow(plan);
     commit_plan(plan, passed);
     if (passed) fail("model passes a rate change without its guard");
     next_frame();
 
     // With quiet time slots ahead of the new rate the change is taken
-    plan = env.generator.valid_plan(env.schedule.active, 4, 32, 100, 0, 0, 1);
+    plan = env.generator.valid_plan(env.schedule.active, 4, slot_units(32), 100, 0, 0, 1);
     void'(bmcd_monitor_plans::mix(plan, env.schedule.active, bmcd_monitor_plans::wanted()));
     changed = 0;
     for (int s = 0; s < BMCD_SLOTS; s++)
@@ -80,7 +81,7 @@ class bmcd_test_coef_error extends bmcd_test;
     env.settings.noise_rms = 10.0;
     env.settings.esn0_db = 20.0;
     env.beam.noise_rms = env.settings.noise_rms;
-    first = env.generator.valid_plan(env.schedule.active, 4, 24, 100, 0, 0, 0);
+    first = env.generator.valid_plan(env.schedule.active, 4, slot_units(24), 100, 0, 0, 0);
     void'(bmcd_monitor_plans::mix(first, env.schedule.active, bmcd_monitor_plans::wanted()));
     start_traffic(first);
     next_frame();

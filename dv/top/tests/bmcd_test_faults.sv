@@ -15,7 +15,7 @@ class bmcd_test_reset_traffic extends bmcd_test;
     env.settings.noise_rms = 10.0;
     env.settings.esn0_db = 20.0;
     env.beam.noise_rms = env.settings.noise_rms;
-    first = env.generator.valid_plan(env.schedule.active, 4, 24, 100, 0, 0, 0);
+    first = env.generator.valid_plan(env.schedule.active, 4, slot_units(24), 100, 0, 0, 0);
     void'(bmcd_monitor_plans::mix(first, env.schedule.active, bmcd_monitor_plans::wanted()));
     start_traffic(first);
     next_frame();
@@ -43,7 +43,7 @@ class bmcd_test_reset_traffic extends bmcd_test;
     env.regs.write_coefficients(env.prototype);
     env.program_slot_path();
     env.check_status();
-    second = env.generator.valid_plan(env.schedule.active, 4, 24, 100, 0, 0, 0);
+    second = env.generator.valid_plan(env.schedule.active, 4, slot_units(24), 100, 0, 0, 0);
     void'(bmcd_monitor_plans::mix(second, env.schedule.active, bmcd_monitor_plans::wanted()));
     write_shadow(second);
     begin
@@ -86,7 +86,7 @@ class bmcd_test_bad_input extends bmcd_test;
 
     // Allow both erasure causes anywhere, the model decides each burst's cause bit for bit
     env.scoreboard.extra_causes = (1 << BMCD_CAUSE_NO_SIGNAL) | (1 << BMCD_CAUSE_SATURATION);
-    first = env.generator.valid_plan(env.schedule.active, 4, 24, 100, 0, 0, 0);
+    first = env.generator.valid_plan(env.schedule.active, 4, slot_units(24), 100, 0, 0, 0);
     if (bmcd_monitor_plans::wanted() > 0 &&
         !bmcd_monitor_plans::place_silent(first, env.schedule.active, env.settings.empty_slot))
       fail("no synchronization burst fits an empty carrier");
@@ -176,7 +176,7 @@ class bmcd_test_strobe extends bmcd_test;
     env.settings.noise_rms = 10.0;
     env.settings.esn0_db = 20.0;
     env.beam.noise_rms = env.settings.noise_rms;
-    first = env.generator.valid_plan(env.schedule.active, 4, 24, 100, 0, 0, 0);
+    first = env.generator.valid_plan(env.schedule.active, 4, slot_units(24), 100, 0, 0, 0);
     void'(bmcd_monitor_plans::mix(first, env.schedule.active, bmcd_monitor_plans::wanted()));
     env.strobe.set(3, STROBE_MISSING);
     // Early and late strobes fall after the cutoff so the next frame's plan is already fixed

@@ -21,6 +21,7 @@ package bmcd_tests_pkg;
   `include "bmcd_test_slot_zero.sv"
   `include "bmcd_test_monitors.sv"
   `include "bmcd_test_closed_loop.sv"
+  `include "bmcd_test_preamble.sv"
 
   // Test by name
   function automatic bmcd_test create(string name, bmcd_env env);
@@ -46,6 +47,9 @@ package bmcd_tests_pkg;
     bmcd_test_timing_sweep timing_sweep;
     bmcd_test_acquisition acquisition;
     bmcd_test_closed_loop closed_loop;
+    bmcd_test_preamble_ser preamble_ser;
+    bmcd_test_frequency_release frequency_release;
+    bmcd_test_early_late early_late;
     case (name)
       "full_load": begin
         full_load = new(env);
@@ -134,6 +138,18 @@ package bmcd_tests_pkg;
       "closed_loop": begin
         closed_loop = new(env);
         return closed_loop;
+      end
+      "preamble_ser": begin
+        preamble_ser = new(env);
+        return preamble_ser;
+      end
+      "frequency_release": begin
+        frequency_release = new(env);
+        return frequency_release;
+      end
+      "early_late": begin
+        early_late = new(env);
+        return early_late;
       end
       default: $fatal(1, "tests: unknown test %s", name);
     endcase
