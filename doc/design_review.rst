@@ -26,7 +26,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - A slot changing rate switched at the new burst's first tick, so the old burst never closed and the new one was filtered over the old rate's history.
      - high
      - The old rate is held until the old burst's last output and decision, the new rate's filters fill first, and the checker rejects plans without the stated guard, across the frame edge too.
-     - ``unit/post`` ``rate_guard``, ``rate_no_guard``, ``smoke/plan`` ``self_edge_guard``, ``top_s`` ``rate_edge``
+     - ``unit/post`` ``rate_guard``, ``rate_no_guard``, ``smoke/plan`` ``self_edge_guard``, ``top_s`` ``rate_edge`` and ``rate_wrap`` (13 slots change rate at every frame edge, every record bit exact)
    * - 4
      - A datapath soft reset in mid-traffic dropped descriptors, records and monitor contexts while the plan stayed in force.
      - high
@@ -36,12 +36,12 @@ The architecture was reviewed before design work by working concrete cases throu
      - rpt summed raw fractions that wrap, so a terminal near the wrap was reported far from its true offset.
      - high
      - Each correction period keeps its first reading and accumulates wrapped differences from it.
-     - ``smoke/rpt`` ``wrap``, ``unit/tmon`` sweeps across the ±0.5 symbol wrap
+     - ``smoke/rpt`` ``wrap``, ``unit/tmon`` sweeps across the ±0.5 symbol wrap, ``top_s`` ``timing_sweep_rate0`` to ``timing_sweep_rate2`` (every report compared with the report model)
    * - 6
      - The monitor check counted each bank alone. Acquisition windows spilling from the old plan's last time slot plus eight synchronization bursts in the new plan's time slot 0 passed, and all eight were missed.
      - high
      - Spill and reach-back are added across the frame edge at the cutoff, and tmon still reports a burst missed when no context is free.
-     - ``smoke/plan`` ``self_edge_monitor`` and ``smoke``, ``unit/tmon`` ``contexts`` (ninth burst missed with cause no monitor)
+     - ``smoke/plan`` ``self_edge_monitor`` and ``smoke``, ``unit/tmon`` ``contexts`` (ninth burst missed with cause no monitor). At the top level the case cannot be reached with a legal plan, because the checker keeps the windows of neighbouring time slots to eight and a re-lock closes every context, so the missed report is tested at the monitor level only
    * - 7
      - Descriptors for time slot t+1 could overwrite t's before post took it, and an acquisition burst 6 symbols early arrived before its monitor context existed.
      - high
@@ -56,27 +56,27 @@ The architecture was reviewed before design work by working concrete cases throu
      - One accumulator per terminal served both the closing and the opening correction period.
      - high
      - Two accumulator banks alternate by period, chosen by the burst's own frame.
-     - ``smoke/rpt`` ``periods``
+     - ``smoke/rpt`` ``periods``, and every ``top_s`` run with monitor bursts, whose reports are compared with the report model period by period
    * - 10
      - The LLR buffer needed 2.6 accesses per cycle from one-port macros.
      - high
      - LLRs are packed to whole words per slot, and the buffer is banked with a short write queue.
-     - ``smoke/soft`` ``full_load`` (no overflow erasure, peak 127 of 128 words)
+     - ``smoke/soft`` ``full_load`` (no overflow erasure, peak 127 of 256 words), ``full_load_stall`` (27,000-cycle stall, peak 255 words), ``full_load_overstall`` (overflow erasures past the stated stall), ``top_s`` ``soft_margin`` and ``soft_overflow``
    * - 11
      - The front end cannot follow occupancy and was estimated at 35% to 50% of full-load power, which puts the 45% target at 25% occupancy out of reach.
      - high
      - The front end is built for low energy (shared coefficient reads, bank-gated sample buffer, least widths, idle hold), and slot enables cover only filter fill to last decision.
-     - ``make synth-frontend`` gives per-unit power, with activity annotated on ports and clock gates only. The 25% load comparison is not yet run
+     - ``make synth-frontend`` gives per-unit power, with activity annotated on ports and clock gates only. ``make power`` runs the comparison at full and 25% load on the synthesized netlist, but has not yet run to the end (see the known issues)
    * - 12
      - With pairs of identical symbols the per-burst bound on the timing error is 1.26% of a symbol, so no single 128-symbol burst can meet 1%.
      - high
      - The synchronization pattern alternates every symbol (+a, -a), which puts the tones at plus and minus half the symbol rate and the bound at 0.63%. The 1% limit applies to every single burst.
-     - ``unit/tmon`` ``sweep_rate0``, ``sweep_rate1``, ``sweep_rate2`` (0.68% RMS on single bursts)
+     - ``unit/tmon`` ``sweep_rate0``, ``sweep_rate1``, ``sweep_rate2`` (0.68% RMS on single bursts), ``top_s`` ``timing_sweep_rate0`` to ``timing_sweep_rate2`` through the whole block, read from the report port
    * - 13
      - The timing sweep and the closed loop do not fit the ten-minute test budget on the full block.
      - medium
      - The sweep runs on a monitor-level bench and the closed loop is a separate full-block test.
-     - Not yet written (closed loop with 256 terminal models)
+     - ``make closed-loop`` (256 terminal models through the whole block)
    * - 14
      - A plan that repeats was never checked against itself across the frame edge. A slot with a 4.096 Msymbol/s burst ending on the frame's last symbol and a 1.024 Msymbol/s burst in time slot 0 lacked its guard at every later frame edge, and monitor demand could exceed eight from the second frame on.
      - high
@@ -86,12 +86,12 @@ The architecture was reviewed before design work by working concrete cases throu
      - An early or late strobe left the unissued bursts of the cut frame, and the new frame's time slot 0, with no record. A late strobe's frame number was undefined.
      - high
      - Every re-lock starts a new frame number, and plan issues erasure-only descriptors for every unissued entry of the cut frame and for the new frame's time slot 0.
-     - ``smoke/plan`` ``relock_early``, ``relock_late`` (one descriptor per planned burst), ``smoke/post`` ``relock_full``, ``smoke/vv`` ``cuts``, ``smoke/pre`` ``relock``. ``top_s`` ``known_strobe`` still fails and is listed as a known issue
+     - ``smoke/plan`` ``relock_early``, ``relock_late``, ``relock_long`` (one descriptor per planned burst, erasure run paced to the record queue), ``smoke/post`` ``relock_full`` (both markers of a slot in one flush block), ``smoke/vv`` ``cuts``, ``tails``, ``quiet``, ``smoke/pre`` ``relock``, ``relock_untimed``, ``unit/tmon`` ``relock_erase_all``, ``smoke/rpt`` ``burst``, ``top_s`` ``strobe``, ``strobe_faults`` (early, late and missing strobes with a new plan every frame, one record per planned burst with its cause), ``relock_long`` and ``silence``
    * - 16
      - With L = 4 an acquisition burst arriving 7 symbols late lost its unique word, because the slot was disabled about 4 symbols after the planned end, and its monitor context stayed busy.
      - high
      - Acquisition bursts keep their slot enabled and their rate until the window closes 8 symbols after the planned end, and the rate guard includes this.
-     - ``smoke/plan`` ``acq_hold`` (slot enables only). The burst through the demodulator and monitor is not yet tested
+     - ``smoke/plan`` ``acq_hold`` (slot enables only), ``top_s`` ``acquisition`` (bursts from -20 to +20 symbols through the whole block, each outcome compared with the model)
    * - 17
      - After a double-bit error in a shadow entry, incremental checker counters could not subtract the old entry, so later plans were wrongly rejected or accepted. Changing the frame settings also left stale results.
      - high
@@ -101,4 +101,4 @@ The architecture was reviewed before design work by working concrete cases throu
      - In build A two neighbouring preamble bursts, each within its allowed ±4 symbols, could overlap on the air and in pre's single context when only 4 symbols separated them.
      - high
      - A build A burst counts its preamble and unique word (56 symbols). The plan requires 8 symbols of the slower rate between the end of one burst's data and the next planned start, and ``len + 60`` symbols in the time slot, and the checker rejects smaller gaps. The build A demodulator needs no finish time beyond that gap.
-     - ``smoke/plan/build_a`` ``build_a_gap``, ``build_a_enable``, ``smoke/pre`` (offsets -4 to +4), ``top_a`` ``clean``. Bursts exactly 8 symbols apart at -4 and +4 through the whole block are not yet tested
+     - ``smoke/plan/build_a`` ``build_a_gap``, ``build_a_enable``, ``smoke/pre`` (offsets -4 to +4), ``top_a`` ``early_late`` (bursts exactly 8 symbols apart at -4 and +4 through the whole block, every record bit exact) and ``full_load``

@@ -1,7 +1,7 @@
 Known issues
 ============
 
-This list holds every feature not yet built, every target not yet met or not yet measured, and every test that fails as listed. Each entry gives the reason. A release has none of the first two kinds that affect data or progress.
+This list holds every feature not yet built, every target not yet met or not yet measured, every test that fails as listed, and every weakness that a test, a review or a reading of the design has shown. Each entry gives the reason and, where something was run, what was run. A release has none of the first two kinds that affect data or progress.
 
 Features not yet built
 ----------------------
@@ -11,31 +11,27 @@ Features not yet built
 
    * - Item
      - Reason
-   * - 14 of the 30 cover points of the test plan are not hit by ``make coverage``
-     - Acquisition outside the window, overflow erasure, synchronization burst missed (no signal, no monitor), rate change across a frame edge, acquisition with all monitors busy, early, late and missing strobe with the re-lock erasure, plan error on issue, dropped report and descriptor replacement are exercised only in unit benches, which the top-level cover points do not see, or only in ``top_s`` ``known_strobe``.
-   * - Layout (``make pnr``)
-     - Not run. The OpenROAD configuration in ``syn/config.mk`` has not been through the flow.
+   * - Cover points ``plan_error_on_issue`` and ``plan_error_erasure`` are not hit by ``make coverage``
+     - They cannot be reached from the ports of ``bmcd_top``. ``ECC_INJECT`` corrupts only codewords that APB writes, APB writes only the shadow bank, and the checker rejects a commit with an uncorrectable entry. The issue path and its erasure are checked in ``smoke/csr`` and ``smoke/plan``.
+   * - Cover points ``acquisition_with_monitors_busy`` and the missed synchronization burst with cause no monitor are not hit at the top level
+     - They cannot be reached with a legal plan. The checker keeps the monitor windows of neighbouring time slots to eight, across the frame edge too, and a re-lock closes every context. The missed report with cause no monitor is tested at the monitor level (``unit/tmon`` ``contexts``).
 
-Targets not yet measured
-------------------------
+Targets not yet measured or not met
+-----------------------------------
 
 .. list-table::
    :header-rows: 1
 
    * - Target
      - Status
-   * - Use case 1, full-load demodulation, symbol error rate within 1.0 dB (DE-QPSK) and 1.5 dB (DE-8PSK) of theory
-     - Not yet measured at the top level.
-   * - Use case 2, timing RMS of at most 1% of a symbol per burst, acquisition window, closed loop with 256 terminals
-     - Waits for the monitors.
-   * - Use case 3, plans rewritten every frame, one record per planned burst
-     - Not yet measured at the top level.
-   * - Use case 4, dynamic power at 25% occupancy at most 45% of full load
-     - Not yet measured. Needs a gate-level activity run of the whole block.
-   * - Use case 5, build A within a further 1 dB of use case 1
-     - Measured at Es/N0 9 dB (symbol error rate near 5e-2, not 1e-2): 0.66 dB loss for DE-QPSK against the 2.0 dB limit (``top_a`` ``ser``). Not yet measured for DE-8PSK or at 1e-2.
-   * - Use case 6, saturated input, empty carriers and a stalled decoder
-     - Covered at unit level only.
+   * - Use case 4, dynamic power at 25% occupancy at most 45% of full load (``make power``)
+     - Not measured. The synthesized block has about 960,000 cells, and the Verilator build of the netlist passed 9.3 GB while the machine was near its memory limit, so it was stopped. The netlist bench runs on the RTL and scores every record at both loads. The share of the front end, which the architecture puts at about 27% for the target to be reachable, is not known either.
+   * - Whole-block setup slack at 3,051 ps before placement (``make synth``)
+     - Missed, -3,403 ps in both builds, with 26,112 of the 26,154 failing endpoints in the ``bmcd_pfb`` sample buffer. Each bit of the ``bmcd_in`` output drives the write data of every sample word, and nothing buffers that fanout before placement, because ABC maps each module of the kept hierarchy alone. Both units meet timing when synthesized alone. One write-data register per bank in ``bmcd_pfb_buffer`` would cut the fanout. The run used the RTL before this release's changes to ``bmcd_in`` (the DC loop is now a 35-bit subtract, shift and add in one cycle, not yet timed), ``bmcd_tmon``, ``bmcd_post`` and ``bmcd_soft``.
+   * - Netlist checks (``make gate``)
+     - The reset check found ``m_soft_tlast`` unknown after reset on that netlist, because it came from the unreset head of the output queue. The RTL now holds it low while no transfer is offered, but the check has not been run again. The traffic run of the netlist was not run, for the memory reason above.
+   * - Unit layouts (``make pnr``)
+     - Only ``bmcd_in`` was laid out, and it passes. ``bmcd_fft`` was started and stopped for lack of time. ``bmcd_csr``, ``bmcd_plan`` and ``bmcd_rpt`` were not run, and ``bmcd_pfb``, ``bmcd_post``, ``bmcd_vv``, ``bmcd_pre``, ``bmcd_soft`` and ``bmcd_tmon`` are above 60,000 cells, which needs more memory than the 23 GiB machine has free while other work runs.
 
 Failing tests
 -------------
@@ -45,10 +41,12 @@ Failing tests
 
    * - Test
      - Failure and cause
-   * - ``top_s`` ``known_strobe``
-     - After an early strobe, a slot whose burst had taken all its symbols, and whose next burst starts fewer than L symbols later because of the re-lock gap, gets two records for the next burst and none for its own, because the demodulator assumes burst starts at least L symbols apart. Slots that held both an opened burst and a pending next descriptor at the re-lock get no record for the next descriptor's burst, because the second flush block of post does not deliver its marker. Both break the one-record rule only after a re-lock.
-   * - ``top_s`` ``known_ambiguity``
-     - With every burst's carrier phase within ±0.5 degree of an ambiguity boundary, every record matches the model bit for bit and no burst outside slot 0 has more than 3 symbol errors, but three short 8PSK bursts at rate code 2 in slot 0 have 4 to 9 errors, and the same bursts fail with the phase 22.5 degrees away from the boundary. The likely cause is the DC removal loop of ``bmcd_in`` cutting into a slot-0 carrier centred at 0 Hz, not yet confirmed. The pooled 8PSK symbol error rate at 18 dB is also above theory taken 1.5 dB lower, a limit stricter than the requirement's, which applies at 1e-2.
+   * - ``top_s`` ``known_coef_error_monitors``
+     - ``coef_error`` with monitor bursts and random backpressure on both outputs. The draw picks coefficient h[42] for the double-bit error, and after the row is rewritten with the same value, data records of every rate and lane differ from the model by one LLR step and timing reports by their last fraction bits, for at least three frames. Whether the model's repair or the RTL restores the coefficient differently is not yet known. The original ``coef_error`` run, which draws another coefficient, passes.
+   * - ``top_a`` ``known_bad_input``
+     - ``SOFT_RECORDS`` reads 1,758 where 1,757 records were received. Every received record matches the model and ``SOFT_DROPPED`` equals the planned bursts without a record. The counter counts records queued and is read while traffic goes on, so a record queued after the last one received may explain it, but that is not yet confirmed. The run passed before this release's change that lets the soft output fetch the next record early.
+   * - ``unit/tmon`` ``known_paused_stream_1024``
+     - A beat of a slot exactly 1,024 cycles after the previous one does not stop the ``bmcd_tmon`` time-out, which closes the context in that cycle and reports the burst missed with cause relock. The monitor description keeps the context open in that case. The same run with a gap of 1,023 cycles passes. The gap lies beyond the 1,000-cycle pause that the description allows a stream.
 
 Limitations
 -----------
@@ -58,19 +56,36 @@ Limitations
 
    * - Limitation
      - Reason
-   * - In build A, post times a burst's frequency-word release from ``len`` alone, so a preamble burst's word can switch up to 56 symbols early when the next burst in the slot belongs to another terminal.
-     - Post does not know the preamble length. Not exercised, because the build A bench keeps terminal frequency words at zero.
-   * - After a re-lock in a long frame, the erasure-only records of the cut frame can exceed the 256 records of the soft record queue even with the decoder ready. The excess records are dropped and counted, so the one-record-per-burst rule does not hold for them.
-     - Plan issues the erasure run at up to one descriptor per cycle, faster than records leave. Pacing the run to the record queue would close this.
-   * - A slot whose pending burst never receives another sample or marker keeps it pending, with no record until the slot is used again.
-     - The give-up rule of the demodulator is driven by the slot's own traffic.
-   * - Acquisition bursts 8.5 to 10.5 symbols off are not certain to be flagged outside the window, and when they are not, they are reported at a wrong whole symbol inside it.
-     - Their unique-word ratio can reach the threshold, as the monitor description states. ``unit/tmon`` draws no burst in this range.
-   * - Acquisition bursts more than 16 symbols off are not certain to be flagged outside the window.
-     - A short burst can then lose pattern from both halves of its measured region. ``unit/tmon`` ``acquisition_far`` flagged 299 of 299 bursts 16 to 20 symbols off, but a longer run reported one of 142 missed with cause no signal instead.
+   * - In build A a started burst whose slot falls silent before its last data symbol stays open until the slot delivers more samples.
+     - The time-base give-up of ``bmcd_pre`` ends pending bursts only. Closing a started burst with null samples would need the model to follow their exact timing, because the last symbols are interpolated from the samples that follow. Build S closes such bursts (``top_s`` ``silence``).
+   * - A re-lock early in a fully planned long frame also erases time slots 1 to 3 of the new frame (at ``L_TS`` of 19).
+     - The erasure run is paced to the soft output, about ``R + 7E`` cycles for ``R`` entries read and ``E`` planned (``smoke/plan`` ``relock_long``, ``top_s`` ``relock_long``).
+   * - The plan checker counts monitor demand per time slot. A monitor window touches the time slot before its own, so two neighbouring time slots share the eight contexts and some plans that would fit are rejected. With ``N_TS`` of 2 a window whose reach-back and spill fall on the same time slot is counted there twice, so a plan of eight synchronization bursts spread over the two time slots is rejected.
+     - Every burst starts on a time-slot boundary and its window opens 8 symbols earlier. A finer count by window overlap would accept more synchronization bursts.
    * - ``bmcd_csr`` drives ``check_grant`` combinationally from ``shadow_bank``, an exception to registered unit outputs.
      - Issue reads have no handshake and always win, so a registered grant would be decided before a clashing issue read is known. The path has 1.47 ns of slack before placement.
-   * - The plan checker counts monitor demand per time slot. A monitor window touches the time slot before its own, so two neighbouring time slots share the eight contexts and some plans that would fit are rejected.
-     - Every burst starts on a time-slot boundary and its window opens 8 symbols earlier. A finer count by window overlap would accept more synchronization bursts.
-   * - In ``bmcd_soft`` the slot drained last when every slot ends a 256-symbol 8PSK burst in the same block reaches 127 of its 128 buffer words.
-     - About 5 cycles of sequencer overhead per record. The full-load test passes with a margin of one word.
+   * - ``rtl/vv/bmcd_vv_front.v`` holds about 680 lines, above the 600 lines at which a module is split.
+     - The burst-start bookkeeping for starts closer than L symbols was added there.
+
+Model weaknesses
+----------------
+
+A review of the reference-model changes against the specification text found the following. The records these affect are judged by the looser re-lock rules of the record scoreboard, so no test fails on them today.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Weakness
+     - Effect
+   * - ``bmcd_chain`` drops the run flag of a cutoff issue point that joins an erasure run.
+     - With ``N_TS`` of 1 the scoreboard would reject correct relock records.
+   * - ``bmcd_chain`` restarts the run end when a second re-lock meets an erasure run in progress, where plan extends it.
+     - Time slots near the end of the run can be judged with the wrong cause.
+   * - The plan description gives the erasure run length as about ``R + 7E`` cycles, and the chain takes it as exact with no read latency.
+     - Time slots at the run's end are judged to a tolerance the text does not state.
+   * - The silence token of the demodulator description does not say what happens to a token that is due while its slot wakes, and the chain counts handed units where ``bmcd_vv`` counts time-base units.
+     - The model can place a give-up a unit earlier or later than the RTL. The record contents do not change.
+   * - The post model does not erase a descriptor that is still in the post intake at a re-lock, and handles a re-lock at its next unit.
+     - Both are hidden by the scoreboard's re-lock rules.
+   * - ``bmcd_rpt`` has no reference model of its drop rule, and ``bmcd_soft_model`` never sets the overflow flag.
+     - The drop rule is checked only by ``bmcd_rpt_checker``, and overflow decisions come from the counters the scoreboard reads.

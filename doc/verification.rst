@@ -1227,7 +1227,7 @@ Cover points
 Results
 ^^^^^^^
 
-One run of 178 tests in 22 benches took 18 minutes with ``PARALLEL=4`` on a shared machine, builds included.
+One ``.ci/run`` with ``make test coverage`` sharing one instrumented run of 236 tests in 26 benches took 27 minutes on 8 cores, builds included.
 
 .. list-table::
    :header-rows: 1
@@ -1238,15 +1238,15 @@ One run of 178 tests in 22 benches took 18 minutes with ``PARALLEL=4`` on a shar
      - Branches
      - Branch coverage
    * - common
-     - 545
-     - 99.4%
-     - 389
+     - 579
+     - 99.5%
+     - 397
      - 99.7%
    * - csr
      - 456
-     - 95.8%
+     - 96.1%
      - 256
-     - 95.3%
+     - 94.9%
    * - fft
      - 223
      - 97.8%
@@ -1254,55 +1254,55 @@ One run of 178 tests in 22 benches took 18 minutes with ``PARALLEL=4`` on a shar
      - 98.6%
    * - in
      - 195
-     - 97.9%
+     - 99.0%
      - 52
-     - 100%
+     - 100.0%
    * - pfb
      - 132
-     - 100%
+     - 100.0%
      - 52
-     - 100%
+     - 100.0%
    * - plan
-     - 495
-     - 98.8%
-     - 190
-     - 95.3%
+     - 522
+     - 100.0%
+     - 194
+     - 99.0%
    * - post
-     - 1,186
-     - 98.7%
-     - 752
-     - 99.7%
+     - 1,206
+     - 99.9%
+     - 760
+     - 99.9%
    * - pre
-     - 573
-     - 98.6%
-     - 236
+     - 575
      - 98.3%
+     - 236
+     - 98.7%
    * - rpt
-     - 182
-     - 100%
-     - 87
-     - 96.6%
+     - 209
+     - 99.5%
+     - 91
+     - 95.6%
    * - soft
-     - 398
-     - 100%
-     - 122
-     - 100%
+     - 410
+     - 100.0%
+     - 130
+     - 100.0%
    * - tmon
-     - 333
-     - 100%
-     - 144
+     - 350
+     - 99.7%
+     - 138
      - 98.6%
    * - vv
-     - 1,185
-     - 99.7%
-     - 434
+     - 1,225
+     - 99.8%
+     - 452
      - 99.8%
    * - All RTL
-     - 5,903
-     - 98.9%
-     - 2,784
-     - 98.7%
+     - 6,082
+     - 99.3%
+     - 2,828
+     - 99.0%
 
-The largest uncovered areas are the held-unit path of ``bmcd_post_issue`` (a unit start while the previous unit is still active), APB writes and reads of the input-conditioning, scrub-period and slot-force registers, the clamp of ``cfg_dc_shift`` in ``bmcd_in``, the ``default`` entries of the twiddle and power tables, a stop during an active issue in ``bmcd_plan_issue``, the flush of a held marker in ``bmcd_pre_lane`` and the saturation of ``bmcd_counter``.
+The largest uncovered blocks are register reads and writes in ``bmcd_csr_regs_read`` and ``bmcd_csr``, the saturation of the phase-loop frequency in ``bmcd_pre_back``, the flush of a held marker in ``bmcd_pre_lane``, the ``default`` entries of the twiddle and power tables, and the saturation of ``bmcd_counter``. ``make coverage`` prints the full list as ``UNCOVERED`` lines.
 
-Sixteen of the 30 cover points were hit. The misses are the acquisition outside the window, the overflow erasure, the two missed-synchronization causes, the rate change across a frame edge, the acquisition with all monitors busy, the three strobe faults with their relock erasure, the plan error on issue with its erasure, and the dropped report. Most of them are run at unit level (``unit/tmon``, ``smoke/soft``, ``smoke/plan``, ``smoke/rpt``), but no top-level run reaches them, and ``known_strobe`` is left out of the run as a listed known issue. ``descriptor_replaced`` in the post checker was not hit either.
+Twenty-six of the 30 cover points were hit, and ``descriptor_replaced`` in the post checker as well. The four misses cannot be reached from the ports with a legal plan. ``plan_error_on_issue`` and ``plan_error_erasure`` need an uncorrectable entry in the active bank, which APB never writes, and the checker rejects a commit with one. ``acquisition_with_monitors_busy`` and ``sync_burst_missed_no_monitor`` need nine monitor windows at once, which the checker refuses and a re-lock clears. The unit benches cover all four (``smoke/csr``, ``smoke/plan``, ``unit/tmon`` ``contexts``).
