@@ -14,14 +14,14 @@ APB4 --> bmcd_csr (registers, counters, interrupts, plan, coefficient and termin
 | Unit | State | Own tests |
 |---|---|---|
 | `bmcd_in`, `bmcd_pfb`, `bmcd_fft` | Built, verified against the reference model bit for bit | `dv/unit/in`, `dv/unit/pfb`, `dv/unit/fft`, `dv/unit/frontend` |
-| `bmcd_post` | Built, checked against the reference model at every rate | `dv/unit/post`, `dv/unit/post/lead4` |
+| `bmcd_post` | Built, checked against the reference model at every rate, in both builds | `dv/unit/post`, `dv/unit/post/lead4` |
 | `bmcd_vv`, `bmcd_soft` | Built, checked in designer benches and through the top-level scoreboard | `dv/smoke/vv`, `dv/smoke/soft`, `dv/top_s` |
-| `bmcd_tmon`, `bmcd_rpt` | Built, timing sweep on the monitor-level bench | `dv/unit/tmon`, `dv/smoke/tmon`, `dv/smoke/rpt` |
-| `bmcd_plan`, `bmcd_csr` | Built, designer benches and top-level tests | `dv/smoke/plan`, `dv/smoke/csr`, `dv/top_s` |
-| `bmcd_pre` (build A) | Built, designer bench and build A top-level bench pass | `dv/smoke/pre`, `dv/top_a` |
-| `bmcd_top` | Builds S and A lint and elaborate clean and run their top-level tests | `dv/smoke/top`, `dv/top_s`, `dv/top_a` |
+| `bmcd_pre` (build A) | Built, every record compared with the build A model through the top-level scoreboard | `dv/smoke/pre`, `dv/top_a` |
+| `bmcd_tmon`, `bmcd_rpt` | Built, monitor-level bench, and every timing report compared with the report model at the top level | `dv/unit/tmon`, `dv/smoke/tmon`, `dv/smoke/rpt`, `dv/top_s` |
+| `bmcd_plan`, `bmcd_csr` | Built, designer benches and top-level tests | `dv/smoke/plan`, `dv/smoke/csr`, `dv/top_s`, `dv/top_a` |
+| `bmcd_top` | Builds S and A lint and elaborate clean and run their top-level tests in one class-based environment | `dv/smoke/top`, `dv/top_s`, `dv/top_a`, `dv/top_loop` |
 
-Everything that is not yet built or not yet meeting its figure is listed in [doc/known_issues.rst](doc/known_issues.rst).
+Everything that is not yet built, not yet measured or not yet meeting its figure is listed in [doc/known_issues.rst](doc/known_issues.rst). Whole-block timing, partial-load power and most of the unit layouts are among them.
 
 ## Features
 
@@ -35,32 +35,41 @@ Everything that is not yet built or not yet meeting its figure is listed in [doc
 
 ## Measured results
 
-Targets are the requirements' figures. Each figure names the make target and the test that measured it.
+Targets are the requirements' figures. Each figure names the make target and the test that measured it. Use case 1 to 3, 5 and 6 figures come from `make test` on fixed seeds.
 
 | Figure | Target | Measured | Where |
 |---|---|---|---|
 | Adjacent-slot rejection, fixed-point model | at least 50 dB | 61.0 dB | `make fxp` |
 | Channelizer error, fixed-point model | at most -54 dB | -92.4 dB | `make fxp` |
 | Adjacent-slot rejection on the RTL output | at least 50 dB | 62.2 and 62.4 dB | `make test`, `unit/frontend` `rejection_1`, `rejection_2` |
-| Timing RMS on single 128-symbol bursts at Es/N0 10 dB | at most 1% of a symbol | 0.676%, 0.675%, 0.687% at 4.096, 2.048, 1.024 Msymbol/s | `make test`, `unit/tmon` `sweep_rate0` to `sweep_rate2` |
-| Acquisition offsets inside ±8 symbols in the right whole symbol | every burst | 160 of 160 | `make test`, `unit/tmon` `acquisition` |
-| Worst setup slack at 3,051 ps, slow corner, before placement | at least 0 | `bmcd_in` +1236 ps, `bmcd_pfb` +262 ps, `bmcd_fft` +1075 ps | `make synth-frontend` |
-| Worst setup slack of the other units, per unit | at least 0 | `bmcd_post` +1168 ps, `bmcd_vv` +992 ps, `bmcd_soft` +881 ps, `bmcd_pre` +776 ps, `bmcd_csr` +1470 ps, `bmcd_tmon` +795 ps | `scripts/synth.sh` per unit |
-| Front-end power at full load | about 27% of the block, not yet decidable | 127.2 mW (in 4.9, pfb 72.8, fft 49.5), activity annotated on ports and clock gates only | `make synth-frontend` |
-| DE-QPSK symbol error rate near 1e-2, full block, build S | within 1.0 dB of theory | 0.21 dB (1.43e-2 against 1.17e-2 at Es/N0 8.8 dB) | `make test`, `top_s` `ser_1e2` |
-| DE-8PSK symbol error rate near 1e-2, full block, build S | within 1.5 dB of theory | 0.61 dB (2.10e-2 against 1.21e-2 at Es/N0 14.1 dB) | `make test`, `top_s` `ser_1e2` |
-| Full load, 64 slots, random rate, modulation and length, ±5% offsets, residual frequency, AWGN, 200,000 cycles | every record bit exact, no record missing | 2,176 records bit exact, none missing | `make test`, `top_s` `full_load` |
-| DE-QPSK loss in build A, preamble bursts at -4 to +4 symbols | within 2.0 dB | 0.66 dB at a symbol error rate near 5e-2 | `make test`, `top_a` `ser` |
-| RTL line and branch coverage, exclusions with reasons in `dv/coverage/exclusions.txt` | at least 90% each | 98.9% lines, 98.7% branches | `make coverage` |
-| Test-plan cover points bound to the top level | every point | 16 of 30 | `make coverage` |
+| Full load, 64 slots, random rate, modulation and length, ±5% offsets, residual frequency, AWGN, monitor bursts, random backpressure on both outputs, 200,000 cycles | every record bit exact, none missing | 2,085 soft records bit exact, none missing, every timing report matching the model | `make test`, `top_s` `full_load` |
+| DE-QPSK symbol error rate near 1e-2, build S | within 1.0 dB of theory | 0.18 dB | `make test`, `top_s` `ser_1e2` |
+| DE-8PSK symbol error rate near 1e-2, build S | within 1.5 dB of theory | 0.53 dB | `make test`, `top_s` `ser_1e2` |
+| Slot 0 alone (carrier at 0 Hz) at rate codes 0, 1, 2 | within 1.0 and 1.5 dB | DE-QPSK -0.35, 0.68, 0.21 dB; DE-8PSK 0.28, 0.56, 0.47 dB | `make test`, `top_s` `slot_zero_rate0` to `slot_zero_rate2` |
+| Timing RMS of single 128-symbol bursts at Es/N0 10 dB, offsets swept over a symbol, monitor level | at most 1% of a symbol | 0.676%, 0.675%, 0.687% at rate codes 0, 1, 2 (256 bursts each) | `make test`, `unit/tmon` `sweep_rate0` to `sweep_rate2` |
+| The same through the whole block, read from the report port | at most 1% of a symbol | 0.598%, 0.681%, 0.637% (32 bursts each) | `make test`, `top_s` `timing_sweep_rate0` to `timing_sweep_rate2` |
+| Acquisition offsets inside ±8 symbols in the right whole symbol, outside flagged | every burst | 160 of 160 inside; ±8.5 to ±20 symbols all flagged; at the top level 12 of 12 inside and 28 of 28 outside | `make test`, `unit/tmon` `acquisition`, `acquisition_grid`, `top_s` `acquisition` |
+| Closed loop, 256 terminals, correction period of 2 frames | every terminal within 5% of a symbol after three corrections, and held | 256 of 256 within 5% after three corrections and to the end of the run, worst 2.73%, at least 4 corrections each, 1,920 reports matching the model | `make closed-loop`, `top_loop` `closed_loop` |
+| Plans rewritten at random points, strobes early, late and missing at random | one record per planned burst, under its own frame's plan | `plan_rewrite` every record bit exact; `strobe_faults` 4,004 records, none missing or doubled, causes as specified | `make test`, `top_s` `plan_rewrite`, `strobe_faults` |
+| Build A, preamble bursts at -4 to +4 symbols, symbol error rate near 1e-2 | DE-QPSK within 2.0 dB, DE-8PSK within 2.5 dB of theory | DE-QPSK 0.41, 0.38, 0.44 dB; DE-8PSK 0.64, 0.71, 0.98 dB at rate codes 0, 1, 2 | `make test`, `top_a` `preamble_ser` |
+| Build A full load, 200,000 cycles | every record bit exact, none missing | 594 records bit exact, none missing | `make test`, `top_a` `full_load` |
+| LLR buffer, every slot ending a 256-symbol 8PSK burst in one block | no overflow erasure with the decoder ready | peak 127 of 256 words; 255 words after a 27,000-cycle stall | `make test`, `smoke/soft` `full_load`, `full_load_stall` |
+| RTL line and branch coverage, exclusions with reasons in `dv/coverage/exclusions.txt` | at least 90% each | 99.3% lines, 99.0% branches | `make coverage` |
+| Test-plan cover points bound to the top level | every point | 26 of 30; the other four cannot be reached from the ports with a legal plan (see the known issues) | `make coverage` |
 | Formal proofs (FIFO order and loss, monitor ownership, plan swaps, soft output) | every proof closes | 6 of 6 by k-induction | `make formal` |
-| Mutants killed or proved equivalent | 30, at most two waived | 26 killed, 2 proved equivalent by eqy, 2 waived as equivalent | `make mutants` |
+| Mutants killed or proved equivalent | 30, at most two waived | 26 killed, 2 proved equivalent by eqy, 2 waived as equivalent with reasons | `make mutants` |
+| Worst setup slack at 3,051 ps, slow corner, data pins only, per unit synthesized alone | at least 0 | `bmcd_in` +1236, `bmcd_pfb` +262, `bmcd_fft` +1075, `bmcd_post` +1168, `bmcd_vv` +992, `bmcd_soft` +881, `bmcd_pre` +776, `bmcd_csr` +1470, `bmcd_tmon` +830 ps (`bmcd_tmon` on this release's RTL, the others on the previous release's) | `make synth-frontend`, `scripts/synth.sh` per unit |
+| Worst setup slack of the whole block, same conditions | at least 0 | -3,403 ps in both builds, missed (see the known issues) | `make synth` |
+| Cells, area and macros of the whole block | none set | build S 960,662 cells, 233,638 um2, 217 macros; build A 1,015,821 cells, 241,229 um2, 221 macros | `make synth` |
+| Unit layout, every net routed, no DRC, no negative slack at WC and BC | every unit | `bmcd_in` only: 9,291 cells, setup +1,482.5 / +2,104.5 ps and hold +32.2 / +20.2 ps at WC / BC, no violation. Other units not run | `make pnr` |
+| Dynamic power at 25% slot occupancy against full load | at most 45% | not measured | `make power` |
+| CI time of `.ci/run` on 8 cores | about 30 minutes | 40 minutes on a clean clone with an empty HOME, 27 of them in the shared test and coverage run; the last 15 are one eqy proof of a mutant | `.ci/run` |
 
-The use cases that are not yet measured or not yet met are listed in [doc/known_issues.rst](doc/known_issues.rst).
+The whole-block synthesis and the `bmcd_in` layout ran on the RTL before this release's changes to `bmcd_in`, `bmcd_tmon`, `bmcd_post` and `bmcd_soft`. The use cases and figures that are not yet measured or not yet met are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Running
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, and Python 3 with NumPy and SciPy (`dv/fxp/requirements.txt`). The OpenROAD flow with the ASAP7 platform (`$FLOW_HOME`) is needed for `make elab` and `make synth`, which read its Liberty files.
+You need Verilator 5.052, slang, Yosys with `read_slang`, and Python 3 with NumPy and SciPy (`dv/fxp/requirements.txt`). The OpenROAD flow with the ASAP7 platform (`$FLOW_HOME`) is needed for `make elab` and the implementation targets, which read its Liberty files. Icarus Verilog is needed for `make gate`.
 
 | Command | What it does |
 |---|---|
@@ -70,8 +79,12 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, and Python 3 with NumP
 | `make formal` | SymbiYosys proofs in `dv/formal` |
 | `make coverage` | Line and branch coverage of the RTL over the testbenches |
 | `make mutants` | The 30 one-line mutants in `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, or proved equivalent by eqy |
-| `make synth` | Synthesis, timing and power of `bmcd_top` on ASAP7 (outside CI) |
+| `make closed-loop` | The closed timing loop of 256 terminal models through the whole block (outside CI, about half an hour) |
+| `make synth` | Synthesis and timing of `bmcd_top` in builds S and A on ASAP7 (outside CI) |
 | `make synth-frontend` | Per-unit synthesis of the front end with activity from a loaded-beam simulation (outside CI) |
+| `make gate` | The synthesized netlist from unknown state in Icarus, and a loaded beam through it (outside CI) |
+| `make power` | Dynamic power of the netlist at full load and at 25% slot occupancy (outside CI) |
+| `make pnr` | Layout of the units in `PNR_UNITS` with the stock OpenROAD flow, checked from its reports (outside CI) |
 
 The test command, which `.ci/run` calls, is `make lint elab test formal coverage mutants`.
 
