@@ -210,6 +210,12 @@ def run(units):
             shutil.rmtree(os.path.join(work, "tree%s" % row["id"]), ignore_errors=True)
             return outcome
 
+        # Start the eqy proofs first, because one of them runs longer than any test
+        def proved(row):
+            return os.path.exists(os.path.join(ROOT, "dv", "mutants", "eqy", "%s.eqy" % row["id"]))
+
+        selected.sort(key=lambda row: (not proved(row), int(row["id"])))
+
         # Run MUTANT_JOBS mutants at a time, reporting each as it ends
         workers = int(os.environ.get("MUTANT_JOBS", "4"))
         print("running %d mutants, %d at a time" % (len(selected), workers), flush=True)
@@ -220,7 +226,7 @@ def run(units):
                 row = futures[future]
                 outcomes[row["id"]] = future.result()
                 print("done mutant %s: %s" % (row["id"], outcomes[row["id"]]), flush=True)
-        for row in selected:
+        for row in sorted(selected, key=lambda row: int(row["id"])):
             outcome = outcomes[row["id"]]
             waived = outcome == "survived" and row["waiver"]
             print("mutant %s %s:%s %s%s" % (
