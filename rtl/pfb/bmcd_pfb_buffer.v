@@ -31,6 +31,8 @@ module bmcd_pfb_buffer (
 
   reg  [        BANK_W-1:0] write_bank_reg;
   reg  [     ADDRESS_W-1:0] write_address_reg;
+  wire [         BANKS-1:0] bank_select;
+  reg  [         BANKS-1:0] bank_pending_reg;
 
   reg  [     ADDRESS_W-1:0] address_forward_reg;
   reg  [     ADDRESS_W-1:0] address_reverse_reg;
@@ -76,6 +78,18 @@ module bmcd_pfb_buffer (
   assign write_bank = write_bank_reg;
   assign write_address = write_address_reg;
 
+  // Mark the bank that takes the sample
+  // The word is written one cycle after its sample arrives. A tick first
+  // reads the banks five cycles after its newest sample, so no bypass is
+  // needed.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bank_pending_reg <= {BANKS{1'b0}};
+    end else begin
+      bank_pending_reg <= bank_select;
+    end
+  end
+
   // Locate tap 0 of branches p and 63 - p
   assign branch_forward = {1'b0, address_row};
   assign branch_reverse = {1'b1, ~address_row};
@@ -111,9 +125,28 @@ module bmcd_pfb_buffer (
   end
 
   // Banks
+  // Each bank keeps its own copy of the sample and its word address, so the
+  // input drives 17 registers instead of every word of the buffer.
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       localparam [BANK_W-1:0] BANK_INDEX = bank;
+      wire                 bank_clk;
+      reg  [ SAMPLE_W-1:0] bank_data_reg;
+      reg  [ADDRESS_W-1:0] bank_address_reg;
+
+      assign bank_select[bank] = write_valid && write_bank_reg == BANK_INDEX;
+
+      bmcd_clock_gate write_gate (
+          .clk        (clk),
+          .enable     (bank_select[bank]),
+          .test_enable(1'b0),
+          .gated_clk  (bank_clk)
+      );
+
+      always @(posedge bank_clk) begin
+        bank_data_reg    <= write_data;
+        bank_address_reg <= write_address_reg;
+      end
 
       bmcd_regfile_2r1w #(
           .DEPTH (BMCD_BRANCHES),
@@ -121,9 +154,9 @@ module bmcd_pfb_buffer (
           .ADDR_W(ADDRESS_W)
       ) samples (
           .clk           (clk),
-          .write_enable  (write_valid && write_bank_reg == BANK_INDEX),
-          .write_address (write_address_reg),
-          .write_data    (write_data),
+          .write_enable  (bank_pending_reg[bank]),
+          .write_address (bank_address_reg),
+          .write_data    (bank_data_reg),
           .read_address_a(address_forward_reg),
           .read_data_a   (bank_data_forward[bank*SAMPLE_W+:SAMPLE_W]),
           .read_address_b(address_reverse_reg),
