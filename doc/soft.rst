@@ -187,7 +187,11 @@ Decoder stall
 
 ``m_soft_tready`` low never stalls the datapath. While the output waits, the LLR buffer and the record queue fill, and their limits turn into erasure records and dropped records.
 
-The longest decoder stall that loses no record is ``2 * L_TS * 320`` cycles (12,160 cycles at the smallest ``L_TS`` of 19), counted from a moment when the record queue is empty. Every planned burst gives one record, by its close or by an erase beat, and a slot has at most one burst per time slot. Within any window that long each slot can therefore queue at most four records, so the 64 slots queue at most 256, which the queue holds. During a longer stall records are dropped and counted. The limit does not cover the erasure run after a re-lock, which can queue the records of many time slots at once, so a long stall at a re-lock can drop records.
+The longest decoder stall that loses no record is ``2 * L_TS * 320`` cycles (12,160 cycles at the smallest ``L_TS`` of 19), counted from a moment when the record queue is empty. Every planned burst gives one record, by its close or by an erase beat, and a slot has at most one burst per time slot. Within any window that long each slot can therefore queue at most four records, so the 64 slots queue at most 256, which the queue holds. During a longer stall records are dropped and counted.
+
+The limit does not cover erasure-only descriptors, because plan issues them ahead of their time slot. The erasure run after a re-lock queues the records of many time slots at once, and an entry with an uncorrectable error is erased during the time slot before its own. Such records can come on top of the four, so a stall of the stated length can then drop records.
+
+The top-level test ``bad_input`` holds ``m_soft_tready`` low for exactly ``2 * L_TS * 320`` cycles while every slot of a four-time-slot plan carries bursts, in both builds, and fails if any planned burst lacks a record. It then holds it low for three times as long and checks that ``SOFT_DROPPED`` equals the number of planned bursts without a record. Note that no test fills the record queue to 256 records within the stall limit.
 
 Overflow erasures come earlier than drops when bursts are long, because a burst gets an overflow erasure rather than its LLRs when its own slot still holds undelivered words and the sum exceeds 256 words. The sizing above gives the stall that avoids them at full load.
 
@@ -240,7 +244,7 @@ Lane 0 must carry only the slots whose bit ``LANE_BIT`` (a parameter, default 5)
    * - Counter
      - Counts
    * - ``stat_records``
-     - Records queued
+     - Records queued. A record counts when it enters the queue, so records that wait in the queue or are being sent are included
    * - ``stat_overflow``
      - Records queued with cause overflow
    * - ``stat_no_signal``
