@@ -67,6 +67,8 @@ class bmcd_test_bad_input extends bmcd_test;
 
   virtual task body();
     bmcd_plan_bank first;
+    bmcd_plan_bank quiet;
+    bit passed;
     longint stall_from;
     longint horizon;
     int limit;
@@ -124,6 +126,14 @@ class bmcd_test_bad_input extends bmcd_test;
     env.report_port.configure(READY_RANDOM, 70);
     next_frame();
     $display("MEASURE longest_tready_low %0d", env.decoder.longest_low);
+
+    // Stop the traffic, so that the record counters are read once the output has drained
+    quiet = env.generator.valid_plan(env.schedule.active, first.n_ts, first.l_ts, 0, 0, 0, 0);
+    write_shadow(quiet);
+    commit_plan(quiet, passed);
+    if (!passed) fail("empty plan rejected by the model");
+    while (env.schedule.busy()) next_frame();
+    next_frame();
     check_front_end();
     env.check_counters();
     horizon = env.schedule.current.start;
@@ -132,6 +142,7 @@ class bmcd_test_bad_input extends bmcd_test;
     if (env.scoreboard.erasures[BMCD_CAUSE_NO_SIGNAL] == 0) fail("no no-signal erasure");
 
     // Every planned burst without a record must be a counted drop
+    if (env.vif.m_soft_tvalid !== 1'b0) fail("soft output still busy at the counter reads");
     missing = env.scoreboard.missing_count(horizon);
     env.regs.read_counter(REG_SOFT_DROPPED, dropped);
     env.regs.read_counter(REG_SOFT_RECORDS, queued);
