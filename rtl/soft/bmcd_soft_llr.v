@@ -61,6 +61,17 @@ module bmcd_soft_llr #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Clock the data stages only while a beat is in flight
+  wire data_clk;
+  wire busy;
+
+  bmcd_clock_gate gate (
+      .clk        (clk),
+      .enable     (busy),
+      .test_enable(1'b0),
+      .gated_clk  (data_clk)
+  );
+
   // Stage 1, point metrics
   reg                  valid1_reg;
   reg                  eight1_reg;
@@ -76,7 +87,7 @@ module bmcd_soft_llr #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge data_clk) begin
     if (s_valid) begin
       eight1_reg    <= s_eight;
       current1_reg  <= metrics(s_current, s_eight);
@@ -129,7 +140,7 @@ module bmcd_soft_llr #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge data_clk) begin
     if (valid1_reg) begin
       eight2_reg <= eight1_reg;
       side2_reg  <= side1_reg;
@@ -178,7 +189,7 @@ module bmcd_soft_llr #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge data_clk) begin
     if (valid2_reg) begin
       eight3_reg <= eight2_reg;
       best3_reg  <= {best[7], best[6], best[5], best[4], best[3], best[2], best[1], best[0]};
@@ -231,7 +242,7 @@ module bmcd_soft_llr #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge data_clk) begin
     if (valid3_reg) begin
       eight4_reg <= eight3_reg;
       for (bit_lane = 0; bit_lane < 3; bit_lane = bit_lane + 1) begin
@@ -256,7 +267,7 @@ module bmcd_soft_llr #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge data_clk) begin
     if (valid4_reg) begin
       eight5_reg <= eight4_reg;
       for (llr_lane = 0; llr_lane < 3; llr_lane = llr_lane + 1) begin
@@ -282,7 +293,7 @@ module bmcd_soft_llr #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge data_clk) begin
     if (valid5_reg) begin
       eight6_reg <= eight5_reg;
       for (scale_lane = 0; scale_lane < 3; scale_lane = scale_lane + 1) begin
@@ -320,7 +331,7 @@ module bmcd_soft_llr #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge data_clk) begin
     if (valid6_reg) begin
       if (eight6_reg) begin
         m_llr <= {limit(product6_reg[0]), limit(product6_reg[1]), limit(product6_reg[2])};
@@ -330,5 +341,7 @@ module bmcd_soft_llr #(
       m_side <= side6_reg;
     end
   end
+
+  assign busy = s_valid | valid1_reg | valid2_reg | valid3_reg | valid4_reg | valid5_reg | valid6_reg;
 
 endmodule

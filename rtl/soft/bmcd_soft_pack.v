@@ -175,7 +175,17 @@ module bmcd_soft_pack #(
     end
   end
 
-  always @(posedge clk) begin
+  // Clock the beat registers only while a beat is in flight
+  wire beat_clk;
+
+  bmcd_clock_gate beat_gate (
+      .clk        (clk),
+      .enable     (s_valid | valid1_reg | valid2_reg),
+      .test_enable(1'b0),
+      .gated_clk  (beat_clk)
+  );
+
+  always @(posedge beat_clk) begin
     if (s_valid) begin
       kind1_reg          <= s_kind;
       slot1_reg          <= s_slot;
@@ -395,7 +405,7 @@ module bmcd_soft_pack #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge beat_clk) begin
     if (valid2_reg) begin
       word_address <= {slot2_reg, write_pointer[POINTER_W-2:0]};
       word_data    <= symbol ? combined[63:0] : word;
