@@ -70,7 +70,27 @@ A new unit starts at the first pair of a tick whose ``n mod 8`` is 0 or is not g
 Lane schedule
 -------------
 
-At a unit hand-over each lane samples its 32 bits of ``slot_enable``, two cycles after post receives the first bin pair of the following unit, and processes the enabled slots in increasing slot order. Each enabled slot takes one block of 8 beats, one per tick position ``k`` from 0 to 7, plus one beat for an opening marker when the block holds one. Idle slots take no beat, no context access and no datapath clock. A lane therefore needs at most 288 beats plus a few cycles of start-up per 320-cycle unit, and the next unit's hand-over never finds a lane busy in normal operation.
+At a unit hand-over each lane samples its 32 bits of ``slot_enable``, two cycles after post receives the first bin pair of the following unit, and processes the enabled slots in increasing slot order. Each enabled slot takes one block of 8 beats, one per tick position ``k`` from 0 to 7, plus one beat for an opening marker when the block holds one. Idle slots take no beat, no context access and no datapath clock. A lane therefore needs at most 288 beats plus a few cycles of start-up per 320-cycle unit, and the next unit's hand-over never finds a lane busy in normal operation. Within a block, a filter stage clocks its pre-adders, multipliers and adder tree only for beats whose output it keeps as a sample, so bypassed rates, dropped halfband phases and marker beats cost no multiplier activity.
+
+The lane reads one slot ahead of the block it issues. Let ``H`` be the hand-over cycle, in which the lane takes the unit, and number the slots that the lane processes in the unit from 0 in processing order (flush blocks included). Slot ``n`` is read in cycle ``F_n``: its control and frequency-word contexts, its next descriptor, its pending bit and its flush mark are taken then. Its switch, marker and flush decisions are made in cycle ``F_n + 2``, and its block issues its first beat in cycle ``T_n + 1``.
+
+.. list-table:: Lane timing within a unit
+   :header-rows: 1
+
+   * - Cycle
+     - Slot 0
+     - Slot ``n`` above 0
+   * - Read ``F_n``
+     - ``H + 1``
+     - ``T_(n-1) + 1``
+   * - Decision
+     - ``H + 3``
+     - ``T_(n-1) + 3``
+   * - Block taken ``T_n``
+     - ``H + 5``
+     - ``T_(n-1) + c_(n-1)``
+
+Here ``c`` is 8 for a block, 9 for a block with a marker beat and 5 for a flush block. A lane that is still busy at a hand-over takes the unit in the cycle after its last block ends, and that cycle is ``H``.
 
 Every stage keeps its part of the slot context in its own RAM, and reads it once and writes it back once per block. Stages not used at the block's rate leave their context untouched. A context word whose slot has not been written since reset reads as zero.
 
@@ -309,7 +329,7 @@ Reset and re-lock
 
 Reset clears the corner-turn state, the lane schedules, every pending and open bit and every context valid bit, so every slot restarts with zero histories, a zero NCO and no descriptor. No output is valid during reset or in the first cycle after it. The first unit after reset is handed over at the first swap, with its unwritten tick positions processed as absent samples.
 
-At ``frame_relock`` every slot whose context has been written since reset, or whose next descriptor is pending, is marked for a flush. A marked slot gets a flush block in place of its next block, whatever ``slot_enable`` says, so a slot already fetched for the unit in progress is flushed in that unit. A flush block reads the slot's context and next descriptor as usual but sends no sample and closes the slot. It sends the current descriptor as a marker with ``RELOCK`` set, and with ``ERASE`` as well if its opening marker was still pending. It then clears the current descriptor, the pending marker and any pending word. The rate, the NCO phase and word and the filter histories are kept. If a next descriptor is pending, the block then sends it with ``RELOCK`` and ``ERASE`` in its next beat and clears it. A slot that holds both therefore gets two markers in one flush block, the current descriptor's first. A marked slot without either sends nothing. The stream definitions give the meaning of these markers downstream.
+At ``frame_relock`` in cycle ``R`` every slot whose context has been written since reset, or whose next descriptor is pending, is marked for a flush. A marked slot gets a flush block in place of its next block. In the unit in progress, a slot with a read cycle ``F_n`` after ``R`` is flushed in that unit, and a slot read in cycle ``R`` or earlier keeps its block. Every marked slot that was not flushed in the unit in progress gets its flush block in the next unit, whatever ``slot_enable`` says. A flush block reads the slot's context and next descriptor as usual but sends no sample and closes the slot. It sends the current descriptor as a marker with ``RELOCK`` set, and with ``ERASE`` as well if its opening marker was still pending. It then clears the current descriptor, the pending marker and any pending word. The rate, the NCO phase and word and the filter histories are kept. If a next descriptor is pending, the block then sends it with ``RELOCK`` and ``ERASE`` in its next beat and clears it. A slot that holds both therefore gets two markers in one flush block, the current descriptor's first. A marked slot without either sends nothing. The stream definitions give the meaning of these markers downstream.
 
 The lanes take the pending bits in the ``frame_relock`` cycle, while a descriptor takes ``BMCD_TERM_LATENCY + 1`` cycles from ``desc_valid`` to its store. A descriptor that post received before ``frame_relock`` and had not stored by then is therefore given ``RELOCK`` and ``ERASE`` at its store and leaves through the erasure queue, because its burst was never opened.
 

@@ -205,6 +205,28 @@ module bmcd_post_fir #(
   wire [ACC_W-1:0] sum_i;
   wire [ACC_W-1:0] sum_q;
 
+  // Clock the arithmetic only for beats that leave as samples
+  // Bypassed rates, dropped halfband phases, absent samples and markers keep
+  // the pre-adders and products still, and their output data is never used.
+  wire pre_clk;
+  wire product_clk;
+  wire compute2 = active2 & info3[INFO_SAMPLE];
+  reg product_busy;
+
+  bmcd_clock_gate pre_gate (
+      .clk        (clk),
+      .enable     (compute2),
+      .test_enable(1'b0),
+      .gated_clk  (pre_clk)
+  );
+
+  bmcd_clock_gate product_gate (
+      .clk        (clk),
+      .enable     (product_busy),
+      .test_enable(1'b0),
+      .gated_clk  (product_clk)
+  );
+
   // Pre-add symmetric pairs
   reg [PRODUCTS*PRE_W-1:0] pre_i_reg;
   reg [PRODUCTS*PRE_W-1:0] pre_q_reg;
@@ -228,13 +250,13 @@ module bmcd_post_fir #(
       reg signed [PRODUCT_W-1:0] product_i_reg;
       reg signed [PRODUCT_W-1:0] product_q_reg;
 
-      always @(posedge data_clk) begin
+      always @(posedge pre_clk) begin
         pre_i_reg[pair*PRE_W+:PRE_W] <= pre_i;
         pre_q_reg[pair*PRE_W+:PRE_W] <= pre_q;
       end
 
       // Multiply by the tap
-      always @(posedge data_clk) begin
+      always @(posedge product_clk) begin
         product_i_reg <= $signed(pre_i_reg[pair*PRE_W+:PRE_W]) * COEF;
         product_q_reg <= $signed(pre_q_reg[pair*PRE_W+:PRE_W]) * COEF;
       end
@@ -251,7 +273,7 @@ module bmcd_post_fir #(
       .LEVELS(LEVELS),
       .OUT_W (ACC_W)
   ) tree_i (
-      .clk  (data_clk),
+      .clk  (product_clk),
       .terms(products_i),
       .sum  (sum_i)
   );
@@ -262,7 +284,7 @@ module bmcd_post_fir #(
       .LEVELS(LEVELS),
       .OUT_W (ACC_W)
   ) tree_q (
-      .clk  (data_clk),
+      .clk  (product_clk),
       .terms(products_q),
       .sum  (sum_q)
   );
@@ -315,8 +337,20 @@ module bmcd_post_fir #(
     end
   end
 
-  // Activity for the clock gate
+  // Activity for the clock gates
+  // Products and tree levels move while a computed beat is in stages 1 to
+  // LEVELS + 1, the stages that feed them.
   reg pipe_busy;
+  integer product_stage;
+
+  always @(*) begin
+    product_busy = 1'b0;
+    for (product_stage = 1; product_stage <= LEVELS + 1; product_stage = product_stage + 1) begin
+      product_busy = product_busy | (info_pipe_reg[product_stage][INFO_BEAT] &
+          info_pipe_reg[product_stage][INFO_SAMPLE] &
+          uses_rate(info_pipe_reg[product_stage][INFO_RATE_LSB+:BMCD_RATE_W]));
+    end
+  end
 
   always @(*) begin
     pipe_busy = info1_reg[INFO_BEAT] | info2_reg[INFO_BEAT] | out_info_reg[INFO_BEAT] | save_pending_reg;
