@@ -566,8 +566,17 @@ module bmcd_post_issue (
   reg [32:0] settings1_reg;
   reg [32:0] settings2_reg;
   wire word_now = block_word_take_reg & (tick_reg >= block_word_tick_reg);
+  wire beat_clk;
 
-  always @(posedge clk) begin
+  // Clock the beat pipeline only while a block is issued
+  bmcd_clock_gate beat_gate (
+      .clk        (clk),
+      .enable     (~rst_n | block_valid_reg | beat1_reg[INFO_BEAT] | beat2_reg[INFO_BEAT]),
+      .test_enable(1'b0),
+      .gated_clk  (beat_clk)
+  );
+
+  always @(posedge beat_clk) begin
     if (!rst_n) begin
       beat1_reg <= {INFO_W{1'b0}};
       beat2_reg <= {INFO_W{1'b0}};
@@ -577,7 +586,7 @@ module bmcd_post_issue (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge beat_clk) begin
     settings1_reg <= {word_now, block_freq_reg, block_phase_reg};
     settings2_reg <= settings1_reg;
   end
