@@ -914,7 +914,7 @@ A clean burst may have 2 symbol errors because one wrong decision gives two wron
 Results
 ^^^^^^^
 
-The runs below were made one by one with the bench binary, on the commit given. ``36c2b2c`` is this environment on the main branch before the word-release change of post, and ``ee81528`` the same after merging it.
+The runs below were made one by one with the bench binary, on the commit given. ``36c2b2c`` is this environment on the main branch before the word-release change of post, and ``ee81528`` the same after merging it. ``f2efd74`` adds the ``bad_input`` change that reads the record counters after the output has drained, and clock gates in post and soft that leave every output as it was.
 
 .. list-table::
    :header-rows: 1
@@ -948,8 +948,8 @@ The runs below were made one by one with the bench binary, on the commit given. 
      - ``ee81528``
      - ``L_TS`` of 83 and full-length bursts in every slot and time slot, 8 symbols apart at rate codes 1 and 2. 576 records, all bit exact. 1 symbol error in 73,944 symbols
    * - ``bad_input``
-     - ``ee81528``
-     - 10 empty slots, one saturated frame and ``m_soft_tready`` low for up to 168,960 cycles. 1,755 records, all bit exact, with 285 no-signal and 212 saturation erasures. 127 records dropped, equal to ``SOFT_DROPPED`` and to the planned bursts without a record
+     - ``f2efd74``
+     - 10 empty slots, one saturated frame and ``m_soft_tready`` low for up to 168,960 cycles, then an empty plan until the output has drained. 1,920 records, all bit exact, with 297 no-signal and 219 saturation erasures, and ``SOFT_RECORDS`` equal to the 1,920 records received. 128 records dropped, equal to ``SOFT_DROPPED`` and to the planned bursts without a record
 
 .. list-table:: Loss at every rate (``preamble_ser``)
    :header-rows: 1
