@@ -117,7 +117,7 @@ The monitor tests are part of ``top_s`` (``BUILD_DIR=build JOBS=2 scripts/run_te
      - 73 of 73 records bit exact
    * - ``bad_input``
      - As before, with 12 monitor bursts, one synchronization burst on a silent carrier, and ``m_report_tready`` low for two frames
-     - 67 records bit exact, 4 dropped and counted in ``RPT_DROPPED``, 7 no-signal misses, every planned outcome present or dropped
+     - 76 records bit exact, 4 dropped and counted in ``RPT_DROPPED``, 7 no-signal misses, every planned outcome present or dropped (commit ``f2efd74``, where the run ends with an empty plan)
    * - ``plan_rewrite``, ``rate_edge``, ``reset_traffic``
      - As before, with 8 or 12 monitor bursts and both ready inputs at random
      - 76, 33 and 19 records bit exact
