@@ -326,7 +326,7 @@ Cover points
 Test plan
 ---------
 
-The status is one of: passing, failing (the run exists and shows a fault), written (built but not yet run at the top level) and not yet written. Runs marked "model" use the slot-path model in place of RTL and become top-level runs once the top level builds.
+The status is one of: passing, failing (the run exists and shows a fault), and not run. Every run named here is in ``make test`` unless the row says otherwise.
 
 Use cases
 ^^^^^^^^^
@@ -344,12 +344,12 @@ Use cases
      - 64 slots with random rate, modulation and length, offsets within ±5%, residual frequency up to 1e-3 of the symbol rate, AWGN, 200,000 cycles
      - Every record bit for bit against the model, one record per planned burst, post sample count equal to the model, no overflow count
      - Records, symbols
-     - Model passing, top level not yet written
+     - Passing (``top_s`` ``full_load``, ``top_a`` ``full_load``)
    * - Symbol error rate
      - As above at 9.0 dB (QPSK) and 14.3 dB (8PSK), full-length bursts
      - Loss against theory at most 1.0 and 1.5 dB
      - ``loss_db``
-     - Model passing, top level not yet written
+     - Passing (``top_s`` ``ser_1e2``, ``slot_zero_rate0`` to ``slot_zero_rate2``)
    * - Timing measurement
      - 128-symbol synchronization bursts at 10 dB, offsets swept over one symbol including the ±0.5 wrap, residual frequency up to 1e-3 of the symbol rate, one run per rate (``top_s`` ``timing_sweep_rate0`` to ``timing_sweep_rate2``)
      - RMS error of single measurements read from the report port at most 1%, every report bit exact against the model
@@ -364,12 +364,12 @@ Use cases
      - 256 terminal models with phase-locked clocks, phase shifters, round-trip delay and Doppler drift, correction periods of a few frames (``make closed-loop``)
      - Every terminal within 5% of a symbol after three corrections and from then on
      - Worst offset per period
-     - Written
+     - Passing (``make closed-loop``, outside CI)
    * - Plan changed every frame
      - Random plans committed at random points of the frame
      - One record per planned burst, made under its own frame's plan
      - Commits, records
-     - Not yet written
+     - Passing (``top_s`` ``plan_rewrite``, ``strobe_faults``)
    * - Power at partial load
      - Beams at full and 25% slot occupancy for the gate-level activity run
      - Dynamic power at 25% at most 45% of full load
@@ -384,17 +384,17 @@ Use cases
      - Bursts driven past the ADC range in one slot
      - Erasure record with cause saturation, input and output saturation counters
      - Counters
-     - Not yet written
+     - Passing (``top_s`` and ``top_a`` ``bad_input``)
    * - Empty carriers
      - Planned data bursts with no terminal transmitting
      - Erasure record with cause no signal
      - Es/N0 codes of empty bursts
-     - Not yet written
+     - Passing (``top_s`` and ``top_a`` ``bad_input``)
    * - Decoder stall
-     - ``m_soft_tready`` low for 7,680 cycles and for longer, then high
+     - ``m_soft_tready`` low up to the stall limit of the soft-output description and longer, then high
      - No record lost in the first case, overflow erasures and drop counters in the second, clean recovery
      - Counters
-     - Not yet written
+     - Passing (``top_s`` ``soft_margin``, ``soft_overflow``, ``bad_input``)
 
 Invariants and corner cases
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -412,42 +412,42 @@ Invariants and corner cases
      - Every full-load run
      - Count of records per slot, frame and time slot equal to 1
      - Records
-     - Model passing for ``L_TS`` of 23
+     - Passing (scoreboard and ``bmcd_top_checker`` in every ``top_s`` and ``top_a`` run)
    * - One record per burst at the minimum time slot
-     - Back-to-back bursts in every slot with ``L_TS`` of 19 (``known_min_time_slot``)
+     - Back-to-back bursts in every slot with ``L_TS`` of 19 (``min_slot``)
      - As above
      - Records
-     - Model failing (rate code 2 bursts lose their marker)
+     - Passing (``top_s`` and ``top_a`` ``min_slot``)
    * - Plan swaps only at frame start
      - Commits at random cycles
      - Bound checker on the active bank
      -
-     - Not yet written
+     - Passing (``bmcd_plan_checker`` in every run, ``make formal`` plan proof)
    * - One burst per monitor context, every synchronization burst measured or reported missed
      - Synchronization and acquisition bursts mixed into ``full_load``, ``min_slot``, ``plan_rewrite``, ``rate_edge``, ``coef_error``, ``reset_traffic`` and ``bad_input``
      - ``bmcd_monitor_checker`` and the report scoreboard: measured and missed counts of every timing report equal to the planned bursts, one record per acquisition burst
      - Records
      - Passing
    * - Back-to-back bursts with per-terminal frequency words
-     - Random NCO words, bursts in consecutive time slots (``known_nco_back_to_back``), and with two empty time slots between bursts (``nco_sparse``)
+     - Random NCO words, bursts in consecutive time slots (``model/slot/check`` ``nco_back_to_back``), with two empty time slots between bursts (``nco_sparse``), and back-to-back bursts of different terminals in build A (``top_a`` ``frequency_release``)
      - No symbol error without noise
      - Symbol errors
-     - Model passing when sparse, failing back to back
+     - Passing
    * - Rate change in a slot across a frame edge
      - Last time slot at one rate, time slot 0 at another, with and without the guard
      - Bit exact with the guard, commit rejected without it
      -
-     - Not yet written
+     - Passing (``top_s`` ``rate_edge``, ``rate_wrap``, ``top_a`` ``rate_edge``)
    * - Burst ending on the frame's last symbol
      - Full-length bursts in the last time slot of every slot
      - Record bit for bit, no lost decision
      -
-     - Not yet written
+     - Passing (cover point ``burst_ends_on_last_symbol`` hit in ``make coverage``)
    * - Phase estimate at the ambiguity boundary
      - Symbols whose window estimate lies exactly half an ambiguity step from the previous one, directed into the demodulator
      - Candidate taken on the negative side, decisions against the model
      -
-     - Not yet written
+     - Passing (``top_s`` ``ambiguity``)
    * - All eight monitors busy when an acquisition burst arrives
      - Nine markers on eight contexts at unit level (``unit/tmon`` ``contexts``)
      - Missed report with cause no monitor and its count
@@ -457,96 +457,17 @@ Invariants and corner cases
      - Two bits flipped in one coefficient codeword while bursts run
      - Coefficient-error flag in the header of every burst in flight, row captured, interrupt
      -
-     - Not yet written
+     - Passing (``top_s`` and ``top_a`` ``coef_error``)
    * - Reset in mid-traffic
      - Reset at random cycles of a loaded beam, then a beam sample, a strobe and an APB access in the first cycle after it
      - No record for the cleared plan, the next committed plan runs bit for bit
      -
-     - Not yet written
+     - Passing (``top_s`` and ``top_a`` ``reset_traffic``)
 
 Design review rows
 ^^^^^^^^^^^^^^^^^^
 
-.. list-table::
-   :header-rows: 1
-   :widths: 6 40 40 14
-
-   * - Row
-     - Stimulus
-     - Check
-     - Status
-   * - 1
-     - Commits in the last time slot of a frame, at the cutoff cycle and one cycle either side, with a different burst in every slot's time slot 0
-     - Every planned burst gives one record under its own frame's plan
-     - Not yet written
-   * - 2
-     - Zero-offset terminal at every rate (``top_stim``), then through the RTL
-     - On-time EVM at most 1.5% and timing error at most 1% of a symbol, then records against the model
-     - Generator passing, top level not yet written
-   * - 3
-     - Rate change across a frame edge with and without the guard
-     - Bit exact with it, commit rejected without it
-     - Not yet written
-   * - 4
-     - Reset in mid-traffic and an access in the first cycle after it
-     - No record for the cleared plan
-     - Not yet written
-   * - 5
-     - Timing sweep across the ±0.5 symbol wrap (``top_s`` ``timing_sweep_rate0`` to ``timing_sweep_rate2``)
-     - Report RMS at most 1%
-     - Passing
-   * - 6
-     - Cross-edge monitor overload, all monitors busy
-     - Commit rejected, missed report with its count
-     - Missed report at unit level only (``unit/tmon`` ``contexts``), not reachable at the top level (see `Monitor and report model`_)
-   * - 7
-     - Minimum time-slot length with back-to-back bursts in every slot, acquisition bursts at -8 and +8 symbols
-     - One record per burst, acquisition hits
-     - Model failing at ``L_TS`` of 19
-   * - 8
-     - All bursts ending on one symbol, including the frame's last
-     - No lost decision, no overflow count
-     - Not yet written
-   * - 9
-     - Synchronization bursts at both sides of a correction-period edge, in every run with monitor bursts (periods of one frame)
-     - Every burst counted once, in the period of its own frame
-     - Passing
-   * - 10
-     - Full-load 8PSK at maximum length with ``m_soft_tready`` high, then low for 13,000 cycles per time slot
-     - No overflow erasure
-     - ``top_s`` ``soft_margin``
-   * - 11
-     - Full and 25% occupancy beams for the activity run
-     - Per-unit power, then the 45% ratio
-     - Not yet written
-   * - 12
-     - Timing sweep on single synchronization bursts (``top_s`` ``timing_sweep_rate0`` to ``timing_sweep_rate2``)
-     - Per-burst RMS at most 1%
-     - Passing
-   * - 13
-     - Closed loop with 256 terminal models (``make closed-loop``)
-     - Within 5% after three corrections
-     - Written
-   * - 14
-     - A plan whose own frame edge breaks the rate guard or overloads the monitors
-     - Commit rejected
-     - Not yet written
-   * - 15
-     - Early and late strobe with every slot planned
-     - Erasure records with cause relock for the cut frame and the new time slot 0
-     - ``top_s`` ``strobe_faults``, ``relock_long``
-   * - 16
-     - Acquisition burst 7 symbols late with ``L`` of 4
-     - Unique word found, context freed
-     - Not yet written
-   * - 17
-     - Double-bit error in a shadow entry, overwrite, commit
-     - Commit accepted after the overwrite, rejected before it
-     - Not yet written
-   * - 18
-     - Build A bursts 8 symbols apart at offsets of -4 and +4 symbols (``top_a`` ``early_late``)
-     - Both bursts bit exact against the model
-     - Passing
+The test or run that covers each row of the design review is given in the last column of its table in :doc:`design_review`.
 
 Post unit bench
 ---------------
