@@ -70,11 +70,13 @@ printf "set_driving_cell BUFx2_ASAP7_75t_R\nset_load 3.898\n" >"$out/abc.constr"
 } >"$out/synth.ys"
 
 echo "== synth $top from $1"
+SECONDS=0
 if ! (cd "$root" && yosys -l "$out/synth.log" -s "$out/synth.ys" >/dev/null 2>&1); then
   echo "synth: yosys FAILED (see $out/synth.log)"
   grep -E "^ERROR|error:" "$out/synth.log" | head -20 || true
   exit 1
 fi
+echo "   yosys took $((SECONDS / 60)) min"
 
 # Sum area per module over its instances, submodules not included
 awk '/^=== / {module = $2; sub(/\$.*/, "", module)}
@@ -120,6 +122,8 @@ awk '/^=== / {module = $2; sub(/\$.*/, "", module)}
   echo "exit"
 } >"$out/sta.tcl"
 
+echo "== time $top with OpenSTA"
+SECONDS=0
 if ! sta -no_init -exit "$out/sta.tcl" >"$out/sta.log" 2>&1; then
   echo "synth: sta FAILED (see $out/sta.log)"
   tail -20 "$out/sta.log"
@@ -174,6 +178,14 @@ awk -v top="$top" '
     if (endpoints == 0) exit 1
   }' "$out/area.txt" "$out/endpoints.txt" || {
   echo "synth: no endpoint or area figures to sum"
+  exit 1
+}
+
+# Name the ends of the worst path
+awk '/^Startpoint:/ && !from {from = $2} /^Endpoint:/ && !to {to = $2}
+     END {printf "worst path from %s to %s\n", from, to; exit (from == "" || to == "")}' \
+  "$out/sta.log" || {
+  echo "synth: no worst path in $out/sta.log"
   exit 1
 }
 if [ -n "$activity" ]; then

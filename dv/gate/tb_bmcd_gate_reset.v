@@ -7,6 +7,7 @@ module tb_bmcd_gate_reset;
   // Icarus evaluates the whole netlist of about a million cells every cycle, so keep the run short
   localparam IDLE_CYCLES = 100;
   localparam [31:0] ID_VALUE = 32'h424D4344;
+  localparam APB_WAIT_LIMIT = 16;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -32,6 +33,7 @@ module tb_bmcd_gate_reset;
   wire s_apb_pslverr;
   wire irq;
   integer cycle;
+  integer wait_cycles;
   integer errors = 0;
 
   always #1.5255 clk = ~clk;
@@ -75,10 +77,19 @@ module tb_bmcd_gate_reset;
       if (^control === 1'bx) begin
         errors = errors + 1;
         if (errors <= 10)
-          $display("ERROR %0s cycle %0d: m_soft_tvalid %b m_soft_tlast %b m_report_tvalid %b",
-                   phase, cycle, m_soft_tvalid, m_soft_tlast, m_report_tvalid,
-                   " m_report_tlast %b pready %b pslverr %b irq %b", m_report_tlast,
-                   s_apb_pready, s_apb_pslverr, irq);
+          $display(
+              "ERROR %0s cycle %0d: m_soft_tvalid %b m_soft_tlast %b m_report_tvalid %b",
+              phase,
+              cycle,
+              m_soft_tvalid,
+              m_soft_tlast,
+              m_report_tvalid,
+              " m_report_tlast %b pready %b pslverr %b irq %b",
+              m_report_tlast,
+              s_apb_pready,
+              s_apb_pslverr,
+              irq
+          );
       end
     end
   endtask
@@ -106,17 +117,23 @@ module tb_bmcd_gate_reset;
 
     // Read the block identifier
     @(posedge clk);
-    s_apb_psel <= 1'b1;
+    s_apb_psel  <= 1'b1;
     s_apb_paddr <= 16'h0000;
     @(posedge clk);
     s_apb_penable <= 1'b1;
     @(posedge clk);
-    while (s_apb_pready !== 1'b1) begin
+    wait_cycles = 0;
+    while (s_apb_pready !== 1'b1 && wait_cycles < APB_WAIT_LIMIT) begin
       if (s_apb_pready !== 1'b0) begin
         errors = errors + 1;
         $display("ERROR pready is %b", s_apb_pready);
       end
+      wait_cycles = wait_cycles + 1;
       @(posedge clk);
+    end
+    if (s_apb_pready !== 1'b1) begin
+      errors = errors + 1;
+      $display("ERROR no pready within %0d cycles", APB_WAIT_LIMIT);
     end
     $display("INFO ID reads %h, pslverr %b", s_apb_prdata, s_apb_pslverr);
     if (s_apb_prdata !== ID_VALUE || s_apb_pslverr !== 1'b0) begin
