@@ -91,60 +91,50 @@ awk '/^=== / {module = $2; sub(/\$.*/, "", module)}
        printf "%-40s %9s %9s %12.1f\n", "total", "", "", total
      }' "$out/area.txt"
 
-# Time and estimate power with OpenSTA, standard cells first so times are in ps
-# Without an activity file, inputs toggle 0.1 per cycle and OpenSTA propagates
-# that. Gated clocks then count as free running, so only a VCD or SAIF shows
-# what clock gating saves.
-{
+# Time with OpenSTA, standard cells first so times are in ps
+sta_header() {
   for lib in "${std_libs[@]}" "${macro_libs[@]}"; do
     echo "read_liberty $lib"
   done
   echo "read_verilog $out/netlist.v"
   echo "link_design $top"
   echo "read_sdc $root/syn/constraints.sdc"
+}
+run_sta() {
+  SECONDS=0
+  if ! sta -no_init -exit "$out/$1.tcl" >>"$out/sta.log" 2>&1; then
+    echo "synth: sta FAILED (see $out/sta.log)"
+    tail -20 "$out/sta.log"
+    exit 1
+  fi
+  echo "   OpenSTA took $((SECONDS / 60)) min"
+  if grep -qE "^(Error|Warning: .*(not found|unknown))" "$out/sta.log"; then
+    echo "synth: sta reported errors (see $out/sta.log)"
+    grep -E "^(Error|Warning)" "$out/sta.log" | head -20
+    exit 1
+  fi
+}
+{
+  sta_header
   echo "# Reset is not buffered before placement, so only data pins are timed."
   echo "if {[llength [get_ports -quiet rst_n]]} { set_false_path -from [get_ports rst_n] }"
   echo "report_checks -path_delay max -format full_clock_expanded -digits 1"
   echo "report_worst_slack -max -digits 1"
   echo "report_tns -digits 1"
   echo "report_checks -path_delay max -format end -group_path_count 1000000 -endpoint_path_count 1 > $out/endpoints.txt"
-  if [ -n "$activity" ]; then
-    case $activity in
-      *.saif) echo "read_saif -scope ${ACTIVITY_SCOPE:?set ACTIVITY_SCOPE} $activity" ;;
-      *.vcd) echo "read_vcd -scope ${ACTIVITY_SCOPE:?set ACTIVITY_SCOPE} $activity" ;;
-      *) echo "synth: activity must be .vcd or .saif" >&2; exit 2 ;;
-    esac
-  else
-    echo "set_power_activity -input -activity 0.1"
-  fi
-  echo "report_power -digits 4"
-  echo "report_power -digits 6 -instances [get_cells -filter \"is_hierarchical==1\" *] > $out/power_units.txt"
   echo "exit"
-} >"$out/sta.tcl"
+} >"$out/timing.tcl"
 
 echo "== time $top with OpenSTA"
-SECONDS=0
-if ! sta -no_init -exit "$out/sta.tcl" >"$out/sta.log" 2>&1; then
-  echo "synth: sta FAILED (see $out/sta.log)"
-  tail -20 "$out/sta.log"
-  exit 1
-fi
-if grep -qE "^(Error|Warning: .*(not found|unknown))" "$out/sta.log"; then
-  echo "synth: sta reported errors (see $out/sta.log)"
-  grep -E "^(Error|Warning)" "$out/sta.log" | head -20
+rm -f "$out/sta.log"
+run_sta timing
+slack=$(awk '/^worst slack/ {print $NF}' "$out/sta.log")
+tns=$(awk '/^tns/ {print $NF}' "$out/sta.log")
+if [ -z "$slack" ] || [ -z "$tns" ]; then
+  echo "synth: could not read slack from $out/sta.log"
   exit 1
 fi
 
-slack=$(awk '/^worst slack/ {print $NF}' "$out/sta.log")
-tns=$(awk '/^tns/ {print $NF}' "$out/sta.log")
-total_power=$(awk '/^Total/ {print $(NF-1)}' "$out/sta.log")
-if [ -z "$slack" ] || [ -z "$total_power" ]; then
-  echo "synth: could not read slack or power from $out/sta.log"
-  exit 1
-fi
-sed -n '/^Group/,/^Total/p' "$out/sta.log"
-echo "power of the top's submodules:"
-sed -n '4,$p' "$out/power_units.txt" | sort -gr -k4 | head -40
 # Cells, area, macros and worst setup slack per first-level instance
 awk -v top="$top" '
   function unit(name) {
@@ -188,14 +178,46 @@ awk '/^Startpoint:/ && !from {from = $2} /^Endpoint:/ && !to {to = $2}
   echo "synth: no worst path in $out/sta.log"
   exit 1
 }
-if [ -n "$activity" ]; then
-  echo "power activity: $activity"
-else
-  echo "power activity: default (inputs 0.1 per cycle, propagated)"
-fi
 echo "MEASURE ${top}_worst_setup_slack_ps $slack"
 echo "MEASURE ${top}_tns_ps $tns"
-echo "MEASURE ${top}_power_w $total_power"
+
+# Estimate power in a second run. Without an activity file, inputs toggle 0.1
+# per cycle and OpenSTA propagates that. Gated clocks then count as free
+# running, so only a VCD or SAIF shows what clock gating saves. make synth sets
+# SYNTH_POWER=0 to skip this guess on the whole block.
+if [ -n "$activity" ] || [ "${SYNTH_POWER:-1}" != 0 ]; then
+  {
+    sta_header
+    if [ -n "$activity" ]; then
+      case $activity in
+        *.saif) echo "read_saif -scope ${ACTIVITY_SCOPE:?set ACTIVITY_SCOPE} $activity" ;;
+        *.vcd) echo "read_vcd -scope ${ACTIVITY_SCOPE:?set ACTIVITY_SCOPE} $activity" ;;
+        *) echo "synth: activity must be .vcd or .saif" >&2; exit 2 ;;
+      esac
+    else
+      echo "set_power_activity -input -activity 0.1"
+    fi
+    echo "report_power -digits 4"
+    echo "report_power -digits 6 -instances [get_cells -filter \"is_hierarchical==1\" *] > $out/power_units.txt"
+    echo "exit"
+  } >"$out/power.tcl"
+  echo "== estimate power of $top with OpenSTA"
+  run_sta power
+  total_power=$(awk '/^Total/ {print $(NF-1)}' "$out/sta.log")
+  if [ -z "$total_power" ]; then
+    echo "synth: could not read power from $out/sta.log"
+    exit 1
+  fi
+  sed -n '/^Group/,/^Total/p' "$out/sta.log"
+  echo "power of the top's submodules:"
+  sed -n '4,$p' "$out/power_units.txt" | sort -gr -k4 | head -40
+  if [ -n "$activity" ]; then
+    echo "power activity: $activity"
+  else
+    echo "power activity: default (inputs 0.1 per cycle, propagated)"
+  fi
+  echo "MEASURE ${top}_power_w $total_power"
+fi
 if awk -v s="$slack" 'BEGIN {exit !(s < 0)}'; then
   echo "synth: setup violated at 3051 ps"
   exit 3
