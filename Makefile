@@ -82,16 +82,18 @@ PNR_UNITS ?= bmcd_in bmcd_rpt bmcd_fft bmcd_csr bmcd_plan bmcd_tmon bmcd_soft bm
 
 .PHONY: synth synth-frontend gate power pnr
 
-# Builds S and A run side by side, each under 3.5 GB, and print their logs when both are done
+# Builds run side by side, each under 3.5 GB, and print their logs when all are done
+SYNTH_BUILDS ?= s a
+
 synth:
 	@mkdir -p $(BUILD_DIR)/synth; \
-	echo "== synthesize builds S and A, logs in $(BUILD_DIR)/synth"; \
-	for build in s a; do \
+	echo "== synthesize builds $(SYNTH_BUILDS), logs in $(BUILD_DIR)/synth"; \
+	for build in $(SYNTH_BUILDS); do \
 	  (SYNTH_DIR=$(BUILD_DIR)/synth/$$build SYNTH_POWER=0 TMPDIR=/tmp \
 	    scripts/synth.sh rtl/bmcd_$$build.f bmcd_top >$(BUILD_DIR)/synth/$$build.log 2>&1; \
 	    echo $$? >$(BUILD_DIR)/synth/$$build.rc) & \
 	done; wait; \
-	status=0; for build in s a; do \
+	status=0; for build in $(SYNTH_BUILDS); do \
 	  echo "== build $$build"; cat $(BUILD_DIR)/synth/$$build.log; \
 	  [ "$$(cat $(BUILD_DIR)/synth/$$build.rc)" = 0 ] || status=1; \
 	done; exit $$status

@@ -32,7 +32,9 @@ Before placement the reset is not buffered yet, so ``scripts/synth.sh`` sets a f
 Synthesis
 ---------
 
-``scripts/synth.sh`` runs Yosys with ``read_slang`` and the slow-corner RVT libraries, keeps the hierarchy and maps the clock gate to ``ICGx1``. Arrays above 4,096 bits are fakeram and fakeregfile macros, which OpenSTA reads from their Liberty files. It prints cells, area and macros per unit and for the whole block, the worst setup slack per unit and for the block, and the power with a default activity. Take power figures from ``make power`` instead, because the default activity counts gated clocks as free running.
+``scripts/synth.sh`` runs Yosys with ``read_slang`` and the slow-corner RVT libraries, keeps the hierarchy and maps the clock gate to ``ICGx1``. Arrays above 4,096 bits are fakeram and fakeregfile macros, which OpenSTA reads from their Liberty files. It prints cells, area and macros per unit and for the whole block, the worst setup slack per unit and for the block, and the start and end points of the worst path. Timing is reported before a second OpenSTA run estimates power, so the timing figures are available even when the power run is long. Without an activity file, that estimate uses a default toggle rate and counts gated clocks as free running, so ``make synth`` skips it (``SYNTH_POWER=0``). Take power figures from ``make power``.
+
+``make synth`` runs builds S and A side by side and prints each log when both are done. A whole-block build peaks at 2.4 GB in Yosys and 3.2 GB in OpenSTA (``/usr/bin/time -v``), so the pair stays under 7 GB. To run one build, set ``SYNTH_BUILDS=s`` (or ``a``). Yosys takes about an hour per build on a loaded machine. Its largest shares are the two ABC passes (37%) and ``opt_clean`` (20%), because every module of the kept hierarchy is mapped and cleaned on its own.
 
 Layout
 ------
@@ -72,7 +74,7 @@ Power
 Results
 -------
 
-Synthesis of build S (``make synth``, slow corner, 3,051 ps, data pins only) gave the figures below. They were taken before the latest changes to ``bmcd_in`` (the wider DC loop), ``bmcd_tmon``, ``bmcd_post`` and ``bmcd_soft``, so run ``make synth`` again for current figures. Each build takes more than an hour on a shared machine, most of it in ABC, because every module of the kept hierarchy is mapped on its own. Cells include the macros, and area includes the macro area.
+Synthesis of build S (``make synth``, slow corner, 3,051 ps, data pins only) gave the figures below on the RTL that contains the per-bank write register of the ``bmcd_pfb`` sample buffer. Cells include the macros, and area includes the macro area.
 
 .. list-table::
    :header-rows: 1
@@ -83,108 +85,64 @@ Synthesis of build S (``make synth``, slow corner, 3,051 ps, data pins only) gav
      - Macros
      - Worst setup slack (ps)
    * - ``bmcd_in``
-     - 8,092
-     - 977
+     - 8,250
+     - 994
      - 0
-     - -3,403
+     - +792
    * - ``bmcd_pfb``
-     - 247,802
-     - 32,005
+     - 248,631
+     - 32,180
      - 0
-     - -1,383
+     - +1,347
    * - ``bmcd_fft``
-     - 41,093
-     - 5,336
+     - 41,116
+     - 5,348
      - 0
-     - +1,052
+     - +1,071
    * - ``bmcd_post``
-     - 221,870
-     - 39,447
+     - 223,615
+     - 39,646
      - 102
-     - +1,200
+     - +1,198
    * - ``bmcd_vv``
-     - 145,539
-     - 23,354
-     - 66
-     - +1,106
+     - 150,478
+     - 24,338
+     - 72
+     - -237
    * - ``bmcd_tmon``
-     - 133,666
-     - 15,097
+     - 168,172
+     - 19,063
      - 0
-     - +860
+     - +837
    * - ``bmcd_soft``
-     - 78,721
-     - 38,846
-     - 22
+     - 80,285
+     - 65,858
+     - 30
      - +1,324
    * - ``bmcd_rpt``
-     - 31,624
-     - 57,567
+     - 31,634
+     - 57,569
      - 16
      - +837
    * - ``bmcd_plan``
-     - 28,335
-     - 3,883
+     - 28,508
+     - 3,909
      - 0
-     - +1,738
+     - +1,572
    * - ``bmcd_csr``
-     - 23,920
-     - 16,977
+     - 23,873
+     - 16,975
      - 11
-     - +1,541
+     - +1,450
    * - Block
-     - 960,662
-     - 233,638
-     - 217
-     - -3,403
+     - 1,004,562
+     - 266,043
+     - 231
+     - -237
 
-Build A gives the same figures for ``bmcd_in``, ``bmcd_fft``, ``bmcd_rpt`` and ``bmcd_csr``. The other rows are below.
+The sample-buffer fanout from ``bmcd_in`` no longer limits the block. Three endpoints fail, all in lane 1 of the ``bmcd_vv`` front, with a total negative slack of 656 ps. The worst path runs from ``demod/lane1/front/_21276_`` to ``demod/lane1/front/_19693_``. It passes through the write and enable nets of the context RAM, which is 33 ``fakeram_32x46`` macros wide, so each net carries 33 macro pins. ABC maps the front without seeing those pins inside the RAM wrapper, and in lane 1 it drove both nets with ``INVx1`` cells (1,081 ps and 1,254 ps). Lane 0 has the same logic and passes with +1,295 ps. Only a register stage in front of the RAM controls fixes this in the RTL. Placement buffering would hide it, but the synthesis cannot show that.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Area (um^2)
-     - Macros
-     - Worst setup slack (ps)
-   * - ``bmcd_pre``
-     - 202,910
-     - 31,108
-     - 70
-     - +788
-   * - ``bmcd_post``
-     - 222,202
-     - 39,463
-     - 102
-     - +1,202
-   * - ``bmcd_tmon``
-     - 130,676
-     - 14,877
-     - 0
-     - +860
-   * - ``bmcd_soft``
-     - 78,724
-     - 38,846
-     - 22
-     - +1,324
-   * - ``bmcd_pfb``
-     - 247,811
-     - 32,005
-     - 0
-     - -1,383
-   * - ``bmcd_plan``
-     - 28,769
-     - 3,928
-     - 0
-     - +1,634
-   * - Block
-     - 1,015,821
-     - 241,229
-     - 221
-     - -3,403
-
-The two negative figures are one net. Each bit of the ``bmcd_in`` output ``m_data`` drives the write data of every sample word in the ``bmcd_pfb`` sample buffer (26,112 of the 26,154 failing endpoints), and ABC sizes each module alone, so that fanout is not buffered before placement. Both units meet timing when synthesized alone. Both runs were stopped after the timing reports and before the power report with default activity.
+The power estimate with default activity was stopped after the timing run, to free memory for other jobs. Build A has not been synthesized on this RTL, because its run was stopped twice to keep the shared machine from running out of memory.
 
 Layout results (``make pnr``) are given per unit. Runtime is wall time on a shared machine.
 
@@ -214,6 +172,8 @@ Layout results (``make pnr``) are given per unit. Runtime is wall time on a shar
 
 The other units have not been laid out yet. The flow needs about 18 GB for 60,000 cells on ASAP7, so ``bmcd_soft``, ``bmcd_tmon``, ``bmcd_vv``, ``bmcd_pre``, ``bmcd_post`` and ``bmcd_pfb`` need a machine with more memory or a layout at reduced sizes.
 
-The reset check of ``make gate`` failed on that build S netlist. ``m_soft_tlast`` was unknown in the last reset cycle and in every cycle after it, because it came straight from the head word of the soft output FIFO, whose storage is not reset. Every other control output was known and low, and ``ID`` read 0x424D4344 without error. ``m_soft_tlast`` is now gated with ``m_soft_tvalid``, and the check has not been run again since. The macros print a warning at the first clock edge, before reset has reached their enables, and lose their contents, which is expected from an unknown start.
+An earlier build S netlist failed the reset check of ``make gate``. ``m_soft_tlast`` was unknown in the last reset cycle and in every cycle after it, because it came straight from the head word of the soft output FIFO, whose storage is not reset. Every other control output was known and low, and ``ID`` read 0x424D4344 without error. ``m_soft_tlast`` is now gated with ``m_soft_tvalid``. The macros print a warning at the first clock edge, before reset has reached their enables, and lose their contents, which is expected from an unknown start.
 
-The traffic check and ``make power`` have not been run to the end on the full netlist. The netlist holds about 960,000 cells, and its Verilator build had passed 9 GB before it was stopped to keep the shared machine out of memory. The netlist bench itself has been run on the RTL in place of the netlist, where it compares 303 records at full load and 28 records at 25% occupancy with the reference model without error.
+The reset check has not run on the netlist above. Icarus needs about 10 KB per cell to compile the netlist with the ASAP7 models (105 MB for ``bmcd_in`` alone), so about 10 GB for the block. The compile passed 8.2 GB and was stopped while a layout held 7 GB of the same machine. Run it alone with ``RESET_ONLY=1 scripts/gate.sh``.
+
+The traffic check and ``make power`` have not been run on the whole netlist. Verilator parses every module of the files it is given, so a run on the 117 MB netlist takes 6.2 GB before it elaborates even the smallest unit. Verilated alone from its own file, ``bmcd_fft`` (41,116 cells) takes 1.0 GB, and ``bmcd_pfb`` (248,631 cells) should take about 6 GB at the same rate. A whole-netlist bench therefore has to give each unit its own Verilator run on its own file and link the results under the bench. Verilator's ``--hierarchical`` mode does not do that, because every block is verilated from the full file list. The netlist bench itself has been run on the RTL in place of the netlist, where it compares 303 records at full load and 28 records at 25% occupancy with the reference model without error.

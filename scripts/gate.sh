@@ -65,6 +65,9 @@ else
   echo "   FAILED (see $out/reset.log)"
   status=1
 fi
+if [ -n "${RESET_ONLY:-}" ]; then
+  exit $status
+fi
 
 build_bench || exit 1
 
