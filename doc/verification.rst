@@ -754,7 +754,7 @@ The suite takes about 85 s, build included.
    * - ``stopped_stream``, ``stopped_acquisition``
      - Two synchronization markers of 128 symbols, or two acquisition markers of 60 and 96 symbols, in one cycle on the two lanes, then no beat of either slot for 1,200 cycles
      - A relock beat for each burst with the outside flag clear, context 0 first, each at least 21 cycles after the time-out closes its context, both contexts free
-   * - ``paused_stream_1023``, ``known_paused_stream_1024``
+   * - ``paused_stream_1023``, ``paused_stream_1024``
      - One synchronization context on lane 0 whose slot then sends a data marker after 1,000 cycles, a sample inside the region after 1,023 or 1,024 more cycles and the closing sample after 1,000 more, all samples zero
      - No time-out, then one no-signal beat for the burst
 
@@ -763,7 +763,7 @@ Every test also checks that ``stat_lost`` stays zero and that no beat appears du
 Results
 ^^^^^^^
 
-Of the 20 runs, 19 pass and ``known_paused_stream_1024`` fails, and every beat of the passing runs matches the model. The per-burst bound of the monitor description is 0.63% at these conditions.
+All 20 runs pass, and every beat matches the model. The per-burst bound of the monitor description is 0.63% at these conditions.
 
 .. list-table::
    :header-rows: 1
@@ -838,12 +838,12 @@ Over the 768 bursts the RMS is 0.679%. Without noise the RMS is 0.227%, with a m
      - 149 (8)
      - 1.21%
 
-In ``acquisition_grid`` (4 bursts per offset and sign) and ``acquisition_grid_long`` (8), every burst at ±7.5 and ±8 symbols had the right whole symbol, and every burst at ±8.5, ±9, ±10, ±10.5, ±12, ±16 and ±20 symbols was flagged. Outside the suite, ``acquisition_far`` at 240 bursts with seeds 205 to 210, ``acquisition_grid_long`` with seeds 211 to 213 and ``acquisition_outside`` with 40% outside and seeds 301 to 303 also passed, so every burst outside the window was flagged there. In ``relock_erase_all`` the miss queue reached 56 of its 64 entries, and the last of the 74 beats left 226 cycles after the last erased marker. In ``stopped_stream`` the markers came in cycle 11, the model closed both contexts in cycle 1035, and their relock beats left in cycles 1059 and 1060. In ``paused_stream_1023`` the data marker and the sample after 1,023 cycles kept the context open, and it closed on its last sample.
+In ``acquisition_grid`` (4 bursts per offset and sign) and ``acquisition_grid_long`` (8), every burst at ±7.5 and ±8 symbols had the right whole symbol, and every burst at ±8.5, ±9, ±10, ±10.5, ±12, ±16 and ±20 symbols was flagged. Outside the suite, ``acquisition_far`` at 240 bursts with seeds 205 to 210, ``acquisition_grid_long`` with seeds 211 to 213 and ``acquisition_outside`` with 40% outside and seeds 301 to 303 also passed, so every burst outside the window was flagged there. In ``relock_erase_all`` the miss queue reached 56 of its 64 entries, and the last of the 74 beats left 226 cycles after the last erased marker. In ``stopped_stream`` the markers came in cycle 11, the model closed both contexts in cycle 1035, and their relock beats left in cycles 1059 and 1060. In ``paused_stream_1023`` and ``paused_stream_1024`` the data marker and the sample after 1,023 or 1,024 cycles kept the context open, and it closed on its last sample.
 
 Known issues
 ^^^^^^^^^^^^
 
-``known_paused_stream_1024`` fails. A beat of the slot 1,024 cycles after the previous one does not keep the context open. The time-out closes it in that cycle and gives a relock beat 24 cycles later, where the monitor description keeps it open, and the burst then has no beat of its own. The count is otherwise right, because the same test with a gap of 1,023 cycles passes. The difference lies beyond the 1,000-cycle pause that the description allows a stream. Within a few hundredths of a symbol of ±8.25 the noise decides between a report and a flag, as the monitor description states, and the bench draws no burst between ±8.2 and ±8.3 symbols. Offsets beyond 20 symbols are not drawn, and the flag beyond 16 symbols rests on the margins of the threshold and the level test, which the runs show but do not prove. The bench does not yet cover a counter clear in the cycle of an increment, a time-out of an acquisition context, or a time-out that meets other closing contexts or queued misses.
+Within a few hundredths of a symbol of ±8.25 the noise decides between a report and a flag, as the monitor description states, and the bench draws no burst between ±8.2 and ±8.3 symbols. Offsets beyond 20 symbols are not drawn, and the flag beyond 16 symbols rests on the margins of the threshold and the level test, which the runs show but do not prove. The bench does not yet cover a counter clear in the cycle of an increment, a time-out of an acquisition context, or a time-out that meets other closing contexts or queued misses.
 
 Build A at the top level
 ------------------------

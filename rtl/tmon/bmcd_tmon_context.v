@@ -228,6 +228,10 @@ module bmcd_tmon_context #(
     end
   end
 
+  // Time out after 1,024 cycles without a beat of the slot. A beat in the last of them still
+  // keeps the context open.
+  wire idle_expired = (idle_reg == IDLE_LIMIT[IDLE_W-1:0]) && !in_slot_beat;
+
   // A re-lock, an abort marker or a stopped stream closes the burst without a measurement
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -244,7 +248,7 @@ module bmcd_tmon_context #(
       busy_reg <= 1'b0;
       done_reg <= 1'b0;
     end else if (busy_reg && !done_reg) begin
-      if (relock || in_abort || idle_reg == IDLE_LIMIT[IDLE_W-1:0]) begin
+      if (relock || in_abort || idle_expired) begin
         done_reg  <= 1'b1;
         abort_reg <= 1'b1;
       end else if (closing) begin
