@@ -439,6 +439,46 @@ Counters are 32 bits, stop at their maximum, and a clear pulse in the same cycle
      - 4
      - Frames per correction period
 
+Power
+-----
+
+Most of the monitor flops are idle while no context is open, so they sit behind ``bmcd_clock_gate`` and are clocked only when they can change. Every gated register keeps its own enable, or is read only behind a valid bit, so the gating changes no output.
+
+.. list-table:: Clocked flops
+   :header-rows: 1
+
+   * - Group
+     - Flops
+     - Clocked
+   * - Lane fields (``bmcd_tmon``)
+     - 2 x 136
+     - Valid beats of the lane
+   * - Burst fields, stage B and tone sums of a context
+     - 8 x 401
+     - Load, beats of the context's slot and the cycle after each
+   * - Unique-word candidates of a context
+     - 8 x 924
+     - Load and the context's correlated samples
+   * - Correlator operands
+     - 82
+     - Cycles with a sample to correlate
+   * - Miss queue
+     - 2,323
+     - Push, pop and reset
+   * - Job stages, CORDIC and result stages
+     - 2,390
+     - From a job until 20 cycles after it, and reset
+   * - Report input queue (``bmcd_rpt``)
+     - 2,384
+     - Push, pop and reset
+   * - Report record queue (``bmcd_rpt``)
+     - 2,061
+     - Push, pop and reset
+
+Of the 16,043 flops of ``bmcd_tmon``, 376 are clocked in every cycle: the context control (busy, done, aborted, time-out count), the scheduler, the output register, the counters and the gate timer. The accumulator banks and the touched lists of ``bmcd_rpt`` are macros behind ``bmcd_ram_sp``, which gates their clocks itself.
+
+The job gate is held open for 20 cycles after the last job, which covers the two job stages, the 15 CORDIC stages and the three result stages. If you lengthen any of these pipelines, lengthen ``FLUSH_CYCLES`` with it.
+
 Verification
 ------------
 

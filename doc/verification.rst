@@ -1053,7 +1053,7 @@ Proofs
 
 The checker properties run in every bench that compiles the checker: ``bmcd_tmon_checker`` in ``unit/tmon``, ``smoke/tmon``, ``smoke/top`` and ``top_a``, ``bmcd_soft_checker`` in ``smoke/soft``, ``smoke/top`` and ``top_a``, and ``bmcd_plan_checker`` in ``smoke/plan``, ``smoke/plan/build_a``, ``smoke/top`` and ``top_a``.
 
-The proofs of ``bmcd_plan`` and ``bmcd_soft_out`` replace the RAM wrappers with stand-ins whose read data is free (``bmcd_ram_1r1w_free.sv``, ``bmcd_ram_sp_free.sv``), so the properties hold for any memory contents. All other logic, the CORDIC and correlators of ``bmcd_tmon`` included, is the RTL. Each script maps small arrays to flops with ``memory_map``, because induction over arrays kept as solver arrays did not finish in ten minutes. The harnesses of ``bmcd_fifo``, ``bmcd_fifo2``, ``bmcd_tmon`` and ``bmcd_soft_out`` also assert internal invariants (pointer distance against occupancy, the tracked token in its entry, one result in flight per scheduled context), which the induction needs and which are proved with the rest.
+The proofs of ``bmcd_plan`` and ``bmcd_soft_out`` replace the RAM wrappers with stand-ins whose read data is free (``bmcd_ram_1r1w_free.sv``, ``bmcd_ram_sp_free.sv``), so the properties hold for any memory contents. All other logic, the CORDIC and correlators of ``bmcd_tmon`` included, is the RTL. The proof of ``bmcd_tmon`` reads a stand-in for ``bmcd_clock_gate`` that passes the clock through (``bmcd_clock_gate_pass.sv``), because the prover takes one clock. It therefore covers the monitor logic with every gate open, and the simulations cover the gating. Each script maps small arrays to flops with ``memory_map``, because induction over arrays kept as solver arrays did not finish in ten minutes. The harnesses of ``bmcd_fifo``, ``bmcd_fifo2``, ``bmcd_tmon`` and ``bmcd_soft_out`` also assert internal invariants (pointer distance against occupancy, the tracked token in its entry, one result in flight per scheduled context), which the induction needs and which are proved with the rest.
 
 Results
 ^^^^^^^

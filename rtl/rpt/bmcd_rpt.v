@@ -78,11 +78,21 @@ module bmcd_rpt (
   wire                     meas_pop;
   wire [INPUT_COUNT_W-1:0] meas_count;
 
+  // Clock each queue only when it changes
+  wire                     meas_clk;
+
+  bmcd_clock_gate meas_gate (
+      .clk        (clk),
+      .enable     (~rst_n | s_meas_valid | meas_pop),
+      .test_enable(1'b0),
+      .gated_clk  (meas_clk)
+  );
+
   bmcd_fifo #(
       .WIDTH(MEAS_W),
       .DEPTH(INPUT_DEPTH)
   ) meas_queue (
-      .clk(clk),
+      .clk(meas_clk),
       .rst_n(rst_n),
       .push(s_meas_valid),
       .push_data({
@@ -483,11 +493,20 @@ module bmcd_rpt (
   wire record_pop = m_report_tvalid && m_report_tready && beat_reg;
   wire dropped = record_push && record_full;
 
+  wire record_clk;
+
+  bmcd_clock_gate record_gate (
+      .clk        (clk),
+      .enable     (~rst_n | record_push | record_pop),
+      .test_enable(1'b0),
+      .gated_clk  (record_clk)
+  );
+
   bmcd_fifo #(
       .WIDTH(BMCD_RECORD_W),
       .DEPTH(RECORD_DEPTH)
   ) record_queue (
-      .clk      (clk),
+      .clk      (record_clk),
       .rst_n    (rst_n),
       .push     (record_push),
       .push_data(record_data),

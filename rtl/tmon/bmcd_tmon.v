@@ -122,15 +122,8 @@ module bmcd_tmon #(
   localparam [BMCD_JOB_W-1:0] JOB_SHORT = JOB_P1 + 7;
 
   // Register the lanes
-  reg [              1:0] beat_valid_reg;
-  reg [              1:0] beat_marker_reg;
-  reg [2*BMCD_SLOT_W-1:0] beat_slot_reg;
-  reg [ 2*BMCD_TAG_W-1:0] beat_tag_reg;
-  reg [2*BMCD_RATE_W-1:0] beat_rate_reg;
-  reg [              1:0] beat_on_time_reg;
-  reg [     2*DATA_W-1:0] beat_data_reg;
-  reg [     2*DESC_W-1:0] beat_desc_reg;
-  reg                     relock_reg;
+  reg [1:0] beat_valid_reg;
+  reg       relock_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -142,15 +135,50 @@ module bmcd_tmon #(
     end
   end
 
-  always @(posedge clk) begin
-    beat_marker_reg  <= {s1_marker, s0_marker};
-    beat_slot_reg    <= {s1_slot, s0_slot};
-    beat_tag_reg     <= {s1_tag, s0_tag};
-    beat_rate_reg    <= {s1_rate, s0_rate};
-    beat_on_time_reg <= {s1_on_time, s0_on_time};
-    beat_data_reg    <= {s1_data, s0_data};
-    beat_desc_reg    <= {s1_desc, s0_desc};
+  // Hold the beat fields of a lane between valid beats, because nothing reads them without
+  // beat_valid_reg
+  localparam integer FIELDS_W = 2 + BMCD_SLOT_W + BMCD_TAG_W + BMCD_RATE_W + DATA_W + DESC_W;
+
+  wire lane0_clk;
+  wire lane1_clk;
+  reg [FIELDS_W-1:0] lane0_fields_reg;
+  reg [FIELDS_W-1:0] lane1_fields_reg;
+
+  bmcd_clock_gate lane0_gate (
+      .clk        (clk),
+      .enable     (s0_valid),
+      .test_enable(1'b0),
+      .gated_clk  (lane0_clk)
+  );
+
+  bmcd_clock_gate lane1_gate (
+      .clk        (clk),
+      .enable     (s1_valid),
+      .test_enable(1'b0),
+      .gated_clk  (lane1_clk)
+  );
+
+  always @(posedge lane0_clk) begin
+    lane0_fields_reg <= {s0_desc, s0_data, s0_on_time, s0_rate, s0_tag, s0_slot, s0_marker};
   end
+
+  always @(posedge lane1_clk) begin
+    lane1_fields_reg <= {s1_desc, s1_data, s1_on_time, s1_rate, s1_tag, s1_slot, s1_marker};
+  end
+
+  wire [              1:0] beat_marker;
+  wire [2*BMCD_SLOT_W-1:0] beat_slot;
+  wire [ 2*BMCD_TAG_W-1:0] beat_tag;
+  wire [2*BMCD_RATE_W-1:0] beat_rate;
+  wire [              1:0] beat_on_time;
+  wire [     2*DATA_W-1:0] beat_data;
+  wire [     2*DESC_W-1:0] beat_desc;
+
+  assign {beat_desc[0+:DESC_W], beat_data[0+:DATA_W], beat_on_time[0], beat_rate[0+:BMCD_RATE_W],
+          beat_tag[0+:BMCD_TAG_W], beat_slot[0+:BMCD_SLOT_W], beat_marker[0]} = lane0_fields_reg;
+  assign {beat_desc[DESC_W+:DESC_W], beat_data[DATA_W+:DATA_W], beat_on_time[1],
+          beat_rate[BMCD_RATE_W+:BMCD_RATE_W], beat_tag[BMCD_TAG_W+:BMCD_TAG_W],
+          beat_slot[BMCD_SLOT_W+:BMCD_SLOT_W], beat_marker[1]} = lane1_fields_reg;
 
   // Classify markers
   wire    [      CONTEXTS-1:0] busy;
@@ -173,10 +201,10 @@ module bmcd_tmon #(
       reg [BMCD_TYPE_W-1:0] kind;
       reg [BMCD_DESC_FLAGS_W-1:0] flags;
       reg monitor;
-      desc = beat_desc_reg[lane*DESC_W+:DESC_W];
+      desc = beat_desc[lane*DESC_W+:DESC_W];
       kind = desc[BMCD_DESC_TYPE_LSB+:BMCD_TYPE_W];
       flags = desc[BMCD_DESC_FLAGS_LSB+:BMCD_DESC_FLAGS_W];
-      monitor = beat_valid_reg[lane] && beat_marker_reg[lane] &&
+      monitor = beat_valid_reg[lane] && beat_marker[lane] &&
                 (kind == BMCD_TYPE_SYNC || kind == BMCD_TYPE_ACQ);
       abort_marker[lane] = monitor && flags[BMCD_FLAG_RELOCK] && !flags[BMCD_FLAG_ERASE] &&
                            !flags[BMCD_FLAG_PLAN_ERROR];
@@ -237,11 +265,21 @@ module bmcd_tmon #(
   wire [1:0] miss_lost = {1'b0, miss_request0 && !miss_push0} +
                          {1'b0, miss_request1 && !miss_push1};
 
+  // Clock the miss queue only when it changes
+  wire miss_clk;
+
+  bmcd_clock_gate miss_gate (
+      .clk        (clk),
+      .enable     (~rst_n | miss_push0 | miss_push1 | miss_pop),
+      .test_enable(1'b0),
+      .gated_clk  (miss_clk)
+  );
+
   bmcd_fifo2 #(
       .WIDTH(BMCD_MISS_W),
       .DEPTH(MISS_DEPTH)
   ) miss_queue (
-      .clk       (clk),
+      .clk       (miss_clk),
       .rst_n     (rst_n),
       .push0     (miss_push0),
       .push0_data(miss_record[0]),
@@ -286,20 +324,20 @@ module bmcd_tmon #(
           .rst_n(rst_n),
           .cfg_frame_ticks(cfg_frame_ticks),
           .load(load[context_index]),
-          .load_tag(beat_tag_reg[from_lane1*BMCD_TAG_W+:BMCD_TAG_W]),
-          .load_rate(beat_rate_reg[from_lane1*BMCD_RATE_W+:BMCD_RATE_W]),
-          .load_desc(beat_desc_reg[from_lane1*DESC_W+:DESC_W]),
+          .load_tag(beat_tag[from_lane1*BMCD_TAG_W+:BMCD_TAG_W]),
+          .load_rate(beat_rate[from_lane1*BMCD_RATE_W+:BMCD_RATE_W]),
+          .load_desc(beat_desc[from_lane1*DESC_W+:DESC_W]),
           .free_context(free_context[context_index]),
           .relock(relock_reg),
           .abort_marker(abort_marker),
           .abort_frame(abort_frame),
           .abort_time_slot(abort_time_slot),
           .beat_valid(beat_valid_reg),
-          .beat_marker(beat_marker_reg),
-          .beat_slot(beat_slot_reg),
-          .beat_tag(beat_tag_reg),
-          .beat_data(beat_data_reg),
-          .beat_on_time(beat_on_time_reg),
+          .beat_marker(beat_marker),
+          .beat_slot(beat_slot),
+          .beat_tag(beat_tag),
+          .beat_data(beat_data),
+          .beat_on_time(beat_on_time),
           .busy(busy[context_index]),
           .done(done[context_index]),
           .aborted(aborted[context_index]),
@@ -366,6 +404,31 @@ module bmcd_tmon #(
     end
   end
 
+  // Keep the job stages, the CORDIC and the result stages clocked from a job until the
+  // result has left them (2 job stages, 15 CORDIC stages and 3 result stages)
+  localparam integer FLUSH_W = 5;
+  localparam [FLUSH_W-1:0] FLUSH_CYCLES = 20;
+
+  reg [FLUSH_W-1:0] flush_reg;
+  wire job_clk;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_reg <= {FLUSH_W{1'b0}};
+    end else if (schedule_active_reg) begin
+      flush_reg <= FLUSH_CYCLES;
+    end else if (flush_reg != {FLUSH_W{1'b0}}) begin
+      flush_reg <= flush_reg - 1'b1;
+    end
+  end
+
+  bmcd_clock_gate job_gate (
+      .clk        (clk),
+      .enable     (~rst_n | schedule_active_reg | (flush_reg != {FLUSH_W{1'b0}})),
+      .test_enable(1'b0),
+      .gated_clk  (job_clk)
+  );
+
   // Job stage 0, operands
   wire [   C_W-1:0] correlation_i;
   wire [   C_W-1:0] correlation_q;
@@ -398,7 +461,7 @@ module bmcd_tmon #(
   integer                 part;
   integer                 rail;
 
-  always @(posedge clk) begin
+  always @(posedge job_clk) begin
     if (!rst_n) begin
       job_valid_reg <= 1'b0;
     end else begin
@@ -407,7 +470,7 @@ module bmcd_tmon #(
   end
 
   // Parts are E_I, E_Q, O_I, O_Q of one half
-  always @(posedge clk) begin
+  always @(posedge job_clk) begin
     if (schedule_active_reg) begin
       job_side_reg <= {schedule_context_reg, schedule_job_reg};
       job_tone_q_reg <= (schedule_job_reg == JOB_Q1) || (schedule_job_reg == JOB_Q2) ||
@@ -450,7 +513,7 @@ module bmcd_tmon #(
   reg                     sum_tone_q_reg;
   reg signed [    EO_W:0] total_reg      [0:3];
 
-  always @(posedge clk) begin
+  always @(posedge job_clk) begin
     if (!rst_n) begin
       sum_valid_reg <= 1'b0;
     end else begin
@@ -458,7 +521,7 @@ module bmcd_tmon #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge job_clk) begin
     if (job_valid_reg) begin
       sum_side_reg   <= job_side_reg;
       sum_tone_q_reg <= job_tone_q_reg;
@@ -486,7 +549,7 @@ module bmcd_tmon #(
       .IN_W  (CORDIC_W),
       .SIDE_W(SIDE_W)
   ) cordic (
-      .clk        (clk),
+      .clk        (job_clk),
       .rst_n      (rst_n),
       .s_valid    (sum_valid_reg),
       .s_x        (tone_x),
@@ -511,7 +574,7 @@ module bmcd_tmon #(
       .CONTEXTS(CONTEXTS),
       .MAG_W   (CORDIC_W + 1)
   ) result (
-      .clk                (clk),
+      .clk                (job_clk),
       .rst_n              (rst_n),
       .cfg_signal_level   (cfg_signal_level),
       .cfg_uw_threshold   (cfg_uw_threshold),

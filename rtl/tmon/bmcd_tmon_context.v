@@ -147,8 +147,19 @@ module bmcd_tmon_context #(
   wire [POS_W-1:0]       frame_shift = frame_before ? -{1'b0, cfg_frame_ticks} :
                                        frame_after ? {1'b0, cfg_frame_ticks} : {POS_W{1'b0}};
 
-  // Stage B, offset in ticks
+  // Clock the burst fields, stage B and the tone sums only on a load, a beat of the slot and
+  // the stage after it
+  wire data_clk;
   reg hit_reg;
+
+  bmcd_clock_gate data_gate (
+      .clk        (clk),
+      .enable     (load | in_slot_beat | hit_reg),
+      .test_enable(1'b0),
+      .gated_clk  (data_clk)
+  );
+
+  // Stage B, offset in ticks
   reg [POS_W-1:0] delta_reg;
   reg [DATA_W-1:0] data_reg;
   reg on_time_reg;
@@ -161,7 +172,7 @@ module bmcd_tmon_context #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge data_clk) begin
     if (in_slot_beat) begin
       delta_reg   <= tick_delta + frame_shift;
       data_reg    <= in_data;
@@ -196,7 +207,7 @@ module bmcd_tmon_context #(
 
   integer index;
 
-  always @(posedge clk) begin
+  always @(posedge data_clk) begin
     if (load) begin
       for (index = 0; index < 4; index = index + 1) begin
         sum_i_reg[index] <= {EO_W{1'b0}};
@@ -209,7 +220,7 @@ module bmcd_tmon_context #(
   end
 
   // Burst fields, loaded at the marker
-  always @(posedge clk) begin
+  always @(posedge data_clk) begin
     if (load) begin
       acquisition_reg <= desc_acq;
       short_reg       <= desc_short;

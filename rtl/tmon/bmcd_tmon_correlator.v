@@ -22,8 +22,6 @@ module bmcd_tmon_correlator #(
   localparam integer DATA_W = 2 * BMCD_SAMPLE_W;
   localparam integer INDEX_W = 6;
   localparam integer CANDIDATES = BMCD_UW_CANDIDATES;
-  localparam integer ENTRIES = CONTEXTS * CANDIDATES;
-  localparam integer ENTRY_W = $clog2(ENTRIES);
 
   input wire clk;
   input wire rst_n;
@@ -37,8 +35,8 @@ module bmcd_tmon_correlator #(
   output wire [C_W-1:0] read_i;
   output wire [C_W-1:0] read_q;
 
-  reg signed [C_W-1:0] c_i_reg[0:ENTRIES-1];
-  reg signed [C_W-1:0] c_q_reg[0:ENTRIES-1];
+  wire [CONTEXTS*C_W-1:0] context_read_i;
+  wire [CONTEXTS*C_W-1:0] context_read_q;
 
   // Pick one correlating context per lane
   reg [1:0] engine_valid;
@@ -73,7 +71,18 @@ module bmcd_tmon_correlator #(
     end
   end
 
-  always @(posedge clk) begin
+  // Clock the engine operands only for a picked sample, since they are read only behind
+  // engine_valid
+  wire engine_clk;
+
+  bmcd_clock_gate engine_gate (
+      .clk        (clk),
+      .enable     (|pick_valid),
+      .test_enable(1'b0),
+      .gated_clk  (engine_clk)
+  );
+
+  always @(posedge engine_clk) begin
     for (stage_engine = 0; stage_engine < 2; stage_engine = stage_engine + 1) begin
       engine_context[stage_engine] <= pick_context[stage_engine];
       engine_index[stage_engine]   <= correlate_index[pick_context[stage_engine]*INDEX_W+:INDEX_W];
@@ -98,32 +107,45 @@ module bmcd_tmon_correlator #(
       wire signed [C_W-1:0] sample_q = {
         {(C_W - BMCD_SAMPLE_W) {data[DATA_W-1]}}, data[DATA_W-1:BMCD_SAMPLE_W]
       };
+      wire candidates_clk;
+      reg signed [C_W-1:0] c_i_reg[0:CANDIDATES-1];
+      reg signed [C_W-1:0] c_q_reg[0:CANDIDATES-1];
+
+      // Clock the candidates of this context only on its load and its correlated samples
+      bmcd_clock_gate candidates_gate (
+          .clk        (clk),
+          .enable     (load[slot_context] | use0 | use1),
+          .test_enable(1'b0),
+          .gated_clk  (candidates_clk)
+      );
 
       for (
           slot_candidate = 0; slot_candidate < CANDIDATES; slot_candidate = slot_candidate + 1
       ) begin : g_candidate
-        localparam integer ENTRY = slot_context * CANDIDATES + slot_candidate;
         wire [INDEX_W:0] tap = {1'b0, index} - slot_candidate[INDEX_W:0];
         wire covered = !tap[INDEX_W] && !tap[INDEX_W-1];
         wire negative = BMCD_UNIQUE_WORD[tap[4:0]];
 
-        always @(posedge clk) begin
+        always @(posedge candidates_clk) begin
           if (load[slot_context]) begin
-            c_i_reg[ENTRY] <= {C_W{1'b0}};
-            c_q_reg[ENTRY] <= {C_W{1'b0}};
+            c_i_reg[slot_candidate] <= {C_W{1'b0}};
+            c_q_reg[slot_candidate] <= {C_W{1'b0}};
           end else if ((use0 || use1) && covered) begin
-            c_i_reg[ENTRY] <= negative ? c_i_reg[ENTRY] - sample_i : c_i_reg[ENTRY] + sample_i;
-            c_q_reg[ENTRY] <= negative ? c_q_reg[ENTRY] - sample_q : c_q_reg[ENTRY] + sample_q;
+            c_i_reg[slot_candidate] <= negative ? c_i_reg[slot_candidate] - sample_i :
+                c_i_reg[slot_candidate] + sample_i;
+            c_q_reg[slot_candidate] <= negative ? c_q_reg[slot_candidate] - sample_q :
+                c_q_reg[slot_candidate] + sample_q;
           end
         end
       end
+
+      // Read port, the candidate first and then the context
+      assign context_read_i[slot_context*C_W+:C_W] = c_i_reg[read_candidate];
+      assign context_read_q[slot_context*C_W+:C_W] = c_q_reg[read_candidate];
     end
   endgenerate
 
-  wire [ENTRY_W-1:0] read_entry = read_context * CANDIDATES[ENTRY_W-1:0] +
-      {{(ENTRY_W - BMCD_JOB_W) {1'b0}}, read_candidate};
-
-  assign read_i = c_i_reg[read_entry];
-  assign read_q = c_q_reg[read_entry];
+  assign read_i = context_read_i[read_context*C_W+:C_W];
+  assign read_q = context_read_q[read_context*C_W+:C_W];
 
 endmodule

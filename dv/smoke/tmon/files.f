@@ -1,3 +1,4 @@
+rtl/common/bmcd_clock_gate.v
 rtl/common/bmcd_fifo2.v
 rtl/common/bmcd_counter.v
 rtl/common/bmcd_cordic.v

@@ -1,6 +1,7 @@
 +incdir+dv/model/mon
 +incdir+dv/unit/tmon
 +incdir+dv/top
+rtl/common/bmcd_clock_gate.v
 rtl/common/bmcd_fifo2.v
 rtl/common/bmcd_counter.v
 rtl/common/bmcd_cordic.v
