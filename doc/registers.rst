@@ -553,9 +553,9 @@ Every table word is read and written as one 32-bit APB word. Unused upper bits r
 
 The prototype is symmetric, so only ``h[0]`` to ``h[511]`` are stored and ``h[1023 - n]`` reads as ``h[n]``. Row ``p`` of the coefficient memory holds the 16 coefficients of branch ``p``. Each row is 4 codewords of 4 coefficients, and codeword ``c`` of row ``p`` holds ``h[64 k + p]`` for ``k`` from ``4 c`` to ``4 c + 3``. ``bmcd_pfb`` reads each row once per tick and computes branches ``p`` and ``63 - p`` from that one read, so both branches of a tick always use the same contents of a row. Writing one coefficient reads the row, corrects it, replaces the coefficient, and writes the row back with new check bits.
 
-A double-bit error in a codeword zeroes its 4 coefficients on the row port, asserts ``coef_error`` with that row, captures the row in ``COEF_ERROR_ROW`` and raises ``COEF_UNCORRECTABLE``. It does so on every read until the codeword is written again. A write of any one of its coefficients encodes the codeword again from the raw data bits as read, with the new coefficient in place. The error ends with that write, and the other three coefficients are read from then on with whatever corruption they hold. To repair a codeword, you must therefore write all four of its coefficients, and until the last of these writes the row can still hold corrupted values. The first tick that uses a zeroed or rewritten codeword is the first whose read of that row is served after the write (see `Access order`_). The polyphase filter implementation gives the step in which a tick reads each row.
+A double-bit error in a codeword zeroes its 4 coefficients on the row port, asserts ``coef_error`` with that row, captures the row in ``COEF_ERROR_ROW`` and raises ``COEF_UNCORRECTABLE``. It does so on every read until the codeword is written again. A write of one coefficient takes the codeword as the row port reads it, so the coefficients of an uncorrectable codeword count as zero. The new coefficient is merged into those zeros and the codeword is encoded again. The error ends with that write, and the other three coefficients then read as zero through APB and on the row port until you write them. To repair a codeword, you write all four of its coefficients, or the whole row. The first tick that uses a zeroed or rewritten codeword is the first whose read of that row is served after the write (see `Access order`_). The polyphase filter implementation gives the step in which a tick reads each row.
 
-Note that ``ECC_INJECT`` inverts bits 0 and 1 of the codeword's data, which belong to its first coefficient (tap ``4 c`` of row ``p``) whichever coefficient the write is for. After an injected error, a rewrite of the written coefficient alone leaves the first coefficient with both bits inverted, unless it is the same coefficient.
+Note that ``ECC_INJECT`` inverts bits 0 and 1 of the codeword's data, which belong to its first coefficient (tap ``4 c`` of row ``p``) whichever coefficient the write is for.
 
 Write the shadow bank and commit it to change the plan. The active bank cannot be read or written through APB.
 
@@ -625,7 +625,7 @@ The smoke bench in ``dv/smoke/csr`` drives ``bmcd_csr`` alone, with the unit por
    * - Refusals
      - Every refusal in the table above, and reads and writes of the holes between the unit registers
    * - Tables
-     - Plan shadow bank through APB and the issue port, all 32 coefficient rows, a corrected and an uncorrectable coefficient codeword, the terminal and slot phase tables
+     - Plan shadow bank through APB and the issue port, all 32 coefficient rows, a corrected and an uncorrectable coefficient codeword, a write of one coefficient into the uncorrectable codeword (the other three read as zero), the terminal and slot phase tables
    * - Unit registers
      - Writable bits of every setting and the port it drives, every unit counter read through, and exactly one clear pulse on the right port in the cycle after each clearing write
    * - Interrupts and counters

@@ -112,6 +112,7 @@ module bmcd_csr_coef_ram (
       wire [WORD_DATA_W-1:0] raw = ram_read_data[word*WORD_W+:WORD_DATA_W];
       wire [            7:0] check = ram_read_data[word*WORD_W+WORD_DATA_W+:8];
       wire [WORD_DATA_W-1:0] fixed;
+      wire [WORD_DATA_W-1:0] base;
       wire [WORD_DATA_W-1:0] replaced;
       wire [WORD_DATA_W-1:0] flipped;
       wire [            7:0] fixed_check;
@@ -141,9 +142,11 @@ module bmcd_csr_coef_ram (
       assign reencoded[word*WORD_W+:WORD_W] = single_error[word] ? {fixed_check, fixed} :
           ram_read_data[word*WORD_W+:WORD_W];
 
-      // Replace one coefficient for a write
+      // Replace one coefficient for a write. An uncorrectable codeword is taken as zero, as the
+      // row port reads it, so its corrupted bits never get valid check bits.
       assign target = apb_word == WORD_INDEX;
-      assign replaced = (fixed & ~({48'd0, 16'hFFFF} << {apb_lane[1:0], 4'd0})) |
+      assign base = double_error[word] ? {WORD_DATA_W{1'b0}} : fixed;
+      assign replaced = (base & ~({48'd0, 16'hFFFF} << {apb_lane[1:0], 4'd0})) |
           ({48'd0, apb_wdata} << {apb_lane[1:0], 4'd0});
       assign flipped = replaced ^ {62'd0, apb_flip};
 

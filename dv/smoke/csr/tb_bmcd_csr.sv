@@ -713,6 +713,7 @@ module tb_bmcd_csr;
   logic         error;
   int           waits;
   logic  [15:0] term_model   [4096];
+  logic  [15:0] saved        [   4];
   logic  [31:0] plan_model   [2048];
 
   string        test;
@@ -847,8 +848,24 @@ module tb_bmcd_csr;
     check_row(6, 4'b0001, 1'b1);
     expect_read(16'h0088, 32'h0000_0006);
     expect_read(16'h0020, 32'h0000_0040, 32'h0000_0040);
-    for (int k = 0; k < 4; k++)
-    expect_write(16'h2000 + 16'(4 * (64 * k + 6)), {16'h0, h[64*k+6]}, 1'b0);
+
+    // Write one tap of the zeroed codeword, the other three stay zero
+    for (int k = 0; k < 4; k++) saved[k] = h[64*k+6];
+    h[134] = 16'($urandom_range(1, 65535));
+    expect_write(16'h2000 + 16'(4 * 134), {16'h0, h[134]}, 1'b0);
+    h[6]   = 16'h0;
+    h[70]  = 16'h0;
+    h[198] = 16'h0;
+    check_row(6, 4'b0000, 1'b0);
+    expect_read(16'h2000 + 16'(4 * 6), 32'h0);
+    expect_read(16'h2000 + 16'(4 * 134), {16'h0, h[134]});
+    $display("INFO: partial write over an uncorrectable codeword checked");
+
+    // Rewrite all four taps
+    for (int k = 0; k < 4; k++) begin
+      h[64*k+6] = saved[k];
+      expect_write(16'h2000 + 16'(4 * (64 * k + 6)), {16'h0, h[64*k+6]}, 1'b0);
+    end
     check_row(6, 4'b0000, 1'b0);
     expect_write(16'h0020, 32'hFFFF_FFFF, 1'b0);
     expect_read(16'h0020, 32'h0);
