@@ -442,7 +442,7 @@ Counters are 32 bits, stop at their maximum, and a clear pulse in the same cycle
 Power
 -----
 
-Most of the monitor flops are idle while no context is open, so they sit behind ``bmcd_clock_gate`` and are clocked only when they can change. Every gated register keeps its own enable, or is read only behind a valid bit, so the gating changes no output.
+Most of the monitor flops are idle while no context is open, so they sit behind ``bmcd_clock_gate`` and are clocked only when they can change. Every gated register keeps its own enable, or is read only behind a valid bit, so the gating changes no output. Samples that arrive while no context is open are not taken at all, so the lane fields and the logic of the contexts behind them hold between bursts.
 
 .. list-table:: Clocked flops
    :header-rows: 1
@@ -452,7 +452,7 @@ Most of the monitor flops are idle while no context is open, so they sit behind 
      - Clocked
    * - Lane fields (``bmcd_tmon``)
      - 2 x 136
-     - Valid beats of the lane
+     - Markers, and samples while a context is open or being loaded
    * - Burst fields, stage B and tone sums of a context
      - 8 x 401
      - Load, beats of the context's slot and the cycle after each

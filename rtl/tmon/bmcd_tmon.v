@@ -125,38 +125,13 @@ module bmcd_tmon #(
   reg [1:0] beat_valid_reg;
   reg       relock_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      beat_valid_reg <= 2'b00;
-      relock_reg     <= 1'b0;
-    end else begin
-      beat_valid_reg <= {s1_valid, s0_valid};
-      relock_reg     <= frame_relock;
-    end
-  end
-
-  // Hold the beat fields of a lane between valid beats, because nothing reads them without
-  // beat_valid_reg
+  // Lane fields, clocked only for the beats taken further down
   localparam integer FIELDS_W = 2 + BMCD_SLOT_W + BMCD_TAG_W + BMCD_RATE_W + DATA_W + DESC_W;
 
   wire lane0_clk;
   wire lane1_clk;
   reg [FIELDS_W-1:0] lane0_fields_reg;
   reg [FIELDS_W-1:0] lane1_fields_reg;
-
-  bmcd_clock_gate lane0_gate (
-      .clk        (clk),
-      .enable     (s0_valid),
-      .test_enable(1'b0),
-      .gated_clk  (lane0_clk)
-  );
-
-  bmcd_clock_gate lane1_gate (
-      .clk        (clk),
-      .enable     (s1_valid),
-      .test_enable(1'b0),
-      .gated_clk  (lane1_clk)
-  );
 
   always @(posedge lane0_clk) begin
     lane0_fields_reg <= {s0_desc, s0_data, s0_on_time, s0_rate, s0_tag, s0_slot, s0_marker};
@@ -250,6 +225,36 @@ module bmcd_tmon #(
   wire [CONTEXTS-1:0] load = load0 | load1;
   wire starved0 = want0 && !pick0[CONTEXTS];
   wire starved1 = want1 && !pick1[CONTEXTS];
+
+  // Take markers always and samples only while a context is open or being loaded. Between
+  // bursts the lane fields then hold, and so does the logic of every context behind them.
+  wire lane_open = (|busy) | (|load);
+  wire take0 = s0_valid && (s0_marker || lane_open);
+  wire take1 = s1_valid && (s1_marker || lane_open);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_valid_reg <= 2'b00;
+      relock_reg     <= 1'b0;
+    end else begin
+      beat_valid_reg <= {take1, take0};
+      relock_reg     <= frame_relock;
+    end
+  end
+
+  bmcd_clock_gate lane0_gate (
+      .clk        (clk),
+      .enable     (take0),
+      .test_enable(1'b0),
+      .gated_clk  (lane0_clk)
+  );
+
+  bmcd_clock_gate lane1_gate (
+      .clk        (clk),
+      .enable     (take1),
+      .test_enable(1'b0),
+      .gated_clk  (lane1_clk)
+  );
 
   // Queue the misses that need no context
   wire miss_request0 = (monitor_marker[0] && erased_marker[0]) || starved0;
