@@ -439,6 +439,46 @@ Counters are 32 bits, stop at their maximum, and a clear pulse in the same cycle
      - 4
      - Frames per correction period
 
+Power
+-----
+
+Most of the monitor flops are idle while no context is open, so they sit behind ``bmcd_clock_gate`` and are clocked only when they can change. Every gated register keeps its own enable, or is read only behind a valid bit, so the gating changes no output. Samples that arrive while no context is open are not taken at all, so the lane fields and the logic of the contexts behind them hold between bursts.
+
+.. list-table:: Clocked flops
+   :header-rows: 1
+
+   * - Group
+     - Flops
+     - Clocked
+   * - Lane fields (``bmcd_tmon``)
+     - 2 x 136
+     - Markers, and samples while a context is open or being loaded
+   * - Burst fields, stage B and tone sums of a context
+     - 8 x 401
+     - Load, beats of the context's slot and the cycle after each
+   * - Unique-word candidates of a context
+     - 8 x 924
+     - Load and the context's correlated samples
+   * - Correlator operands
+     - 82
+     - Cycles with a sample to correlate
+   * - Miss queue
+     - 2,323
+     - Push, pop and reset
+   * - Job stages, CORDIC and result stages
+     - 2,390
+     - From a job until 20 cycles after it, and reset
+   * - Report input queue (``bmcd_rpt``)
+     - 2,384
+     - Push, pop and reset
+   * - Report record queue (``bmcd_rpt``)
+     - 2,061
+     - Push, pop and reset
+
+Of the 16,043 flops of ``bmcd_tmon``, 376 are clocked in every cycle: the context control (busy, done, aborted, time-out count), the scheduler, the output register, the counters and the gate timer. The accumulator banks and the touched lists of ``bmcd_rpt`` are macros behind ``bmcd_ram_sp``, which gates their clocks itself. The flop counts were read from Yosys after ``proc`` and ``memory_map`` of each unit alone, and the saving has not yet been measured with ``make power``.
+
+The job gate is held open for 20 cycles after the last job, which covers the two job stages, the 15 CORDIC stages and the three result stages. If you lengthen any of these pipelines, lengthen ``FLUSH_CYCLES`` with it.
+
 Verification
 ------------
 
@@ -481,7 +521,7 @@ The designer smoke benches drive the units from behavioural code written from th
      - A drain of 1,000 terminals meets, with ``tready`` high, 8 relock beats back to back, 64 relock misses one in four cycles with 16 acquisition beats among them, and 8 more beats back to back
      - 1,076 of 1,076 reports and 20 acquisition records bit exact, none dropped or lost, input queue at most 7 of 32, record queue at most 3 of 16
 
-The time-out is run on the monitor bench as ``unit/tmon`` ``stopped_stream`` and ``stopped_acquisition``, where two contexts lose their streams after the opening marker, and ``paused_stream_1023`` and ``known_paused_stream_1024``, where a context receives a data marker and two samples of its slot after gaps of 1,000, 1,023 or 1,024, and 1,000 cycles and then closes on its last sample.
+The time-out is run on the monitor bench as ``unit/tmon`` ``stopped_stream`` and ``stopped_acquisition``, where two contexts lose their streams after the opening marker, and ``paused_stream_1023`` and ``paused_stream_1024``, where a context receives a data marker and two samples of its slot after gaps of 1,000, 1,023 or 1,024, and 1,000 cycles and then closes on its last sample.
 
 The per-burst figures come from samples built in the bench (the raised-cosine pattern at two samples per symbol with white noise), not from the channelizer.
 
