@@ -288,9 +288,10 @@ class bmcd_plan_checker;
     return 2;
   endfunction
 
-  // Monitor window of a burst as time slots touched, relative to its own
+  // Monitor window of a burst as time slots touched, relative to its own, and whether it overlaps
+  // its own repetition in the next frame
   static function void window_reach(bmcd_plan_bank plan, int t, int s, output bit back,
-                                    output bit spill);
+                                    output bit spill, output bit repeats);
     bit [31:0] e;
     int r;
     int stop;
@@ -301,29 +302,42 @@ class bmcd_plan_checker;
     stop = (bmcd_entry::length(e) << (r + 1)) + tail;
     back = 1;
     spill = stop > plan.slot_ticks();
+    repeats = (8 << (r + 1)) + stop > plan.frame_ticks();
   endfunction
 
-  // Windows touching each time slot, with the plan's own wrap, plus the edge terms
-  static function void demand(bmcd_plan_bank plan, ref int count[PLAN_TIME_SLOTS], output int own_spill,
-                              output int own_back);
+  // Windows touching each time slot, counted once in every time slot they touch, and the terms
+  // of the frame edge: windows of the last time slot that touch time slot 0 only by spilling
+  // through the wrap, spilling windows of the last time slot, windows of time slot 0 that touch
+  // the last time slot only by reaching back through the wrap, and all windows of time slot 0
+  static function void demand(bmcd_plan_bank plan, ref int count[PLAN_TIME_SLOTS],
+                              output int wrap_spill, output int last_spill, output int wrap_back,
+                              output int first_all);
     bit back;
     bit spill;
+    bit repeats;
     bit touched[PLAN_TIME_SLOTS];
     foreach (count[t]) count[t] = 0;
-    own_spill = 0;
-    own_back = 0;
+    wrap_spill = 0;
+    last_spill = 0;
+    wrap_back = 0;
+    first_all = 0;
     for (int t = 0; t < plan.n_ts; t++)
       for (int s = 0; s < BMCD_SLOTS; s++) begin
         if (!bmcd_entry::monitor(plan.entry[t][s]) || plan.broken[t][s]) continue;
         if (malformed(plan, t, s)) continue;
-        window_reach(plan, t, s, back, spill);
+        window_reach(plan, t, s, back, spill, repeats);
         foreach (touched[i]) touched[i] = 0;
         touched[t] = 1;
         touched[(t+plan.n_ts-1)%plan.n_ts] = 1;
         if (spill) touched[(t+1)%plan.n_ts] = 1;
         foreach (touched[i]) if (touched[i]) count[i]++;
-        if (t == plan.n_ts - 1 && spill) own_spill++;
-        if (t == 0) own_back++;
+
+        // With one time slot a window longer than the frame meets its own repetition
+        if (plan.n_ts == 1 && repeats) count[0]++;
+        if (t == plan.n_ts - 1 && spill) last_spill++;
+        if (t == plan.n_ts - 1 && spill && plan.n_ts >= 3) wrap_spill++;
+        if (t == 0) first_all++;
+        if (t == 0 && (plan.n_ts >= 3 || (plan.n_ts == 2 && !spill))) wrap_back++;
       end
   endfunction
 
@@ -332,10 +346,14 @@ class bmcd_plan_checker;
     bmcd_check_result result;
     int count[PLAN_TIME_SLOTS];
     int active_count[PLAN_TIME_SLOTS];
-    int own_spill;
-    int own_back;
-    int active_spill;
-    int active_back;
+    int wrap_spill;
+    int last_spill;
+    int wrap_back;
+    int first_all;
+    int active_wrap_spill;
+    int active_last_spill;
+    int active_wrap_back;
+    int active_first_all;
     int last;
     int active_last;
     int gap;
@@ -353,14 +371,15 @@ class bmcd_plan_checker;
       end
 
     // Monitor demand, own wrap and the frame edge at which the plan takes over
-    demand(shadow, count, own_spill, own_back);
-    demand(active, active_count, active_spill, active_back);
+    demand(shadow, count, wrap_spill, last_spill, wrap_back, first_all);
+    demand(active, active_count, active_wrap_spill, active_last_spill, active_wrap_back,
+           active_first_all);
     last = shadow.n_ts - 1;
     active_last = active.n_ts - 1;
     for (int t = 0; t < shadow.n_ts; t++)
       if (count[t] > MONITOR_CONTEXTS) fault(result, CAUSE_MONITOR, 64 * t);
-    if (count[0] - own_spill + active_spill > MONITOR_CONTEXTS) fault(result, CAUSE_MONITOR, 0);
-    if (active_count[active_last] - active_back + own_back > MONITOR_CONTEXTS)
+    if (count[0] - wrap_spill + active_last_spill > MONITOR_CONTEXTS) fault(result, CAUSE_MONITOR, 0);
+    if (active_count[active_last] - active_wrap_back + first_all > MONITOR_CONTEXTS)
       fault(result, CAUSE_MONITOR, 64 * last);
 
     // Rate guard inside the plan, across its own wrap and after the active plan
