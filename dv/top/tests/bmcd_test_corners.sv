@@ -66,6 +66,13 @@ class bmcd_test_coef_error extends bmcd_test;
     codeword = k / 4;
   endfunction
 
+  // Stored coefficient of tap k of a row, the upper half of the prototype mirrored
+  static function int stored_index(int row, int k);
+    int index;
+    index = BMCD_BRANCHES * k + row;
+    return (index >= BMCD_PROTO_TAPS / 2) ? BMCD_PROTO_TAPS - 1 - index : index;
+  endfunction
+
   virtual task body();
     bmcd_plan_bank first;
     longint broken_at;
@@ -111,8 +118,11 @@ class bmcd_test_coef_error extends bmcd_test;
     $display("MEASURE coef_uncorrectable_reads %0d", data);
     if (data == 0) fail("no uncorrectable coefficient read counted");
 
-    // Repair, and let the filters flush before bursts are compared again
-    env.apb.write(TABLE_COEF + 4 * n, 32'(env.prototype[n]) & 32'hFFFF);
+    // Repair by writing every coefficient of the codeword in tap order, because a write to a
+    // codeword with an uncorrectable error leaves its other coefficients zero or corrupt
+    for (int k = 4 * codeword; k < 4 * codeword + 4; k++)
+      env.apb.write(TABLE_COEF + 4 * stored_index(row, k),
+                    32'(env.prototype[stored_index(row, k)]) & 32'hFFFF);
     repaired_at = env.vif.cycle + 1;
     env.chain.restore_rows(repaired_at);
     env.scoreboard.relax(repaired_at, repaired_at, 0, 1, 0, 0);
