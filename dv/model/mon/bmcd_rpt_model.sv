@@ -15,6 +15,12 @@ class bmcd_report;
   bit loose;
   int total;
   longint arrival;
+  longint first_edge;
+  // Cycles between which the record can reach the report queue
+  longint offer_first;
+  longint offer_last;
+  // Drain start of a timing report's period, -1 for an acquisition record
+  longint drain_edge;
 
   function new();
     beats = '{64'd0, 64'd0};
@@ -28,6 +34,10 @@ class bmcd_report;
     loose = 0;
     total = 0;
     arrival = -1;
+    first_edge = -1;
+    offer_first = -1;
+    offer_last = -1;
+    drain_edge = -1;
   endfunction
 
   // Fields of a received record

@@ -81,6 +81,8 @@ localparam int INT_COEF_UNCORRECTABLE = 6;
 localparam int INT_TERM_UNCORRECTABLE = 7;
 localparam int INT_ECC_CORRECTED = 8;
 localparam int INT_SWEEP_DONE = 9;
+localparam int INT_REPORT_DROPPED = 16;
+localparam int INT_RECORD_DROPPED = 17;
 
 localparam bit [31:0] BMCD_ID_VALUE = 32'h424D4344;
 localparam bit [31:0] BMCD_BUILD_S = 32'h00000100;

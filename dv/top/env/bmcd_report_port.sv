@@ -15,6 +15,9 @@ class bmcd_report_port;
   longint low_cycles;
   bmcd_report partial;
   int reset_edges;
+  // Runs of m_report_tready low, first and last edge
+  longint low_from[$];
+  longint low_to[$];
 
   function new(virtual bmcd_top_if vif);
     this.vif = vif;
@@ -46,6 +49,12 @@ class bmcd_report_port;
   function void error(string text);
     $display("ERROR: report port at edge %0d: %s", vif.cycle + 1, text);
     errors++;
+  endfunction
+
+  // Low run that holds a whole interval of edges, as its index, or -1
+  function int low_run(longint from_edge, longint to_edge);
+    foreach (low_from[i]) if (low_from[i] <= from_edge && low_to[i] >= to_edge) return i;
+    return -1;
   endfunction
 
   function bit next_ready();
@@ -88,7 +97,14 @@ class bmcd_report_port;
       ready = next_ready();
       vif.m_report_tready <= ready;
       @(posedge vif.clk);
-      if (!ready) low_cycles++;
+      if (!ready) begin
+        low_cycles++;
+        if (low_to.size() > 0 && low_to[$] == vif.cycle) low_to[$] = vif.cycle + 1;
+        else begin
+          low_from.push_back(vif.cycle + 1);
+          low_to.push_back(vif.cycle + 1);
+        end
+      end
 
       // A reset cuts a partly sent record
       if (vif.rst_n !== 1'b1) begin
@@ -104,6 +120,7 @@ class bmcd_report_port;
       if (partial == null) begin
         partial = new();
         partial.beats[0] = vif.m_report_tdata;
+        partial.first_edge = vif.cycle + 1;
         if (vif.m_report_tlast) begin
           error("tlast on the first beat of a report record");
           partial = null;

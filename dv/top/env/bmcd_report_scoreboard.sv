@@ -5,10 +5,19 @@ localparam int REPORT_DRAIN_ALLOWANCE = 20000;
 localparam int REPORT_ACQ_ALLOWANCE = 6000;
 // Closer model times than this do not decide the order of two reports
 localparam int REPORT_ORDER_SLACK = 3000;
+// Records the report queue holds
+localparam int REPORT_QUEUE = 16;
+// Spread of an acquisition record's queue entry around the model time, and the drain's own
+// pipeline on top of two cycles per terminal
+localparam int REPORT_ACQ_SPREAD = 2000;
+localparam int REPORT_DRAIN_LATENCY = 100;
+// Cycles kept clear of a low run's ends when a record must have met it whole
+localparam int REPORT_RUN_GUARD = 8;
 
 class bmcd_report_scoreboard;
   bmcd_schedule schedule;
   bmcd_monitor_path path;
+  bmcd_report_port port;
   bmcd_report received[string];
   bmcd_report arrivals[$];
   int errors;
@@ -22,6 +31,10 @@ class bmcd_report_scoreboard;
   // Whether the test lets the report queue overflow
   bit drops_allowed;
   int dropped;
+  // Drop rule checks made: dropped records, kept ones that met a full queue, order in a stall
+  int drops_judged;
+  int full_judged;
+  int order_judged;
   int max_errors_shown;
 
   function new(bmcd_schedule schedule, bmcd_monitor_path path);
@@ -37,6 +50,10 @@ class bmcd_report_scoreboard;
     acquisitions = 0;
     drops_allowed = 0;
     dropped = 0;
+    drops_judged = 0;
+    full_judged = 0;
+    order_judged = 0;
+    port = null;
     if (!$value$plusargs("errors_shown=%d", max_errors_shown)) max_errors_shown = 40;
   endfunction
 
@@ -184,16 +201,135 @@ class bmcd_report_scoreboard;
     end
   endfunction
 
+  // Cycles in which each model record can reach the report queue. A drain takes two cycles
+  // per terminal and two more per acquisition record taken meanwhile, in first-beat order.
+  function void offer_windows(ref bmcd_report expected[$]);
+    bmcd_rpt_period period;
+    bmcd_rpt_entry entry;
+    bmcd_report want;
+    longint stamp;
+    longint drain;
+    int before_low;
+    int before_high;
+    int taken;
+    foreach (expected[i]) begin
+      want = expected[i];
+      if (want.kind == 2) begin
+        want.offer_first = want.time_stamp - REPORT_ACQ_SPREAD;
+        want.offer_last = want.time_stamp + REPORT_ACQ_SPREAD;
+        continue;
+      end
+      foreach (path.reports.periods[p]) begin
+        period = path.reports.periods[p];
+        if (period.epoch != want.epoch || period.first_frame != want.frame ||
+            period.close_edge < 0 || !period.entries.exists(want.terminal))
+          continue;
+        drain = period.drain_edge();
+        stamp = period.entries[want.terminal].first_time;
+        before_low = 0;
+        before_high = 0;
+        foreach (period.order[k]) begin
+          entry = period.entries[period.order[k]];
+          if (entry.terminal == want.terminal) continue;
+          if (entry.first_time < stamp - REPORT_ORDER_SLACK) before_low++;
+          if (entry.first_time < stamp + REPORT_ORDER_SLACK) before_high++;
+        end
+        taken = 0;
+        foreach (path.reports.acquisitions[a])
+          if (path.reports.acquisitions[a].epoch == period.epoch &&
+              path.reports.acquisitions[a].time_stamp + REPORT_ACQ_SPREAD >= drain &&
+              path.reports.acquisitions[a].time_stamp - REPORT_ACQ_SPREAD <=
+                  drain + 2 * period.order.size() + REPORT_DRAIN_LATENCY)
+            taken++;
+        want.drain_edge = drain;
+        want.offer_first = drain + 2 * before_low;
+        want.offer_last = drain + 2 * (before_high + taken) + REPORT_DRAIN_LATENCY;
+      end
+    end
+  endfunction
+
+  // Whether a record surely reached the queue within one low run of m_report_tready, after
+  // its drain started in that run, so that no wait for room can have moved it
+  function int run_of(bmcd_report want);
+    int run;
+    if (want.offer_first < 0) return -1;
+    run = port.low_run(want.offer_first - REPORT_RUN_GUARD, want.offer_last + REPORT_RUN_GUARD);
+    if (run < 0) return -1;
+    if (want.drain_edge >= 0 && want.drain_edge < port.low_from[run] + REPORT_RUN_GUARD) return -1;
+    return run;
+  endfunction
+
+  // Drop rule of the report queue. A record is dropped only when it finds 16 records queued,
+  // each kept until its tlast beat, and a record that surely finds them while m_report_tready
+  // stays low is dropped. In such a stall the records kept come before those dropped.
+  function void check_drops(bmcd_report expected[$], bit required[string]);
+    bmcd_report kept[$];
+    bmcd_report want;
+    bmcd_report other;
+    int queued;
+    int run;
+    if (port == null) return;
+    foreach (expected[i])
+      if (received.exists(expected[i].key())) begin
+        received[expected[i].key()].offer_first = expected[i].offer_first;
+        received[expected[i].key()].offer_last = expected[i].offer_last;
+        kept.push_back(received[expected[i].key()]);
+      end
+    foreach (expected[i]) begin
+      want = expected[i];
+      if (want.offer_first < 0) continue;
+      if (!received.exists(want.key())) begin
+        if (!required.exists(want.key())) continue;
+
+        // A dropped record met records that could still be queued
+        drops_judged++;
+        queued = 0;
+        foreach (kept[k])
+          if (kept[k].offer_first < want.offer_last && kept[k].arrival > want.offer_first) queued++;
+        if (queued < REPORT_QUEUE)
+          error($sformatf("%s dropped, at most %0d records could be queued", want.show(), queued));
+        continue;
+      end
+
+      // A kept record that surely met a full queue in a stall
+      run = run_of(want);
+      if (run < 0) continue;
+      full_judged++;
+      queued = 0;
+      foreach (kept[k])
+        if (kept[k] != received[want.key()] && kept[k].offer_last < want.offer_first &&
+            kept[k].arrival > want.offer_last)
+          queued++;
+      if (queued >= REPORT_QUEUE)
+        error($sformatf("%s kept with %0d earlier records queued in a stall", want.show(), queued));
+
+      // No record offered before it in the same stall was dropped
+      foreach (expected[j]) begin
+        other = expected[j];
+        if (!received.exists(other.key()) && !required.exists(other.key())) continue;
+        if (run_of(other) != run || other.offer_last >= want.offer_first) continue;
+        order_judged++;
+        if (!received.exists(other.key()))
+          error($sformatf("%s kept in a stall after the earlier %s was dropped", want.show(),
+                          other.show()));
+      end
+    end
+    $display("MEASURE report_drop_rule dropped_judged %0d kept_in_stall %0d order_checks %0d",
+             drops_judged, full_judged, order_judged);
+  endfunction
+
   function void final_check(longint end_edge, int dropped);
     bmcd_report expected[$];
     bmcd_report want;
     bit known[string];
     bit required;
+    bit due[string];
     this.dropped = dropped;
 
     // Model records, with those that must have left by now
     path.reports.drained(end_edge + REPORT_DRAIN_ALLOWANCE, expected);
     foreach (path.reports.acquisitions[i]) expected.push_back(path.reports.acquisitions[i]);
+    offer_windows(expected);
     foreach (expected[i]) begin
       want = expected[i];
       known[want.key()] = 1;
@@ -212,6 +348,7 @@ class bmcd_report_scoreboard;
         optional_missing++;
         continue;
       end
+      due[want.key()] = 1;
       missing++;
       if (!drops_allowed) error($sformatf("no record for model %s", want.show()));
     end
@@ -223,6 +360,7 @@ class bmcd_report_scoreboard;
         error($sformatf("record the model does not make: %s", received[k].show()));
     end
     check_order();
+    check_drops(expected, due);
     check_outcomes(end_edge, dropped);
     if (!drops_allowed && dropped != 0) error($sformatf("%0d report records dropped", dropped));
     if (drops_allowed && missing != dropped)
