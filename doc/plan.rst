@@ -49,7 +49,7 @@ Until the first strobe after reset the time base is unlocked. No tick is taken, 
 Descriptor issue
 ----------------
 
-Plan issues the descriptors of time slot ``t + 1`` during time slot ``t``, starting in the first cycle of unit ``BMCD_ISSUE_OFFSET`` of time slot ``t``. ``BMCD_ISSUE_OFFSET`` is 1 unit. At that point it reads the 64 entries of time slot ``t + 1`` from the bank in force, one per cycle in slot order, and issues a descriptor for every entry that is not empty. The descriptors of time slot 0 of frame ``f + 1`` are issued during the last time slot of frame ``f`` and carry frame number ``f + 1``. With ``N_TS`` = 1 every issue is of this kind.
+Plan issues the descriptors of time slot ``t + 1`` during time slot ``t``, starting in the first cycle of unit ``BMCD_ISSUE_OFFSET`` of time slot ``t``. ``BMCD_ISSUE_OFFSET`` is 1 unit. At that point it reads the 64 entries of time slot ``t + 1`` from the bank in force, one per cycle in slot order, and issues a descriptor for every entry that is not empty. With ``p`` the cycle that the time base names as the issue point, entry ``s`` is read in cycle ``p + 2 + s`` and its descriptor is presented on ``desc_valid`` in cycle ``p + 6 + s``. The descriptors of time slot 0 of frame ``f + 1`` are issued during the last time slot of frame ``f`` and carry frame number ``f + 1``. With ``N_TS`` = 1 every issue is of this kind.
 
 .. list-table:: Descriptor fields
    :header-rows: 1
@@ -209,11 +209,11 @@ Re-lock
 
 A re-lock cuts the current frame and starts a new frame with the next frame number. Plan then issues erasure-only descriptors (flags ``RELOCK`` and ``ERASE``) for every entry of the cut frame that was not yet issued and for every entry of the new frame's time slot 0, so every planned burst still gets exactly one record. This erasure run reads the bank in force one entry per cycle, in issue order, starting from the first entry not yet issued, and issues a descriptor for every entry that is not empty (with ``PLAN_ERROR`` as well for an uncorrectable one). Entries that were in the read pipeline at the re-lock are issued as erasures too.
 
-``frame_relock`` pulses two cycles after the strobe that re-locks. Descriptors presented before that cycle belong to bursts in flight, and the downstream units give those an erasure record when they see ``frame_relock``. Every descriptor of the cut frame or of the new frame's time slot 0 presented from that cycle on is an erasure. If the re-lock falls after the cutoff, the new frame's time slot 0 was already issued under the new frame number, and those descriptors are treated as bursts in flight in the same way.
+``frame_relock`` pulses two cycles after the strobe that re-locks. Descriptors presented before that cycle belong to bursts in flight, and the downstream units give those an erasure record when they see ``frame_relock``. Every descriptor of the cut frame or of the new frame's time slot 0 presented from that cycle on is an erasure. So an issue that the re-lock interrupts presents its entries up to the one due in the cycle before ``frame_relock``, and the run starts with the next one. If the re-lock falls after the cutoff, the new frame's time slot 0 was already issued under the new frame number, and those descriptors are treated as bursts in flight in the same way.
 
-Erasure descriptors of a run leave at least 8 cycles apart. A header-only record takes 7 cycles at the output of ``bmcd_soft`` with ``m_soft_tready`` high (two beats and five cycles of sequencing), so the run adds records to the record queue more slowly than they leave, and none of them is dropped while the decoder is ready. The monitors get the same spacing for the erasures of synchronization and acquisition bursts. After an erasure descriptor, plan drops the reads already issued behind it and reads the next entry again after the wait, so an empty entry still costs one cycle. A run of ``R`` entries of which ``E`` are planned lasts about ``R + 7 E`` cycles.
+When no issue is running, the run makes its first read in the ``frame_relock`` cycle. An issue that is running goes on reading without a break, and its entry presented in the ``frame_relock`` cycle, read four cycles before, is the first entry of the run. The run reads the next entry one cycle after an empty entry and 8 cycles after a planned one, because plan drops the reads already issued behind an erasure descriptor and reads the next entry again after the wait. Each read is answered three cycles after it is made, and a planned entry then presents its erasure descriptor. Erasure descriptors of a run therefore leave at least 8 cycles apart. A header-only record takes 7 cycles at the output of ``bmcd_soft`` with ``m_soft_tready`` high (two beats and five cycles of sequencing), so the run adds records to the record queue more slowly than they leave, and none of them is dropped while the decoder is ready. The monitors get the same spacing for the erasures of synchronization and acquisition bursts. A run of ``R`` entries of which ``E`` are planned takes ``R + 7 E`` cycles from its first read to the read that would follow its last entry.
 
-A normal issue point that arrives while an erasure run is active joins the run, so that time slot is issued as erasures too. The run counts as active until its last read has been answered. After a re-lock early in the longest frame (32 time slots with every entry planned) the run erases 2,048 entries, and at the smallest ``L_TS`` of 19 the issue points of the new frame's time slots 1 to 3 fall inside it. The ``smoke/plan`` run ``relock_long`` measures this case at 2,240 erasures over 17,912 cycles. A re-lock during a run extends the run to the newest frame's time slot 0. A cutoff during a run takes no commit.
+The run is active up to and including the cycle in which its last read is answered. A normal issue point joins the run when it takes effect (one cycle after the cycle that the time base names) while the run is active, so that time slot is issued as erasures too. Its first read follows the run's last read at the pace above, and never comes before the cycle in which the issue point takes effect. After a re-lock early in the longest frame (32 time slots with every entry planned) the run erases 2,048 entries, and at the smallest ``L_TS`` of 19 the issue points of the new frame's time slots 1 to 3 fall inside it. The ``smoke/plan`` run ``relock_long`` measures this case at 2,240 erasures over 17,912 cycles. A re-lock while a run is active extends the run. The entries that the new re-lock adds (the rest of the cut frame and the newest frame's time slot 0) follow the run's remaining entries at the same pace, and the run does not start again. A cutoff during a run takes no commit.
 
 Reset
 -----

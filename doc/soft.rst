@@ -64,7 +64,7 @@ The LLR buffer holds 256 words for each of the 64 slots (1,048,576 bits in two b
 
 A word that finds its slot's 256 words occupied is not written, and the burst is marked as overflowed. Its words already written are released when it closes, and its record becomes a header-only record with cause overflow.
 
-A word of a record with LLRs is released when its LLR beat is transferred at the output, not when it is read from the buffer. The space test of a word completed by a beat that arrives at the input in cycle *t* sees every LLR beat transferred up to cycle *t* + 7, and none transferred later.
+A word of a record with LLRs is released when its LLR beat is transferred at the output, not when it is read from the buffer. The words of a burst whose record carries no LLRs (a close with any cause, or an erase beat that ends the burst) are released at that close or erase beat. The space test of a word completed by a beat that arrives at the input in cycle *t* sees every LLR beat transferred up to cycle *t* + 7, and none transferred later.
 
 Records
 -------

@@ -61,7 +61,7 @@ The check bench of these models (``dv/model/slot/check``) joins them into one pa
    * - ``bmcd_bit_scoreboard``
      - Hard decisions of each record scored against the bits the terminal sent
 
-All three models are bit exact to their pages. The demodulator model decides a burst once its last symbol has arrived, so it reproduces the beats of each slot in order but not their timing. The soft model does not model buffer space, so the scoreboard supplies the overflow and queue-full decisions from the counters it reads.
+All three models are bit exact to their pages. The demodulator model decides a burst once its last symbol has arrived, so it reproduces the beats of each slot in order but not their timing. Its silence count runs on the unit starts of the time base. The soft model keeps the buffer words of every slot and releases them at the LLR beats that the soft monitor sees at the output. Because it places the input of a unit's beats only within a window of cycles after the hand-over, it decides overflow where every cycle of that window gives the same answer and otherwise marks the record as open to overflow, so the scoreboard accepts either record for it. Queue-full drops of soft records are not modelled. Their buffer words are unknown to the model, so the tests that let records drop allow overflow in that window, and the drop count is checked against ``SOFT_DROPPED``.
 
 Monitor and report model
 ------------------------
@@ -84,7 +84,13 @@ The top-level bench also follows every synchronization and acquisition burst to 
    * - ``bmcd_monitor_plans``
      - Turns data bursts of a random plan into synchronization and acquisition bursts while the plan checker passes, and places a synchronization burst on a silent carrier
 
-Timing reports are matched by terminal and first frame of the period, and acquisition records by frame, time slot and slot. A timing report must carry as many measured and missed bursts as the plans of its period hold for the terminal, and every planned acquisition burst must give one record. At the end of a run the scoreboard reads ``TMON_MEASURED``, ``TMON_NO_MONITOR``, ``TMON_NO_SIGNAL`` and ``TMON_OUTSIDE`` and checks each against the model's outcomes, counting outcomes within 1,000 cycles of the read as either in or out. ``TMON_LOST``, ``RPT_LOST`` and ``RPT_LATE`` must match the model, and ``RPT_DROPPED`` must be 0 unless the test stalls the formatter. In that case the number of model records that never arrived must equal ``RPT_DROPPED``.
+Timing reports are matched by terminal and first frame of the period, and acquisition records by frame, time slot and slot. A timing report must carry as many measured and missed bursts as the plans of its period hold for the terminal, and every planned acquisition burst must give one record. At the end of a run the scoreboard reads ``TMON_MEASURED``, ``TMON_NO_MONITOR``, ``TMON_NO_SIGNAL`` and ``TMON_OUTSIDE`` and checks each against the model's outcomes, counting outcomes within 1,000 cycles of the read as either in or out. ``TMON_LOST``, ``RPT_LOST`` and ``RPT_LATE`` must match the model, and ``RPT_DROPPED`` must be 0 unless the test stalls the formatter. In that case the number of model records that never arrived must equal ``RPT_DROPPED``. The ``REPORT_DROPPED`` and ``RECORD_DROPPED`` bits of ``INT_STATUS`` must be set exactly when ``RPT_DROPPED`` and ``SOFT_DROPPED`` are above 0.
+
+The report scoreboard also checks the drop rule of the report queue. Each model record gets a window of cycles in which it can reach the queue. For a timing report the window starts at the drain start plus two cycles per terminal surely drained before it and ends 100 cycles after the same count for every terminal that may come before it, plus two cycles per acquisition record near the drain. An acquisition record's window is its model time ±2,000 cycles. A record counts as queued until its ``tlast`` beat, and the queue holds 16 records. The checks are as follows.
+
+- A dropped record must have met at least 16 records that could still be queued, that is records received whose window opens before its own closes and whose ``tlast`` beat comes after its window opens.
+- A record whose window lies inside one run of ``m_report_tready`` low, after its drain started in that run, met 16 queued records if 16 records surely offered before it were still unsent when its window closed. It must then have been dropped.
+- In such a run, no record surely offered before a kept one may be dropped.
 
 The monitor model runs a unit at a time, so its outcomes carry the time of the unit's hand-over plus 400 cycles rather than the cycle of the DUT's beat. This matters in two places. A synchronization beat whose model time lies within 1,500 cycles of the drain start of its period could be late or in time, so its report is compared only for its totals. An outcome from a unit handed over less than 500 cycles before a re-lock pulse could be closed by the re-lock in the DUT, so it may also come out missed with cause relock. Neither case occurs in the runs below without a re-lock. The model does not close a context after 1,024 cycles without a beat, because no top-level run stops a slot while a burst is open. Neither the model nor the checker follows a period shorter than the drain rule allows, in which beats of the new period wait for the drain, so a test that re-locks must keep its periods long enough.
 
@@ -117,16 +123,16 @@ The monitor tests are part of ``top_s`` (``BUILD_DIR=build JOBS=2 scripts/run_te
      - 73 of 73 records bit exact
    * - ``bad_input``
      - As before, with 12 monitor bursts, one synchronization burst on a silent carrier, and ``m_report_tready`` low for two frames
-     - 67 records bit exact, 4 dropped and counted in ``RPT_DROPPED``, 7 no-signal misses, every planned outcome present or dropped
+     - 67 records bit exact, 4 dropped and counted in ``RPT_DROPPED``, 7 no-signal misses, every planned outcome present or dropped. The drop rule checks judged the 4 dropped records, 16 records kept in the stall and 77 pairs of records in it
    * - ``plan_rewrite``, ``rate_edge``, ``reset_traffic``
      - As before, with 8 or 12 monitor bursts and both ready inputs at random
      - 76, 33 and 19 records bit exact
    * - ``strobe_monitors``
      - ``strobe`` (missing, early and late strobe) with 12 monitor bursts and periods of three frames, because the late strobe leaves a frame of 873 cycles and a one-frame period would break the period rule of the monitor description
      - 47 of 47 records bit exact (15 timing reports, 32 acquisition records), no record open to a re-lock
-   * - ``known_coef_error_monitors``
+   * - ``coef_error_monitors``
      - ``coef_error`` with 12 monitor bursts and both ready inputs at random, which draws another coefficient
-     - Fails. After the repair, data records and timing reports still differ from the model in the last bit. The plain ``coef_error`` passes.
+     - 1,350 records, of which 1,060 compared bit for bit, 123 flagged with the coefficient error, 735 clean after the repair, and 47 of 47 report records bit exact. The repair writes all four coefficients of the corrupted codeword in tap order, because a write to a codeword with an uncorrectable error leaves its other coefficients unrepaired
    * - ``closed_loop`` (``make closed-loop``)
      - 256 terminals, 128 synchronization bursts of 64 symbols per frame at Es/N0 12 dB (``N_TS`` 32, ``L_TS`` 19) in two alternating plans, periods of two frames, starting offsets within ±0.4 symbol, drift up to 0.002 symbol per frame, corrections applied 30,000 cycles into the frame after the report and counted only from a period that measured the previous one, 17 frames
      - Every terminal corrected at least four times, worst offset after the third correction 2.73% of a symbol (limit 5%), 1,920 reports bit exact. The run takes about 30 minutes on a loaded machine.
@@ -244,7 +250,9 @@ The ``top_s`` tests below check the rule that every planned data burst yields ex
 Cause rules
 ^^^^^^^^^^^
 
-Besides the scoreboard's count of records, a judge gives every planned data burst one of three rules from the schedule of frame starts and strobes, and checks the cause of its record at the end of the run. It counts every burst of a cut frame, including the time slots that the cut frame never reached. ``T`` is the symbol period in ticks, ``D_r`` the chain delay, ``L`` the half window and ``c`` the cycle of a strobe that re-locks.
+The scoreboard compares every record with the model, the records of bursts that a re-lock cuts or erases included, so the model alone decides which bursts a re-lock erases. The chain follows the plan and post descriptions to the cycle. The descriptor of entry ``s`` of an issue is presented in cycle ``p + 6 + s``, and one presented before ``frame_relock`` but stored after it is erased at its store. The erasure run starts with the first entry not yet presented, continues the reads of an issue that is running, reads at the pace of the plan description, and takes in every issue point that takes effect while its last read is unanswered. A re-lock during a run extends it. A unit that the lanes are working on at ``frame_relock`` is split by the lane timing of the post description. The slots whose context the lanes read up to the ``frame_relock`` cycle keep their block, the later slots of the lane's list get their flush block in that unit, and a marked slot outside the list is flushed in the next unit.
+
+Besides this comparison, a judge gives every planned data burst one of three rules from the schedule of frame starts and strobes and checks the cause of its record at the end of the run. It counts every burst of a cut frame, including the time slots that the cut frame never reached. ``T`` is the symbol period in ticks, ``D_r`` the chain delay, ``L`` the half window and ``c`` the cycle of a strobe that re-locks.
 
 .. list-table::
    :header-rows: 1
@@ -252,13 +260,13 @@ Besides the scoreboard's count of records, a judge gives every planned data burs
    * - Rule
      - Bursts
    * - Relock
-     - Time slot 0 of every frame started by a re-lock, and every later time slot of that frame whose issue point comes more than 70 cycles before the erasure run ends. The run starts two cycles after ``c`` and takes ``R + 7 E`` cycles for ``R`` entries read and ``E`` of them planned, each swallowed time slot adding its own. Every burst whose last on-time sample needs a tick that the first later re-lock suppresses, that is when ``40 (b + (len - 1) T + D_r) + 31`` cycles after its frame start is at or after ``c``.
+     - Every entry that the erasure run of the model issued, and every burst whose last on-time sample needs a tick that the first later re-lock suppresses, that is when ``40 (b + (len - 1) T + D_r) + 31`` cycles after its frame start is at or after ``c``
    * - Clean (cause none)
      - Every other burst whose lag symbol ``e + L`` lies in a unit that ended at least 840 cycles before the next re-lock
-   * - Either
-     - The rest: bursts that took all their symbols but may be aborted while they wait for their lag symbols, a time slot whose issue point lies within 70 cycles of the run's end, and every time slot after time slot 0 when the re-lock falls inside an earlier run
+   * - Model
+     - The rest, bursts that took all their symbols but may be aborted while they wait for their lag symbols. Only the model comparison decides their cause.
 
-A relock record must be header-only with Es/N0 code 0, mark count 0, the relock flag set and the plan-error flag clear. Clean records of cut frames, which the scoreboard does not compare, are compared with the model bit for bit by the judge. ``SOFT_RELOCK`` must equal the number of relock records received, and ``SOFT_DROPPED`` must read 0.
+A relock record must be header-only with Es/N0 code 0, mark count 0, the relock flag set and the plan-error flag clear. Every record that the judge counts must have been compared with the model. ``SOFT_RELOCK`` must equal the number of relock records received, and ``SOFT_DROPPED`` must read 0.
 
 Tests
 ^^^^^
@@ -274,7 +282,7 @@ Tests
      - Cause rules, strobe and commit counters, ``INT_STATUS`` strobe bits, relock and drop counters
    * - ``relock_long``
      - ``N_TS`` of 32 and ``L_TS`` of 19 with every entry a data burst, cut 80 cycles after the start of its unit 2, so the erasure run covers time slots 2 to 31 and the new frame's time slots 0 to 3, 2,176 entries. The decoder is always ready.
-     - ``CNT_RELOCK_ERASURES`` rises by the run's erasures, no record is dropped, cause rules up to the new frame's first time slot after the run
+     - ``CNT_RELOCK_ERASURES`` rises by the run's erasures as worked out from the plan description, and the model's run erases as many. No record is dropped, cause rules up to the new frame's first time slot after the run
    * - ``silence``
      - Four rounds of ``N_TS`` 2 and ``L_TS`` 24. Every slot has a burst in time slot 1, odd slots also a full-length burst in time slot 0 at the same rate. The next frame is empty, and in rounds 2 to 4 an early strobe 640 to 5,640 cycles into time slot 1 starts it.
      - Cause rules, and a deadline for every record. Without a re-lock it is the burst's last on-time sample plus ``L`` symbols. When a re-lock comes before that, it is the re-lock plus 2 units for the flush, the 17 units after which the demodulator closes a silent slot and 64 cycles for each of the 32 slots of a lane. Both allow 8 more units for the pipeline and the record queue
@@ -283,7 +291,7 @@ Tests
      - No overflow erasure, no drop, ``SOFT_OVERFLOW`` equal to the overflow records, every record bit exact
    * - ``soft_overflow``
      - The same traffic with one stall of 33,000 cycles from the block in which every slot ends its first burst, beyond the 27,000-cycle limit, then the decoder ready
-     - At least one overflow erasure, ``SOFT_OVERFLOW`` equal to the overflow records, no drop, every other record bit exact
+     - At least one overflow erasure, every record bit exact against the model with the overflow records included, ``SOFT_OVERFLOW`` equal to the overflow records, no drop
    * - ``rate_wrap``
      - ``N_TS`` 2 and ``L_TS`` 40 with every slot planned, and every fifth slot switching from a 4-symbol burst at rate code 2 in time slot 0 to an 8-symbol burst at rate code 0 in time slot 1, so the rate changes at every frame edge with its guard
      - Every record bit exact
@@ -294,7 +302,7 @@ Tests
 Results
 ^^^^^^^
 
-These results come from one run of each test with the seed in ``tests.txt``. The times are CPU times on a loaded machine.
+These results come from one run of each test with the seed in ``tests.txt``, after the model took over the re-lock and overflow decisions. The times are CPU times on a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -302,19 +310,23 @@ These results come from one run of each test with the seed in ``tests.txt``. The
    * - Test (seed)
      - Result
    * - ``strobe_faults`` (21)
-     - Passes. 6 re-locks (4 early, 2 late after a missing strobe), 4,015 records of which 1,659 are relock erasures, none missing and none dropped. The rules gave 2,108 clean, 1,618 relock and 178 either (137 ended clean, 41 relock). The scoreboard compared 1,788 records with the model and the judge 431 more clean records of cut and re-locked frames. ``CNT_RELOCK_ERASURES`` 1,024, ``SOFT_RELOCK`` 1,659. 1.3 min.
+     - Passes. 4 re-locks (2 early, 2 late after a missing strobe), 4,004 records, all compared with the model, of which 1,190 are relock erasures. None missing and none dropped. The judge gave 2,597 clean, 1,167 relock and 140 left to the model (117 ended clean, 23 relock). ``CNT_RELOCK_ERASURES`` 640. 1.6 min.
    * - ``relock_long`` (22)
-     - Passes. ``CNT_RELOCK_ERASURES`` rises by 2,176 as expected, 2,533 records of which 2,304 are relock erasures, none missing and none dropped. The 64 clean records of the first time slot after the run match the model. 0.3 min.
+     - Passes. ``CNT_RELOCK_ERASURES`` and the model's run both rise by 2,176 as the plan description gives, 2,542 records, all compared, of which 2,304 are relock erasures. None missing and none dropped. 0.4 min.
    * - ``silence`` (23)
-     - Passes. 384 records of which 259 are relock erasures. Every record leaves before its deadline, the closest with 1,630 cycles to spare. 0.5 min.
+     - Passes. 384 records, all compared, of which 222 are relock erasures. Every record leaves before its deadline, the closest with 1,739 cycles to spare. 0.6 min.
+   * - ``strobe`` (10)
+     - Passes. A missing, an early and a late strobe, 2,696 records, all compared, of which 483 are relock erasures. 1.5 min.
    * - ``soft_margin`` (24)
      - Passes. 384 records bit exact, no overflow erasure and no drop with ``m_soft_tready`` low for 13,000 cycles in every time slot. 1 min.
    * - ``soft_overflow`` (25)
-     - Passes. 19 overflow erasures, ``SOFT_OVERFLOW`` 19, no drop, the other 365 records bit exact. 1.2 min.
+     - Passes. 384 records, all compared, of which 19 are overflow erasures that the model decides (none left open), ``SOFT_OVERFLOW`` 19, no drop. 1.2 min.
    * - ``rate_wrap`` (26)
      - Passes. 13 slots change rate at every frame edge, 477 records bit exact. 0.6 min.
    * - ``replace`` (27)
      - Passes. The replaced burst has no record, the burst after it a clean one, and the other 905 records are bit exact. 0.7 min.
+
+The runs of ``soft_margin``, ``rate_wrap`` and ``replace`` above are from before that change and were not repeated with it.
 
 Before the re-lock, flush, silent-slot and buffer changes, ``strobe_faults`` found bursts without a record, doubled relock and clean records and a ``SOFT_RELOCK`` count above the records delivered, ``relock_long`` lost 1,512 records to the full record queue, ``silence`` left a burst that waited for its lag symbols open until its slot was used again, and ``soft_margin`` gave 64 overflow erasures.
 

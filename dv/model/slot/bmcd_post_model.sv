@@ -2,6 +2,8 @@
 
 // One beat of a post lane
 class bmcd_post_beat;
+  // Cycle after the hand-over in which the lane sends the beat, -1 when not scheduled
+  int lane_cycle = -1;
   bit marker;
   int slot;
   bit [BMCD_TAG_W-1:0] tag;
@@ -54,10 +56,13 @@ class bmcd_post_unit;
   bit saturated[BMCD_UNIT_TICKS];
   bit coef_error[BMCD_UNIT_TICKS];
   bit [BMCD_SLOTS-1:0] slot_enable;
+  // Slots that the lanes schedule, and so spend cycles on, when it differs from slot_enable
+  bit [BMCD_SLOTS-1:0] lane_enable;
 
   function new();
     foreach (written[k]) written[k] = 0;
     slot_enable = '0;
+    lane_enable = '1;
   endfunction
 endclass
 
@@ -197,6 +202,12 @@ class bmcd_post_slot;
 endclass
 
 class bmcd_post_model;
+  // Lane schedule from the hand-over: first context read, first block taken, flush block, and a
+  // bound past every block
+  localparam int LANE_FIRST_READ = 1;
+  localparam int LANE_FIRST_TAKE = 5;
+  localparam int FLUSH_CYCLES = 5;
+  localparam int LANE_SPAN = 1000;
   int frame_ticks;
   int marker_lead_data;
   int header_symbols;
@@ -209,6 +220,13 @@ class bmcd_post_model;
   int hb2[];
   int rrc[];
   bmcd_post_beat erasures[2][$];
+  // Unit in progress, its lane lists, and each lane's next slot, context read and block take
+  bmcd_post_unit current_unit;
+  bit [BMCD_TAG_W-1:0] current_tag;
+  bit listed[BMCD_SLOTS];
+  int lane_slot[2];
+  int lane_read[2];
+  int lane_take[2];
   int markers;
   int samples;
 
@@ -235,6 +253,12 @@ class bmcd_post_model;
   function void reset();
     foreach (slots[s]) slots[s] = new(hb1, hb2, rrc);
     foreach (erasures[l]) erasures[l].delete();
+    current_unit = null;
+    current_tag = '0;
+    lane_slot = '{32, 64};
+    lane_read = '{0, 0};
+    lane_take = '{0, 0};
+    foreach (listed[s]) listed[s] = 0;
     markers = 0;
     samples = 0;
   endfunction
@@ -394,6 +418,17 @@ class bmcd_post_model;
     if (term_error[terminal]) state.next_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] = 1'b1;
   endfunction
 
+  // Descriptor received before a re-lock and stored after it, erased at its store
+  function void erase_at_store(bit [BMCD_DESC_W-1:0] desc);
+    int s;
+    s = bmcd_desc_fields::slot(desc);
+    if (term_error[bmcd_desc_fields::terminal(desc)])
+      desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] = 1'b1;
+    desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
+    desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
+    erasures[s/32].push_back(marker_beat(s, desc));
+  endfunction
+
   // Rotator for one sample, advances the NCO
   function void rotate(bmcd_post_slot state, int word, int x_i, int x_q, output int y_i,
                        output int y_q);
@@ -468,33 +503,69 @@ class bmcd_post_model;
 
   // Process a unit, beats of each lane in order
   function void process_unit(bmcd_post_unit unit, ref bmcd_post_beat lane[2][$]);
-    bit [BMCD_TAG_W-1:0] unit_tag;
-    bit found;
+    start_unit(unit, lane);
+    run_lanes(LANE_SPAN, lane);
+  endfunction
 
-    // Queued erasure markers take the free cycles of their lane
+  // Take a unit at its hand-over, queued erasure markers first. The lane's list holds the
+  // enabled slots and those marked for a flush.
+  function void start_unit(bmcd_post_unit unit, ref bmcd_post_beat lane[2][$]);
+    bit found;
     foreach (erasures[l]) begin
       foreach (erasures[l][i]) lane[l].push_back(erasures[l][i]);
       erasures[l].delete();
     end
-
     found = 0;
     for (int k = 0; k < BMCD_UNIT_TICKS; k++)
     if (unit.written[k] && !found) begin
-      unit_tag = unit.tag[k];
+      current_tag = unit.tag[k];
       found = 1;
     end
-    if (!found) return;
-    for (int s = 0; s < BMCD_SLOTS; s++) begin
-      if (slots[s].flushes > 0) begin
-        flush(s, lane[s/32]);
-        continue;
-      end
-      if (!unit.slot_enable[s]) begin
-        slots[s].open = 0;
-        continue;
-      end
-      block(s, unit, unit_tag, lane[s/32]);
+    current_unit = found ? unit : null;
+    foreach (listed[s]) listed[s] = (unit.slot_enable[s] && unit.lane_enable[s]) || slots[s].flushes > 0;
+    foreach (lane_slot[l]) begin
+      lane_slot[l] = 32 * l;
+      lane_read[l] = LANE_FIRST_READ;
+      lane_take[l] = LANE_FIRST_TAKE;
     end
+  endfunction
+
+  // Slots of each lane's list in increasing order whose context read comes at or before a
+  // cycle counted from the hand-over. A slot's read follows the previous block's take by one
+  // cycle, so a flush mark set later reaches only the slots read after it.
+  function void run_lanes(int limit, ref bmcd_post_beat lane[2][$]);
+    int s;
+    int first_beat;
+    int cost;
+    if (current_unit == null) return;
+    for (int l = 0; l < 2; l++)
+      while (lane_slot[l] < 32 * (l + 1)) begin
+        s = lane_slot[l];
+
+        // A slot outside the lane's list takes no lane cycle. One marked after the hand-over is
+        // flushed at the next one.
+        if (!listed[s]) begin
+          lane_slot[l]++;
+          if (slots[s].flushes > 0) continue;
+          if (current_unit.slot_enable[s]) block(s, current_unit, current_tag, lane[l]);
+          else slots[s].open = 0;
+          continue;
+        end
+        if (lane_read[l] > limit) break;
+        lane_slot[l]++;
+        first_beat = lane[l].size();
+        if (slots[s].flushes > 0) begin
+          flush(s, lane[l]);
+          cost = FLUSH_CYCLES;
+        end else begin
+          block(s, current_unit, current_tag, lane[l]);
+          cost = BMCD_UNIT_TICKS;
+          foreach (lane[l][b]) if (b >= first_beat && lane[l][b].marker) cost++;
+        end
+        foreach (lane[l][b]) if (b >= first_beat) lane[l][b].lane_cycle = lane_take[l] + 1 + b - first_beat;
+        lane_read[l] = lane_take[l] + 1;
+        lane_take[l] += cost;
+      end
   endfunction
 
   function void block(int s, bmcd_post_unit unit, bit [BMCD_TAG_W-1:0] unit_tag,

@@ -50,8 +50,8 @@ endclass
 class bmcd_pre_slot;
   bit pending;
   bit [BMCD_DESC_W-1:0] pending_desc;
-  // Units since the opening marker
-  int marker_units;
+  // Unit starts of the time base since the slot's last sample or marker
+  int quiet_units;
   // Held on-time sample waiting for its partner
   bit held;
   int held_i;
@@ -71,7 +71,7 @@ class bmcd_pre_model;
   static int WORD_I[4] = '{1, -1, -1, 1};
   static int WORD_Q[4] = '{1, 1, -1, -1};
   // Units after an opening marker at which its pending burst is given up
-  static int GIVE_UP_UNITS = 16;
+  static int SILENCE_UNITS = 16;
 
   bmcd_pre_slot slots[BMCD_SLOTS];
   int rebuild_cos[1024];
@@ -166,6 +166,7 @@ class bmcd_pre_model;
     int flags;
     int kind;
     state = slots[beat.slot];
+    state.quiet_units = 0;
     if (beat.marker) begin
       flags = bmcd_desc_fields::flags(beat.desc);
       kind = bmcd_desc_fields::kind(beat.desc);
@@ -190,7 +191,6 @@ class bmcd_pre_model;
       if (state.pending) give_up(beat.slot, out);
       state.pending_desc = beat.desc;
       state.pending = 1;
-      state.marker_units = 0;
       return;
     end
 
@@ -208,13 +208,18 @@ class bmcd_pre_model;
     if (state.held) take_pair(beat.slot, bmcd_sext(beat.data_i, 16), bmcd_sext(beat.data_q, 16), out);
   endfunction
 
-  // Give-up token of a pending burst whose pair 0 has not come within 16 units of its marker.
-  // The model counts the units it is handed, which can differ from the time base by one unit.
-  function void unit_end(ref bmcd_vv_beat out[$]);
+  // Unit start of the time base. After 16 without a beat of the slot its silence token ends
+  // every open burst, oldest first, and then gives up the pending burst. A held sample whose
+  // partner never came is dropped with them.
+  function void unit_pulse(ref bmcd_vv_beat out[$]);
     foreach (slots[s]) begin
-      if (!slots[s].pending) continue;
-      slots[s].marker_units++;
-      if (slots[s].marker_units >= GIVE_UP_UNITS) give_up(s, out);
+      if (slots[s].quiet_units >= SILENCE_UNITS) continue;
+      slots[s].quiet_units++;
+      if (slots[s].quiet_units < SILENCE_UNITS) continue;
+      slots[s].held = 0;
+      foreach (slots[s].bursts[b]) erase_relock(s, slots[s].bursts[b].desc, out);
+      slots[s].bursts.delete();
+      if (slots[s].pending) give_up(s, out);
     end
   endfunction
 

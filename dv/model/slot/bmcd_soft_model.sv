@@ -6,6 +6,8 @@ class bmcd_soft_record;
   int frame;
   int time_slot;
   int cause;
+  // The buffer may or may not have been full for one of its words, so overflow is possible too
+  bit overflow_possible;
   bit [63:0] beats[$];
 
   function string describe();
@@ -20,34 +22,152 @@ class bmcd_soft_record;
   endfunction
 endclass
 
+// LLR beats of each slot as transferred at the soft output, per reset epoch
+class bmcd_soft_releases;
+  longint edges[int][BMCD_SLOTS][$];
+  // Causes of the records seen, by epoch and record key
+  int causes[string];
+  longint observed_until;
+
+  function new();
+    observed_until = -1;
+  endfunction
+
+  function void add(int epoch, int slot, longint edge_index);
+    edges[epoch][slot].push_back(edge_index);
+  endfunction
+
+  // LLR beats of a slot transferred up to an edge, or far more when that edge is not yet seen
+  function longint released(int epoch, int slot, longint edge_index);
+    int low;
+    int high;
+    int middle;
+    if (edge_index > observed_until) return longint'(1) << 40;
+    if (!edges.exists(epoch)) return 0;
+    low = 0;
+    high = edges[epoch][slot].size();
+    while (low < high) begin
+      middle = (low + high) / 2;
+      if (edges[epoch][slot][middle] <= edge_index) low = middle + 1;
+      else high = middle;
+    end
+    return low;
+  endfunction
+endclass
+
+// Overflow verdict of a burst
+typedef enum int {
+  SOFT_ROOM,
+  SOFT_MAYBE_FULL,
+  SOFT_FULL
+} bmcd_soft_space_e;
+
 class bmcd_soft_slot;
   bit [BMCD_DESC_W-1:0] desc;
   bit open;
   byte llr[$];
-  bit overflow;
+  bmcd_soft_space_e overflow;
+  // Words of the open burst surely and perhaps written
+  int written_low;
+  int written_high;
+  // Words the slot holds until their LLR beats leave, bounds over the undecided words
+  longint held_low;
+  longint held_high;
+  // Closed bursts that may have overflowed, until their record shows at the output
+  string maybe_keys[$];
+  int maybe_words[$];
 endclass
 
 class bmcd_soft_model;
+  localparam int SLOT_WORDS = 256;
+  // Cycles from a demodulator beat to its input cycle in soft, at most
+  localparam int INPUT_LATENCY = 8;
   int llr_scale;
   int esn0_threshold;
   int sat_threshold;
   bmcd_soft_slot slots[BMCD_SLOTS];
   int stat_records;
   int stat_causes[8];
+  // Output transfers seen, for the space test
+  bmcd_soft_releases releases;
+  int epoch;
+  int undecided;
 
   function new(int llr_scale = 1024, int esn0_threshold = 0, int sat_threshold = 256);
     this.llr_scale = llr_scale;
     this.esn0_threshold = esn0_threshold;
     this.sat_threshold = sat_threshold;
+    releases = null;
+    epoch = 0;
     reset();
+  endfunction
+
+  // Space test of a word completed by a beat. The test sees every LLR beat of the slot
+  // transferred up to 7 cycles after the beat's input cycle, which lies within the beat's times.
+  function void word_done(int slot, bmcd_vv_beat beat);
+    bmcd_soft_slot state;
+    longint most;
+    longint least;
+    state = slots[slot];
+    if (releases == null) begin
+      state.written_low++;
+      state.written_high++;
+      return;
+    end
+    resolve(slot);
+    most = state.held_high - releases.released(epoch, slot, beat.time_first + 7);
+    least = state.held_low - releases.released(epoch, slot, beat.time_last + INPUT_LATENCY + 7);
+    if (least >= SLOT_WORDS) begin
+      state.overflow = SOFT_FULL;
+      return;
+    end
+    if (most < SLOT_WORDS) begin
+      state.written_low++;
+      state.written_high++;
+      state.held_low++;
+      state.held_high++;
+      return;
+    end
+    if (state.overflow == SOFT_ROOM) state.overflow = SOFT_MAYBE_FULL;
+    state.written_high++;
+    state.held_high++;
+  endfunction
+
+  // Bursts that may have overflowed settle once their record shows the cause
+  function void resolve(int slot);
+    bmcd_soft_slot state;
+    string key;
+    state = slots[slot];
+    for (int i = state.maybe_keys.size() - 1; i >= 0; i--) begin
+      key = state.maybe_keys[i];
+      if (!releases.causes.exists(key)) continue;
+      if (releases.causes[key] == BMCD_CAUSE_OVERFLOW) state.held_high -= state.maybe_words[i];
+      else state.held_low += state.maybe_words[i];
+      state.maybe_keys.delete(i);
+      state.maybe_words.delete(i);
+    end
+  endfunction
+
+  // The open burst's words leave the buffer without LLR beats
+  function void release_open(int slot);
+    bmcd_soft_slot state;
+    state = slots[slot];
+    state.held_low -= state.written_high;
+    state.held_high -= state.written_low;
+    if (state.held_low < 0) state.held_low = 0;
   endfunction
 
   function void reset();
     foreach (slots[s]) begin
       slots[s] = new();
       slots[s].open = 0;
-      slots[s].overflow = 0;
+      slots[s].overflow = SOFT_ROOM;
+      slots[s].written_low = 0;
+      slots[s].written_high = 0;
+      slots[s].held_low = 0;
+      slots[s].held_high = 0;
     end
+    undecided = 0;
     stat_records = 0;
     foreach (stat_causes[c]) stat_causes[c] = 0;
   endfunction
@@ -140,6 +260,7 @@ class bmcd_soft_model;
     record.frame = bmcd_desc_fields::frame(desc);
     record.time_slot = bmcd_desc_fields::time_slot(desc);
     record.cause = cause;
+    record.overflow_possible = 0;
     record.beats.push_back(word0);
     record.beats.push_back(word1);
     stat_records++;
@@ -153,6 +274,7 @@ class bmcd_soft_model;
     bmcd_soft_record record;
     int flags;
     int cause;
+    int bits;
     bit [63:0] word;
     state = slots[beat.slot];
     case (beat.kind)
@@ -162,6 +284,7 @@ class bmcd_soft_model;
             bmcd_desc_fields::start(state.desc) == bmcd_desc_fields::start(beat.desc)) begin
           state.open = 0;
           state.llr.delete();
+          release_open(beat.slot);
         end
         flags = bmcd_desc_fields::flags(beat.desc);
         cause = flags[BMCD_FLAG_PLAN_ERROR] ? BMCD_CAUSE_PLAN_ERROR :
@@ -172,19 +295,37 @@ class bmcd_soft_model;
         if (state.open) $fatal(1, "soft model: slot %0d opens twice", beat.slot);
         state.desc = beat.desc;
         state.open = 1;
-        state.overflow = 0;
+        state.overflow = SOFT_ROOM;
+        state.written_low = 0;
+        state.written_high = 0;
         state.llr.delete();
       end
       BMCD_VV_SYMBOL: begin
         if (!state.open) $fatal(1, "soft model: symbol on closed slot %0d", beat.slot);
+        bits = (beat.modulation == BMCD_MOD_8PSK) ? 3 : 2;
         llrs(beat, state.llr);
+        if (state.llr.size() / 8 != (state.llr.size() - bits) / 8) word_done(beat.slot, beat);
       end
       default: begin
         if (!state.open) $fatal(1, "soft model: close on closed slot %0d", beat.slot);
+
+        // The last word is written at the close when it is partly filled
+        if (state.llr.size() % 8 != 0) word_done(beat.slot, beat);
         if (beat.marked > sat_threshold) cause = BMCD_CAUSE_SATURATION;
         else if (beat.esn0 < esn0_threshold) cause = BMCD_CAUSE_NO_SIGNAL;
-        else if (state.overflow) cause = BMCD_CAUSE_OVERFLOW;
+        else if (state.overflow == SOFT_FULL) cause = BMCD_CAUSE_OVERFLOW;
         else cause = BMCD_CAUSE_NONE;
+
+        // Words of a record without LLR beats leave at the close, the others with their beats
+        if (cause != BMCD_CAUSE_NONE) release_open(beat.slot);
+        else if (state.overflow == SOFT_MAYBE_FULL) begin
+          state.held_low -= state.written_high;
+          if (state.held_low < 0) state.held_low = 0;
+          state.maybe_keys.push_back($sformatf("%0d:%0d/%0d/%0d", epoch,
+                                               bmcd_desc_fields::frame(state.desc),
+                                               bmcd_desc_fields::time_slot(state.desc), beat.slot));
+          state.maybe_words.push_back(state.written_high);
+        end
         record = header(
             state.desc,
             cause,
@@ -200,6 +341,8 @@ class bmcd_soft_model;
             if (8 * w + b < state.llr.size()) word[8*b+:8] = state.llr[8*w+b];
             record.beats.push_back(word);
           end
+        record.overflow_possible = cause == BMCD_CAUSE_NONE && state.overflow == SOFT_MAYBE_FULL;
+        undecided += record.overflow_possible;
         out.push_back(record);
         state.open = 0;
       end

@@ -22,9 +22,14 @@ class bmcd_vv_beat;
   int esn0;
   int marked;
   bit coef_error;
+  // Cycles between which the beat can leave, for the buffer space test of soft
+  longint time_first;
+  longint time_last;
 
   function new();
     kind = BMCD_VV_SYMBOL;
+    time_first = 0;
+    time_last = 0;
     slot = 0;
     modulation = 0;
     current_x = 0;
@@ -168,8 +173,9 @@ class bmcd_vv_burst;
   int magnitude[$];
   int marked;
   bit coef_error;
-  // Slot symbol count at which the last decision is due
+  // Slot symbol count at which the last decision is due, and of the burst's first symbol
   longint due;
+  longint first_symbol;
 endclass
 
 class bmcd_vv_slot;
@@ -179,13 +185,21 @@ class bmcd_vv_slot;
   bmcd_vv_burst burst;
   bmcd_vv_burst waiting[$];
   longint symbols;
-  // Units since the slot's last sample or marker
+  // Unit start of the time base since the slot's last sample or marker
   int quiet_units;
+  // Cycles between which each recent slot symbol arrived, by symbol count
+  longint arrival_first[longint];
+  longint arrival_last[longint];
 endclass
 
 class bmcd_vv_model;
   localparam int SILENCE_UNITS = 16;
+  // Cycles from the on-time sample of symbol k + L to the decision of symbol k, at most
+  localparam int DECISION_LATENCY = 64;
   int half_window;
+  // Cycles between which the samples now put arrive
+  longint arrival_first;
+  longint arrival_last;
   bmcd_vv_slot slots[BMCD_SLOTS];
   int unit_cos[256];
   int unit_sin[256];
@@ -222,6 +236,29 @@ class bmcd_vv_model;
     stat_bursts = 0;
     stat_erased = 0;
     stat_missed = 0;
+    arrival_first = 0;
+    arrival_last = 0;
+  endfunction
+
+  // A slot symbol arrives now, and old arrival times are dropped
+  function void note_arrival(bmcd_vv_slot state);
+    state.arrival_first[state.symbols] = arrival_first;
+    state.arrival_last[state.symbols] = arrival_last;
+    if (state.arrival_first.exists(state.symbols - 1024)) begin
+      state.arrival_first.delete(state.symbols - 1024);
+      state.arrival_last.delete(state.symbols - 1024);
+    end
+  endfunction
+
+  // Time of the decision made when slot symbol j arrives
+  function void decision_time(bmcd_vv_slot state, longint j, bmcd_vv_beat beat);
+    if (!state.arrival_first.exists(j)) begin
+      beat.time_first = arrival_first;
+      beat.time_last = arrival_last + DECISION_LATENCY;
+      return;
+    end
+    beat.time_first = state.arrival_first[j];
+    beat.time_last = state.arrival_last[j] + DECISION_LATENCY;
   endfunction
 
   static function bit same_burst(bit [BMCD_DESC_W-1:0] a, bit [BMCD_DESC_W-1:0] b);
@@ -311,20 +348,19 @@ class bmcd_vv_model;
     if (state.pending) give_up(slot, out);
     for (int n = 0; n < ((half_window > 0) ? half_window : 1); n++) begin
       state.symbols++;
+      note_arrival(state);
       while (state.waiting.size() > 0 && state.waiting[0].due <= state.symbols)
         finish(slot, state.waiting.pop_front(), out);
     end
   endfunction
 
-  // One time-base unit has passed, with or without beats in each slot
-  function void unit_end(bit active[BMCD_SLOTS], ref bmcd_vv_beat out[$]);
+  // Unit start of the time base. A slot's count restarts at every beat of the slot, so a token
+  // due while the slot wakes is dropped, and the token of a silent slot acts at once.
+  function void unit_pulse(ref bmcd_vv_beat out[$]);
     foreach (slots[s]) begin
-      if (active[s]) begin
-        slots[s].quiet_units = 0;
-      end else if (slots[s].quiet_units < SILENCE_UNITS) begin
-        slots[s].quiet_units++;
-        if (slots[s].quiet_units == SILENCE_UNITS) silence(s, out);
-      end
+      if (slots[s].quiet_units >= SILENCE_UNITS) continue;
+      slots[s].quiet_units++;
+      if (slots[s].quiet_units == SILENCE_UNITS) silence(s, out);
     end
   endfunction
 
@@ -334,6 +370,7 @@ class bmcd_vv_model;
     int flags;
     int kind;
     state = slots[beat.slot];
+    state.quiet_units = 0;
     if (beat.marker) begin
       flags = bmcd_desc_fields::flags(beat.desc);
       kind = bmcd_desc_fields::kind(beat.desc);
@@ -361,6 +398,7 @@ class bmcd_vv_model;
     end
     if (!beat.on_time) return;
     state.symbols++;
+    note_arrival(state);
 
     // Cut a burst short of its symbols, ahead of any give-up
     if (state.burst != null && ((state.pending && tag_at(beat.tag, state.pending_desc)) ||
@@ -380,6 +418,7 @@ class bmcd_vv_model;
           4;
       state.burst.marked = 0;
       state.burst.coef_error = 0;
+      state.burst.first_symbol = state.symbols;
       state.pending = 0;
       stat_bursts++;
     end
@@ -520,6 +559,7 @@ class bmcd_vv_model;
       beat.previous_y = y[k-1];
       beat.decision = difference ^ (difference >> 1);
       beat.last = (k == length - 1);
+      decision_time(slots[slot], burst.first_symbol + k + half_window, beat);
       out.push_back(beat);
     end
     beat = new();
@@ -529,6 +569,7 @@ class bmcd_vv_model;
     beat.esn0 = esn0_code(sum_u, sum_v, length);
     beat.marked = burst.marked;
     beat.coef_error = burst.coef_error;
+    decision_time(slots[slot], burst.first_symbol + length - 1 + half_window, beat);
     out.push_back(beat);
   endfunction
 

@@ -21,7 +21,26 @@ endclass
 // Cycles from a unit's first tick_last at the beam port to post's hand-over of the unit before it
 localparam int HAND_OVER_LAG = 86;
 
-// Cycles the plan's erasure run spends on every entry it erases
+// Cycles from a lane beat of post to the demodulator input, at most, and cycles after a unit
+// start within which a silence token enters
+localparam int LANE_TO_DEMOD = 8;
+localparam int TOKEN_SPREAD = 3500;
+// Cycles after a hand-over within which a beat outside the lane schedule can arrive, and a
+// bound on the build A demodulator's decision latency
+localparam int UNSCHEDULED_SPREAD = 512;
+localparam int PREAMBLE_DECISION_LATENCY = 1024;
+
+// Latest re-lock pulse after a hand-over that can meet a lane still working on the unit
+localparam int LANE_WINDOW = 319;
+
+// Cycles from an issue point to the read and to the descriptor of the issue's first entry
+localparam int ISSUE_FIRST_READ = 2;
+localparam int ISSUE_LEAD = 6;
+
+// Cycles from an issue read to its answer
+localparam int ISSUE_READ_LATENCY = 3;
+
+// Cycles from an erased entry's read to the next read of the erasure run
 localparam int RUN_SPACING = 8;
 
 class bmcd_chain;
@@ -34,16 +53,39 @@ class bmcd_chain;
   bmcd_pre_model pre;
   bmcd_soft_model packer;
   bmcd_post_unit unit;
+  // A unit split by a re-lock pulse waits for the pulse. Hand-over edge of the unit in the lanes.
+  bit split_open;
+  longint handed_edge;
   int last_position;
   bit unit_open;
-  // Complete units waiting for their hand-over edge
+  // Complete units waiting for their hand-over edge, with their first beam cycle
   bmcd_post_unit ready[$];
   longint ready_edge[$];
+  longint ready_cycle[$];
   longint last_tick_edge;
-  // Last time slot issued, and the end of an erasure run
+  // Last time slot whose issue began, normal or erased
   int issued_frame;
   int issued_slot;
-  longint erase_end;
+  // Issue in progress: plan, frame number, time slot, issue point, erased or not
+  bmcd_plan_bank last_plan;
+  int last_number;
+  int last_slot;
+  longint last_point;
+  bit last_erased;
+  // Descriptors on their way to the slot store of post
+  longint store_cycle[$];
+  longint present_cycle[$];
+  bit [BMCD_DESC_W-1:0] store_desc[$];
+  // Enable intervals of the bursts issued, in beam cycles, and the unit start of the open unit
+  longint enable_first[BMCD_SLOTS][$];
+  longint enable_last[BMCD_SLOTS][$];
+  longint unit_cycle;
+  // Erasure run: cycle of its next read, and cycle in which its last read is answered
+  longint run_next_read;
+  longint run_end;
+  // Entries issued by an erasure run, keyed as the scoreboard keys records
+  bit run_keys[string];
+  int run_erasures;
   bmcd_frame frame;
   int frame_index;
   int epoch;
@@ -90,6 +132,7 @@ class bmcd_chain;
     coef_error_mark = 0;
     monitors = null;
     now = 0;
+    run_erasures = 0;
     reset_state();
   endfunction
 
@@ -108,20 +151,32 @@ class bmcd_chain;
     unit = new();
     unit.slot_enable = '1;
     unit_open = 0;
+    split_open = 0;
+    handed_edge = 0;
     last_position = -1;
     ready.delete();
     ready_edge.delete();
+    ready_cycle.delete();
     last_tick_edge = -1;
     issued_frame = -1;
     issued_slot = -1;
-    erase_end = -1;
+    last_plan = null;
+    last_number = -1;
+    last_slot = -1;
+    last_point = -1;
+    last_erased = 0;
+    store_cycle.delete();
+    present_cycle.delete();
+    store_desc.delete();
+    run_next_read = -1;
+    run_end = -1;
+    foreach (enable_first[s]) begin
+      enable_first[s].delete();
+      enable_last[s].delete();
+    end
+    unit_cycle = -1;
     frame = null;
     frame_index = -1;
-  endfunction
-
-  // Symbols a burst's decisions run past its planned data, the header counted in build A
-  function int decision_lag();
-    return BUILD_A ? PREAMBLE_HEADER + 15 : half_window;
   endfunction
 
   function void load_prototype(int h[BMCD_PROTO_TAPS/2]);
@@ -168,10 +223,14 @@ class bmcd_chain;
   endfunction
 
   function void drain();
+    bmcd_post_unit handed;
     while (queue.size() > 0) step(queue.pop_front());
+    finish_split();
     while (ready.size() > 0) begin
       void'(ready_edge.pop_front());
-      process(ready.pop_front());
+      handed = ready.pop_front();
+      handed.lane_enable = plan_enable(ready_cycle.pop_front());
+      process(handed);
     end
     if (unit_open && last_position == BMCD_UNIT_TICKS - 1) process(unit);
     unit_open = 0;
@@ -195,78 +254,160 @@ class bmcd_chain;
     if (frame.epoch != epoch || frame.start > edge_index) frame = null;
   endfunction
 
-  // Descriptors of one time slot of a frame, in slot order, giving their count
-  function int issue(bmcd_plan_bank plan, int frame_number, int t, int flags = 0);
+  function bit [BMCD_DESC_W-1:0] descriptor(bmcd_plan_bank plan, int frame_number, int t, int s,
+                                            int flags);
     bit [31:0] e;
-    bit [BMCD_DESC_W-1:0] desc;
-    int count;
-    count = 0;
+    e = plan.entry[t][s];
+    return bmcd_desc_fields::pack(bmcd_entry::kind(e), bmcd_entry::rate(e),
+                                  bmcd_entry::modulation(e), bmcd_entry::length(e),
+                                  bmcd_entry::terminal(e), s, t, frame_number % 256,
+                                  BMCD_UNIT_TICKS * plan.l_ts * t, flags);
+  endfunction
+
+  static function string entry_key(int epoch, int frame_number, int t, int s);
+    return $sformatf("%0d:%0d/%0d/%0d", epoch, frame_number, t, s);
+  endfunction
+
+  // Whether an entry was issued by an erasure run
+  function bit run_erased(int epoch, int frame_number, int t, int s);
+    return run_keys.exists(entry_key(epoch, frame_number, t, s));
+  endfunction
+
+  // Enable interval of a burst that starts at a beam cycle, from the block holding tick
+  // b - open to the block holding tick e - 1 + close
+  function void add_interval(bit [31:0] e, int s, longint burst_cycle);
+    int rate;
+    int span;
+    int close;
+    rate = (bmcd_entry::rate(e) > 2) ? 2 : bmcd_entry::rate(e);
+    span = bmcd_entry::length(e);
+    if (BUILD_A && bmcd_entry::kind(e) == BMCD_TYPE_DATA) span += PREAMBLE_HEADER;
+    span = span << (rate + 1);
+    case (bmcd_entry::kind(e))
+      BMCD_TYPE_SYNC: close = MARGIN_CLOSE_SYNC[rate];
+      BMCD_TYPE_ACQ: close = MARGIN_CLOSE_ACQ[rate];
+      default: close = MARGIN_CLOSE_DATA[rate];
+    endcase
+    enable_first[s].push_back(burst_cycle - BMCD_TICK_CYCLES * MARGIN_OPEN[rate]);
+    enable_last[s].push_back(burst_cycle + BMCD_TICK_CYCLES * longint'(span - 1 + close));
+  endfunction
+
+  // Slots whose intervals hold a unit starting at a beam cycle, dropping intervals that ended
+  function bit [BMCD_SLOTS-1:0] plan_enable(longint first_cycle);
+    bit [BMCD_SLOTS-1:0] enable;
+    enable = '0;
+    foreach (enable_first[s]) begin
+      while (enable_last[s].size() > 0 && enable_last[s][0] < first_cycle - BMCD_UNIT_CYCLES) begin
+        void'(enable_first[s].pop_front());
+        void'(enable_last[s].pop_front());
+      end
+      foreach (enable_first[s][i])
+        if (enable_first[s][i] < first_cycle + BMCD_UNIT_CYCLES && enable_last[s][i] >= first_cycle)
+          enable[s] = 1;
+    end
+    return enable;
+  endfunction
+
+  // Normal issue of a time slot, one read per cycle in slot order from the issue point
+  function void issue(bmcd_plan_bank plan, int frame_number, int t, longint point,
+                      longint slot_cycle);
+    longint present;
     for (int s = 0; s < BMCD_SLOTS; s++) begin
-      e = plan.entry[t][s];
-      if (bmcd_entry::kind(e) == BMCD_TYPE_EMPTY) continue;
-      count++;
-      desc = bmcd_desc_fields::pack(bmcd_entry::kind(e), bmcd_entry::rate(e),
-                                    bmcd_entry::modulation(e), bmcd_entry::length(e),
-                                    bmcd_entry::terminal(e), s, t, frame_number % 256,
-                                    BMCD_UNIT_TICKS * plan.l_ts * t, flags);
-      post.write_descriptor(desc);
+      if (bmcd_entry::kind(plan.entry[t][s]) == BMCD_TYPE_EMPTY) continue;
+      add_interval(plan.entry[t][s], s, slot_cycle);
+      present = point + ISSUE_LEAD + s;
+      present_cycle.push_back(present);
+      store_cycle.push_back(present + BMCD_TERM_LATENCY + 1);
+      store_desc.push_back(descriptor(plan, frame_number, t, s, 0));
       descriptors++;
     end
     issued_frame = frame_number;
     issued_slot = t;
-    return count;
+    last_plan = plan;
+    last_number = frame_number;
+    last_slot = t;
+    last_point = point;
+    last_erased = 0;
   endfunction
 
-  // Issue point of a time slot, taken into a running erasure run
-  // The run reads one entry per cycle and spends RUN_SPACING cycles on every
-  // entry it erases.
-  function bit issue_point(bmcd_plan_bank plan, int frame_number, int t, longint edge_index);
-    int erased;
-    if (edge_index < erase_end) begin
-      erased = issue(plan, frame_number, t, (1 << BMCD_FLAG_RELOCK) | (1 << BMCD_FLAG_ERASE));
-      erase_end += BMCD_SLOTS + (RUN_SPACING - 1) * erased;
-      return 1;
+  // Entries first to 63 of a time slot join the erasure run. The run reads one entry per
+  // cycle and waits RUN_SPACING cycles after every entry that it erases.
+  function void run_append(bmcd_plan_bank plan, int frame_number, int t, int first,
+                           longint earliest);
+    longint read;
+    read = (run_next_read > earliest) ? run_next_read : earliest;
+    for (int s = first; s < BMCD_SLOTS; s++) begin
+      run_end = read + ISSUE_READ_LATENCY;
+      if (bmcd_entry::kind(plan.entry[t][s]) == BMCD_TYPE_EMPTY) begin
+        read++;
+        continue;
+      end
+      post.write_descriptor(descriptor(plan, frame_number, t, s,
+                                       (1 << BMCD_FLAG_RELOCK) | (1 << BMCD_FLAG_ERASE)));
+      descriptors++;
+      run_erasures++;
+      run_keys[entry_key(epoch, frame_number, t, s)] = 1;
+      read += RUN_SPACING;
     end
-    void'(issue(plan, frame_number, t));
-    return 0;
+    run_next_read = read;
+    issued_frame = frame_number;
+    issued_slot = t;
+    last_plan = plan;
+    last_number = frame_number;
+    last_slot = t;
+    last_erased = 1;
   endfunction
 
-  // Re-lock pulse: flush marks in post, then erasures for what the cut frame had not issued
+  // Issue point of a time slot, which joins the erasure run while its last read is unanswered
+  function void issue_point(bmcd_plan_bank plan, int frame_number, int t, longint point,
+                           longint slot_cycle);
+    if (point + 1 <= run_end) run_append(plan, frame_number, t, 0, point + 1);
+    else issue(plan, frame_number, t, point, slot_cycle);
+  endfunction
+
+  // Re-lock pulse: flush marks in post, then the erasure run
   function void relock(bmcd_frame cut, longint edge_index);
-    int slots_erased;
-    int erased;
+    int first;
     post.relock();
     if (monitors != null) monitors.relock(edge_index);
-    if (cut == null || issued_frame != cut.number) return;
-    slots_erased = 0;
-    erased = 0;
-    for (int t = issued_slot + 1; t < cut.plan.n_ts; t++) begin
-      erased += issue(cut.plan, cut.number, t, (1 << BMCD_FLAG_RELOCK) | (1 << BMCD_FLAG_ERASE));
-      slots_erased++;
+
+    // Descriptors presented but not yet stored are erased at their store, and the run takes
+    // over from the first entry not yet presented
+    foreach (store_desc[i])
+      if (present_cycle[i] < edge_index) post.erase_at_store(store_desc[i]);
+    store_cycle.delete();
+    present_cycle.delete();
+    store_desc.delete();
+
+    // A re-lock clears every enable interval
+    foreach (enable_first[s]) begin
+      enable_first[s].delete();
+      enable_last[s].delete();
     end
-    erased += issue(frame.plan, frame.number, 0, (1 << BMCD_FLAG_RELOCK) | (1 << BMCD_FLAG_ERASE));
-    slots_erased++;
-    erase_end = edge_index + longint'(BMCD_SLOTS) * slots_erased + (RUN_SPACING - 1) * erased;
+    if (cut == null) return;
+
+    // A re-lock during a run extends it. An issue in progress goes on reading without a break,
+    // and its entries from the one presented in the pulse cycle on belong to the run.
+    if (edge_index > run_end) run_next_read = edge_index;
+    if (last_plan != null && !last_erased) begin
+      first = (edge_index - last_point - ISSUE_LEAD > BMCD_SLOTS) ? BMCD_SLOTS :
+          (edge_index < last_point + ISSUE_LEAD) ? 0 : int'(edge_index - last_point - ISSUE_LEAD);
+      if (first < BMCD_SLOTS) begin
+        run_next_read = last_point + ISSUE_FIRST_READ + first;
+        run_append(last_plan, last_number, last_slot, first, run_next_read);
+      end
+    end
+    if (issued_frame != cut.number) return;
+    for (int t = issued_slot + 1; t < cut.plan.n_ts; t++)
+      run_append(cut.plan, cut.number, t, 0, edge_index);
+    run_append(frame.plan, frame.number, 0, 0, edge_index);
   endfunction
 
-  // Hand a unit to the post model and run the demodulator and packer on its beats
-  function void process(bmcd_post_unit handed);
-    bmcd_post_beat lanes[2][$];
-    bmcd_vv_beat demod[$];
+  // Demodulator beats through the packer into labelled records
+  function void deliver(bmcd_vv_beat demod[$]);
     bmcd_soft_record out[$];
     bmcd_model_record labelled;
-    bit active[BMCD_SLOTS];
-    post.process_unit(handed, lanes);
-    if (monitors != null) monitors.put_lanes(lanes, now);
-    foreach (active[s]) active[s] = 0;
-    for (int l = 0; l < 2; l++)
-      foreach (lanes[l][b]) begin
-        if (BUILD_A) pre.put(lanes[l][b], demod);
-        else vv.put(lanes[l][b], demod);
-        active[lanes[l][b].slot] = 1;
-      end
-    if (BUILD_A) pre.unit_end(demod);
-    else vv.unit_end(active, demod);
+    packer.epoch = epoch;
     foreach (demod[d]) packer.put(demod[d], out);
     foreach (out[r]) begin
       labelled = new();
@@ -276,7 +417,81 @@ class bmcd_chain;
     end
   endfunction
 
+  // Hand a unit to the post model and run the demodulator and packer on its beats
+  function void process(bmcd_post_unit handed);
+    bmcd_post_beat lanes[2][$];
+    handed_edge = now;
+    post.process_unit(handed, lanes);
+    consume(lanes);
+  endfunction
+
+  // Lane beats through the monitors, the demodulator and the packer
+  function void consume(ref bmcd_post_beat lanes[2][$]);
+    bmcd_vv_beat demod[$];
+    if (monitors != null) monitors.put_lanes(lanes, now);
+    for (int l = 0; l < 2; l++)
+      foreach (lanes[l][b]) begin
+        if (lanes[l][b].lane_cycle >= 0) begin
+          vv.arrival_first = handed_edge + lanes[l][b].lane_cycle;
+          vv.arrival_last = vv.arrival_first + LANE_TO_DEMOD;
+        end else begin
+          vv.arrival_first = handed_edge;
+          vv.arrival_last = handed_edge + UNSCHEDULED_SPREAD;
+        end
+        if (BUILD_A) pre.put(lanes[l][b], demod);
+        else vv.put(lanes[l][b], demod);
+      end
+
+    // The build A model gives no decision times, so a word may be written from the burst's
+    // start to well after this unit
+    if (BUILD_A)
+      foreach (demod[d]) begin
+        demod[d].time_first = 0;
+        demod[d].time_last = handed_edge + UNSCHEDULED_SPREAD + PREAMBLE_DECISION_LATENCY;
+      end
+    deliver(demod);
+  endfunction
+
+  // Re-lock pulse that falls while the lanes work on a unit handed over at an edge, or -1
+  function longint relock_during(longint edge_index);
+    for (int i = (frame_index < 0) ? 0 : frame_index; i < schedule.frames.size(); i++) begin
+      if (schedule.frames[i].epoch != epoch) continue;
+      if (schedule.frames[i].start + 2 > edge_index + LANE_WINDOW) break;
+      if (schedule.frames[i].relock && schedule.frames[i].start + 2 > edge_index)
+        return schedule.frames[i].start + 2;
+    end
+    return -1;
+  endfunction
+
+  // Unit handed over, split at a re-lock pulse that comes while the lanes work on it. Slots whose
+  // context the lanes read up to the pulse cycle keep their block, later ones see the flush marks.
+  function void hand_over(bmcd_post_unit handed, longint edge_index);
+    bmcd_post_beat lanes[2][$];
+    longint pulse;
+    pulse = relock_during(edge_index);
+    if (pulse < 0) begin
+      process(handed);
+      return;
+    end
+    handed_edge = edge_index;
+    post.start_unit(handed, lanes);
+    post.run_lanes(int'(pulse - edge_index), lanes);
+    consume(lanes);
+    split_open = 1;
+  endfunction
+
+  // Rest of a split unit, after the re-lock marks
+  function void finish_split();
+    bmcd_post_beat lanes[2][$];
+    if (!split_open) return;
+    split_open = 0;
+    post.run_lanes(bmcd_post_model::LANE_SPAN, lanes);
+    consume(lanes);
+  endfunction
+
   function void step(bmcd_beam_cycle_t cycle);
+    bmcd_vv_beat vv_tokens[$];
+    bmcd_post_unit handed;
     bmcd_in_sample conditioned;
     longint index;
     bit tick_last;
@@ -302,13 +517,23 @@ class bmcd_chain;
     // Time base from the schedule's frames
     locate(cycle.edge_index);
 
-    // Re-lock pulse two cycles after the strobe, before any hand-over at this edge
-    if (frame != null && frame.relock && cycle.edge_index == frame.start + 2)
+    // Re-lock pulse two cycles after the strobe, before any store or hand-over at this edge
+    if (frame != null && frame.relock && cycle.edge_index == frame.start + 2) begin
       relock((frame_index > 0 && schedule.frames[frame_index-1].epoch == epoch) ?
                  schedule.frames[frame_index-1] : null, cycle.edge_index);
+      finish_split();
+    end
+    while (store_cycle.size() > 0 && store_cycle[0] <= cycle.edge_index) begin
+      void'(store_cycle.pop_front());
+      void'(present_cycle.pop_front());
+      post.write_descriptor(store_desc.pop_front());
+    end
     while (ready.size() > 0 && ready_edge[0] <= cycle.edge_index) begin
       void'(ready_edge.pop_front());
-      process(ready.pop_front());
+      finish_split();
+      handed = ready.pop_front();
+      handed.lane_enable = plan_enable(ready_cycle.pop_front());
+      hand_over(handed, cycle.edge_index);
     end
 
     tick_last = 0;
@@ -324,16 +549,27 @@ class bmcd_chain;
       tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W] = 8'(frame.tag_frame());
       tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W] = 18'(tick);
 
+      // Silence count of the demodulator at every unit start of the time base
+      if (index % BMCD_UNIT_CYCLES == 0 &&
+          index / BMCD_UNIT_CYCLES < longint'(frame.plan.n_ts) * frame.plan.l_ts) begin
+        vv_tokens.delete();
+        vv.arrival_first = cycle.edge_index;
+        vv.arrival_last = cycle.edge_index + TOKEN_SPREAD;
+        if (BUILD_A) pre.unit_pulse(vv_tokens);
+        else vv.unit_pulse(vv_tokens);
+        deliver(vv_tokens);
+      end
+
       // Issue of the next time slot one unit into each time slot
       if (index % BMCD_UNIT_CYCLES == 0 &&
           (index / BMCD_UNIT_CYCLES) % frame.plan.l_ts == ISSUE_OFFSET) begin
         t = int'(index / BMCD_UNIT_CYCLES) / frame.plan.l_ts;
         if (t < frame.plan.n_ts - 1)
-          frame.run_erased[t+1] = issue_point(frame.plan, frame.number, t + 1, cycle.edge_index);
+          issue_point(frame.plan, frame.number, t + 1, cycle.edge_index, frame.slot_start(t + 1));
         else if (t == frame.plan.n_ts - 1) begin
           if (!frame.next_known)
             $fatal(1, "chain: commit decision of frame %0d unresolved at its cutoff", frame.number);
-          void'(issue_point(frame.next_plan, frame.number + 1, 0, cycle.edge_index));
+          issue_point(frame.next_plan, frame.number + 1, 0, cycle.edge_index, frame.expected_end());
         end
       end
     end
@@ -353,10 +589,12 @@ class bmcd_chain;
     if (unit_open && position <= last_position) begin
       ready.push_back(unit);
       ready_edge.push_back(cycle.edge_index + HAND_OVER_LAG);
+      ready_cycle.push_back(unit_cycle);
       unit = new();
       unit.slot_enable = '1;
       unit_open = 0;
     end
+    if (!unit_open) unit_cycle = cycle.edge_index - BMCD_TICK_POINT - BMCD_TICK_CYCLES * position;
     for (int s = 0; s < BMCD_SLOTS; s++) begin
       unit.x_re[position][s] = fft.x_re[s];
       unit.x_im[position][s] = fft.x_im[s];

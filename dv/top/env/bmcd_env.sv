@@ -119,8 +119,10 @@ class bmcd_env;
     scoreboard = new(schedule);
     monitor_path = new(schedule);
     chain.monitors = monitor_path;
+    chain.packer.releases = monitor.releases;
     report_port = new(vif);
     report_scoreboard = new(schedule, monitor_path);
+    report_scoreboard.port = report_port;
     if (!$value$plusargs("period_frames=%d", report_period_frames)) report_period_frames = 1;
     if ($value$plusargs("soft_ready=%d", percent)) decoder.configure(READY_RANDOM, percent);
     if ($value$plusargs("report_ready=%d", percent)) report_port.configure(READY_RANDOM, percent);
@@ -267,14 +269,7 @@ class bmcd_env;
     bmcd_record record;
     bmcd_model_record model;
     bmcd_report report;
-    while (schedule.new_frames.try_get(frame)) begin
-      scoreboard.add_frame(frame);
-      if (frame.relock && schedule.frames.size() > 1) begin
-        scoreboard.frame_cut(schedule.frames[schedule.frames.size()-2]);
-        scoreboard.tail_cut(schedule.frames[schedule.frames.size()-2], frame.start,
-                            chain.decision_lag());
-      end
-    end
+    while (schedule.new_frames.try_get(frame)) scoreboard.add_frame(frame);
     while (monitor.records.try_get(record)) scoreboard.put_record(record);
     while (chain.records.try_get(model)) scoreboard.put_model(model);
     while (report_port.records.try_get(report)) report_scoreboard.put_record(report);
@@ -552,6 +547,7 @@ class bmcd_env;
   task check_reports();
     int value;
     int dropped;
+    bit [31:0] status;
     int low[4];
     int high[4];
     bit counted[4];
@@ -590,6 +586,17 @@ class bmcd_env;
     compare("RPT_LOST", value, 0);
     regs.read_counter(REG_RPT_DROPPED, dropped);
     $display("MEASURE RPT_DROPPED %0d", dropped);
+
+    // Drop interrupts follow the drop counters, both held since reset
+    regs.read_counter(REG_SOFT_DROPPED, value);
+    apb.read(REG_INT_STATUS, status);
+    $display("MEASURE INT_STATUS %08h SOFT_DROPPED %0d", status, value);
+    if (status[INT_REPORT_DROPPED] != (dropped > 0) || status[INT_RECORD_DROPPED] != (value > 0))
+    begin
+      $display("ERROR: INT_STATUS %08h with %0d reports and %0d records dropped", status, dropped,
+               value);
+      errors++;
+    end
     collect();
     report_scoreboard.final_check(vif.cycle + 1, dropped);
   endtask

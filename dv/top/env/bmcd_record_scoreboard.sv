@@ -16,8 +16,6 @@ class bmcd_expect;
   bmcd_record record;
   bmcd_model_record model;
   bit compared;
-  // Record with cause relock, accepted if its time slot was taken into an erasure run
-  bit run_relock;
 
   function bit allows(int cause);
     return allowed[cause];
@@ -34,10 +32,6 @@ class bmcd_relax_window;
   bit coef_flag;
 endclass
 
-// Matched-filter half span and the rest of the path to a decision, a generous bound
-localparam int TAIL_FILTER_SYMBOLS = 8;
-localparam int TAIL_LATENCY = 2000;
-
 class bmcd_scoreboard;
   bmcd_schedule schedule;
   bmcd_expect expects[string];
@@ -49,6 +43,9 @@ class bmcd_scoreboard;
   int erasures[8];
   int compared;
   int model_only;
+  // Records whose overflow the model left open, and those a relax window let go
+  int overflow_undecided;
+  int overflow_relaxed;
   longint symbols[2];
   longint symbol_errors[2];
   longint bit_errors;
@@ -63,8 +60,6 @@ class bmcd_scoreboard;
   int bursts_over_limit;
   // Causes every burst may also end with, beyond none
   int extra_causes;
-  // Time slots at the start of a re-locked frame whose bursts may be erased
-  int relock_slots;
   bit compare_enabled;
   bit coef_flag_allowed;
   int max_errors_shown;
@@ -75,6 +70,8 @@ class bmcd_scoreboard;
     records = 0;
     compared = 0;
     model_only = 0;
+    overflow_undecided = 0;
+    overflow_relaxed = 0;
     foreach (erasures[c]) erasures[c] = 0;
     symbols = '{0, 0};
     symbol_errors = '{0, 0};
@@ -88,7 +85,6 @@ class bmcd_scoreboard;
     burst_error_limit = -1;
     bursts_over_limit = 0;
     extra_causes = 0;
-    relock_slots = 2;
     compare_enabled = 1;
     coef_flag_allowed = 0;
     if (!$value$plusargs("errors_shown=%d", max_errors_shown)) max_errors_shown = 40;
@@ -129,40 +125,9 @@ class bmcd_scoreboard;
         item.coef_flag = coef_flag_allowed;
         item.count = 0;
         item.compared = 0;
-        if (frame.relock && t < relock_slots) begin
-          item.allowed |= 1 << BMCD_CAUSE_RELOCK;
-          item.compare = 0;
-        end
         foreach (windows[w]) apply_window(item, windows[w]);
         expects[item.key] = item;
       end
-  endfunction
-
-  // A frame cut by a re-lock may end any of its bursts with an erasure
-  function void frame_cut(bmcd_frame frame);
-    foreach (expects[k]) begin
-      if (expects[k].frame != frame) continue;
-      expects[k].allowed |= 1 << BMCD_CAUSE_RELOCK;
-      expects[k].compare = 0;
-    end
-  endfunction
-
-  // Bursts of earlier frames still deciding their lag symbols at a re-lock may be aborted too
-  function void tail_cut(bmcd_frame cut, longint edge_index, int half_window);
-    bmcd_expect item;
-    longint period;
-    longint finish;
-    foreach (expects[k]) begin
-      item = expects[k];
-      if (item.frame.epoch != cut.epoch || item.frame.number >= cut.number) continue;
-      period = bmcd_burst::symbol_cycles(bmcd_entry::rate(item.entry));
-      finish = item.frame.slot_start(item.time_slot) +
-          longint'(bmcd_entry::length(item.entry) + half_window + TAIL_FILTER_SYMBOLS) * period +
-          TAIL_LATENCY;
-      if (finish < edge_index) continue;
-      item.allowed |= 1 << BMCD_CAUSE_RELOCK;
-      item.compare = 0;
-    end
   endfunction
 
   // Bursts open at a reset never give a record after it
@@ -247,9 +212,9 @@ class bmcd_scoreboard;
         record.start != plan.slot_ticks() * item.time_slot)
       error($sformatf("header does not match plan %0d entry %08h: %s", plan.generation, e,
                       record.describe()));
-    // The chain may mark a time slot taken into an erasure run after the record arrives
-    if (record.cause == BMCD_CAUSE_RELOCK && !item.allows(record.cause)) item.run_relock = 1;
-    else if (!item.allows(record.cause))
+    // The model alone decides which bursts a re-lock erases and which overflow
+    if (!item.allows(record.cause) && !((record.cause == BMCD_CAUSE_RELOCK ||
+                                         record.cause == BMCD_CAUSE_OVERFLOW) && item.compare))
       error($sformatf("cause %0d not expected: %s", record.cause, record.describe()));
     if (record.cause == BMCD_CAUSE_NONE && record.llr_count != (record.length - 1) * bits)
       error($sformatf("LLR count %0d, expected %0d: %s", record.llr_count,
@@ -278,21 +243,40 @@ class bmcd_scoreboard;
 
   // Every beat bit for bit once both records are in; the model also decides the cause
   function void try_compare(bmcd_expect item);
+    bit [63:0] want[$];
+    bit rtl_overflow;
+    bit model_overflow;
     if (item.compared || item.record == null || item.model == null || !item.compare) return;
     item.compared = 1;
-    // The model has no buffer, so an allowed overflow erasure is not compared
-    if (item.record.cause == BMCD_CAUSE_OVERFLOW && item.allows(BMCD_CAUSE_OVERFLOW)) return;
+    want = item.model.record.beats;
+
+    // Where the model cannot tell whether a word found the buffer full, either record is right
+    if (item.record.cause == BMCD_CAUSE_OVERFLOW && item.model.record.overflow_possible) begin
+      want[0][46:44] = 3'(BMCD_CAUSE_OVERFLOW);
+      want[1][27:18] = '0;
+      while (want.size() > 2) void'(want.pop_back());
+      overflow_undecided++;
+    end
+
+    // Dropped records free buffer words that the model does not know of, so a window that
+    // allows overflow leaves that decision to the block
+    rtl_overflow = item.record.cause == BMCD_CAUSE_OVERFLOW;
+    model_overflow = item.model.record.cause == BMCD_CAUSE_OVERFLOW;
+    if (rtl_overflow != model_overflow && !item.model.record.overflow_possible &&
+        item.allows(BMCD_CAUSE_OVERFLOW)) begin
+      overflow_relaxed++;
+      return;
+    end
     compared++;
-    if (item.record.beats.size() != item.model.record.beats.size()) begin
+    if (item.record.beats.size() != want.size()) begin
       error($sformatf("%0d beats, model gives %0d (cause %0d): %s", item.record.beats.size(),
-                      item.model.record.beats.size(), item.model.record.cause,
-                      item.record.describe()));
+                      want.size(), item.model.record.cause, item.record.describe()));
       return;
     end
     foreach (item.record.beats[i])
-      if (item.record.beats[i] != item.model.record.beats[i]) begin
-        error($sformatf("beat %0d is %h, model gives %h: %s", i, item.record.beats[i],
-                        item.model.record.beats[i], item.record.describe()));
+      if (item.record.beats[i] != want[i]) begin
+        error($sformatf("beat %0d is %h, model gives %h: %s", i, item.record.beats[i], want[i],
+                        item.record.describe()));
         return;
       end
   endfunction
@@ -356,9 +340,6 @@ class bmcd_scoreboard;
     unchecked = 0;
     foreach (expects[k]) begin
       if (expects[k].frame.slot_start(expects[k].time_slot) > horizon) continue;
-      if (expects[k].run_relock && !expects[k].frame.run_erased[expects[k].time_slot])
-        error($sformatf("cause %0d not expected: %s", BMCD_CAUSE_RELOCK,
-                        expects[k].record.describe()));
       if (expects[k].count == 0 && !expects[k].optional) begin
         missing++;
         error($sformatf("no record for burst %s, entry %08h of plan %0d", k, expects[k].entry,
@@ -372,6 +353,8 @@ class bmcd_scoreboard;
     end
     $display("MEASURE records %0d compared %0d missing %0d unchecked %0d model_only %0d", records,
              compared, missing, unchecked, model_only);
+    $display("MEASURE overflow_undecided %0d overflow_relaxed %0d", overflow_undecided,
+             overflow_relaxed);
     $display("MEASURE erasures overflow %0d no_signal %0d saturation %0d plan_error %0d relock %0d",
              erasures[BMCD_CAUSE_OVERFLOW], erasures[BMCD_CAUSE_NO_SIGNAL],
              erasures[BMCD_CAUSE_SATURATION], erasures[BMCD_CAUSE_PLAN_ERROR],

@@ -25,8 +25,6 @@ class bmcd_frame;
   bmcd_plan_bank plan;
   bit relock;
   bit cut;
-  // Time slots issued as erasures because their issue point fell in a re-lock's run
-  bit run_erased[32];
   // Plan generation of the previous frame, for the swap check
   int previous_generation;
   // Plan that issue reads from this frame's cutoff, and whether it is settled
@@ -41,7 +39,6 @@ class bmcd_frame;
     stop = -1;
     relock = 0;
     cut = 0;
-    foreach (run_erased[t]) run_erased[t] = 0;
     previous_generation = -1;
     next_plan = null;
     next_known = 0;

@@ -133,6 +133,8 @@ endclass
 class bmcd_soft_monitor;
   virtual bmcd_top_if vif;
   mailbox #(bmcd_record) records;
+  // LLR beat transfers and record causes, for the model's buffer space test
+  bmcd_soft_releases releases;
   bmcd_record partial;
   int epoch;
   int errors;
@@ -147,6 +149,7 @@ class bmcd_soft_monitor;
   function new(virtual bmcd_top_if vif);
     this.vif = vif;
     records = new();
+    releases = new();
     partial = null;
     epoch = 0;
     errors = 0;
@@ -181,6 +184,7 @@ class bmcd_soft_monitor;
     if (record.beats.size() != 2 + (record.llr_count + 7) / 8)
       error($sformatf("beat count does not match the LLR count: %s", record.describe()));
     received++;
+    releases.causes[record.key()] = record.cause;
     void'(records.try_put(record));
   endfunction
 
@@ -191,6 +195,7 @@ class bmcd_soft_monitor;
     bit last;
     forever begin
       @(posedge vif.clk);
+      releases.observed_until = vif.cycle + 1;
 
       // A reset cuts a partly sent record; outputs are low from its second edge on
       if (vif.rst_n !== 1'b1) begin
@@ -226,6 +231,8 @@ class bmcd_soft_monitor;
         partial.first_edge = vif.cycle + 1;
       end
       partial.beats.push_back(data);
+      if (partial.beats.size() > 2)
+        releases.add(partial.epoch, int'(partial.beats[0][5:0]), vif.cycle + 1);
       if (partial.beats.size() > 2 + 96) error("record longer than 98 beats without tlast");
       if (last) close_record();
     end

@@ -50,8 +50,6 @@ class bmcd_test_soft_margin extends bmcd_test;
     period = plan.l_ts * BMCD_UNIT_CYCLES;
     from_edge = traffic_start + period + phase;
     to_edge = traffic_start + frames * plan.frame_cycles();
-    if (overflow_wanted)
-      env.scoreboard.relax(from_edge, to_edge, 1 << BMCD_CAUSE_OVERFLOW, 0, 0, 0);
     if (stall > 0) begin
       env.wait_until(from_edge);
       env.decoder.configure(READY_STALL, 50, stall, release_cycles);

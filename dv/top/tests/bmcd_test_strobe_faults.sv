@@ -1,30 +1,27 @@
 // Strobe fault and re-lock tests
 
-// Cause that a planned data burst must end with
+// Cause that a planned data burst must end with, or one left to the model
 typedef enum int {
   RULE_CLEAN,
   RULE_RELOCK,
-  RULE_EITHER
+  RULE_MODEL
 } bmcd_cause_rule_e;
 
 // Time from a unit's end to the flush that can abort its bursts, with room to spare
 localparam int FLUSH_MARGIN = 2 * BMCD_UNIT_CYCLES + 200;
-// Uncertainty of an erasure run's end against the issue point it may swallow
-localparam int RUN_MARGIN = 70;
 
-// Cause rules of the re-lock description, applied to every planned data burst
+// Cause rules of the re-lock description that hold whatever the lane and run timing, applied to
+// every planned data burst on top of the model comparison
 class bmcd_relock_judge;
   bmcd_env env;
   int rules[3];
   int outcomes[3][8];
-  int recompared;
   int errors;
 
   function new(bmcd_env env);
     this.env = env;
     foreach (rules[i]) rules[i] = 0;
     foreach (outcomes[i, j]) outcomes[i][j] = 0;
-    recompared = 0;
     errors = 0;
   endfunction
 
@@ -43,85 +40,63 @@ class bmcd_relock_judge;
     return frame.start + BMCD_TICK_CYCLES * tick + BMCD_TICK_POINT;
   endfunction
 
-  // Planned entries of one time slot
-  static function int planned(bmcd_plan_bank plan, int t);
-    int count;
-    count = 0;
-    for (int s = 0; s < BMCD_SLOTS; s++) if (bmcd_entry::kind(plan.entry[t][s]) != BMCD_TYPE_EMPTY) count++;
-    return count;
+  // Issue point j of a frame, which issues time slot j + 1
+  static function longint issue_point(bmcd_frame frame, int j);
+    return frame.start + longint'(j * frame.plan.l_ts + ISSUE_OFFSET) * BMCD_UNIT_CYCLES;
   endfunction
 
-  // Erasure run started by the re-lock that opened frames[i]. It reads every entry in one cycle
-  // and spends 7 more on each planned one. Gives its end, the new frame's time slots 1 to joined
-  // that it swallows, whether the next one is in doubt, and the erasures it issues.
-  function void erasure_run(int i, output longint finish, output int joined, output bit doubtful,
-                            output int erased);
+  // Erasure run of a re-lock that meets no earlier run, worked out from the plan description
+  // alone. Gives the cycle in which its last read is answered, the new frame's time slots 1 to
+  // joined that it swallows, and the erasures it issues.
+  function void erasure_run(int i, output longint finish, output int joined, output int erased);
     bmcd_frame frame;
     bmcd_frame cut;
-    longint issue_at;
-    longint last_issue;
-    longint previous_finish;
-    int previous_joined;
-    bit previous_doubtful;
-    int previous_erased;
-    int margin;
+    longint read;
     int passed;
-    int count;
+    int first;
     frame = env.schedule.frames[i];
     cut = env.schedule.frames[i-1];
+    read = frame.start + 2;
+    finish = -1;
     joined = 0;
-    doubtful = 0;
     erased = 0;
-    margin = RUN_MARGIN;
 
-    // Count the issue points of the cut frame that came before the strobe
+    // Issue points of the cut frame before the strobe. The last one may still be reading, and
+    // the run then goes on with its reads.
     passed = 0;
-    last_issue = -1;
-    for (int j = 0; j < cut.plan.n_ts; j++) begin
-      issue_at = cut.start + longint'(j * cut.plan.l_ts + ISSUE_OFFSET) * BMCD_UNIT_CYCLES;
-      if (issue_at < frame.start) begin
-        passed++;
-        last_issue = issue_at;
-      end
+    while (passed < cut.plan.n_ts && issue_point(cut, passed) < frame.start) passed++;
+    first = BMCD_SLOTS;
+    if (passed > 0) begin
+      first = int'(frame.start + 2 - issue_point(cut, passed - 1) - ISSUE_LEAD);
+      if (first < 0) first = 0;
+      if (first < BMCD_SLOTS) read = issue_point(cut, passed - 1) + ISSUE_FIRST_READ + first;
     end
-    finish = frame.start + 2;
-    if (passed < cut.plan.n_ts) begin
-      // A strobe inside an issue leaves the rest of that time slot to the run
-      if (last_issue >= 0 && frame.start - last_issue < BMCD_SLOTS + 8) begin
-        count = 0;
-        for (int s = int'(frame.start - last_issue) - 4; s < BMCD_SLOTS; s++)
-          if (s >= 0 && bmcd_entry::kind(cut.plan.entry[passed][s]) != BMCD_TYPE_EMPTY) count++;
-        finish += BMCD_SLOTS + 7 * count;
-        erased += count;
-        margin += 8 * BMCD_SLOTS;
-      end
-      for (int t = passed + 1; t < cut.plan.n_ts; t++) begin
-        finish += BMCD_SLOTS + 7 * planned(cut.plan, t);
-        erased += planned(cut.plan, t);
-      end
-      finish += BMCD_SLOTS + 7 * planned(frame.plan, 0);
-      erased += planned(frame.plan, 0);
+    if (passed == cut.plan.n_ts) begin
+      if (first < BMCD_SLOTS) run_slot(frame.plan, 0, first, read, finish, erased);
+      return;
     end
+    if (first < BMCD_SLOTS) run_slot(cut.plan, passed, first, read, finish, erased);
+    for (int t = passed + 1; t < cut.plan.n_ts; t++) run_slot(cut.plan, t, 0, read, finish, erased);
+    run_slot(frame.plan, 0, 0, read, finish, erased);
 
-    // Issue points of the new frame that come while the run is active join it
+    // Issue points of the new frame whose reads would start while the run is active join it
     for (int t = 1; t < frame.plan.n_ts; t++) begin
-      issue_at = frame.start + longint'((t - 1) * frame.plan.l_ts + ISSUE_OFFSET) * BMCD_UNIT_CYCLES;
-      if (issue_at > finish + margin) break;
-      if (issue_at >= finish - margin) begin
-        doubtful = 1;
-        break;
-      end
+      if (issue_point(frame, t - 1) + 1 > finish) break;
+      if (read < issue_point(frame, t - 1) + 1) read = issue_point(frame, t - 1) + 1;
+      run_slot(frame.plan, t, 0, read, finish, erased);
       joined = t;
-      finish += BMCD_SLOTS + 7 * planned(frame.plan, t);
-      erased += planned(frame.plan, t);
     end
+  endfunction
 
-    // A re-lock inside an earlier run extends that run, which is not worked out here
-    if (cut.relock && i >= 2 && env.schedule.frames[i-2].epoch == cut.epoch) begin
-      erasure_run(i - 1, previous_finish, previous_joined, previous_doubtful, previous_erased);
-      if (frame.start < previous_finish + margin) begin
-        joined = 0;
-        doubtful = 1;
+  // Entries first to 63 of one time slot read by a run, 8 cycles for every planned one
+  static function void run_slot(bmcd_plan_bank plan, int t, int first, ref longint read,
+                                ref longint finish, ref int erased);
+    for (int s = first; s < BMCD_SLOTS; s++) begin
+      finish = read + ISSUE_READ_LATENCY;
+      if (bmcd_entry::kind(plan.entry[t][s]) == BMCD_TYPE_EMPTY) read++;
+      else begin
+        read += RUN_SPACING;
+        erased++;
       end
     end
   endfunction
@@ -130,15 +105,10 @@ class bmcd_relock_judge;
   function bmcd_cause_rule_e rule(bmcd_expect item);
     bmcd_frame frame;
     bmcd_frame other;
-    bmcd_cause_rule_e verdict;
     longint first_tick;
     longint last_cycle;
     longint lag_tick;
     longint settled;
-    longint finish;
-    int joined;
-    bit doubtful;
-    int erased;
     int index;
     int rate;
     int ticks;
@@ -154,14 +124,10 @@ class bmcd_relock_judge;
     last_cycle = tick_cycle(frame, first_tick + longint'(length - 1) * ticks + delay);
     lag_tick = first_tick + longint'(length - 1 + env.chain.half_window) * ticks + delay;
     settled = frame.start + BMCD_UNIT_CYCLES * (lag_tick / BMCD_UNIT_TICKS + 1) + FLUSH_MARGIN;
-    verdict = RULE_CLEAN;
 
-    // Time slot 0 after a re-lock is always erased, later ones when the run swallows their issue
-    if (frame.relock && index > 0 && env.schedule.frames[index-1].epoch == frame.epoch) begin
-      erasure_run(index, finish, joined, doubtful, erased);
-      if (item.time_slot <= joined) verdict = RULE_RELOCK;
-      else if (doubtful && (item.time_slot == joined + 1 || joined == 0)) verdict = RULE_EITHER;
-    end
+    // Entries that an erasure run issued
+    if (env.chain.run_erased(frame.epoch, frame.number, item.time_slot, item.slot))
+      return RULE_RELOCK;
 
     // The first re-lock after the frame start cuts the burst or may abort its lag
     for (int i = index + 1; i < env.schedule.frames.size(); i++) begin
@@ -169,10 +135,10 @@ class bmcd_relock_judge;
       if (other.epoch != frame.epoch) break;
       if (!other.relock) continue;
       if (last_cycle >= other.start) return RULE_RELOCK;
-      if (settled >= other.start && verdict == RULE_CLEAN) verdict = RULE_EITHER;
+      if (settled >= other.start) return RULE_MODEL;
       break;
     end
-    return verdict;
+    return RULE_CLEAN;
   endfunction
 
   // Header-only record of a re-lock erasure
@@ -189,7 +155,8 @@ class bmcd_relock_judge;
     return item.frame.cut && item.frame.stop >= 0 && item.frame.stop <= horizon;
   endfunction
 
-  // Every record up to the horizon against its rule, clean records of cut frames against the model
+  // Every record up to the horizon against its rule. The scoreboard has compared each one with
+  // the model, so a burst left to the model needs nothing more.
   function void check(longint horizon);
     bmcd_expect item;
     bmcd_cause_rule_e verdict;
@@ -218,23 +185,12 @@ class bmcd_relock_judge;
         error($sformatf("cause %0d, no re-lock reaches the burst: %s", cause,
                         item.record.describe()));
       if (cause == BMCD_CAUSE_RELOCK) check_erasure(item.record);
-
-      // The scoreboard skips cut frames, so compare their clean bursts here
-      if (verdict == RULE_CLEAN && cause == BMCD_CAUSE_NONE && !item.compared && !item.compare) begin
-        if (item.model == null) begin
-          error($sformatf("no model record for clean burst %s", k));
-          continue;
-        end
-        item.compare = 1;
-        env.scoreboard.try_compare(item);
-        recompared++;
-      end
+      if (!item.compared) error($sformatf("record of burst %s not compared with the model", k));
     end
-    $display("MEASURE rule_clean %0d rule_relock %0d rule_either %0d", rules[RULE_CLEAN],
-             rules[RULE_RELOCK], rules[RULE_EITHER]);
-    $display("MEASURE either_none %0d either_relock %0d recompared %0d",
-             outcomes[RULE_EITHER][BMCD_CAUSE_NONE], outcomes[RULE_EITHER][BMCD_CAUSE_RELOCK],
-             recompared);
+    $display("MEASURE rule_clean %0d rule_relock %0d rule_model %0d", rules[RULE_CLEAN],
+             rules[RULE_RELOCK], rules[RULE_MODEL]);
+    $display("MEASURE model_none %0d model_relock %0d", outcomes[RULE_MODEL][BMCD_CAUSE_NONE],
+             outcomes[RULE_MODEL][BMCD_CAUSE_RELOCK]);
   endfunction
 endclass
 
@@ -245,8 +201,6 @@ class bmcd_relock_test extends bmcd_test;
   function new(bmcd_env env, string name);
     super.new(env, name);
     judge = new(env);
-    // A paced run can swallow several time slots, and the judge decides which
-    env.scoreboard.relock_slots = PLAN_TIME_SLOTS;
   endfunction
 
   // Take off the beam every burst that starts at or after an edge
@@ -465,8 +419,8 @@ class bmcd_test_relock_long extends bmcd_relock_test;
     int erasures_after;
     longint run_end;
     int joined;
-    bit doubtful;
     int erased;
+    int model_erased;
     env.settings.noise_rms = 10.0;
     env.settings.esn0_db = 20.0;
     env.beam.noise_rms = env.settings.noise_rms;
@@ -495,9 +449,9 @@ class bmcd_test_relock_long extends bmcd_relock_test;
     next = env.schedule.current;
 
     // Score up to the first time slot after the run, once the run has ended
-    judge.erasure_run(judge.index_of(next), run_end, joined, doubtful, erased);
+    model_erased = env.chain.run_erasures;
+    judge.erasure_run(judge.index_of(next), run_end, joined, erased);
     $display("INFO run expected to end at edge %0d, swallowing time slots 1 to %0d", run_end, joined);
-    if (doubtful) $fatal(1, "%s: the run's end falls on an issue point", name);
     env.wait_until(next.slot_start(joined + 2));
     env.regs.read_counter(REG_CNT_RELOCK_ERASURES, erasures_after);
     $display("MEASURE relock_erasures %0d expected %0d", erasures_after - erasures_before, erased);
@@ -507,6 +461,11 @@ class bmcd_test_relock_long extends bmcd_relock_test;
     horizon = next.slot_start(joined + 1);
     env.check_counters();
     score(horizon);
+    $display("MEASURE model_run_erasures %0d expected %0d", env.chain.run_erasures - model_erased,
+             erased);
+    if (env.chain.run_erasures - model_erased != erased)
+      fail($sformatf("the model's run erased %0d entries, the description gives %0d",
+                     env.chain.run_erasures - model_erased, erased));
     check_soft_counters(0);
   endtask
 endclass
@@ -588,8 +547,8 @@ class bmcd_test_silence extends bmcd_relock_test;
         fail($sformatf("record left %0d cycles after its deadline: %s", late,
                        item.record.describe()));
     end
-    $display("MEASURE latest_against_deadline clean %0d relock %0d either %0d", worst[RULE_CLEAN],
-             worst[RULE_RELOCK], worst[RULE_EITHER]);
+    $display("MEASURE latest_against_deadline clean %0d relock %0d model %0d", worst[RULE_CLEAN],
+             worst[RULE_RELOCK], worst[RULE_MODEL]);
   endfunction
 
   virtual task body();
