@@ -132,7 +132,7 @@ The monitor tests are part of ``top_s`` (``BUILD_DIR=build JOBS=2 scripts/run_te
      - 47 of 47 records bit exact (15 timing reports, 32 acquisition records), no record open to a re-lock
    * - ``coef_error_monitors``
      - ``coef_error`` with 12 monitor bursts and both ready inputs at random, which draws another coefficient
-     - 1,350 records, of which 1,060 compared bit for bit, 123 flagged with the coefficient error, 735 clean after the repair, and 47 of 47 report records bit exact. The repair writes all four coefficients of the corrupted codeword in tap order, because a write to a codeword with an uncorrectable error leaves its other coefficients unrepaired
+     - 1,350 records, of which 1,060 compared bit for bit, 123 flagged with the coefficient error, 735 clean after the repair, and 47 of 47 report records bit exact. The repair writes all four coefficients of the corrupted codeword in tap order, because a write to a codeword with an uncorrectable error leaves its other coefficients unrepaired. The model follows each write: the written coefficient replaces the zero, the others stay zero until written, and the error mark ends with the first write. It takes each change at the beam edge after the APB write returns, which can be one tick later than the row read of the block, so the records around both edges are not compared
    * - ``closed_loop`` (``make closed-loop``)
      - 256 terminals, 128 synchronization bursts of 64 symbols per frame at Es/N0 12 dB (``N_TS`` 32, ``L_TS`` 19) in two alternating plans, periods of two frames, starting offsets within ±0.4 symbol, drift up to 0.002 symbol per frame, corrections applied 30,000 cycles into the frame after the report and counted only from a period that measured the previous one, 17 frames
      - Every terminal corrected at least four times, worst offset after the third correction 2.73% of a symbol (limit 5%), 1,920 reports bit exact. The run takes about 30 minutes on a loaded machine.

@@ -101,10 +101,15 @@ class bmcd_chain;
   longint ticks;
   longint descriptors;
   bit coef_error_mark;
-  // Coefficient changes waiting for their edge, row -1 restores
+  // Coefficient changes waiting for their edge: a codeword zeroed (index -1) or one coefficient
+  // written
   longint coef_edge[$];
   int coef_row[$];
   int coef_codeword[$];
+  int coef_index[$];
+  int coef_value[$];
+  // Codewords that read as zero with the error mark
+  bit coef_zeroed[BMCD_COEF_ROWS][BMCD_BRANCH_TAPS/4];
   bmcd_monitor_path monitors;
   longint now;
 
@@ -130,6 +135,7 @@ class bmcd_chain;
     epoch = 0;
     in_reset = 0;
     coef_error_mark = 0;
+    foreach (coef_zeroed[r, c]) coef_zeroed[r][c] = 0;
     monitors = null;
     now = 0;
     run_erasures = 0;
@@ -190,30 +196,41 @@ class bmcd_chain;
     coef_edge.push_back(edge_index);
     coef_row.push_back(row);
     coef_codeword.push_back(codeword);
+    coef_index.push_back(-1);
+    coef_value.push_back(0);
   endfunction
 
-  // Rows read from the prototype again from a beam edge on
-  function void restore_rows(longint edge_index);
+  // One coefficient written at tap k of a row from a beam edge on. A write into a zeroed
+  // codeword leaves its other coefficients at zero and ends the error mark.
+  function void write_coefficient(int row, int k, int value, longint edge_index);
     coef_edge.push_back(edge_index);
-    coef_row.push_back(-1);
-    coef_codeword.push_back(0);
+    coef_row.push_back(row);
+    coef_codeword.push_back(k / 4);
+    coef_index.push_back(k);
+    coef_value.push_back(value);
   endfunction
 
   // Apply the coefficient changes due by this edge
   function void apply_coefficients(longint edge_index);
     int row;
     int codeword;
+    int index;
+    int value;
     while (coef_edge.size() > 0 && coef_edge[0] <= edge_index) begin
       void'(coef_edge.pop_front());
       row = coef_row.pop_front();
       codeword = coef_codeword.pop_front();
-      if (row < 0) begin
-        pfb.load_rows();
-        coef_error_mark = 0;
-      end else begin
+      index = coef_index.pop_front();
+      value = coef_value.pop_front();
+      if (index < 0) begin
         for (int k = 4 * codeword; k < 4 * codeword + 4; k++) pfb.rows[row][k] = 0;
-        coef_error_mark = 1;
+        coef_zeroed[row][codeword] = 1;
+      end else begin
+        pfb.rows[row][index] = value;
+        coef_zeroed[row][codeword] = 0;
       end
+      coef_error_mark = 0;
+      foreach (coef_zeroed[r, c]) if (coef_zeroed[r][c]) coef_error_mark = 1;
     end
   endfunction
 

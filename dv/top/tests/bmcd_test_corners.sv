@@ -120,11 +120,12 @@ class bmcd_test_coef_error extends bmcd_test;
 
     // Repair by writing every coefficient of the codeword in tap order, because a write to a
     // codeword with an uncorrectable error leaves its other coefficients zero or corrupt
-    for (int k = 4 * codeword; k < 4 * codeword + 4; k++)
+    for (int k = 4 * codeword; k < 4 * codeword + 4; k++) begin
       env.apb.write(TABLE_COEF + 4 * stored_index(row, k),
                     32'(env.prototype[stored_index(row, k)]) & 32'hFFFF);
+      env.chain.write_coefficient(row, k, env.prototype[stored_index(row, k)], env.vif.cycle + 1);
+    end
     repaired_at = env.vif.cycle + 1;
-    env.chain.restore_rows(repaired_at);
     env.scoreboard.relax(repaired_at, repaired_at, 0, 1, 0, 0);
     $display("INFO h[%0d] repaired at edge %0d", n, repaired_at);
     repeat (3) next_frame();
