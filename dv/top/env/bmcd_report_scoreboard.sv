@@ -260,8 +260,9 @@ class bmcd_report_scoreboard;
   endfunction
 
   // Drop rule of the report queue. A record is dropped only when it finds 16 records queued,
-  // each kept until its tlast beat, and a record that surely finds them while m_report_tready
-  // stays low is dropped. In such a stall the records kept come before those dropped.
+  // each kept until its tlast beat and still counted in that cycle, and a record that surely
+  // finds them while m_report_tready stays low is dropped. In such a stall the records kept come
+  // before those dropped.
   function void check_drops(bmcd_report expected[$], bit required[string]);
     bmcd_report kept[$];
     bmcd_report want;
@@ -285,7 +286,7 @@ class bmcd_report_scoreboard;
         drops_judged++;
         queued = 0;
         foreach (kept[k])
-          if (kept[k].offer_first < want.offer_last && kept[k].arrival > want.offer_first) queued++;
+          if (kept[k].offer_first < want.offer_last && kept[k].arrival >= want.offer_first) queued++;
         if (queued < REPORT_QUEUE)
           error($sformatf("%s dropped, at most %0d records could be queued", want.show(), queued));
         continue;
@@ -298,7 +299,7 @@ class bmcd_report_scoreboard;
       queued = 0;
       foreach (kept[k])
         if (kept[k] != received[want.key()] && kept[k].offer_last < want.offer_first &&
-            kept[k].arrival > want.offer_last)
+            kept[k].arrival >= want.offer_last)
           queued++;
       if (queued >= REPORT_QUEUE)
         error($sformatf("%s kept with %0d earlier records queued in a stall", want.show(), queued));
