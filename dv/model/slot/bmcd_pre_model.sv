@@ -209,14 +209,14 @@ class bmcd_pre_model;
   endfunction
 
   // Unit start of the time base. After 16 without a beat of the slot its silence token ends
-  // every open burst, oldest first, and then gives up the pending burst. A held sample whose
-  // partner never came is dropped with them.
+  // every open burst, oldest first, and then gives up the pending burst. A held sample is paired
+  // with zero first, because the token never overtakes a pair of its slot.
   function void unit_pulse(ref bmcd_vv_beat out[$]);
     foreach (slots[s]) begin
       if (slots[s].quiet_units >= SILENCE_UNITS) continue;
       slots[s].quiet_units++;
       if (slots[s].quiet_units < SILENCE_UNITS) continue;
-      slots[s].held = 0;
+      if (slots[s].held) take_pair(s, 0, 0, out);
       foreach (slots[s].bursts[b]) erase_relock(s, slots[s].bursts[b].desc, out);
       slots[s].bursts.delete();
       if (slots[s].pending) give_up(s, out);
