@@ -318,15 +318,15 @@ These results come from one run of each test with the seed in ``tests.txt``, aft
    * - ``strobe`` (10)
      - Passes. A missing, an early and a late strobe, 2,696 records, all compared, of which 483 are relock erasures. 1.5 min.
    * - ``soft_margin`` (24)
-     - Passes. 384 records bit exact, no overflow erasure and no drop with ``m_soft_tready`` low for 13,000 cycles in every time slot. 1 min.
+     - Passes. 384 records, all compared, no overflow erasure and none left open by the model, no drop with ``m_soft_tready`` low for 13,000 cycles in every time slot. 1 min.
    * - ``soft_overflow`` (25)
      - Passes. 384 records, all compared, of which 19 are overflow erasures that the model decides (none left open), ``SOFT_OVERFLOW`` 19, no drop. 1.2 min.
    * - ``rate_wrap`` (26)
      - Passes. 13 slots change rate at every frame edge, 477 records bit exact. 0.6 min.
    * - ``replace`` (27)
-     - Passes. The replaced burst has no record, the burst after it a clean one, and the other 905 records are bit exact. 0.7 min.
+     - Passes. The replaced burst has no record, the burst after it a clean one, and the other 889 records are bit exact. 0.7 min.
 
-The runs of ``soft_margin``, ``rate_wrap`` and ``replace`` above are from before that change and were not repeated with it.
+The run of ``rate_wrap`` above is from before that change and was not repeated with it.
 
 Before the re-lock, flush, silent-slot and buffer changes, ``strobe_faults`` found bursts without a record, doubled relock and clean records and a ``SOFT_RELOCK`` count above the records delivered, ``relock_long`` lost 1,512 records to the full record queue, ``silence`` left a burst that waited for its lag symbols open until its slot was used again, and ``soft_margin`` gave 64 overflow erasures.
 
