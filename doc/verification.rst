@@ -322,11 +322,9 @@ These results come from one run of each test with the seed in ``tests.txt``, aft
    * - ``soft_overflow`` (25)
      - Passes. 384 records, all compared, of which 19 are overflow erasures that the model decides (none left open), ``SOFT_OVERFLOW`` 19, no drop. 1.2 min.
    * - ``rate_wrap`` (26)
-     - Passes. 13 slots change rate at every frame edge, 477 records bit exact. 0.6 min.
+     - Passes. 13 slots change rate at every frame edge, 470 records bit exact. 0.6 min.
    * - ``replace`` (27)
      - Passes. The replaced burst has no record, the burst after it a clean one, and the other 889 records are bit exact. 0.7 min.
-
-The run of ``rate_wrap`` above is from before that change and was not repeated with it.
 
 Before the re-lock, flush, silent-slot and buffer changes, ``strobe_faults`` found bursts without a record, doubled relock and clean records and a ``SOFT_RELOCK`` count above the records delivered, ``relock_long`` lost 1,512 records to the full record queue, ``silence`` left a burst that waited for its lag symbols open until its slot was used again, and ``soft_margin`` gave 64 overflow erasures.
 
