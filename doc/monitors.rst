@@ -294,7 +294,7 @@ Report records
 
 Each record is two beats on ``m_report_*``, and ``tlast`` is asserted on the second. A drained terminal gives a timing report. Every acquisition beat gives an acquisition record at once, without a bank. Records wait in a queue of 16 records. When the drain and an acquisition beat offer a record in one cycle the drain goes first. Acquisition records are taken at most every second cycle, and each one holds the drain back by one terminal, so records enter the queue no faster than the formatter takes them while ``m_report_tready`` stays high. If ``m_report_tready`` was high in the previous cycle, a new record also waits until the queue has room for it and for the drain's records in flight.
 
-A record is therefore dropped only when the formatter has held ``m_report_tready`` low, in the same cycle or in one of the six cycles before. A record holds its place in the queue until its ``tlast`` beat is transferred, so the queue is full when 16 records are queued and not yet completed. A record that finds the queue full is dropped, ``stat_dropped`` counts it and ``stat_drop_event`` pulses for one cycle. Records leave in the order in which they entered the queue. The drain and the monitors are never stalled by the formatter. While the formatter takes records, the drain runs at the output rate.
+A record is therefore dropped only when the formatter has held ``m_report_tready`` low, in the same cycle or in one of the six cycles before. A record holds its place in the queue until its ``tlast`` beat is transferred, so the queue is full when 16 records are queued and not yet completed. A record that arrives in the cycle in which the ``tlast`` beat of the oldest one is transferred still finds the queue full. A record that finds the queue full is dropped, ``stat_dropped`` counts it and ``stat_drop_event`` pulses for one cycle. Records leave in the order in which they entered the queue. The drain and the monitors are never stalled by the formatter. While the formatter takes records, the drain runs at the output rate.
 
 .. list-table:: Beat 0
    :header-rows: 1
