@@ -74,7 +74,7 @@ An input tick is taken only from a cycle with ``s_valid`` and ``s_first``. Valid
 Arithmetic details
 ------------------
 
-A butterfly output is formed in 20 bits as ``a + c + 1`` or ``a - c + 1``, shifted right by one and saturated to 18 bits. The ``-j`` factor of butterfly II is folded into the choice of operand and of add or subtract, so no negation is rounded. A rotator first registers the four 34-bit products of each path (one 18 by 16 multiply per register stage), then forms each part as a sum or difference of two products plus ``2^13``, shifts it right by 14 and saturates it to 18 bits. The twiddle for each path is looked up one cycle ahead and registered, so the table is not in the multiply path. A twiddle of exactly 1 still passes through the multiplier, which leaves the value unchanged.
+A butterfly output is formed in 20 bits as ``a + c + 1`` or ``a - c + 1``, shifted right by one and saturated to 18 bits. The ``-j`` factor of butterfly II is folded into the choice of operand and of add or subtract, so no negation is rounded. A rotator first registers the four 34-bit products of each path (one 18 by 16 multiply per register stage), then forms each part as a sum or difference of two products plus ``2^13``, shifts it right by 14 and saturates it to 18 bits. The twiddle for each path is looked up one cycle ahead and registered, so the table is not in the multiply path. A twiddle of exactly 1 (exponent 0) leaves the point unchanged, because ``rnd(x 2^14, 14)`` is ``x``. Such a point bypasses the multipliers in a register of its own, which gives the same bits as the multiply. This happens for 19 of the 64 points in stage 0 and 28 in stage 1.
 
 The twiddle table ``rtl/fft/bmcd_fft_twiddle.v`` is generated. If you change it, edit ``rtl/fft/bmcd_fft_twiddle_gen.py`` and run it with ``python3``, then commit both files.
 
@@ -83,7 +83,7 @@ Delay banks and clock gating
 
 The commutators with delays 16, 8 and 4 keep their two banks in ``bmcd_ram_1r1w`` flop arrays. A bank is written with the stage input and read one cycle ahead with the next output count. Each word is rewritten in the cycle it is used, after it has been read. The delays 2 and 1 use local flop words that are read directly, because a one-cycle delay needs the word written on the previous edge.
 
-Every register bank of the datapath sits behind ``bmcd_clock_gate``. A stage bank is clocked only in the 32 cycles in which its block holds a tick, a delay word only when it is written, and a twiddle bank only when its twiddles change. With ticks 40 cycles apart, the stage banks are clocked in 80% of cycles, so they hold their value in the 8 idle cycles of every tick. Valid flags, counts and tag pointers are on the free-running clock and are cleared by reset. Data banks are never reset, and their contents are meaningful only while the matching valid flag is set.
+Every register bank of the datapath sits behind ``bmcd_clock_gate``. A stage bank is clocked only in the 32 cycles in which its block holds a tick, a delay word only when it is written, and a twiddle bank only when its twiddles change. In a rotator each path has its own product, bypass and twiddle banks. A point with a trivial twiddle clocks only the bypass bank of its path, holds the twiddle and product banks, and drives zero into the multipliers of its path, so they do not switch. With ticks 40 cycles apart, the stage banks are clocked in 80% of cycles, so they hold their value in the 8 idle cycles of every tick. Valid flags, counts and tag pointers are on the free-running clock and are cleared by reset. Data banks are never reset, and their contents are meaningful only while the matching valid flag is set.
 
 Input conditioning
 ------------------

@@ -61,14 +61,41 @@ module bmcd_fft_rotator #(
       .twiddle_im(table_b_im)
   );
 
-  // Twiddle bank
-  wire twiddle_clk;
+  // Trivial twiddles
+  // A twiddle of exactly 1 returns the point unchanged, so those points skip
+  // the multipliers and travel in a bypass register. This is bit exact
+  // because rnd(x * 2^14, 14) is x and needs no saturation.
+  wire trivial_a = exponent_a == {EXPONENT_W{1'b0}};
+  wire trivial_b = exponent_b == {EXPONENT_W{1'b0}};
+  reg  trivial_a_reg;
+  reg  trivial_b_reg;
 
-  bmcd_clock_gate twiddle_gate (
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      trivial_a_reg <= 1'b0;
+      trivial_b_reg <= 1'b0;
+    end else if (load_valid) begin
+      trivial_a_reg <= trivial_a;
+      trivial_b_reg <= trivial_b;
+    end
+  end
+
+  // Twiddle banks, loaded only for real rotations
+  wire twiddle_a_clk;
+  wire twiddle_b_clk;
+
+  bmcd_clock_gate twiddle_a_gate (
       .clk        (clk),
-      .enable     (load_valid),
+      .enable     (load_valid & ~trivial_a),
       .test_enable(1'b0),
-      .gated_clk  (twiddle_clk)
+      .gated_clk  (twiddle_a_clk)
+  );
+
+  bmcd_clock_gate twiddle_b_gate (
+      .clk        (clk),
+      .enable     (load_valid & ~trivial_b),
+      .test_enable(1'b0),
+      .gated_clk  (twiddle_b_clk)
   );
 
   reg signed [TWIDDLE_W-1:0] twiddle_a_re_reg;
@@ -76,27 +103,46 @@ module bmcd_fft_rotator #(
   reg signed [TWIDDLE_W-1:0] twiddle_b_re_reg;
   reg signed [TWIDDLE_W-1:0] twiddle_b_im_reg;
 
-  always @(posedge twiddle_clk) begin
+  always @(posedge twiddle_a_clk) begin
     twiddle_a_re_reg <= table_a_re;
     twiddle_a_im_reg <= table_a_im;
+  end
+
+  always @(posedge twiddle_b_clk) begin
     twiddle_b_re_reg <= table_b_re;
     twiddle_b_im_reg <= table_b_im;
   end
 
-  // Product stage
-  wire product_clk;
+  // Isolate the multiplier operands
+  // A point with a trivial twiddle drives zero into the multipliers, so they
+  // do not switch with data that is never used.
+  wire rotate_a = in_valid & ~trivial_a_reg;
+  wire rotate_b = in_valid & ~trivial_b_reg;
+  wire [POINT_W-1:0] operand_a = in_a & {POINT_W{~trivial_a_reg}};
+  wire [POINT_W-1:0] operand_b = in_b & {POINT_W{~trivial_b_reg}};
 
-  bmcd_clock_gate product_gate (
+  wire signed [PART_W-1:0] a_re = operand_a[PART_W-1:0];
+  wire signed [PART_W-1:0] a_im = operand_a[POINT_W-1:PART_W];
+  wire signed [PART_W-1:0] b_re = operand_b[PART_W-1:0];
+  wire signed [PART_W-1:0] b_im = operand_b[POINT_W-1:PART_W];
+
+  // Product stage, one bank per path
+  wire product_a_clk;
+  wire product_b_clk;
+
+  bmcd_clock_gate product_a_gate (
       .clk        (clk),
-      .enable     (in_valid),
+      .enable     (rotate_a),
       .test_enable(1'b0),
-      .gated_clk  (product_clk)
+      .gated_clk  (product_a_clk)
   );
 
-  wire signed [PART_W-1:0] a_re = in_a[PART_W-1:0];
-  wire signed [PART_W-1:0] a_im = in_a[POINT_W-1:PART_W];
-  wire signed [PART_W-1:0] b_re = in_b[PART_W-1:0];
-  wire signed [PART_W-1:0] b_im = in_b[POINT_W-1:PART_W];
+  bmcd_clock_gate product_b_gate (
+      .clk        (clk),
+      .enable     (rotate_b),
+      .test_enable(1'b0),
+      .gated_clk  (product_b_clk)
+  );
 
   reg signed [PRODUCT_W-1:0] a_re_re_reg;
   reg signed [PRODUCT_W-1:0] a_im_im_reg;
@@ -107,27 +153,65 @@ module bmcd_fft_rotator #(
   reg signed [PRODUCT_W-1:0] b_re_im_reg;
   reg signed [PRODUCT_W-1:0] b_im_re_reg;
 
-  always @(posedge product_clk) begin
+  always @(posedge product_a_clk) begin
     a_re_re_reg <= a_re * twiddle_a_re_reg;
     a_im_im_reg <= a_im * twiddle_a_im_reg;
     a_re_im_reg <= a_re * twiddle_a_im_reg;
     a_im_re_reg <= a_im * twiddle_a_re_reg;
+  end
+
+  always @(posedge product_b_clk) begin
     b_re_re_reg <= b_re * twiddle_b_re_reg;
     b_im_im_reg <= b_im * twiddle_b_im_reg;
     b_re_im_reg <= b_re * twiddle_b_im_reg;
     b_im_re_reg <= b_im * twiddle_b_re_reg;
   end
 
+  // Bypass banks for trivial twiddles
+  wire bypass_a_clk;
+  wire bypass_b_clk;
+
+  bmcd_clock_gate bypass_a_gate (
+      .clk        (clk),
+      .enable     (in_valid & trivial_a_reg),
+      .test_enable(1'b0),
+      .gated_clk  (bypass_a_clk)
+  );
+
+  bmcd_clock_gate bypass_b_gate (
+      .clk        (clk),
+      .enable     (in_valid & trivial_b_reg),
+      .test_enable(1'b0),
+      .gated_clk  (bypass_b_clk)
+  );
+
+  reg [POINT_W-1:0] bypass_a_reg;
+  reg [POINT_W-1:0] bypass_b_reg;
+
+  always @(posedge bypass_a_clk) begin
+    bypass_a_reg <= in_a;
+  end
+
+  always @(posedge bypass_b_clk) begin
+    bypass_b_reg <= in_b;
+  end
+
   reg product_valid_reg;
+  reg product_trivial_a_reg;
+  reg product_trivial_b_reg;
   reg [COUNT_W-1:0] product_count_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       product_valid_reg <= 1'b0;
+      product_trivial_a_reg <= 1'b0;
+      product_trivial_b_reg <= 1'b0;
       product_count_reg <= {COUNT_W{1'b0}};
     end else begin
       product_valid_reg <= in_valid;
       if (in_valid) begin
+        product_trivial_a_reg <= trivial_a_reg;
+        product_trivial_b_reg <= trivial_b_reg;
         product_count_reg <= in_count;
       end
     end
@@ -169,13 +253,16 @@ module bmcd_fft_rotator #(
   reg [POINT_W-1:0] out_a_reg;
   reg [POINT_W-1:0] out_b_reg;
 
+  wire [POINT_W-1:0] rotated_a = {
+    round_part(a_re_im_reg, a_im_re_reg, 1'b0), round_part(a_re_re_reg, a_im_im_reg, 1'b1)
+  };
+  wire [POINT_W-1:0] rotated_b = {
+    round_part(b_re_im_reg, b_im_re_reg, 1'b0), round_part(b_re_re_reg, b_im_im_reg, 1'b1)
+  };
+
   always @(posedge sum_clk) begin
-    out_a_reg <= {
-      round_part(a_re_im_reg, a_im_re_reg, 1'b0), round_part(a_re_re_reg, a_im_im_reg, 1'b1)
-    };
-    out_b_reg <= {
-      round_part(b_re_im_reg, b_im_re_reg, 1'b0), round_part(b_re_re_reg, b_im_im_reg, 1'b1)
-    };
+    out_a_reg <= product_trivial_a_reg ? bypass_a_reg : rotated_a;
+    out_b_reg <= product_trivial_b_reg ? bypass_b_reg : rotated_b;
   end
 
   reg out_valid_reg;
