@@ -48,23 +48,9 @@ Output cycle ``t`` of the tick reads the reorder buffer in cycle ``L + 37 + t`` 
 Row order
 ---------
 
-Output cycle ``t`` needs branches ``(s_n - t) mod 64`` and ``(s_n - t - 32) mod 64``. The rows of these two branches also serve one other output cycle, which is ``31 - t`` when bit 3 of ``s_n`` is set and ``15 - t`` (within each half) when it is clear. Steps ``2 j`` and ``2 j + 1`` compute the two rows of output cycle ``o(j)``.
+Step ``c`` computes row ``p = (s_n + 8 + c) mod 32``, which serves branches ``p`` and ``63 - p``. The rows are therefore taken in ascending order, wrapping once, from a start that depends on the shift state. Neighbouring rows hold neighbouring prototype taps, which differ little, so the coefficient register and the multiplier inputs switch far less than with rows taken out of order.
 
-.. list-table:: Row of step c = 2 j + e
-   :header-rows: 1
-
-   * - Quantity
-     - Value
-   * - ``o(j)``, bit 3 of ``s_n`` set
-     - ``j``
-   * - ``o(j)``, bit 3 of ``s_n`` clear
-     - ``j`` for ``j < 8``, ``j + 8`` otherwise
-   * - Branch ``x``
-     - ``(s_n - o(j) - 32 e) mod 64``
-   * - Row ``p``
-     - ``x`` when ``x < 32``, ``63 - x`` otherwise
-
-Each tick reads all 32 rows exactly once. Both values of output cycle ``t`` are written by the end of cycle ``L + 10 + 2 t``, well before they are read.
+Branch ``b`` goes to FFT input ``r = (s_n - b) mod 64``, which output cycle ``r mod 32`` reads. With this start row the rows of the last four steps feed output cycles 3 or later, and every point is written at least two cycles before it is read. Each tick reads all 32 rows exactly once.
 
 Reorder buffer
 --------------

@@ -66,8 +66,7 @@ module bmcd_pfb (
   reg     [         STEP_W-1:0] sequence_step_reg;
   reg                           sequence_bank_reg;
   wire    [        INDEX_W-1:0] shift;
-  wire    [         STEP_W-1:0] output_cycle;
-  wire    [        INDEX_W-1:0] branch_pick;
+  wire    [         STEP_W-1:0] first_row;
   wire    [         STEP_W-1:0] row;
   wire    [        INDEX_W-1:0] index_forward;
   wire    [        INDEX_W-1:0] index_reverse;
@@ -167,16 +166,12 @@ module bmcd_pfb (
   end
 
   // Pick the row of this step
-  // Steps 2j and 2j + 1 compute the two rows that output cycle o(j) needs,
-  // and each row also serves a later cycle. Output cycles pair up as t and
-  // 31 - t when s_n bit 3 is set and as t and 15 - t otherwise, so o(j)
-  // skips the second member of each pair.
+  // Rows are taken in ascending order, so the coefficient operand changes
+  // little from step to step. Starting at row (s_n + 8) mod 32 writes every
+  // point into the reorder buffer at least two cycles before it is read.
   assign shift = {record_shift_reg[sequence_bank_reg], 3'b111};
-  assign output_cycle = {
-    sequence_step_reg[4] & ~shift[3], sequence_step_reg[4] & shift[3], sequence_step_reg[3:1]
-  };
-  assign branch_pick = shift - {sequence_step_reg[0], output_cycle};
-  assign row = branch_pick[5] ? ~branch_pick[4:0] : branch_pick[4:0];
+  assign first_row = {shift[4:3] + 2'd1, 3'b111};
+  assign row = first_row + sequence_step_reg;
   assign index_forward = shift - {1'b0, row};
   assign index_reverse = shift + {1'b0, row} + 1'b1;
 
