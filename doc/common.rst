@@ -160,10 +160,11 @@ Two-read register file
 ----------------------
 
 ``bmcd_regfile_2r1w`` is a small flop array with one write port and two
-combinational read ports (``read_address_a``, ``read_data_a``,
-``read_address_b``, ``read_data_b``). Each word has its own clock gate, opened
-only when that word is written. A read in the cycle of a write to the same
-word returns the old word. It serves arrays that need two reads in one cycle
+combinational read ports (``read_select_a``, ``read_data_a``,
+``read_select_b``, ``read_data_b``). A read port takes a one-hot select of
+``DEPTH`` bits and returns the OR of the selected words, so an all-zero select
+reads zero. Each word has its own clock gate, opened only when that word is
+written. A read in the cycle of a write to the same word returns the old word. It serves arrays that need two reads in one cycle
 without a register stage, such as the polyphase sample banks, and it is never
 mapped to a macro, so keep it under 4,096 bits.
 

@@ -10,6 +10,8 @@ The buffer holds the newest samples in 17 banks of 64 words of 24 bits (``{y_q, 
 
 Tap ``k`` of branch ``b`` for a tick whose newest sample is ``M`` is sample ``M - b - 64 k``. The 16 taps of a branch therefore sit at the same word in 16 consecutive banks (modulo 17), and every bank has two read ports, one for branch ``p`` and one for branch ``63 - p``. The bank outputs are rotated onto the taps by the bank of tap 0.
 
+Reads use one-hot selects. The address stage decodes the word address of each port into a 64-bit select and the bank of tap 0 into a 17-bit select. A bank returns the OR of its words, each ANDed with its select bit, and tap ``k`` takes the OR of the bank outputs, each ANDed with the bank select rotated by ``k``. Only the words and banks whose select bit changes then switch, whereas a binary mux tree switches at every level whenever the address moves.
+
 Writes are registered per bank. Every bank has a write register that holds the sample and its word address. It is clocked through a clock gate of its bank only while that bank is being written. The word is written from that register in the next cycle. The ``bmcd_in`` output therefore drives 17 write registers and never the 1,088 words, and each write register drives the words of one bank. A tick first reads the banks in cycle ``L + 5`` (see below), and its newest sample is in its word from cycle ``L + 2``, so the delayed write needs no bypass.
 
 The seventeenth bank is the margin for samples that arrive while a tick is read. A word is overwritten 1,088 samples after it was written, and the oldest tap of a tick lies 1,023 samples back, so a tick may be read until 64 samples after its tick point. The last read comes 35 samples after the tick point.
@@ -84,8 +86,8 @@ Every register bank is behind ``bmcd_clock_gate`` and is clocked only when it ta
    * - Bank write marks
      - 17
      - Every cycle
-   * - Buffer addresses, taps, row register
-     - 54, 768, 256
+   * - Read selects and masks, taps, row register
+     - 194, 768, 256
      - Steps only (32 of 40 cycles)
    * - Products, sums of four, totals
      - 1,792, 480, 128

@@ -9,14 +9,15 @@ module bmcd_regfile_2r1w #(
     input  wire              write_enable,
     input  wire [ADDR_W-1:0] write_address,
     input  wire [ WIDTH-1:0] write_data,
-    input  wire [ADDR_W-1:0] read_address_a,
-    output wire [ WIDTH-1:0] read_data_a,
-    input  wire [ADDR_W-1:0] read_address_b,
-    output wire [ WIDTH-1:0] read_data_b
+    input  wire [ DEPTH-1:0] read_select_a,
+    output reg  [ WIDTH-1:0] read_data_a,
+    input  wire [ DEPTH-1:0] read_select_b,
+    output reg  [ WIDTH-1:0] read_data_b
 );
 
   wire [DEPTH*WIDTH-1:0] words;
   genvar word;
+  integer index;
 
   // Word registers, each on its own gated clock
   generate
@@ -43,8 +44,16 @@ module bmcd_regfile_2r1w #(
     end
   endgenerate
 
-  // Two read ports
-  assign read_data_a = words[read_address_a*WIDTH+:WIDTH];
-  assign read_data_b = words[read_address_b*WIDTH+:WIDTH];
+  // Two one-hot read ports
+  // An AND-OR read switches only the words whose select changes, where a
+  // binary mux tree switches every level each time the address moves.
+  always @(*) begin
+    read_data_a = {WIDTH{1'b0}};
+    read_data_b = {WIDTH{1'b0}};
+    for (index = 0; index < DEPTH; index = index + 1) begin
+      read_data_a = read_data_a | (words[index*WIDTH+:WIDTH] & {WIDTH{read_select_a[index]}});
+      read_data_b = read_data_b | (words[index*WIDTH+:WIDTH] & {WIDTH{read_select_b[index]}});
+    end
+  end
 
 endmodule

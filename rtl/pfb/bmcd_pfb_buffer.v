@@ -28,16 +28,19 @@ module bmcd_pfb_buffer (
   localparam [BANK_W-1:0] BANK_COUNT = BANKS[BANK_W-1:0];
   localparam [BANK_W-1:0] LAST_BANK = BANK_COUNT - 1'b1;
   localparam [ADDRESS_W-1:0] LAST_ADDRESS = {ADDRESS_W{1'b1}};
+  localparam integer WORDS = BMCD_BRANCHES;
+  localparam [WORDS-1:0] WORD_ONE = {{(WORDS - 1) {1'b0}}, 1'b1};
+  localparam [BANKS-1:0] BANK_ONE = {{(BANKS - 1) {1'b0}}, 1'b1};
 
   reg  [        BANK_W-1:0] write_bank_reg;
   reg  [     ADDRESS_W-1:0] write_address_reg;
   wire [         BANKS-1:0] bank_select;
   reg  [         BANKS-1:0] bank_pending_reg;
 
-  reg  [     ADDRESS_W-1:0] address_forward_reg;
-  reg  [     ADDRESS_W-1:0] address_reverse_reg;
-  reg  [        BANK_W-1:0] base_forward_reg;
-  reg  [        BANK_W-1:0] base_reverse_reg;
+  reg  [         WORDS-1:0] select_forward_reg;
+  reg  [         WORDS-1:0] select_reverse_reg;
+  reg  [         BANKS-1:0] base_forward_reg;
+  reg  [         BANKS-1:0] base_reverse_reg;
   reg  [          TAPS-1:0] mask_forward_reg;
   reg  [          TAPS-1:0] mask_reverse_reg;
 
@@ -107,7 +110,7 @@ module bmcd_pfb_buffer (
     end
   endgenerate
 
-  // Register the read addresses
+  // Register the read addresses, decoded to one-hot
   bmcd_clock_gate address_gate (
       .clk        (clk),
       .enable     (address_valid),
@@ -116,12 +119,12 @@ module bmcd_pfb_buffer (
   );
 
   always @(posedge address_clk) begin
-    address_forward_reg <= newest_address - branch_forward;
-    address_reverse_reg <= newest_address - branch_reverse;
-    base_forward_reg    <= base_forward;
-    base_reverse_reg    <= base_reverse;
-    mask_forward_reg    <= mask_forward;
-    mask_reverse_reg    <= mask_reverse;
+    select_forward_reg <= WORD_ONE << (newest_address - branch_forward);
+    select_reverse_reg <= WORD_ONE << (newest_address - branch_reverse);
+    base_forward_reg   <= BANK_ONE << base_forward;
+    base_reverse_reg   <= BANK_ONE << base_reverse;
+    mask_forward_reg   <= mask_forward;
+    mask_reverse_reg   <= mask_reverse;
   end
 
   // Banks
@@ -153,40 +156,40 @@ module bmcd_pfb_buffer (
           .WIDTH (SAMPLE_W),
           .ADDR_W(ADDRESS_W)
       ) samples (
-          .clk           (clk),
-          .write_enable  (bank_pending_reg[bank]),
-          .write_address (bank_address_reg),
-          .write_data    (bank_data_reg),
-          .read_address_a(address_forward_reg),
-          .read_data_a   (bank_data_forward[bank*SAMPLE_W+:SAMPLE_W]),
-          .read_address_b(address_reverse_reg),
-          .read_data_b   (bank_data_reverse[bank*SAMPLE_W+:SAMPLE_W])
+          .clk          (clk),
+          .write_enable (bank_pending_reg[bank]),
+          .write_address(bank_address_reg),
+          .write_data   (bank_data_reg),
+          .read_select_a(select_forward_reg),
+          .read_data_a  (bank_data_forward[bank*SAMPLE_W+:SAMPLE_W]),
+          .read_select_b(select_reverse_reg),
+          .read_data_b  (bank_data_reverse[bank*SAMPLE_W+:SAMPLE_W])
       );
     end
   endgenerate
 
   // Rotate the banks onto taps
-  // Tap k of a branch sits k banks below its tap 0, modulo 17.
+  // Tap k of a branch sits k banks below its tap 0, modulo 17, so bank b
+  // serves tap k when the one-hot base has bit (b + k) mod 17 set.
   generate
     for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_tap
-      localparam [BANK_W-1:0] TAP_OFFSET = tap;
-      wire [BANK_W-1:0] select_forward;
-      wire [BANK_W-1:0] select_reverse;
+      reg     [SAMPLE_W-1:0] pick_forward;
+      reg     [SAMPLE_W-1:0] pick_reverse;
+      integer                source;
 
-      if (tap == 0) begin : g_base
-        assign select_forward = base_forward_reg;
-        assign select_reverse = base_reverse_reg;
-      end else begin : g_below
-        assign select_forward = (base_forward_reg >= TAP_OFFSET) ? base_forward_reg - TAP_OFFSET :
-            base_forward_reg + BANK_COUNT - TAP_OFFSET;
-        assign select_reverse = (base_reverse_reg >= TAP_OFFSET) ? base_reverse_reg - TAP_OFFSET :
-            base_reverse_reg + BANK_COUNT - TAP_OFFSET;
+      always @(*) begin
+        pick_forward = {SAMPLE_W{1'b0}};
+        pick_reverse = {SAMPLE_W{1'b0}};
+        for (source = 0; source < BANKS; source = source + 1) begin
+          pick_forward = pick_forward | (bank_data_forward[source*SAMPLE_W+:SAMPLE_W] &
+              {SAMPLE_W{base_forward_reg[(source+tap)%BANKS]}});
+          pick_reverse = pick_reverse | (bank_data_reverse[source*SAMPLE_W+:SAMPLE_W] &
+              {SAMPLE_W{base_reverse_reg[(source+tap)%BANKS]}});
+        end
       end
 
-      assign taps_forward_next[tap*SAMPLE_W+:SAMPLE_W] =
-          bank_data_forward[select_forward*SAMPLE_W+:SAMPLE_W] & {SAMPLE_W{mask_forward_reg[tap]}};
-      assign taps_reverse_next[tap*SAMPLE_W+:SAMPLE_W] =
-          bank_data_reverse[select_reverse*SAMPLE_W+:SAMPLE_W] & {SAMPLE_W{mask_reverse_reg[tap]}};
+      assign taps_forward_next[tap*SAMPLE_W+:SAMPLE_W] = pick_forward & {SAMPLE_W{mask_forward_reg[tap]}};
+      assign taps_reverse_next[tap*SAMPLE_W+:SAMPLE_W] = pick_reverse & {SAMPLE_W{mask_reverse_reg[tap]}};
     end
   endgenerate
 
