@@ -115,7 +115,7 @@ The power window opens with the first output sample after reset. A ``cfg_power_r
 Measured results
 ----------------
 
-The following results come from the designer smoke benches (``dv/smoke/in`` and ``dv/smoke/fft``) and from ``scripts/synth.sh`` at the slow corner with default activity.
+The following results come from the designer smoke benches (``dv/smoke/in`` and ``dv/smoke/fft``) and from ``make synth-frontend``, which synthesizes each unit alone at the slow corner and takes its activity from the ``power/frontend`` bench (test ``full_load``, all 64 slots loaded).
 
 .. list-table::
    :header-rows: 1
@@ -133,13 +133,13 @@ The following results come from the designer smoke benches (``dv/smoke/in`` and 
      - every cycle
      - 79.7% of cycles
    * - Cell area, slow corner (um^2)
-     - 972
-     - 5,358
+     - 994
+     - 5,467
    * - Worst setup slack at 3,051 ps
-     - +1,236 ps
-     - +1,075 ps
-   * - Total power, default activity (mW)
-     - 0.76
-     - 0.32
+     - +816 ps
+     - +1,040 ps
+   * - Total power at full load (mW)
+     - 5.04
+     - 36.06
 
-The power figures use the default activity of the synthesis script (inputs toggling 0.1 per cycle, propagated), not a simulated tick pattern, so you should treat them as a first estimate only.
+Only the ports and the clock-gate pins are annotated from the simulation, and OpenSTA propagates the activity of every other net, so you should treat the power figures as estimates.

@@ -99,6 +99,8 @@ Every register bank is behind ``bmcd_clock_gate`` and is clocked only when it ta
      - 72 data, 28 marks
      - Output cycles only
 
+``make synth-frontend`` reports 35.1 mW for the unit at full load (test ``full_load`` of the ``power/frontend`` bench, slow corner), of which the sample buffer takes 17.7 mW, each branch 6.7 mW and the reorder buffer 3.6 mW. Only ports and clock-gate pins carry simulated activity, so treat these figures as estimates.
+
 Operand widths are the least the arithmetic allows. Products are 28 bits, sums of four are 30 bits and branch totals are 32 bits, and no overflow is possible at any of them.
 
 Verification
