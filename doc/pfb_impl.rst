@@ -10,6 +10,8 @@ The buffer holds the newest samples in 17 banks of 64 words of 24 bits (``{y_q, 
 
 Tap ``k`` of branch ``b`` for a tick whose newest sample is ``M`` is sample ``M - b - 64 k``. The 16 taps of a branch therefore sit at the same word in 16 consecutive banks (modulo 17), and every bank has two read ports, one for branch ``p`` and one for branch ``63 - p``. The bank outputs are rotated onto the taps by the bank of tap 0.
 
+Reads use one-hot selects. The address stage decodes the word address of each port into a 64-bit select and the bank of tap 0 into a 17-bit select. A bank returns the OR of its words, each ANDed with its select bit, and tap ``k`` takes the OR of the bank outputs, each ANDed with the bank select rotated by ``k``. Only the words and banks whose select bit changes then switch, whereas a binary mux tree switches at every level whenever the address moves.
+
 Writes are registered per bank. Every bank has a write register that holds the sample and its word address. It is clocked through a clock gate of its bank only while that bank is being written. The word is written from that register in the next cycle. The ``bmcd_in`` output therefore drives 17 write registers and never the 1,088 words, and each write register drives the words of one bank. A tick first reads the banks in cycle ``L + 5`` (see below), and its newest sample is in its word from cycle ``L + 2``, so the delayed write needs no bypass.
 
 The seventeenth bank is the margin for samples that arrive while a tick is read. A word is overwritten 1,088 samples after it was written, and the oldest tap of a tick lies 1,023 samples back, so a tick may be read until 64 samples after its tick point. The last read comes 35 samples after the tick point.
@@ -48,23 +50,9 @@ Output cycle ``t`` of the tick reads the reorder buffer in cycle ``L + 37 + t`` 
 Row order
 ---------
 
-Output cycle ``t`` needs branches ``(s_n - t) mod 64`` and ``(s_n - t - 32) mod 64``. The rows of these two branches also serve one other output cycle, which is ``31 - t`` when bit 3 of ``s_n`` is set and ``15 - t`` (within each half) when it is clear. Steps ``2 j`` and ``2 j + 1`` compute the two rows of output cycle ``o(j)``.
+Step ``c`` computes row ``p = (s_n + 8 + c) mod 32``, which serves branches ``p`` and ``63 - p``. The rows are therefore taken in ascending order, wrapping once, from a start that depends on the shift state. Neighbouring rows hold neighbouring prototype taps, which differ little, so the coefficient register and the multiplier inputs switch far less than with rows taken out of order.
 
-.. list-table:: Row of step c = 2 j + e
-   :header-rows: 1
-
-   * - Quantity
-     - Value
-   * - ``o(j)``, bit 3 of ``s_n`` set
-     - ``j``
-   * - ``o(j)``, bit 3 of ``s_n`` clear
-     - ``j`` for ``j < 8``, ``j + 8`` otherwise
-   * - Branch ``x``
-     - ``(s_n - o(j) - 32 e) mod 64``
-   * - Row ``p``
-     - ``x`` when ``x < 32``, ``63 - x`` otherwise
-
-Each tick reads all 32 rows exactly once. Both values of output cycle ``t`` are written by the end of cycle ``L + 10 + 2 t``, well before they are read.
+Branch ``b`` goes to FFT input ``r = (s_n - b) mod 64``, which output cycle ``r mod 32`` reads. With this start row the rows of the last four steps feed output cycles 3 or later, and every point is written at least two cycles before it is read. Each tick reads all 32 rows exactly once.
 
 Reorder buffer
 --------------
@@ -98,8 +86,8 @@ Every register bank is behind ``bmcd_clock_gate`` and is clocked only when it ta
    * - Bank write marks
      - 17
      - Every cycle
-   * - Buffer addresses, taps, row register
-     - 54, 768, 256
+   * - Read selects and masks, taps, row register
+     - 194, 768, 256
      - Steps only (32 of 40 cycles)
    * - Products, sums of four, totals
      - 1,792, 480, 128
@@ -110,6 +98,8 @@ Every register bank is behind ``bmcd_clock_gate`` and is clocked only when it ta
    * - Output registers
      - 72 data, 28 marks
      - Output cycles only
+
+``make synth-frontend`` reports 35.1 mW for the unit at full load (test ``full_load`` of the ``power/frontend`` bench, slow corner), of which the sample buffer takes 17.7 mW, each branch 6.7 mW and the reorder buffer 3.6 mW. Only ports and clock-gate pins carry simulated activity, so treat these figures as estimates.
 
 Operand widths are the least the arithmetic allows. Products are 28 bits, sums of four are 30 bits and branch totals are 32 bits, and no overflow is possible at any of them.
 
