@@ -70,6 +70,8 @@ rtl/csr/bmcd_csr_coef_ram.v
 rtl/csr/bmcd_csr_regs_read.v
 rtl/csr/bmcd_csr.v
 rtl/vv/bmcd_vv_power_table.v
+rtl/vv/bmcd_vv_intake.v
+rtl/vv/bmcd_vv_context.v
 rtl/vv/bmcd_vv_front.v
 rtl/vv/bmcd_vv_back.v
 rtl/vv/bmcd_vv_lane.v

@@ -46,8 +46,6 @@ module bmcd_vv_front #(
   localparam integer MAX_HALF = 16;
   localparam integer WINDOW = 2 * MAX_HALF + 1;
   localparam integer SUM_W = 17;
-  localparam integer FIFO_W = 6 + BMCD_TAG_W + 32 + 2;
-  localparam integer FIFO_DEPTH = 32;
 
   // Window entry fields
   localparam integer ENTRY_W = 35;
@@ -78,25 +76,6 @@ module bmcd_vv_front #(
   localparam integer C_NEXT_Y = C_NEXT_X + SUM_W;
   localparam integer C_NEXT_DESC = C_NEXT_Y + SUM_W;
   localparam integer CONTEXT_W = C_NEXT_DESC + BMCD_DESC_W;
-
-  // Token body, a symbol or the descriptor fields of a marker
-  localparam integer B_ANGLE = 0;
-  localparam integer B_MAGNITUDE = 12;
-  localparam integer B_SATURATED = 27;
-  localparam integer B_COEF = 28;
-  localparam integer B_RATE = 0;
-  localparam integer B_MOD = 2;
-  localparam integer B_LEN = 4;
-  localparam integer B_TERMINAL = 13;
-  localparam integer B_TS = 25;
-  localparam integer B_RELOCK = 30;
-  localparam integer B_COEF_FLAG = 31;
-
-  localparam [1:0] ST_RUN = 2'd0;
-  localparam [1:0] ST_WAIT = 2'd1;
-  localparam [1:0] ST_LOAD = 2'd2;
-
-  `include "bmcd_lane_slot.vh"
 
   // M-th power vectors
   /* verilator lint_off UNUSEDSIGNAL */
@@ -129,119 +108,58 @@ module bmcd_vv_front #(
     end
   endfunction
 
-  // Symbol queue
-  wire [FIFO_W-1:0] fifo_head;
-  wire              fifo_empty;
-  wire              fifo_full;
-  wire              pop;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [       5:0] fifo_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Symbol intake
+  wire                          head_valid;
+  wire                          head_probe;
+  wire                          head_marker;
+  wire        [            5:0] head_slot;
+  wire        [ BMCD_TAG_W-1:0] head_tag;
+  wire        [           11:0] head_angle;
+  wire        [           14:0] head_magnitude;
+  wire                          head_saturated;
+  wire                          head_coef;
+  wire                          head_relock;
+  wire        [BMCD_DESC_W-1:0] head_desc;
+  wire signed [           10:0] head_cos4;
+  wire signed [           10:0] head_sin4;
+  wire signed [           10:0] head_cos8;
+  wire signed [           10:0] head_sin8;
+  wire                          step;
+  wire                          consume;
+  wire                          mark;
 
-  bmcd_fifo #(
-      .WIDTH(FIFO_W),
-      .DEPTH(FIFO_DEPTH)
-  ) symbol_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (s_valid),
-      .push_data({s_probe, s_marker, s_body, s_tag, s_slot}),
-      .pop      (pop),
-      .head     (fifo_head),
-      .empty    (fifo_empty),
-      .full     (fifo_full),
-      .count    (fifo_count)
+  bmcd_vv_intake #(
+      .DESC_W(DESC_W)
+  ) intake (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_valid       (s_valid),
+      .s_marker      (s_marker),
+      .s_probe       (s_probe),
+      .s_slot        (s_slot),
+      .s_tag         (s_tag),
+      .s_body        (s_body),
+      .take          (consume | mark),
+      .head_valid    (head_valid),
+      .head_probe    (head_probe),
+      .head_marker   (head_marker),
+      .head_slot     (head_slot),
+      .head_tag      (head_tag),
+      .head_angle    (head_angle),
+      .head_magnitude(head_magnitude),
+      .head_saturated(head_saturated),
+      .head_coef     (head_coef),
+      .head_relock   (head_relock),
+      .head_desc     (head_desc),
+      .head_cos4     (head_cos4),
+      .head_sin4     (head_sin4),
+      .head_cos8     (head_cos8),
+      .head_sin8     (head_sin8),
+      .idle          (idle),
+      .overrun       (overrun)
   );
-
-  assign overrun = s_valid & fifo_full;
-
-  // Head register with both power vectors
-  // The table lookups sit here, ahead of the step, to keep them out of the
-  // running-sum loop.
-  reg                      head_valid_reg;
-  reg         [FIFO_W-1:0] head_reg;
-  reg signed  [      10:0] head_cos4_reg;
-  reg signed  [      10:0] head_sin4_reg;
-  reg signed  [      10:0] head_cos8_reg;
-  reg signed  [      10:0] head_sin8_reg;
-  wire                     step;
-  wire                     consume;
-  wire                     mark;
-  wire signed [      10:0] fifo_cos4;
-  wire signed [      10:0] fifo_sin4;
-  wire signed [      10:0] fifo_cos8;
-  wire signed [      10:0] fifo_sin8;
-  wire        [       9:0] fifo_angle = fifo_head[6+BMCD_TAG_W+:10];
-
-  assign pop  = ~fifo_empty & (~head_valid_reg | consume | mark);
-  assign idle = fifo_empty & ~head_valid_reg;
-
-  bmcd_vv_power_table quad_table (
-      .index (power_index(fifo_angle[9:0], 1'b0)),
-      .cosine(fifo_cos4),
-      .sine  (fifo_sin4)
-  );
-
-  bmcd_vv_power_table eight_table (
-      .index (power_index(fifo_angle[9:0], 1'b1)),
-      .cosine(fifo_cos8),
-      .sine  (fifo_sin8)
-  );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      head_valid_reg <= 1'b0;
-    end else if (pop) begin
-      head_valid_reg <= 1'b1;
-    end else if (consume | mark) begin
-      head_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pop) begin
-      head_reg      <= fifo_head;
-      head_cos4_reg <= fifo_cos4;
-      head_sin4_reg <= fifo_sin4;
-      head_cos8_reg <= fifo_cos8;
-      head_sin8_reg <= fifo_sin8;
-    end
-  end
-
-  wire [            5:0] head_slot = head_reg[5:0];
-  wire [ BMCD_TAG_W-1:0] head_tag = head_reg[6+:BMCD_TAG_W];
-  wire [           31:0] head_body = head_reg[6+BMCD_TAG_W+:32];
-  wire                   head_probe = head_reg[FIFO_W-1];
-  wire                   head_marker = head_reg[FIFO_W-2];
-  wire [           11:0] head_angle = head_body[B_ANGLE+:12];
-  wire [           14:0] head_magnitude = head_body[B_MAGNITUDE+:15];
-  wire                   head_saturated = head_body[B_SATURATED];
-  wire                   head_coef = head_body[B_COEF];
-  wire                   head_relock = head_body[B_RELOCK];
-  wire [            4:0] head_index = slot_index(head_slot);
-
-  // Descriptor of a marker, rebuilt around its tag and slot
-  reg  [BMCD_DESC_W-1:0] head_desc;
-
-  always @(*) begin
-    head_desc = {BMCD_DESC_W{1'b0}};
-    head_desc[BMCD_DESC_TYPE_LSB+:BMCD_TYPE_W] = BMCD_TYPE_DATA;
-    head_desc[BMCD_DESC_RATE_LSB+:BMCD_RATE_W] = head_body[B_RATE+:BMCD_RATE_W];
-    head_desc[BMCD_DESC_MOD_LSB+:BMCD_MOD_W] = head_body[B_MOD+:BMCD_MOD_W];
-    head_desc[BMCD_DESC_LEN_LSB+:BMCD_LEN_W] = head_body[B_LEN+:BMCD_LEN_W];
-    head_desc[BMCD_DESC_TERMINAL_LSB+:BMCD_TERMINAL_W] = head_body[B_TERMINAL+:BMCD_TERMINAL_W];
-    head_desc[BMCD_DESC_SLOT_LSB+:BMCD_SLOT_W] = head_slot;
-    head_desc[BMCD_DESC_TS_LSB+:BMCD_TS_W] = head_body[B_TS+:BMCD_TS_W];
-    head_desc[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W] = head_tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W];
-    head_desc[BMCD_DESC_START_LSB+:BMCD_TICK_W] = head_tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W];
-    head_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = head_relock;
-    head_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] = head_body[B_COEF_FLAG];
-  end
 
   // Active context
-  reg        [            1:0] state_reg;
-  reg                          active_reg;
-  reg        [            5:0] active_slot_reg;
   reg        [   WINDOW_W-1:0] window_reg;
   reg signed [      SUM_W-1:0] decide_x_reg;
   reg signed [      SUM_W-1:0] decide_y_reg;
@@ -259,19 +177,15 @@ module bmcd_vv_front #(
   reg signed [      SUM_W-1:0] next_y_reg;
   reg        [BMCD_DESC_W-1:0] next_desc_reg;
 
-  reg        [           31:0] context_valid_reg;
-  reg                          load_valid_reg;
-
-  wire                         run_state = (state_reg == ST_RUN);
-  wire                         head_ready = run_state & head_valid_reg;
-  wire                         same_slot = active_reg & (head_slot == active_slot_reg);
+  wire                         head_ready;
+  wire                         same_slot;
+  wire                         loading;
+  wire                         load_valid;
   wire                         here = head_ready & same_slot;
   wire                         give_up_late;
   wire                         cut;
   assign mark = here & head_marker;
   assign step = here & ~head_marker & ~give_up_late & ~cut;
-  wire write_back = head_ready & active_reg & ~same_slot;
-  wire read_issue = head_ready & ~active_reg;
 
   // Context memory
   wire [CONTEXT_W-1:0] context_write = {
@@ -293,20 +207,19 @@ module bmcd_vv_front #(
   };
   wire [CONTEXT_W-1:0] context_read;
 
-  // Select the address with active_reg, not write_back. The two agree on every
-  // access, and the head compare then stays off the macro address fanout.
-  wire [4:0] context_address = active_reg ? slot_index(active_slot_reg) : head_index;
-
-  bmcd_ram_sp #(
-      .DEPTH(32),
-      .WIDTH(CONTEXT_W)
-  ) context_ram (
+  bmcd_vv_context #(
+      .LANE_BIT(LANE_BIT),
+      .WIDTH   (CONTEXT_W)
+  ) context_store (
       .clk       (clk),
       .rst_n     (rst_n),
-      .enable    (write_back | read_issue),
-      .write     (write_back),
-      .address   (context_address),
+      .head_valid(head_valid),
+      .head_slot (head_slot),
       .write_data(context_write),
+      .head_ready(head_ready),
+      .same_slot (same_slot),
+      .loading   (loading),
+      .load_valid(load_valid),
       .read_data (context_read)
   );
 
@@ -428,8 +341,8 @@ module bmcd_vv_front #(
   wire [ENTRY_W-1:0] entry_leave = window_entry[leave_position];
 
   // Vector of the arriving symbol
-  wire signed [10:0] new_cos = entry_new[E_EIGHT] ? head_cos8_reg : head_cos4_reg;
-  wire signed [10:0] new_sin = entry_new[E_EIGHT] ? head_sin8_reg : head_sin4_reg;
+  wire signed [10:0] new_cos = entry_new[E_EIGHT] ? head_cos8 : head_cos4;
+  wire signed [10:0] new_sin = entry_new[E_EIGHT] ? head_sin8 : head_sin4;
 
   // Vector of the symbol that leaves at the next step
   // It is looked up one step ahead, from the entry that the shift will move
@@ -442,7 +355,7 @@ module bmcd_vv_front #(
   endgenerate
 
   wire [5:0] before_leave = leave_position - 6'd1;
-  wire [ENTRY_W-1:0] leave_source = (state_reg == ST_LOAD) ? loaded_entry[leave_position] : window_entry[before_leave];
+  wire [ENTRY_W-1:0] leave_source = loading ? loaded_entry[leave_position] : window_entry[before_leave];
   wire signed [10:0] source_cos;
   wire signed [10:0] source_sin;
   reg signed [10:0] leave_cos_reg;
@@ -455,7 +368,7 @@ module bmcd_vv_front #(
   );
 
   always @(posedge clk) begin
-    if (state_reg == ST_LOAD || (step && half != 5'd0)) begin
+    if (loading || (step && half != 5'd0)) begin
       leave_cos_reg <= source_cos;
       leave_sin_reg <= source_sin;
     end else if (step) begin
@@ -522,43 +435,12 @@ module bmcd_vv_front #(
       pending_start, pending_length, pending_desc_reg[BMCD_DESC_RATE_LSB+:BMCD_RATE_W]
   );
 
-  // Sequence the context
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      state_reg         <= ST_RUN;
-      active_reg        <= 1'b0;
-      active_slot_reg   <= 6'd0;
-      context_valid_reg <= 32'd0;
-      load_valid_reg    <= 1'b0;
-    end else begin
-      case (state_reg)
-        ST_RUN: begin
-          if (write_back) begin
-            active_reg <= 1'b0;
-            context_valid_reg[slot_index(active_slot_reg)] <= 1'b1;
-          end else if (read_issue) begin
-            state_reg      <= ST_WAIT;
-            load_valid_reg <= context_valid_reg[head_index];
-          end
-        end
-        ST_WAIT: begin
-          state_reg <= ST_LOAD;
-        end
-        default: begin
-          state_reg       <= ST_RUN;
-          active_reg      <= 1'b1;
-          active_slot_reg <= head_slot;
-        end
-      endcase
-    end
-  end
-
   // Load or step the active context
   always @(posedge clk) begin
     if (!rst_n) begin
       next_valid_reg <= 1'b0;
-    end else if (state_reg == ST_LOAD) begin
-      next_valid_reg <= load_valid_reg & context_read[C_NEXT_VALID];
+    end else if (loading) begin
+      next_valid_reg <= load_valid & context_read[C_NEXT_VALID];
     end else if (step) begin
       next_valid_reg <= park | (next_valid_reg & ~decide_first);
     end
@@ -568,9 +450,9 @@ module bmcd_vv_front #(
     if (!rst_n) begin
       pending_valid_reg <= 1'b0;
       remaining_reg     <= {BMCD_LEN_W{1'b0}};
-    end else if (state_reg == ST_LOAD) begin
-      pending_valid_reg <= load_valid_reg & context_read[C_PENDING_VALID];
-      remaining_reg <= load_valid_reg ? context_read[C_REMAINING+:BMCD_LEN_W] : {BMCD_LEN_W{1'b0}};
+    end else if (loading) begin
+      pending_valid_reg <= load_valid & context_read[C_PENDING_VALID];
+      remaining_reg <= load_valid ? context_read[C_REMAINING+:BMCD_LEN_W] : {BMCD_LEN_W{1'b0}};
     end else if (mark) begin
       pending_valid_reg <= ~head_relock | (pending_valid_reg & ~abort_pending);
       if (abort_open) begin
@@ -591,8 +473,8 @@ module bmcd_vv_front #(
   end
 
   always @(posedge clk) begin
-    if (state_reg == ST_LOAD) begin
-      if (load_valid_reg) begin
+    if (loading) begin
+      if (load_valid) begin
         window_reg       <= context_read[WINDOW_W-1:0];
         decide_x_reg     <= context_read[C_DECIDE_X+:SUM_W];
         decide_y_reg     <= context_read[C_DECIDE_Y+:SUM_W];
@@ -619,7 +501,7 @@ module bmcd_vv_front #(
         next_y_reg       <= {SUM_W{1'b0}};
         next_desc_reg    <= {BMCD_DESC_W{1'b0}};
       end
-      if (load_valid_reg) begin
+      if (load_valid) begin
         pending_desc_reg <= context_read[C_PENDING_DESC+:BMCD_DESC_W];
       end else begin
         pending_desc_reg <= {BMCD_DESC_W{1'b0}};

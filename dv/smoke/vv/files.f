@@ -33,6 +33,8 @@ rtl/common/bmcd_decision_rotate.v
 rtl/common/bmcd_esn0_code.v
 rtl/vv/bmcd_vv.v
 rtl/vv/bmcd_vv_back.v
+rtl/vv/bmcd_vv_intake.v
+rtl/vv/bmcd_vv_context.v
 rtl/vv/bmcd_vv_front.v
 rtl/vv/bmcd_vv_lane.v
 rtl/vv/bmcd_vv_power_table.v
