@@ -121,9 +121,16 @@ The checker reads the whole shadow bank on every commit, one entry per cycle, sl
 
 The gap between two bursts of one slot is the start tick of the later one minus the first tick after the earlier one, so in build A it is counted from the end of the data symbols. Empty entries between them add to the gap. The build A gap keeps a burst 4 symbols late clear of the next one 4 symbols early. The demodulator needs no further time, because it acquires a burst while it still decides the previous one. The check also works across the frame edge, because the plan repeats. Each slot's last burst is checked against its own first burst of the next frame, with the gap running through the frame end. It is also checked against the active plan's last burst in that slot, because the active plan's last frame comes just before the new plan's first. The active plan's end gaps and rates are kept from its own check.
 
-Monitor demand is counted per time slot. A monitor window always reaches back into the time slot before its own, because every burst starts on a time-slot boundary, and it spills into the time slot after if the burst's length plus the window's tail exceeds the time slot. Each window is counted once in every time slot it touches. Time-slot numbers wrap modulo ``N_TS``, which adds the plan's own spill from its last time slot to its time slot 0 and its own reach-back into its last time slot. For the frame edge at which the plan takes over, the checker also replaces the plan's own spill into time slot 0 by the active plan's spill, and the plan's own reach-back into its last time slot by the active plan's last time slot without its own reach-back. Both sums must be at most 8 as well.
+Monitor demand is counted per time slot. A monitor window always reaches back into the time slot before its own, because every burst starts on a time-slot boundary, and it spills into the time slot after if the burst's length plus the window's tail exceeds the time slot. Time-slot numbers wrap modulo ``N_TS``, so the plan's last time slot is followed by its own time slot 0. Each window counts once in every time slot number it touches. With ``N_TS`` of 2 the reach-back and the spill of a window fall on the same time slot and count there once, and with ``N_TS`` of 1 a window touches only time slot 0. A plan is rejected if any count exceeds 8.
 
-Note that two neighbouring time slots therefore share the eight contexts. Eight synchronization bursts in time slot 4 are rejected if time slot 3 already holds one.
+With ``N_TS`` of 1 a window that is longer than the frame overlaps its own repetition in the next frame and needs a second context. Such a window counts twice. Its length runs from 8 symbols before the burst's start to the end of its tail, so a synchronization burst of ``n`` symbols at rate code ``r`` counts twice when ``(n + 8) << (r + 1)`` plus ``BMCD_MONITOR_TAIL`` exceeds ``8 L_TS``.
+
+At the frame edge at which the plan takes over, the frame before it is the active plan's. The checker forms two more sums there, and each must be at most 8 as well:
+
+* The count of the new plan's time slot 0, less the windows of its last time slot that touch time slot 0 only by spilling into it, plus the windows of the active plan's last time slot that spill. With ``N_TS`` of 1 or 2 nothing is taken away, because those windows touch time slot 0 in their own frame too.
+* The count of the active plan's last time slot, less the windows of its time slot 0 that touch that time slot only by reaching back, plus every window of the new plan's time slot 0. With ``N_TS`` of 2 the active plan's windows of time slot 0 that spill stay counted, and with ``N_TS`` of 1 nothing is taken away.
+
+Note that two neighbouring time slots therefore share the eight contexts. Eight synchronization bursts in time slot 4 are rejected if time slot 3 already holds one, and with ``N_TS`` of 2 a plan holds at most eight monitor bursts in all. The edge sums count the windows of the two plans apart. A plan with ``N_TS`` of 2 that fills its count to 8 is therefore rejected after an active plan whose last time slot spills a window, even after a copy of itself.
 
 .. list-table:: Checker constants
    :header-rows: 1
@@ -323,6 +330,8 @@ Verification
 ------------
 
 The testbench in ``dv/smoke/plan`` drives the strobe, the commits and both plan banks, and keeps its own time base and plan model. At the end of a run it checks that every planned entry of every finished frame got exactly one descriptor with the fields of the entry, and that the descriptor carries ``RELOCK`` and ``ERASE`` exactly when it was issued after the re-lock that cut its frame. In a frame started by a re-lock it accepts a later time slot issued entirely as erasures, provided every time slot before it was too. It also checks that erasure descriptors are at least 8 cycles apart, which ``bmcd_plan_checker`` asserts as well. Run it with ``scripts/run_tests.sh smoke/plan smoke/plan/build_a``.
+
+Every commit is checked against the bench's own reading of the checker rules, and the runs below also state the verdict they must reach. The run ``monitor_count`` commits eight and then nine synchronization bursts at ``N_TS`` of 1 (short bursts), 2 and 3 (spilling bursts in neighbouring time slots), and four and five bursts whose windows outlast a frame of one time slot. Each eight or four passes and each nine or five is rejected for monitor overload, every commit following a plan without monitors.
 
 .. list-table:: Re-lock runs
    :header-rows: 1

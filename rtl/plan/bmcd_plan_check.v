@@ -123,6 +123,7 @@ module bmcd_plan_check #(
   reg     [            3:0] active_base_reg;
   reg     [            3:0] demand_reg           [            0:31];
   reg     [            6:0] reach_reg;
+  reg     [            6:0] reach_alone_reg;
   reg     [            6:0] spill_reg;
   reg     [     TICK_W-1:0] ts_start_reg;
   reg                       prev_valid_reg;
@@ -288,6 +289,9 @@ module bmcd_plan_check #(
   wire [            8:0] window_after = (entry_type == BMCD_TYPE_ACQ) ?
       (9'd16 << entry_rate) + MONITOR_TAIL[8:0] : MONITOR_TAIL[8:0];
   wire spill = {1'b0, length_ticks} + {5'b00000, window_after} > {1'b0, ts_ticks};
+  wire [8:0] window_before = 9'd16 << entry_rate;
+  wire longer_than_frame = (n_ts == 6'd1) & ({1'b0, length_ticks} + {5'b00000, window_after} +
+      {5'b00000, window_before} > {1'b0, ts_ticks});
   wire over_capacity = fit_ticks > {1'b0, ts_ticks};
   wire                   bad_fields = (entry_reserved != 6'd0) | (entry_burst_type &
       ((entry_rate == 2'd3) | (entry_mod > BMCD_MOD_8PSK) | over_capacity));
@@ -335,6 +339,7 @@ module bmcd_plan_check #(
       first_data_reg <= 1'b0;
       first_start_reg <= {TICK_W{1'b0}};
       reach_reg <= 7'd0;
+      reach_alone_reg <= 7'd0;
       spill_reg <= 7'd0;
       for (demand_index = 0; demand_index < 3; demand_index = demand_index + 1) begin
         prev_limit_reg[demand_index] <= {TICK_W{1'b0}};
@@ -344,6 +349,7 @@ module bmcd_plan_check #(
       end
     end else if (start & (state_reg == STATE_IDLE)) begin
       reach_reg <= 7'd0;
+      reach_alone_reg <= 7'd0;
       spill_reg <= 7'd0;
       for (demand_index = 0; demand_index < 32; demand_index = demand_index + 1) begin
         demand_reg[demand_index] <= 4'd0;
@@ -372,16 +378,23 @@ module bmcd_plan_check #(
       if (monitor & (entry_ts == 5'd0) && reach_reg != 7'h7F) begin
         reach_reg <= reach_reg + 1'b1;
       end
+      if (monitor & (entry_ts == 5'd0) & ~spill && reach_alone_reg != 7'h7F) begin
+        reach_alone_reg <= reach_alone_reg + 1'b1;
+      end
       if (monitor & spill & entry_last && spill_reg != 7'h7F) begin
         spill_reg <= spill_reg + 1'b1;
       end
+
+      // Count a window once in each time slot it touches
+      // With N_TS of 1 a window longer than the frame overlaps its own
+      // repetition, so it takes a second context and counts twice.
       for (demand_index = 0; demand_index < 32; demand_index = demand_index + 1) begin
         if (monitor) begin
           demand_reg[demand_index] <= demand_add(
               demand_reg[demand_index],
-              {1'b0, prev_index == demand_index[4:0]} +
-                                          {1'b0, entry_ts == demand_index[4:0]} +
-                                          {1'b0, spill && next_index == demand_index[4:0]}
+              {1'b0, (prev_index == demand_index[4:0]) | (entry_ts == demand_index[4:0]) |
+                  (spill && next_index == demand_index[4:0])} +
+                  {1'b0, longer_than_frame}
           );
         end
       end
@@ -488,12 +501,17 @@ module bmcd_plan_check #(
   };
 
   // Demand across the frame edge
+  // Only windows that touch the edge time slot through the wrap alone are
+  // taken out. With N_TS of 1 or 2 the wrapping windows touch it otherwise too.
   wire [3:0] demand_last = demand_reg[n_ts[4:0]-1'b1];
+  wire       wide_frame = n_ts > 6'd2;
+  wire [6:0] spill_only = wide_frame ? spill_reg : 7'd0;
+  wire [6:0] reach_only = wide_frame ? reach_reg : (n_ts == 6'd2) ? reach_alone_reg : 7'd0;
   wire [7:0] first_sum = {4'd0, demand_reg[0]} + {1'b0, active_spill_reg};
-  wire [7:0] first_limit = MONITOR_LIMIT[7:0] + {1'b0, spill_reg};
+  wire [7:0] first_limit = MONITOR_LIMIT[7:0] + {1'b0, spill_only};
   wire [7:0] last_sum = {4'd0, active_base_reg} + {1'b0, reach_reg};
   wire [7:0] last_limit = MONITOR_LIMIT[7:0];
-  wire [3:0] base_next = ({3'd0, demand_last} > reach_reg) ? demand_last - reach_reg[3:0] : 4'd0;
+  wire [3:0] base_next = ({3'd0, demand_last} > reach_only) ? demand_last - reach_only[3:0] : 4'd0;
   reg        overload;
 
   always @(*) begin

@@ -132,10 +132,18 @@ class bmcd_plan_rules;
     return e[1:0] == 2'd2 || e[1:0] == 2'd3;
   endfunction
 
+  // Ticks a window runs past the burst's end
+  function int window_after(logic [31:0] e);
+    return (e[1:0] == 2'd3) ? (16 << e[3:2]) + monitor_tail : monitor_tail;
+  endfunction
+
   function bit spills(logic [31:0] e, int l_ts);
-    int after;
-    after = (e[1:0] == 2'd3) ? (16 << e[3:2]) + monitor_tail : monitor_tail;
-    return length_ticks(e) + after > 8 * l_ts;
+    return length_ticks(e) + window_after(e) > 8 * l_ts;
+  endfunction
+
+  // Window from 8 symbols before the start, longer than a frame of one time slot
+  function bit outlasts_frame(logic [31:0] e, int l_ts);
+    return 8 * period(int'(e[3:2])) + length_ticks(e) + window_after(e) > 8 * l_ts;
   endfunction
 
   // Entry that the checker treats as a burst
@@ -146,24 +154,39 @@ class bmcd_plan_rules;
     return e[3:2] != 2'd3 && e[5:4] <= 2'd1 && fit_ticks(e) <= 8 * p.l_ts;
   endfunction
 
-  // Monitor demand per time slot with the plan's own wrap
+  // Monitor demand per time slot number with the plan's own wrap, and the
+  // windows that touch the edge time slots through the wrap alone
   function void demand_of(bmcd_plan_image p, output int demand[32], output int spill,
-                          output int reach);
+                          output int reach, output int spill_only, output int reach_only);
     int n;
     n = p.n_ts;
     foreach (demand[t]) demand[t] = 0;
     spill = 0;
     reach = 0;
+    spill_only = 0;
+    reach_only = 0;
     for (int t = 0; t < n; t++)
     for (int s = 0; s < 64; s++) begin
-      if (!usable(p, t, s) || !is_monitor(p.entry[t*64+s])) continue;
-      demand[(t+n-1)%n]++;
-      demand[t]++;
-      if (spills(p.entry[t*64+s], p.l_ts)) begin
-        demand[(t+1)%n]++;
-        if (t == n - 1) spill++;
+      bit touched[32];
+      bit spilling;
+      logic [31:0] e;
+      e = p.entry[t*64+s];
+      if (!usable(p, t, s) || !is_monitor(e)) continue;
+      spilling = spills(e, p.l_ts);
+      foreach (touched[i]) touched[i] = 0;
+      touched[t] = 1;
+      touched[(t+n-1)%n] = 1;
+      if (spilling) touched[(t+1)%n] = 1;
+      foreach (touched[i]) if (touched[i]) demand[i]++;
+      if (n == 1 && outlasts_frame(e, p.l_ts)) demand[0]++;
+      if (t == n - 1 && spilling) begin
+        spill++;
+        if (t != 0 && (t + n - 1) % n != 0) spill_only++;
       end
-      if (t == 0) reach++;
+      if (t == 0) begin
+        reach++;
+        if (n - 1 != 0 && !(spilling && n - 1 == 1)) reach_only++;
+      end
     end
   endfunction
 
@@ -183,9 +206,13 @@ class bmcd_plan_rules;
     int demand[32];
     int spill;
     int reach;
+    int spill_only;
+    int reach_only;
     int active_demand[32];
     int active_spill;
     int active_reach;
+    int active_spill_only;
+    int active_reach_only;
     cause = 5'd0;
     first_entry = -1;
     n = p.n_ts;
@@ -208,12 +235,13 @@ class bmcd_plan_rules;
     end
 
     // Monitor demand, own wrap and the edge with the active plan
-    demand_of(p, demand, spill, reach);
+    demand_of(p, demand, spill, reach, spill_only, reach_only);
     for (int t = 0; t < n; t++) if (demand[t] > 8) cause[2] = 1'b1;
     if (active != null) begin
-      demand_of(active, active_demand, active_spill, active_reach);
-      if (demand[0] - spill + active_spill > 8) cause[2] = 1'b1;
-      if (active_demand[active.n_ts-1] - active_reach + reach > 8) cause[2] = 1'b1;
+      demand_of(active, active_demand, active_spill, active_reach, active_spill_only,
+                active_reach_only);
+      if (demand[0] - spill_only + active_spill > 8) cause[2] = 1'b1;
+      if (active_demand[active.n_ts-1] - active_reach_only + reach > 8) cause[2] = 1'b1;
     end
 
     // Consecutive bursts of each slot, across the frame edge too
@@ -1032,6 +1060,63 @@ module tb_bmcd_plan #(
     wait_frames(2);
   endtask
 
+  // Synchronization bursts of one length at rate code 0, one per slot from slot 0
+  function automatic bmcd_plan_image sync_plan(int n, int l, int length, int ts_0, int ts_1 = 0,
+                                               int ts_2 = 0);
+    bmcd_plan_image p;
+    int per_ts[3];
+    int slot;
+    p = new(n, l);
+    per_ts = '{ts_0, ts_1, ts_2};
+    slot = 0;
+    foreach (per_ts[t])
+    for (int k = 0; k < per_ts[t]; k++) begin
+      p.set(t, slot, entry(2, 0, 0, length, 300 + slot));
+      slot++;
+    end
+    return p;
+  endfunction
+
+  // Eight and nine monitor windows at N_TS of 1, 2 and 3, each after a plan without monitors
+  task automatic test_monitor_count();
+    bmcd_plan_image base;
+    bmcd_plan_image p;
+    base = new(3, 40);
+    for (int s = 16; s < 64; s++) base.set(0, s, entry(1, 0, 0, 20, s));
+    start_with(base);
+
+    // Short bursts in a frame of one time slot
+    p = sync_plan(1, 40, 16, 9);
+    commit_verdict(p, "N_TS 1, nine short synchronization bursts", 0);
+    p = sync_plan(1, 40, 16, 8);
+    commit_verdict(p, "N_TS 1, eight short synchronization bursts", 1);
+    commit_verdict(base, "plan without monitors after N_TS 1", 1);
+
+    // Windows of 150 symbols outlast the frame of 320 ticks without spilling
+    p = sync_plan(1, 40, 150, 5);
+    commit_verdict(p, "N_TS 1, five synchronization windows longer than the frame", 0);
+    p = sync_plan(1, 40, 150, 4);
+    commit_verdict(p, "N_TS 1, four synchronization windows longer than the frame", 1);
+    commit_verdict(base, "plan without monitors after long windows", 1);
+
+    // Windows of 158 symbols spill, so each touches both time slots from either end
+    p = sync_plan(2, 40, 158, 4, 5);
+    commit_verdict(p, "N_TS 2, nine spilling synchronization bursts", 0);
+    p = sync_plan(2, 40, 158, 4, 4);
+    commit_verdict(p, "N_TS 2, eight spilling synchronization bursts", 1);
+    wait_frames(2);
+    commit_verdict(base, "plan without monitors after N_TS 2", 1);
+
+    // Spilling windows in time slots 1 and 2 touch all three time slots
+    p = sync_plan(3, 40, 158, 0, 5, 4);
+    commit_verdict(p, "N_TS 3, nine spilling synchronization bursts", 0);
+    p = sync_plan(3, 40, 158, 0, 4, 4);
+    commit_verdict(p, "N_TS 3, eight spilling synchronization bursts", 1);
+    wait_frames(2);
+    commit_verdict(base, "plan without monitors after N_TS 3", 1);
+    wait_frames(2);
+  endtask
+
   // Re-locks at points across the frame, every planned burst keeps one descriptor
   task automatic relock_points(bit late);
     bmcd_plan_image p;
@@ -1620,6 +1705,7 @@ module tb_bmcd_plan #(
       "smoke": test_smoke();
       "self_edge_guard": test_self_edge_guard();
       "self_edge_monitor": test_self_edge_monitor();
+      "monitor_count": test_monitor_count();
       "relock_early": relock_points(0);
       "relock_late": relock_points(1);
       "relock_long": test_relock_long();
