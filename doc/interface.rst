@@ -74,6 +74,8 @@ Records
 
 The soft-burst record format, its erasure causes and the longest decoder stall that loses no record are given in the soft-output description. The timing-report record format is given in the monitor description.
 
+A started data burst whose slot stops delivering samples, after a re-lock flush or when its slot is forced off, still gets exactly one record. Once the slot has been silent for 16 units of the time base, a build A burst that is still open gets a header-only record with cause relock. A build S burst gets the same record if it has not yet taken all its symbols, and otherwise its normal record, because its remaining decisions need no further samples. In both builds the record leaves within 17 units (5,440 cycles) of the slot's last sample or marker, plus 64 cycles for every other slot of the same lane that falls silent at the same time, and plus the time the record waits in the record queue. The demodulator descriptions give the details.
+
 Reset
 -----
 

@@ -83,13 +83,9 @@ A pending burst whose pair 0 never arrives, for example because a re-lock flush 
 
 - An on-time sample arrives whose tag lies after the burst's frame number and start tick. The frame difference is taken modulo 256 and read as a signed 8-bit number, so a tag counts as later if the difference is 1 to 127, or if the frames are equal and its tick is larger. The pair is then processed with no pending burst.
 - An opening marker arrives. The new marker then becomes the pending burst.
-- The time base starts its 16th unit since the opening marker arrived.
+- The slot has been silent for 16 units of the time base (see `Silent slots`_).
 
 The unit then sends one erase beat with the pending burst's descriptor and the ``RELOCK`` flag added, so ``bmcd_soft`` gives it a header-only record with cause relock, and ``stat_missed`` counts it.
-
-Every opening marker starts a count of ``unit_start`` pulses for its slot, and a later opening marker starts it again. At the 16th pulse the unit places a give-up token in the slot's pair queue, in a cycle in which the lane's input carries no beat and no sample waits for its partner, so it never overtakes a pair of its slot. The token gives up the slot's pending burst, if there is one, and is otherwise ignored. The erase beat of a pending burst therefore leaves within 17 units (5,440 cycles) of the cycle in which its opening marker reached the unit, whatever the slot receives afterwards. Pair 0 of a burst arrives at most 5 units after its marker (4 symbols at 1.024 Msymbol/s and one block), so a burst that can still start is never given up this way.
-
-The token ends pending bursts only. A started burst whose slot falls silent before its last data symbol is interpolated stays open until the slot delivers more pairs. The build S demodulator closes such bursts with its silence token, and build A does not yet.
 
 Bursts cut short
 ----------------
@@ -103,7 +99,16 @@ A burst of 1 or 2 data symbols has taken its span before its unique-word search 
 
 A cut burst gets no further open, symbol or close beat. The unit sends one erase beat with the burst's descriptor and the ``RELOCK`` flag added, so ``bmcd_soft`` gives it a header-only record with cause relock. The cut is counted in ``stat_erased`` and not in ``stat_missed``. The pair that caused the cut is then taken as if the burst had ended, so it can start the pending burst or give it up. When one pair both cuts a burst and gives up the pending burst, the cut burst's erase beat comes first.
 
-A burst that has taken every pair of its span is never cut. Its last data symbols are interpolated when the following pairs of the slot arrive, which belong to the next burst in normal operation. After a flush those pairs come from later samples, so the last symbols are decided from the wrong samples, but the burst still closes and gets its record.
+A burst that has taken every pair of its span is never cut. Its last data symbols are interpolated when the following pairs of the slot arrive, which belong to the next burst in normal operation. After a flush those pairs come from later samples, so the last symbols are decided from the wrong samples, but the burst still closes and gets its record. If no pair follows, the burst is ended when its slot falls silent.
+
+Silent slots
+------------
+
+Every sample or marker of a slot, of any kind, restarts a count of ``unit_start`` pulses for that slot. At the 16th pulse the unit places a silence token in the slot's pair queue. The token enters in a cycle in which the lane's input carries no beat and no sample waits for its partner, so it never overtakes a pair of its slot, and tokens of one lane enter at least 64 cycles apart.
+
+The token ends every burst of the slot that is still open, first the one whose data symbols are being interpolated and then the one in its unique-word search, and it then gives up the pending burst. A burst ended this way gets no further open, symbol or close beat. The unit sends one erase beat with its descriptor and the ``RELOCK`` flag added, so ``bmcd_soft`` gives it a header-only record with cause relock, and ``stat_erased`` counts it but ``stat_missed`` does not. This holds whether or not the burst has taken every pair of its span, because its remaining symbols would be interpolated from pairs that never come. A token that finds no burst open or pending changes nothing.
+
+In normal operation a slot with an open or pending burst receives a block in every unit until its last data symbol is interpolated, because its enable interval covers that symbol (see `Timing inside the unit`_). A token therefore only finds bursts to end when the slot's stream has stopped, after a re-lock flush or when the slot is forced off. Pair 0 of a burst arrives at most 5 units after its marker (4 symbols at 1.024 Msymbol/s and one block), so a burst that can still start is never given up this way. The count runs on the time base alone, so every burst of a silent slot gets its record within 17 units (5,440 cycles) of the slot's last sample or marker, plus 64 cycles for every other token of the lane due at the same time.
 
 Fractional timing
 -----------------
@@ -201,7 +206,7 @@ Each lane keeps one context word per slot in a one-port RAM (``bmcd_ram_sp``, 32
 
 The interpolator runs 11 pairs behind the newest pair, so data symbol ``k`` is interpolated when pair ``k + 11`` arrives. This lag lets the whole offset settle, because the last candidate ``d = 4`` is complete two pairs after pair 60, before the earliest reference symbol (``k = 52``) is interpolated. ``R`` and ``theta0`` are computed by one CORDIC per lane and kept per slot in flops. The last data symbol of a burst is interpolated at pair ``66 + D + len``, which is at most 15 symbols after the planned last symbol, so the slot must stay enabled that long. The data close margin of the plan (16 symbols) covers it. The phase loop, decisions and sums run per data symbol on a second, small per-slot state held in flops behind ``bmcd_ram_1r1w``.
 
-A cut or a pending burst given up by a late pair takes one more cycle, because the pair stays at the head of the queue and is processed again. This happens only after a flush. An ordered erase beat travels through the interpolator, the angle unit and the phase loop as a token that changes no slot state, so it stays behind the data symbols made before it. Erase beats made at once bypass that path through a queue of their own.
+A cut or a pending burst given up by a late pair takes one more cycle, because the pair stays at the head of the queue and is processed again. A silence token likewise stays at the head for one cycle per open burst that it ends. This happens only after a flush or when a slot is forced off. An ordered erase beat travels through the interpolator, the angle unit and the phase loop as a token that changes no slot state, so it stays behind the data symbols made before it. Erase beats made at once bypass that path through a queue of their own.
 
 Limits
 ------
@@ -233,8 +238,8 @@ The testbench in ``dv/smoke/pre`` drives both lanes with three slots each, one p
    * - ``low_level``, ``low_level_noisy``
      - Amplitude of a few hundred, as from a loaded beam
    * - ``relock``
-     - Every other burst disturbed as a re-lock flush would: aborted or cut during its search or its data, aborted while pending, and given up by the next marker, by a late pair or by time. A burst whose slot stays quiet from its marker to the next marker is given up by time when that gap is longer than 16 units, which the bench checks within 17 units of the marker
+     - Every other burst disturbed as a re-lock flush would: aborted or cut during its search or its data, aborted while pending, and given up by the next marker, by a late pair or by time. A burst whose slot stays quiet from its marker to the next marker is given up by time when that gap is longer than 16 units, which the bench checks within 17 units of the marker. An open burst whose slot stays quiet for more than 16 units is ended by time, which the bench checks within 17 units of the slot's last beat
    * - ``relock_untimed``
-     - As ``relock`` without ``unit_start`` pulses, so such bursts are given up by the next marker
+     - As ``relock`` without ``unit_start`` pulses, so such bursts are given up or cut by the next marker or pair
 
 The bench pulses ``unit_start`` in cycle 100 of every block, when the lanes are idle. The relock run records what each slot was sent and walks it as the sections on markers, bursts that never start and bursts cut short describe. This gives the expected open, symbol, close and erase beats in order, and the three counters.

@@ -160,8 +160,9 @@ module bmcd_pre_front #(
   wire                         cut;
   wire                         give_up_late;
   wire                         pair_step = pair_here & ~cut & ~give_up_late;
+  wire                         probe_end;
 
-  assign s_pop = marker_step | pair_step;
+  assign s_pop = (marker_step & ~probe_end) | pair_step;
   assign fraction_index = slot_index(active_slot_reg);
 
   // Context memory
@@ -262,17 +263,27 @@ module bmcd_pre_front #(
   };
   wire [BMCD_FRAME_W+BMCD_TICK_W-1:0] open_named = acquire_reg ? acquire_named : emit_named;
   wire give_up_early = marker_step & ~head_relock & ~head_probe & pending_reg;
-  wire give_up_timed = marker_step & head_probe & pending_reg;
+
+  // End the open bursts of a silent slot, the sending one first
+  // Each takes a cycle of its own with the probe left at the head, and the
+  // probe then gives up the pending burst.
+  assign probe_end = marker_step & head_probe & (acquire_reg | emit_reg);
+  wire end_sending = probe_end & emit_reg;
+  wire give_up_timed = marker_step & head_probe & ~probe_end & pending_reg;
   wire abort_pending = abort & pending_reg & (head_named == {pending_frame, pending_start});
   wire abort_open = abort & ~abort_pending & (acquire_reg | emit_reg) & (head_named == open_named);
   wire give_up = give_up_early | give_up_late | give_up_timed;
-  wire erase_now = give_up | abort_pending | abort_open | cut;
+  wire erase_now = give_up | abort_pending | abort_open | cut | probe_end;
   reg [BMCD_DESC_W-1:0] erase_desc;
 
   always @(*) begin
     if (give_up) begin
       erase_desc = pending_desc_reg;
     end else if (cut) begin
+      erase_desc = acquire_desc_reg;
+    end else if (end_sending) begin
+      erase_desc = emit_desc_reg;
+    end else if (probe_end) begin
       erase_desc = acquire_desc_reg;
     end else begin
       erase_desc = head_desc;
@@ -446,6 +457,10 @@ module bmcd_pre_front #(
       pending_reg <= load_valid_reg & context_read[C_PENDING];
       acquire_reg <= load_valid_reg & context_read[C_ACQUIRE];
       emit_reg    <= load_valid_reg & context_read[C_EMIT];
+    end else if (end_sending) begin
+      emit_reg <= 1'b0;
+    end else if (probe_end) begin
+      acquire_reg <= 1'b0;
     end else if (marker_step) begin
       pending_reg <= ~head_probe & (~head_relock | (pending_reg & ~abort_pending));
       if (abort_open) begin
@@ -517,6 +532,10 @@ module bmcd_pre_front #(
         remaining_reg    <= {BMCD_LEN_W{1'b0}};
         end_reg          <= {BMCD_TICK_W{1'b0}};
         history_reg      <= {HISTORY_W{1'b0}};
+      end
+    end else if (probe_end) begin
+      if (!(emit_reg && acquire_reg)) begin
+        remaining_reg <= {BMCD_LEN_W{1'b0}};
       end
     end else if (marker_step) begin
       if (!head_relock && !head_probe) begin

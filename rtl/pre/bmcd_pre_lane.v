@@ -51,7 +51,7 @@ module bmcd_pre_lane #(
   localparam integer JOB_SIDE_W = 12;
   localparam integer BUNDLE_W = 95;
   localparam integer ERASE_W = 6 + BMCD_DESC_W;
-  localparam integer GIVE_UP_UNITS = 16;
+  localparam integer SILENCE_UNITS = 16;
 
   // Register the post lane
   reg                   valid_reg;
@@ -144,25 +144,38 @@ module bmcd_pre_lane #(
     end
   end
 
-  // Give-up timers, one per slot
-  // An opening marker arms its slot's timer, which counts time-base units.
-  // When it runs out a probe token takes a free input cycle and gives up the
-  // slot's pending burst, if it still has one. The probe also waits while a
-  // sample waits for its partner, so it never overtakes a pair of its slot.
-  wire opening = queued_marker & ~flags[BMCD_FLAG_RELOCK];
+  // Silence timers, one per slot
+  // Every beat of a slot restarts its timer, which counts time-base units.
+  // When it runs out a probe token takes a free input cycle and ends the
+  // slot's open and pending bursts. The probe also waits while a sample waits
+  // for its partner, so it never overtakes a pair of its slot. Probes are kept
+  // PROBE_GAP cycles apart, so a lane whose slots fall silent together never
+  // fills its queue with them.
+  localparam integer PROBE_GAP = 64;
   wire probe_due;
   wire [5:0] probe_slot;
-  wire probe = probe_due & ~valid_reg & ~held_reg & ~stash_reg;
+  reg [5:0] probe_wait_reg;
+  wire probe = probe_due & ~valid_reg & ~held_reg & ~stash_reg & (probe_wait_reg == 6'd0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      probe_wait_reg <= 6'd0;
+    end else if (probe) begin
+      probe_wait_reg <= PROBE_GAP[5:0] - 6'd1;
+    end else if (probe_wait_reg != 6'd0) begin
+      probe_wait_reg <= probe_wait_reg - 6'd1;
+    end
+  end
 
   bmcd_give_up_timers #(
-      .UNITS   (GIVE_UP_UNITS),
+      .UNITS   (SILENCE_UNITS),
       .LANE_BIT(LANE_BIT),
       .LANE    (LANE)
-  ) give_up_timers (
+  ) silence_timers (
       .clk       (clk),
       .rst_n     (rst_n),
       .unit_start(unit_start),
-      .arm       (opening),
+      .arm       (valid_reg),
       .arm_slot  (slot_reg),
       .take      (probe),
       .due       (probe_due),

@@ -131,7 +131,7 @@ module tb_pre;
   localparam int EVENT_ABORT = 1;
   localparam int EVENT_PAIR = 2;
   localparam int EVENT_PROBE = 3;
-  localparam int GIVE_UP_UNITS = 16;
+  localparam int SILENCE_UNITS = 16;
   localparam int UNIT_BEAT = 100;
 
   // Fates of a disturbed burst in the relock test
@@ -603,9 +603,11 @@ module tb_pre;
     if (cycle > 3_000_000) $fatal(1, "watchdog expired at cycle %0d", cycle);
   end
 
-  // Give-up timers of the unit page, and the time from a marker to its erase beat
+  // Silence timers of the unit page, and the time from a marker to its erase beat
   bit armed[64];
   int age[64];
+  int last_beat_cycle[64];
+  int quiet_from[string];
   int marker_cycle[string];
   int erase_cycle[string];
   bit timed_key[string];
@@ -628,16 +630,21 @@ module tb_pre;
   function automatic void open_event(int slot, int tick, int index);
     slot_events[slot].push_back('{EVENT_OPEN, tick, index});
     marker_cycle[burst_key(slot, bursts[slot][index].desc)] = cycle;
+  endfunction
+
+  // Restart a slot's timer at every beat
+  function automatic void beat_event(int slot);
     armed[slot] = 1;
     age[slot] = 0;
+    last_beat_cycle[slot] = cycle;
   endfunction
 
   function automatic void unit_event();
     for (int slot = 0; slot < 64; slot++) begin
       if (armed[slot]) begin
         age[slot]++;
-        if (age[slot] == GIVE_UP_UNITS) begin
-          slot_events[slot].push_back('{EVENT_PROBE, 0, 0});
+        if (age[slot] == SILENCE_UNITS) begin
+          slot_events[slot].push_back('{EVENT_PROBE, last_beat_cycle[slot], 0});
           armed[slot] = 0;
         end
       end
@@ -774,6 +781,7 @@ module tb_pre;
   int walk_erased = 0;
   int walk_missed = 0;
   int walk_timed = 0;
+  int walk_silenced = 0;
 
   function automatic logic [BMCD_DESC_W-1:0] with_relock(logic [BMCD_DESC_W-1:0] desc);
     desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
@@ -811,6 +819,15 @@ module tb_pre;
           pending_index = item.index;
         end
         EVENT_PROBE: begin
+          // End the open bursts, oldest first, then give up the pending one
+          foreach (live[i]) begin
+            expected[slot].push_back(erase_text(slot, with_relock(bursts[slot][live[i]].desc)));
+            quiet_from[burst_key(slot, bursts[slot][live[i]].desc)] = item.tick;
+            walk_erased++;
+            walk_silenced++;
+          end
+          live.delete();
+          newest = -1;
           if (pending) begin
             expected[slot].push_back(erase_text(slot, with_relock(bursts[slot][pending_index].desc)
                                      ));
@@ -1009,6 +1026,7 @@ module tb_pre;
               s_coef[lane] = 0;
               slot_events[slot].push_back('{EVENT_ABORT, TICK_BASE + (2 << k) * burst.start,
                                           abort_block[slot][block]});
+              beat_event(slot);
             end else if (offset == 0 && burst_index[slot] < bursts[slot].size() &&
                 bursts[slot][burst_index[slot]].start == (block + lead) * pairs) begin
               s_valid[lane] = 1;
@@ -1024,6 +1042,7 @@ module tb_pre;
               s_coef[lane] = 0;
               open_event(slot, TICK_BASE + (2 << k) * bursts[slot][burst_index[slot]].start,
                          burst_index[slot]);
+              beat_event(slot);
               burst_index[slot]++;
             end else if (offset >= 1 && offset <= 2 * pairs && !dropped(
                     slot, block * 2 * pairs + offset - 1
@@ -1031,6 +1050,7 @@ module tb_pre;
               automatic int n = block * 2 * pairs + offset - 1;
               if (n % 2 == 0)
                 slot_events[slot].push_back('{EVENT_PAIR, TICK_BASE + (1 << k) * n, 0});
+              beat_event(slot);
               received_i[slot].push_back(sample_i[slot][n]);
               received_q[slot].push_back(sample_q[slot][n]);
               received_saturated[slot].push_back(sample_saturated[slot][n]);
@@ -1057,6 +1077,7 @@ module tb_pre;
   task automatic check_results(int blocks);
     int errors = 0;
     int timed_latency = 0;
+    int silence_latency = 0;
     int checked_bursts = 0;
     int checked_beats = 0;
     int symbol_errors = 0;
@@ -1144,8 +1165,19 @@ module tb_pre;
       end
       $display("MEASURE timed_give_up %0d max_latency_from_marker %0d cycles", walk_timed,
                timed_latency);
+      foreach (quiet_from[key]) begin
+        if (!erase_cycle.exists(key)) $fatal(1, "no erase beat for the silent burst %s", key);
+        if (erase_cycle[key] - quiet_from[key] > silence_latency)
+          silence_latency = erase_cycle[key] - quiet_from[key];
+      end
+      $display("MEASURE open_bursts_ended_by_silence %0d max_latency_from_last_beat %0d cycles",
+               walk_silenced, silence_latency);
+      if (silence_latency > (SILENCE_UNITS + 1) * PERIOD)
+        $fatal(1, "a silent burst was erased %0d cycles after its slot's last beat",
+               silence_latency);
+      if (!untimed && walk_silenced == 0) $fatal(1, "no open burst was ended by silence");
       if (!untimed && walk_timed == 0) $fatal(1, "no pending burst was given up by time");
-      if (timed_latency > (GIVE_UP_UNITS + 1) * PERIOD)
+      if (timed_latency > (SILENCE_UNITS + 1) * PERIOD)
         $fatal(1, "a timed give-up left %0d cycles after its marker", timed_latency);
       foreach (fate_count[f]) if (fate_count[f] == 0) $fatal(1, "fate %0d never drawn", f);
       if (stat_bursts != walk_started || stat_erased != walk_erased || stat_missed != walk_missed)
