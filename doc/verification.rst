@@ -124,6 +124,9 @@ The monitor tests are part of ``top_s`` (``BUILD_DIR=build JOBS=2 scripts/run_te
    * - ``strobe_monitors``
      - ``strobe`` (missing, early and late strobe) with 12 monitor bursts and periods of three frames, because the late strobe leaves a frame of 873 cycles and a one-frame period would break the period rule of the monitor description
      - 47 of 47 records bit exact (15 timing reports, 32 acquisition records), no record open to a re-lock
+   * - ``monitor_count``
+     - Plans of ``L_TS`` 40 with synchronization bursts at rate code 0, each after a plan without monitors: nine and then eight bursts of 16 symbols at ``N_TS`` 1, nine (4 and 5) and then eight (4 and 4) bursts of 158 symbols that spill at ``N_TS`` 2, and the same in time slots 1 and 2 at ``N_TS`` 3. Each accepted plan runs for three or four frames, ``m_report_tready`` high 70% of the cycles.
+     - Every nine rejected for monitor overload and every eight accepted, as the model gives. 104 of 104 timing reports bit exact, ``TMON_MEASURED`` 104 and ``TMON_NO_MONITOR`` 0
    * - ``known_coef_error_monitors``
      - ``coef_error`` with 12 monitor bursts and both ready inputs at random, which draws another coefficient
      - Fails. After the repair, data records and timing reports still differ from the model in the last bit. The plain ``coef_error`` passes.
@@ -258,7 +261,7 @@ Besides the scoreboard's count of records, a judge gives every planned data burs
    * - Either
      - The rest: bursts that took all their symbols but may be aborted while they wait for their lag symbols, a time slot whose issue point lies within 70 cycles of the run's end, and every time slot after time slot 0 when the re-lock falls inside an earlier run
 
-A relock record must be header-only with Es/N0 code 0, mark count 0, the relock flag set and the plan-error flag clear. Clean records of cut frames, which the scoreboard does not compare, are compared with the model bit for bit by the judge. ``SOFT_RELOCK`` must equal the number of relock records received, and ``SOFT_DROPPED`` must read 0.
+In build A the burst's last on-time sample lies 56 symbols later, after the preamble and unique word, and ``L`` is the decision lag of the build A demodulator, 56 plus 15 symbols from the planned data, because its last symbol is interpolated from pairs up to 15 symbols after the planned end. A relock record must be header-only with Es/N0 code 0, mark count 0, the relock flag set and the plan-error flag clear. Clean records of cut frames, which the scoreboard does not compare, are compared with the model bit for bit by the judge. ``SOFT_RELOCK`` must equal the number of relock records received, and ``SOFT_DROPPED`` must read 0.
 
 Tests
 ^^^^^
@@ -277,7 +280,7 @@ Tests
      - ``CNT_RELOCK_ERASURES`` rises by the run's erasures, no record is dropped, cause rules up to the new frame's first time slot after the run
    * - ``silence``
      - Four rounds of ``N_TS`` 2 and ``L_TS`` 24. Every slot has a burst in time slot 1, odd slots also a full-length burst in time slot 0 at the same rate. The next frame is empty, and in rounds 2 to 4 an early strobe 640 to 5,640 cycles into time slot 1 starts it.
-     - Cause rules, and a deadline for every record. Without a re-lock it is the burst's last on-time sample plus ``L`` symbols. When a re-lock comes before that, it is the re-lock plus 2 units for the flush, the 17 units after which the demodulator closes a silent slot and 64 cycles for each of the 32 slots of a lane. Both allow 8 more units for the pipeline and the record queue
+     - Cause rules, and a deadline for every record. Without a re-lock it is the burst's last on-time sample plus ``L`` symbols. When a re-lock comes before that, it is the re-lock plus 2 units for the flush, the 17 units after which the demodulator closes a silent slot and 64 cycles for each of the 32 slots of a lane. Both allow 8 more units for the pipeline and the record queue. ``top_a`` runs the same test at ``L_TS`` 80 (``+l_ts=80``), because a build A burst needs its 56 symbols of preamble and unique word and a gap of 8 symbols, and there the full-length bursts leave that gap
    * - ``soft_margin``
      - ``N_TS`` 2 and ``L_TS`` 64, every slot at rate code 0 with a 256-symbol 8PSK burst in both time slots, so every slot ends a burst in the same block and the next follows at once. For two frames ``m_soft_tready`` is low for 13,000 cycles in every time slot (``+stall``), from a random phase (``+stall_phase``), which is the limit that the soft-output description gives for this traffic with 256 buffer words per slot. A frame with the decoder ready follows.
      - No overflow erasure, no drop, ``SOFT_OVERFLOW`` equal to the overflow records, every record bit exact
@@ -307,6 +310,8 @@ These results come from one run of each test with the seed in ``tests.txt``. The
      - Passes. ``CNT_RELOCK_ERASURES`` rises by 2,176 as expected, 2,533 records of which 2,304 are relock erasures, none missing and none dropped. The 64 clean records of the first time slot after the run match the model. 0.3 min.
    * - ``silence`` (23)
      - Passes. 384 records of which 259 are relock erasures. Every record leaves before its deadline, the closest with 1,630 cycles to spare. 0.5 min.
+   * - ``top_a`` ``silence`` (31)
+     - Passes. 384 records of which 225 are relock erasures, none missing and none dropped. The rules gave 118 clean, 192 relock and 74 either (41 ended clean, 33 relock). Every record leaves before its deadline, the closest with 1,365 cycles to spare. 1.8 min.
    * - ``soft_margin`` (24)
      - Passes. 384 records bit exact, no overflow erasure and no drop with ``m_soft_tready`` low for 13,000 cycles in every time slot. 1 min.
    * - ``soft_overflow`` (25)

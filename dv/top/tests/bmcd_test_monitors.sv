@@ -159,6 +159,92 @@ class bmcd_test_timing_sweep extends bmcd_test_monitor_base;
   endtask
 endclass
 
+// Eight and nine synchronization windows at N_TS of 1, 2 and 3, each plan after an empty one
+class bmcd_test_monitor_count extends bmcd_test_monitor_base;
+  int terminal;
+
+  function new(bmcd_env env);
+    super.new(env, "monitor_count");
+    terminal = 1000;
+  endfunction
+
+  // Synchronization bursts at rate code 0 in distinct random slots, counted per time slot
+  function bmcd_plan_bank sync_plan(int n_ts, int length, int ts_0, int ts_1, int ts_2);
+    bmcd_plan_bank plan;
+    int counts[3];
+    int slots[$];
+    int next;
+    plan = new(n_ts, 40);
+    counts = '{ts_0, ts_1, ts_2};
+    for (int s = 0; s < BMCD_SLOTS; s++) slots.push_back(s);
+    slots.shuffle();
+    next = 0;
+    foreach (counts[t])
+    for (int k = 0; k < counts[t]; k++) begin
+      plan.entry[t][slots[next]] = bmcd_entry::pack(BMCD_TYPE_SYNC, 0, BMCD_MOD_QPSK, length,
+                                                    terminal);
+      next++;
+      terminal++;
+    end
+    return env.generator.finish(plan, $sformatf("%0d synchronization", ts_0 + ts_1 + ts_2));
+  endfunction
+
+  // Commit a plan and require the verdict, which the environment also compares with the model
+  task commit_expect(bmcd_plan_bank plan, bit expected, string what);
+    bit passed;
+    write_shadow(plan);
+    commit_plan(plan, passed);
+    if (passed != expected && passed) fail($sformatf("%s passed", what));
+    else if (passed != expected) fail($sformatf("%s was rejected", what));
+    else if (passed) $display("INFO %s passes as expected", what);
+    else $display("INFO %s is rejected as expected", what);
+    if (passed) while (env.schedule.busy()) next_frame();
+  endtask
+
+  function bmcd_plan_bank empty_plan(int n_ts);
+    bmcd_plan_bank plan;
+    plan = new(n_ts, 40);
+    return env.generator.finish(plan, "empty");
+  endfunction
+
+  // Run a passing plan for some frames, then return to an empty plan
+  task run_then_empty(bmcd_plan_bank plan, string what, int frames);
+    commit_expect(plan, 1, what);
+    repeat (frames) next_frame();
+    commit_expect(empty_plan(plan.n_ts), 1, "empty plan");
+  endtask
+
+  virtual task body();
+    int value;
+    int planned;
+    env.settings.noise_rms = 10.0;
+    env.settings.esn0_db = 20.0;
+    env.beam.noise_rms = env.settings.noise_rms;
+    start_traffic(empty_plan(1));
+
+    // Short windows in a frame of one time slot
+    commit_expect(sync_plan(1, 16, 9, 0, 0), 0, "N_TS 1, nine synchronization bursts");
+    run_then_empty(sync_plan(1, 16, 8, 0, 0), "N_TS 1, eight synchronization bursts", 4);
+
+    // Spilling windows touch both time slots from either end
+    commit_expect(sync_plan(2, 158, 4, 5, 0), 0, "N_TS 2, nine spilling synchronization bursts");
+    run_then_empty(sync_plan(2, 158, 4, 4, 0), "N_TS 2, eight spilling synchronization bursts", 3);
+
+    // Spilling windows in time slots 1 and 2 touch all three time slots
+    commit_expect(sync_plan(3, 158, 0, 5, 4), 0, "N_TS 3, nine spilling synchronization bursts");
+    run_then_empty(sync_plan(3, 158, 0, 4, 4), "N_TS 3, eight spilling synchronization bursts", 3);
+    next_frame();
+    env.finish(env.schedule.current.start, 1);
+
+    // Every window of an accepted plan found a free context
+    env.regs.read_counter(REG_TMON_NO_MONITOR, value);
+    env.regs.read_counter(REG_TMON_MEASURED, planned);
+    $display("MEASURE tmon_measured %0d no_monitor %0d", planned, value);
+    if (value != 0) fail($sformatf("%0d synchronization bursts found no free context", value));
+    if (planned == 0) fail("no synchronization burst was measured");
+  endtask
+endclass
+
 // Acquisition offsets inside and outside the window
 class bmcd_test_acquisition extends bmcd_test_monitor_base;
   static real DISTANCES[9] = '{7.5, 8.0, 8.5, 9.0, 10.0, 10.5, 12.0, 16.0, 20.0};

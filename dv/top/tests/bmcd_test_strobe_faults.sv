@@ -151,8 +151,12 @@ class bmcd_relock_judge;
     length = bmcd_entry::length(item.entry);
     delay = bmcd_plan_checker::chain_delay(rate);
     first_tick = longint'(item.time_slot) * frame.plan.slot_ticks();
-    last_cycle = tick_cycle(frame, first_tick + longint'(length - 1) * ticks + delay);
-    lag_tick = first_tick + longint'(length - 1 + env.chain.half_window) * ticks + delay;
+
+    // A build A burst sends its preamble and unique word first and decides its
+    // last symbols from pairs up to 15 symbols after its planned end
+    last_cycle = tick_cycle(frame, first_tick + longint'((BUILD_A ? PREAMBLE_HEADER : 0) + length - 1)
+                            * ticks + delay);
+    lag_tick = first_tick + longint'(length - 1 + env.chain.decision_lag()) * ticks + delay;
     settled = frame.start + BMCD_UNIT_CYCLES * (lag_tick / BMCD_UNIT_TICKS + 1) + FLUSH_MARGIN;
     verdict = RULE_CLEAN;
 
@@ -522,7 +526,7 @@ class bmcd_test_silence extends bmcd_relock_test;
     super.new(env, "silence");
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 4;
     n_ts = 2;
-    l_ts = 24;
+    if (!$value$plusargs("l_ts=%d", l_ts)) l_ts = 24;
     foreach (worst[i]) worst[i] = -1000000;
   endfunction
 
@@ -541,7 +545,8 @@ class bmcd_test_silence extends bmcd_relock_test;
                                                $urandom % 4096);
       if (s % 2)
         plan.entry[n_ts-2][s] = bmcd_entry::pack(BMCD_TYPE_DATA, rate, $urandom % 2,
-                                                 plan.capacity(rate), $urandom % 4096);
+                                                 env.generator.random_length(plan, rate, 1),
+                                                 $urandom % 4096);
     end
     return env.generator.finish(plan, "lone");
   endfunction
@@ -560,7 +565,7 @@ class bmcd_test_silence extends bmcd_relock_test;
         longint'(item.time_slot) * item.frame.plan.slot_ticks() +
         longint'(bmcd_entry::length(item.entry) - 1) * bmcd_entry::symbol_ticks(rate) +
         bmcd_plan_checker::chain_delay(rate));
-    normal = last_cycle + BMCD_TICK_CYCLES * longint'(env.chain.half_window) *
+    normal = last_cycle + BMCD_TICK_CYCLES * longint'(env.chain.decision_lag()) *
         bmcd_entry::symbol_ticks(rate) + 8 * BMCD_UNIT_CYCLES;
     index = judge.index_of(item.frame);
     for (int i = index + 1; i < env.schedule.frames.size(); i++) begin

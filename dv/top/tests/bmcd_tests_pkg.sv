@@ -46,6 +46,7 @@ package bmcd_tests_pkg;
     bmcd_test_slot_zero slot_zero;
     bmcd_test_timing_sweep timing_sweep;
     bmcd_test_acquisition acquisition;
+    bmcd_test_monitor_count monitor_count;
     bmcd_test_closed_loop closed_loop;
     bmcd_test_preamble_ser preamble_ser;
     bmcd_test_frequency_release frequency_release;
@@ -134,6 +135,10 @@ package bmcd_tests_pkg;
       "acquisition": begin
         acquisition = new(env);
         return acquisition;
+      end
+      "monitor_count": begin
+        monitor_count = new(env);
+        return monitor_count;
       end
       "closed_loop": begin
         closed_loop = new(env);
