@@ -71,6 +71,8 @@ rtl/csr/bmcd_csr_coef_ram.v
 rtl/csr/bmcd_csr_regs_read.v
 rtl/csr/bmcd_csr.v
 rtl/pre/bmcd_pre_burst.v
+rtl/pre/bmcd_pre_tone.v
+rtl/pre/bmcd_pre_context.v
 rtl/pre/bmcd_pre_front.v
 rtl/pre/bmcd_pre_farrow.v
 rtl/pre/bmcd_pre_back.v

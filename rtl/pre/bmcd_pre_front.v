@@ -86,9 +86,6 @@ module bmcd_pre_front #(
   localparam integer C_HISTORY = C_END + BMCD_TICK_W;
   localparam integer CONTEXT_W = C_HISTORY + HISTORY_W;
 
-  localparam ST_RUN = 1'b0;
-  localparam ST_LOAD = 1'b1;
-
   `include "bmcd_lane_slot.vh"
 
   // Unique word symbol
@@ -121,21 +118,14 @@ module bmcd_pre_front #(
   wire       [           31:0] head_on = s_entry[67+:32];
   wire       [BMCD_DESC_W-1:0] head_desc = s_entry[9+:BMCD_DESC_W];
   wire                         head_probe = head_marker & s_entry[98];
-  wire       [            4:0] head_index = slot_index(head_slot);
 
   // Active context
-  reg                          state_reg;
-  reg                          active_reg;
-  reg        [            5:0] active_slot_reg;
-  reg        [           31:0] context_valid_reg;
-  reg                          load_valid_reg;
-
   reg                          pending_reg;
   reg        [BMCD_DESC_W-1:0] pending_desc_reg;
   reg                          acquire_reg;
   reg        [BMCD_DESC_W-1:0] acquire_desc_reg;
   reg        [    COUNT_W-1:0] count_reg;
-  reg signed [      SUM_W-1:0] tone_reg                                                    [0:3];
+  reg signed [      SUM_W-1:0] tone_reg                                     [0:3];
   reg        [     CORR_W-1:0] corr_reg;
   reg        [     TERM_W-1:0] term1_reg;
   reg        [     TERM_W-1:0] term2_reg;
@@ -150,11 +140,12 @@ module bmcd_pre_front #(
   reg        [BMCD_TICK_W-1:0] end_reg;
   reg        [  HISTORY_W-1:0] history_reg;
 
-  wire                         run_state = (state_reg == ST_RUN);
-  wire                         same_slot = active_reg & (head_slot == active_slot_reg);
-  wire                         here = run_state & ~s_empty & same_slot;
-  wire                         write_back = run_state & ~s_empty & active_reg & ~same_slot;
-  wire                         read_issue = run_state & ~s_empty & ~active_reg;
+  wire                         head_ready;
+  wire                         same_slot;
+  wire                         loading;
+  wire                         load_valid;
+  wire       [            5:0] active_slot;
+  wire                         here = head_ready & same_slot;
   wire                         pair_here = here & ~head_marker;
   wire                         marker_step = here & head_marker;
   wire                         cut;
@@ -163,7 +154,7 @@ module bmcd_pre_front #(
   wire                         probe_end;
 
   assign s_pop = (marker_step & ~probe_end) | pair_step;
-  assign fraction_index = slot_index(active_slot_reg);
+  assign fraction_index = slot_index(active_slot);
 
   // Context memory
   wire [CONTEXT_W-1:0] context_write = {
@@ -192,22 +183,21 @@ module bmcd_pre_front #(
   };
   wire [CONTEXT_W-1:0] context_read;
 
-  // Select the address with active_reg, not write_back. The two agree on every
-  // access, and the queue compare then stays off the macro address fanout.
-  wire [4:0] context_address = active_reg ? slot_index(active_slot_reg) : head_index;
-
-  bmcd_ram_sp #(
-      .DEPTH     (32),
-      .WIDTH     (CONTEXT_W),
-      .OUTPUT_REG(0)
-  ) context_ram (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .enable    (write_back | read_issue),
-      .write     (write_back),
-      .address   (context_address),
-      .write_data(context_write),
-      .read_data (context_read)
+  bmcd_pre_context #(
+      .LANE_BIT(LANE_BIT),
+      .WIDTH   (CONTEXT_W)
+  ) context_store (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .head_valid (~s_empty),
+      .head_slot  (head_slot),
+      .write_data (context_write),
+      .head_ready (head_ready),
+      .same_slot  (same_slot),
+      .loading    (loading),
+      .load_valid (load_valid),
+      .active_slot(active_slot),
+      .read_data  (context_read)
   );
 
   // Burst start and pair number
@@ -305,48 +295,26 @@ module bmcd_pre_front #(
   end
 
   // Tone sums over pairs 6 to 15
-  wire signed [15:0] on_i = head_on[15:0];
-  wire signed [15:0] on_q = head_on[31:16];
-  wire signed [15:0] off_i = head_off[15:0];
-  wire signed [15:0] off_q = head_off[31:16];
-  wire signed [SUM_W-1:0] tone_step[0:3];
   wire in_tone = acquiring & (pair >= TONE_FIRST) & (pair <= TONE_LAST);
+  wire [4*SUM_W-1:0] tone_sums;
+  wire signed [SUM_W-1:0] tone_next[0:3];
 
-  assign tone_step[0] = $signed(
-      {{(SUM_W - 16) {on_i[15]}}, on_i}
-  ) + $signed(
-      {{(SUM_W - 16) {off_q[15]}}, off_q}
-  );
-  assign tone_step[1] = $signed(
-      {{(SUM_W - 16) {on_q[15]}}, on_q}
-  ) - $signed(
-      {{(SUM_W - 16) {off_i[15]}}, off_i}
-  );
-  assign tone_step[2] = $signed(
-      {{(SUM_W - 16) {on_i[15]}}, on_i}
-  ) - $signed(
-      {{(SUM_W - 16) {off_q[15]}}, off_q}
-  );
-  assign tone_step[3] = $signed(
-      {{(SUM_W - 16) {on_q[15]}}, on_q}
-  ) + $signed(
-      {{(SUM_W - 16) {off_i[15]}}, off_i}
+  bmcd_pre_tone #(
+      .SUM_W(SUM_W)
+  ) tone (
+      .on_sample (head_on),
+      .off_sample(head_off),
+      .sums      ({tone_reg[3], tone_reg[2], tone_reg[1], tone_reg[0]}),
+      .clear     (starts),
+      .accumulate(in_tone),
+      .odd_pair  (pair[0]),
+      .sums_next (tone_sums)
   );
 
-  reg signed [SUM_W-1:0] tone_next[0:3];
-  integer part;
-
-  always @(*) begin
-    for (part = 0; part < 4; part = part + 1) begin
-      if (starts) begin
-        tone_next[part] = {SUM_W{1'b0}};
-      end else if (in_tone) begin
-        tone_next[part] = pair[0] ? tone_reg[part] - tone_step[part] : tone_reg[part] + tone_step[part];
-      end else begin
-        tone_next[part] = tone_reg[part];
-      end
-    end
-  end
+  assign tone_next[0] = tone_sums[0+:SUM_W];
+  assign tone_next[1] = tone_sums[SUM_W+:SUM_W];
+  assign tone_next[2] = tone_sums[2*SUM_W+:SUM_W];
+  assign tone_next[3] = tone_sums[3*SUM_W+:SUM_W];
 
   // Correlate with the unique word at nine offsets
   wire signed [SUM_W-1:0] near_i = {{(SUM_W - 16) {nearest[15]}}, nearest[15:0]};
@@ -419,44 +387,16 @@ module bmcd_pre_front #(
   // Two bursts may never send at once
   assign overrun = pair_step & finish & emit_reg;
 
-  // Sequence the context
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      state_reg         <= ST_RUN;
-      active_reg        <= 1'b0;
-      active_slot_reg   <= 6'd0;
-      context_valid_reg <= 32'd0;
-      load_valid_reg    <= 1'b0;
-    end else begin
-      case (state_reg)
-        ST_RUN: begin
-          if (write_back) begin
-            active_reg <= 1'b0;
-            context_valid_reg[slot_index(active_slot_reg)] <= 1'b1;
-          end else if (read_issue) begin
-            state_reg      <= ST_LOAD;
-            load_valid_reg <= context_valid_reg[head_index];
-          end
-        end
-        default: begin
-          state_reg       <= ST_RUN;
-          active_reg      <= 1'b1;
-          active_slot_reg <= head_slot;
-        end
-      endcase
-    end
-  end
-
   // Load or step the control fields
   always @(posedge clk) begin
     if (!rst_n) begin
       pending_reg <= 1'b0;
       acquire_reg <= 1'b0;
       emit_reg    <= 1'b0;
-    end else if (state_reg == ST_LOAD) begin
-      pending_reg <= load_valid_reg & context_read[C_PENDING];
-      acquire_reg <= load_valid_reg & context_read[C_ACQUIRE];
-      emit_reg    <= load_valid_reg & context_read[C_EMIT];
+    end else if (loading) begin
+      pending_reg <= load_valid & context_read[C_PENDING];
+      acquire_reg <= load_valid & context_read[C_ACQUIRE];
+      emit_reg    <= load_valid & context_read[C_EMIT];
     end else if (end_sending) begin
       emit_reg <= 1'b0;
     end else if (probe_end) begin
@@ -491,8 +431,8 @@ module bmcd_pre_front #(
 
   // Load or step the data fields
   always @(posedge clk) begin
-    if (state_reg == ST_LOAD) begin
-      if (load_valid_reg) begin
+    if (loading) begin
+      if (load_valid) begin
         pending_desc_reg <= context_read[C_PENDING_DESC+:BMCD_DESC_W];
         acquire_desc_reg <= context_read[C_ACQUIRE_DESC+:BMCD_DESC_W];
         count_reg        <= context_read[C_COUNT+:COUNT_W];
@@ -599,11 +539,11 @@ module bmcd_pre_front #(
   always @(posedge clk) begin
     if (pair_step) begin
       m_job_unique <= finish;
-      m_job_slot   <= active_slot_reg;
+      m_job_slot   <= active_slot;
       if (finish) begin
         m_job_vector <= {{(2 * SUM_W) {1'b0}}, peak_q, peak_i};
       end else begin
-        m_job_vector <= {tone_next[3], tone_next[2], tone_next[1], tone_next[0]};
+        m_job_vector <= tone_sums;
       end
     end
   end
@@ -628,14 +568,14 @@ module bmcd_pre_front #(
   // Ordered erase beats take the symbol path
   always @(posedge clk) begin
     if (erase_now) begin
-      m_slot      <= active_slot_reg;
+      m_slot      <= active_slot;
       m_first     <= 1'b0;
       m_last      <= 1'b0;
       m_eight     <= 1'b0;
       m_marks     <= 2'b00;
       m_open_desc <= erase_desc;
     end else if (emit_now) begin
-      m_slot      <= active_slot_reg;
+      m_slot      <= active_slot;
       m_samples   <= window;
       m_mu        <= fraction[7:0];
       m_first     <= emit_first_reg;

@@ -1,0 +1,84 @@
+// Preamble demodulator slot context store
+
+module bmcd_pre_context #(
+    parameter integer LANE_BIT = 5,
+    parameter integer WIDTH    = 1
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             head_valid,
+    input  wire [      5:0] head_slot,
+    input  wire [WIDTH-1:0] write_data,
+    output wire             head_ready,
+    output wire             same_slot,
+    output wire             loading,
+    output reg              load_valid,
+    output reg  [      5:0] active_slot,
+    output wire [WIDTH-1:0] read_data
+);
+
+  localparam ST_RUN = 1'b0;
+  localparam ST_LOAD = 1'b1;
+
+  `include "bmcd_lane_slot.vh"
+
+  reg         state_reg;
+  reg         active_reg;
+  reg  [31:0] context_valid_reg;
+
+  wire [ 4:0] head_index = slot_index(head_slot);
+
+  assign head_ready = (state_reg == ST_RUN) & head_valid;
+  assign same_slot  = active_reg & (head_slot == active_slot);
+  assign loading    = state_reg == ST_LOAD;
+
+  wire write_back = head_ready & active_reg & ~same_slot;
+  wire read_issue = head_ready & ~active_reg;
+
+  // Select the address with active_reg, not write_back. The two agree on every
+  // access, and the queue compare then stays off the macro address fanout.
+  wire [4:0] context_address = active_reg ? slot_index(active_slot) : head_index;
+
+  bmcd_ram_sp #(
+      .DEPTH     (32),
+      .WIDTH     (WIDTH),
+      .OUTPUT_REG(0)
+  ) context_ram (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (write_back | read_issue),
+      .write     (write_back),
+      .address   (context_address),
+      .write_data(write_data),
+      .read_data (read_data)
+  );
+
+  // Sequence the context
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg         <= ST_RUN;
+      active_reg        <= 1'b0;
+      active_slot       <= 6'd0;
+      context_valid_reg <= 32'd0;
+      load_valid        <= 1'b0;
+    end else begin
+      case (state_reg)
+        ST_RUN: begin
+          if (write_back) begin
+            active_reg <= 1'b0;
+            context_valid_reg[slot_index(active_slot)] <= 1'b1;
+          end else if (read_issue) begin
+            state_reg  <= ST_LOAD;
+            load_valid <= context_valid_reg[head_index];
+          end
+        end
+        default: begin
+          state_reg   <= ST_RUN;
+          active_reg  <= 1'b1;
+          active_slot <= head_slot;
+        end
+      endcase
+    end
+  end
+
+endmodule
