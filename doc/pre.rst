@@ -202,7 +202,7 @@ The ports are those of ``bmcd_vv``, ``unit_start`` included, with the same param
 Timing inside the unit
 ----------------------
 
-Each lane keeps one context word per slot in a one-port RAM (``bmcd_ram_sp``, 32 words) with a valid bit per slot in flops. A lane pairs the samples, queues pairs and markers, and loads a slot's context when the head of the queue belongs to another slot, writing the previous one back. A change of slot costs 3 cycles and every pair or marker 1 cycle, so a fully loaded lane at 4.096 Msymbol/s needs at most 32 x (4 + 3 + 1) = 256 of every 320 cycles. The context word holds the pending, acquiring and sending descriptors, the pair count, the pairs still to come in the newest burst's span and its last tick, the tone sums, the nine correlator sums and the peak, and the last 12 pairs.
+Each lane keeps one context word per slot in a one-port RAM (``bmcd_ram_sp``, 32 words) with a valid bit per slot in flops. A lane pairs the samples, queues pairs and markers, and loads a slot's context when the head of the queue belongs to another slot, writing the previous one back. A change of slot costs 4 cycles, because the RAM's enable, write and address come from registers, and every pair or marker costs 1 cycle, so a fully loaded lane at 4.096 Msymbol/s needs at most 32 x (4 + 4 + 1) = 288 of every 320 cycles. The context word holds the pending, acquiring and sending descriptors, the pair count, the pairs still to come in the newest burst's span and its last tick, the tone sums, the nine correlator sums and the peak, and the last 12 pairs.
 
 The interpolator runs 11 pairs behind the newest pair, so data symbol ``k`` is interpolated when pair ``k + 11`` arrives. This lag lets the whole offset settle, because the last candidate ``d = 4`` is complete two pairs after pair 60, before the earliest reference symbol (``k = 52``) is interpolated. ``R`` and ``theta0`` are computed by one CORDIC per lane and kept per slot in flops. The last data symbol of a burst is interpolated at pair ``66 + D + len``, which is at most 15 symbols after the planned last symbol, so the slot must stay enabled that long. The data close margin of the plan (16 symbols) covers it. The phase loop, decisions and sums run per data symbol on a second, small per-slot state held in flops behind ``bmcd_ram_1r1w``.
 
