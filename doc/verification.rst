@@ -130,6 +130,9 @@ The monitor tests are part of ``top_s`` (``BUILD_DIR=build JOBS=2 scripts/run_te
    * - ``strobe_monitors``
      - ``strobe`` (missing, early and late strobe) with 12 monitor bursts and periods of three frames, because the late strobe leaves a frame of 873 cycles and a one-frame period would break the period rule of the monitor description
      - 47 of 47 records bit exact (15 timing reports, 32 acquisition records), no record open to a re-lock
+   * - ``monitor_count``
+     - Plans of ``L_TS`` 40 with synchronization bursts at rate code 0, each after a plan without monitors: nine and then eight bursts of 16 symbols at ``N_TS`` 1, nine (4 and 5) and then eight (4 and 4) bursts of 158 symbols that spill at ``N_TS`` 2, and the same in time slots 1 and 2 at ``N_TS`` 3. Each accepted plan runs for three or four frames, ``m_report_tready`` high 70% of the cycles.
+     - Every nine rejected for monitor overload and every eight accepted, as the model gives. 104 of 104 timing reports bit exact, ``TMON_MEASURED`` 104 and ``TMON_NO_MONITOR`` 0
    * - ``coef_error_monitors``
      - ``coef_error`` with 12 monitor bursts and both ready inputs at random, which draws another coefficient
      - 1,350 records, of which 1,060 compared bit for bit, 123 flagged with the coefficient error, 735 clean after the repair, and 47 of 47 report records bit exact. The repair writes all four coefficients of the corrupted codeword in tap order, because a write to a codeword with an uncorrectable error leaves its other coefficients unrepaired. The model follows each write: the written coefficient replaces the zero, the others stay zero until written, and the error mark ends with the first write. It takes each change at the beam edge after the APB write returns, which can be one tick later than the row read of the block, so the records around both edges are not compared
@@ -266,7 +269,7 @@ Besides this comparison, a judge gives every planned data burst one of three rul
    * - Model
      - The rest, bursts that took all their symbols but may be aborted while they wait for their lag symbols. Only the model comparison decides their cause.
 
-A relock record must be header-only with Es/N0 code 0, mark count 0, the relock flag set and the plan-error flag clear. Every record that the judge counts must have been compared with the model. ``SOFT_RELOCK`` must equal the number of relock records received, and ``SOFT_DROPPED`` must read 0.
+In build A the burst's last on-time sample lies 56 symbols later, after the preamble and unique word, and ``L`` is the decision lag of the build A demodulator, 56 plus 15 symbols from the planned data, because its last symbol is interpolated from pairs up to 15 symbols after the planned end. A relock record must be header-only with Es/N0 code 0, mark count 0, the relock flag set and the plan-error flag clear. Every record that the judge counts must have been compared with the model. ``SOFT_RELOCK`` must equal the number of relock records received, and ``SOFT_DROPPED`` must read 0.
 
 Tests
 ^^^^^
@@ -285,7 +288,7 @@ Tests
      - ``CNT_RELOCK_ERASURES`` rises by the run's erasures as worked out from the plan description, and the model's run erases as many. No record is dropped, cause rules up to the new frame's first time slot after the run
    * - ``silence``
      - Four rounds of ``N_TS`` 2 and ``L_TS`` 24. Every slot has a burst in time slot 1, odd slots also a full-length burst in time slot 0 at the same rate. The next frame is empty, and in rounds 2 to 4 an early strobe 640 to 5,640 cycles into time slot 1 starts it.
-     - Cause rules, and a deadline for every record. Without a re-lock it is the burst's last on-time sample plus ``L`` symbols. When a re-lock comes before that, it is the re-lock plus 2 units for the flush, the 17 units after which the demodulator closes a silent slot and 64 cycles for each of the 32 slots of a lane. Both allow 8 more units for the pipeline and the record queue
+     - Cause rules, and a deadline for every record. Without a re-lock it is the burst's last on-time sample plus ``L`` symbols. When a re-lock comes before that, it is the re-lock plus 2 units for the flush, the 17 units after which the demodulator closes a silent slot and 64 cycles for each of the 32 slots of a lane. Both allow 8 more units for the pipeline and the record queue. ``top_a`` runs the same test at ``L_TS`` 80 (``+l_ts=80``), because a build A burst needs its 56 symbols of preamble and unique word and a gap of 8 symbols, and there the full-length bursts leave that gap
    * - ``soft_margin``
      - ``N_TS`` 2 and ``L_TS`` 64, every slot at rate code 0 with a 256-symbol 8PSK burst in both time slots, so every slot ends a burst in the same block and the next follows at once. For two frames ``m_soft_tready`` is low for 13,000 cycles in every time slot (``+stall``), from a random phase (``+stall_phase``), which is the limit that the soft-output description gives for this traffic with 256 buffer words per slot. A frame with the decoder ready follows.
      - No overflow erasure, no drop, ``SOFT_OVERFLOW`` equal to the overflow records, every record bit exact
@@ -317,6 +320,8 @@ These results come from one run of each test with the seed in ``tests.txt``, aft
      - Passes. 384 records, all compared, of which 222 are relock erasures. Every record leaves before its deadline, the closest with 1,739 cycles to spare. 0.6 min.
    * - ``strobe`` (10)
      - Passes. A missing, an early and a late strobe, 2,696 records, all compared, of which 483 are relock erasures. 1.5 min.
+   * - ``top_a`` ``silence`` (31)
+     - Passes. 384 records of which 225 are relock erasures, none missing and none dropped. Every record leaves before its deadline, the closest with 1,365 cycles to spare. 1.8 min.
    * - ``soft_margin`` (24)
      - Passes. 384 records, all compared, no overflow erasure and none left open by the model, no drop with ``m_soft_tready`` low for 13,000 cycles in every time slot. 1 min.
    * - ``soft_overflow`` (25)
