@@ -41,7 +41,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - The monitor check counted each bank alone. Acquisition windows spilling from the old plan's last time slot plus eight synchronization bursts in the new plan's time slot 0 passed, and all eight were missed.
      - high
      - Spill and reach-back are added across the frame edge at the cutoff, and tmon still reports a burst missed when no context is free.
-     - ``smoke/plan`` ``self_edge_monitor`` and ``smoke``, ``unit/tmon`` ``contexts`` (ninth burst missed with cause no monitor). At the top level the case cannot be reached with a legal plan, because the checker keeps the windows of neighbouring time slots to eight and a re-lock closes every context, so the missed report is tested at the monitor level only
+     - ``smoke/plan`` ``self_edge_monitor``, ``smoke`` and ``monitor_count``, ``top_s`` ``monitor_count`` (nine windows rejected and eight accepted at ``N_TS`` 1, 2 and 3, every report bit exact), ``unit/tmon`` ``contexts`` (ninth burst missed with cause no monitor). At the top level the case cannot be reached with a legal plan, because the checker keeps the windows of neighbouring time slots to eight and a re-lock closes every context, so the missed report is tested at the monitor level only
    * - 7
      - Descriptors for time slot t+1 could overwrite t's before post took it, and an acquisition burst 6 symbols early arrived before its monitor context existed.
      - high
@@ -86,7 +86,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - An early or late strobe left the unissued bursts of the cut frame, and the new frame's time slot 0, with no record. A late strobe's frame number was undefined.
      - high
      - Every re-lock starts a new frame number, and plan issues erasure-only descriptors for every unissued entry of the cut frame and for the new frame's time slot 0.
-     - ``smoke/plan`` ``relock_early``, ``relock_late``, ``relock_long`` (one descriptor per planned burst, erasure run paced to the record queue), ``smoke/post`` ``relock_full`` (both markers of a slot in one flush block), ``smoke/vv`` ``cuts``, ``tails``, ``quiet``, ``smoke/pre`` ``relock``, ``relock_untimed``, ``unit/tmon`` ``relock_erase_all``, ``smoke/rpt`` ``burst``, ``top_s`` ``strobe``, ``strobe_faults`` (early, late and missing strobes with a new plan every frame, one record per planned burst with its cause), ``relock_long`` and ``silence``
+     - ``smoke/plan`` ``relock_early``, ``relock_late``, ``relock_long`` (one descriptor per planned burst, erasure run paced to the record queue), ``smoke/post`` ``relock_full`` (both markers of a slot in one flush block), ``smoke/vv`` ``cuts``, ``tails``, ``quiet``, ``smoke/pre`` ``relock``, ``relock_untimed``, ``unit/tmon`` ``relock_erase_all``, ``smoke/rpt`` ``burst``, ``top_s`` ``strobe``, ``strobe_faults`` (early, late and missing strobes with a new plan every frame, one record per planned burst with its cause), ``relock_long`` and ``silence``, ``top_a`` ``silence``. Every record of these runs, relock erasures included, is compared with the model, cause and all
    * - 16
      - With L = 4 an acquisition burst arriving 7 symbols late lost its unique word, because the slot was disabled about 4 symbols after the planned end, and its monitor context stayed busy.
      - high
