@@ -185,6 +185,11 @@ class bmcd_chain;
     frame_index = -1;
   endfunction
 
+  // Symbols a burst's decisions run past its planned data, the header counted in build A
+  function int decision_lag();
+    return BUILD_A ? PREAMBLE_HEADER + 15 : half_window;
+  endfunction
+
   function void load_prototype(int h[BMCD_PROTO_TAPS/2]);
     prototype = h;
     foreach (h[i]) pfb.coef[i] = h[i];
