@@ -54,6 +54,7 @@ module tb_bmcd_gate_top;
       $dumpfile(saif_file);
       $dumpvars(0, dut);
       dumping <= 1;
+      $display("INFO SAIF opened at %0t ps", $time);
     end
   end
 
