@@ -16,8 +16,8 @@ The block is implemented on ASAP7 with one clock of 3,051 ps (327.68 MHz). You s
      - Runs the build S netlist from unknown state in Icarus and a loaded beam through it in Verilator
      - ``build/gate``
    * - ``make power``
-     - Reports dynamic power of the build S netlist at full load and at 25% slot occupancy
-     - ``build/power_top``
+     - Reports dynamic power of the build S unit netlists at full load and at 25% slot occupancy
+     - ``build/power``
    * - ``make pnr``
      - Lays out each unit in ``PNR_UNITS`` with the stock flow and checks the routed result
      - ``build/pnr/<unit>``
@@ -67,7 +67,13 @@ The traffic check (``dv/gate/tb_bmcd_gate_top.sv``) runs the netlist in Verilato
 Power
 -----
 
-``make power`` runs the same netlist bench twice with SAIF output, once with all 64 slots busy and once with 16 slots busy (every fourth slot, so they are spread across the band) and the other slots idle. The decoder is always ready. The clock runs at the real period, because OpenSTA scales activity by time. Activity is recorded over 10,000 cycles that start at the first frame start after one frame of traffic. OpenSTA then reads each SAIF onto the netlist and reports power per unit. Dynamic power is internal plus switching power. The check fails when dynamic power at 25% occupancy is above 45% of dynamic power at full load.
+``make power`` takes its activity from gate-level runs of each unit inside an RTL top level. The whole-block netlist is too large for a Verilator build on a shared machine, so each unit is synthesized alone by ``scripts/synth.sh`` with the settings of ``make synth`` (slow corner, hierarchy kept) into ``build/power/synth``. The netlist bench (``dv/gate/tb_bmcd_gate_top.sv``) is then built with a group of units as netlists and every other unit as RTL. The groups are ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr`` and ``bmcd_rpt`` together, ``bmcd_tmon`` with ``bmcd_soft``, and ``bmcd_vv``, ``bmcd_post`` and ``bmcd_pfb`` alone. Set ``POWER_GROUPS`` to run a subset, for example ``POWER_GROUPS="vv post"``. The figures of the other groups are then taken from earlier runs in the same build folder.
+
+Each group runs twice with seed 21, once with all 64 slots busy and once with 16 slots busy (every fourth slot, so they are spread across the band) and the other slots idle. Every busy slot carries full-length bursts in every time slot, and the decoder is always ready. The clock runs at the real period, because OpenSTA scales activity by time. The SAIF is recorded over 10,000 cycles that start at the first frame start after one frame of traffic, and the run then compares every record received with the reference model.
+
+Only the nets of the netlist modules are traced, because tracing every cell port took several times the memory. ``scripts/saif_cell_pins.py`` gives each cell and macro pin the activity of the net connected to it in the same run, since OpenSTA annotates the pins of cells and macros only. On a small netlist this gave the same power as a run that traced every cell port. The script also takes the opening time of the dump off ``DURATION`` and ``T0``, because Verilator 5.052 counts them from time zero even when the dump opens later.
+
+OpenSTA reads each unit's netlist and SAIF with ``syn/constraints.sdc`` and reports its power. A unit fails when any of its pins has no activity from the run. Dynamic power is internal plus switching power, and the block's figure is the sum over the ten units, because ``bmcd_top`` contains only wiring. The check fails when a run, a figure or an annotation is missing, and when dynamic power at 25% occupancy is above 45% of dynamic power at full load.
 
 Results
 -------
