@@ -3,7 +3,7 @@
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
-build=${BUILD_DIR:-$root/build}/power
+build=${BUILD_DIR:-$root/build}/frontend_power
 mkdir -p "$build"
 export TMPDIR=/tmp
 status=0
