@@ -22,36 +22,47 @@ def read_netlist(path):
     modules = {}
     cells = None
     statement = []
+    in_header = False
     with open(path) as netlist:
         for line in netlist:
             text = line.strip()
             if text.startswith("module "):
                 name = unescape(text[7:].split("(")[0].split()[0])
                 cells = []
+                ranges = {}
                 modules[name] = cells
+                in_header = not text.endswith(");")
                 continue
-            if cells is None or not text or text.startswith(("input", "output", "wire", "assign")):
+            if in_header:
+                in_header = not text.endswith(");")
+                continue
+            if cells is None or not text or text.startswith(("input", "output", "assign")):
+                continue
+            vector = re.fullmatch(r"wire \[(\d+):(\d+)\] (\S+) ?;", text)
+            if vector:
+                ranges[unescape(vector[3])] = (int(vector[1]), int(vector[2]))
+            if text.startswith("wire"):
                 continue
             if text == "endmodule":
                 cells = None
                 continue
             statement.append(text)
             if text == ");":
-                parse_instance(" ".join(statement), cells)
+                parse_instance(" ".join(statement), cells, ranges)
                 statement = []
     return modules
 
 
-def parse_instance(text, cells):
+def parse_instance(text, cells, ranges):
     head, _, body = text.partition("(")
     cell_type, instance = (unescape(word) for word in head.split())
     pins = []
     for pin, expression in re.findall(r"\.(\w+)\((.*?)\)\s*(?=,\s*\.|\)\s*;)", body):
-        pins.append((pin, expand(expression)))
+        pins.append((pin, expand(expression, ranges)))
     cells.append((cell_type, instance, pins))
 
 
-def expand(expression):
+def expand(expression, ranges):
     """List the bits of a connection, most significant first."""
     bits = []
     for token in TOKEN.findall(expression):
@@ -69,7 +80,13 @@ def expand(expression):
             step = -1 if high >= low else 1
             bits += [f"{part[1]}[{i}]" for i in range(high, low + step, step)]
             continue
-        bits.append(unescape(token))
+        name = unescape(token)
+        if name in ranges:
+            high, low = ranges[name]
+            step = -1 if high >= low else 1
+            bits += [f"{name}[{i}]" for i in range(high, low + step, step)]
+            continue
+        bits.append(name)
     return bits
 
 
