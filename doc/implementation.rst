@@ -222,4 +222,56 @@ The other units have not been laid out yet. The flow needs about 18 GB for 60,00
 
 The reset check of ``make gate`` failed on that build S netlist. ``m_soft_tlast`` was unknown in the last reset cycle and in every cycle after it, because it came straight from the head word of the soft output FIFO, whose storage is not reset. Every other control output was known and low, and ``ID`` read 0x424D4344 without error. ``m_soft_tlast`` is now gated with ``m_soft_tvalid``, and the check has not been run again since. The macros print a warning at the first clock edge, before reset has reached their enables, and lose their contents, which is expected from an unknown start.
 
-The traffic check and ``make power`` have not been run to the end on the full netlist. The netlist holds about 960,000 cells, and its Verilator build had passed 9 GB before it was stopped to keep the shared machine out of memory. The netlist bench itself has been run on the RTL in place of the netlist, where it compares 303 records at full load and 28 records at 25% occupancy with the reference model without error.
+The traffic check has not been run to the end on the full netlist. The netlist holds about 960,000 cells, and its Verilator build had passed 9 GB before it was stopped to keep the shared machine out of memory.
+
+``make power`` has been run for five of the ten units so far, on build S RTL of commit ``e83baf9``, with every pin of each unit annotated from its own gate-level run. The five units were netlists together in one run, and the other units were RTL. Both runs compared their records with the reference model without error (105 records at full load and 24 at 25% occupancy). The figures below are dynamic power (internal plus switching) in mW. Every unit carries its own synthesis, so the area figures above do not apply.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Pins annotated
+     - Full load
+     - 25% occupancy
+     - Ratio
+     - Largest part at 25%
+   * - ``bmcd_in``
+     - 27,464
+     - 0.532
+     - 0.526
+     - 0.99
+     - Combinational 0.285
+   * - ``bmcd_fft``
+     - 131,622
+     - 3.215
+     - 3.215
+     - 1.00
+     - Combinational 2.269
+   * - ``bmcd_plan``
+     - 99,789
+     - 1.153
+     - 1.167
+     - 1.01
+     - Sequential 1.150
+   * - ``bmcd_csr``
+     - 83,247
+     - 6.251
+     - 6.221
+     - 1.00
+     - Macros 4.954
+   * - ``bmcd_rpt``
+     - 108,954
+     - 1.644
+     - 1.644
+     - 1.00
+     - Sequential 1.643
+   * - Sum of the five
+     -
+     - 12.796
+     - 12.773
+     - 1.00
+     -
+
+None of these units follows occupancy. In ``bmcd_csr`` the seven coefficient RAM macros draw 0.706 mW each, because the filter bank reads them in 32 of every 40 cycles at any occupancy. ``bmcd_rpt`` received no measurement in these runs, which carry data bursts only, and its 1.6 mW is the clock of flops that are not gated.
+
+``bmcd_tmon`` with ``bmcd_soft``, ``bmcd_vv``, ``bmcd_post`` and ``bmcd_pfb`` have been synthesized alone but not yet run. Their Verilator builds were still in progress after more than an hour on the shared machine, so the block's ratio has not been measured yet.

@@ -374,7 +374,7 @@ Use cases
      - Beams at full and 25% slot occupancy for the gate-level activity run
      - Dynamic power at 25% at most 45% of full load
      - Power ratio
-     - ``make power`` with the ``dv/gate`` bench, not yet run to the end on the full netlist
+     - ``make power``, gate-level runs of each unit inside the RTL top level with the ``dv/gate`` bench. Five of ten units measured so far, block ratio not yet measured
    * - Build A preamble bursts
      - Preamble and unique-word bursts with offsets up to ±4 symbols (``top_a`` ``full_load``, ``preamble_ser``)
      - Every record bit exact against the model, use case 1 within a further 1 dB at every rate
