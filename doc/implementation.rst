@@ -224,7 +224,7 @@ The reset check of ``make gate`` failed on that build S netlist. ``m_soft_tlast`
 
 The traffic check has not been run to the end on the full netlist. The netlist holds about 960,000 cells, and its Verilator build had passed 9 GB before it was stopped to keep the shared machine out of memory.
 
-``make power`` has been run for five of the ten units so far, on build S RTL of commit ``e83baf9``, with every pin of each unit annotated from its own gate-level run. The five units were netlists together in one run, and the other units were RTL. Both runs compared their records with the reference model without error (105 records at full load and 24 at 25% occupancy). The figures below are dynamic power (internal plus switching) in mW. Every unit carries its own synthesis, so the area figures above do not apply.
+``make power`` has been run for five of the ten units so far, on build S RTL of commit ``91dce45`` (the five units are the same in ``e83baf9``), with every pin of each unit annotated from its own gate-level run. The five units were netlists together in one run, and the other units were RTL. Both runs compared their records with the reference model without error (105 records at full load and 24 at 25% occupancy). The figures below are dynamic power (internal plus switching) in mW. Every unit carries its own synthesis, so the area figures above do not apply.
 
 .. list-table::
    :header-rows: 1
