@@ -16,8 +16,8 @@ The block is implemented on ASAP7 with one clock of 3,051 ps (327.68 MHz). You s
      - Runs the build S netlist from unknown state in Icarus and a loaded beam through it in Verilator
      - ``build/gate``
    * - ``make power``
-     - Reports dynamic power of the build S netlist at full load and at 25% slot occupancy
-     - ``build/power_top``
+     - Reports dynamic power of the build S unit netlists at full load and at 25% slot occupancy
+     - ``build/power``
    * - ``make pnr``
      - Lays out each unit in ``PNR_UNITS`` with the stock flow and checks the routed result
      - ``build/pnr/<unit>``
@@ -69,7 +69,13 @@ The traffic check (``dv/gate/tb_bmcd_gate_top.sv``) runs the netlist in Verilato
 Power
 -----
 
-``make power`` runs the same netlist bench twice with SAIF output, once with all 64 slots busy and once with 16 slots busy (every fourth slot, so they are spread across the band) and the other slots idle. The decoder is always ready. The clock runs at the real period, because OpenSTA scales activity by time. Activity is recorded over 10,000 cycles that start at the first frame start after one frame of traffic. OpenSTA then reads each SAIF onto the netlist and reports power per unit. Dynamic power is internal plus switching power. The check fails when dynamic power at 25% occupancy is above 45% of dynamic power at full load.
+``make power`` takes its activity from gate-level runs of each unit inside an RTL top level. The whole-block netlist is too large for a Verilator build on a shared machine, so each unit is synthesized alone by ``scripts/synth.sh`` with the settings of ``make synth`` (slow corner, hierarchy kept) into ``build/power/synth``. The netlist bench (``dv/gate/tb_bmcd_gate_top.sv``) is then built with a group of units as netlists and every other unit as RTL. The groups are ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr`` and ``bmcd_rpt`` together, ``bmcd_tmon`` with ``bmcd_soft``, and ``bmcd_vv``, ``bmcd_post`` and ``bmcd_pfb`` alone. Set ``POWER_GROUPS`` to run a subset, for example ``POWER_GROUPS="vv post"``. The figures of the other groups are then taken from earlier runs in the same build folder.
+
+Each group runs twice with seed 21, once with all 64 slots busy and once with 16 slots busy (every fourth slot, so they are spread across the band) and the other slots idle. Every busy slot carries full-length bursts in every time slot, and the decoder is always ready. The clock runs at the real period, because OpenSTA scales activity by time. The SAIF is recorded over 10,000 cycles that start at the first frame start after one frame of traffic, and the run then compares every record received with the reference model.
+
+Only the nets of the netlist modules are traced, because tracing every cell port took several times the memory. ``scripts/saif_cell_pins.py`` gives each cell and macro pin the activity of the net connected to it in the same run, since OpenSTA annotates the pins of cells and macros only. On a small netlist this gave the same power as a run that traced every cell port. The script also takes the opening time of the dump off ``DURATION`` and ``T0``, because Verilator 5.052 counts them from time zero even when the dump opens later.
+
+OpenSTA reads each unit's netlist and SAIF with ``syn/constraints.sdc`` and reports its power. A unit fails when any of its pins has no activity from the run. Dynamic power is internal plus switching power, and the block's figure is the sum over the ten units, because ``bmcd_top`` contains only wiring. The check fails when a run, a figure or an annotation is missing, and when dynamic power at 25% occupancy is above 45% of dynamic power at full load.
 
 Results
 -------
@@ -177,3 +183,55 @@ An earlier build S netlist failed the reset check of ``make gate``. ``m_soft_tla
 The reset check has not run on the netlist above. Icarus needs about 10 KB per cell to compile the netlist with the ASAP7 models (105 MB for ``bmcd_in`` alone), so about 10 GB for the block. The compile passed 8.2 GB and was stopped while a layout held 7 GB of the same machine. Run it alone with ``RESET_ONLY=1 scripts/gate.sh``.
 
 The traffic check and ``make power`` have not been run on the whole netlist. Verilator parses every module of the files it is given, so a run on the 117 MB netlist takes 6.2 GB before it elaborates even the smallest unit. Verilated alone from its own file, ``bmcd_fft`` (41,116 cells) takes 1.0 GB, and ``bmcd_pfb`` (248,631 cells) should take about 6 GB at the same rate. A whole-netlist bench therefore has to give each unit its own Verilator run on its own file and link the results under the bench. Verilator's ``--hierarchical`` mode does not do that, because every block is verilated from the full file list. The netlist bench itself has been run on the RTL in place of the netlist, where it compares 303 records at full load and 28 records at 25% occupancy with the reference model without error.
+
+``make power`` has been run for five of the ten units so far, on build S RTL of commit ``91dce45`` (the five units are the same in ``e83baf9``), with every pin of each unit annotated from its own gate-level run. The five units were netlists together in one run, and the other units were RTL. Both runs compared their records with the reference model without error (105 records at full load and 24 at 25% occupancy). The figures below are dynamic power (internal plus switching) in mW. Every unit carries its own synthesis, so the area figures above do not apply.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Pins annotated
+     - Full load
+     - 25% occupancy
+     - Ratio
+     - Largest part at 25%
+   * - ``bmcd_in``
+     - 27,464
+     - 0.532
+     - 0.526
+     - 0.99
+     - Combinational 0.285
+   * - ``bmcd_fft``
+     - 131,622
+     - 3.215
+     - 3.215
+     - 1.00
+     - Combinational 2.269
+   * - ``bmcd_plan``
+     - 99,789
+     - 1.153
+     - 1.167
+     - 1.01
+     - Sequential 1.150
+   * - ``bmcd_csr``
+     - 83,247
+     - 6.251
+     - 6.221
+     - 1.00
+     - Macros 4.954
+   * - ``bmcd_rpt``
+     - 108,954
+     - 1.644
+     - 1.644
+     - 1.00
+     - Sequential 1.643
+   * - Sum of the five
+     -
+     - 12.796
+     - 12.773
+     - 1.00
+     -
+
+None of these units follows occupancy. In ``bmcd_csr`` the seven coefficient RAM macros draw 0.706 mW each, because the filter bank reads them in 32 of every 40 cycles at any occupancy. ``bmcd_rpt`` received no measurement in these runs, which carry data bursts only, and its 1.6 mW is the clock of flops that are not gated.
+
+``bmcd_tmon``, ``bmcd_soft``, ``bmcd_vv``, ``bmcd_post`` and ``bmcd_pfb`` have been synthesized alone but not yet run, so the block's ratio has not been measured yet. Their bench builds were stopped unfinished on a shared machine, after Verilator alone had run for 27 to 70 minutes and up to 4 GB per group. The five measured units took 25 minutes to verilate, 20 minutes to compile and 6 minutes to run both loads.
