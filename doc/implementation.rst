@@ -146,7 +146,7 @@ Synthesis of build S (``make synth``, slow corner, 3,051 ps, data pins only) gav
      - 231
      - -237
 
-The sample-buffer fanout from ``bmcd_in`` no longer limits the block. Three endpoints fail, all in lane 1 of the ``bmcd_vv`` front, with a total negative slack of 656 ps. The worst path runs from ``demod/lane1/front/_21276_`` to ``demod/lane1/front/_19693_``. It passes through the write and enable nets of the context RAM, which is 33 ``fakeram_32x46`` macros wide, so each net carries 33 macro pins. ABC maps the front without seeing those pins inside the RAM wrapper, and in lane 1 it drove both nets with ``INVx1`` cells (1,081 ps and 1,254 ps). Lane 0 has the same logic and passes with +1,295 ps. The enable, write and address of the context RAM in ``bmcd_vv`` and ``bmcd_pre`` now come from flops, which costs one cycle at each slot change. ``bmcd_vv`` synthesized alone after that change (``scripts/synth.sh rtl/bmcd_s.f bmcd_vv``) meets timing with +1,075.8 ps. The whole block has not been synthesized again since, nor since the clock gates added to ``bmcd_post``, ``bmcd_soft``, ``bmcd_tmon`` and ``bmcd_rpt`` and the front-end power changes in ``bmcd_pfb`` and ``bmcd_fft``.
+The sample-buffer fanout from ``bmcd_in`` no longer limits the block. Three endpoints fail, all in lane 1 of the ``bmcd_vv`` front, with a total negative slack of 656 ps. The worst path runs from ``demod/lane1/front/_21276_`` to ``demod/lane1/front/_19693_``. It passes through the write and enable nets of the context RAM, which is 33 ``fakeram_32x46`` macros wide, so each net carries 33 macro pins. ABC maps the front without seeing those pins inside the RAM wrapper, and in lane 1 it drove both nets with ``INVx1`` cells (1,081 ps and 1,254 ps). Lane 0 has the same logic and passes with +1,295 ps. The enable, write and address of the context RAM in ``bmcd_pre`` now come from flops, which costs one cycle at each slot change. The same stage in ``bmcd_vv`` gave +1,075.8 ps for ``bmcd_vv`` synthesized alone (``scripts/synth.sh rtl/bmcd_s.f bmcd_vv``), but it moves the decisions of ``bmcd_vv`` off the schedule of its description, so it was taken out until the description and the model follow it. The whole block has not been synthesized again since, nor since the clock gates added to ``bmcd_post``, ``bmcd_soft``, ``bmcd_tmon`` and ``bmcd_rpt`` and the front-end power changes in ``bmcd_pfb`` and ``bmcd_fft``.
 
 The power estimate with default activity was stopped after the timing run, to free memory for other jobs. Build A has not been synthesized as a whole on this RTL, because its run was stopped twice to keep the shared machine from running out of memory. Its own unit, ``bmcd_pre``, synthesized alone from the build A file list (``scripts/synth.sh rtl/bmcd_a.f bmcd_pre``), gives 206,607 cells, 31,513 um^2, 70 macros and a worst setup slack of +738 ps.
 
