@@ -84,7 +84,7 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, and Python 3 with NumP
 | `make synth` | Synthesis and timing of `bmcd_top` in builds S and A on ASAP7 (outside CI) |
 | `make synth-frontend` | Per-unit synthesis of the front end with activity from a loaded-beam simulation (outside CI) |
 | `make gate` | The synthesized netlist from unknown state in Icarus, and a loaded beam through it (outside CI) |
-| `make power` | Dynamic power of the netlist at full load and at 25% slot occupancy (outside CI) |
+| `make power` | Dynamic power at full load and at 25% slot occupancy, from gate-level runs of each synthesized unit inside the RTL top level (outside CI) |
 | `make pnr` | Layout of the units in `PNR_UNITS` with the stock OpenROAD flow, checked from its reports (outside CI) |
 
 The test command, which `.ci/run` calls, is `make lint elab test formal coverage mutants`.
