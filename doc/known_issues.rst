@@ -31,7 +31,7 @@ Targets not yet measured or not met
    * - Netlist checks (``make gate``)
      - Not run on the current netlist. The Icarus compile of the reset check needs about 10 GB (10.2 KB per cell, measured on ``bmcd_in``) and was stopped at 8.2 GB next to a running layout. The traffic run needs one Verilator library per unit, because Verilator parses every module of the 117 MB netlist file (6.2 GB before it reaches the first unit), and that flow is not built.
    * - Unit layouts (``make pnr``)
-     - Only ``bmcd_in`` has been laid out, on the previous release's RTL, and it passes. ``bmcd_plan`` (31,237 cells after synthesis) was started on this release's RTL with ``NUM_CORES`` of 3. It placed, built its clock tree and routed globally, and after two hours its detailed routing was in its second iteration with about 4,800 violations, so no result is given. ``bmcd_rpt``, ``bmcd_csr`` and ``bmcd_fft`` were queued behind it and not reached. ``bmcd_pfb``, ``bmcd_post``, ``bmcd_vv``, ``bmcd_pre``, ``bmcd_soft`` and ``bmcd_tmon`` are above 60,000 cells, which needs more memory than the 23 GiB machine has free while other work runs.
+     - Only ``bmcd_in`` has been laid out, on the previous release's RTL, and it passes. ``bmcd_plan`` (31,237 cells after synthesis) was started on this release's RTL with ``NUM_CORES`` of 3. It placed, built its clock tree and routed globally, and its detailed routing was stopped after 2 hours 20 minutes, with about 1,900 violations left at 80% of its second iteration, so no result is given. ``bmcd_rpt``, ``bmcd_csr`` and ``bmcd_fft`` were queued behind it and not reached. ``bmcd_pfb``, ``bmcd_post``, ``bmcd_vv``, ``bmcd_pre``, ``bmcd_soft`` and ``bmcd_tmon`` are above 60,000 cells, which needs more memory than the 23 GiB machine has free while other work runs.
 
 Failing tests
 -------------

@@ -62,7 +62,7 @@ Targets are the requirements' figures. Each figure names the make target and the
 | Worst setup slack of the whole block, same conditions | at least 0 | build S -236.9 ps at 3 endpoints in `bmcd_vv` lane 1, missed (see the known issues); a register stage that fixes them (`bmcd_vv` alone +1,075.8 ps) is held back until the demodulator schedule in the specification follows it; build A not run on this RTL | `make synth`, `scripts/synth.sh rtl/bmcd_s.f bmcd_vv` |
 | Cells, area and macros of the whole block | none set | build S 1,004,562 cells, 266,043 um2, 231 macros | `make synth` |
 | Front-end dynamic power at full load, estimate with activity on ports and clock gates only | none set alone; the architecture budgets the front end at about 27% of the block | `bmcd_in` 5.0, `bmcd_pfb` 35.1, `bmcd_fft` 36.1, together 76.2 mW, against 117.3 mW before this release's front-end changes. OpenSTA propagates the activity of every other net, so only the relative cut is meaningful. The gate-level figures below are far lower | `make synth-frontend` |
-| Unit layout, every net routed, no DRC, no negative slack at WC and BC | every unit | `bmcd_in` only (previous release): 9,291 cells, setup +1,482.5 / +2,104.5 ps and hold +32.2 / +20.2 ps at WC / BC, no violation. `bmcd_plan` still in detailed routing after two hours, other units not run | `make pnr` |
+| Unit layout, every net routed, no DRC, no negative slack at WC and BC | every unit | `bmcd_in` only (previous release): 9,291 cells, setup +1,482.5 / +2,104.5 ps and hold +32.2 / +20.2 ps at WC / BC, no violation. `bmcd_plan` stopped in detailed routing after 2 hours 20 minutes with about 1,900 violations left, other units not run | `make pnr` |
 | Dynamic power at 25% slot occupancy against full load, activity from gate-level runs of each unit inside an RTL top level | at most 45% | not measured for the block: 5 of 10 units run. Full / 25% in mW: `bmcd_in` 0.532 / 0.526, `bmcd_fft` 3.215 / 3.215, `bmcd_plan` 1.153 / 1.167, `bmcd_csr` 6.251 / 6.221, `bmcd_rpt` 1.644 / 1.644, sum 12.80 / 12.77. `bmcd_pfb`, `bmcd_post`, `bmcd_vv`, `bmcd_tmon` and `bmcd_soft` not run (see the known issues) | `make power` |
 | CI time of `.ci/run` on 8 cores | about 30 minutes | 40 minutes on a clean clone with an empty HOME, 27 of them in the shared test and coverage run; the last 15 are one eqy proof of a mutant | `.ci/run` |
 
