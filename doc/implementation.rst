@@ -146,7 +146,7 @@ Synthesis of build S (``make synth``, slow corner, 3,051 ps, data pins only) gav
      - 231
      - -237
 
-The sample-buffer fanout from ``bmcd_in`` no longer limits the block. Three endpoints fail, all in lane 1 of the ``bmcd_vv`` front, with a total negative slack of 656 ps. The worst path runs from ``demod/lane1/front/_21276_`` to ``demod/lane1/front/_19693_``. It passes through the write and enable nets of the context RAM, which is 33 ``fakeram_32x46`` macros wide, so each net carries 33 macro pins. ABC maps the front without seeing those pins inside the RAM wrapper, and in lane 1 it drove both nets with ``INVx1`` cells (1,081 ps and 1,254 ps). Lane 0 has the same logic and passes with +1,295 ps. The enable, write and address of the context RAM in ``bmcd_pre`` now come from flops, which costs one cycle at each slot change. The same stage in ``bmcd_vv`` gave +1,075.8 ps for ``bmcd_vv`` synthesized alone (``scripts/synth.sh rtl/bmcd_s.f bmcd_vv``), but it moves the decisions of ``bmcd_vv`` off the schedule of its description, so it was taken out until the description and the model follow it. The whole block has not been synthesized again since, nor since the clock gates added to ``bmcd_post``, ``bmcd_soft``, ``bmcd_tmon`` and ``bmcd_rpt`` and the front-end power changes in ``bmcd_pfb`` and ``bmcd_fft``.
+The sample-buffer fanout from ``bmcd_in`` no longer limits the block. Three endpoints fail, all in lane 1 of the ``bmcd_vv`` front, with a total negative slack of 656 ps. The worst path runs from ``demod/lane1/front/_21276_`` to ``demod/lane1/front/_19693_``. It passes through the write and enable nets of the context RAM, which is 33 ``fakeram_32x46`` macros wide, so each net carries 33 macro pins. ABC maps the front without seeing those pins inside the RAM wrapper, and in lane 1 it drove both nets with ``INVx1`` cells (1,081 ps and 1,254 ps). Lane 0 has the same logic and passes with +1,295 ps. The enable, write and address of the context RAM in ``bmcd_pre`` now come from flops, which costs one cycle at each slot change. The same stage in ``bmcd_vv`` gave +1,075.8 ps for ``bmcd_vv`` synthesized alone (``scripts/synth.sh rtl/bmcd_s.f bmcd_vv``), but it moves the decisions of ``bmcd_vv`` off the schedule of its description, so it was taken out until the description and the model follow it. A second run of ``make synth`` for build S, on the final RTL of this release with that stage still in ``bmcd_vv``, gave 954,682 cells, 261,727 um^2, 231 macros and a worst setup slack of +792.1 ps with no failing endpoint. The worst path is then inside ``bmcd_in``. Per unit: ``bmcd_in`` +792, ``bmcd_pfb`` +1,347, ``bmcd_fft`` +1,048, ``bmcd_post`` +1,198, ``bmcd_vv`` +1,106, ``bmcd_tmon`` +870, ``bmcd_soft`` +1,358, ``bmcd_rpt`` +837, ``bmcd_plan`` +1,572 and ``bmcd_csr`` +1,450 ps.
 
 The power estimate with default activity was stopped after the timing run, to free memory for other jobs. Build A has not been synthesized as a whole on this RTL, because its run was stopped twice to keep the shared machine from running out of memory. Its own unit, ``bmcd_pre``, synthesized alone from the build A file list (``scripts/synth.sh rtl/bmcd_a.f bmcd_pre``), gives 206,607 cells, 31,513 um^2, 70 macros and a worst setup slack of +738 ps.
 

@@ -58,15 +58,15 @@ Targets are the requirements' figures. Each figure names the make target and the
 | Test-plan cover points bound to the top level | every point | 26 of 30; the other four cannot be reached from the ports with a legal plan (see the known issues) | `make coverage` |
 | Formal proofs (FIFO order and loss, monitor ownership, plan swaps, soft output) | every proof closes | 6 of 6 by k-induction | `make formal` |
 | Mutants killed or proved equivalent | 30, at most two waived | 26 killed, 2 proved equivalent by eqy, 2 waived as equivalent with reasons | `make mutants` |
-| Worst setup slack at 3,051 ps, slow corner, data pins only, per unit in the whole-block run of build S | at least 0 | `bmcd_in` +792, `bmcd_pfb` +1,347, `bmcd_fft` +1,071, `bmcd_post` +1,198, `bmcd_vv` -237, `bmcd_tmon` +837, `bmcd_soft` +1,324, `bmcd_rpt` +837, `bmcd_plan` +1,572, `bmcd_csr` +1,450 ps; `bmcd_pre` alone +738 ps | `make synth`, `scripts/synth.sh rtl/bmcd_a.f bmcd_pre` |
-| Worst setup slack of the whole block, same conditions | at least 0 | build S -236.9 ps at 3 endpoints in `bmcd_vv` lane 1, missed (see the known issues); a register stage that fixes them (`bmcd_vv` alone +1,075.8 ps) is held back until the demodulator schedule in the specification follows it; build A not run on this RTL | `make synth`, `scripts/synth.sh rtl/bmcd_s.f bmcd_vv` |
-| Cells, area and macros of the whole block | none set | build S 1,004,562 cells, 266,043 um2, 231 macros | `make synth` |
+| Worst setup slack at 3,051 ps, slow corner, data pins only, per unit in the whole-block run of build S | at least 0 | `bmcd_in` +792, `bmcd_pfb` +1,347, `bmcd_fft` +1,048, `bmcd_post` +1,198, `bmcd_tmon` +870, `bmcd_soft` +1,358, `bmcd_rpt` +837, `bmcd_plan` +1,572, `bmcd_csr` +1,450 ps; `bmcd_vv` -237 as shipped, +1,106 with the held-back register stage; `bmcd_pre` alone +738 ps | `make synth`, `scripts/synth.sh rtl/bmcd_a.f bmcd_pre` |
+| Worst setup slack of the whole block, same conditions | at least 0 | build S as shipped -236.9 ps at 3 endpoints in `bmcd_vv` lane 1, missed (see the known issues); +792.1 ps with no failing endpoint on the same RTL plus a register stage on the `bmcd_vv` context RAM controls, which is held back until the demodulator schedule in the specification follows it; build A not run on this RTL | `make synth` |
+| Cells, area and macros of the whole block | none set | build S 954,682 cells, 261,727 um2, 231 macros (with the register stage) | `make synth` |
 | Front-end dynamic power at full load, estimate with activity on ports and clock gates only | none set alone; the architecture budgets the front end at about 27% of the block | `bmcd_in` 5.0, `bmcd_pfb` 35.1, `bmcd_fft` 36.1, together 76.2 mW, against 117.3 mW before this release's front-end changes. OpenSTA propagates the activity of every other net, so only the relative cut is meaningful. The gate-level figures below are far lower | `make synth-frontend` |
 | Unit layout, every net routed, no DRC, no negative slack at WC and BC | every unit | `bmcd_in` only (previous release): 9,291 cells, setup +1,482.5 / +2,104.5 ps and hold +32.2 / +20.2 ps at WC / BC, no violation. `bmcd_plan` stopped in detailed routing after 2 hours 20 minutes with about 1,900 violations left, other units not run | `make pnr` |
 | Dynamic power at 25% slot occupancy against full load, activity from gate-level runs of each unit inside an RTL top level | at most 45% | not measured for the block: 5 of 10 units run. Full / 25% in mW: `bmcd_in` 0.532 / 0.526, `bmcd_fft` 3.215 / 3.215, `bmcd_plan` 1.153 / 1.167, `bmcd_csr` 6.251 / 6.221, `bmcd_rpt` 1.644 / 1.644, sum 12.80 / 12.77. `bmcd_pfb`, `bmcd_post`, `bmcd_vv`, `bmcd_tmon` and `bmcd_soft` not run (see the known issues) | `make power` |
 | CI time of `.ci/run` on 8 cores | about 30 minutes | 40 minutes on a clean clone with an empty HOME, 27 of them in the shared test and coverage run; the last 15 are one eqy proof of a mutant | `.ci/run` |
 
-The whole-block synthesis ran on this release's RTL before the register stage of the build A context RAM, the clock gates of `bmcd_post`, `bmcd_soft`, `bmcd_tmon` and `bmcd_rpt` and the front-end power changes. The `bmcd_in` layout ran on the previous release's RTL. `make gate` was not run on the current netlist (see the known issues). The use cases and figures that are not yet measured or not yet met are listed in [doc/known_issues.rst](doc/known_issues.rst).
+The -236.9 ps run of `make synth` used this release's RTL before the clock gates and the front-end power changes. The +792.1 ps run used the final RTL with the `bmcd_vv` register stage still in it. The `bmcd_in` layout ran on the previous release's RTL. `make gate` was not run on the current netlist (see the known issues). The use cases and figures that are not yet measured or not yet met are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Running
 
