@@ -54,7 +54,7 @@ Targets are the requirements' figures. Each figure names the make target and the
 | Build A, preamble bursts at -4 to +4 symbols, symbol error rate near 1e-2 | DE-QPSK within 2.0 dB, DE-8PSK within 2.5 dB of theory | DE-QPSK 0.41, 0.38, 0.44 dB; DE-8PSK 0.64, 0.71, 0.98 dB at rate codes 0, 1, 2 | `make test`, `top_a` `preamble_ser` |
 | Build A full load, 200,000 cycles | every record bit exact, none missing | 594 records bit exact, none missing | `make test`, `top_a` `full_load` |
 | LLR buffer, every slot ending a 256-symbol 8PSK burst in one block | no overflow erasure with the decoder ready | peak 127 of 256 words; 255 words after a 27,000-cycle stall | `make test`, `smoke/soft` `full_load`, `full_load_stall` |
-| RTL line and branch coverage, exclusions with reasons in `dv/coverage/exclusions.txt` | at least 90% each | 99.3% lines, 99.0% branches | `make coverage` |
+| RTL line and branch coverage, exclusions with reasons in `dv/coverage/exclusions.txt` | at least 90% each | 99.35% lines, 98.98% branches | `make coverage` |
 | Test-plan cover points bound to the top level | every point | 26 of 30; the other four cannot be reached from the ports with a legal plan (see the known issues) | `make coverage` |
 | Formal proofs (FIFO order and loss, monitor ownership, plan swaps, soft output) | every proof closes | 6 of 6 by k-induction | `make formal` |
 | Mutants killed or proved equivalent | 30, at most two waived | 26 killed, 2 proved equivalent by eqy, 2 waived as equivalent with reasons | `make mutants` |
@@ -64,7 +64,7 @@ Targets are the requirements' figures. Each figure names the make target and the
 | Front-end dynamic power at full load, estimate with activity on ports and clock gates only | none set alone; the architecture budgets the front end at about 27% of the block | `bmcd_in` 5.0, `bmcd_pfb` 35.1, `bmcd_fft` 36.1, together 76.2 mW, against 117.3 mW before this release's front-end changes. OpenSTA propagates the activity of every other net, so only the relative cut is meaningful. The gate-level figures below are far lower | `make synth-frontend` |
 | Unit layout, every net routed, no DRC, no negative slack at WC and BC | every unit | `bmcd_in` only (previous release): 9,291 cells, setup +1,482.5 / +2,104.5 ps and hold +32.2 / +20.2 ps at WC / BC, no violation. `bmcd_plan` stopped in detailed routing after 2 hours 20 minutes with about 1,900 violations left, other units not run | `make pnr` |
 | Dynamic power at 25% slot occupancy against full load, activity from gate-level runs of each unit inside an RTL top level | at most 45% | not measured for the block: 5 of 10 units run. Full / 25% in mW: `bmcd_in` 0.532 / 0.526, `bmcd_fft` 3.215 / 3.215, `bmcd_plan` 1.153 / 1.167, `bmcd_csr` 6.251 / 6.221, `bmcd_rpt` 1.644 / 1.644, sum 12.80 / 12.77. `bmcd_pfb`, `bmcd_post`, `bmcd_vv`, `bmcd_tmon` and `bmcd_soft` not run (see the known issues) | `make power` |
-| CI time of `.ci/run` on 8 cores | about 30 minutes | 40 minutes on a clean clone with an empty HOME, 27 of them in the shared test and coverage run; the last 15 are one eqy proof of a mutant | `.ci/run` |
+| CI time of `.ci/run` on 8 cores | about 30 minutes | 41 minutes on a clean clone with an empty HOME, 239 tests passed and none failed, with a whole-block synthesis and a layout running beside it for most of the run. The mutant equivalence proofs now start first. The previous release's CI run took 38 minutes | `.ci/run` |
 
 The -236.9 ps run of `make synth` used this release's RTL before the clock gates and the front-end power changes. The +792.1 ps run used the final RTL with the `bmcd_vv` register stage still in it. The `bmcd_in` layout ran on the previous release's RTL. `make gate` was not run on the current netlist (see the known issues). The use cases and figures that are not yet measured or not yet met are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
