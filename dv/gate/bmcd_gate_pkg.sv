@@ -12,9 +12,10 @@ package bmcd_gate_pkg;
   // Set by the test while the activity window is open
   bit dump_open = 0;
 
-  // Full-length bursts in every time slot of the chosen slots, the other slots idle
+  // Bursts in every time slot of the chosen slots, the other slots idle
   class bmcd_test_power extends bmcd_test;
     int slots;
+    int monitors;
     int n_ts;
     int l_ts;
     int warmup_frames;
@@ -29,21 +30,28 @@ package bmcd_gate_pkg;
       if (!$value$plusargs("warmup_frames=%d", warmup_frames)) warmup_frames = 1;
       if (warmup_frames < 1) warmup_frames = 1;
       if (!$value$plusargs("window=%d", window)) window = 10000;
+      if (!$value$plusargs("monitors=%d", monitors)) monitors = 12;
       drain = $test$plusargs("drain");
     endfunction
 
-    // Full-length bursts in the chosen slots, spread evenly across the band
+    // Draw the full-load plan, then keep the chosen slots, spread evenly across the band, so
+    // that a busy slot has the same rate, modulation and monitor bursts at every occupancy
     function bmcd_plan_bank occupied_plan();
       bmcd_plan_bank plan;
       bmcd_check_result result;
       int stride;
+      int placed;
       stride = BMCD_SLOTS / slots;
       for (int attempt = 0; attempt < 20; attempt++) begin
         plan = env.generator.data_plan(env.schedule.active, n_ts, l_ts, 100, 1, 0);
+        placed = bmcd_monitor_plans::mix(plan, env.schedule.active, monitors);
         for (int s = 0; s < BMCD_SLOTS; s++)
           if (s % stride != 0) env.generator.clear_slot(plan, s);
         result = bmcd_plan_checker::check(plan, env.schedule.active);
-        if (result.passed() && !result.doubtful) return plan;
+        if (result.passed() && !result.doubtful) begin
+          $display("INFO attempt %0d, %0d monitor bursts in the full-load plan", attempt, placed);
+          return plan;
+        end
       end
       $fatal(1, "power: no valid plan for %0d slots", slots);
       return null;
