@@ -1,9 +1,12 @@
 #!/usr/bin/env python3
 """Draw and run one-line RTL mutants.
 
-draw UNIT COUNT KIND BENCH TEST   append COUNT new rows for rtl/UNIT (KIND is
-                                  control or data), lines picked with shuf;
-                                  TEST "all" runs every test of the bench
+draw UNIT COUNT KIND BENCH TEST [FILE:FIRST-LAST]
+                                  append COUNT new rows for rtl/UNIT (KIND is
+                                  control or data), lines picked with shuf,
+                                  from FILE lines FIRST to LAST if given;
+                                  TEST "all" runs every test of the bench;
+                                  MUTANT_FIRST_ID sets the lowest new id
 run [UNIT ...]                    apply each enabled row to a copy of the
                                   tree and run its test; a row is killed
                                   when the test fails after a clean build;
@@ -93,7 +96,7 @@ def mutate(text, kind):
     return None
 
 
-def draw(unit, count, kind, bench, test):
+def draw(unit, count, kind, bench, test, region=None):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     files = sorted(
@@ -101,10 +104,19 @@ def draw(unit, count, kind, bench, test):
         for name in os.listdir(os.path.join(ROOT, "rtl", unit))
         if name.endswith(".v")
     )
+    first, last = 1, None
+    if region:
+        path, span = region.rsplit(":", 1)
+        first, last = (int(value) for value in span.split("-"))
+        if path not in files:
+            sys.exit("%s is not a file of rtl/%s" % (path, unit))
+        files = [path]
     candidates = []
     for path in files:
         with open(os.path.join(ROOT, path)) as handle:
             for number, text in enumerate(handle, start=1):
+                if number < first or (last is not None and number > last):
+                    continue
                 if (path, str(number)) in taken or not eligible(text):
                     continue
                 if mutate(text.rstrip("\n"), kind) is not None:
@@ -117,7 +129,7 @@ def draw(unit, count, kind, bench, test):
         ["shuf", "-n", str(count)], input="\n".join(candidates) + "\n",
         capture_output=True, text=True, check=True,
     ).stdout.split()
-    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    next_id = max([int(row["id"]) for row in rows] + [int(os.environ.get("MUTANT_FIRST_ID", "1")) - 1]) + 1
     for item in picked:
         path, number = item.rsplit(":", 1)
         with open(os.path.join(ROOT, path)) as handle:
@@ -258,8 +270,9 @@ def follow():
 
 
 def main():
-    if len(sys.argv) >= 2 and sys.argv[1] == "draw" and len(sys.argv) == 7:
-        draw(sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5], sys.argv[6])
+    if len(sys.argv) >= 2 and sys.argv[1] == "draw" and len(sys.argv) in (7, 8):
+        draw(sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5], sys.argv[6],
+             sys.argv[7] if len(sys.argv) == 8 else None)
         return 0
     if len(sys.argv) == 2 and sys.argv[1] == "follow":
         return follow()
