@@ -25,6 +25,7 @@ COVERAGE=1    build with line and user coverage and keep one data file per
               passing test in BUILD_DIR/coverage/dat for scripts/coverage.sh
 FIRST_FAIL=1  skip the remaining tests once one has failed
 TEST_TIMEOUT  seconds per test (1200)
+TEST_ONLY     run only the tests of these names, separated by spaces
 EOF
   exit 2
 fi
@@ -127,6 +128,9 @@ list_tests() {
   while read -r test args; do
     [ -z "$test" ] && continue
     case $test in \#*) continue ;; esac
+    if [ -n "${TEST_ONLY:-}" ] && [[ " $TEST_ONLY " != *" $test "* ]]; then
+      continue
+    fi
     printf '%s\t%s\t%s\n' "$1" "$test" "$args"
   done <"$root/dv/$1/tests.txt"
 }
