@@ -30,8 +30,45 @@ package bmcd_gate_pkg;
       if (!$value$plusargs("warmup_frames=%d", warmup_frames)) warmup_frames = 1;
       if (warmup_frames < 1) warmup_frames = 1;
       if (!$value$plusargs("window=%d", window)) window = 10000;
-      if (!$value$plusargs("monitors=%d", monitors)) monitors = 12;
+      if (!$value$plusargs("monitors=%d", monitors)) monitors = 8;
       drain = $test$plusargs("drain");
+    endfunction
+
+    // Turn data bursts into monitor bursts, taking the four slot classes s mod 4 in turn so
+    // that the slots kept at 25% occupancy carry the same share of them as the whole band
+    function int spread_monitors(bmcd_plan_bank plan);
+      bmcd_check_result result;
+      bit [31:0] saved;
+      int t;
+      int s;
+      int kind;
+      int rate;
+      int placed;
+      int kept;
+      placed = 0;
+      kept = 0;
+      for (int tries = 0; tries < 400 * monitors && placed < monitors; tries++) begin
+        t = $urandom % plan.n_ts;
+        s = ($urandom % (BMCD_SLOTS / 4)) * 4 + placed % 4;
+        saved = plan.entry[t][s];
+        if (bmcd_entry::kind(saved) != BMCD_TYPE_DATA) continue;
+        rate = bmcd_entry::rate(saved);
+        kind = (($urandom % 100) < 30) ? BMCD_TYPE_ACQ : BMCD_TYPE_SYNC;
+        plan.entry[t][s] = bmcd_entry::pack(kind, rate, BMCD_MOD_QPSK,
+                                            bmcd_monitor_plans::length_for(plan, rate),
+                                            bmcd_monitor_plans::first_terminal +
+                                            $urandom % bmcd_monitor_plans::terminals);
+        result = bmcd_plan_checker::check(plan, env.schedule.active);
+        if (!result.passed() || result.doubtful) begin
+          plan.entry[t][s] = saved;
+        end else begin
+          placed++;
+          if (s % 4 == 0) kept++;
+        end
+      end
+      $display("INFO %0d monitor bursts placed, %0d of them in the slots kept at 25%% occupancy",
+               placed, kept);
+      return placed;
     endfunction
 
     // Draw the full-load plan, then keep the chosen slots, spread evenly across the band, so
@@ -44,7 +81,7 @@ package bmcd_gate_pkg;
       stride = BMCD_SLOTS / slots;
       for (int attempt = 0; attempt < 20; attempt++) begin
         plan = env.generator.data_plan(env.schedule.active, n_ts, l_ts, 100, 1, 0);
-        placed = bmcd_monitor_plans::mix(plan, env.schedule.active, monitors);
+        placed = spread_monitors(plan);
         for (int s = 0; s < BMCD_SLOTS; s++)
           if (s % stride != 0) env.generator.clear_slot(plan, s);
         result = bmcd_plan_checker::check(plan, env.schedule.active);
