@@ -76,6 +76,21 @@ The soft-burst record format, its erasure causes and the longest decoder stall t
 
 A started data burst whose slot stops delivering samples, after a re-lock flush or when its slot is forced off, still gets exactly one record. Once the slot has been silent for 16 units of the time base, a build A burst that is still open gets a header-only record with cause relock. A build S burst gets the same record if it has not yet taken all its symbols, and otherwise its normal record, because its remaining decisions need no further samples. In both builds the record leaves within 17 units (5,440 cycles) of the slot's last sample or marker, plus 64 cycles for every other slot of the same lane that falls silent at the same time, and plus the time the record waits in the record queue. The demodulator descriptions give the details.
 
+Requests that meet
+------------------
+
+Where two requests meet at the ports, the outcome is fixed to the cycle. The table names each case and the description that gives its rule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+     - Rule
+   * - APB coefficient write and beam samples
+     - Every tick uses the old or the new contents of the whole coefficient memory, never a mix. The first tick with the new contents follows from the cycle in which ``s_apb_pready`` completes the write
+     - Register description, section Coefficient writes in traffic
+
 Reset
 -----
 

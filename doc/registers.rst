@@ -553,7 +553,7 @@ Every table word is read and written as one 32-bit APB word. Unused upper bits r
 
 The prototype is symmetric, so only ``h[0]`` to ``h[511]`` are stored and ``h[1023 - n]`` reads as ``h[n]``. Row ``p`` of the coefficient memory holds the 16 coefficients of branch ``p``. Each row is 4 codewords of 4 coefficients, and codeword ``c`` of row ``p`` holds ``h[64 k + p]`` for ``k`` from ``4 c`` to ``4 c + 3``. ``bmcd_pfb`` reads each row once per tick and computes branches ``p`` and ``63 - p`` from that one read, so both branches of a tick always use the same contents of a row. Writing one coefficient reads the row, corrects it, replaces the coefficient, and writes the row back with new check bits.
 
-A double-bit error in a codeword zeroes its 4 coefficients on the row port, asserts ``coef_error`` with that row, captures the row in ``COEF_ERROR_ROW`` and raises ``COEF_UNCORRECTABLE``. It does so on every read until the codeword is written again. A write of one coefficient takes the codeword as the row port reads it, so the coefficients of an uncorrectable codeword count as zero. The new coefficient is merged into those zeros and the codeword is encoded again. The error ends with that write, and the other three coefficients then read as zero through APB and on the row port until you write them. To repair a codeword, you write all four of its coefficients, or the whole row. The first tick that uses a zeroed or rewritten codeword is the first whose read of that row is served after the write (see `Access order`_). The polyphase filter implementation gives the step in which a tick reads each row.
+A double-bit error in a codeword zeroes its 4 coefficients on the row port, asserts ``coef_error`` with that row, captures the row in ``COEF_ERROR_ROW`` and raises ``COEF_UNCORRECTABLE``. It does so on every read until the codeword is written again. A write of one coefficient takes the codeword as the row port reads it, so the coefficients of an uncorrectable codeword count as zero. The new coefficient is merged into those zeros and the codeword is encoded again. The error ends with that write, and the other three coefficients then read as zero through APB and on the row port until you write them. To repair a codeword, you write all four of its coefficients, or the whole row. `Coefficient writes in traffic`_ gives the first tick that sees a write.
 
 Note that ``ECC_INJECT`` inverts bits 0 and 1 of the codeword's data, which belong to its first coefficient (tap ``4 c`` of row ``p``) whichever coefficient the write is for.
 
@@ -580,7 +580,22 @@ Each memory has one port, and requests that meet on it are served in the fixed o
 
 The checker's grant is the one output of ``bmcd_csr`` that is not registered. ``check_grant`` is decided in the cycle of ``check_req`` from plan's registered ``check_req``, ``shadow_bank``, ``issue_req`` and ``issue_bank`` and from the APB state, through a few gates, and plan advances its walk on it in the same cycle. Issue reads have no handshake and win in the cycle they are made, so a registered grant would be promised a cycle before the issue read it yields to is known. The checker would then have to hold every request for two cycles, which halves its read rate, or plan would have to announce its issue reads one cycle ahead. The path is kept as it is and must be timed from the plan registers through ``bmcd_csr`` back to the plan registers.
 
-A read returns the word as written by the last write served before it. So a unit read in the cycle between the two halves of a coefficient write returns the old row, and a read in any later cycle returns the new one. The scrubber writes a corrected word back only if no other write reached that memory between its read and its write-back. Otherwise it drops the write-back and repairs the word on its next pass.
+A read returns the word as written by the last write served before it. The scrubber writes a corrected word back only if no other write reached that memory between its read and its write-back. Otherwise it drops the write-back and repairs the word on its next pass.
+
+Coefficient writes in traffic
+-----------------------------
+
+A coefficient write is a read-modify-write of one row. The row is read in a cycle without a row request from ``bmcd_pfb``, the new coefficient is merged, and the row is written back at least three cycles later, again in a cycle without a row request. If ``C`` is the cycle in which ``PREADY`` is high for the write, the row is written back in cycle ``C - 2``. ``ECC_INJECT`` is applied as it stands when the transfer starts.
+
+Let ``B_n`` be the cycle in which the newest sample ``m_n`` of tick ``n`` is at the beam port. ``bmcd_in`` passes the sample on 5 cycles later, and ``bmcd_pfb`` then requests the 32 rows of the tick in the consecutive cycles ``B_n + 7`` to ``B_n + 38``. The write-back never falls inside such a run, so a tick reads either all its rows before the write or all of them after it, whichever row the write changed. The rule is therefore the same for every row:
+
+- tick ``n`` uses the new contents when ``B_n >= C - 8``,
+- tick ``n`` uses the old contents when ``B_n <= C - 41``,
+- no tick has ``B_n`` between ``C - 40`` and ``C - 9``.
+
+In steady traffic ticks are 40 cycles apart, and only cycles ``B_n + 39`` to ``B_n + 46`` are free for the write-back. ``C`` therefore always lies between ``B_n + 41`` and ``B_n + 48`` for some tick ``n``, and the write takes effect from tick ``n + 1``. After a re-lock the ticks can come closer, and the rule above still holds.
+
+The rule applies to the codeword as well as to the coefficient. A write with both ``ECC_INJECT`` bits set makes its codeword uncorrectable, so tick ``n`` reads the codeword's 4 coefficients as zero with ``coef_error`` from the first tick with ``B_n >= C - 8`` of that write. The error ends at the first tick with ``B_n >= C - 8`` of the next write to any coefficient of the codeword without both ``ECC_INJECT`` bits, and from that tick the written coefficient has its new value and the other three are zero. Every tick that reads the codeword as uncorrectable carries the coefficient-error mark.
 
 Reset sweep and scrubber
 ------------------------
