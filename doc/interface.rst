@@ -90,6 +90,9 @@ Where two requests meet at the ports, the outcome is fixed to the cycle. The tab
    * - APB coefficient write and beam samples
      - Every tick uses the old or the new contents of the whole coefficient memory, never a mix. The first tick with the new contents follows from the cycle in which ``s_apb_pready`` completes the write
      - Register description, section Coefficient writes in traffic
+   * - ``m_soft_tready`` low and bursts closing
+     - A burst whose word finds its slot's 256 words held gets a header-only record with cause overflow, and a record that finds 256 records queued is dropped and counted. Both tests see the output transfers up to 7 cycles after the beat reaches ``bmcd_soft``
+     - Soft-output description, sections Buffer occupancy and Records
 
 Reset
 -----

@@ -62,14 +62,39 @@ The packing registers, write pointers, open-burst headers and open bits of the 3
 
 The LLR buffer holds 256 words for each of the 64 slots (1,048,576 bits in two banks of 8,192 words) and works as one first-in first-out queue per slot. The size follows from the worst case in `Buffer sizing`_. Even-numbered words of a slot sit in bank 0 and odd ones in bank 1. The output reads consecutive words of a slot, so it alternates banks. A buffer write waits in an eight-word write queue while the output reads its bank, until the queue holds four words, and from then on the write takes the bank and the read waits. This is needed because both lanes together can complete up to 0.75 words per cycle for a short time when all slots close in the same block.
 
-A word that finds its slot's 256 words occupied is not written, and the burst is marked as overflowed. Its words already written are released when it closes, and its record becomes a header-only record with cause overflow.
+Buffer occupancy
+----------------
 
-A word of a record with LLRs is released when its LLR beat is transferred at the output, not when it is read from the buffer. The words of a burst whose record carries no LLRs (a close with any cause, or an erase beat that ends the burst) are released at that close or erase beat. The space test of a word completed by a beat that arrives at the input in cycle *t* sees every LLR beat transferred up to cycle *t* + 7, and none transferred later.
+Only a slot's own words count against its 256. A word is held from the beat that completes it until it is released, and the words of a burst are released as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - End of the burst
+     - Words released
+     - When
+   * - Record queued with cause none
+     - Each word of the record
+     - When its LLR beat is transferred at the output, not when it is read from the buffer
+   * - Record queued with cause saturation, no signal or overflow
+     - Every word the burst stored
+     - At its close beat
+   * - Erase beat that ends the open burst
+     - Every word the open burst stored
+     - At that erase beat
+   * - Record dropped because the record queue is full, whatever its cause
+     - Every word the burst stored
+     - At its close or erase beat
+   * - Erase beat that matches no open burst
+     - None
+     -
+
+A beat that completes a word tests the slot for space. For a beat that arrives at the input of ``bmcd_soft`` in cycle *t* the slot holds the words stored by its earlier beats, less the words released by its earlier close and erase beats, less its LLR beats transferred up to cycle *t* + 7. LLR beats transferred later still count. When the slot holds 256 words, the word is not stored and the burst is marked as overflowed. No later word of that burst is stored or tested. A burst whose LLR count is not a multiple of 8 completes its last word with its close beat, which takes the same test. That word is written only when the record is queued with cause none. An overflowed burst gets a header-only record with cause overflow unless an earlier cause applies (see `Causes`_).
 
 Records
 -------
 
-A record is queued when its burst closes, or at once for an erase beat. A slot's burst is open from its open beat until its close beat, or until an erase beat whose descriptor has the open burst's frame number and start tick. Such an erase beat ends the burst. Its buffer words are released, its packing register is cleared and only the header-only record of the erase beat is queued, so the burst still has exactly one record. An erase beat that matches no open burst of its slot leaves the slot's state alone. Records enter the record queue in the order of their close and erase beats at the input of ``bmcd_soft``. Beats of lanes 0 and 1 in the same cycle are taken lane 0 first. The record queue holds 256 records apart from the LLR buffer, so a header-only record never waits for buffer space. A record keeps its place in the queue until its ``tlast`` beat is transferred, so the count includes the record being sent. A close or erase beat that arrives in cycle *t* finds the queue full when 256 records are queued and not completed by a ``tlast`` transfer up to cycle *t* + 7. That record is dropped. Its buffer words are released, ``stat_dropped`` counts it and ``stat_drop_event`` pulses for one cycle. Two records dropped in the same cycle give one pulse.
+A record is queued when its burst closes, or at once for an erase beat. A slot's burst is open from its open beat until its close beat, or until an erase beat whose descriptor has the open burst's frame number and start tick. Such an erase beat ends the burst. Its buffer words are released, its packing register is cleared and only the header-only record of the erase beat is queued, so the burst still has exactly one record. An erase beat that matches no open burst of its slot leaves the slot's state alone. Records enter the record queue in the order of their close and erase beats at the input of ``bmcd_soft``. Beats of lanes 0 and 1 in the same cycle are taken lane 0 first. The record queue holds 256 records apart from the LLR buffer, so a header-only record never waits for buffer space. A record keeps its place in the queue until its ``tlast`` beat is transferred, so the count includes the record being sent. A close or erase beat that arrives in cycle *t* finds the queue full when 256 records are queued and not completed by a ``tlast`` transfer up to cycle *t* + 7. The records counted are those queued for close and erase beats that arrived before cycle *t*, and for a beat of lane 1 also the one queued for lane 0 in cycle *t*. That record is dropped. Its buffer words are released as the table in `Buffer occupancy`_ gives, ``stat_dropped`` counts it and ``stat_drop_event`` pulses for one cycle. Two records dropped in the same cycle give one pulse.
 
 Every record is two header beats, followed by the LLR beats of a record without a cause. ``tlast`` is asserted on the last beat. The output fetches the next record from the queue while it sends the current one, so with ``m_soft_tready`` high header-only records leave at one beat per cycle.
 
