@@ -206,7 +206,42 @@ Each lane keeps one context word per slot in a one-port RAM (``bmcd_ram_sp``, 32
 
 The interpolator runs 11 pairs behind the newest pair, so data symbol ``k`` is interpolated when pair ``k + 11`` arrives. This lag lets the whole offset settle, because the last candidate ``d = 4`` is complete two pairs after pair 60, before the earliest reference symbol (``k = 52``) is interpolated. ``R`` and ``theta0`` are computed by one CORDIC per lane and kept per slot in flops. The last data symbol of a burst is interpolated at pair ``66 + D + len``, which is at most 15 symbols after the planned last symbol, so the slot must stay enabled that long. The data close margin of the plan (16 symbols) covers it. The phase loop, decisions and sums run per data symbol on a second, small per-slot state held in flops behind ``bmcd_ram_1r1w``.
 
-A cut or a pending burst given up by a late pair takes one more cycle, because the pair stays at the head of the queue and is processed again. A silence token likewise stays at the head for one cycle per open burst that it ends. This happens only after a flush or when a slot is forced off. An ordered erase beat travels through the interpolator, the angle unit and the phase loop as a token that changes no slot state, so it stays behind the data symbols made before it. Erase beats made at once bypass that path through a queue of their own.
+An ordered erase beat travels through the interpolator, the angle unit and the phase loop as a token that changes no slot state, so it stays behind the data symbols made before it. Erase beats made at once bypass that path through a queue of their own.
+
+Beat times
+----------
+
+Every beat that ``bmcd_pre`` sends to ``bmcd_soft`` follows from the cycles of the post beats by the rules below, so you can place each one to the cycle. The two lanes work alone and in the same way. A post beat in cycle *t* is on the lane's input in cycle *t* and in its input register in cycle *t* + 1.
+
+A lane queues pairs, opening and abort markers and silence tokens in a queue of 16 entries, at most one entry per cycle:
+
+.. list-table:: Queue entries
+   :header-rows: 1
+
+   * - Entry
+     - Enters in cycle
+   * - Pair
+     - *u* + 1. An on-time sample waits for the lane's next beat that is an off-time sample of its slot, an on-time sample of any slot or an opening or abort marker of any slot, and *u* is the cycle of that beat. The off-time sample of its slot is the partner, and otherwise the partner is zero. Off-time samples of other slots, ignored markers and markers erased at once leave the sample waiting
+   * - Opening or abort marker in cycle *t*
+     - *t* + 1, unless a pair or an earlier marker enters then. The marker then waits and enters in the first later cycle in which no pair enters
+   * - Silence token
+     - The slot is due from the cycle after the 16th ``unit_start`` pulse that follows the cycle in which its last beat was in the input register. The token enters in the first cycle from then on in which the input register holds no beat, no on-time sample waits for its partner, no marker waits and at least 64 cycles have passed since the lane's previous token entered. Of several slots due, the lowest goes first, and a beat of a due slot in the input register cancels its token
+
+The lane works on one slot at a time, the *active* slot. An entry reaches the head of the queue in cycle *h*, the later of the cycle after it entered and the cycle after the entry before it left the head. It is processed in cycle *h* if it belongs to the active slot. Otherwise the active slot's context is written back and the entry's context read, and the entry is processed in cycle *h* + 4, or *h* + 3 for the first entry after reset. An entry leaves the head in the cycle in which it is processed, with these exceptions, each of which costs one cycle and processes the entry again in the next cycle:
+
+- a pair that cuts the slot's newest burst,
+- a pair that gives up the pending burst because its tag lies after the burst's start,
+- a silence token, once for each open burst that it ends (the one whose data symbols are being interpolated first).
+
+Each processing cycle makes at most one beat. The cycle in which pair ``67 + D + i`` of a burst leaves the head, counted over all pairs of its slot from the burst's pair 0, makes the decision of data symbol ``i`` of that burst. The erase beats that keep their place in a slot's sequence are made in the processing cycle of the entry that causes them: the cut and the late give-up by the pair's extra cycles, the abort and the give-up by a new opening marker by the marker's cycle, and the ends of open bursts and the timed give-up by the token's cycles.
+
+A decision or ordered erase beat made in cycle *P* is ready for the lane's output in cycle *P* + 33. An erase beat made at once from a marker in cycle *t* is ready in cycle *t* + 2. In every cycle *x* the output chooses one beat, the first of these that applies, and the beat reaches ``bmcd_soft`` in cycle *x* + 1:
+
+1. the close beat of the burst whose last symbol beat was chosen in cycle *x* - 1 (its open beat for a burst of one symbol),
+2. the oldest ready erase beat made at once,
+3. the oldest ready decision or ordered erase beat, as the open beat for data symbol 0, a symbol beat for data symbol ``i`` from 1 on, or an erase beat.
+
+With nothing else waiting, a decision made in cycle *P* therefore reaches ``bmcd_soft`` in cycle *P* + 34, the close beat in the cycle after the burst's last symbol beat, and an erase beat made at once in cycle *t* + 3 after its marker. A beat that finds another one chosen waits in order, one cycle for each beat ahead of it.
 
 Limits
 ------
