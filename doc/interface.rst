@@ -93,6 +93,9 @@ Where two requests meet at the ports, the outcome is fixed to the cycle. The tab
    * - ``m_soft_tready`` low and bursts closing
      - A burst whose word finds its slot's 256 words held gets a header-only record with cause overflow, and a record that finds 256 records queued is dropped and counted. Both tests see the output transfers up to 7 cycles after the beat reaches ``bmcd_soft``
      - Soft-output description, sections Buffer occupancy and Records
+   * - ``m_report_tready`` low and report records offered
+     - A record that finds 16 records queued and not completed is dropped and counted. While ``m_report_tready`` was high in the cycle before, records wait for room instead
+     - Monitor description, section Record timing
 
 Reset
 -----

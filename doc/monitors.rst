@@ -278,7 +278,7 @@ An entry found with zero counts is new in the period, and its terminal is append
 Drain
 -----
 
-The closed bank is drained from 8,192 cycles after the ``frame_start`` that closed its period, so every synchronization measurement must reach ``bmcd_rpt`` within that time after its period ends. The drain reads the touched list in order, two cycles per terminal, and each acquisition record taken while it runs delays it by two more cycles. For each terminal it reads the entry, writes it back as zero and forms the averages with a reciprocal table ``Rc(c) = round(65536 / c)`` for ``c`` from 1 to 255:
+The closed bank is drained from the 8,193rd cycle after the ``frame_start`` that closed its period (see `Record timing`_), so every synchronization measurement must reach ``bmcd_rpt`` within 8,192 cycles after its period ends. The drain reads the touched list in order, two cycles per terminal, and each acquisition record taken while it runs delays it by two more cycles. For each terminal it reads the entry, writes it back as zero and forms the averages with a reciprocal table ``Rc(c) = round(65536 / c)`` for ``c`` from 1 to 255:
 
 .. code-block:: text
 
@@ -292,9 +292,7 @@ After reset ``bmcd_rpt`` writes zero to every entry of both banks, which takes 4
 Report records
 --------------
 
-Each record is two beats on ``m_report_*``, and ``tlast`` is asserted on the second. A drained terminal gives a timing report. Every acquisition beat gives an acquisition record at once, without a bank. Records wait in a queue of 16 records. When the drain and an acquisition beat offer a record in one cycle the drain goes first. Acquisition records are taken at most every second cycle, and each one holds the drain back by one terminal, so records enter the queue no faster than the formatter takes them while ``m_report_tready`` stays high. If ``m_report_tready`` was high in the previous cycle, a new record also waits until the queue has room for it and for the drain's records in flight.
-
-A record is therefore dropped only when the formatter has held ``m_report_tready`` low, in the same cycle or in one of the six cycles before. A record holds its place in the queue until its ``tlast`` beat is transferred, so the queue is full when 16 records are queued and not yet completed. A record that arrives in the cycle in which the ``tlast`` beat of the oldest one is transferred still finds the queue full. A record that finds the queue full is dropped, ``stat_dropped`` counts it and ``stat_drop_event`` pulses for one cycle. Records leave in the order in which they entered the queue. The drain and the monitors are never stalled by the formatter. While the formatter takes records, the drain runs at the output rate.
+Each record is two beats on ``m_report_*``, and ``tlast`` is asserted on the second. A drained terminal gives a timing report. Every acquisition beat gives an acquisition record at once, without a bank. Records wait in a queue of 16 records and leave in the order in which they entered it. A record holds its place until its ``tlast`` beat is transferred. The drain and the monitors are never stalled by the formatter. While the formatter takes records, new records wait for room and the drain runs at the output rate, so a record is dropped only when the formatter has held ``m_report_tready`` low, in the same cycle or in one of the six cycles before. The exact rules follow in `Record timing`_.
 
 .. list-table:: Beat 0
    :header-rows: 1
@@ -347,6 +345,37 @@ A record is therefore dropped only when the formatter has held ``m_report_tready
      - 0
 
 Reports of a period leave in the order of their terminals' first beats in it. The output follows the AXI4-Stream rules.
+
+Record timing
+-------------
+
+The cycle in which a record is offered to the record queue, and whether it is dropped, follow from the beats on ``s_meas_*``, the ``frame_start`` pulses and ``m_report_tready`` by the rules below. A beat on ``s_meas_*`` in cycle *m* is in the input queue from cycle *m* + 1.
+
+The head of the input queue is taken in cycle *c* when the reset sweep has ended, no synchronization beat was taken in cycle *c* - 1 or *c* - 2, and the condition of its kind holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Head beat
+     - Taken in cycle *c* when
+     - Outcome
+   * - Acquisition
+     - No timing report is offered in *c*, no acquisition beat was taken in *c* - 1, and the hold rule below does not apply in *c*
+     - Its record is offered in *c*
+   * - Synchronization, late
+     - Always
+     - Counted in ``stat_late``
+   * - Synchronization, in a period
+     - Unless its period is the open one and the open bank's previous drain has not ended
+     - Its entry is read in *c* and written in *c* + 2
+
+The bank and the lateness of a beat are decided from the period state at the start of cycle *c*. A ``frame_start`` or a drain start in cycle *c* counts from cycle *c* + 1.
+
+The ``frame_start`` in cycle *f* that ends a period makes its bank ready for the drain from cycle *f* + 8,193. The drain starts in the first cycle *s* from then on in which no other drain runs, no synchronization beat taken in *s* - 2 or *s* - 1 is written to that bank and none is taken for it in *s*. Bank 0 goes first when both banks are ready. The touched list is read only in cycles *s* + 1, *s* + 3, *s* + 5 and so on. The next terminal is read in the first of these cycles in which no acquisition beat is taken, none was taken in the cycle before, and the hold rule does not apply. The terminal read in cycle *i* gives a timing report offered in cycle *i* + 5. The drain ends 3 cycles after its last read, or in *s* + 1 when the list is empty, and the bank's list is then empty.
+
+Hold rule. In cycle *c*, if ``m_report_tready`` was high in cycle *c* - 1 and the records held in the queue at the start of *c*, plus the timing reports read before *c* and not yet offered, number 16 or more, no terminal is read and no acquisition beat is taken in *c*.
+
+A record offered in cycle *c* is queued if fewer than 16 records are held at the start of *c*, that is, queued in earlier cycles and not completed by a ``tlast`` transfer in an earlier cycle. Its first beat can be on ``m_report_*`` from cycle *c* + 1. Otherwise the record is dropped. ``stat_dropped`` counts it from cycle *c* + 1, and ``stat_drop_event`` is high in cycle *c* + 1. A timing report and an acquisition record are never offered in the same cycle.
 
 Ports
 -----
