@@ -70,7 +70,7 @@ A new unit starts at the first pair of a tick whose ``n mod 8`` is 0 or is not g
 Lane schedule
 -------------
 
-At a unit hand-over each lane samples its 32 bits of ``slot_enable``, two cycles after post receives the first bin pair of the following unit, and processes the enabled slots in increasing slot order. Each enabled slot takes one block of 8 beats, one per tick position ``k`` from 0 to 7, plus one beat for an opening marker when the block holds one. Idle slots take no beat, no context access and no datapath clock. A lane therefore needs at most 288 beats plus a few cycles of start-up per 320-cycle unit, and the next unit's hand-over never finds a lane busy in normal operation. Within a block, a filter stage clocks its pre-adders, multipliers and adder tree only for beats whose output it keeps as a sample, so bypassed rates, dropped halfband phases and marker beats cost no multiplier activity.
+At a unit hand-over each lane processes the slots of its list (see below) in increasing slot order. Each enabled slot takes one block of 8 beats, one per tick position ``k`` from 0 to 7, plus one beat for an opening marker when the block holds one. Idle slots take no beat, no context access and no datapath clock. A lane therefore needs at most 288 beats plus a few cycles of start-up per 320-cycle unit, and the next unit's hand-over never finds a lane busy in normal operation. Within a block, a filter stage clocks its pre-adders, multipliers and adder tree only for beats whose output it keeps as a sample, so bypassed rates, dropped halfband phases and marker beats cost no multiplier activity.
 
 The lane reads one slot ahead of the block it issues. Let ``H`` be the hand-over cycle, in which the lane takes the unit, and number the slots that the lane processes in the unit from 0 in processing order (flush blocks included). Slot ``n`` is read in cycle ``F_n``: its control and frequency-word contexts, its next descriptor, its pending bit and its flush mark are taken then. Its switch, marker and flush decisions are made in cycle ``F_n + 2``, and its block issues its first beat in cycle ``T_n + 1``.
 
@@ -90,7 +90,9 @@ The lane reads one slot ahead of the block it issues. Let ``H`` be the hand-over
      - ``H + 5``
      - ``T_(n-1) + c_(n-1)``
 
-Here ``c`` is 8 for a block, 9 for a block with a marker beat and 5 for a flush block. A lane that is still busy at a hand-over takes the unit in the cycle after its last block ends, and that cycle is ``H``.
+Here ``c`` is 8 for a block, 9 for a block with a marker beat and 5 for a flush block. A block taken in cycle ``T`` issues its beats in consecutive cycles from ``T + 1``: the 8 tick positions in order with the marker beat, if any, in its place among them, or for a flush block its markers in ``T + 1`` and ``T + 2``. A beat issued in cycle ``x`` leaves the lane on ``m0_*`` or ``m1_*`` in cycle ``x + 33``. A block ends with its last beat, in cycle ``T + 8`` or ``T + 9``, and a flush block in cycle ``T + 1``, ``T + 2`` or ``T + 3`` with no, one or two markers.
+
+A unit arrives at the lanes in cycle ``U``, two cycles after post receives the first bin pair of the following unit, and each lane samples its 32 bits of ``slot_enable`` in that cycle. The lane's list for the unit holds the slots whose bit was set in ``U`` and every slot marked for a flush (see `Reset and re-lock`_) in the cycle ``H`` in which the lane takes the unit. ``slot_enable`` already carries ``SLOT_FORCE_ON`` and ``SLOT_FORCE_OFF``, so a forced-on slot is listed in every unit and a forced-off slot only when it is marked. A slot whose bit is clear in ``U`` is closed in ``H``, so its samples stop until a new marker. A lane whose last block ended before ``U`` takes the unit in ``U``, so ``H = U``. A lane that is still busy keeps the unit, with the bits sampled in ``U``, and takes it in the cycle after its last block ends, which is then ``H``. A unit that arrives while another one waits replaces it, and the unit replaced is not processed. A unit that arrives in the very cycle after the lane's last block ends is taken at once, and a waiting unit is then not processed either.
 
 Every stage keeps its part of the slot context in its own RAM, and reads it once and writes it back once per block. Stages not used at the block's rate leave their context untouched. A context word whose slot has not been written since reset reads as zero.
 
@@ -214,7 +216,7 @@ Within a lane, beats leave in the order of their blocks, and within a block in t
 Bursts
 ------
 
-Plan writes each slot's next descriptor. A descriptor that arrives while the slot's previous next descriptor is still pending replaces it. A descriptor with the erase flag is not stored. It waits in its lane's erasure queue (32 entries) and leaves as a marker in the first cycle in which the lane has no other beat, with its tag and desc as for any marker. If a descriptor for a slot is stored between the slot's prefetch read and the clear of its pending bit, the clear is dropped, so the new descriptor stays pending. The terminal's frequency word is looked up when the descriptor arrives, and a ``term_error`` sets ``BMCD_FLAG_COEF_ERROR`` in the stored descriptor, because the burst will be filtered with a frequency word of zero. Reserved rate code 3 is processed as rate code 2 everywhere, and the descriptor keeps its fields.
+Plan writes each slot's next descriptor. In normal operation the pending descriptor has become current before plan writes the next one. A slot that gets no block, because it is forced off, never switches, so its next descriptor stays pending. A descriptor that arrives while the slot's previous next descriptor is still pending replaces it, and the replaced descriptor leaves through the lane's erasure queue with ``ERASE`` added, so its burst still gets one record (cause plan error) or one missed report. A descriptor with the erase flag is not stored. It waits in its lane's erasure queue (32 entries) and leaves as a marker in the first cycle in which the lane has no other beat, with its tag and desc as for any marker. If a descriptor for a slot is stored between the slot's prefetch read and the clear of its pending bit, the clear is dropped, so the new descriptor stays pending. The terminal's frequency word is looked up when the descriptor arrives, and a ``term_error`` sets ``BMCD_FLAG_COEF_ERROR`` in the stored descriptor, because the burst will be filtered with a frequency word of zero. Reserved rate code 3 is processed as rate code 2 everywhere, and the descriptor keeps its fields.
 
 For a burst with start ``(f, b)``, rate ``r``, symbol length ``T_r`` of 2, 4 or 8 ticks and marker lead ``M`` (``MARKER_LEAD_DATA`` for data bursts and 8 for synchronization and acquisition bursts), two times are derived, with ``F_r = D_r - 12``:
 
@@ -329,7 +331,9 @@ Reset and re-lock
 
 Reset clears the corner-turn state, the lane schedules, every pending and open bit and every context valid bit, so every slot restarts with zero histories, a zero NCO and no descriptor. No output is valid during reset or in the first cycle after it. The first unit after reset is handed over at the first swap, with its unwritten tick positions processed as absent samples.
 
-At ``frame_relock`` in cycle ``R`` every slot whose context has been written since reset, or whose next descriptor is pending, is marked for a flush. A marked slot gets a flush block in place of its next block. In the unit in progress, a slot with a read cycle ``F_n`` after ``R`` is flushed in that unit, and a slot read in cycle ``R`` or earlier keeps its block. Every marked slot that was not flushed in the unit in progress gets its flush block in the next unit, whatever ``slot_enable`` says. A flush block reads the slot's context and next descriptor as usual but sends no sample and closes the slot. It sends the current descriptor as a marker with ``RELOCK`` set, and with ``ERASE`` as well if its opening marker was still pending. It then clears the current descriptor, the pending marker and any pending word. The rate, the NCO phase and word and the filter histories are kept. If a next descriptor is pending, the block then sends it with ``RELOCK`` and ``ERASE`` in its next beat and clears it. A slot that holds both therefore gets two markers in one flush block, the current descriptor's first. A marked slot without either sends nothing. The stream definitions give the meaning of these markers downstream.
+At ``frame_relock`` in cycle ``R`` every slot whose context has been written since reset, by any block including a flush block, or whose next descriptor is pending, is marked for a flush. The marks do not depend on ``slot_enable``. A marked slot gets a flush block in place of its next block. The unit in progress is the last one a lane took in cycle ``R`` or earlier. A slot of its list with a read cycle ``F_n`` after ``R`` is flushed in that unit, and a slot read in cycle ``R`` or earlier keeps its block. Every marked slot that was not flushed in the unit in progress is listed in the next unit that the lane takes and flushed there, whatever ``slot_enable`` says. A mark is cleared when the slot's flush block is read.
+
+A forced-off slot is therefore flushed in the first unit that its lane takes after ``R``, if it is marked, and it sends its markers like any other slot. A forced-on slot is listed in every unit, so it is flushed in the unit in progress when it is read after ``R``, and otherwise in the next unit. A forced-on slot that was never processed and has no pending descriptor is not marked and gets an ordinary block, which sends nothing while the slot is closed. A lane that is still busy at the arrival of the next unit takes that unit as described in `Lane schedule`_, and its list then holds the marks present in its ``H``. A flush block reads the slot's context and next descriptor as usual but sends no sample and closes the slot. It sends the current descriptor as a marker with ``RELOCK`` set, and with ``ERASE`` as well if its opening marker was still pending. It then clears the current descriptor, the pending marker and any pending word. The rate, the NCO phase and word and the filter histories are kept. If a next descriptor is pending, the block then sends it with ``RELOCK`` and ``ERASE`` in its next beat and clears it. A slot that holds both therefore gets two markers in one flush block, the current descriptor's first. A marked slot without either sends nothing. The stream definitions give the meaning of these markers downstream.
 
 The lanes take the pending bits in the ``frame_relock`` cycle, while a descriptor takes ``BMCD_TERM_LATENCY + 1`` cycles from ``desc_valid`` to its store. A descriptor that post received before ``frame_relock`` and had not stored by then is therefore given ``RELOCK`` and ``ERASE`` at its store and leaves through the erasure queue, because its burst was never opened.
 
