@@ -193,7 +193,14 @@ A marker is not given a context, and its burst is reported missed at once, in th
    * - No context free
      - no monitor (6)
 
-``frame_relock`` closes every open context, and its burst is reported missed with cause relock. A context that sees no beat of its slot for 1,024 cycles is closed the same way, because its stream has stopped (a re-lock or a slot forced off). The ``COEF_ERROR`` flag and the sample marks do not change the measurement. Markers of data and empty bursts are ignored.
+``frame_relock`` closes every open context, and its burst is reported missed with cause relock. ``bmcd_tmon`` registers each lane beat and ``frame_relock`` once, and a context evaluates a sample one cycle after that. With ``frame_relock`` in cycle ``R``, and the beats counted in the cycles in which they leave post, a burst near a re-lock ends as follows:
+
+- A burst whose closing sample leaves post in cycle ``R - 2`` or earlier has closed before the pulse and gets its normal outcome (measured, no signal or outside).
+- A burst whose opening marker left post in cycle ``R - 1`` or earlier and whose closing sample leaves in cycle ``R - 1`` or later, or never, is closed by the pulse and reported missed with cause relock.
+- A burst whose opening marker leaves post in cycle ``R`` or later takes a context that the pulse leaves open. Its marker came from a block read before the re-lock, so its slot is flushed in the next unit at the latest, well before its closing sample is due. The abort marker of that flush closes the context, and the burst is reported missed with cause relock.
+- A burst whose marker leaves with ``RELOCK`` and ``ERASE`` (flush of a burst never opened, erasure run) takes no context and is reported missed with cause relock at once.
+
+The result beat of a context closed in any of these ways is served by the rules of `Jobs and latency`_. A context that sees no beat of its slot for 1,024 cycles is closed the same way, because its stream has stopped (a re-lock or a slot forced off). The ``COEF_ERROR`` flag and the sample marks do not change the measurement. Markers of data and empty bursts are ignored.
 
 The time-out count starts with the opening marker. Every valid beat of the slot restarts it, whether a sample or a marker of any type and flags, and whether or not the context takes it. If the last beat of the slot came in cycle ``c`` and none comes in cycles ``c + 1`` to ``c + 1024``, the context is closed in cycle ``c + 1024``, so a beat in that cycle keeps it open. The beat of a timed-out burst is the same as after ``frame_relock``. It carries cause relock and the fields of the descriptor, with the outside flag, offset, fraction and frequency zero, also for an acquisition burst shorter than 64 symbols. It is a context result, so it is served with the other closed contexts in increasing context order as described in `Jobs and latency`_, and it goes ahead of the misses waiting in the queue.
 
