@@ -197,7 +197,7 @@ A marker is not given a context, and its burst is reported missed at once, in th
 
 - A burst whose closing sample leaves post in cycle ``R - 2`` or earlier has closed before the pulse and gets its normal outcome (measured, no signal or outside).
 - A burst whose opening marker left post in cycle ``R - 1`` or earlier and whose closing sample leaves in cycle ``R - 1`` or later, or never, is closed by the pulse and reported missed with cause relock.
-- A burst whose opening marker leaves post in cycle ``R`` or later takes a context that the pulse leaves open. Its marker came from a block read before the re-lock, so its slot is flushed in the next unit at the latest, well before its closing sample is due. The abort marker of that flush closes the context, and the burst is reported missed with cause relock.
+- A burst whose descriptor reached post before the pulse, and whose opening marker leaves post in cycle ``R`` or later, takes a context that the pulse leaves open. Its marker came from a block read in cycle ``R`` or earlier, so its slot is flushed in the next unit at the latest, well before its closing sample is due. The abort marker of that flush closes the context, and the burst is reported missed with cause relock. Bursts planned after the re-lock are measured as usual.
 - A burst whose marker leaves with ``RELOCK`` and ``ERASE`` (flush of a burst never opened, erasure run) takes no context and is reported missed with cause relock at once.
 
 The result beat of a context closed in any of these ways is served by the rules of `Jobs and latency`_. A context that sees no beat of its slot for 1,024 cycles is closed the same way, because its stream has stopped (a re-lock or a slot forced off). The ``COEF_ERROR`` flag and the sample marks do not change the measurement. Markers of data and empty bursts are ignored.
