@@ -19,7 +19,8 @@ mkdir -p "$out"
 
 # Synthesize a unit alone with the settings of make synth
 synthesize() {
-  local unit=$1 rc netlist=$out/synth/bmcd_$unit/netlist.v
+  local unit=$1 rc netlist
+  netlist=$out/synth/bmcd_$unit/netlist.v
   if [ -s "$netlist" ] && [ -z "$(cd "$root" && find rtl -newer "$netlist" -name '*.v*')" ]; then
     return 0
   fi
@@ -113,8 +114,10 @@ run_load() {
 
 # Report one unit's power from its own run, and fail on a pin without activity
 report_unit() {
-  local dir=$1 unit=$2 load=$3 netlist=$out/synth/bmcd_$unit/netlist.v
-  local log=$dir/${unit}_$load.log scope=tb_bmcd_gate_top/dut/${instance[$unit]} lib opened
+  local dir=$1 unit=$2 load=$3 netlist log scope lib opened
+  netlist=$out/synth/bmcd_$unit/netlist.v
+  log=$dir/${unit}_$load.log
+  scope=tb_bmcd_gate_top/dut/${instance[$unit]}
   opened=$(awk '/^INFO SAIF opened at/ {print $5}' "$dir/$load.log")
   if ! python3 "$root/scripts/saif_cell_pins.py" "$netlist" "bmcd_$unit" "$dir/$load.saif" "$scope" \
     "${opened:?no SAIF opening time in $dir/$load.log}" "$dir/${unit}_$load.saif" >"$log" 2>&1; then
