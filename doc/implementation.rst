@@ -71,7 +71,7 @@ Power
 
 ``make power`` takes its activity from gate-level runs of each unit inside an RTL top level. The whole-block netlist is too large for a Verilator build on a shared machine, so each unit is synthesized alone by ``scripts/synth.sh`` with the settings of ``make synth`` (slow corner, hierarchy kept) into ``build/power/synth``. The netlist bench (``dv/gate/tb_bmcd_gate_top.sv``) is then built with a group of units as netlists and every other unit as RTL. The groups are ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr`` and ``bmcd_rpt`` together, ``bmcd_tmon`` with ``bmcd_soft``, and ``bmcd_vv``, ``bmcd_post`` and ``bmcd_pfb`` alone. Set ``POWER_GROUPS`` to run a subset, for example ``POWER_GROUPS="vv post"``. The figures of the other groups are then taken from earlier runs in the same build folder.
 
-Each group runs twice with seed 21, once with all 64 slots busy and once with 16 slots busy (every fourth slot, so they are spread across the band) and the other slots idle. Every busy slot carries full-length bursts in every time slot, and the decoder is always ready. The clock runs at the real period, because OpenSTA scales activity by time. The SAIF is recorded over 10,000 cycles that start at the first frame start after one frame of traffic, and the run then compares every record received with the reference model.
+Each group runs twice with seed 21, once with all 64 slots busy and once with 16 slots busy (every fourth slot, so they are spread across the band) and the other slots idle. Both runs draw the same full-load plan of two time slots of 24 units, with full-length bursts of random rate and modulation in every slot and time slot, and turn eight of its data bursts into synchronization and acquisition bursts, two in each class of slots ``s mod 4``. The 25% run then clears every slot but every fourth one, so a busy slot carries the same bursts at both loads and monitor bursts keep their share. The decoder is always ready. The clock runs at the real period, because OpenSTA scales activity by time. The SAIF is recorded over 10,000 cycles that start at the first frame start after one frame of traffic, and the run then compares every record received with the reference model.
 
 Only the nets of the netlist modules are traced, because tracing every cell port took several times the memory. ``scripts/saif_cell_pins.py`` gives each cell and macro pin the activity of the net connected to it in the same run, since OpenSTA annotates the pins of cells and macros only. On a small netlist this gave the same power as a run that traced every cell port. The script also takes the opening time of the dump off ``DURATION`` and ``T0``, because Verilator 5.052 counts them from time zero even when the dump opens later.
 
