@@ -69,7 +69,7 @@ A word of a record with LLRs is released when its LLR beat is transferred at the
 Records
 -------
 
-A record is queued when its burst closes, or at once for an erase beat. A slot's burst is open from its open beat until its close beat, or until an erase beat whose descriptor has the open burst's frame number and start tick. Such an erase beat ends the burst. Its buffer words are released, its packing register is cleared and only the header-only record of the erase beat is queued, so the burst still has exactly one record. An erase beat that matches no open burst of its slot leaves the slot's state alone. Records enter the record queue in the order of their close and erase beats at the input of ``bmcd_soft``. Beats of lanes 0 and 1 in the same cycle are taken lane 0 first. The record queue holds 256 records apart from the LLR buffer, so a header-only record never waits for buffer space. A record keeps its place in the queue until its ``tlast`` beat is transferred, so the count includes the record being sent. A close or erase beat that arrives in cycle *t* finds the queue full when 256 records are queued and not completed by a ``tlast`` transfer up to cycle *t* + 7. That record is dropped. Its buffer words are released, ``stat_dropped`` counts it and ``stat_drop_event`` pulses for one cycle. Two records dropped in the same cycle give one pulse.
+A record is queued when its burst closes, or at once for an erase beat. A slot's burst is open from its open beat until its close beat, or until an erase beat whose descriptor has the open burst's frame number and start tick. Such an erase beat ends the burst. Its buffer words are released, its packing register is cleared and only the header-only record of the erase beat is queued, so the burst still has exactly one record. An erase beat that matches no open burst of its slot leaves the slot's state alone. Records enter the record queue in the order of their close and erase beats at the input of ``bmcd_soft``. Beats of lanes 0 and 1 in the same cycle are taken lane 0 first. The record queue holds 384 records apart from the LLR buffer, so a header-only record never waits for buffer space. A record with cause plan error may take any place, while records with every other cause share 256 places. The other 128 are kept for plan-error erasures, because these reach the queue ahead of their time slot (see `Decoder stall`_). A record keeps its place in the queue until its ``tlast`` beat is transferred, so the count includes the record being sent. A close or erase beat that arrives in cycle *t* finds the queue full when 384 records are queued and not completed by a ``tlast`` transfer up to cycle *t* + 7. A record whose cause is not plan error also finds it full when 256 records with causes other than plan error are queued and not completed by then. Such a record is dropped. Its buffer words are released, ``stat_dropped`` counts it and ``stat_drop_event`` pulses for one cycle. Two records dropped in the same cycle give one pulse.
 
 Every record is two header beats, followed by the LLR beats of a record without a cause. ``tlast`` is asserted on the last beat. The output fetches the next record from the queue while it sends the current one, so with ``m_soft_tready`` high header-only records leave at one beat per cycle.
 
@@ -187,11 +187,15 @@ Decoder stall
 
 ``m_soft_tready`` low never stalls the datapath. While the output waits, the LLR buffer and the record queue fill, and their limits turn into erasure records and dropped records.
 
-The longest decoder stall that loses no record is ``2 * L_TS * 320`` cycles (12,160 cycles at the smallest ``L_TS`` of 19), counted from a moment when the record queue is empty. Every planned burst gives one record, by its close or by an erase beat, and a slot has at most one burst per time slot. Within any window that long each slot can therefore queue at most four records, so the 64 slots queue at most 256, which the queue holds. During a longer stall records are dropped and counted.
+A decoder stall of up to ``2 * L_TS * 320`` cycles (12,160 cycles at the smallest ``L_TS`` of 19), counted from a moment when the record queue is empty, loses no record. Every planned entry gives one record, by the close of its burst or by an erase beat, and a slot has at most one entry per time slot. During a longer stall records are dropped and counted.
 
-The limit does not cover erasure-only descriptors, because plan issues them ahead of their time slot. The erasure run after a re-lock queues the records of many time slots at once, and an entry with an uncorrectable error is erased during the time slot before its own. Such records can come on top of the four, so a stall of the stated length can then drop records.
+Within any window that long each slot queues at most four records with causes other than plan error, so the 64 slots queue at most 256 of them. A burst's record is queued after its time slot starts and before the end of the second time slot that follows, because its slot stays enabled for at most 234 ticks (9,360 cycles) after its time slot and post, the demodulator and the packer add less than 2,000 cycles. A fifth record of one slot would need five planned time slots in a row whose first burst closes late at rate code 2 and whose last closes early at a faster rate. That is possible only with ``L_TS`` of 19 or 20 and a decision lag ``L`` of 14 symbols or more. The rate guard after a rate code 2 burst (252 or 292 ticks) is longer than such a time slot, so the rate cannot change between two planned time slots in a row there.
 
-The top-level test ``bad_input`` holds ``m_soft_tready`` low for exactly ``2 * L_TS * 320`` cycles while every slot of a four-time-slot plan carries bursts, in both builds, and fails if any planned burst lacks a record. It then holds it low for three times as long and checks that ``SOFT_DROPPED`` equals the number of planned bursts without a record. Note that no test fills the record queue to 256 records within the stall limit.
+An entry with an uncorrectable error is erased during the time slot before its own, and its plan-error record is queued no earlier than the start of that time slot. Every record of a slot's time slot ``t`` is therefore queued between the start of time slot ``t - 1`` and the end of time slot ``t + 2``, and the records that a slot queues within the window belong to at most six time slots. The 64 slots thus queue at most 384 records in all, which the whole queue holds.
+
+The limit does not cover the erasure run after a re-lock, which queues the records of many time slots at once, so a stall of the stated length can then drop records.
+
+The top-level test ``bad_input`` holds ``m_soft_tready`` low for exactly ``2 * L_TS * 320`` cycles while every slot of a four-time-slot plan carries bursts, in both builds, and fails if any planned burst lacks a record. It then holds it low for three times as long and checks that ``SOFT_DROPPED`` equals the number of planned bursts without a record. The ``smoke/soft`` tests ``stall_plan_error`` and ``stall_reserve`` fill the record queue within the stall limit.
 
 Overflow erasures come earlier than drops when bursts are long, because a burst gets an overflow erasure rather than its LLRs when its own slot still holds undelivered words and the sum exceeds 256 words. The sizing above gives the stall that avoids them at full load.
 
