@@ -15,14 +15,15 @@ module bmcd_soft_checker (
     input logic        write_overrun,
     input logic [ 8:0] queue_count,
     input logic [ 8:0] record_count,
+    input logic [ 8:0] shared_count,
     input logic        m_soft_tvalid,
     input logic        m_soft_tready,
     input logic [63:0] m_soft_tdata,
     input logic        m_soft_tlast,
     input logic        out_push,
-    input logic [80:0] out_data,
+    input logic [81:0] out_data,
     input logic        out_full,
-    input logic [80:0] out_head,
+    input logic [81:0] out_head,
     input logic        out_empty
 );
 
@@ -60,8 +61,11 @@ module bmcd_soft_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !stage_overrun && !write_overrun)
   else $error("soft staging or write queue overflow");
 
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 9'd256 && record_count <= 9'd256)
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 9'd384 && record_count <= 9'd384)
   else $error("soft record queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) shared_count <= 9'd256 && shared_count <= record_count)
+  else $error("soft records other than plan errors beyond their share");
 
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= record_count)
   else $error("soft record queue holds records it does not count");
@@ -74,7 +78,7 @@ module bmcd_soft_checker (
   else $error("soft lost a record");
 
   // Output FIFO order
-  logic [80:0] out_expected[$];
+  logic [81:0] out_expected[$];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -111,6 +115,7 @@ bind bmcd_soft bmcd_soft_checker soft_checker (
     .write_overrun(out.write_overrun),
     .queue_count  (out.queue_count_reg),
     .record_count (record_count_reg),
+    .shared_count (shared_count_reg),
     .m_soft_tvalid(m_soft_tvalid),
     .m_soft_tready(m_soft_tready),
     .m_soft_tdata (m_soft_tdata),

@@ -22,26 +22,27 @@ module bmcd_soft_out_formal (
 
   /* verilator lint_off PINCONNECTEMPTY */
   bmcd_soft_out dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .record_push0   (record_push0),
-      .record_data0   (record_data0),
-      .record_push1   (record_push1),
-      .record_data1   (record_data1),
-      .word_push0     (word_push0),
-      .word_address0  (word_address0),
-      .word_data0     (word_data0),
-      .word_push1     (word_push1),
-      .word_address1  (word_address1),
-      .word_data1     (word_data1),
-      .m_soft_tvalid  (m_soft_tvalid),
-      .m_soft_tready  (m_soft_tready),
-      .m_soft_tdata   (m_soft_tdata),
-      .m_soft_tlast   (m_soft_tlast),
-      .release_valid  (),
-      .release_slot   (),
-      .release_pointer(),
-      .record_done    ()
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .record_push0          (record_push0),
+      .record_data0          (record_data0),
+      .record_push1          (record_push1),
+      .record_data1          (record_data1),
+      .word_push0            (word_push0),
+      .word_address0         (word_address0),
+      .word_data0            (word_data0),
+      .word_push1            (word_push1),
+      .word_address1         (word_address1),
+      .word_data1            (word_data1),
+      .m_soft_tvalid         (m_soft_tvalid),
+      .m_soft_tready         (m_soft_tready),
+      .m_soft_tdata          (m_soft_tdata),
+      .m_soft_tlast          (m_soft_tlast),
+      .release_valid         (),
+      .release_slot          (),
+      .release_pointer       (),
+      .record_done           (),
+      .record_done_plan_error()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

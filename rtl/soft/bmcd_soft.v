@@ -65,7 +65,8 @@ module bmcd_soft #(
 
   localparam integer SIDE_W = 2 + 6 + 1 + DESC_W + 8 + 9 + 1;
   localparam integer RECORD_W = BMCD_SOFT_RECORD_W;
-  localparam [8:0] QUEUE_DEPTH = 9'd256;
+  localparam [8:0] QUEUE_DEPTH = 9'd384;
+  localparam [8:0] SHARED_DEPTH = 9'd256;
 
   // LLRs of both lanes
   wire              llr_valid[0:1];
@@ -113,24 +114,40 @@ module bmcd_soft #(
   wire [                    5:0] release_slot;
   wire [BMCD_SOFT_POINTER_W-1:0] release_pointer;
   wire                           record_done;
+  wire                           record_done_plan_error;
   wire                           release_lane = release_slot[LANE_BIT];
 
   // Record queue places, taken at the close and given back after tlast
+  // Only plan-error erasures take the places above SHARED_DEPTH, because they
+  // reach the queue a time slot early and must not crowd out burst records.
   reg  [                    8:0] record_count_reg;
+  reg  [                    8:0] shared_count_reg;
   wire                           record_request                        [0:1];
+  wire                           record_plan_error                     [0:1];
   wire                           record_accept                         [0:1];
+  wire                           lane0_taken;
+  wire                           lane0_shared;
   wire [                    1:0] records_taken;
+  wire [                    1:0] shared_taken;
 
-  assign record_accept[0] = (record_count_reg < QUEUE_DEPTH);
-  assign record_accept[1] = (record_count_reg + {8'd0, record_request[0] & record_accept[0]}) < QUEUE_DEPTH;
-  assign records_taken = {1'b0, record_request[0] & record_accept[0]}
-      + {1'b0, record_request[1] & record_accept[1]};
+  assign lane0_taken = record_request[0] & record_accept[0];
+  assign lane0_shared = lane0_taken & ~record_plan_error[0];
+  assign record_accept[0] = (record_count_reg < QUEUE_DEPTH) &
+      (record_plan_error[0] | (shared_count_reg < SHARED_DEPTH));
+  assign record_accept[1] = (record_count_reg + {8'd0, lane0_taken} < QUEUE_DEPTH) &
+      (record_plan_error[1] | (shared_count_reg + {8'd0, lane0_shared} < SHARED_DEPTH));
+  assign records_taken = {1'b0, lane0_taken} + {1'b0, record_request[1] & record_accept[1]};
+  assign shared_taken = {1'b0, lane0_shared}
+      + {1'b0, record_request[1] & record_accept[1] & ~record_plan_error[1]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       record_count_reg <= 9'd0;
+      shared_count_reg <= 9'd0;
     end else begin
       record_count_reg <= record_count_reg + {7'd0, records_taken} - {8'd0, record_done};
+      shared_count_reg <= shared_count_reg + {7'd0, shared_taken}
+          - {8'd0, record_done & ~record_done_plan_error};
     end
   end
 
@@ -167,6 +184,7 @@ module bmcd_soft #(
           .release_slot      (release_slot),
           .release_pointer   (release_pointer),
           .record_request    (record_request[lane]),
+          .record_plan_error (record_plan_error[lane]),
           .record_accept     (record_accept[lane]),
           .word_push         (word_push[lane]),
           .word_address      (word_address[lane]),
@@ -181,26 +199,27 @@ module bmcd_soft #(
 
   // Buffer, record queue and output
   bmcd_soft_out out (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .record_push0   (record_push[0]),
-      .record_data0   (record_data[0]),
-      .record_push1   (record_push[1]),
-      .record_data1   (record_data[1]),
-      .word_push0     (word_push[0]),
-      .word_address0  (word_address[0]),
-      .word_data0     (word_data[0]),
-      .word_push1     (word_push[1]),
-      .word_address1  (word_address[1]),
-      .word_data1     (word_data[1]),
-      .m_soft_tvalid  (m_soft_tvalid),
-      .m_soft_tready  (m_soft_tready),
-      .m_soft_tdata   (m_soft_tdata),
-      .m_soft_tlast   (m_soft_tlast),
-      .release_valid  (release_valid),
-      .release_slot   (release_slot),
-      .release_pointer(release_pointer),
-      .record_done    (record_done)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .record_push0          (record_push[0]),
+      .record_data0          (record_data[0]),
+      .record_push1          (record_push[1]),
+      .record_data1          (record_data[1]),
+      .word_push0            (word_push[0]),
+      .word_address0         (word_address[0]),
+      .word_data0            (word_data[0]),
+      .word_push1            (word_push[1]),
+      .word_address1         (word_address[1]),
+      .word_data1            (word_data[1]),
+      .m_soft_tvalid         (m_soft_tvalid),
+      .m_soft_tready         (m_soft_tready),
+      .m_soft_tdata          (m_soft_tdata),
+      .m_soft_tlast          (m_soft_tlast),
+      .release_valid         (release_valid),
+      .release_slot          (release_slot),
+      .release_pointer       (release_pointer),
+      .record_done           (record_done),
+      .record_done_plan_error(record_done_plan_error)
   );
 
   // Counters

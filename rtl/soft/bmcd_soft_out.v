@@ -20,31 +20,80 @@ module bmcd_soft_out (
     output reg          release_valid,
     output reg  [  5:0] release_slot,
     output reg  [  8:0] release_pointer,
-    output reg          record_done
+    output reg          record_done,
+    output reg          record_done_plan_error
 );
 
   `include "bmcd_defs.vh"
 
   localparam integer RECORD_W = BMCD_SOFT_RECORD_W;
-  localparam integer QUEUE_DEPTH = 256;
+  localparam integer QUEUE_DEPTH = 384;
+  localparam integer QUEUE_ADDRESS_W = 9;
+  localparam integer QUEUE_LAST_VALUE = QUEUE_DEPTH - 1;
+  localparam [QUEUE_ADDRESS_W-1:0] QUEUE_LAST = QUEUE_LAST_VALUE[QUEUE_ADDRESS_W-1:0];
   localparam integer POINTER_W = BMCD_SOFT_POINTER_W;
   localparam integer ADDRESS_W = BMCD_SOFT_ADDRESS_W;
   localparam integer BANK_DEPTH = 1 << (ADDRESS_W - 1);
   localparam integer WORD_W = ADDRESS_W + 64;
-  localparam integer OUT_W = 1 + 1 + 6 + POINTER_W + 64;
+
+  // Output beat fields
+  localparam integer OUT_W = 1 + 1 + 1 + 6 + POINTER_W + 64;
+  localparam integer OUT_PLAN_ERROR = OUT_W - 1;
+  localparam integer OUT_LAST = OUT_W - 2;
+  localparam integer OUT_LLR = OUT_W - 3;
+
+  // Header fields kept in the queue
+  localparam integer HEAD0_LOW_W = 47;
+  localparam integer HEAD0_HIGH_LSB = 48;
+  localparam integer HEAD0_HIGH_W = 12;
+  localparam integer HEAD1_LOW_W = 28;
+  localparam integer HEAD1_MARKED_LSB = 32;
+  localparam integer HEAD1_MARKED_W = 9;
+  localparam integer STORED_W = POINTER_W + HEAD1_MARKED_W + HEAD1_LOW_W + HEAD0_HIGH_W + HEAD0_LOW_W;
+  localparam integer CAUSE_LSB = 44;
+
+  // Drop the zero bits of both header beats
+  function [STORED_W-1:0] pack_record;
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [RECORD_W-1:0] record;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      pack_record = {
+        record[RECORD_W-1:128],
+        record[64+HEAD1_MARKED_LSB+:HEAD1_MARKED_W],
+        record[64+:HEAD1_LOW_W],
+        record[HEAD0_HIGH_LSB+:HEAD0_HIGH_W],
+        record[0+:HEAD0_LOW_W]
+      };
+    end
+  endfunction
+
+  function [RECORD_W-1:0] unpack_record;
+    input [STORED_W-1:0] stored;
+    begin
+      unpack_record = {RECORD_W{1'b0}};
+      unpack_record[0+:HEAD0_LOW_W] = stored[0+:HEAD0_LOW_W];
+      unpack_record[HEAD0_HIGH_LSB+:HEAD0_HIGH_W] = stored[HEAD0_LOW_W+:HEAD0_HIGH_W];
+      unpack_record[64+:HEAD1_LOW_W] = stored[HEAD0_LOW_W+HEAD0_HIGH_W+:HEAD1_LOW_W];
+      unpack_record[64+HEAD1_MARKED_LSB+:HEAD1_MARKED_W] =
+          stored[HEAD0_LOW_W+HEAD0_HIGH_W+HEAD1_LOW_W+:HEAD1_MARKED_W];
+      unpack_record[RECORD_W-1:128] = stored[STORED_W-1-:POINTER_W];
+    end
+  endfunction
 
   // Stage records into the queue
-  wire [RECORD_W-1:0] stage_head;
-  wire                stage_empty;
-  wire                stage_pop = ~stage_empty;
-  reg  [         7:0] queue_write_reg;
-  reg  [         7:0] queue_read_reg;
-  reg  [         8:0] queue_count_reg;
-  wire                queue_pop;
-  wire [RECORD_W-1:0] queue_read;
+  wire [       RECORD_W-1:0] stage_head;
+  wire                       stage_empty;
+  wire                       stage_pop = ~stage_empty;
+  reg  [QUEUE_ADDRESS_W-1:0] queue_write_reg;
+  reg  [QUEUE_ADDRESS_W-1:0] queue_read_reg;
+  reg  [                8:0] queue_count_reg;
+  wire                       queue_pop;
+  wire [       STORED_W-1:0] queue_stored;
+  wire [       RECORD_W-1:0] queue_read = unpack_record(queue_stored);
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [         3:0] stage_count;
-  wire                stage_overrun;
+  wire [                3:0] stage_count;
+  wire                       stage_overrun;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bmcd_fifo2 #(
@@ -66,26 +115,31 @@ module bmcd_soft_out (
 
   bmcd_ram_1r1w #(
       .DEPTH(QUEUE_DEPTH),
-      .WIDTH(RECORD_W)
+      .WIDTH(STORED_W)
   ) queue_ram (
       .clk          (clk),
       .rst_n        (rst_n),
       .read_enable  (queue_pop),
       .read_address (queue_read_reg),
-      .read_data    (queue_read),
+      .read_data    (queue_stored),
       .write_enable (stage_pop),
       .write_address(queue_write_reg),
-      .write_data   (stage_head)
+      .write_data   (pack_record(stage_head))
   );
 
+  // Wrap both queue pointers at the last place
   always @(posedge clk) begin
     if (!rst_n) begin
-      queue_write_reg <= 8'd0;
-      queue_read_reg  <= 8'd0;
+      queue_write_reg <= {QUEUE_ADDRESS_W{1'b0}};
+      queue_read_reg  <= {QUEUE_ADDRESS_W{1'b0}};
       queue_count_reg <= 9'd0;
     end else begin
-      queue_write_reg <= queue_write_reg + {7'd0, stage_pop};
-      queue_read_reg  <= queue_read_reg + {7'd0, queue_pop};
+      if (stage_pop) begin
+        queue_write_reg <= (queue_write_reg == QUEUE_LAST) ? {QUEUE_ADDRESS_W{1'b0}} : queue_write_reg + 1'b1;
+      end
+      if (queue_pop) begin
+        queue_read_reg <= (queue_read_reg == QUEUE_LAST) ? {QUEUE_ADDRESS_W{1'b0}} : queue_read_reg + 1'b1;
+      end
       queue_count_reg <= queue_count_reg + {8'd0, stage_pop} - {8'd0, queue_pop};
     end
   end
@@ -179,6 +233,7 @@ module bmcd_soft_out (
   wire [9:0] record_llrs = record_reg[64+27:64+18];
   wire [6:0] record_words = record_llrs[9:3] + {6'd0, record_llrs[2:0] != 3'd0};
   wire [5:0] record_slot = record_reg[5:0];
+  wire record_plan_error = (record_reg[CAUSE_LSB+:BMCD_CAUSE_W] == BMCD_CAUSE_PLAN_ERROR);
   wire [POINTER_W-1:0] record_start = record_reg[RECORD_W-1:128];
   wire [POINTER_W-1:0] word_pointer = record_start + {{(POINTER_W - 7) {1'b0}}, word_index_reg};
   wire [3:0] out_pending = out_count + {3'd0, pipe_valid_reg[0]} + {3'd0, pipe_valid_reg[1]};
@@ -280,14 +335,21 @@ module bmcd_soft_out (
     if (pipe_valid_reg[1]) begin
       out_push = 1'b1;
       out_data = {
-        pipe_last_reg[1], 1'b1, pipe_slot_reg[1], pipe_pointer_reg[1], bank_read[pipe_bank_reg[1]]
+        1'b0,
+        pipe_last_reg[1],
+        1'b1,
+        pipe_slot_reg[1],
+        pipe_pointer_reg[1],
+        bank_read[pipe_bank_reg[1]]
       };
     end else if (drain_state_reg == DR_HEAD0) begin
       out_push = 1'b1;
-      out_data = {2'b00, {(6 + POINTER_W) {1'b0}}, record_reg[63:0]};
+      out_data = {3'b000, {(6 + POINTER_W) {1'b0}}, record_reg[63:0]};
     end else if (drain_state_reg == DR_HEAD1) begin
       out_push = 1'b1;
-      out_data = {record_words == 7'd0, 1'b0, {(6 + POINTER_W) {1'b0}}, record_reg[127:64]};
+      out_data = {
+        record_plan_error, record_words == 7'd0, 1'b0, {(6 + POINTER_W) {1'b0}}, record_reg[127:64]
+      };
     end
   end
 
@@ -309,18 +371,20 @@ module bmcd_soft_out (
   // No transfer is offered while in reset
   assign m_soft_tvalid = rst_n & ~out_empty;
   assign m_soft_tdata  = out_head[63:0];
-  assign m_soft_tlast  = m_soft_tvalid & out_head[OUT_W-1];
+  assign m_soft_tlast  = m_soft_tvalid & out_head[OUT_LAST];
 
   // Release words and records as they leave
   wire transfer = m_soft_tvalid & m_soft_tready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      release_valid <= 1'b0;
-      record_done   <= 1'b0;
+      release_valid          <= 1'b0;
+      record_done            <= 1'b0;
+      record_done_plan_error <= 1'b0;
     end else begin
-      release_valid <= transfer & out_head[OUT_W-2];
-      record_done   <= transfer & out_head[OUT_W-1];
+      release_valid          <= transfer & out_head[OUT_LLR];
+      record_done            <= transfer & out_head[OUT_LAST];
+      record_done_plan_error <= transfer & out_head[OUT_PLAN_ERROR];
     end
   end
 

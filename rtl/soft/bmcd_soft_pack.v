@@ -21,6 +21,7 @@ module bmcd_soft_pack #(
     input  wire [       5:0] release_slot,
     input  wire [       8:0] release_pointer,
     output wire              record_request,
+    output wire              record_plan_error,
     input  wire              record_accept,
     output reg               word_push,
     output reg  [      13:0] word_address,
@@ -358,6 +359,7 @@ module bmcd_soft_pack #(
   wire [63:0] header1 = {23'd0, marked, 4'd0, llr_count, fields[F_START+:18]};
 
   assign record_request = valid2_reg & (close | erase);
+  assign record_plan_error = erase & (cause == BMCD_CAUSE_PLAN_ERROR);
 
   // Next slot context
   // A closed burst that leaves no LLRs gives its words back at once.

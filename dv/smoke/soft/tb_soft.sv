@@ -9,7 +9,9 @@ module tb_soft;
   localparam int LANES = 2;
   localparam int PERIOD = 320;
   localparam int SLOT_WORDS = 256;
-  localparam int QUEUE_RECORDS = 256;
+  localparam int QUEUE_RECORDS = 384;
+  // Places shared by records of every cause but plan error
+  localparam int SHARED_RECORDS = 256;
   // Output transfers up to this many cycles after an input beat count as
   // released for that beat's space tests
   localparam int RELEASE_LAG = 7;
@@ -294,6 +296,9 @@ module tb_soft;
     int done_cycles[$];
     int done_index = 0;
     int completed = 0;
+    bit accepted_shared[$];
+    int shared_accepted = 0;
+    int shared_completed = 0;
     bit open[64];
     bit overflow[64];
     int written[64];
@@ -337,6 +342,7 @@ module tb_soft;
         release_index[s]++;
       end
       while (done_index < done_cycles.size() && done_cycles[done_index] <= horizon) begin
+        if (completed < accepted_shared.size() && accepted_shared[completed]) shared_completed++;
         completed++;
         done_index++;
       end
@@ -396,9 +402,13 @@ module tb_soft;
             record.beats.push_back(header1(desc, 0, 0));
           end
           accept = (accepted - completed) < QUEUE_RECORDS;
-          if (accepted - completed > peak_records) peak_records = accepted - completed;
+          if (cause != BMCD_CAUSE_PLAN_ERROR && shared_accepted - shared_completed >= SHARED_RECORDS)
+            accept = 0;
           if (accept) begin
             accepted++;
+            accepted_shared.push_back(cause != BMCD_CAUSE_PLAN_ERROR);
+            if (cause != BMCD_CAUSE_PLAN_ERROR) shared_accepted++;
+            if (accepted - completed > peak_records) peak_records = accepted - completed;
             counts[cause]++;
             if (beat.cycle > clear_cycle) begin
               records_counted++;
