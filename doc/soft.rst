@@ -272,7 +272,7 @@ Reset empties the record queue and every slot's buffer and packing register. ``m
 Verification
 ------------
 
-The testbench in ``dv/smoke/soft`` drives both input lanes with bursts on up to 64 slots (QPSK and 8PSK, 1 to 256 symbols, erase beats with every flag combination, erase beats that end an open burst or name one just closed, and closes with the saturation and no-signal causes), four symbols per slot in every 320-cycle block unless a test says otherwise. It computes every LLR, header field, cause, overflow, drop and counter from this page and compares every output beat bit for bit. The space and queue tests use the transfer times it sees at the output with the seven-cycle rule above. Run it with ``scripts/run_tests.sh smoke/soft``.
+The testbench in ``dv/smoke/soft`` drives both input lanes with bursts on up to 64 slots (QPSK and 8PSK, 1 to 256 symbols, erase beats with every flag combination, erase beats that end an open burst or name one just closed, and closes with the saturation and no-signal causes), four symbols per slot in every 320-cycle block unless a test says otherwise. It computes every LLR, header field, cause, overflow, drop and counter from this page and compares every output beat bit for bit. The two stall tests at the end place each beat at a fixed cycle and also check that the stall lasted exactly ``2 * L_TS * 320`` cycles, that the drop count is the one stated and that every other planned record arrived. The space and queue tests use the transfer times it sees at the output with the seven-cycle rule above. Run it with ``scripts/run_tests.sh smoke/soft``.
 
 .. list-table::
    :header-rows: 1
@@ -291,10 +291,10 @@ The testbench in ``dv/smoke/soft`` drives both input lanes with bursts on up to 
      - 358 records, no overflow, peak 223 words in one slot
    * - ``stall_overflow``
      - Ready low for up to 12,000 cycles at a time, long bursts
-     - 406 records, 1 overflow erasure, 18 drops
+     - 424 records, 1 overflow erasure, no drop
    * - ``stall_drop``
      - Ready low for up to 30,000 cycles, bursts of 1 to 8 symbols
-     - 693 records, 5,897 drops
+     - 856 records, 5,734 drops
    * - ``full_load``
      - Every slot ends a 256-symbol 8PSK burst in the same block, three times, ready high
      - 192 records, no overflow, peak 127 words in one slot
@@ -312,7 +312,7 @@ The testbench in ``dv/smoke/soft`` drives both input lanes with bursts on up to 
      - Records before the reset match up to the cut, all records after it match
    * - ``short_bursts``
      - Bursts of 1 to 4 symbols, ready 60%, scale 4,095
-     - 8,191 records, 666 drops
+     - 8,183 records, 674 drops
    * - ``dense_slots``
      - Four slots per lane with 60 symbols per block, ready 10%
      - 390 records, 232 overflow erasures
@@ -321,4 +321,10 @@ The testbench in ``dv/smoke/soft`` drives both input lanes with bursts on up to 
      - 759 records, 398 open bursts ended by erase beats, no overflow
    * - ``aborts_stall``
      - As ``aborts`` with long bursts and ready low for up to 12,000 cycles
-     - 613 records, 277 open bursts ended by erase beats, no overflow, 47 drops
+     - 660 records, 277 open bursts ended by erase beats, no overflow, no drop
+   * - ``stall_plan_error``
+     - ``L_TS`` of 19, ready low for exactly 12,160 cycles from the first close. In the stall every slot closes a 19-symbol burst at rate code 2, one-symbol bursts at rate code 2 and 0, and gets the erase beats of two uncorrectable entries at the times plan issues them
+     - 320 records, 128 of them plan-error erasures, all queued at once, no drop
+   * - ``stall_reserve``
+     - As ``stall_plan_error``, with 256 one-symbol bursts, then 4 more, then 128 plan-error erase beats, then 4 more
+     - 384 records queued at once, the 8 records offered beyond the two limits dropped

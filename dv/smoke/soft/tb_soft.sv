@@ -642,6 +642,104 @@ module tb_soft;
     end
   endfunction
 
+  // Directed stall cases, each beat placed at its own cycle
+  typedef struct {
+    int cycle;
+    beat_t beat;
+  } timed_beat_t;
+
+  timed_beat_t timed[$];
+  int planned_records = 0;
+
+  function automatic void place(int at, beat_t beat);
+    timed_beat_t item;
+    item.cycle = at;
+    item.beat  = beat;
+    timed.push_back(item);
+  endfunction
+
+  // Place an 8PSK burst with one symbol beat per step and its close after the last
+  function automatic void place_burst(int slot, int rate, int length, int open_at, int step);
+    beat_t beat = empty_beat(KIND_OPEN, slot);
+    logic [31:0] previous = random_symbol();
+    beat.eight = 1'b1;
+    beat.desc = make_desc(slot, length, 1'b1);
+    beat.desc[BMCD_DESC_RATE_LSB+:BMCD_RATE_W] = 2'(rate);
+    place(open_at, beat);
+    for (int k = 1; k < length; k++) begin
+      beat = empty_beat(KIND_SYMBOL, slot);
+      beat.eight = 1'b1;
+      beat.previous = previous;
+      beat.current = random_symbol();
+      previous = beat.current;
+      place(open_at + k * step, beat);
+    end
+    beat = empty_beat(KIND_CLOSE, slot);
+    beat.eight = 1'b1;
+    beat.esn0 = $urandom_range(esn0_threshold, 255);
+    beat.marked = $urandom_range(0, sat_threshold);
+    place(open_at + (length - 1) * step + 1, beat);
+    planned_records++;
+  endfunction
+
+  // Place the erase beat of an uncorrectable plan entry
+  function automatic void place_plan_error(int slot, int at);
+    beat_t beat = empty_beat(KIND_ERASE, slot);
+    beat.desc = make_desc(slot, $urandom_range(1, 256), 1'($urandom_range(0, 1)));
+    beat.desc[BMCD_DESC_FLAGS_LSB+:BMCD_DESC_FLAGS_W] = '0;
+    beat.desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_PLAN_ERROR] = 1'b1;
+    beat.desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
+    place(at, beat);
+    planned_records++;
+  endfunction
+
+  // Densest record schedule of a slot at the smallest time slot
+  // The times follow a slot with L of 16 at L_TS 19: a 19-symbol burst at
+  // rate code 2 in time slot 0 and one-symbol bursts at rate code 2 in time
+  // slot 1 and rate code 0 in time slot 3 close in the window, and the plan
+  // erases time slots 4 and 5 during the time slots before them. A lane's
+  // slots are 9 cycles apart, as post sends their blocks.
+  function automatic void place_plan_error_stall(int start, int slot_cycles);
+    for (int slot = 0; slot < 64; slot++) begin
+      int order = 9 * (slot % 32);
+      place_burst(slot, 2, 19, start + 9760 + order, PERIOD);
+      place_burst(slot, 2, 1, start + 15840 + order, 1);
+      place_burst(slot, 0, 1, start + 21320 + order, 1);
+      place_plan_error(slot, start + 3 * slot_cycles + PERIOD + 26 + slot);
+      place_plan_error(slot, start + 4 * slot_cycles + PERIOD + 26 + slot);
+    end
+  endfunction
+
+  // Fill both parts of the record queue, then offer four more records of each kind
+  // Plan-error erase beats come one per cycle, as plan issues descriptors.
+  function automatic void place_reserve_fill(int start);
+    for (int round = 0; round < 4; round++) begin
+      for (int slot = 0; slot < 64; slot++) begin
+        place_burst(slot, 1, 1, start + 100 * round + 2 * (slot % 32), 1);
+      end
+    end
+    for (int slot = 0; slot < 64; slot += 16) place_burst(slot, 1, 1, start + 500 + slot, 1);
+    for (int round = 0; round < 2; round++) begin
+      for (int slot = 0; slot < 64; slot++) begin
+        place_plan_error(slot, start + 1000 + 100 * round + slot);
+      end
+    end
+    for (int slot = 0; slot < 64; slot += 16) place_plan_error(slot, start + 1300 + slot);
+  endfunction
+
+  // Hand each placed beat to its lane once its cycle has come
+  task automatic run_timed();
+    int next = 0;
+    timed.sort() with (item.cycle);
+    while (next < timed.size() || lane_queue[0].size() > 0 || lane_queue[1].size() > 0) begin
+      while (next < timed.size() && timed[next].cycle <= cycle) begin
+        lane_queue[timed[next].beat.slot/32].push_back(timed[next].beat);
+        next++;
+      end
+      drive_cycle(1);
+    end
+  endtask
+
   function automatic void restart_slots();
     for (int slot = 0; slot < 64; slot++) begin
       burst_open[slot] = 0;
@@ -735,6 +833,9 @@ module tb_soft;
     int idle;
     int last_transfers;
     int expect_overflow;
+    int expect_drops;
+    int l_ts;
+    string pattern;
 
     if (!$value$plusargs("blocks=%d", blocks)) blocks = 300;
     if (!$value$plusargs("len_min=%d", len_min)) len_min = 1;
@@ -757,6 +858,9 @@ module tb_soft;
     if (!$value$plusargs("aborts=%d", abort_rate)) abort_rate = 0;
     if (!$value$plusargs("stale=%d", stale_rate)) stale_rate = 0;
     if (!$value$plusargs("expect_overflow=%d", expect_overflow)) expect_overflow = 0;
+    if (!$value$plusargs("expect_drops=%d", expect_drops)) expect_drops = -1;
+    if (!$value$plusargs("l_ts=%d", l_ts)) l_ts = 19;
+    if (!$value$plusargs("pattern=%s", pattern)) pattern = "";
     llr_scale = 12'(seed_scale);
     esn0_threshold = 8'd24;
     sat_threshold = 9'd12;
@@ -773,6 +877,21 @@ module tb_soft;
 
     repeat (4) drive_cycle(0);
     rst_n = 1;
+
+    // Directed stall of exactly two time slots from the first close
+    if (pattern != "") begin
+      ready_mode = "close";
+      stall_low = 2 * l_ts * PERIOD;
+      blocks = 0;
+      case (pattern)
+        "plan_error_stall": place_plan_error_stall(cycle + 10, l_ts * PERIOD);
+        "reserve_fill": place_reserve_fill(cycle + 10);
+        default: $fatal(1, "unknown pattern %s", pattern);
+      endcase
+      $display("INFO pattern %s, %0d records planned, cycle %0d", pattern, planned_records, cycle);
+      run_timed();
+      while (stall_left > 0) drive_cycle(0);
+    end
 
     for (int block = 0; block < blocks; block++) begin
       if (block % 50 == 0) $display("INFO block %0d of %0d, cycle %0d", block, blocks, cycle);
@@ -841,6 +960,29 @@ module tb_soft;
     $display("MEASURE longest_tready_low %0d", longest_low);
     $display("MEASURE cycles %0d", cycle);
     if (total_records == 0) $fatal(1, "no record was checked");
+
+    // Every planned record outside the expected drops was queued within the stall
+    if (expect_drops >= 0) begin
+      if (total_dropped != expect_drops || stat_dropped != 32'(expect_drops)) begin
+        $display("ERROR %0d records dropped, counter %0d, expected %0d", total_dropped,
+                 stat_dropped, expect_drops);
+        errors++;
+      end
+      if (total_records != planned_records - expect_drops) begin
+        $display("ERROR %0d records of %0d planned, %0d drops expected", total_records,
+                 planned_records, expect_drops);
+        errors++;
+      end
+      if (pattern != "" && longest_low != stall_low) begin
+        $display("ERROR tready low for %0d cycles, the stall is %0d", longest_low, stall_low);
+        errors++;
+      end
+      if (pattern != "" && peak_records != planned_records - expect_drops) begin
+        $display("ERROR at most %0d records queued, the stall should hold %0d", peak_records,
+                 planned_records - expect_drops);
+        errors++;
+      end
+    end
     if (abort_rate > 0 && erased_open == 0) $fatal(1, "no erase beat met an open burst");
     if (expect_overflow && total_overflow == 0)
       $fatal(1, "no overflow erasure with tready low beyond the stated limit");
