@@ -102,3 +102,8 @@ The architecture was reviewed before design work by working concrete cases throu
      - high
      - A build A burst counts its preamble and unique word (56 symbols). The plan requires 8 symbols of the slower rate between the end of one burst's data and the next planned start, and ``len + 60`` symbols in the time slot, and the checker rejects smaller gaps. The build A demodulator needs no finish time beyond that gap.
      - ``smoke/plan/build_a`` ``build_a_gap``, ``build_a_enable``, ``smoke/pre`` (offsets -4 to +4), ``top_a`` ``early_late`` (bursts exactly 8 symbols apart at -4 and +4 through the whole block, every record bit exact) and ``full_load``
+   * - 19
+     - An uncorrectable plan entry is erased during the time slot before its own, so its record reaches the record queue ahead of the burst records of earlier time slots. At ``L_TS`` 19 with a decision lag of 16 symbols a slot then queues five records within a decoder stall of ``2 * L_TS * 320`` cycles, and 64 such slots overfill a queue of 256 records inside the stated stall.
+     - medium
+     - The record queue holds 384 records, of which 128 are kept for plan-error erasures. Holding the erasure until its own time slot does not suffice, because at that ``L_TS`` a burst's record can come more than a time slot after its own time slot ends, so three burst records and two held erasures of one slot still fit in the window.
+     - ``smoke/soft`` ``stall_plan_error`` (five records per slot inside a stall of exactly the stated length, none dropped) and ``stall_reserve`` (both limits of the queue)
