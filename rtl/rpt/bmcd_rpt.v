@@ -153,7 +153,26 @@ module bmcd_rpt (
   wire drain_finish;
   wire start_bank;
 
-  always @(posedge clk) begin
+  // Clock the period registers only at frame starts and drain edges
+  wire period_clk;
+  wire delay_running = (delay_reg[0] != {DELAY_W{1'b0}}) || (delay_reg[1] != {DELAY_W{1'b0}});
+  wire delay_clk;
+
+  bmcd_clock_gate period_gate (
+      .clk        (clk),
+      .enable     (~rst_n | frame_start | drain_start | drain_finish),
+      .test_enable(1'b0),
+      .gated_clk  (period_clk)
+  );
+
+  bmcd_clock_gate delay_gate (
+      .clk        (clk),
+      .enable     (~rst_n | period_end | delay_running),
+      .test_enable(1'b0),
+      .gated_clk  (delay_clk)
+  );
+
+  always @(posedge period_clk) begin
     if (!rst_n) begin
       started_reg        <= 1'b0;
       fill_bank_reg      <= 1'b0;
@@ -161,8 +180,6 @@ module bmcd_rpt (
       period_frames_reg  <= PERIOD_ONE;
       closed_reg         <= 2'b00;
       pending_reg        <= 2'b00;
-      delay_reg[0]       <= {DELAY_W{1'b0}};
-      delay_reg[1]       <= {DELAY_W{1'b0}};
       first_frame_reg[0] <= {BMCD_FRAME_W{1'b0}};
       first_frame_reg[1] <= {BMCD_FRAME_W{1'b0}};
       last_frame_reg[0]  <= {BMCD_FRAME_W{1'b0}};
@@ -184,15 +201,24 @@ module bmcd_rpt (
         closed_reg[open_bank] <= 1'b1;
         closed_reg[closed_bank] <= 1'b0;
         pending_reg[open_bank] <= 1'b1;
-        delay_reg[open_bank] <= DRAIN_DELAY;
       end else if (frame_start) begin
         frames_reg <= frames_reg + 8'd1;
         last_frame_reg[open_bank] <= frame_number;
       end
-      if (delay_reg[0] != {DELAY_W{1'b0}}) delay_reg[0] <= delay_reg[0] - 1'b1;
-      if (delay_reg[1] != {DELAY_W{1'b0}}) delay_reg[1] <= delay_reg[1] - 1'b1;
       if (drain_start) closed_reg[start_bank] <= 1'b0;
       if (drain_finish) pending_reg[drain_bank_reg] <= 1'b0;
+    end
+  end
+
+  // Hold back each drain after its period ends
+  always @(posedge delay_clk) begin
+    if (!rst_n) begin
+      delay_reg[0] <= {DELAY_W{1'b0}};
+      delay_reg[1] <= {DELAY_W{1'b0}};
+    end else begin
+      if (period_end) delay_reg[open_bank] <= DRAIN_DELAY;
+      if (delay_reg[0] != {DELAY_W{1'b0}}) delay_reg[0] <= delay_reg[0] - 1'b1;
+      if (delay_reg[1] != {DELAY_W{1'b0}}) delay_reg[1] <= delay_reg[1] - 1'b1;
     end
   end
 
@@ -210,8 +236,16 @@ module bmcd_rpt (
   // Reset sweep of both banks
   reg sweep_reg;
   reg [BMCD_TERMINAL_W-1:0] sweep_address_reg;
+  wire sweep_clk;
 
-  always @(posedge clk) begin
+  bmcd_clock_gate sweep_gate (
+      .clk        (clk),
+      .enable     (~rst_n | sweep_reg),
+      .test_enable(1'b0),
+      .gated_clk  (sweep_clk)
+  );
+
+  always @(posedge sweep_clk) begin
     if (!rst_n) begin
       sweep_reg         <= 1'b1;
       sweep_address_reg <= {BMCD_TERMINAL_W{1'b0}};
@@ -269,7 +303,35 @@ module bmcd_rpt (
 
   assign meas_pop = take_acquisition || take_late || take_sync;
 
-  always @(posedge clk) begin
+  // Clock the engine only while it works on a beat
+  wire engine_busy = take_sync || take_acquisition || acquisition_taken_reg ||
+                     state_reg != STATE_IDLE;
+  wire engine_clk;
+  wire work_clk;
+  wire entry_clk;
+
+  bmcd_clock_gate engine_gate (
+      .clk        (clk),
+      .enable     (~rst_n | engine_busy | drain_finish),
+      .test_enable(1'b0),
+      .gated_clk  (engine_clk)
+  );
+
+  bmcd_clock_gate work_gate (
+      .clk        (clk),
+      .enable     (take_sync),
+      .test_enable(1'b0),
+      .gated_clk  (work_clk)
+  );
+
+  bmcd_clock_gate entry_gate (
+      .clk        (clk),
+      .enable     (state_reg == STATE_READ),
+      .test_enable(1'b0),
+      .gated_clk  (entry_clk)
+  );
+
+  always @(posedge engine_clk) begin
     if (!rst_n) begin
       acquisition_taken_reg <= 1'b0;
     end else begin
@@ -277,7 +339,7 @@ module bmcd_rpt (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge engine_clk) begin
     if (!rst_n) begin
       state_reg <= STATE_IDLE;
       list_count_reg[0] <= {LIST_W{1'b0}};
@@ -295,35 +357,31 @@ module bmcd_rpt (
     end
   end
 
-  always @(posedge clk) begin
-    if (take_sync) begin
-      work_bank_reg      <= target_bank;
-      work_terminal_reg  <= head_terminal;
-      work_cause_reg     <= head_cause;
-      work_fraction_reg  <= head_fraction;
-      work_frequency_reg <= head_frequency;
-    end
+  always @(posedge work_clk) begin
+    work_bank_reg      <= target_bank;
+    work_terminal_reg  <= head_terminal;
+    work_cause_reg     <= head_cause;
+    work_fraction_reg  <= head_fraction;
+    work_frequency_reg <= head_frequency;
   end
 
   // New entry from the old one
-  always @(posedge clk) begin
-    if (state_reg == STATE_READ) begin
-      work_new_reg   <= (old_count == {BMCD_COUNT_W{1'b0}}) && (old_missed == {BMCD_COUNT_W{1'b0}});
-      work_entry_reg <= old_entry;
-      if (work_cause_reg != BMCD_CAUSE_NONE) begin
-        work_entry_reg[BMCD_ENTRY_MISSED_LSB+:BMCD_COUNT_W] <= (old_missed == COUNT_FULL) ?
-            old_missed : old_missed + 1'b1;
-        work_entry_reg[BMCD_ENTRY_CAUSE_LSB+:BMCD_CAUSE_W] <= work_cause_reg;
-      end else if (old_count == {BMCD_COUNT_W{1'b0}}) begin
-        work_entry_reg[BMCD_ENTRY_FIRST_LSB+:BMCD_FRACTION_W] <= work_fraction_reg;
-        work_entry_reg[BMCD_ENTRY_DIFF_LSB+:BMCD_SUM_W]       <= {BMCD_SUM_W{1'b0}};
-        work_entry_reg[BMCD_ENTRY_FREQ_LSB+:BMCD_SUM_W]       <= frequency_wide;
-        work_entry_reg[BMCD_ENTRY_COUNT_LSB+:BMCD_COUNT_W]    <= COUNT_ONE;
-      end else if (old_count != COUNT_FULL) begin
-        work_entry_reg[BMCD_ENTRY_DIFF_LSB+:BMCD_SUM_W] <= old_differences + wrapped_wide;
-        work_entry_reg[BMCD_ENTRY_FREQ_LSB+:BMCD_SUM_W] <= old_frequencies + frequency_wide;
-        work_entry_reg[BMCD_ENTRY_COUNT_LSB+:BMCD_COUNT_W] <= old_count + 1'b1;
-      end
+  always @(posedge entry_clk) begin
+    work_new_reg   <= (old_count == {BMCD_COUNT_W{1'b0}}) && (old_missed == {BMCD_COUNT_W{1'b0}});
+    work_entry_reg <= old_entry;
+    if (work_cause_reg != BMCD_CAUSE_NONE) begin
+      work_entry_reg[BMCD_ENTRY_MISSED_LSB+:BMCD_COUNT_W] <= (old_missed == COUNT_FULL) ?
+          old_missed : old_missed + 1'b1;
+      work_entry_reg[BMCD_ENTRY_CAUSE_LSB+:BMCD_CAUSE_W] <= work_cause_reg;
+    end else if (old_count == {BMCD_COUNT_W{1'b0}}) begin
+      work_entry_reg[BMCD_ENTRY_FIRST_LSB+:BMCD_FRACTION_W] <= work_fraction_reg;
+      work_entry_reg[BMCD_ENTRY_DIFF_LSB+:BMCD_SUM_W]       <= {BMCD_SUM_W{1'b0}};
+      work_entry_reg[BMCD_ENTRY_FREQ_LSB+:BMCD_SUM_W]       <= frequency_wide;
+      work_entry_reg[BMCD_ENTRY_COUNT_LSB+:BMCD_COUNT_W]    <= COUNT_ONE;
+    end else if (old_count != COUNT_FULL) begin
+      work_entry_reg[BMCD_ENTRY_DIFF_LSB+:BMCD_SUM_W] <= old_differences + wrapped_wide;
+      work_entry_reg[BMCD_ENTRY_FREQ_LSB+:BMCD_SUM_W] <= old_frequencies + frequency_wide;
+      work_entry_reg[BMCD_ENTRY_COUNT_LSB+:BMCD_COUNT_W] <= old_count + 1'b1;
     end
   end
 
@@ -352,7 +410,19 @@ module bmcd_rpt (
   assign drain_finish = drain_active_reg && (drain_index_reg >= drain_count_reg) && !list_valid_reg &&
                         !entry_valid_reg;
 
-  always @(posedge clk) begin
+  // Clock the drain only while it runs
+  // Its list and entry reads are done before drain_active_reg falls, and the
+  // gate closes with that flag.
+  wire drain_clk;
+
+  bmcd_clock_gate drain_gate (
+      .clk        (clk),
+      .enable     (~rst_n | drain_start | drain_active_reg),
+      .test_enable(1'b0),
+      .gated_clk  (drain_clk)
+  );
+
+  always @(posedge drain_clk) begin
     if (!rst_n) begin
       drain_active_reg <= 1'b0;
       drain_bank_reg   <= 1'b0;
@@ -379,7 +449,7 @@ module bmcd_rpt (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge drain_clk) begin
     if (drain_start) drain_frame_reg <= first_frame_reg[start_bank];
     if (list_valid_reg) entry_terminal_reg <= list_read_data[drain_bank_reg];
   end
@@ -475,16 +545,6 @@ module bmcd_rpt (
 
   assign hold_records = tready_reg && (record_demand >= RECORD_DEPTH[ROOM_W-1:0]);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      drain_flight_reg <= {FLIGHT_W{1'b0}};
-      tready_reg       <= 1'b0;
-    end else begin
-      drain_flight_reg <= drain_flight_reg + list_issue - drain_record_valid;
-      tready_reg       <= m_report_tready;
-    end
-  end
-
   wire record_push = drain_record_valid || take_acquisition;
   wire [BMCD_RECORD_W-1:0] record_data = drain_record_valid ? drain_record : acquisition_record;
   wire [BMCD_RECORD_W-1:0] record_head;
@@ -517,11 +577,27 @@ module bmcd_rpt (
       .count    (record_count)
   );
 
-  always @(posedge clk) begin
+  // Clock the output state only when a flag or count can change
+  wire status_change = list_issue || drain_record_valid || (m_report_tready != tready_reg) ||
+                       (m_report_tvalid && m_report_tready) || dropped || stat_drop_event;
+  wire status_clk;
+
+  bmcd_clock_gate status_gate (
+      .clk        (clk),
+      .enable     (~rst_n | status_change),
+      .test_enable(1'b0),
+      .gated_clk  (status_clk)
+  );
+
+  always @(posedge status_clk) begin
     if (!rst_n) begin
-      beat_reg        <= 1'b0;
-      stat_drop_event <= 1'b0;
+      drain_flight_reg <= {FLIGHT_W{1'b0}};
+      tready_reg       <= 1'b0;
+      beat_reg         <= 1'b0;
+      stat_drop_event  <= 1'b0;
     end else begin
+      drain_flight_reg <= drain_flight_reg + list_issue - drain_record_valid;
+      tready_reg       <= m_report_tready;
       if (m_report_tvalid && m_report_tready) beat_reg <= ~beat_reg;
       stat_drop_event <= dropped;
     end
@@ -537,9 +613,35 @@ module bmcd_rpt (
   wire unused = ^{meas_count, record_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Counters
+  // Counters, clocked only on a count or a clear
+  wire lost = s_meas_valid && meas_full;
+  wire dropped_clk;
+  wire late_clk;
+  wire lost_clk;
+
+  bmcd_clock_gate dropped_gate (
+      .clk        (clk),
+      .enable     (~rst_n | stat_clear_dropped | dropped),
+      .test_enable(1'b0),
+      .gated_clk  (dropped_clk)
+  );
+
+  bmcd_clock_gate late_gate (
+      .clk        (clk),
+      .enable     (~rst_n | stat_clear_late | take_late),
+      .test_enable(1'b0),
+      .gated_clk  (late_clk)
+  );
+
+  bmcd_clock_gate lost_gate (
+      .clk        (clk),
+      .enable     (~rst_n | stat_clear_lost | lost),
+      .test_enable(1'b0),
+      .gated_clk  (lost_clk)
+  );
+
   bmcd_counter dropped_counter (
-      .clk      (clk),
+      .clk      (dropped_clk),
       .rst_n    (rst_n),
       .clear    (stat_clear_dropped),
       .increment({1'b0, dropped}),
@@ -547,7 +649,7 @@ module bmcd_rpt (
   );
 
   bmcd_counter late_counter (
-      .clk      (clk),
+      .clk      (late_clk),
       .rst_n    (rst_n),
       .clear    (stat_clear_late),
       .increment({1'b0, take_late}),
@@ -555,10 +657,10 @@ module bmcd_rpt (
   );
 
   bmcd_counter lost_counter (
-      .clk      (clk),
+      .clk      (lost_clk),
       .rst_n    (rst_n),
       .clear    (stat_clear_lost),
-      .increment({1'b0, s_meas_valid && meas_full}),
+      .increment({1'b0, lost}),
       .count    (stat_lost)
   );
 
