@@ -54,13 +54,22 @@ module bmcd_fft (
   reg [MARK_W-1:0] mark_hold_reg[0:1];
   reg mark_write_reg;
   reg mark_read_reg;
+  wire mark_take = s_valid && s_first;
+  wire mark_hold_clk;
 
-  always @(posedge clk) begin
+  bmcd_clock_gate mark_hold_gate (
+      .clk        (clk),
+      .enable     (~rst_n | mark_take),
+      .test_enable(1'b0),
+      .gated_clk  (mark_hold_clk)
+  );
+
+  always @(posedge mark_hold_clk) begin
     if (!rst_n) begin
       mark_hold_reg[0] <= {MARK_W{1'b0}};
       mark_hold_reg[1] <= {MARK_W{1'b0}};
       mark_write_reg   <= 1'b0;
-    end else if (s_valid && s_first) begin
+    end else begin
       mark_hold_reg[mark_write_reg] <= {s_coef_error, s_saturated, s_tag};
       mark_write_reg <= ~mark_write_reg;
     end
@@ -269,18 +278,30 @@ module bmcd_fft (
 
   reg m_first_reg;
   reg [MARK_W-1:0] m_mark_reg;
+  wire mark_clk;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       m_first_reg <= 1'b0;
+    end else begin
+      m_first_reg <= output_start;
+    end
+  end
+
+  bmcd_clock_gate mark_gate (
+      .clk        (clk),
+      .enable     (~rst_n | output_start),
+      .test_enable(1'b0),
+      .gated_clk  (mark_clk)
+  );
+
+  always @(posedge mark_clk) begin
+    if (!rst_n) begin
       m_mark_reg <= {MARK_W{1'b0}};
       mark_read_reg <= 1'b0;
     end else begin
-      m_first_reg <= output_start;
-      if (output_start) begin
-        m_mark_reg <= mark_hold_reg[mark_read_reg];
-        mark_read_reg <= ~mark_read_reg;
-      end
+      m_mark_reg <= mark_hold_reg[mark_read_reg];
+      mark_read_reg <= ~mark_read_reg;
     end
   end
 

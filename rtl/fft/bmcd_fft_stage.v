@@ -50,20 +50,24 @@ module bmcd_fft_stage #(
       // The window opens DELAY cycles after the input window and runs for
       // 32 cycles. Ticks are at least 40 cycles apart, so two windows never
       // overlap.
+      // The count rests at its last value between windows. With every bit
+      // set it keeps the butterfly on the held delay banks while the next
+      // tick fills them.
       reg window_active_reg;
       reg [COUNT_W-1:0] window_count_reg;
       wire window_start = in_valid && in_count == START_COUNT;
+      wire window_last = window_count_reg == LAST_COUNT;
 
       always @(posedge clk) begin
         if (!rst_n) begin
           window_active_reg <= 1'b0;
-          window_count_reg  <= {COUNT_W{1'b0}};
+          window_count_reg  <= LAST_COUNT;
         end else if (window_start) begin
           window_active_reg <= 1'b1;
           window_count_reg  <= {COUNT_W{1'b0}};
         end else if (window_active_reg) begin
-          window_active_reg <= window_count_reg != LAST_COUNT;
-          window_count_reg  <= window_count_reg + 1'b1;
+          window_active_reg <= !window_last;
+          if (!window_last) window_count_reg <= window_count_reg + 1'b1;
         end
       end
 
@@ -77,7 +81,7 @@ module bmcd_fft_stage #(
       wire [POINT_W-1:0] delayed_a;
       wire in_swap = in_count[SWAP_BIT];
       wire window_swap = window_count_reg[SWAP_BIT];
-      wire read_enable = window_start || (window_active_reg && window_count_reg != LAST_COUNT);
+      wire read_enable = window_start || (window_active_reg && !window_last);
       wire [ADDR_W-1:0] write_address = in_count[ADDR_W-1:0];
       wire [ADDR_W-1:0] read_address =
           window_start ? {ADDR_W{1'b0}} : window_count_reg[ADDR_W-1:0] + 1'b1;
