@@ -107,6 +107,7 @@ module bmcd_pfb (
   wire    [        POINT_W-1:0] read_point_low;
   wire    [        POINT_W-1:0] read_point_high;
   wire                          output_clk;
+  wire                          mark_clk;
   wire                          output_first;
 
   integer                       stage;
@@ -119,35 +120,55 @@ module bmcd_pfb (
   assign tick_fill = (fill_reg == FILL_FULL) ? FILL_FULL : fill_reg + 1'b1;
 
   // Count samples since reset up to one prototype length
+  wire fill_clk;
+
+  bmcd_clock_gate fill_gate (
+      .clk        (clk),
+      .enable     (~rst_n | (s_valid & (fill_reg != FILL_FULL))),
+      .test_enable(1'b0),
+      .gated_clk  (fill_clk)
+  );
+
+  always @(posedge fill_clk) begin
+    if (!rst_n) begin
+      fill_reg <= {FILL_W{1'b0}};
+    end else begin
+      fill_reg <= tick_fill;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      fill_reg      <= {FILL_W{1'b0}};
       tick_bank_reg <= 1'b0;
-    end else begin
-      if (s_valid) begin
-        fill_reg <= tick_fill;
-      end
-      if (tick_accept) begin
-        tick_bank_reg <= tick_bank;
-      end
+    end else if (tick_accept) begin
+      tick_bank_reg <= tick_bank;
     end
   end
 
   // Record the tick
   // The shift state s_n = (40 n + 31) mod 64 is kept as its top three bits,
   // (5 n + 3) mod 8, because its low three bits are always ones.
-  always @(posedge clk) begin
-    if (tick_accept) begin
-      record_tag_reg[tick_bank]            <= s_tick_tag;
-      record_saturated_reg[tick_bank]      <= s_tick_saturated;
-      record_shift_reg[tick_bank]          <= 3'd5 * s_tick_tag[BMCD_TAG_TICK_LSB+:SHIFT_W] + 3'd3;
-      record_newest_bank_reg[tick_bank]    <= write_bank;
-      record_newest_address_reg[tick_bank] <= write_address;
-      record_fill_reg[tick_bank]           <= tick_fill;
-    end
+  wire record_clk;
+
+  bmcd_clock_gate record_gate (
+      .clk        (clk),
+      .enable     (tick_accept),
+      .test_enable(1'b0),
+      .gated_clk  (record_clk)
+  );
+
+  always @(posedge record_clk) begin
+    record_tag_reg[tick_bank]            <= s_tick_tag;
+    record_saturated_reg[tick_bank]      <= s_tick_saturated;
+    record_shift_reg[tick_bank]          <= 3'd5 * s_tick_tag[BMCD_TAG_TICK_LSB+:SHIFT_W] + 3'd3;
+    record_newest_bank_reg[tick_bank]    <= write_bank;
+    record_newest_address_reg[tick_bank] <= write_address;
+    record_fill_reg[tick_bank]           <= tick_fill;
   end
 
   // Step through the 32 rows
+  // The step rests on the last row until the next tick, so the row and index
+  // logic holds in the idle cycles.
   always @(posedge clk) begin
     if (!rst_n) begin
       sequence_active_reg <= 1'b0;
@@ -158,9 +179,10 @@ module bmcd_pfb (
       sequence_step_reg   <= {STEP_W{1'b0}};
       sequence_bank_reg   <= tick_bank;
     end else if (sequence_active_reg) begin
-      sequence_step_reg <= sequence_step_reg + 1'b1;
       if (sequence_step_reg == LAST_STEP) begin
         sequence_active_reg <= 1'b0;
+      end else begin
+        sequence_step_reg <= sequence_step_reg + 1'b1;
       end
     end
   end
@@ -301,6 +323,8 @@ module bmcd_pfb (
   );
 
   // Start output once the last row of the tick is in
+  // The read cycle rests on the last point until the next tick, so the
+  // reorder read does not switch in the idle cycles.
   always @(posedge clk) begin
     if (!rst_n) begin
       output_active_reg <= 1'b0;
@@ -311,9 +335,10 @@ module bmcd_pfb (
       output_cycle_reg  <= {STEP_W{1'b0}};
       output_bank_reg   <= read_bank;
     end else if (output_active_reg) begin
-      output_cycle_reg <= output_cycle_reg + 1'b1;
       if (output_cycle_reg == LAST_STEP) begin
         output_active_reg <= 1'b0;
+      end else begin
+        output_cycle_reg <= output_cycle_reg + 1'b1;
       end
     end
   end
@@ -341,11 +366,19 @@ module bmcd_pfb (
   always @(posedge output_clk) begin
     m_data_a_reg <= read_point_low;
     m_data_b_reg <= read_point_high;
-    if (output_first) begin
-      m_tag_reg        <= record_tag_reg[output_bank_reg];
-      m_saturated_reg  <= record_saturated_reg[output_bank_reg];
-      m_coef_error_reg <= record_coef_error_reg[output_bank_reg];
-    end
+  end
+
+  bmcd_clock_gate mark_gate (
+      .clk        (clk),
+      .enable     (output_active_reg & output_first),
+      .test_enable(1'b0),
+      .gated_clk  (mark_clk)
+  );
+
+  always @(posedge mark_clk) begin
+    m_tag_reg        <= record_tag_reg[output_bank_reg];
+    m_saturated_reg  <= record_saturated_reg[output_bank_reg];
+    m_coef_error_reg <= record_coef_error_reg[output_bank_reg];
   end
 
   assign m_valid      = m_valid_reg;

@@ -54,6 +54,8 @@ module bmcd_pfb_buffer (
   wire [          TAPS-1:0] mask_reverse;
   wire                      address_clk;
 
+  reg  [         BANKS-1:0] bank_used_forward;
+  reg  [         BANKS-1:0] bank_used_reverse;
   wire [BANKS*SAMPLE_W-1:0] bank_data_forward;
   wire [BANKS*SAMPLE_W-1:0] bank_data_reverse;
   wire [ TAPS*SAMPLE_W-1:0] taps_forward_next;
@@ -85,7 +87,16 @@ module bmcd_pfb_buffer (
   // The word is written one cycle after its sample arrives. A tick first
   // reads the banks five cycles after its newest sample, so no bypass is
   // needed.
-  always @(posedge clk) begin
+  wire pending_clk;
+
+  bmcd_clock_gate pending_gate (
+      .clk        (clk),
+      .enable     (~rst_n | (bank_select != bank_pending_reg)),
+      .test_enable(1'b0),
+      .gated_clk  (pending_clk)
+  );
+
+  always @(posedge pending_clk) begin
     if (!rst_n) begin
       bank_pending_reg <= {BANKS{1'b0}};
     end else begin
@@ -127,6 +138,26 @@ module bmcd_pfb_buffer (
     mask_reverse_reg   <= mask_reverse;
   end
 
+  // Find the banks that hold an unmasked tap
+  // A bank that serves no tap, or only a tap older than reset, gets an
+  // all-zero select. It then reads zero and its read logic holds, which also
+  // applies the zero history of the fill mask.
+  integer used_bank;
+  integer used_tap;
+
+  always @(*) begin
+    bank_used_forward = {BANKS{1'b0}};
+    bank_used_reverse = {BANKS{1'b0}};
+    for (used_bank = 0; used_bank < BANKS; used_bank = used_bank + 1) begin
+      for (used_tap = 0; used_tap < TAPS; used_tap = used_tap + 1) begin
+        bank_used_forward[used_bank] = bank_used_forward[used_bank] |
+            (base_forward_reg[(used_bank+used_tap)%BANKS] & mask_forward_reg[used_tap]);
+        bank_used_reverse[used_bank] = bank_used_reverse[used_bank] |
+            (base_reverse_reg[(used_bank+used_tap)%BANKS] & mask_reverse_reg[used_tap]);
+      end
+    end
+  end
+
   // Banks
   // Each bank keeps its own copy of the sample and its word address, so the
   // input drives 17 registers instead of every word of the buffer.
@@ -160,9 +191,9 @@ module bmcd_pfb_buffer (
           .write_enable (bank_pending_reg[bank]),
           .write_address(bank_address_reg),
           .write_data   (bank_data_reg),
-          .read_select_a(select_forward_reg),
+          .read_select_a(select_forward_reg & {WORDS{bank_used_forward[bank]}}),
           .read_data_a  (bank_data_forward[bank*SAMPLE_W+:SAMPLE_W]),
-          .read_select_b(select_reverse_reg),
+          .read_select_b(select_reverse_reg & {WORDS{bank_used_reverse[bank]}}),
           .read_data_b  (bank_data_reverse[bank*SAMPLE_W+:SAMPLE_W])
       );
     end
@@ -188,8 +219,8 @@ module bmcd_pfb_buffer (
         end
       end
 
-      assign taps_forward_next[tap*SAMPLE_W+:SAMPLE_W] = pick_forward & {SAMPLE_W{mask_forward_reg[tap]}};
-      assign taps_reverse_next[tap*SAMPLE_W+:SAMPLE_W] = pick_reverse & {SAMPLE_W{mask_reverse_reg[tap]}};
+      assign taps_forward_next[tap*SAMPLE_W+:SAMPLE_W] = pick_forward;
+      assign taps_reverse_next[tap*SAMPLE_W+:SAMPLE_W] = pick_reverse;
     end
   endgenerate
 
