@@ -83,7 +83,11 @@ Delay banks and clock gating
 
 The commutators with delays 16, 8 and 4 keep their two banks in ``bmcd_ram_1r1w`` flop arrays. A bank is written with the stage input and read one cycle ahead with the next output count. Each word is rewritten in the cycle it is used, after it has been read. The delays 2 and 1 use local flop words that are read directly, because a one-cycle delay needs the word written on the previous edge.
 
-Every register bank of the datapath sits behind ``bmcd_clock_gate``. A stage bank is clocked only in the 32 cycles in which its block holds a tick, a delay word only when it is written, and a twiddle bank only when its twiddles change. In a rotator each path has its own product, bypass and twiddle banks. A point with a trivial twiddle clocks only the bypass bank of its path, holds the twiddle and product banks, and drives zero into the multipliers of its path, so they do not switch. With ticks 40 cycles apart, the stage banks are clocked in 80% of cycles, so they hold their value in the 8 idle cycles of every tick. Valid flags, counts and tag pointers are on the free-running clock and are cleared by reset. Data banks are never reset, and their contents are meaningful only while the matching valid flag is set.
+Every register bank of the datapath sits behind ``bmcd_clock_gate``. A stage bank is clocked only in the 32 cycles in which its block holds a tick, a delay word only when it is written, and a twiddle bank only when its twiddles change. In a rotator each path has its own product, bypass and twiddle banks. A point with a trivial twiddle clocks only the bypass bank of its path, holds the twiddle and product banks, and drives zero into the multipliers of its path, so they do not switch. With ticks 40 cycles apart, the stage banks are clocked in 80% of cycles, so they hold their value in the 8 idle cycles of every tick.
+
+The inputs of each butterfly also hold in those cycles. Between output windows the count of a commutator block rests at 31 instead of wrapping to 0. With all its bits set, the swap keeps the lower operand on the delay bank, whose read register holds, and the read address stays on word 0, where the next window starts. The next tick starts to arrive while a block is still idle, in all 8 idle cycles for delays of 8 and 16 and in as many cycles as the delay for the shorter ones, and the butterfly adders no longer follow it. The result of a butterfly in an idle cycle is never registered, so the outputs are unchanged.
+
+The tick marks (``s_tag``, ``s_saturated`` and ``s_coef_error``) are clocked into their two holding registers only in the first cycle of an input tick, and into ``m_tag``, ``m_saturated`` and ``m_coef_error`` only at the clock edge that starts an output tick. These gates also open while ``rst_n`` is low, so the marks and their pointers are cleared by reset as before. Valid flags and counts are on the free-running clock and are cleared by reset. Data banks are never reset, and their contents are meaningful only while the matching valid flag is set.
 
 Input conditioning
 ------------------
@@ -142,4 +146,6 @@ The following results come from the designer smoke benches (``dv/smoke/in`` and 
      - 5.04
      - 36.06
 
-Only the ports and the clock-gate pins are annotated from the simulation, and OpenSTA propagates the activity of every other net, so you should treat the power figures as estimates.
+Only the ports and the clock-gate pins are annotated from the simulation, and OpenSTA propagates the activity of every other net, so you should treat the power figures as estimates. They were taken before the butterfly inputs were held between windows and the tick marks were gated, and have not been taken again.
+
+After those two changes, ``scripts/synth.sh rtl/bmcd_s.f bmcd_fft`` (slow corner, data pins timed) gives 41,924 cells and 5,457 um^2, against 42,013 cells and 5,467 um^2 before, with the same worst setup slack of +1,040 ps in ``stage1_rot``. Flops on the free-running clock went from 193 to 107.

@@ -232,6 +232,6 @@ The traffic check and ``make power`` have not been run on the whole netlist. Ver
      - 1.00
      -
 
-None of these units follows occupancy. In ``bmcd_csr`` the seven coefficient RAM macros draw 0.706 mW each, because the filter bank reads them in 32 of every 40 cycles at any occupancy. ``bmcd_rpt`` received no measurement in these runs, which carry data bursts only, and its 1.6 mW is the clock of flops that are not gated.
+None of these units follows occupancy. In ``bmcd_csr`` the seven coefficient RAM macros draw 0.706 mW each, because the filter bank reads them in 32 of every 40 cycles at any occupancy. ``bmcd_rpt`` received no measurement in these runs, which carry data bursts only, so none of its 1.6 mW follows load. Its control, engine, drain and counter flops have since been put behind clock gates (see the power section of the monitors page), and ``make power`` has not been run on that RTL.
 
 ``bmcd_tmon``, ``bmcd_soft``, ``bmcd_vv``, ``bmcd_post`` and ``bmcd_pfb`` have been synthesized alone but not yet run, so the block's ratio has not been measured yet. Their bench builds were stopped unfinished on a shared machine, after Verilator alone had run for 27 to 70 minutes and up to 4 GB per group. The five measured units took 25 minutes to verilate, 20 minutes to compile and 6 minutes to run both loads.

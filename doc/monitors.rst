@@ -474,8 +474,42 @@ Most of the monitor flops are idle while no context is open, so they sit behind 
    * - Report record queue (``bmcd_rpt``)
      - 2,061
      - Push, pop and reset
+   * - Period registers (``bmcd_rpt``)
+     - 54
+     - Frame starts, start and end of a drain, and reset
+   * - Drain delay counters (``bmcd_rpt``)
+     - 28
+     - From a period end until both counters are zero, and reset
+   * - Reset sweep (``bmcd_rpt``)
+     - 13
+     - Reset and the sweep
+   * - Engine state and list counts (``bmcd_rpt``)
+     - 29
+     - From a beat taken until its entry is written, the cycle after an acquisition record, the end of a drain, and reset
+   * - Beat fields and new entry (``bmcd_rpt``)
+     - 48 and 84
+     - The cycle a synchronization beat is taken, and its read cycle
+   * - Drain control (``bmcd_rpt``)
+     - 51
+     - Start of a drain until its end, and reset
+   * - Averaging stages (``bmcd_rpt``)
+     - 191, 141 and 128
+     - Each stage only in the cycle it takes an entry
+   * - Averaging valid flags (``bmcd_rpt``)
+     - 3
+     - While an entry is in the averaging pipeline, and reset
+   * - Output flags and drain count (``bmcd_rpt``)
+     - 6
+     - Handshakes, changes of ``m_report_tready``, drain reads and records, drops, and reset
+   * - Counters (``bmcd_rpt``)
+     - 3 x 32
+     - Their own increment or clear, and reset
 
-Of the 16,043 flops of ``bmcd_tmon``, 376 are clocked in every cycle: the context control (busy, done, aborted, time-out count), the scheduler, the output register, the counters and the gate timer. The accumulator banks and the touched lists of ``bmcd_rpt`` are macros behind ``bmcd_ram_sp``, which gates their clocks itself. The flop counts were read from Yosys after ``proc`` and ``memory_map`` of each unit alone, and the saving has not yet been measured with ``make power``.
+Of the 16,043 flops of ``bmcd_tmon``, 376 are clocked in every cycle: the context control (busy, done, aborted, time-out count), the scheduler, the output register, the counters and the gate timer. In ``bmcd_rpt`` only the four row registers of the RAM wrappers are clocked in every cycle. The accumulator banks and the touched lists of ``bmcd_rpt`` are macros behind ``bmcd_ram_sp``, which gates their clocks itself, so they are clocked only when accessed. The flop counts were read from Yosys after ``proc`` and ``memory_map`` of each unit alone, and the saving has not yet been measured with ``make power``.
+
+With these gates, ``scripts/synth.sh rtl/bmcd_s.f bmcd_rpt`` (slow corner, data pins timed) gives 30,872 cells, 57,565 um^2 with 16 macros and a worst setup slack of +883 ps, against 31,596 cells, 57,639 um^2 and +841 ps before. The worst path runs from an accumulator macro into the averaging stage in both.
+
+A gate that clocks registers with a reset is also open while ``rst_n`` is low, so reset clears them as before. A gate opens in each cycle in which one of its registers takes a new value, which leaves the outputs of ``bmcd_rpt`` unchanged in value and in timing.
 
 The job gate is held open for 20 cycles after the last job, which covers the two job stages, the 15 CORDIC stages and the three result stages. If you lengthen any of these pipelines, lengthen ``FLUSH_CYCLES`` with it.
 

@@ -12,11 +12,13 @@ Tap ``k`` of branch ``b`` for a tick whose newest sample is ``M`` is sample ``M 
 
 Reads use one-hot selects. The address stage decodes the word address of each port into a 64-bit select and the bank of tap 0 into a 17-bit select. A bank returns the OR of its words, each ANDed with its select bit, and tap ``k`` takes the OR of the bank outputs, each ANDed with the bank select rotated by ``k``. Only the words and banks whose select bit changes then switch, whereas a binary mux tree switches at every level whenever the address moves.
 
+A port reads only the banks that hold one of its unmasked taps. The word select of a bank is ANDed with a bank-used bit, which is set when the rotated bank select and the zero mask (see below) give that bank a tap. The bank that holds no tap of the branch, and during the first 1,024 samples after reset every bank whose tap is masked, sees an all-zero select. It reads zero and its read logic holds while the select moves from word to word.
+
 Writes are registered per bank. Every bank has a write register that holds the sample and its word address. It is clocked through a clock gate of its bank only while that bank is being written. The word is written from that register in the next cycle. The ``bmcd_in`` output therefore drives 17 write registers and never the 1,088 words, and each write register drives the words of one bank. A tick first reads the banks in cycle ``L + 5`` (see below), and its newest sample is in its word from cycle ``L + 2``, so the delayed write needs no bypass.
 
 The seventeenth bank is the margin for samples that arrive while a tick is read. A word is overwritten 1,088 samples after it was written, and the oldest tap of a tick lies 1,023 samples back, so a tick may be read until 64 samples after its tick point. The last read comes 35 samples after the tick point.
 
-The buffer is not cleared at reset. A count of samples since reset, saturating at 1,024, is recorded with each tick, and taps with ``64 k + b`` at or above that count read as zero. This gives the zero history that the specification requires after reset.
+The buffer is not cleared at reset. A count of samples since reset, saturating at 1,024, is recorded with each tick, and taps with ``64 k + b`` at or above that count read as zero. This gives the zero history that the specification requires after reset. The mask is applied through the bank-used bits, so a masked tap enters the multipliers as zero and its products stay at zero. The count is clocked only while it grows.
 
 Tick schedule
 -------------
@@ -69,7 +71,7 @@ Because the latency is constant, output ticks keep the spacing of their tick poi
 Power
 -----
 
-Every register bank is behind ``bmcd_clock_gate`` and is clocked only when it takes new data. In the 8 idle cycles of every 40 the whole datapath holds.
+Every register bank is behind ``bmcd_clock_gate`` and is clocked only when it takes new data. In the 8 idle cycles of every 40 the whole datapath holds. The sequencer step and the output read cycle rest on their last value between ticks, so the row and index logic and the reorder read do not switch in those cycles either.
 
 .. list-table:: Clocked flops
    :header-rows: 1
@@ -85,7 +87,13 @@ Every register bank is behind ``bmcd_clock_gate`` and is clocked only when it ta
      - One bank per sample
    * - Bank write marks
      - 17
-     - Every cycle
+     - When the bank being written changes, and reset
+   * - Tick records
+     - 2 x 52
+     - Tick points only
+   * - Sample count
+     - 11
+     - The first 1,024 samples after reset, and reset
    * - Read selects and masks, taps, row register
      - 194, 768, 256
      - Steps only (32 of 40 cycles)
@@ -97,9 +105,11 @@ Every register bank is behind ``bmcd_clock_gate`` and is clocked only when it ta
      - One word per written point
    * - Output registers
      - 72 data, 28 marks
-     - Output cycles only
+     - Output cycles for the data, the first output cycle for the marks
 
-``make synth-frontend`` reports 35.1 mW for the unit at full load (test ``full_load`` of the ``power/frontend`` bench, slow corner), of which the sample buffer takes 17.7 mW, each branch 6.7 mW and the reorder buffer 3.6 mW. Only ports and clock-gate pins carry simulated activity, so treat these figures as estimates.
+The 177 control flops that stay on the free-running clock are the step pipeline (valid bits, record bank, branch indices, steps and rows), the sequencer, the write pointer, the output control and the coefficient error marks. They were counted with Yosys after ``proc`` of the unit alone.
+
+``make synth-frontend`` reports 35.1 mW for the unit at full load (test ``full_load`` of the ``power/frontend`` bench, slow corner), of which the sample buffer takes 17.7 mW, each branch 6.7 mW and the reorder buffer 3.6 mW. Only ports and clock-gate pins carry simulated activity, so treat these figures as estimates. They predate the bank-used selects, the gates of the tick records, marks, sample count and write marks, and the rests of the step and read cycle. ``bmcd_pfb`` has not been synthesized or measured since those changes.
 
 Operand widths are the least the arithmetic allows. Products are 28 bits, sums of four are 30 bits and branch totals are 32 bits, and no overflow is possible at any of them.
 
