@@ -141,6 +141,10 @@ for bench in $(printf '%s\n' "$@" | awk '!seen[$0]++'); do
   for part in files.f top.txt tests.txt; do
     [ -f "$root/dv/$bench/$part" ] || { echo "no dv/$bench/$part"; exit 1; }
   done
+  if [ -n "${TEST_ONLY:-}" ] && [ -z "$(list_tests "$bench")" ]; then
+    echo "no test of dv/$bench is named in TEST_ONLY"
+    exit 1
+  fi
   benches+=("$bench")
   rm -f "$out_root/$(bench_name "$bench")/build.status" "$out_root/$(bench_name "$bench")"/*.verdict
 done
