@@ -56,8 +56,8 @@ Limitations
      - The slot enable of a block becomes valid only after the FFT has sent most of that block's ticks. Holding that work for idle slots needs the enables from ``bmcd_plan`` one unit earlier.
    * - ``bmcd_csr`` drives ``check_grant`` combinationally from ``shadow_bank``, an exception to registered unit outputs.
      - Issue reads have no handshake and always win, so a registered grant would be decided before a clashing issue read is known. The path had 1.47 ns of slack before placement when it was last timed alone.
-   * - ``rtl/tmon/bmcd_tmon.v`` (706 lines) and ``rtl/csr/bmcd_csr.v`` (784 lines) are above the 600 lines at which a module is split.
-     - The clock gates of the idle monitor flops were added to ``bmcd_tmon``. ``bmcd_csr`` holds the register map and its decode.
+   * - ``rtl/csr/bmcd_csr.v`` (784 lines) is above the 600 lines at which a module is split.
+     - It holds the register map and its decode.
 
 Model limits
 ------------

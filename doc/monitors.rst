@@ -477,7 +477,7 @@ Most of the monitor flops are idle while no context is open, so they sit behind 
 
 Of the 16,043 flops of ``bmcd_tmon``, 376 are clocked in every cycle: the context control (busy, done, aborted, time-out count), the scheduler, the output register, the counters and the gate timer. The accumulator banks and the touched lists of ``bmcd_rpt`` are macros behind ``bmcd_ram_sp``, which gates their clocks itself. The flop counts were read from Yosys after ``proc`` and ``memory_map`` of each unit alone, and the saving has not yet been measured with ``make power``.
 
-The job gate is held open for 20 cycles after the last job, which covers the two job stages, the 15 CORDIC stages and the three result stages. If you lengthen any of these pipelines, lengthen ``FLUSH_CYCLES`` with it.
+The job gate is held open for 20 cycles after the last job, which covers the two job stages, the 15 CORDIC stages and the three result stages. If you lengthen any of these pipelines, lengthen ``FLUSH_CYCLES`` in ``bmcd_tmon_job`` with it.
 
 Verification
 ------------

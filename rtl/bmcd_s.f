@@ -84,6 +84,7 @@ rtl/top/bmcd_top.v
 rtl/tmon/bmcd_tmon_context.v
 rtl/tmon/bmcd_tmon_correlator.v
 rtl/tmon/bmcd_tmon_result.v
+rtl/tmon/bmcd_tmon_job.v
 rtl/tmon/bmcd_tmon.v
 rtl/rpt/bmcd_rpt_drain.v
 rtl/rpt/bmcd_rpt.v

@@ -132,26 +132,26 @@ module bmcd_tmon_formal (
     logic [4:0] in_flight;
 
     always_comb begin
-      in_flight = 5'(dut.schedule_active_reg && dut.schedule_context_reg == index);
-      in_flight += 5'(dut.job_valid_reg && dut.job_side_reg[7:5] == index &&
-                      dut.job_side_reg[4:0] >= JOB_Q);
-      in_flight += 5'(dut.sum_valid_reg && dut.sum_side_reg[7:5] == index &&
-                      dut.sum_side_reg[4:0] >= JOB_Q);
+      in_flight = 5'(dut.jobs.schedule_active_reg && dut.jobs.schedule_context_reg == index);
+      in_flight += 5'(dut.jobs.job_valid_reg && dut.jobs.job_side_reg[7:5] == index &&
+                      dut.jobs.job_side_reg[4:0] >= JOB_Q);
+      in_flight += 5'(dut.jobs.sum_valid_reg && dut.jobs.sum_side_reg[7:5] == index &&
+                      dut.jobs.sum_side_reg[4:0] >= JOB_Q);
       for (int stage = 0; stage < STAGES; stage++) begin
-        in_flight += 5'(dut.cordic.valid_reg[stage] &&
-                        dut.cordic.side_reg[stage][7:5] == index &&
-                        dut.cordic.side_reg[stage][4:0] >= JOB_Q);
+        in_flight += 5'(dut.jobs.cordic.valid_reg[stage] &&
+                        dut.jobs.cordic.side_reg[stage][7:5] == index &&
+                        dut.jobs.cordic.side_reg[stage][4:0] >= JOB_Q);
       end
-      in_flight += 5'(dut.result.first_valid_reg && dut.result.first_context_reg == index);
-      in_flight += 5'(dut.result.second_valid_reg && dut.result.second_context_reg == index);
+      in_flight += 5'(dut.jobs.result.first_valid_reg && dut.jobs.result.first_context_reg == index);
+      in_flight += 5'(dut.jobs.result.second_valid_reg && dut.jobs.result.second_context_reg == index);
       in_flight += 5'(dut.result_valid && dut.result_context == index);
     end
 
     always_ff @(posedge clk) begin
       if (rst_n && started_reg) begin
         assert (in_flight <= 5'd1);
-        assert (dut.scheduled_reg[index] == (in_flight == 5'd1));
-        assert (!dut.scheduled_reg[index] || dut.done[index]);
+        assert (dut.jobs.scheduled_reg[index] == (in_flight == 5'd1));
+        assert (!dut.jobs.scheduled_reg[index] || dut.done[index]);
         assert (!dut.done[index] || busy[index]);
       end
     end

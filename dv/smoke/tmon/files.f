@@ -5,6 +5,7 @@ rtl/common/bmcd_cordic.v
 rtl/tmon/bmcd_tmon_context.v
 rtl/tmon/bmcd_tmon_correlator.v
 rtl/tmon/bmcd_tmon_result.v
+rtl/tmon/bmcd_tmon_job.v
 rtl/tmon/bmcd_tmon.v
 dv/checkers/bmcd_tmon_checker.sv
 dv/smoke/tmon/tb_tmon.sv
