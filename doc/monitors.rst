@@ -482,7 +482,7 @@ The job gate is held open for 20 cycles after the last job, which covers the two
 Verification
 ------------
 
-The designer smoke benches drive the units from behavioural code written from this page. Run them with ``scripts/run_tests.sh smoke/tmon smoke/rpt``. The checkers ``bmcd_tmon_checker`` and ``bmcd_rpt_checker`` are bound in both. They assert that the miss queue loses nothing and releases misses at most one in four cycles, that the report input queue never overflows, and that a record is dropped only within six cycles of ``m_report_tready`` low. The worst case of a re-lock is run on the monitor bench as ``unit/tmon`` ``relock_erase_all`` and on the report bench as ``smoke/rpt`` ``burst``, and the offsets around the window edge as ``unit/tmon`` ``acquisition_grid``.
+The designer smoke benches drive the units from behavioural code written from this page. Run them with ``scripts/run_tests.sh smoke/tmon smoke/rpt``. The checkers ``bmcd_tmon_checker`` and ``bmcd_rpt_checker`` are bound in both. They assert that the miss queue loses nothing and releases misses at most one in four cycles, that the report input queue never overflows, that a record is dropped only within six cycles of ``m_report_tready`` low, and that after a cycle with ``m_report_tready`` high a new record waits exactly while the queue lacks room for it and for the drain's records in flight. The checker counts those records itself, from the list reads of the drain to the records that reach the queue. The worst case of a re-lock is run on the monitor bench as ``unit/tmon`` ``relock_erase_all`` and on the report bench as ``smoke/rpt`` ``burst``, and the offsets around the window edge as ``unit/tmon`` ``acquisition_grid``.
 
 .. list-table::
    :header-rows: 1

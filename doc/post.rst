@@ -331,7 +331,7 @@ Reset clears the corner-turn state, the lane schedules, every pending and open b
 
 At ``frame_relock`` in cycle ``R`` every slot whose context has been written since reset, or whose next descriptor is pending, is marked for a flush. A marked slot gets a flush block in place of its next block. In the unit in progress, a slot with a read cycle ``F_n`` after ``R`` is flushed in that unit, and a slot read in cycle ``R`` or earlier keeps its block. Every marked slot that was not flushed in the unit in progress gets its flush block in the next unit, whatever ``slot_enable`` says. A flush block reads the slot's context and next descriptor as usual but sends no sample and closes the slot. It sends the current descriptor as a marker with ``RELOCK`` set, and with ``ERASE`` as well if its opening marker was still pending. It then clears the current descriptor, the pending marker and any pending word. The rate, the NCO phase and word and the filter histories are kept. If a next descriptor is pending, the block then sends it with ``RELOCK`` and ``ERASE`` in its next beat and clears it. A slot that holds both therefore gets two markers in one flush block, the current descriptor's first. A marked slot without either sends nothing. The stream definitions give the meaning of these markers downstream.
 
-The lanes take the pending bits in the ``frame_relock`` cycle, while a descriptor takes ``BMCD_TERM_LATENCY + 1`` cycles from ``desc_valid`` to its store. A descriptor that post received before ``frame_relock`` and had not stored by then is therefore given ``RELOCK`` and ``ERASE`` at its store and leaves through the erasure queue, because its burst was never opened.
+The lanes take the pending bits in the ``frame_relock`` cycle, while a descriptor takes ``BMCD_TERM_LATENCY + 1`` cycles from ``desc_valid`` to its store. A descriptor that post received before ``frame_relock`` and had not stored by then is therefore given ``RELOCK`` and ``ERASE`` at its store and leaves through the erasure queue, because its burst was never opened. The ``smoke/post`` test ``relock_intake`` sends five descriptors in the five cycles before ``frame_relock`` and checks that each one leaves as such a marker, while the descriptors that the slots already hold are flushed as usual.
 
 Every flush must end before plan stores a new descriptor in the slot, because that descriptor would replace a pending one that still owes its marker, or be erased in its place. The first descriptor that plan issues after a re-lock is for the new frame's time slot 1, at least one unit after ``frame_relock``. Slot enables are low at the first hand-over after the re-lock, so that unit holds flush blocks only. A flush block takes 5 cycles, so a lane finishes its 32 flush blocks 160 cycles after the hand-over, which itself comes about 155 cycles after ``frame_relock``. The bound checker flags a descriptor stored for a slot whose flush is still owed.
 

@@ -1,6 +1,7 @@
 // Report checker
 
 module bmcd_rpt_checker #(
+    parameter int RECORD_DEPTH   = 16,
     parameter int RECORD_COUNT_W = 5
 ) (
     input logic                      clk,
@@ -19,7 +20,10 @@ module bmcd_rpt_checker #(
     input logic                      m_report_tlast,
     input logic                      record_push,
     input logic                      dropped,
-    input logic [RECORD_COUNT_W-1:0] record_count
+    input logic [RECORD_COUNT_W-1:0] record_count,
+    input logic                      list_issue,
+    input logic                      drain_record_valid,
+    input logic                      hold_records
 );
 
   int beats;
@@ -95,6 +99,32 @@ module bmcd_rpt_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) dropped |-> !m_report_tready || ready_age < 6)
   else $error("rpt dropped a record with tready high for %0d cycles", ready_age + 1);
 
+  // Count the drain's records in flight, from the list read to the queue
+  int   in_flight;
+  logic ready_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight <= 0;
+      ready_reg <= 1'b0;
+    end else begin
+      in_flight <= in_flight + int'(list_issue) - int'(drain_record_valid);
+      ready_reg <= m_report_tready;
+    end
+  end
+
+  // After a cycle with tready high a record waits exactly while the queue lacks room for it and
+  // for the records in flight, and never otherwise
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   hold_records == (ready_reg && int'(record_count) + in_flight >= RECORD_DEPTH))
+  else
+    $error(
+        "rpt hold %0d with %0d records queued and %0d in flight",
+        hold_records,
+        record_count,
+        in_flight
+    );
+
   // Without a stall the queue stays far from full
   assert property (@(posedge clk) disable iff (!rst_n) !stalled_reg |-> record_count <= 8)
   else $error("rpt record queue at %0d without a stall", record_count);
@@ -102,23 +132,27 @@ module bmcd_rpt_checker #(
 endmodule
 
 bind bmcd_rpt bmcd_rpt_checker #(
+    .RECORD_DEPTH  (RECORD_DEPTH),
     .RECORD_COUNT_W(RECORD_COUNT_W)
 ) rpt_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .s_meas_valid    (s_meas_valid),
-    .meas_full       (meas_full),
-    .state_reg       (state_reg),
-    .work_bank_reg   (work_bank_reg),
-    .drain_active_reg(drain_active_reg),
-    .drain_bank_reg  (drain_bank_reg),
-    .sweep_reg       (sweep_reg),
-    .meas_pop        (meas_pop),
-    .m_report_tvalid (m_report_tvalid),
-    .m_report_tready (m_report_tready),
-    .m_report_tdata  (m_report_tdata),
-    .m_report_tlast  (m_report_tlast),
-    .record_push     (record_push),
-    .dropped         (dropped),
-    .record_count    (record_count)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .s_meas_valid      (s_meas_valid),
+    .meas_full         (meas_full),
+    .state_reg         (state_reg),
+    .work_bank_reg     (work_bank_reg),
+    .drain_active_reg  (drain_active_reg),
+    .drain_bank_reg    (drain_bank_reg),
+    .sweep_reg         (sweep_reg),
+    .meas_pop          (meas_pop),
+    .m_report_tvalid   (m_report_tvalid),
+    .m_report_tready   (m_report_tready),
+    .m_report_tdata    (m_report_tdata),
+    .m_report_tlast    (m_report_tlast),
+    .record_push       (record_push),
+    .dropped           (dropped),
+    .record_count      (record_count),
+    .list_issue        (list_issue),
+    .drain_record_valid(drain_record_valid),
+    .hold_records      (hold_records)
 );

@@ -290,6 +290,7 @@ module tb_post;
   int rate_closes = 0;
   int flush_markers = 0;
   int erase_markers = 0;
+  int intake_erased = 0;
 
   longint coef1[N1];
   longint coef2[N2];
@@ -545,19 +546,49 @@ module tb_post;
     for (int s = 0; s < 64; s++) flush_flag[s] = context_valid[s] || next_index[s] >= 0;
   endfunction
 
+  // Send descriptors in the last cycles before a re-lock, so that they are still in the intake.
+  // Each one must leave as an erasure marker with RELOCK and ERASE, because no lane saw it, and
+  // must not replace the descriptor that the slot holds.
+  task automatic send_before_relock(int count);
+    for (int s = 0; s < 64 && intake_erased < count; s++) begin
+      if (send_index[s] < bursts[s].size() && !flush_flag[s]) begin
+        automatic burst_t b = bursts[s][send_index[s]];
+        automatic erase_t e;
+        desc_valid <= 1;
+        desc <= b.desc;
+        e.desc = b.desc;
+        e.desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] |= term_bad[b.terminal];
+        e.desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
+        e.desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
+        e.slot = s;
+        e.tag = tag_of(b.start);
+        e.rate = 2'(b.rate == 3 ? 2 : b.rate);
+        erase_expected.push_back(e);
+        erase_sent++;
+        marked[s][send_index[s]] = 1;
+        send_index[s]++;
+        sent_total++;
+        intake_erased++;
+        @(posedge clk);
+      end
+    end
+  endtask
+
   // Compare every output beat with the model
   for (genvar lane = 0; lane < 2; lane++) begin : g_monitor
     always @(posedge clk) begin
       if (rst_n && m_valid[lane]) begin
         automatic int s = m_slot[lane];
+        int found[$];
         beat_t want;
+
+        // An erasure with RELOCK comes from the intake, a flush marker is in the slot's queue
+        found = erase_expected.find_first_index(e) with (e.desc == m_desc[lane] && e.slot == s);
         if (s / 32 != lane) begin
           $display("ERROR lane %0d carried slot %0d", lane, s);
           errors++;
         end else if (m_marker[lane] && m_desc[lane][BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] &&
-                     !m_desc[lane][BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK]) begin
-          int found[$];
-          found = erase_expected.find_first_index(e) with (e.desc == m_desc[lane] && e.slot == s);
+                     (!m_desc[lane][BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] || found.size() != 0)) begin
           if (found.size() == 0) begin
             $display("ERROR cycle %0d slot %0d: unexpected erase marker %h", cycle, s,
                      m_desc[lane]);
@@ -617,8 +648,12 @@ module tb_post;
     int pair_order[32];
     int relock_unit;
     int erase_pct;
+    int intake_count;
     if (!$value$plusargs("units=%d", unit_total)) unit_total = 100;
     if (!$value$plusargs("relock_unit=%d", relock_unit)) relock_unit = -1;
+    if (!$value$plusargs("intake_at_relock=%d", intake_count)) intake_count = 0;
+    if (intake_count > BMCD_TERM_LATENCY + 1)
+      $fatal(1, "only %0d descriptors can be in the intake at a re-lock", BMCD_TERM_LATENCY + 1);
     if (!$value$plusargs("erase_pct=%d", erase_pct)) erase_pct = 0;
     if (!$value$plusargs("enable_pct=%d", enable_percent)) enable_percent = 100;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -755,10 +790,18 @@ module tb_post;
 
       // Re-lock while the lanes are idle, so the flush runs at the next hand-over
       if (unit == relock_unit) begin
+        send_before_relock(intake_count);
+        desc_valid   <= 0;
         frame_relock <= 1;
         @(posedge clk);
         frame_relock <= 0;
         relock();
+        if (intake_count > 0)
+          $display(
+              "INFO unit %0d: %0d descriptors still in the intake at the re-lock",
+              unit,
+              intake_erased
+          );
         $display("INFO unit %0d: re-lock, %0d slots marked for a flush", unit, count_flush());
       end
 
@@ -820,6 +863,14 @@ module tb_post;
     $display("MEASURE erase_markers %0d of %0d, %0d in idle slots", erase_markers, erase_sent,
              erase_in_idle);
     if (relock_unit >= 0 && flush_markers == 0) $fatal(1, "the re-lock flushed no burst");
+    $display("MEASURE intake_erased %0d", intake_erased);
+    if (intake_count > 0 && intake_erased != intake_count)
+      $fatal(
+          1,
+          "%0d of %0d descriptors were sent into the intake at the re-lock",
+          intake_erased,
+          intake_count
+      );
     if (erase_pct > 0 && (erase_markers == 0 || (enable_percent < 100 && erase_in_idle == 0)))
       $fatal(1, "too few erase markers were checked");
     for (int r = 0; r < 3; r++)
