@@ -289,7 +289,6 @@ module bmcd_tmon_job #(
   );
 
   // Collect results
-
   bmcd_tmon_result #(
       .CONTEXTS(CONTEXTS),
       .MAG_W   (CORDIC_W + 1)
