@@ -987,7 +987,7 @@ Proofs
      - A beat offered while ``m_soft_tready`` is low stays valid with the same ``tdata`` and ``tlast``. No beat is pushed into a full output FIFO, so none is lost, and no beat is offered in reset.
      - ``soft output changed while stalled`` and ``formal_out_fifo_room`` in ``bmcd_soft_checker``
 
-The checker properties run in every bench that compiles the checker: ``bmcd_tmon_checker`` in ``unit/tmon``, ``smoke/tmon``, ``smoke/top`` and ``top_a``, ``bmcd_soft_checker`` in ``smoke/soft``, ``smoke/top`` and ``top_a``, and ``bmcd_plan_checker`` in ``smoke/plan``, ``smoke/plan/build_a``, ``smoke/top`` and ``top_a``.
+The checker properties run in every bench that compiles the checker: ``bmcd_tmon_checker`` in ``unit/tmon``, ``smoke/tmon``, ``smoke/top`` and ``top_a``, ``bmcd_soft_checker`` in ``smoke/soft``, ``smoke/top`` and ``top_a``, ``bmcd_rpt_checker`` in ``smoke/rpt``, ``smoke/top`` and ``top_a``, and ``bmcd_plan_checker`` in ``smoke/plan``, ``smoke/plan/build_a``, ``smoke/top`` and ``top_a``.
 
 The proofs of ``bmcd_plan`` and ``bmcd_soft_out`` replace the RAM wrappers with stand-ins whose read data is free (``bmcd_ram_1r1w_free.sv``, ``bmcd_ram_sp_free.sv``), so the properties hold for any memory contents. All other logic, the CORDIC and correlators of ``bmcd_tmon`` included, is the RTL. The proof of ``bmcd_tmon`` reads a stand-in for ``bmcd_clock_gate`` that passes the clock through (``bmcd_clock_gate_pass.sv``), because the prover takes one clock. It therefore covers the monitor logic with every gate open, and the simulations cover the gating. Each script maps small arrays to flops with ``memory_map``, because induction over arrays kept as solver arrays did not finish in ten minutes. The harnesses of ``bmcd_fifo``, ``bmcd_fifo2``, ``bmcd_tmon`` and ``bmcd_soft_out`` also assert internal invariants (pointer distance against occupancy, the tracked token in its entry, one result in flight per scheduled context), which the induction needs and which are proved with the rest.
 
