@@ -335,7 +335,7 @@ At ``frame_relock`` in cycle ``R`` every slot whose context has been written sin
 
 A forced-off slot is therefore flushed in the first unit that its lane takes after ``R``, if it is marked, and it sends its markers like any other slot. A forced-on slot is listed in every unit, so it is flushed in the unit in progress when it is read after ``R``, and otherwise in the next unit. A forced-on slot that was never processed and has no pending descriptor is not marked and gets an ordinary block, which sends nothing while the slot is closed. A lane that is still busy at the arrival of the next unit takes that unit as described in `Lane schedule`_, and its list then holds the marks present in its ``H``. A flush block reads the slot's context and next descriptor as usual but sends no sample and closes the slot. It sends the current descriptor as a marker with ``RELOCK`` set, and with ``ERASE`` as well if its opening marker was still pending. It then clears the current descriptor, the pending marker and any pending word. The rate, the NCO phase and word and the filter histories are kept. If a next descriptor is pending, the block then sends it with ``RELOCK`` and ``ERASE`` in its next beat and clears it. A slot that holds both therefore gets two markers in one flush block, the current descriptor's first. A marked slot without either sends nothing. The stream definitions give the meaning of these markers downstream.
 
-The lanes take the pending bits in the ``frame_relock`` cycle, while a descriptor takes ``BMCD_TERM_LATENCY + 1`` cycles from ``desc_valid`` to its store. A descriptor that post received before ``frame_relock`` and had not stored by then is therefore given ``RELOCK`` and ``ERASE`` at its store and leaves through the erasure queue, because its burst was never opened.
+The lanes take the pending bits in the ``frame_relock`` cycle, while a descriptor takes ``BMCD_TERM_LATENCY + 1`` cycles from ``desc_valid`` to its store. A descriptor that post received before ``frame_relock`` and had not stored by then is therefore given ``RELOCK`` and ``ERASE`` at its store and leaves through the erasure queue, because its burst was never opened. The ``smoke/post`` test ``relock_intake`` sends five descriptors in the five cycles before ``frame_relock`` and checks that each one leaves as such a marker, while the descriptors that the slots already hold are flushed as usual.
 
 Every flush must end before plan stores a new descriptor in the slot, because that descriptor would replace a pending one that still owes its marker, or be erased in its place. The first descriptor that plan issues after a re-lock is for the new frame's time slot 1, at least one unit after ``frame_relock``. Slot enables are low at the first hand-over after the re-lock, so that unit holds flush blocks only. A flush block takes 5 cycles, so a lane finishes its 32 flush blocks 160 cycles after the hand-over, which itself comes about 155 cycles after ``frame_relock``. The bound checker flags a descriptor stored for a slot whose flush is still owed.
 
