@@ -6,7 +6,7 @@ Registers and memories
 APB transfers
 -------------
 
-Address bits 1:0 are ignored and PPROT is accepted but not used. A register access completes in its first access cycle, with no wait state. A read returns the value the register held in the setup cycle, and a write takes effect at the end of the access cycle. A table access holds PREADY low until the memory has served it (see `Access order`_). PSLVERR is asserted with PREADY for the cases below, and a refused write changes nothing.
+Address bits 1:0 are ignored and PPROT is accepted but not used. A register access completes in its first access cycle, with no wait state, except a write that sets ``FLIP`` in ``PLAN_UPSET`` (see `Plan upset injection`_). A read returns the value the register held in the setup cycle, and a write takes effect at the end of the access cycle. A table access holds PREADY low until the memory has served it (see `Access order`_). PSLVERR is asserted with PREADY for the cases below, and a refused write changes nothing.
 
 .. list-table:: Refused transfers
    :header-rows: 1
@@ -20,6 +20,8 @@ Address bits 1:0 are ignored and PPROT is accepted but not used. A register acce
    * - A table write with PSTRB other than 4'b1111
      - PSLVERR
    * - A write to the shadow bank, ``FRAME_CFG`` or ``PLAN_COMMIT`` while the shadow is locked
+     - PSLVERR
+   * - A write to ``PLAN_UPSET`` with ``FLIP`` set while the shadow is locked
      - PSLVERR
    * - ``FRAME_CFG`` with ``N_TS`` outside 1 to 32 or ``L_TS`` below 19
      - PSLVERR
@@ -120,6 +122,21 @@ Block registers
      - RW
      - 0
      - Bit 0 inverts data bit 0 and bit 1 inverts data bit 1 of every codeword that APB writes to a SECDED table
+   * - 0x02C
+     - ``PLAN_UPSET_DATA``
+     - RW
+     - 0
+     - Upset mask for data bits 31:0 of a stored plan entry
+   * - 0x030
+     - ``PLAN_UPSET_CHECK``
+     - RW
+     - 0
+     - Upset mask for check bits 6:0 of a stored plan entry
+   * - 0x034
+     - ``PLAN_UPSET``
+     - RW
+     - 0
+     - ``ENTRY`` in 10:0, the entry address ``64 t + s`` in the active bank. Writing bit 31 (``FLIP``) as 1 applies the masks to that entry. Bit 31 reads 0
    * - 0x080
      - ``SCRUB_PERIOD``
      - RW
@@ -557,7 +574,52 @@ A double-bit error in a codeword zeroes its 4 coefficients on the row port, asse
 
 Note that ``ECC_INJECT`` inverts bits 0 and 1 of the codeword's data, which belong to its first coefficient (tap ``4 c`` of row ``p``) whichever coefficient the write is for.
 
-Write the shadow bank and commit it to change the plan. The active bank cannot be read or written through APB.
+Write the shadow bank and commit it to change the plan. The active bank cannot be read or written through APB. Only the upset injection below reaches it.
+
+Plan upset injection
+--------------------
+
+An uncorrectable plan entry can reach issue only through an upset in the active bank, because a commit with one is rejected. The upset injection lets you make that upset on purpose, so that you can test the plan-error path from the ports. It changes the stored codeword of one entry of the active bank (the bank that ``ACTIVE_BANK`` shows) in the macro, as a particle strike would, and leaves everything else to the normal read path.
+
+You write the masks into ``PLAN_UPSET_DATA`` and ``PLAN_UPSET_CHECK``, then write ``PLAN_UPSET`` with the entry address in ``ENTRY`` and ``FLIP`` set. ``bmcd_csr`` reads the 39-bit codeword of that entry, inverts every bit whose mask bit is set, and writes the result back without computing new check bits. Bit ``i`` of ``PLAN_UPSET_DATA`` inverts data bit ``i`` and bit ``j`` of ``PLAN_UPSET_CHECK`` inverts check bit ``j``. The transfer holds PREADY low until the write is done, which takes at least 5 wait states and longer while issue reads take the bank. The read made by the injection is not decoded, so it is never counted, captured or corrected. ``ENTRY`` takes the written address, and the masks keep their values for the next injection. A write of ``PLAN_UPSET`` with ``FLIP`` clear only sets ``ENTRY``.
+
+The next read of the entry decodes what the injection left, as below. An entry keeps the upset until it is written again, which is possible only once a later commit has made its bank the shadow bank, or until a reset sweep clears it.
+
+.. list-table:: Outcome by number of inverted bits
+   :header-rows: 1
+
+   * - Inverted bits
+     - Later reads of the entry
+   * - None
+     - The entry is unchanged
+   * - 1, data or check bit
+     - Single-bit error. Every read that finds it is corrected in flight, counts once in ``CNT_PLAN_CORRECTED`` and raises ``ECC_CORRECTED``. The scrubber writes it back corrected when it passes the entry
+   * - 2, data or check bits
+     - Uncorrectable. Every read that finds it counts once in ``CNT_PLAN_UNCORRECTABLE``, raises ``PLAN_UNCORRECTABLE`` and writes the entry address and the physical bank into ``PLAN_ERROR_ADDRESS``. An issue read gives a descriptor with ``PLAN_ERROR`` and ``ERASE``, so the slot and time slot of the entry get a header-only erasure record with cause plan error in every frame, even where the entry is empty. The scrubber counts it on every pass and leaves it
+   * - 3 or more
+     - The Hsiao code decides, so the word can be read as correctable and be corrected to a wrong entry
+
+Note that after the next commit the entry lies in the shadow bank, which the checker reads in full. Write the entry again before you commit from that bank, or the commit is rejected with cause uncorrectable.
+
+.. list-table:: Requests that meet the injection
+   :header-rows: 1
+
+   * - Request
+     - Outcome
+   * - A commit pending, or taken and waiting for the frame start (``LOCKED`` set)
+     - The write with ``FLIP`` set is refused with PSLVERR and changes nothing, so an injection never reaches a bank under check or a bank about to change roles
+   * - A cutoff or a frame start while the injection waits
+     - No commit can be pending, so the cutoff takes none and no swap follows. The injection goes to the bank that was active at the write, and that bank stays active
+   * - Issue reads, erasure runs included
+     - An issue read always wins the port, and the injection waits for a free cycle. An issue read served after the injection's write decodes the upset entry and one served before it reads the old word. So every issue read made after the transfer completes sees the upset, and none made before the write of ``PLAN_UPSET`` began sees it
+   * - Other APB transfers
+     - None can meet the injection, because it holds the bus until its write is done. Shadow-bank writes and the checker's reads go to the other bank
+   * - The scrubber
+     - No write reaches the entry between the injection's read and its write. A scrubber write-back whose read came before the injection's write is dropped, because the injection counts as a write (see `Access order`_). A scrubber read served after the injection decodes the upset entry, so it can repair a single-bit upset before issue reads it. Write 0 to ``SCRUB_PERIOD`` first to keep the upset for issue
+   * - The reset sweep
+     - The injection waits with PREADY low until the sweep of the active bank ends, like a table access
+   * - Reset
+     - Reset abandons the injection. Its write may or may not have been made, and the sweep then clears both banks
 
 Access order
 ------------
@@ -570,7 +632,7 @@ Each memory has one port, and requests that meet on it are served in the fixed o
    * - Memory
      - Order, first served first
    * - Plan bank
-     - Reset sweep, issue, APB, checker, scrubber
+     - Reset sweep, issue, upset injection, APB, checker, scrubber
    * - Coefficient memory
      - ``coef_req``, reset sweep, APB, scrubber
    * - Terminal table
@@ -580,7 +642,7 @@ Each memory has one port, and requests that meet on it are served in the fixed o
 
 The checker's grant is the one output of ``bmcd_csr`` that is not registered. ``check_grant`` is decided in the cycle of ``check_req`` from plan's registered ``check_req``, ``shadow_bank``, ``issue_req`` and ``issue_bank`` and from the APB state, through a few gates, and plan advances its walk on it in the same cycle. Issue reads have no handshake and win in the cycle they are made, so a registered grant would be promised a cycle before the issue read it yields to is known. The checker would then have to hold every request for two cycles, which halves its read rate, or plan would have to announce its issue reads one cycle ahead. The path is kept as it is and must be timed from the plan registers through ``bmcd_csr`` back to the plan registers.
 
-A read returns the word as written by the last write served before it. So a unit read in the cycle between the two halves of a coefficient write returns the old row, and a read in any later cycle returns the new one. The scrubber writes a corrected word back only if no other write reached that memory between its read and its write-back. Otherwise it drops the write-back and repairs the word on its next pass.
+A read returns the word as written by the last write served before it. So a unit read in the cycle between the two halves of a coefficient write returns the old row, and a read in any later cycle returns the new one. The scrubber writes a corrected word back only if no other write reached that memory between its read and its write-back, the write of an upset injection included. Otherwise it drops the write-back and repairs the word on its next pass.
 
 Reset sweep and scrubber
 ------------------------

@@ -32,6 +32,9 @@
 #define BMCD_INT_STATUS 0x020u
 #define BMCD_INT_ENABLE 0x024u
 #define BMCD_ECC_INJECT 0x028u
+#define BMCD_PLAN_UPSET_DATA 0x02Cu
+#define BMCD_PLAN_UPSET_CHECK 0x030u
+#define BMCD_PLAN_UPSET 0x034u
 #define BMCD_SCRUB_PERIOD 0x080u
 #define BMCD_MEM_STATUS 0x084u
 #define BMCD_COEF_ERROR_ROW 0x088u
@@ -99,6 +102,11 @@
 /* ECC_INJECT */
 #define BMCD_ECC_FLIP_BIT0 (1u << 0)
 #define BMCD_ECC_FLIP_BIT1 (1u << 1)
+
+/* PLAN_UPSET_CHECK and PLAN_UPSET */
+#define BMCD_PLAN_UPSET_CHECK_MASK (0x7Fu << 0)
+#define BMCD_PLAN_UPSET_ENTRY_MASK (0x7FFu << 0)
+#define BMCD_PLAN_UPSET_FLIP (1u << 31)
 
 /* MEM_STATUS and capture registers */
 #define BMCD_MEM_SWEEP (1u << 0)
