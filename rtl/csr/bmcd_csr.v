@@ -139,6 +139,9 @@ module bmcd_csr #(
   localparam integer UNIT_COUNTERS = DEMOD_COUNTERS + MONITOR_COUNTERS;
 
   // Register words
+  localparam [13:0] WORD_PLAN_UPSET_DATA = 14'h00B;
+  localparam [13:0] WORD_PLAN_UPSET_CHECK = 14'h00C;
+  localparam [13:0] WORD_PLAN_UPSET = 14'h00D;
   localparam [13:0] WORD_DEMOD_CFG = 14'h0C0;
   localparam [13:0] WORD_LLR_SCALE = 14'h0C1;
   localparam [13:0] WORD_ESN0_THRESHOLD = 14'h0C2;
@@ -155,6 +158,7 @@ module bmcd_csr #(
   localparam [2:0] TARGET_COEF = 3'd2;
   localparam [2:0] TARGET_PLAN = 3'd3;
   localparam [2:0] TARGET_TERM = 3'd4;
+  localparam [2:0] TARGET_UPSET = 3'd5;
 
   // Interrupt causes
   localparam integer INT_COMMIT_DONE = 0;
@@ -179,6 +183,10 @@ module bmcd_csr #(
   reg  [   INTERRUPTS-1:0] int_status_reg;
   reg  [   INTERRUPTS-1:0] int_enable_reg;
   reg  [              1:0] ecc_inject_reg;
+  reg  [             31:0] upset_data_reg;
+  reg  [              6:0] upset_check_reg;
+  reg  [             10:0] upset_entry_reg;
+  reg                      upset_bank_reg;
   reg  [             15:0] scrub_period_reg;
   reg  [             15:0] scrub_count_reg;
   reg  [              1:0] scrub_target_reg;
@@ -201,6 +209,7 @@ module bmcd_csr #(
   wire [             31:0] strobe_mask;
   wire [             31:0] merged;
   wire [              2:0] target;
+  wire                     upset_start;
   wire                     reg_hit;
   wire                     reg_read_only;
   wire [             31:0] reg_value;
@@ -224,6 +233,7 @@ module bmcd_csr #(
   wire [             31:0] bank_aux_data        [         0:1];
   wire [              1:0] bank_aux_double;
   wire [              1:0] bank_aux_grant;
+  wire [              1:0] bank_upset_done;
   wire                     coef_done;
   wire [             15:0] coef_rdata;
   wire                     coef_double;
@@ -240,6 +250,7 @@ module bmcd_csr #(
   wire                     term_aux_grant;
   wire [             15:0] term_aux_data;
   wire                     term_aux_double;
+  wire                     term_upset_done;
   wire [             15:0] phase_read_data;
   wire                     phase_done;
   wire                     mem_done;
@@ -284,6 +295,9 @@ module bmcd_csr #(
       .int_status({{(32 - INTERRUPTS) {1'b0}}, int_status_reg}),
       .int_enable({{(32 - INTERRUPTS) {1'b0}}, int_enable_reg}),
       .ecc_inject({30'd0, ecc_inject_reg}),
+      .plan_upset_data(upset_data_reg),
+      .plan_upset_check({25'd0, upset_check_reg}),
+      .plan_upset({21'd0, upset_entry_reg}),
       .counters({
         counter_reg[12],
         counter_reg[11],
@@ -355,14 +369,19 @@ module bmcd_csr #(
       (PWRITE & (word == 14'h002) & (status_locked | (merged[5:0] == 6'd0) |
       (merged[5:0] > 6'd32) | (merged[25:16] < LTS_MINIMUM))) |
       (PWRITE & (word == 14'h004) & status_locked) |
+      (PWRITE & (word == WORD_PLAN_UPSET) & merged[31] & status_locked) |
       (PWRITE & (word == 14'h040) & ((merged[12:8] < DC_SHIFT_MIN) | (merged[12:8] > DC_SHIFT_MAX)));
   assign mem_refused = (target == 3'd7) | (target != TARGET_PHASE & target != TARGET_COEF &
       target != TARGET_PLAN & target != TARGET_TERM) |
       (PWRITE & (PSTRB != 4'hF)) | (PWRITE & (target == TARGET_PLAN) & status_locked);
 
+  // An upset write waits for the bank like a table access
+  assign upset_start = PWRITE & (word == WORD_PLAN_UPSET) & merged[31] & ~reg_refused;
+
   // APB transfer
   assign transfer_done = PSEL & PENABLE & PREADY;
-  assign reg_write = transfer_done & write_reg & (target_reg == TARGET_REG) & ~PSLVERR;
+  assign reg_write = transfer_done & write_reg &
+      ((target_reg == TARGET_REG) | (target_reg == TARGET_UPSET)) & ~PSLVERR;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -375,6 +394,7 @@ module bmcd_csr #(
       word_reg <= 14'd0;
       wdata_reg <= 32'd0;
       mem_req_reg <= 1'b0;
+      upset_bank_reg <= 1'b0;
     end else begin
       if (transfer_done) begin
         PREADY <= 1'b0;
@@ -388,7 +408,11 @@ module bmcd_csr #(
         target_reg <= target;
         wdata_reg <= (target != TARGET_REG) ? PWDATA : (word == 14'h008) ? (PWDATA & strobe_mask) :
             merged;
-        if (target == TARGET_REG) begin
+        if (target == TARGET_REG & upset_start) begin
+          target_reg <= TARGET_UPSET;
+          upset_bank_reg <= ~shadow_bank;
+          mem_req_reg <= 1'b1;
+        end else if (target == TARGET_REG) begin
           PREADY  <= 1'b1;
           PSLVERR <= reg_refused;
           PRDATA  <= (reg_refused | PWRITE) ? 32'd0 : reg_value;
@@ -412,7 +436,8 @@ module bmcd_csr #(
   // Memory completion
   assign mem_done = (target_reg == TARGET_PHASE) ? phase_done :
       (target_reg == TARGET_COEF) ? coef_done : (target_reg == TARGET_PLAN) ?
-      bank_done[shadow_bank] : term_done;
+      bank_done[shadow_bank] : (target_reg == TARGET_UPSET) ? bank_upset_done[upset_bank_reg] :
+      term_done;
   assign mem_rdata = (target_reg == TARGET_PHASE) ? {16'd0, phase_read_data} :
       (target_reg == TARGET_COEF) ? {16'd0, coef_rdata} : (target_reg == TARGET_PLAN) ?
       bank_rdata[shadow_bank] : {16'd0, term_rdata};
@@ -428,31 +453,35 @@ module bmcd_csr #(
           .ADDR_W      (11),
           .UNIT_LATENCY(3)
       ) bank (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .sweep_busy  (bank_sweep[index]),
-          .unit_req    (issue_req & (issue_bank == index)),
-          .unit_address(issue_address),
-          .unit_data   (bank_unit_data[index]),
-          .unit_double (bank_unit_double[index]),
-          .aux_req     (check_req & (shadow_bank == index)),
-          .aux_address (check_address),
-          .aux_grant   (bank_aux_grant[index]),
-          .aux_data    (bank_aux_data[index]),
-          .aux_double  (bank_aux_double[index]),
-          .apb_req     (mem_req_reg & (target_reg == TARGET_PLAN) & (shadow_bank == index)),
-          .apb_write   (write_reg),
-          .apb_address (word_reg[10:0]),
-          .apb_wdata   (wdata_reg),
-          .apb_flip    (ecc_inject_reg),
-          .apb_done    (bank_done[index]),
-          .apb_rdata   (bank_rdata[index]),
-          .apb_double  (bank_double[index]),
-          .scrub_tick  (scrub_tick & (scrub_target_reg == index)),
-          .scrub_wrap  (scrub_wrap[index]),
-          .read_single (bank_single[index]),
-          .read_double (bank_read_double[index]),
-          .read_address(bank_error_address[index])
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .sweep_busy   (bank_sweep[index]),
+          .unit_req     (issue_req & (issue_bank == index)),
+          .unit_address (issue_address),
+          .unit_data    (bank_unit_data[index]),
+          .unit_double  (bank_unit_double[index]),
+          .aux_req      (check_req & (shadow_bank == index)),
+          .aux_address  (check_address),
+          .aux_grant    (bank_aux_grant[index]),
+          .aux_data     (bank_aux_data[index]),
+          .aux_double   (bank_aux_double[index]),
+          .apb_req      (mem_req_reg & (target_reg == TARGET_PLAN) & (shadow_bank == index)),
+          .apb_write    (write_reg),
+          .apb_address  (word_reg[10:0]),
+          .apb_wdata    (wdata_reg),
+          .apb_flip     (ecc_inject_reg),
+          .apb_done     (bank_done[index]),
+          .apb_rdata    (bank_rdata[index]),
+          .apb_double   (bank_double[index]),
+          .upset_req    (mem_req_reg & (target_reg == TARGET_UPSET) & (upset_bank_reg == index)),
+          .upset_address(wdata_reg[10:0]),
+          .upset_mask   ({upset_check_reg, upset_data_reg}),
+          .upset_done   (bank_upset_done[index]),
+          .scrub_tick   (scrub_tick & (scrub_target_reg == index)),
+          .scrub_wrap   (scrub_wrap[index]),
+          .read_single  (bank_single[index]),
+          .read_double  (bank_read_double[index]),
+          .read_address (bank_error_address[index])
       );
     end
   endgenerate
@@ -506,31 +535,35 @@ module bmcd_csr #(
       .ADDR_W      (12),
       .UNIT_LATENCY(BMCD_TERM_LATENCY)
   ) term (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .sweep_busy  (term_sweep),
-      .unit_req    (term_req),
-      .unit_address(term_index),
-      .unit_data   (term_freq),
-      .unit_double (term_error),
-      .aux_req     (1'b0),
-      .aux_address (12'd0),
-      .aux_grant   (term_aux_grant),
-      .aux_data    (term_aux_data),
-      .aux_double  (term_aux_double),
-      .apb_req     (mem_req_reg & (target_reg == TARGET_TERM)),
-      .apb_write   (write_reg),
-      .apb_address (word_reg[11:0]),
-      .apb_wdata   (wdata_reg[15:0]),
-      .apb_flip    (ecc_inject_reg),
-      .apb_done    (term_done),
-      .apb_rdata   (term_rdata),
-      .apb_double  (term_double),
-      .scrub_tick  (scrub_tick & (scrub_target_reg == 2'd3)),
-      .scrub_wrap  (scrub_wrap[3]),
-      .read_single (term_single),
-      .read_double (term_read_double),
-      .read_address(term_error_address)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .sweep_busy   (term_sweep),
+      .unit_req     (term_req),
+      .unit_address (term_index),
+      .unit_data    (term_freq),
+      .unit_double  (term_error),
+      .aux_req      (1'b0),
+      .aux_address  (12'd0),
+      .aux_grant    (term_aux_grant),
+      .aux_data     (term_aux_data),
+      .aux_double   (term_aux_double),
+      .apb_req      (mem_req_reg & (target_reg == TARGET_TERM)),
+      .apb_write    (write_reg),
+      .apb_address  (word_reg[11:0]),
+      .apb_wdata    (wdata_reg[15:0]),
+      .apb_flip     (ecc_inject_reg),
+      .apb_done     (term_done),
+      .apb_rdata    (term_rdata),
+      .apb_double   (term_double),
+      .upset_req    (1'b0),
+      .upset_address(12'd0),
+      .upset_mask   (22'd0),
+      .upset_done   (term_upset_done),
+      .scrub_tick   (scrub_tick & (scrub_target_reg == 2'd3)),
+      .scrub_wrap   (scrub_wrap[3]),
+      .read_single  (term_single),
+      .read_double  (term_read_double),
+      .read_address (term_error_address)
   );
 
   // Slot phase table
@@ -597,6 +630,9 @@ module bmcd_csr #(
       commit_request <= 1'b0;
       int_enable_reg <= {INTERRUPTS{1'b0}};
       ecc_inject_reg <= 2'd0;
+      upset_data_reg <= 32'd0;
+      upset_check_reg <= 7'd0;
+      upset_entry_reg <= 11'd0;
       scrub_period_reg <= 16'h1000;
       force_on_reg <= 64'd0;
       force_off_reg <= 64'd0;
@@ -630,6 +666,9 @@ module bmcd_csr #(
           end
           14'h009: int_enable_reg <= wdata_reg[INTERRUPTS-1:0] & INT_IMPLEMENTED;
           14'h00A: ecc_inject_reg <= wdata_reg[1:0];
+          WORD_PLAN_UPSET_DATA: upset_data_reg <= wdata_reg;
+          WORD_PLAN_UPSET_CHECK: upset_check_reg <= wdata_reg[6:0];
+          WORD_PLAN_UPSET: upset_entry_reg <= wdata_reg[10:0];
           14'h020: scrub_period_reg <= wdata_reg[15:0];
           14'h040: begin
             cfg_dc_enable <= wdata_reg[0];
@@ -778,7 +817,9 @@ module bmcd_csr #(
 
   // Protection, byte offset and the unused terminal read port
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = ^{PPROT, PADDR[1:0], term_aux_grant, term_aux_data, term_aux_double};
+  wire unused_inputs = ^{
+    PPROT, PADDR[1:0], term_aux_grant, term_aux_data, term_aux_double, term_upset_done
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -51,6 +51,7 @@ module bmcd_csr_coef_ram (
   reg  [         2:0] owner_reg          [0:1];
   reg  [         4:0] row_reg            [0:1];
   reg                 mask_reg           [0:1];
+  reg                 overtaken_reg;
 
   wire [         4:0] apb_row;
   wire [         3:0] apb_lane;
@@ -182,10 +183,11 @@ module bmcd_csr_coef_ram (
     if (!rst_n) begin
       owner_reg[0] <= OWNER_NONE;
       owner_reg[1] <= OWNER_NONE;
-      row_reg[0]   <= 5'd0;
-      row_reg[1]   <= 5'd0;
-      mask_reg[0]  <= 1'b0;
-      mask_reg[1]  <= 1'b0;
+      row_reg[0] <= 5'd0;
+      row_reg[1] <= 5'd0;
+      mask_reg[0] <= 1'b0;
+      mask_reg[1] <= 1'b0;
+      overtaken_reg <= 1'b0;
     end else begin
       owner_reg[0] <= (grant_unit | (coef_req & sweep_reg)) ? OWNER_UNIT :
           (grant_apb & (apb_state_reg == APB_IDLE)) ? OWNER_APB :
@@ -195,6 +197,7 @@ module bmcd_csr_coef_ram (
       owner_reg[1] <= owner_reg[0];
       row_reg[1] <= row_reg[0];
       mask_reg[1] <= mask_reg[0];
+      overtaken_reg <= ram_write;
     end
   end
 
@@ -256,6 +259,8 @@ module bmcd_csr_coef_ram (
   end
 
   // Scrub and repair
+  // A repair is dropped when any write reaches the memory after the scrub
+  // read, the writes made while the read is still in the pipeline included.
   always @(posedge clk) begin
     if (!rst_n) begin
       scrub_pending_reg <= 1'b0;
@@ -275,11 +280,11 @@ module bmcd_csr_coef_ram (
         scrub_row_reg <= scrub_row_reg + 1'b1;
         scrub_wrap <= &scrub_row_reg;
       end
-      if (owner_reg[1] == OWNER_SCRUB && |single_error) begin
+      if (owner_reg[1] == OWNER_SCRUB && |single_error && !overtaken_reg && !ram_write) begin
         repair_pending_reg <= 1'b1;
         repair_row_reg <= row_reg[1];
         repair_data_reg <= reencoded;
-      end else if (grant_repair | grant_sweep | (grant_apb & (apb_state_reg == APB_WRITE))) begin
+      end else if (ram_write) begin
         repair_pending_reg <= 1'b0;
       end
     end

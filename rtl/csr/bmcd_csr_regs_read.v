@@ -11,6 +11,9 @@ module bmcd_csr_regs_read (
     input  wire [ 31:0] int_status,
     input  wire [ 31:0] int_enable,
     input  wire [ 31:0] ecc_inject,
+    input  wire [ 31:0] plan_upset_data,
+    input  wire [ 31:0] plan_upset_check,
+    input  wire [ 31:0] plan_upset,
     input  wire [415:0] counters,
     input  wire [ 31:0] scrub_period,
     input  wire [ 31:0] mem_status,
@@ -74,6 +77,9 @@ module bmcd_csr_regs_read (
       14'h008: value = int_status;
       14'h009: value = int_enable;
       14'h00A: value = ecc_inject;
+      14'h00B: value = plan_upset_data;
+      14'h00C: value = plan_upset_check;
+      14'h00D: value = plan_upset;
       14'h020: value = scrub_period;
       14'h021: begin
         value = mem_status;

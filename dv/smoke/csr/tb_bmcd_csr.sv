@@ -579,6 +579,322 @@ module tb_bmcd_csr;
     $display("INFO: uncorrectable coefficient codeword checked");
   endtask
 
+  // Plan upset injection through PLAN_UPSET
+  localparam logic [31:0] UPSET_FLIP = 32'h8000_0000;
+
+  task automatic upset(input int entry, input logic [31:0] data_mask, input logic [6:0] check_mask,
+                       output logic error, output int waits);
+    logic [31:0] ignored;
+    expect_write(16'h002C, data_mask, 1'b0);
+    expect_write(16'h0030, {25'h0, check_mask}, 1'b0);
+    apb(1, 16'h0034, UPSET_FLIP | 32'(entry), 4'hF, ignored, error, waits);
+  endtask
+
+  task automatic expect_upset(int entry, logic [31:0] data_mask, logic [6:0] check_mask);
+    logic error;
+    int   waits;
+    upset(entry, data_mask, check_mask, error, waits);
+    if (error !== 1'b0 || waits < 5) begin
+      errors++;
+      $display("ERROR: upset of entry %0d PSLVERR %b after %0d wait states, expected 0 and 5 or more",
+               entry, error, waits);
+    end
+  endtask
+
+  // Issue read that must return this word and flag
+  task automatic expect_issue(bit bank, int entry, logic [31:0] expected, logic flag_expected);
+    logic [31:0] value;
+    logic flag;
+    issue_read(bank, entry, value, flag);
+    if (value !== expected || flag !== flag_expected) begin
+      errors++;
+      $display("ERROR: issue read of entry %0d in bank %0d = %h issue_error %b, expected %h and %b",
+               entry, bank, value, flag, expected, flag_expected);
+    end
+
+    // Let the counters take the read
+    repeat (2) @(posedge clk);
+  endtask
+
+  // Two different bit positions below a limit
+  function automatic logic [31:0] two_bits(int limit);
+    int first;
+    int second;
+    first  = $urandom_range(0, limit - 1);
+    second = (first + $urandom_range(1, limit - 1)) % limit;
+    return (32'h1 << first) | (32'h1 << second);
+  endfunction
+
+  task automatic run_upset();
+    localparam int ENTRIES = 7;
+    int entry[ENTRIES];
+    logic [31:0] value[2][ENTRIES];
+    logic [31:0] mask;
+    logic [6:0] check_mask;
+    logic [31:0] ignored;
+    logic error;
+    int waits;
+    int hammered;
+    logic [31:0] corrected_before;
+
+    // Stop the scrubber so that only the reads below count
+    expect_write(16'h0080, 32'h0, 1'b0);
+    repeat (8) @(posedge clk);
+    expect_write(16'h005C, 32'h0, 1'b0);
+    expect_write(16'h0060, 32'h0, 1'b0);
+    expect_write(16'h0020, 32'hFFFF_FFFF, 1'b0);
+
+    // Reset values and writable bits
+    expect_read(16'h002C, 32'h0);
+    expect_read(16'h0030, 32'h0);
+    expect_read(16'h0034, 32'h0);
+    expect_write(16'h002C, 32'hFFFF_FFFF, 1'b0);
+    expect_read(16'h002C, 32'hFFFF_FFFF);
+    expect_write(16'h0030, 32'hFFFF_FFFF, 1'b0);
+    expect_read(16'h0030, 32'h0000_007F);
+    apb(1, 16'h0034, 32'h7FFF_FFFF, 4'hF, ignored, error, waits);
+    if (error !== 1'b0 || waits != 0) begin
+      errors++;
+      $display("ERROR: PLAN_UPSET without FLIP PSLVERR %b after %0d wait states", error, waits);
+    end
+    expect_read(16'h0034, 32'h0000_07FF);
+    $display("INFO: upset registers checked");
+
+    // Different words at the same entries of the two banks
+    for (int i = 0; i < ENTRIES; i++) begin
+      do begin
+        entry[i] = $urandom_range(0, 2047);
+        for (int j = 0; j < i; j++) if (entry[j] == entry[i]) entry[i] = -1;
+      end while (entry[i] < 0);
+      for (int bank = 0; bank < 2; bank++) begin
+        value[bank][i] = $urandom;
+        shadow_bank = bank[0];
+        expect_write(16'h4000 + 16'(4 * entry[i]), value[bank][i], 1'b0);
+      end
+    end
+
+    // Bank 0 active from here
+    shadow_bank = 1'b1;
+    issue_bank  = 1'b0;
+
+    // One data bit is corrected and counted on every read
+    mask = 32'h1 << $urandom_range(0, 31);
+    expect_upset(entry[0], mask, 7'h0);
+    expect_issue(0, entry[0], value[0][0], 1'b0);
+    expect_issue(0, entry[0], value[0][0], 1'b0);
+    expect_read(16'h005C, 32'd2);
+    expect_read(16'h0060, 32'd0);
+    expect_read(16'h0020, 32'h0000_0100, 32'h0000_0120);
+    expect_read(16'h4000 + 16'(4 * entry[0]), value[1][0]);
+    expect_read(16'h005C, 32'd2);
+
+    // One check bit
+    expect_upset(entry[1], 32'h0, 7'h1 << $urandom_range(0, 6));
+    expect_issue(0, entry[1], value[0][1], 1'b0);
+    expect_read(16'h005C, 32'd3);
+
+    // The same bit again restores the stored word
+    expect_upset(entry[0], mask, 7'h0);
+    expect_issue(0, entry[0], value[0][0], 1'b0);
+    expect_read(16'h005C, 32'd3);
+    $display("INFO: single-bit upsets checked");
+
+    // Two data bits reach issue as raw bits with issue_error
+    mask = two_bits(32);
+    expect_upset(entry[2], mask, 7'h0);
+    expect_issue(0, entry[2], value[0][2] ^ mask, 1'b1);
+    repeat (4) @(posedge clk);
+    expect_read(16'h008C, {20'h0, 1'b0, 11'(entry[2])});
+    expect_read(16'h0060, 32'd1);
+    expect_read(16'h0020, 32'h0000_0020, 32'h0000_0020);
+
+    // One data bit and one check bit
+    mask = 32'h1 << $urandom_range(0, 31);
+    expect_upset(entry[3], mask, 7'h1 << $urandom_range(0, 6));
+    expect_issue(0, entry[3], value[0][3] ^ mask, 1'b1);
+
+    // Two check bits
+    check_mask = 7'(two_bits(7));
+    expect_upset(entry[4], 32'h0, check_mask);
+    expect_issue(0, entry[4], value[0][4], 1'b1);
+    repeat (4) @(posedge clk);
+    expect_read(16'h008C, {20'h0, 1'b0, 11'(entry[4])});
+    expect_read(16'h0060, 32'd3);
+    expect_read(16'h005C, 32'd3);
+    $display("INFO: double-bit upsets checked");
+
+    // Refused while the shadow is locked, and ENTRY keeps its value
+    status_locked = 1'b1;
+    expect_write(16'h0034, UPSET_FLIP | 32'(entry[5]), 1'b1);
+    expect_read(16'h0034, 32'(entry[4]));
+    expect_write(16'h0034, 32'(entry[5]), 1'b0);
+    expect_read(16'h0034, 32'(entry[5]));
+    status_locked = 1'b0;
+
+    // FLIP without the strobe of its byte is a plain register write
+    expect_write(16'h002C, two_bits(32), 1'b0);
+    apb(1, 16'h0034, UPSET_FLIP | 32'(entry[6]), 4'b0111, ignored, error, waits);
+    if (error !== 1'b0 || waits != 0) begin
+      errors++;
+      $display("ERROR: PLAN_UPSET without byte 3 PSLVERR %b after %0d wait states", error, waits);
+    end
+    expect_read(16'h0034, 32'(entry[6]));
+    expect_issue(0, entry[5], value[0][5], 1'b0);
+    expect_issue(0, entry[6], value[0][6], 1'b0);
+    expect_read(16'h005C, 32'd3);
+    expect_read(16'h0060, 32'd3);
+    $display("INFO: refused and partial upset writes checked");
+
+    // Bank 1 active, bank 0 is the shadow and keeps its word
+    shadow_bank = 1'b0;
+    issue_bank  = 1'b1;
+    mask = two_bits(32);
+    expect_upset(entry[5], mask, 7'h0);
+    expect_issue(1, entry[5], value[1][5] ^ mask, 1'b1);
+    repeat (4) @(posedge clk);
+    expect_read(16'h008C, {20'h0, 1'b1, 11'(entry[5])});
+    expect_read(16'h4000 + 16'(4 * entry[5]), value[0][5]);
+    expect_read(16'h0060, 32'd4);
+
+    // Issue reads in every cycle hold the injection back
+    mask = 32'h1 << $urandom_range(0, 31);
+    expect_write(16'h002C, mask, 1'b0);
+    expect_write(16'h0030, 32'h0, 1'b0);
+    hammered = 0;
+    fork
+      begin
+        @(posedge clk);
+        issue_req <= 1'b1;
+        issue_bank <= 1'b1;
+        issue_address <= 11'(entry[0]);
+        repeat (60) begin
+          @(posedge clk);
+          hammered++;
+        end
+        issue_req <= 1'b0;
+      end
+      begin
+        repeat (2) @(posedge clk);
+        apb(1, 16'h0034, UPSET_FLIP | 32'(entry[6]), 4'hF, ignored, error, waits);
+      end
+    join
+    $display("MEASURE upset_wait_states %0d behind %0d issue reads", waits, hammered);
+    if (error !== 1'b0 || waits < 55) begin
+      errors++;
+      $display("ERROR: upset behind issue reads PSLVERR %b after %0d wait states", error, waits);
+    end
+    expect_issue(1, entry[6], value[1][6], 1'b0);
+    expect_read(16'h005C, 32'd4);
+    $display("INFO: upsets of bank 1 checked");
+
+    // One scrubber pass repairs each single-bit error once, here entry 1 of both banks and
+    // entry 6 of bank 1
+    expect_upset(entry[1], 32'h1 << $urandom_range(0, 31), 7'h0);
+    read_register(16'h005C, corrected_before);
+    expect_write(16'h0080, 32'd1, 1'b0);
+    repeat (SCRUB_PASS_WORDS + SCRUB_MARGIN) @(posedge clk);
+    expect_write(16'h0080, 32'd0, 1'b0);
+    repeat (8) @(posedge clk);
+    expect_read(16'h005C, corrected_before + 32'd3);
+    expect_issue(1, entry[1], value[1][1], 1'b0);
+    expect_issue(1, entry[6], value[1][6], 1'b0);
+    expect_issue(0, entry[1], value[0][1], 1'b0);
+    expect_read(16'h005C, corrected_before + 32'd3);
+    $display("INFO: scrubber repair of an upset checked");
+
+    // After reset the injection waits for the sweep of the active bank
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    shadow_bank = 1'b1;
+    issue_bank = 1'b0;
+    mask = two_bits(32);
+    apb(1, 16'h002C, mask, 4'hF, ignored, error, waits);
+    if (error !== 1'b0 || waits != 0) begin
+      errors++;
+      $display("ERROR: mask write during the sweep PSLVERR %b after %0d wait states", error, waits);
+    end
+    apb(1, 16'h0034, UPSET_FLIP | 32'(entry[0]), 4'hF, ignored, error, waits);
+    $display("MEASURE upset_sweep_wait_states %0d", waits);
+    if (error !== 1'b0 || waits < 2000) begin
+      errors++;
+      $display("ERROR: upset after reset PSLVERR %b after %0d wait states", error, waits);
+    end
+    expect_issue(0, entry[0], mask, 1'b1);
+    $display("INFO: upset during the reset sweep checked");
+  endtask
+
+  // Scrubber reads that a write overtakes, found through the memories' own ports
+  `define BANK0 dut.g_bank[0].bank
+  `define COEF dut.coef
+
+  int race_entry = -1;
+  int race_row = -1;
+  longint plan_scrub_cycle = -100;
+  longint coef_scrub_cycle = -100;
+  int plan_races = 0;
+  int coef_races = 0;
+
+  always @(posedge clk) begin
+    if (`BANK0.grant_scrub && int'(`BANK0.ram_address) == race_entry) plan_scrub_cycle <= cycle;
+    if (`BANK0.ram_write && int'(`BANK0.ram_address) == race_entry &&
+        cycle - plan_scrub_cycle <= 3)
+      plan_races++;
+    if (`COEF.grant_scrub && int'(`COEF.ram_address) == race_row) coef_scrub_cycle <= cycle;
+    if (`COEF.ram_write && int'(`COEF.ram_address) == race_row && cycle - coef_scrub_cycle <= 3)
+      coef_races++;
+  end
+
+  task automatic run_scrub_race();
+    localparam int OFFSETS = 4;
+    logic [31:0] plan_value;
+    logic [15:0] coef_value;
+    int coefficient;
+    int trigger;
+
+    // Every write leaves a single-bit error, so every scrubber read asks for a repair
+    expect_write(16'h0080, 32'h0, 1'b0);
+    shadow_bank = 1'b0;
+    race_entry  = $urandom_range(0, 2047);
+    coefficient = $urandom_range(0, 511);
+    race_row    = coefficient[5] ? 31 - coefficient[4:0] : coefficient[4:0];
+    expect_write(16'h0028, 32'h1, 1'b0);
+    expect_write(16'h4000 + 16'(4 * race_entry), $urandom, 1'b0);
+    expect_write(16'h2000 + 16'(4 * coefficient), {16'h0, 16'($urandom)}, 1'b0);
+    expect_write(16'h0080, 32'h1, 1'b0);
+
+    // Start a plan write as the scrubber reaches the entry, at four offsets
+    for (int offset = 0; offset < OFFSETS; offset++) begin
+      trigger = (race_entry + 2047 + offset / 2) % 2048;
+      do @(negedge clk);
+      while (!(dut.scrub_target_reg == 2'd0 && int'(`BANK0.scrub_address_reg) == trigger));
+      if (offset % 2 == 1) @(posedge clk);
+      plan_value = $urandom;
+      expect_write(16'h4000 + 16'(4 * race_entry), plan_value, 1'b0);
+      repeat (16) @(posedge clk);
+      expect_read(16'h4000 + 16'(4 * race_entry), plan_value);
+    end
+
+    // Start a coefficient write as the scrubber nears its row, at four offsets
+    for (int offset = 0; offset < OFFSETS; offset++) begin
+      trigger = (race_row + 31 - offset) % 32;
+      do @(negedge clk);
+      while (!(dut.scrub_target_reg == 2'd2 && int'(`COEF.scrub_row_reg) == trigger));
+      coef_value = 16'($urandom);
+      expect_write(16'h2000 + 16'(4 * coefficient), {16'h0, coef_value}, 1'b0);
+      repeat (16) @(posedge clk);
+      expect_read(16'h2000 + 16'(4 * coefficient), {16'h0, coef_value});
+    end
+    expect_write(16'h0080, 32'h0, 1'b0);
+    expect_write(16'h0028, 32'h0, 1'b0);
+    $display("MEASURE scrub_races plan %0d coefficient %0d", plan_races, coef_races);
+    if (plan_races < 2 || coef_races < 2) begin
+      errors++;
+      $display("ERROR: too few scrubber reads overtaken by a write to test the repair rule");
+    end
+  endtask
+
   // Unit reads in the first cycles after a reset that follows writes
   localparam int SWEEP_BURST = 64;
   localparam int SWEEP_WATCH = 4200;
@@ -751,6 +1067,8 @@ module tb_bmcd_csr;
         "scrub": run_scrub();
         "uncorrectable": run_uncorrectable();
         "sweep_reads": run_sweep_reads();
+        "upset": run_upset();
+        "scrub_race": run_scrub_race();
         default: begin
           errors++;
           $display("ERROR: unknown test %s", test);
