@@ -596,8 +596,9 @@ module tb_bmcd_csr;
     upset(entry, data_mask, check_mask, error, waits);
     if (error !== 1'b0 || waits < 5) begin
       errors++;
-      $display("ERROR: upset of entry %0d PSLVERR %b after %0d wait states, expected 0 and 5 or more",
-               entry, error, waits);
+      $display(
+          "ERROR: upset of entry %0d PSLVERR %b after %0d wait states, expected 0 and 5 or more",
+          entry, error, waits);
     end
   endtask
 
@@ -675,7 +676,7 @@ module tb_bmcd_csr;
 
     // Bank 0 active from here
     shadow_bank = 1'b1;
-    issue_bank  = 1'b0;
+    issue_bank = 1'b0;
 
     // One data bit is corrected and counted on every read
     mask = 32'h1 << $urandom_range(0, 31);
@@ -747,7 +748,7 @@ module tb_bmcd_csr;
 
     // Bank 1 active, bank 0 is the shadow and keeps its word
     shadow_bank = 1'b0;
-    issue_bank  = 1'b1;
+    issue_bank = 1'b1;
     mask = two_bits(32);
     expect_upset(entry[5], mask, 7'h0);
     expect_issue(1, entry[5], value[1][5] ^ mask, 1'b1);
@@ -838,8 +839,7 @@ module tb_bmcd_csr;
 
   always @(posedge clk) begin
     if (`BANK0.grant_scrub && int'(`BANK0.ram_address) == race_entry) plan_scrub_cycle <= cycle;
-    if (`BANK0.ram_write && int'(`BANK0.ram_address) == race_entry &&
-        cycle - plan_scrub_cycle <= 3)
+    if (`BANK0.ram_write && int'(`BANK0.ram_address) == race_entry && cycle - plan_scrub_cycle <= 3)
       plan_races++;
     if (`COEF.grant_scrub && int'(`COEF.ram_address) == race_row) coef_scrub_cycle <= cycle;
     if (`COEF.ram_write && int'(`COEF.ram_address) == race_row && cycle - coef_scrub_cycle <= 3)
@@ -867,7 +867,8 @@ module tb_bmcd_csr;
     // Start a plan write as the scrubber reaches the entry, at four offsets
     for (int offset = 0; offset < OFFSETS; offset++) begin
       trigger = (race_entry + 2047 + offset / 2) % 2048;
-      do @(negedge clk);
+      do
+      @(negedge clk);
       while (!(dut.scrub_target_reg == 2'd0 && int'(`BANK0.scrub_address_reg) == trigger));
       if (offset % 2 == 1) @(posedge clk);
       plan_value = $urandom;
@@ -879,7 +880,8 @@ module tb_bmcd_csr;
     // Start a coefficient write as the scrubber nears its row, at four offsets
     for (int offset = 0; offset < OFFSETS; offset++) begin
       trigger = (race_row + 31 - offset) % 32;
-      do @(negedge clk);
+      do
+      @(negedge clk);
       while (!(dut.scrub_target_reg == 2'd2 && int'(`COEF.scrub_row_reg) == trigger));
       coef_value = 16'($urandom);
       expect_write(16'h2000 + 16'(4 * coefficient), {16'h0, coef_value}, 1'b0);

@@ -671,11 +671,12 @@ module tb_bmcd_plan #(
   int            desc_total = 0;
   int            desc_erased = 0;
   int            desc_erase_only = 0;
+  int            desc_plan_error = 0;
   logic          rst_last = 1'b1;
   localparam int RUN_SPACING = 8;
-  longint        run_last = -1;
-  longint        run_first = -1;
-  longint        run_spacing_min = -1;
+  longint run_last = -1;
+  longint run_first = -1;
+  longint run_spacing_min = -1;
 
   function automatic int key(int frame, int ts, int slot);
     return ((frame & 255) << 11) | (ts << 6) | slot;
@@ -699,6 +700,7 @@ module tb_bmcd_plan #(
         run_last = cycle;
       end
       if (desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE]) desc_erase_only++;
+      if (rst_n && desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_PLAN_ERROR]) desc_plan_error++;
       if (!rst_last) error("descriptor during reset or in the first cycle after it");
       desc_count[k] = desc_count.exists(k) ? desc_count[k] + 1 : 1;
       desc_last[k]  = desc;
@@ -716,7 +718,7 @@ module tb_bmcd_plan #(
     int checked;
     planned = 0;
     checked = 0;
-    joined = 0;
+    joined  = 0;
     for (int i = 0; i + 1 < frames.size(); i++) begin
       bmcd_plan_frame frame;
       frame = frames[i];
@@ -775,8 +777,8 @@ module tb_bmcd_plan #(
           else if (ts_mode.exists(mode_key) && ts_mode[mode_key] != int'(flags[1]))
             error($sformatf("frame %0d ts %0d partly erased", frame.number, ts));
           else if (ts > 1 && flags[1] && ts_mode.exists(mode_key - 1) && ts_mode[mode_key-1] == 0)
-            error($sformatf("frame %0d ts %0d erased after a time slot issued normally",
-                            frame.number, ts));
+            error($sformatf(
+                  "frame %0d ts %0d erased after a time slot issued normally", frame.number, ts));
           ts_mode[mode_key] = int'(flags[1]);
         end else if (flags != ((desc_cycle[k] >= erase_from) ? (base | 4'b1010) : base)) begin
           error($sformatf(
@@ -1165,8 +1167,7 @@ module tb_bmcd_plan #(
     p = full_plan(32, 19, 0);
     start_with(p);
     wait_frames(1);
-    $display("INFO: early strobe at index 100 of frame %0d, 2,048 entries to erase",
-             model_number);
+    $display("INFO: early strobe at index 100 of frame %0d, 2,048 entries to erase", model_number);
     strobe_at(100);
     wait_frames(1);
     $display("MEASURE run_cycles %0d from the first to the last erasure descriptor",
@@ -1341,6 +1342,40 @@ module tb_bmcd_plan #(
     p.set(2, 40, entry(1, 0, 0, 77, 40));
     commit_expect(p, "burst too long for a shorter time slot", passed);
     wait_frames(2);
+  endtask
+
+  // Uncorrectable entries that appear in the active bank, as an upset makes them
+  task automatic test_active_upset();
+    localparam int PLANNED = 5;
+    localparam int EMPTY = 6;
+    bmcd_plan_image base;
+    bmcd_plan_image broken;
+    bit passed;
+    base = random_plan(3, 19, 0);
+    base.set(0, PLANNED, entry(1, 0, 0, 20, PLANNED));
+    base.set(0, EMPTY, 32'h0);
+    start_with(base);
+    wait_frames(1);
+
+    // Break one planned and one empty entry of time slot 0 after the frame start, so that the
+    // frame already running keeps clean descriptors and the next frame is the first to erase
+    repeat (10) @(negedge clk);
+    broken = model_active.copy();
+    broken.bad[PLANNED] = 1'b1;
+    broken.bad[EMPTY] = 1'b1;
+    model_active = broken;
+    bank_bad[issue_bank][PLANNED] = 1'b1;
+    bank_bad[issue_bank][EMPTY] = 1'b1;
+    $display("INFO: entries %0d and %0d of bank %0d broken in frame %0d", PLANNED, EMPTY,
+             issue_bank, model_number);
+    wait_frames(3);
+
+    // A clean plan committed over it ends the erasures
+    commit_expect(base, "clean plan after the upset", passed);
+    if (!passed) error("clean plan after the upset rejected");
+    wait_frames(2);
+    $display("MEASURE plan_error_descriptors %0d", desc_plan_error);
+    if (desc_plan_error != 6) error("the broken entries were not issued in exactly three frames");
   endtask
 
   // Commit that must give the expected verdict, besides agreeing with the model
@@ -1711,6 +1746,7 @@ module tb_bmcd_plan #(
       "relock_long": test_relock_long();
       "acq_hold": test_acq_hold();
       "double_bit_recheck": test_double_bit_recheck();
+      "active_upset": test_active_upset();
       "build_a_gap": test_build_a_gap();
       "build_a_enable": test_build_a_enable();
       "cutoff_commits": test_cutoff_commits();
