@@ -570,7 +570,17 @@ Every table word is read and written as one 32-bit APB word. Unused upper bits r
 
 The prototype is symmetric, so only ``h[0]`` to ``h[511]`` are stored and ``h[1023 - n]`` reads as ``h[n]``. Row ``p`` of the coefficient memory holds the 16 coefficients of branch ``p``. Each row is 4 codewords of 4 coefficients, and codeword ``c`` of row ``p`` holds ``h[64 k + p]`` for ``k`` from ``4 c`` to ``4 c + 3``. ``bmcd_pfb`` reads each row once per tick and computes branches ``p`` and ``63 - p`` from that one read, so both branches of a tick always use the same contents of a row. Writing one coefficient reads the row, corrects it, replaces the coefficient, and writes the row back with new check bits.
 
-A double-bit error in a codeword zeroes its 4 coefficients on the row port, asserts ``coef_error`` with that row, captures the row in ``COEF_ERROR_ROW`` and raises ``COEF_UNCORRECTABLE``. It does so on every read until the codeword is written again. A write of one coefficient takes the codeword as the row port reads it, so the coefficients of an uncorrectable codeword count as zero. The new coefficient is merged into those zeros and the codeword is encoded again. The error ends with that write, and the other three coefficients then read as zero through APB and on the row port until you write them. To repair a codeword, you write all four of its coefficients, or the whole row. The first tick that uses a zeroed or rewritten codeword is the first whose read of that row is served after the write (see `Access order`_). The polyphase filter implementation gives the step in which a tick reads each row.
+A double-bit error in a codeword zeroes its 4 coefficients on the row port, asserts ``coef_error`` with that row, captures the row in ``COEF_ERROR_ROW`` and raises ``COEF_UNCORRECTABLE``. Every read does so until a coefficient of the codeword is written. A write of one coefficient takes the codeword as the row port reads it, so the coefficients of an uncorrectable codeword count as zero. The new coefficient is merged into those zeros and the codeword is encoded again. Later reads decode it without error, so ``COEF_UNCORRECTABLE``, ``CNT_COEF_UNCORRECTABLE`` and ``COEF_ERROR_ROW`` no longer see it, and the other three coefficients read as zero through APB and on the row port until you write them.
+
+``coef_error`` is held longer, because the codeword still holds zeros that stand for lost coefficients. From the write that merges, every read of the row asserts ``coef_error`` until each of the four coefficients of the codeword has been written. The rules are these:
+
+* The write that merges counts for its own coefficient. The other three count when they are written, in any order.
+* A second write of a coefficient that has already counted adds nothing. A refused write counts for nothing.
+* Writing the whole row (the 16 coefficients of branch ``p``) writes every codeword of the row, so it ends the flag of each.
+* If a codeword under repair gets a new double-bit error, the next write into it merges into zeros again and the count starts over, so all four coefficients must be written after that write. A write with ``ECC_INJECT`` set counts for its coefficient like any other and can make such an error.
+* Reset forgets every codeword under repair, and the sweep leaves the memory all zero and free of errors.
+
+The first tick that uses a zeroed or rewritten codeword is the first whose read of that row is served after the write (see `Access order`_). The flag follows the same order. A read served after the write that merges carries it, and a read served after the last of the four writes does not. The polyphase filter implementation gives the step in which a tick reads each row.
 
 Note that ``ECC_INJECT`` inverts bits 0 and 1 of the codeword's data, which belong to its first coefficient (tap ``4 c`` of row ``p``) whichever coefficient the write is for.
 
@@ -687,7 +697,7 @@ The smoke bench in ``dv/smoke/csr`` drives ``bmcd_csr`` alone, with the unit por
    * - Refusals
      - Every refusal in the table above, and reads and writes of the holes between the unit registers
    * - Tables
-     - Plan shadow bank through APB and the issue port, all 32 coefficient rows, a corrected and an uncorrectable coefficient codeword, a write of one coefficient into the uncorrectable codeword (the other three read as zero), the terminal and slot phase tables
+     - Plan shadow bank through APB and the issue port, all 32 coefficient rows, a corrected and an uncorrectable coefficient codeword, a write of one coefficient into the uncorrectable codeword (the other three read as zero and ``coef_error`` stays asserted), then the other three written one by one with the flag ending at the last, the terminal and slot phase tables
    * - Unit registers
      - Writable bits of every setting and the port it drives, every unit counter read through, and exactly one clear pulse on the right port in the cycle after each clearing write
    * - Interrupts and counters
