@@ -28,6 +28,8 @@ module bmcd_csr_coef_ram (
   localparam integer WORD_DATA_W = 64;
   localparam integer WORD_W = 72;
   localparam integer ROW_W = WORDS * WORD_W;
+  localparam integer ROWS = 32;
+  localparam integer TAPS = 16;
 
   localparam [2:0] OWNER_NONE = 3'd0;
   localparam [2:0] OWNER_UNIT = 3'd1;
@@ -39,38 +41,43 @@ module bmcd_csr_coef_ram (
   localparam [1:0] APB_WRITE = 2'd2;
   localparam [1:0] APB_FINISH = 2'd3;
 
-  reg                 sweep_reg;
-  reg  [         4:0] sweep_row_reg;
-  reg  [         1:0] apb_state_reg;
-  reg  [   ROW_W-1:0] apb_row_reg;
-  reg                 scrub_pending_reg;
-  reg  [         4:0] scrub_row_reg;
-  reg                 repair_pending_reg;
-  reg  [         4:0] repair_row_reg;
-  reg  [   ROW_W-1:0] repair_data_reg;
-  reg  [         2:0] owner_reg          [0:1];
-  reg  [         4:0] row_reg            [0:1];
-  reg                 mask_reg           [0:1];
-  reg                 overtaken_reg;
+  reg                  sweep_reg;
+  reg  [          4:0] sweep_row_reg;
+  reg  [          1:0] apb_state_reg;
+  reg  [    ROW_W-1:0] apb_row_reg;
+  reg                  scrub_pending_reg;
+  reg  [          4:0] scrub_row_reg;
+  reg                  repair_pending_reg;
+  reg  [          4:0] repair_row_reg;
+  reg  [    ROW_W-1:0] repair_data_reg;
+  reg  [          2:0] owner_reg          [0:1];
+  reg  [          4:0] row_reg            [0:1];
+  reg                  mask_reg           [0:1];
+  reg                  overtaken_reg;
+  reg                  merge_reg;
+  reg  [ROWS*TAPS-1:0] unwritten_reg;
+  reg                  held_reg           [0:1];
 
-  wire [         4:0] apb_row;
-  wire [         3:0] apb_lane;
-  wire [         1:0] apb_word;
-  wire                grant_sweep;
-  wire                grant_unit;
-  wire                grant_apb;
-  wire                grant_repair;
-  wire                grant_scrub;
-  wire                ram_enable;
-  wire                ram_write;
-  wire [         4:0] ram_address;
-  wire [   ROW_W-1:0] ram_write_data;
-  wire [   ROW_W-1:0] ram_read_data;
-  wire [WORDS*64-1:0] corrected;
-  wire [   WORDS-1:0] single_error;
-  wire [   WORDS-1:0] double_error;
-  wire [   ROW_W-1:0] reencoded;
-  wire [   ROW_W-1:0] patched_row;
+  wire [          4:0] apb_row;
+  wire [          3:0] apb_lane;
+  wire [          1:0] apb_word;
+  wire                 grant_sweep;
+  wire                 grant_unit;
+  wire                 grant_apb;
+  wire                 grant_repair;
+  wire                 grant_scrub;
+  wire                 ram_enable;
+  wire                 ram_write;
+  wire [          4:0] ram_address;
+  wire [    ROW_W-1:0] ram_write_data;
+  wire [    ROW_W-1:0] ram_read_data;
+  wire [ WORDS*64-1:0] corrected;
+  wire [    WORDS-1:0] single_error;
+  wire [    WORDS-1:0] double_error;
+  wire [    ROW_W-1:0] reencoded;
+  wire [    ROW_W-1:0] patched_row;
+  wire                 apb_commit;
+  wire                 row_unwritten;
   genvar word;
 
   // Place of coefficient n in the rows
@@ -188,15 +195,19 @@ module bmcd_csr_coef_ram (
       mask_reg[0] <= 1'b0;
       mask_reg[1] <= 1'b0;
       overtaken_reg <= 1'b0;
+      held_reg[0] <= 1'b0;
+      held_reg[1] <= 1'b0;
     end else begin
       owner_reg[0] <= (grant_unit | (coef_req & sweep_reg)) ? OWNER_UNIT :
           (grant_apb & (apb_state_reg == APB_IDLE)) ? OWNER_APB :
           grant_scrub ? OWNER_SCRUB : OWNER_NONE;
       row_reg[0] <= ram_address;
       mask_reg[0] <= coef_req & sweep_reg;
+      held_reg[0] <= grant_unit & row_unwritten;
       owner_reg[1] <= owner_reg[0];
       row_reg[1] <= row_reg[0];
       mask_reg[1] <= mask_reg[0];
+      held_reg[1] <= held_reg[0];
       overtaken_reg <= ram_write;
     end
   end
@@ -211,7 +222,7 @@ module bmcd_csr_coef_ram (
       for (lane = 0; lane < WORDS; lane = lane + 1) begin
         coef_row[lane*64+:64] <= (mask_reg[1] | double_error[lane]) ? 64'd0 : corrected[lane*64+:64];
       end
-      coef_error <= ~mask_reg[1] & (|double_error);
+      coef_error <= ~mask_reg[1] & ((|double_error) | held_reg[1]);
     end
   end
 
@@ -223,6 +234,7 @@ module bmcd_csr_coef_ram (
       apb_done <= 1'b0;
       apb_rdata <= 16'd0;
       apb_double <= 1'b0;
+      merge_reg <= 1'b0;
     end else begin
       apb_done <= 1'b0;
       case (apb_state_reg)
@@ -236,6 +248,7 @@ module bmcd_csr_coef_ram (
             apb_row_reg <= patched_row;
             apb_rdata   <= corrected[{apb_lane, 4'd0}+:16];
             apb_double  <= double_error[apb_word];
+            merge_reg   <= double_error[apb_word];
             if (apb_write) begin
               apb_state_reg <= APB_WRITE;
             end else begin
@@ -255,6 +268,24 @@ module bmcd_csr_coef_ram (
           apb_state_reg <= APB_IDLE;
         end
       endcase
+    end
+  end
+
+  // Coefficients still to be rewritten after a merge into zeros
+  // The flag is sampled with the unit read's grant, so it changes for the
+  // same reads as the row contents do.
+  assign apb_commit = grant_apb & (apb_state_reg == APB_WRITE);
+  assign row_unwritten = |unwritten_reg[{coef_branch, 4'd0}+:TAPS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unwritten_reg <= {(ROWS * TAPS) {1'b0}};
+    end else if (apb_commit) begin
+      if (merge_reg) begin
+        unwritten_reg[{apb_row, apb_word, 2'b00}+:4] <= ~(4'b0001 << apb_lane[1:0]);
+      end else begin
+        unwritten_reg[{apb_row, apb_lane}] <= 1'b0;
+      end
     end
   end
 

@@ -897,6 +897,125 @@ module tb_bmcd_csr;
     end
   endtask
 
+  // Coefficient-error flag of a codeword under repair
+  task automatic break_codeword(int branch, int codeword);
+    expect_write(16'h0028, 32'h3, 1'b0);
+    expect_write(16'h2000 + 16'(4 * stored_index(64 * 4 * codeword + branch)), {
+                 16'h0, tap(64 * 4 * codeword + branch)}, 1'b0);
+    expect_write(16'h0028, 32'h0, 1'b0);
+  endtask
+
+  task automatic write_tap(int branch, int k, logic [15:0] value);
+    h[stored_index(64*k+branch)] = value;
+    expect_write(16'h2000 + 16'(4 * stored_index(64 * k + branch)), {16'h0, value}, 1'b0);
+  endtask
+
+  task automatic run_coef_repair();
+    int branch;
+    int other;
+    int codeword;
+    int order[4];
+    logic [31:0] rdata;
+    logic error;
+    int waits;
+
+    expect_write(16'h0080, 32'h0, 1'b0);
+    load_coefficients();
+    branch   = $urandom_range(0, 31);
+    other    = (branch + 1 + $urandom_range(0, 30)) % 32;
+    codeword = $urandom_range(0, 3);
+
+    // Taps in random order, one written twice, and a refused write that counts for nothing
+    break_codeword(branch, codeword);
+    check_row(branch, 4'(1 << codeword), 1'b1);
+    order = '{0, 1, 2, 3};
+    order.shuffle();
+    for (int i = 0; i < 4; i++) order[i] += 4 * codeword;
+    write_tap(branch, order[0], 16'($urandom));
+    for (int i = 0; i < 4; i++) if (i != 0) h[stored_index(64*order[i]+branch)] = 16'h0;
+    check_row(branch, 4'b0000, 1'b1);
+    write_tap(branch, order[0], 16'($urandom));
+    write_tap(branch, order[1], 16'($urandom));
+    apb(1, 16'h2000 + 16'(4 * stored_index(64 * order[2] + branch)), 32'h1234, 4'h3, rdata, error,
+        waits);
+    if (!error) begin
+      errors++;
+      $display("ERROR: partial coefficient write accepted");
+    end
+    write_tap(branch, order[3], 16'($urandom));
+    check_row(branch, 4'b0000, 1'b1);
+    check_row(other, 4'b0000, 1'b0);
+    write_tap(branch, order[2], 16'($urandom));
+    check_row(branch, 4'b0000, 1'b0);
+    $display("INFO: flag held until all four taps are written");
+
+    // A new double-bit error during a repair starts the count again
+    break_codeword(branch, codeword);
+    write_tap(branch, 4 * codeword, 16'($urandom));
+    write_tap(branch, 4 * codeword + 1, 16'($urandom));
+    break_codeword(branch, codeword);
+    check_row(branch, 4'(1 << codeword), 1'b1);
+    write_tap(branch, 4 * codeword + 2, 16'($urandom));
+    for (int k = 4 * codeword; k < 4 * codeword + 4; k++)
+      if (k != 4 * codeword + 2) h[stored_index(64*k+branch)] = 16'h0;
+    write_tap(branch, 4 * codeword + 3, 16'($urandom));
+    check_row(branch, 4'b0000, 1'b1);
+    write_tap(branch, 4 * codeword, 16'($urandom));
+    check_row(branch, 4'b0000, 1'b1);
+    write_tap(branch, 4 * codeword + 1, 16'($urandom));
+    check_row(branch, 4'b0000, 1'b0);
+    $display("INFO: new double-bit error during a repair checked");
+
+    // A whole-row write ends the flags of two broken codewords
+    break_codeword(branch, 0);
+    break_codeword(branch, 3);
+    write_tap(branch, 0, 16'($urandom));
+    write_tap(branch, 12, 16'($urandom));
+    for (int k = 1; k < 16; k++)
+      if (k != 12 && (k < 4 || k > 11)) h[stored_index(64*k+branch)] = 16'h0;
+    check_row(branch, 4'b0000, 1'b1);
+    for (int k = 0; k < 16; k++) begin
+      write_tap(branch, k, 16'($urandom));
+      check_row(branch, 4'b0000, k < 15);
+    end
+    $display("INFO: whole-row write checked");
+
+    // The flag ends with the first row read served after the last write
+    break_codeword(other, codeword);
+    for (int k = 4 * codeword; k < 4 * codeword + 3; k++) write_tap(other, k, 16'($urandom));
+    h[stored_index(64*(4*codeword+3)+other)] = 16'h0;
+    check_row(other, 4'b0000, 1'b1);
+    h[stored_index(64*(4*codeword+3)+other)] = 16'($urandom);
+    fork
+      expect_write(16'h2000 + 16'(4 * stored_index(64 * (4 * codeword + 3) + other)), {
+                   16'h0, h[stored_index(64*(4*codeword+3)+other)]}, 1'b0);
+      begin
+        logic write_seen;
+        write_seen = 1'b0;
+        while (!write_seen) begin
+          @(negedge clk);
+          write_seen = `COEF.ram_write;
+        end
+        @(posedge clk);
+        check_row(other, 4'b0000, 1'b0);
+      end
+    join
+
+    // Reset forgets a codeword under repair
+    break_codeword(branch, codeword);
+    write_tap(branch, 4 * codeword, 16'($urandom));
+    for (int k = 4 * codeword + 1; k < 4 * codeword + 4; k++) h[stored_index(64*k+branch)] = 16'h0;
+    check_row(branch, 4'b0000, 1'b1);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    do read_register(16'h0084, rdata); while (rdata[0]);
+    foreach (h[n]) h[n] = 16'h0;
+    for (int p = 0; p < 32; p++) check_row(p, 4'b0000, 1'b0);
+    $display("INFO: reset of a codeword under repair checked");
+  endtask
+
   // Unit reads in the first cycles after a reset that follows writes
   localparam int SWEEP_BURST = 64;
   localparam int SWEEP_WATCH = 4200;
@@ -1025,14 +1144,15 @@ module tb_bmcd_csr;
     $display("INFO: unit reads during the sweep checked");
   endtask
 
-  int           clear_earlier[  18];
+  int           clear_earlier        [  18];
 
   logic  [31:0] rdata;
   logic         error;
   int           waits;
-  logic  [15:0] term_model   [4096];
-  logic  [15:0] saved        [   4];
-  logic  [31:0] plan_model   [2048];
+  logic  [15:0] term_model           [4096];
+  logic  [15:0] saved                [   4];
+  logic  [31:0] plan_model           [2048];
+  logic  [31:0] uncorrectable_before;
 
   string        test;
 
@@ -1071,6 +1191,7 @@ module tb_bmcd_csr;
         "sweep_reads": run_sweep_reads();
         "upset": run_upset();
         "scrub_race": run_scrub_race();
+        "coef_repair": run_coef_repair();
         default: begin
           errors++;
           $display("ERROR: unknown test %s", test);
@@ -1169,24 +1290,29 @@ module tb_bmcd_csr;
     expect_read(16'h0088, 32'h0000_0006);
     expect_read(16'h0020, 32'h0000_0040, 32'h0000_0040);
 
-    // Write one tap of the zeroed codeword, the other three stay zero
+    // Write one tap of the zeroed codeword, the other three stay zero and the flag stays
     for (int k = 0; k < 4; k++) saved[k] = h[64*k+6];
+    read_register(16'h0068, uncorrectable_before);
     h[134] = 16'($urandom_range(1, 65535));
     expect_write(16'h2000 + 16'(4 * 134), {16'h0, h[134]}, 1'b0);
     h[6]   = 16'h0;
     h[70]  = 16'h0;
     h[198] = 16'h0;
-    check_row(6, 4'b0000, 1'b0);
+    check_row(6, 4'b0000, 1'b1);
     expect_read(16'h2000 + 16'(4 * 6), 32'h0);
     expect_read(16'h2000 + 16'(4 * 134), {16'h0, h[134]});
+
+    // Only the read of the merging write counts, later reads decode clean
+    expect_read(16'h0068, uncorrectable_before + 32'd1);
     $display("INFO: partial write over an uncorrectable codeword checked");
 
-    // Rewrite all four taps
+    // Rewrite all four taps, the flag ends with the last one not yet written
     for (int k = 0; k < 4; k++) begin
       h[64*k+6] = saved[k];
       expect_write(16'h2000 + 16'(4 * (64 * k + 6)), {16'h0, h[64*k+6]}, 1'b0);
+      check_row(6, 4'b0000, k != 3);
     end
-    check_row(6, 4'b0000, 1'b0);
+    expect_read(16'h0068, uncorrectable_before + 32'd1);
     expect_write(16'h0020, 32'hFFFF_FFFF, 1'b0);
     expect_read(16'h0020, 32'h0);
     $display("INFO: coefficient errors checked");
