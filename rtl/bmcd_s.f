@@ -68,6 +68,11 @@ rtl/plan/bmcd_plan.v
 rtl/csr/bmcd_csr_ecc_ram.v
 rtl/csr/bmcd_csr_coef_ram.v
 rtl/csr/bmcd_csr_regs_read.v
+rtl/csr/bmcd_csr_apb.v
+rtl/csr/bmcd_csr_plan_banks.v
+rtl/csr/bmcd_csr_phase.v
+rtl/csr/bmcd_csr_settings.v
+rtl/csr/bmcd_csr_events.v
 rtl/csr/bmcd_csr.v
 rtl/vv/bmcd_vv_power_table.v
 rtl/vv/bmcd_vv_intake.v

@@ -102,7 +102,8 @@ module bmcd_csr_ecc_ram #(
   assign unit_masked = sweep_reg;
   assign grant_unit = unit_req & ~unit_masked;
   assign grant_sweep = sweep_reg & ~grant_unit;
-  assign upset_claim = (upset_state_reg == UPSET_IDLE & upset_req) | (upset_state_reg == UPSET_WRITE);
+  assign upset_claim = ((upset_state_reg == UPSET_IDLE) & upset_req) |
+      (upset_state_reg == UPSET_WRITE);
   assign grant_upset = upset_claim & ~sweep_reg & ~unit_req;
   assign upset_write = grant_upset & (upset_state_reg == UPSET_WRITE);
   assign grant_apb = apb_req & ~apb_busy_reg & ~sweep_reg & ~unit_req & ~upset_claim;
@@ -116,8 +117,8 @@ module bmcd_csr_ecc_ram #(
   assign aux_grant = grant_aux;
 
   // Port mux
-  assign ram_enable = grant_sweep | grant_unit | grant_upset | grant_apb | grant_aux | grant_repair |
-      grant_scrub;
+  assign ram_enable = grant_sweep | grant_unit | grant_upset | grant_apb | grant_aux |
+      grant_repair | grant_scrub;
   assign ram_write = grant_sweep | upset_write | (grant_apb & apb_write) | grant_repair;
   assign ram_address = grant_sweep ? sweep_address_reg : grant_unit ? unit_address :
       grant_upset ? upset_address : grant_apb ? apb_address : grant_aux ? aux_address :

@@ -28,6 +28,11 @@ rtl/macros/fakeregfile_64x64.v
 rtl/csr/bmcd_csr_regs_read.v
 rtl/csr/bmcd_csr_ecc_ram.v
 rtl/csr/bmcd_csr_coef_ram.v
+rtl/csr/bmcd_csr_apb.v
+rtl/csr/bmcd_csr_plan_banks.v
+rtl/csr/bmcd_csr_phase.v
+rtl/csr/bmcd_csr_settings.v
+rtl/csr/bmcd_csr_events.v
 rtl/csr/bmcd_csr.v
 dv/checkers/bmcd_csr_checker.sv
 dv/smoke/csr/tb_bmcd_csr.sv

@@ -827,7 +827,7 @@ module tb_bmcd_csr;
   endtask
 
   // Scrubber reads that a write overtakes, found through the memories' own ports
-  `define BANK0 dut.g_bank[0].bank
+  `define BANK0 dut.plan_banks.g_bank[0].bank
   `define COEF dut.coef
 
   int race_entry = -1;
