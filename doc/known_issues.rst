@@ -12,7 +12,7 @@ Features not yet built
    * - Item
      - Reason
    * - Cover points ``plan_error_on_issue`` and ``plan_error_erasure`` are not hit by ``make coverage``
-     - They cannot be reached from the ports of ``bmcd_top``. ``ECC_INJECT`` corrupts only codewords that APB writes, APB writes only the shadow bank, and the checker rejects a commit with an uncorrectable entry. The issue path and its erasure are checked in ``smoke/csr`` and ``smoke/plan``.
+     - No top-level test uses the plan upset injection yet. ``PLAN_UPSET`` (register description) makes an entry of the active bank uncorrectable from the ports, so both points are now reachable once that test exists. The injection and the issue path are checked in ``smoke/csr`` (``upset``) and the plan-error descriptors in ``smoke/plan`` (``active_upset``).
    * - Cover points ``acquisition_with_monitors_busy`` and the missed synchronization burst with cause no monitor are not hit at the top level
      - They cannot be reached with a legal plan. The checker keeps the monitor windows of neighbouring time slots to eight, across the frame edge too, and a re-lock closes every context. The missed report with cause no monitor is tested at the monitor level (``unit/tmon`` ``contexts``).
 
@@ -56,8 +56,8 @@ Limitations
      - The slot enable of a block becomes valid only after the FFT has sent most of that block's ticks. Holding that work for idle slots needs the enables from ``bmcd_plan`` one unit earlier.
    * - ``bmcd_csr`` drives ``check_grant`` combinationally from ``shadow_bank``, an exception to registered unit outputs.
      - Issue reads have no handshake and always win, so a registered grant would be decided before a clashing issue read is known. The path had 1.47 ns of slack before placement when it was last timed alone.
-   * - ``rtl/tmon/bmcd_tmon.v`` (706 lines) and ``rtl/csr/bmcd_csr.v`` (784 lines) are above the 600 lines at which a module is split.
-     - The clock gates of the idle monitor flops were added to ``bmcd_tmon``. ``bmcd_csr`` holds the register map and its decode.
+   * - ``rtl/tmon/bmcd_tmon.v`` (706 lines) is above the 600 lines at which a module is split.
+     - The clock gates of the idle monitor flops were added to ``bmcd_tmon``.
 
 Model limits
 ------------
@@ -71,6 +71,8 @@ The reference model follows the specification to the cycle where the specificati
      - Effect
    * - Coefficient writes take effect in the model at the beam edge after the APB write returns, which can be one tick later than the first row read of the block that uses them.
      - Records whose samples pass through those ticks are not compared (``coef_error``, ``coef_error_monitors``).
+   * - The model ends the coefficient-error mark of a zeroed codeword at the first write into it. The register description holds ``coef_error`` until all four coefficients of the codeword have been written.
+     - Records whose samples pass between the first and the last of those writes could carry the flag in the RTL and not in the model. ``coef_error`` and ``coef_error_monitors`` do not compare the flag from the error until two frames later, which covers their repair writes, so both pass.
    * - Soft record drops are not modelled, because the model does not know which buffer words a dropped record frees.
      - ``bad_input`` accepts an overflow erasure in its drop window.
    * - The build A model has no decision times.
