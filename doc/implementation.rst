@@ -150,7 +150,7 @@ The sample-buffer fanout from ``bmcd_in`` no longer limits the block. Three endp
 
 The power estimate with default activity was stopped after the timing run, to free memory for other jobs. Build A has not been synthesized as a whole on this RTL, because its run was stopped twice to keep the shared machine from running out of memory. Its own unit, ``bmcd_pre``, synthesized alone from the build A file list (``scripts/synth.sh rtl/bmcd_a.f bmcd_pre``), gives 206,607 cells, 31,513 um^2, 70 macros and a worst setup slack of +738 ps.
 
-The ``bmcd_csr`` figures in the table predate the plan upset injection, the held coefficient-error flag and the split of ``bmcd_csr`` into submodules. ``bmcd_csr`` synthesized alone with them (``scripts/synth.sh rtl/bmcd_s.f bmcd_csr``) gives 30,763 cells, 17,740 um^2, 11 macros and a worst setup slack of +1,383.8 ps, from ``PADDR`` into the APB slave. Most of the growth is the coefficient memory (14,993 cells with its macros), which now keeps one flag per coefficient for the codewords under repair. The whole block has not been synthesized again.
+The ``bmcd_csr`` figures in the table predate the plan upset injection, the held coefficient-error flag and the split of ``bmcd_csr`` into submodules. ``bmcd_csr`` synthesized alone with them (``scripts/synth.sh rtl/bmcd_s.f bmcd_csr``) gives 30,763 cells, 17,740 um^2, 11 macros and a worst setup slack of +1,383.8 ps, from ``PADDR`` into the APB slave. The coefficient memory takes 14,993 of the cells with its macros, including one flag per coefficient for the codewords under repair. The whole block has not been synthesized again.
 
 Layout results (``make pnr``) are given per unit. Runtime is wall time on a shared machine.
 
