@@ -708,3 +708,5 @@ The smoke bench in ``dv/smoke/csr`` drives ``bmcd_csr`` alone, with the unit por
      - Reset values and writable bits of the three registers, one data bit and one check bit corrected and counted on each issue read, the same mask twice restoring the entry, two data bits, a data and a check bit and two check bits reaching the issue port as raw data bits with ``issue_error``, ``PLAN_ERROR_ADDRESS`` for both banks, the refusal while locked, ``FLIP`` without its byte strobe, the wait behind 60 back-to-back issue reads, a scrubber pass repairing each single-bit upset once, and an injection in the first cycle after reset waiting for the sweep
    * - Scrubber write-back after a write (test ``scrub_race``)
      - Plan and coefficient writes that reach the memory 1 to 3 cycles after a scrubber read of the same word, which must not be undone by the scrubber's write-back. The test fails if fewer than two such meetings per memory happen
+   * - Coefficient repair (test ``coef_repair``)
+     - ``coef_error`` held through taps written in random order, a tap written twice and a refused partial write, ending only with the fourth tap, the count starting over after a new double-bit error, a whole-row write ending the flags of two codewords, the flag ending with the first row read served after the last write, and reset clearing a codeword under repair
