@@ -6,7 +6,7 @@ Registers and memories
 APB transfers
 -------------
 
-Address bits 1:0 are ignored and PPROT is accepted but not used. A register access completes in its first access cycle, with no wait state. A read returns the value the register held in the setup cycle, and a write takes effect at the end of the access cycle. A table access holds PREADY low until the memory has served it (see `Access order`_). PSLVERR is asserted with PREADY for the cases below, and a refused write changes nothing.
+Address bits 1:0 are ignored and PPROT is accepted but not used. A register access completes in its first access cycle, with no wait state, except a write that sets ``FLIP`` in ``PLAN_UPSET`` (see `Plan upset injection`_). A read returns the value the register held in the setup cycle, and a write takes effect at the end of the access cycle. A table access holds PREADY low until the memory has served it (see `Access order`_). PSLVERR is asserted with PREADY for the cases below, and a refused write changes nothing.
 
 .. list-table:: Refused transfers
    :header-rows: 1
@@ -20,6 +20,8 @@ Address bits 1:0 are ignored and PPROT is accepted but not used. A register acce
    * - A table write with PSTRB other than 4'b1111
      - PSLVERR
    * - A write to the shadow bank, ``FRAME_CFG`` or ``PLAN_COMMIT`` while the shadow is locked
+     - PSLVERR
+   * - A write to ``PLAN_UPSET`` with ``FLIP`` set while the shadow is locked
      - PSLVERR
    * - ``FRAME_CFG`` with ``N_TS`` outside 1 to 32 or ``L_TS`` below 19
      - PSLVERR
@@ -120,6 +122,21 @@ Block registers
      - RW
      - 0
      - Bit 0 inverts data bit 0 and bit 1 inverts data bit 1 of every codeword that APB writes to a SECDED table
+   * - 0x02C
+     - ``PLAN_UPSET_DATA``
+     - RW
+     - 0
+     - Upset mask for data bits 31:0 of a stored plan entry
+   * - 0x030
+     - ``PLAN_UPSET_CHECK``
+     - RW
+     - 0
+     - Upset mask for check bits 6:0 of a stored plan entry
+   * - 0x034
+     - ``PLAN_UPSET``
+     - RW
+     - 0
+     - ``ENTRY`` in 10:0, the entry address ``64 t + s`` in the active bank. Writing bit 31 (``FLIP``) as 1 applies the masks to that entry. Bit 31 reads 0
    * - 0x080
      - ``SCRUB_PERIOD``
      - RW
@@ -553,11 +570,66 @@ Every table word is read and written as one 32-bit APB word. Unused upper bits r
 
 The prototype is symmetric, so only ``h[0]`` to ``h[511]`` are stored and ``h[1023 - n]`` reads as ``h[n]``. Row ``p`` of the coefficient memory holds the 16 coefficients of branch ``p``. Each row is 4 codewords of 4 coefficients, and codeword ``c`` of row ``p`` holds ``h[64 k + p]`` for ``k`` from ``4 c`` to ``4 c + 3``. ``bmcd_pfb`` reads each row once per tick and computes branches ``p`` and ``63 - p`` from that one read, so both branches of a tick always use the same contents of a row. Writing one coefficient reads the row, corrects it, replaces the coefficient, and writes the row back with new check bits.
 
-A double-bit error in a codeword zeroes its 4 coefficients on the row port, asserts ``coef_error`` with that row, captures the row in ``COEF_ERROR_ROW`` and raises ``COEF_UNCORRECTABLE``. It does so on every read until the codeword is written again. A write of one coefficient takes the codeword as the row port reads it, so the coefficients of an uncorrectable codeword count as zero. The new coefficient is merged into those zeros and the codeword is encoded again. The error ends with that write, and the other three coefficients then read as zero through APB and on the row port until you write them. To repair a codeword, you write all four of its coefficients, or the whole row. `Coefficient writes in traffic`_ gives the first tick that sees a write.
+A double-bit error in a codeword zeroes its 4 coefficients on the row port, asserts ``coef_error`` with that row, captures the row in ``COEF_ERROR_ROW`` and raises ``COEF_UNCORRECTABLE``. Every read does so until a coefficient of the codeword is written. A write of one coefficient takes the codeword as the row port reads it, so the coefficients of an uncorrectable codeword count as zero. The new coefficient is merged into those zeros and the codeword is encoded again. Later reads decode it without error, so ``COEF_UNCORRECTABLE``, ``CNT_COEF_UNCORRECTABLE`` and ``COEF_ERROR_ROW`` no longer see it, and the other three coefficients read as zero through APB and on the row port until you write them.
+
+``coef_error`` is held longer, because the codeword still holds zeros that stand for lost coefficients. From the write that merges, every read of the row asserts ``coef_error`` until each of the four coefficients of the codeword has been written. The rules are these:
+
+* The write that merges counts for its own coefficient. The other three count when they are written, in any order.
+* A second write of a coefficient that has already counted adds nothing. A refused write counts for nothing.
+* Writing the whole row (the 16 coefficients of branch ``p``) writes every codeword of the row, so it ends the flag of each.
+* If a codeword under repair gets a new double-bit error, the next write into it merges into zeros again and the count starts over, so all four coefficients must be written after that write. A write with ``ECC_INJECT`` set counts for its coefficient like any other and can make such an error.
+* Reset forgets every codeword under repair, and the sweep leaves the memory all zero and free of errors.
+
+The first tick that uses a zeroed or rewritten codeword is the first that `Coefficient writes in traffic`_ gives for the write. The flag follows the same order. A read served after the write that merges carries it, and a read served after the last of the four writes does not. The polyphase filter implementation gives the step in which a tick reads each row.
 
 Note that ``ECC_INJECT`` inverts bits 0 and 1 of the codeword's data, which belong to its first coefficient (tap ``4 c`` of row ``p``) whichever coefficient the write is for.
 
-Write the shadow bank and commit it to change the plan. The active bank cannot be read or written through APB.
+Write the shadow bank and commit it to change the plan. The active bank cannot be read or written through APB. Only the upset injection below reaches it.
+
+Plan upset injection
+--------------------
+
+An uncorrectable plan entry can reach issue only through an upset in the active bank, because a commit with one is rejected. The upset injection lets you make that upset on purpose, so that you can test the plan-error path from the ports. It changes the stored codeword of one entry of the active bank (the bank that ``ACTIVE_BANK`` shows) in the macro, as a particle strike would, and leaves everything else to the normal read path.
+
+You write the masks into ``PLAN_UPSET_DATA`` and ``PLAN_UPSET_CHECK``, then write ``PLAN_UPSET`` with the entry address in ``ENTRY`` and ``FLIP`` set. ``bmcd_csr`` reads the 39-bit codeword of that entry, inverts every bit whose mask bit is set, and writes the result back without computing new check bits. Bit ``i`` of ``PLAN_UPSET_DATA`` inverts data bit ``i`` and bit ``j`` of ``PLAN_UPSET_CHECK`` inverts check bit ``j``. The transfer holds PREADY low until the write is done, which takes at least 5 wait states and longer while issue reads take the bank. The read made by the injection is not decoded, so it is never counted, captured or corrected. ``ENTRY`` takes the written address, and the masks keep their values for the next injection. A write of ``PLAN_UPSET`` with ``FLIP`` clear only sets ``ENTRY``.
+
+The next read of the entry decodes what the injection left, as below. An entry keeps the upset until it is written again, which is possible only once a later commit has made its bank the shadow bank, or until a reset sweep clears it.
+
+.. list-table:: Outcome by number of inverted bits
+   :header-rows: 1
+
+   * - Inverted bits
+     - Later reads of the entry
+   * - None
+     - The entry is unchanged
+   * - 1, data or check bit
+     - Single-bit error. Every read that finds it is corrected in flight, counts once in ``CNT_PLAN_CORRECTED`` and raises ``ECC_CORRECTED``. The scrubber writes it back corrected when it passes the entry
+   * - 2, data or check bits
+     - Uncorrectable. Every read that finds it counts once in ``CNT_PLAN_UNCORRECTABLE``, raises ``PLAN_UNCORRECTABLE`` and writes the entry address and the physical bank into ``PLAN_ERROR_ADDRESS``. An issue read gives a descriptor with ``PLAN_ERROR`` and ``ERASE``, so the slot and time slot of the entry get a header-only erasure record with cause plan error in every frame, even where the entry is empty. The scrubber counts it on every pass and leaves it
+   * - 3 or more
+     - The Hsiao code decides, so the word can be read as correctable and be corrected to a wrong entry
+
+Note that after the next commit the entry lies in the shadow bank, which the checker reads in full. Write the entry again before you commit from that bank, or the commit is rejected with cause uncorrectable.
+
+.. list-table:: Requests that meet the injection
+   :header-rows: 1
+
+   * - Request
+     - Outcome
+   * - A commit pending, or taken and waiting for the frame start (``LOCKED`` set)
+     - The write with ``FLIP`` set is refused with PSLVERR and changes nothing, so an injection never reaches a bank under check or a bank about to change roles
+   * - A cutoff or a frame start while the injection waits
+     - No commit can be pending, so the cutoff takes none and no swap follows. The injection goes to the bank that was active at the write, and that bank stays active
+   * - Issue reads, erasure runs included
+     - An issue read always wins the port, and the injection waits for a free cycle. An issue read served after the injection's write decodes the upset entry and one served before it reads the old word. So every issue read made after the transfer completes sees the upset, and none made before the write of ``PLAN_UPSET`` began sees it
+   * - Other APB transfers
+     - None can meet the injection, because it holds the bus until its write is done. Shadow-bank writes and the checker's reads go to the other bank
+   * - The scrubber
+     - No write reaches the entry between the injection's read and its write. A scrubber write-back whose read came before the injection's write is dropped, because the injection counts as a write (see `Access order`_). A scrubber read served after the injection decodes the upset entry, so it can repair a single-bit upset before issue reads it. Write 0 to ``SCRUB_PERIOD`` first to keep the upset for issue
+   * - The reset sweep
+     - The injection waits with PREADY low until the sweep of the active bank ends, like a table access
+   * - Reset
+     - Reset abandons the injection. Its write may or may not have been made, and the sweep then clears both banks
 
 Access order
 ------------
@@ -570,7 +642,7 @@ Each memory has one port, and requests that meet on it are served in the fixed o
    * - Memory
      - Order, first served first
    * - Plan bank
-     - Reset sweep, issue, APB, checker, scrubber
+     - Reset sweep, issue, upset injection, APB, checker, scrubber
    * - Coefficient memory
      - ``coef_req``, reset sweep, APB, scrubber
    * - Terminal table
@@ -580,7 +652,7 @@ Each memory has one port, and requests that meet on it are served in the fixed o
 
 The checker's grant is the one output of ``bmcd_csr`` that is not registered. ``check_grant`` is decided in the cycle of ``check_req`` from plan's registered ``check_req``, ``shadow_bank``, ``issue_req`` and ``issue_bank`` and from the APB state, through a few gates, and plan advances its walk on it in the same cycle. Issue reads have no handshake and win in the cycle they are made, so a registered grant would be promised a cycle before the issue read it yields to is known. The checker would then have to hold every request for two cycles, which halves its read rate, or plan would have to announce its issue reads one cycle ahead. The path is kept as it is and must be timed from the plan registers through ``bmcd_csr`` back to the plan registers.
 
-A read returns the word as written by the last write served before it. The scrubber writes a corrected word back only if no other write reached that memory between its read and its write-back. Otherwise it drops the write-back and repairs the word on its next pass.
+A read returns the word as written by the last write served before it. So a unit read in the cycle between the two halves of a coefficient write returns the old row, and a read in any later cycle returns the new one. The scrubber writes a corrected word back only if no other write reached that memory between its read and its write-back, the write of an upset injection included. Otherwise it drops the write-back and repairs the word on its next pass.
 
 Coefficient writes in traffic
 -----------------------------
@@ -595,7 +667,7 @@ Let ``B_n`` be the cycle in which the newest sample ``m_n`` of tick ``n`` is at 
 
 In steady traffic ticks are 40 cycles apart, and only cycles ``B_n + 39`` to ``B_n + 46`` are free for the write-back. ``C`` therefore always lies between ``B_n + 41`` and ``B_n + 48`` for some tick ``n``, and the write takes effect from tick ``n + 1``. After a re-lock the ticks can come closer, and the rule above still holds.
 
-The rule applies to the codeword as well as to the coefficient. A write with both ``ECC_INJECT`` bits set makes its codeword uncorrectable, so tick ``n`` reads the codeword's 4 coefficients as zero with ``coef_error`` from the first tick with ``B_n >= C - 8`` of that write. The error ends at the first tick with ``B_n >= C - 8`` of the next write to any coefficient of the codeword without both ``ECC_INJECT`` bits, and from that tick the written coefficient has its new value and the other three are zero. Every tick that reads the codeword as uncorrectable carries the coefficient-error mark.
+The rule applies to the codeword as well as to the coefficient. A write with both ``ECC_INJECT`` bits set makes its codeword uncorrectable, so tick ``n`` reads the codeword's 4 coefficients as zero with ``coef_error`` from the first tick with ``B_n >= C - 8`` of that write. The error ends at the first tick with ``B_n >= C - 8`` of the next write to any coefficient of the codeword without both ``ECC_INJECT`` bits, and from that tick the written coefficient has its new value and the other three are zero. Every tick that reads the codeword as uncorrectable carries the coefficient-error mark, and so does every tick that reads it while it is under repair, up to the first tick with ``B_n >= C - 8`` of the last of its four writes.
 
 Reset sweep and scrubber
 ------------------------
@@ -640,10 +712,16 @@ The smoke bench in ``dv/smoke/csr`` drives ``bmcd_csr`` alone, with the unit por
    * - Refusals
      - Every refusal in the table above, and reads and writes of the holes between the unit registers
    * - Tables
-     - Plan shadow bank through APB and the issue port, all 32 coefficient rows, a corrected and an uncorrectable coefficient codeword, a write of one coefficient into the uncorrectable codeword (the other three read as zero), the terminal and slot phase tables
+     - Plan shadow bank through APB and the issue port, all 32 coefficient rows, a corrected and an uncorrectable coefficient codeword, a write of one coefficient into the uncorrectable codeword (the other three read as zero and ``coef_error`` stays asserted), then the other three written one by one with the flag ending at the last, the terminal and slot phase tables
    * - Unit registers
      - Writable bits of every setting and the port it drives, every unit counter read through, and exactly one clear pulse on the right port in the cycle after each clearing write
    * - Interrupts and counters
      - ``REPORT_DROPPED`` and ``RECORD_DROPPED`` with their enables and ``irq``, bits 15:10 not writable, a cause and a counter that see their event in the cycle of the clearing write
    * - Slot enables
      - Force on and force off merged with ``plan_slot_enable``
+   * - Plan upset injection (test ``upset``)
+     - Reset values and writable bits of the three registers, one data bit and one check bit corrected and counted on each issue read, the same mask twice restoring the entry, two data bits, a data and a check bit and two check bits reaching the issue port as raw data bits with ``issue_error``, ``PLAN_ERROR_ADDRESS`` for both banks, the refusal while locked, ``FLIP`` without its byte strobe, the wait behind 60 back-to-back issue reads, a scrubber pass repairing each single-bit upset once, and an injection in the first cycle after reset waiting for the sweep
+   * - Scrubber write-back after a write (test ``scrub_race``)
+     - Plan and coefficient writes that reach the memory 1 to 3 cycles after a scrubber read of the same word, which must not be undone by the scrubber's write-back. The test fails if fewer than two such meetings per memory happen
+   * - Coefficient repair (test ``coef_repair``)
+     - ``coef_error`` held through taps written in random order, a tap written twice and a refused partial write, ending only with the fourth tap, the count starting over after a new double-bit error, a whole-row write ending the flags of two codewords, the flag ending with the first row read served after the last write, and reset clearing a codeword under repair
