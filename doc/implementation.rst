@@ -77,6 +77,18 @@ Only the nets of the netlist modules are traced, because tracing every cell port
 
 OpenSTA reads each unit's netlist and SAIF with ``syn/constraints.sdc`` and reports its power. A unit fails when any of its pins has no activity from the run. Dynamic power is internal plus switching power, and the block's figure is the sum over the ten units, because ``bmcd_top`` contains only wiring. The check fails when a run, a figure or an annotation is missing, and when dynamic power at 25% occupancy is above 45% of dynamic power at full load.
 
+Flops and macros behind a clock gate are charged with the activity of their gated clock. The gate outputs are traced like any other net, so ``scripts/saif_cell_pins.py`` gives the clock pin of every flop or macro behind a gate the toggle count of its gated clock. OpenSTA uses that SAIF activity for every pin behind a gate, with or without the clock of the SDC. Only the pins on the root clock net take their activity from the SDC clock, which equals the traced activity of ``clk``.
+
+The synthesized netlist has no clock tree, so a gate that clocks a whole FIFO or sample bank drives thousands of flop clock pins with a transition of several ns (15 ns for the 2,389 flops behind ``meas_gate`` in ``bmcd_rpt``). OpenSTA limits the toggle density of a pin to about 1.6 divided by its transition time. A gated clock that runs in most cycles would then be charged for as little as a sixth of its toggles. ``scripts/power.sh`` therefore gives every clock-gate output the ideal transition of the root clock (0 ps) with ``set_assigned_transition``, as clock-tree synthesis would buffer these nets. OpenSTA already looks up the internal power of an ideal clock pin at the ideal transition, so only the limit changes.
+
+The following checks were run with OpenSTA 3.1.0 and the ASAP7 Liberty files of ``make power``:
+
+- A hand-made netlist of one ICGx1 with four flops behind it and one flop on ``clk``, with the gated clock running in 1,000 of 10,000 cycles. Every gated flop drew a tenth of the internal power of the ungated one, with and without the ``create_clock`` of ``syn/constraints.sdc``. With 2,389 flops behind the gate and the gated clock running in every cycle, a gated flop drew a sixth of the ungated one before the change and the same after it.
+- The ``bmcd_rpt`` netlist of ``make power`` with SAIF files in which only the clocks toggle, through the ``report_unit`` step of ``scripts/power.sh``. The change leaves the figure as it was when the gated clocks run in no cycle or in a tenth of the cycles. When they run in every cycle, each queue flop now draws the power of a flop on ``clk``. The flop on ``clk`` is unchanged in every case.
+- The ``bmcd_pfb`` netlist with the SAIF files of its gate-level runs. Before the change the clock pins of the 2,560 flops behind the two ``product_gate`` cells and ``taps_gate`` got 55% to 65% of their traced activity, and no other pin was limited. After it no pin of the unit has a transition above 1 ns, the combinational figure is unchanged, and one flop behind each of the other 1,240 gates and one flop on ``clk`` draw the same power as before.
+
+The ``make power`` figures below were not rerun with this change.
+
 Results
 -------
 
@@ -232,6 +244,6 @@ The traffic check and ``make power`` have not been run on the whole netlist. Ver
      - 1.00
      -
 
-None of these units follows occupancy. In ``bmcd_csr`` the seven coefficient RAM macros draw 0.706 mW each, because the filter bank reads them in 32 of every 40 cycles at any occupancy. ``bmcd_rpt`` received no measurement in these runs, which carry data bursts only, so none of its 1.6 mW follows load. Its control, engine, drain and counter flops have since been put behind clock gates (see the power section of the monitors page), and ``make power`` has not been run on that RTL.
+None of these units follows occupancy. In ``bmcd_csr`` the seven coefficient RAM macros draw 0.706 mW each, because the filter bank reads them in 32 of every 40 cycles at any occupancy. ``bmcd_rpt`` received no measurement in these runs, which carry data bursts only, so none of its 1.6 mW follows load. These runs were made before its measurement and record queues, which hold most of its flops, were put behind clock gates, so those flops were clocked in every cycle. Its queues and its control, engine, drain and counter flops have since been put behind clock gates (see the power section of the monitors page), and ``make power`` has not been run on that RTL.
 
 ``bmcd_tmon``, ``bmcd_soft``, ``bmcd_vv``, ``bmcd_post`` and ``bmcd_pfb`` have been synthesized alone but not yet run, so the block's ratio has not been measured yet. Their bench builds were stopped unfinished on a shared machine, after Verilator alone had run for 27 to 70 minutes and up to 4 GB per group. The five measured units took 25 minutes to verilate, 20 minutes to compile and 6 minutes to run both loads.
