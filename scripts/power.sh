@@ -133,7 +133,7 @@ report_unit() {
     echo "read_sdc $root/syn/constraints.sdc"
     # Give clock-gate outputs the ideal transition of the root clock. Without a clock
     # tree a gate drives thousands of flops with a transition of several ns, and
-    # OpenSTA caps a pin's toggle rate near one per transition time.
+    # OpenSTA caps a pin's toggle density at about 1.6 per transition time.
     echo 'set gates [get_cells -quiet -hierarchical -filter "is_clock_gate == 1" *]'
     echo 'if {$gates != ""} {set_assigned_transition 0 [get_pins -of_objects $gates -filter "direction == output"]}'
     echo "read_saif -scope $scope $dir/${unit}_$load.saif"
