@@ -69,7 +69,7 @@ The traffic check (``dv/gate/tb_bmcd_gate_top.sv``) runs the netlist in Verilato
 Power
 -----
 
-``make power`` takes its activity from gate-level runs of each unit inside an RTL top level. The whole-block netlist is too large for a Verilator build on a shared machine, so each unit is synthesized alone by ``scripts/synth.sh`` with the settings of ``make synth`` (slow corner, hierarchy kept) into ``build/power/synth``. The netlist bench (``dv/gate/tb_bmcd_gate_top.sv``) is then built with a group of units as netlists and every other unit as RTL. The groups are ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr`` and ``bmcd_rpt`` together, ``bmcd_tmon`` with ``bmcd_soft``, and ``bmcd_vv``, ``bmcd_post`` and ``bmcd_pfb`` alone. Set ``POWER_GROUPS`` to run a subset, for example ``POWER_GROUPS="vv post"``. The figures of the other groups are then taken from earlier runs in the same build folder.
+``make power`` takes its activity from gate-level runs of each unit inside an RTL top level. The whole-block netlist is too large for a Verilator build on a shared machine, so each unit is synthesized alone by ``scripts/synth.sh`` with the settings of ``make synth`` (slow corner, hierarchy kept) into ``build/power/synth``. The netlist bench (``dv/gate/tb_bmcd_gate_top.sv``) is then built with a group of units as netlists and every other unit as RTL. The groups are ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr`` and ``bmcd_rpt`` together, ``bmcd_tmon`` with ``bmcd_soft``, and ``bmcd_vv``, ``bmcd_post`` and ``bmcd_pfb`` alone. Set ``POWER_GROUPS`` to run a subset, for example ``POWER_GROUPS="vv post"``. The figures of the other groups are then taken from earlier runs in the same build folder. Set ``REPORT_ONLY=1`` to report the runs already in the build folder again, without synthesis or simulation, for example after a change to the report step.
 
 Each group runs twice with seed 21, once with all 64 slots busy and once with 16 slots busy (every fourth slot, so they are spread across the band) and the other slots idle. Both runs draw the same full-load plan of two time slots of 24 units, with full-length bursts of random rate and modulation in every slot and time slot, and turn eight of its data bursts into synchronization and acquisition bursts, two in each class of slots ``s mod 4``. The 25% run then clears every slot but every fourth one, so a busy slot carries the same bursts at both loads and monitor bursts keep their share. The decoder is always ready. The clock runs at the real period, because OpenSTA scales activity by time. The SAIF is recorded over 10,000 cycles that start at the first frame start after one frame of traffic, and the run then compares every record received with the reference model.
 

@@ -13,6 +13,8 @@ export TMPDIR=/tmp
 
 # Units run together share one bench build, the groups run one after another
 groups=${POWER_GROUPS:-"in,fft,plan,csr,rpt tmon,soft vv post pfb"}
+# REPORT_ONLY=1 reports the runs already in the build folder again, without synthesis or simulation
+report_only=${REPORT_ONLY:-0}
 declare -A instance=([in]=in [pfb]=pfb [fft]=fft [post]=post [vv]=demod [soft]=soft_output
   [tmon]=tmon [rpt]=rpt [plan]=plan [csr]=csr)
 mkdir -p "$out"
@@ -167,8 +169,8 @@ report_unit() {
 }
 
 # Build the cell models once from the Liberty files that synthesis used
-synthesize in || exit 1
-if [ ! -s "$out/cells.v" ]; then
+[ "$report_only" = 1 ] || synthesize in || exit 1
+if [ "$report_only" != 1 ] && [ ! -s "$out/cells.v" ]; then
   {
     for lib in "$out"/synth/bmcd_in/lib/*.lib; do
       echo "read_liberty -ignore_miss_func $lib"
@@ -183,12 +185,13 @@ fi
 
 for group in $groups; do
   dir=$out/${group//,/_}
-  build_bench "$group" "$dir" || exit 1
-
-  echo "== run 64 and 16 busy slots"
-  run_load "$dir" full 64 &
-  run_load "$dir" quarter 16
-  wait
+  if [ "$report_only" != 1 ]; then
+    build_bench "$group" "$dir" || exit 1
+    echo "== run 64 and 16 busy slots"
+    run_load "$dir" full 64 &
+    run_load "$dir" quarter 16
+    wait
+  fi
   for load in full quarter; do
     grep -E "^(MEASURE|ERROR)" "$dir/$load.log" | head -10 | sed "s/^/   $load: /"
     if [ "$(cat "$dir/$load.rc")" != 0 ] || ! grep -q "TEST PASSED" "$dir/$load.log" ||
