@@ -17,8 +17,9 @@ module bmcd_vv_context #(
 );
 
   localparam [1:0] ST_RUN = 2'd0;
-  localparam [1:0] ST_WAIT = 2'd1;
-  localparam [1:0] ST_LOAD = 2'd2;
+  localparam [1:0] ST_ISSUE = 2'd1;
+  localparam [1:0] ST_WAIT = 2'd2;
+  localparam [1:0] ST_LOAD = 2'd3;
 
   `include "bmcd_lane_slot.vh"
 
@@ -33,12 +34,36 @@ module bmcd_vv_context #(
   assign same_slot  = active_reg & (head_slot == active_slot_reg);
   assign loading    = state_reg == ST_LOAD;
 
-  wire write_back = head_ready & active_reg & ~same_slot;
-  wire read_issue = head_ready & ~active_reg;
+  wire       write_back = head_ready & active_reg & ~same_slot;
+  wire       read_issue = head_ready & ~active_reg;
 
   // Select the address with active_reg, not write_back. The two agree on every
   // access, and the head compare then stays off the macro address fanout.
   wire [4:0] context_address = active_reg ? slot_index(active_slot_reg) : head_index;
+
+  // Register the macro controls
+  // The enable and write nets reach every tile of the context word, so they
+  // leave flops and never share a net with the state update. An access then
+  // takes place one cycle after its decision. The context registers hold
+  // still in that cycle, because the slot is no longer active, so the write
+  // data needs no register of its own.
+  reg        ram_enable_reg;
+  reg        ram_write_reg;
+  reg  [4:0] ram_address_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ram_enable_reg <= 1'b0;
+      ram_write_reg  <= 1'b0;
+    end else begin
+      ram_enable_reg <= write_back | read_issue;
+      ram_write_reg  <= write_back;
+    end
+  end
+
+  always @(posedge clk) begin
+    ram_address_reg <= context_address;
+  end
 
   bmcd_ram_sp #(
       .DEPTH(32),
@@ -46,9 +71,9 @@ module bmcd_vv_context #(
   ) context_ram (
       .clk       (clk),
       .rst_n     (rst_n),
-      .enable    (write_back | read_issue),
-      .write     (write_back),
-      .address   (context_address),
+      .enable    (ram_enable_reg),
+      .write     (ram_write_reg),
+      .address   (ram_address_reg),
       .write_data(write_data),
       .read_data (read_data)
   );
@@ -68,9 +93,12 @@ module bmcd_vv_context #(
             active_reg <= 1'b0;
             context_valid_reg[slot_index(active_slot_reg)] <= 1'b1;
           end else if (read_issue) begin
-            state_reg  <= ST_WAIT;
+            state_reg  <= ST_ISSUE;
             load_valid <= context_valid_reg[head_index];
           end
+        end
+        ST_ISSUE: begin
+          state_reg <= ST_WAIT;
         end
         ST_WAIT: begin
           state_reg <= ST_LOAD;
