@@ -5,6 +5,7 @@ dv/checkers/bmcd_fft_checker.sv
 dv/checkers/bmcd_post_checker.sv
 dv/checkers/bmcd_plan_checker.sv
 dv/checkers/bmcd_vv_checker.sv
+dv/checkers/bmcd_vv_context_checker.sv
 dv/checkers/bmcd_soft_checker.sv
 dv/checkers/bmcd_tmon_checker.sv
 dv/checkers/bmcd_rpt_checker.sv

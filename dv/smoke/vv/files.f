@@ -39,4 +39,5 @@ rtl/vv/bmcd_vv_front.v
 rtl/vv/bmcd_vv_lane.v
 rtl/vv/bmcd_vv_power_table.v
 dv/checkers/bmcd_vv_checker.sv
+dv/checkers/bmcd_vv_context_checker.sv
 dv/smoke/vv/tb_vv.sv

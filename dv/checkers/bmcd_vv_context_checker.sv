@@ -1,0 +1,56 @@
+// Demodulator context store checker
+
+module bmcd_vv_context_checker #(
+    parameter int WIDTH = 1
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             ram_enable,
+    input logic             ram_write,
+    input logic [      4:0] ram_address,
+    input logic [      4:0] head_index,
+    input logic             loading,
+    input logic [WIDTH-1:0] write_data
+);
+
+  // The macro write lands one cycle after its decision, on unchanged data
+  assert property (@(posedge clk) disable iff (!rst_n) ram_write |-> $stable(write_data))
+  else $error("vv context word changed between its write-back and the macro write");
+
+  // Every load takes the head slot's word, read two cycles before
+  logic       read_one_reg;
+  logic       read_two_reg;
+  logic [4:0] address_one_reg;
+  logic [4:0] address_two_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_one_reg <= 1'b0;
+      read_two_reg <= 1'b0;
+    end else begin
+      read_one_reg <= ram_enable && !ram_write;
+      read_two_reg <= read_one_reg;
+    end
+    address_one_reg <= ram_address;
+    address_two_reg <= address_one_reg;
+  end
+
+  wire head_read = read_two_reg && address_two_reg == head_index;
+
+  assert property (@(posedge clk) disable iff (!rst_n) loading |-> head_read)
+  else $error("vv context load without a read of slot index %0d", head_index);
+
+endmodule
+
+bind bmcd_vv_context bmcd_vv_context_checker #(
+    .WIDTH(WIDTH)
+) vv_context_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .ram_enable (ram_enable_reg),
+    .ram_write  (ram_write_reg),
+    .ram_address(ram_address_reg),
+    .head_index (head_index),
+    .loading    (loading),
+    .write_data (write_data)
+);
