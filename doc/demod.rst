@@ -306,7 +306,7 @@ Each lane sends at most one beat per cycle. In every cycle it sends the first of
 #. The oldest erase beat made at once that can leave.
 #. The oldest decision or ordered erase beat that can leave. The first decision of a burst leaves as its open beat, and every later decision as a symbol beat.
 
-A decision made by a sample that finds its slot loaded, the queue empty and the output free therefore leaves 48 cycles after the sample is at the input. At full load the wait grows by one cycle with every block of a lane, because a block of 8 samples at 4.096 Msymbol/s brings 4 tokens that take 9 cycles with the change of slot. The queue empties in the idle part of each block period.
+A decision made by a sample that finds its slot loaded, the queue empty and the output free therefore leaves 48 cycles after the sample is at the input. At full load at 4.096 Msymbol/s a block of 8 samples brings 4 tokens, which take 9 cycles with the change of slot, and an opening marker adds one more. The wait therefore grows by one cycle with every block of a lane and falls again once the lane's blocks of the period have passed.
 
 A silence token of a slot is due once 16 ``unit_start`` pulses have been counted since the slot's last beat. A beat at the input in cycle ``c`` restarts the count, and pulses from cycle ``c + 2`` on are counted, so the token is due from the cycle after the 16th of them. A slot that has had no beat since reset, or whose token has entered since its last beat, has no token due. A due token enters in the first cycle ``p`` in which all of the following hold:
 
