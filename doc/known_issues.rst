@@ -30,6 +30,8 @@ Targets not yet measured or not met
      - Missed in build S by -236.9 ps (3 endpoints, total -656.2 ps), on the RTL with the per-bank write register of the sample buffer, which removed the earlier -3,403 ps. The three endpoints are in the window front end of ``bmcd_vv`` lane 1, where the write and enable of the context RAM each drive 33 macro pins and feed the state update. Those controls now come from registers, as in ``bmcd_pre``, so a slot change of ``bmcd_vv`` takes 5 cycles, and the demodulator description gives the beat schedule that follows. ``bmcd_vv`` synthesized alone with the stage (``scripts/synth.sh rtl/bmcd_s.f bmcd_vv``) meets timing with +1,075.8 ps, and ``make synth`` of build S with the stage in place met timing with +792.1 ps and no failing endpoint (954,682 cells). The block has not been synthesized again since the stage went back in. This is the second attempt at the block's timing. Build A was not run to the end on this RTL, because it was stopped twice when the shared machine fell below 2 GB of free memory. The run also predates the clock gates added to ``bmcd_post``, ``bmcd_soft``, ``bmcd_tmon`` and ``bmcd_rpt`` and the front-end power changes.
    * - Netlist checks (``make gate``)
      - Not run on the current netlist. The Icarus compile of the reset check needs about 10 GB (10.2 KB per cell, measured on ``bmcd_in``) and was stopped at 8.2 GB next to a running layout. The traffic run needs one Verilator library per unit, because Verilator parses every module of the 117 MB netlist file (6.2 GB before it reaches the first unit), and that flow is not built.
+   * - Mutants killed or proved equivalent (``make mutants``)
+     - Mutant 36, which resets ``ram_write_reg`` of the preamble context stage to 1, survives all six ``smoke/pre`` tests. It cannot reach the ports, because the RAM ignores ``write`` while ``enable`` is low and ``ram_enable_reg`` resets to 0 in the same cycle, but no eqy proof has been written for it and both waivers are taken. Mutant 35 on the window context stage is killed by ``smoke/vv`` ``half0``. ``make mutants`` was not run.
    * - Unit layouts (``make pnr``)
      - Only ``bmcd_in`` has been laid out, on the previous release's RTL, and it passes. ``bmcd_plan`` (31,237 cells after synthesis) was started on this release's RTL with ``NUM_CORES`` of 3. It placed, built its clock tree and routed globally, and its detailed routing was stopped after 2 hours 20 minutes, with about 1,900 violations left at 80% of its second iteration, so no result is given. ``bmcd_rpt``, ``bmcd_csr`` and ``bmcd_fft`` were queued behind it and not reached. ``bmcd_pfb``, ``bmcd_post``, ``bmcd_vv``, ``bmcd_pre``, ``bmcd_soft`` and ``bmcd_tmon`` are above 60,000 cells, which needs more memory than the 23 GiB machine has free while other work runs.
 
