@@ -7,15 +7,19 @@ draw UNIT COUNT KIND BENCH TEST [FILE:FIRST-LAST]
                                   from FILE lines FIRST to LAST if given;
                                   TEST "all" runs every test of the bench;
                                   MUTANT_FIRST_ID sets the lowest new id
-run [UNIT ...]                    apply each enabled row to a copy of the
+run [UNIT|ID ...]                 apply each enabled row, or only those of
+                                  the units and ids given, to a copy of the
                                   tree and run its test; a row is killed
                                   when the test fails after a clean build;
                                   a row with dv/mutants/eqy/ID.eqy is
-                                  instead proved equivalent by eqy;
-                                  MUTANT_JOBS rows run at once (4)
-follow                            move each row's line number to where its
-                                  old text now stands in the file (nearest
-                                  match), after edits above it
+                                  instead proved equivalent by eqy, and its
+                                  control change in dv/mutants/eqy/
+                                  controls.tsv must then fail the same
+                                  proof; MUTANT_JOBS rows run at once (4)
+follow                            move each row's line number, and each
+                                  control's, to where its old text now
+                                  stands in the file (nearest match), after
+                                  edits above it
 """
 
 import concurrent.futures
@@ -30,6 +34,7 @@ import tempfile
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 ENABLED = os.path.join(ROOT, "dv", "mutants", "enabled.txt")
+CONTROLS = os.path.join(ROOT, "dv", "mutants", "eqy", "controls.tsv")
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "bench", "test", "waiver"]
 
 # Fixed operator list, first match on the line wins
@@ -144,39 +149,64 @@ def draw(unit, count, kind, bench, test, region=None):
     write_table(rows)
 
 
-def prove_one(row, tree):
-    """Prove a mutant equivalent with eqy, config dv/mutants/eqy/ID.eqy."""
-    config = os.path.join(ROOT, "dv", "mutants", "eqy", "%s.eqy" % row["id"])
-    mutated = os.path.join(tree, row["file"])
-    gate = mutated[:-2] + "_gate.v"
-    os.replace(mutated, gate)
-    shutil.copy(os.path.join(ROOT, row["file"]), mutated)
-    with open(config) as handle:
+def replace_line(path, number, old, new):
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(number) - 1
+    if index >= len(lines) or lines[index].strip() != old:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + new
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return True
+
+
+def eqy(row, tree, name, gate):
+    """Run dv/mutants/eqy/ID.eqy with gate in place of MUTATED."""
+    with open(os.path.join(ROOT, "dv", "mutants", "eqy", "%s.eqy" % row["id"])) as handle:
         text = handle.read().replace("MUTATED", os.path.relpath(gate, tree))
-    with open(os.path.join(tree, "mutant.eqy"), "w") as handle:
+    with open(os.path.join(tree, name + ".eqy"), "w") as handle:
         handle.write(text)
     result = subprocess.run(
-        ["eqy", "-f", "mutant.eqy"], cwd=tree, capture_output=True, text=True,
+        ["eqy", "-j", "2", "-f", name + ".eqy"], cwd=tree, capture_output=True, text=True,
         env=dict(os.environ, TMPDIR="/tmp"),
     )
     if result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout:
         return "equivalent"
-    return "survived"
+    if result.returncode != 0 and "partitions not equivalent" in result.stdout:
+        return "not equivalent"
+    return "undecided"
+
+
+def prove_one(row, tree):
+    """Prove a mutant equivalent after its control change fails the same proof."""
+    mutated = os.path.join(tree, row["file"])
+    gate = mutated[:-2] + "_gate.v"
+    control = mutated[:-2] + "_control.v"
+    os.replace(mutated, gate)
+    shutil.copy(os.path.join(ROOT, row["file"]), mutated)
+    shutil.copy(mutated, control)
+
+    # Check that the proof sees a real change near the mutant
+    with open(CONTROLS, newline="") as handle:
+        changes = [item for item in csv.DictReader(handle, delimiter="\t") if item["id"] == row["id"]]
+    if not changes or not replace_line(control, changes[0]["line"], changes[0]["old"], changes[0]["new"]):
+        return "control missing"
+    outcome = eqy(row, tree, "control", control)
+    print("mutant %s control: %s" % (row["id"], outcome), flush=True)
+    if outcome != "not equivalent":
+        return "control %s" % outcome
+
+    outcome = eqy(row, tree, "mutant", gate)
+    return "equivalent" if outcome == "equivalent" else "survived"
 
 
 def run_one(row, work):
     tree = os.path.join(work, "tree%s" % row["id"])
     shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
-    path = os.path.join(tree, row["file"])
-    with open(path) as handle:
-        lines = handle.read().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    if not replace_line(os.path.join(tree, row["file"]), row["line"], row["old"], row["new"]):
         return "line gone"
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"]
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines))
     if os.path.exists(os.path.join(ROOT, "dv", "mutants", "eqy", "%s.eqy" % row["id"])):
         return prove_one(row, tree)
 
@@ -206,13 +236,14 @@ def run_one(row, work):
     return "survived"
 
 
-def run(units):
+def run(names):
     rows = read_table()
     with open(ENABLED) as handle:
         enabled = {line.strip() for line in handle if line.strip() and not line.startswith("#")}
-    if units:
-        enabled &= set(units)
-    selected = [row for row in rows if row["unit"] in enabled]
+    selected = [
+        row for row in rows
+        if row["unit"] in enabled and (not names or row["unit"] in names or row["id"] in names)
+    ]
     if not selected:
         sys.exit("no enabled mutants")
     problems = 0
@@ -252,20 +283,30 @@ def run(units):
 
 def follow():
     rows = read_table()
+    with open(CONTROLS, newline="") as handle:
+        controls = list(csv.DictReader(handle, delimiter="\t"))
+    files = {row["id"]: row["file"] for row in rows}
     lost = 0
-    for row in rows:
-        with open(os.path.join(ROOT, row["file"])) as handle:
+    for label, row, path in [("mutant", row, row["file"]) for row in rows] + [
+        ("control", control, files[control["id"]]) for control in controls
+    ]:
+        with open(os.path.join(ROOT, path)) as handle:
             lines = [line.strip() for line in handle.read().split("\n")]
         matches = [index + 1 for index, line in enumerate(lines) if line == row["old"]]
         if not matches:
-            print("mutant %s: old text gone from %s" % (row["id"], row["file"]))
+            print("%s %s: old text gone from %s" % (label, row["id"], path))
             lost += 1
             continue
         nearest = min(matches, key=lambda number: abs(number - int(row["line"])))
         if nearest != int(row["line"]):
-            print("mutant %s: %s line %s -> %d" % (row["id"], row["file"], row["line"], nearest))
+            print("%s %s: %s line %s -> %d" % (label, row["id"], path, row["line"], nearest))
             row["line"] = str(nearest)
     write_table(rows)
+    with open(CONTROLS, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=["id", "line", "old", "new"], delimiter="\t",
+                                lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(controls)
     return 1 if lost else 0
 
 
