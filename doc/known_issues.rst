@@ -31,7 +31,7 @@ Targets not yet measured or not met
    * - Netlist checks (``make gate``)
      - Not run on the current netlist. The Icarus compile of the reset check needs about 10 GB (10.2 KB per cell, measured on ``bmcd_in``) and was stopped at 8.2 GB next to a running layout. The traffic run needs one Verilator library per unit, because Verilator parses every module of the 117 MB netlist file (6.2 GB before it reaches the first unit), and that flow is not built.
    * - Mutants killed or proved equivalent (``make mutants``)
-     - Mutant 36, which resets ``ram_write_reg`` of the preamble context stage to 1, survives all six ``smoke/pre`` tests. It cannot reach the ports, because the RAM ignores ``write`` while ``enable`` is low and ``ram_enable_reg`` resets to 0 in the same cycle, but no eqy proof has been written for it and both waivers are taken. Mutant 35 on the window context stage is killed by ``smoke/vv`` ``half0``. ``make mutants`` was not run.
+     - Mutant 36, which resets ``ram_write_reg`` of the preamble context stage to 1, survives all six ``smoke/pre`` tests and is now proved equivalent by eqy, with its control change proved not equivalent. Rows 2 and 12 were proved again with the ``sby`` strategy, because the ``sat`` strategy of their earlier proofs passes any partition that holds a register. Mutant 35 on the window context stage is killed by ``smoke/vv`` ``half0``. ``make mutants`` was not run as a whole, only rows 2, 12 and 36 with ``scripts/mutants.py run``.
    * - Unit layouts (``make pnr``)
      - Only ``bmcd_in`` has been laid out, on the previous release's RTL, and it passes. ``bmcd_plan`` (31,237 cells after synthesis) was started on this release's RTL with ``NUM_CORES`` of 3. It placed, built its clock tree and routed globally, and its detailed routing was stopped after 2 hours 20 minutes, with about 1,900 violations left at 80% of its second iteration, so no result is given. ``bmcd_rpt``, ``bmcd_csr`` and ``bmcd_fft`` were queued behind it and not reached. ``bmcd_pfb``, ``bmcd_post``, ``bmcd_vv``, ``bmcd_pre``, ``bmcd_soft`` and ``bmcd_tmon`` are above 60,000 cells, which needs more memory than the 23 GiB machine has free while other work runs.
 

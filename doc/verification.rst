@@ -1242,3 +1242,68 @@ One ``.ci/run`` with ``make test coverage`` sharing one instrumented run of 236 
 The largest uncovered blocks are register reads and writes in ``bmcd_csr_regs_read`` and ``bmcd_csr``, the saturation of the phase-loop frequency in ``bmcd_pre_back``, the flush of a held marker in ``bmcd_pre_lane``, the ``default`` entries of the twiddle and power tables, and the saturation of ``bmcd_counter``. ``make coverage`` prints the full list as ``UNCOVERED`` lines.
 
 Twenty-six of the 30 cover points were hit, and ``descriptor_replaced`` in the post checker as well. The four misses cannot be reached from the ports with a legal plan. ``plan_error_on_issue`` and ``plan_error_erasure`` need an uncorrectable entry in the active bank, which APB never writes, and the checker rejects a commit with one. ``acquisition_with_monitors_busy`` and ``sync_burst_missed_no_monitor`` need nine monitor windows at once, which the checker refuses and a re-lock clears. The unit benches cover all four (``smoke/csr``, ``smoke/plan``, ``unit/tmon`` ``contexts``).
+
+Mutants
+-------
+
+``make mutants`` runs ``scripts/mutants.py run`` over the units listed in ``dv/mutants/enabled.txt``. Each row of ``dv/mutants/mutants.tsv`` holds a one-line fault as old and new text and the test that should catch it. The script applies the fault to a copy of the tree and runs that test, and the row is killed when the test fails after a clean build. You can also run the rows of some units or single rows:
+
+.. code-block:: text
+
+   python3 scripts/mutants.py run pre
+   python3 scripts/mutants.py run 2 12 36
+
+Equivalence proofs
+^^^^^^^^^^^^^^^^^^
+
+A row with a configuration ``dv/mutants/eqy/ID.eqy`` is proved equivalent by eqy instead of being run. The original file is the gold design and the mutated copy, which the configuration names ``MUTATED``, is the gate design. eqy matches nets of the same name, cuts both designs into partitions at the matched nets and proves that every matched net is equal in the two designs, with each partition's inputs assumed equal. Every configuration uses the ``sby`` strategy (``smtbmc bitwuzla``, depth 5), so each partition gets a base case and a k-induction step in SymbiYosys. A net that is unknown in the gold design, such as a register before reset or a RAM word never written, may take any value in the gate design.
+
+Do not use the ``sat`` strategy. With the installed Yosys it calls ``sat -tempinduct -set-init-undef -set-def-formal``, which requires the initial value of every register to be both defined and undefined. Its base case then has no solution, so any partition that contains a register passes. A register that loads ``a`` in one design and ``~a`` in the other is reported equivalent, and so was a variant of ``bmcd_pre_context`` whose ``ram_write_reg`` followed ``read_issue`` instead of ``write_back``.
+
+Control changes
+^^^^^^^^^^^^^^^
+
+Before each proof the script plants a control change in another copy of the same file and runs the same configuration on it. The controls are listed in ``dv/mutants/eqy/controls.tsv`` as row, line, old text and new text. Each one changes behaviour on the mutant's line or at a neighbouring register. The control must end with at least one partition reported not equivalent. If it is proved equivalent, or eqy stops without a verdict, the row fails as ``control equivalent`` or ``control undecided``, because the configuration cannot see a real change at that place. Only then is the mutant proved, and the row counts as equivalent when eqy proves every partition. A row with a configuration and no control fails as ``control missing``.
+
+A copy of ``36.eqy`` set back to the ``sat`` strategy left the control undecided, and the row failed.
+
+RAMs and clock gates
+^^^^^^^^^^^^^^^^^^^^
+
+Rows 2 and 12 read the RAM wrappers as blackboxes with ``read_verilog -lib``. eqy compares every input of a blackbox as a partition output and feeds its outputs to both designs alike. A wrapper cannot be made a blackbox with ``setattr -mod -set blackbox 1`` after ``hierarchy``, because ``hierarchy`` has already made a copy for the instance's parameters, and that copy keeps its contents.
+
+Row 36 depends on what the RAM does with ``write`` while ``enable`` is low, so its configuration reads ``dv/formal/bmcd_ram_sp_sync.v`` in place of ``bmcd_ram_sp``. The model keeps the wrapper's read, write-through and output register, and it loads each word and the read register through a clock enable instead of a gated clock. The configuration leaves ``ram_enable_reg`` and ``ram_write_reg`` unmatched, so one partition holds both flops and each word or read register that they control.
+
+The prover has one clock and loads every register at every step. A clock gate in the unit's own RTL (such as the beat pipeline of ``bmcd_post_issue``) therefore stays in the proof, and its gated clock is a matched net that is proved equal like any other.
+
+Results
+^^^^^^^
+
+The table gives the rows proved by eqy, run with ``scripts/mutants.py run 36`` and ``run 2 12``. Rows 2 and 12 take a part-select wider than the target, and the extra bits are cut off by the assignment to ``out_i`` and by the ``unit`` argument of ``not_before``, so the mutated netlist selects the same bits. In row 36, ``ram_write_reg`` differs only in the first cycle after reset, and ``ram_enable_reg`` is low in that cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 28 28 12 12
+
+   * - Row
+     - Mutant
+     - Control
+     - Control result
+     - Proof result
+   * - 2
+     - ``bmcd_in`` line 286, ``OUT_MIN[BMCD_IN_W-1:0]`` becomes ``OUT_MIN[BMCD_IN_W+1:0]``
+     - Same line, ``OUT_MIN[BMCD_IN_W:1]``
+     - not equivalent
+     - equivalent
+   * - 12
+     - ``bmcd_post_issue`` line 388, ``boundary_tick[BMCD_TICK_W-1:3]`` becomes ``boundary_tick[BMCD_TICK_W+1:3]``
+     - Same line, ``boundary_tick[BMCD_TICK_W-2:2]``
+     - not equivalent
+     - equivalent
+   * - 36
+     - ``bmcd_pre_context`` line 56, ``ram_write_reg`` resets to ``1'b1``
+     - Line 59, ``ram_write_reg <= read_issue``
+     - not equivalent
+     - equivalent
+
+Row 36 took 2 minutes. Rows 2 and 12 took 17.5 minutes together, run side by side on the shared machine, because each has more than 500 partitions and eqy runs every partition of the control as well. The other rows and ``make mutants`` as a whole were not run with this script.

@@ -57,7 +57,7 @@ Targets are the requirements' figures. Each figure names the make target and the
 | RTL line and branch coverage, exclusions with reasons in `dv/coverage/exclusions.txt` | at least 90% each | 99.35% lines, 98.98% branches | `make coverage` |
 | Test-plan cover points bound to the top level | every point | 26 of 30; the other four cannot be reached from the ports with a legal plan (see the known issues) | `make coverage` |
 | Formal proofs (FIFO order and loss, monitor ownership, plan swaps, soft output) | every proof closes | 6 of 6 by k-induction | `make formal` |
-| Mutants killed or proved equivalent | 30, at most two waived | 26 killed, 2 proved equivalent by eqy, 2 waived as equivalent with reasons | `make mutants` |
+| Mutants killed or proved equivalent | 30, at most two waived | 26 killed, 2 proved equivalent by eqy, 2 waived as equivalent with reasons. Mutant 36, drawn later, proved equivalent by eqy. Each eqy proof counts only when a control change of the same file fails it | `make mutants` |
 | Worst setup slack at 3,051 ps, slow corner, data pins only, per unit in the whole-block run of build S | at least 0 | `bmcd_in` +792, `bmcd_pfb` +1,347, `bmcd_fft` +1,048, `bmcd_post` +1,198, `bmcd_tmon` +870, `bmcd_soft` +1,358, `bmcd_rpt` +837, `bmcd_plan` +1,572, `bmcd_csr` +1,450 ps; `bmcd_vv` -237 as shipped, +1,106 with the held-back register stage; `bmcd_pre` alone +738 ps | `make synth`, `scripts/synth.sh rtl/bmcd_a.f bmcd_pre` |
 | Worst setup slack of the whole block, same conditions | at least 0 | build S as shipped -236.9 ps at 3 endpoints in `bmcd_vv` lane 1, missed (see the known issues); +792.1 ps with no failing endpoint on the same RTL plus a register stage on the `bmcd_vv` context RAM controls, which is held back until the demodulator schedule in the specification follows it; build A not run on this RTL | `make synth` |
 | Cells, area and macros of the whole block | none set | build S 954,682 cells, 261,727 um2, 231 macros (with the register stage) | `make synth` |
@@ -79,7 +79,7 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, and Python 3 with NumP
 | `make test` | The fixed-point model figures and table checks, then every unit, smoke and top-level testbench |
 | `make formal` | SymbiYosys proofs in `dv/formal` |
 | `make coverage` | Line and branch coverage of the RTL over the testbenches |
-| `make mutants` | The 30 one-line mutants in `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, or proved equivalent by eqy |
+| `make mutants` | The 30 one-line mutants in `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, or proved equivalent by eqy once a control change has failed the same proof |
 | `make closed-loop` | The closed timing loop of 256 terminal models through the whole block (outside CI, about half an hour) |
 | `make synth` | Synthesis and timing of `bmcd_top` in builds S and A on ASAP7 (outside CI) |
 | `make synth-frontend` | Per-unit synthesis of the front end with activity from a loaded-beam simulation (outside CI) |
