@@ -1263,9 +1263,9 @@ Do not use the ``sat`` strategy. With the installed Yosys it calls ``sat -tempin
 Control changes
 ^^^^^^^^^^^^^^^
 
-Before each proof the script plants a control change in another copy of the same file and runs the same configuration on it. The controls are listed in ``dv/mutants/eqy/controls.tsv`` as row, line, old text and new text. Each one changes behaviour on the mutant's line or at a neighbouring register. The control must end with at least one partition reported not equivalent. If it is proved equivalent, or eqy stops without a verdict, the row fails as ``control equivalent`` or ``control undecided``, because the configuration cannot see a real change at that place. Only then is the mutant proved, and the row counts as equivalent when eqy proves every partition. A row with a configuration and no control fails as ``control missing``.
+Before each proof the script plants a control change in another copy of the same file and runs the same configuration on it. The controls are listed in ``dv/mutants/eqy/controls.tsv`` as row, line, old text and new text. Each one changes behaviour on the mutant's line or at a neighbouring register. The control must end with at least one partition reported not equivalent. If it is proved equivalent, or eqy stops without a verdict, the row fails as ``control equivalent`` or ``control undecided``, because the configuration cannot see a real change at that place. When the control fails, the script proves the mutant, and the row counts as equivalent when eqy proves every partition. A row with a configuration and no control fails as ``control missing``. ``scripts/mutants.py follow`` moves the control lines along with the mutant lines.
 
-A copy of ``36.eqy`` set back to the ``sat`` strategy left the control undecided, and the row failed.
+A control shows that the proof sees a change at its place, but it cannot make a faulty strategy sound. With the ``sat`` strategy, the control of row 36 stayed undecided. The controls of rows 2 and 12 change partitions without registers, which that strategy checks correctly, so both controls failed with the earlier configurations, and row 2 was still proved. The script therefore refuses a configuration with ``use sat``, and the row fails as ``control refused``.
 
 RAMs and clock gates
 ^^^^^^^^^^^^^^^^^^^^
@@ -1306,4 +1306,4 @@ The table gives the rows proved by eqy, run with ``scripts/mutants.py run 36`` a
      - not equivalent
      - equivalent
 
-Row 36 took 2 minutes. Rows 2 and 12 took 17.5 minutes together, run side by side on the shared machine, because each has more than 500 partitions and eqy runs every partition of the control as well. The other rows and ``make mutants`` as a whole were not run with this script.
+Row 36 took 2 to 3 minutes. Rows 2 and 12 took 17.5 minutes together, run side by side on the shared machine, because each has more than 500 partitions and eqy runs every partition of the control as well. The other rows and ``make mutants`` as a whole were not run with this script.

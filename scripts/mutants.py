@@ -166,6 +166,10 @@ def eqy(row, tree, name, gate):
     """Run dv/mutants/eqy/ID.eqy with gate in place of MUTATED."""
     with open(os.path.join(ROOT, "dv", "mutants", "eqy", "%s.eqy" % row["id"])) as handle:
         text = handle.read().replace("MUTATED", os.path.relpath(gate, tree))
+
+    # Refuse the sat strategy, which passes any partition holding a register
+    if re.search(r"^\s*use\s+sat\b", text, re.M):
+        return "refused, sat strategy"
     with open(os.path.join(tree, name + ".eqy"), "w") as handle:
         handle.write(text)
     result = subprocess.run(
