@@ -207,6 +207,13 @@ module tb_post;
     return d;
   endfunction
 
+  // Release tick counted from the start of the burst's own frame
+  function automatic int release_in_frame(burst_t b);
+    int rate = b.rate == 3 ? 2 : b.rate;
+    int symbol = ticks_per_symbol(rate);
+    return b.start % FRAME_TICKS + (b.length - 1) * symbol + symbol / 2 + 12 + filter_delay(rate);
+  endfunction
+
   // Plan bursts at least a minimum time slot apart, with the guard between rates
   task automatic plan_slot(int slot, int unit_count);
     int cursor = 8 * $urandom_range(4, 12);
@@ -246,6 +253,9 @@ module tb_post;
         b.marker_tick += 8;
       end
       if (b.marker_tick / 8 + 8 >= unit_count) break;
+
+      // Keep the release within the frame after the start's, as a burst that fits its time slot does
+      while (b.length > 1 && release_in_frame(b) >= 2 * FRAME_TICKS) b.length--;
       b.desc = pack_desc(b, slot);
       bursts[slot].push_back(b);
       marked[slot].push_back(0);
@@ -396,6 +406,7 @@ module tb_post;
       int marker_k;
       bit send;
       bit take_word;
+      bit switched;
       int word_k;
       if (flush_flag[s]) begin
         flush_block(s);
@@ -407,6 +418,7 @@ module tb_post;
       word_k = 0;
 
       // Switch once no marker and no word is owed
+      switched = 0;
       if (next_index[s] >= 0 && unit >= bursts[s][next_index[s]].switch_tick / 8) begin
         burst_t b = bursts[s][next_index[s]];
         int new_rate = b.rate == 3 ? 2 : b.rate;
@@ -439,8 +451,12 @@ module tb_post;
           current[s].desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] |= term_bad[b.terminal];
           marker_pending[s] = 1;
           marker_at[s] = b.marker_tick;
+          switched = 1;
         end
-      end else if (word_pending[s] && unit >= word_time[s] / 8) begin
+      end
+
+      // A word owed from an earlier block is taken even while a switch waits for it
+      if (!switched && word_pending[s] && unit >= word_time[s] / 8) begin
         take_word = 1;
         word_k = (word_time[s] / 8 == unit) ? word_time[s] % 8 : 0;
         if (word_k != 0) words_mid_block++;
