@@ -99,6 +99,9 @@ Where two requests meet at the ports, the outcome is fixed to the cycle. The tab
    * - ``SLOT_FORCE_ON`` or ``SLOT_FORCE_OFF`` and a re-lock strobe
      - Every slot with a burst in flight is flushed, forced on or off, and its bursts get their records. A forced-off slot is flushed in the first unit after the re-lock
      - Slot-processing description, sections Lane schedule and Reset and re-lock
+   * - ``SLOT_FORCE_OFF`` and planned bursts
+     - A burst whose slot is forced off from its switch to its start gets a header-only record with cause plan error, or a missed report, when the slot's next descriptor arrives or when the unit holding the burst's start reaches post, whichever comes first
+     - Slot-processing description, section Descriptors that never switch
    * - Re-lock strobe and synchronization or acquisition bursts
      - A burst whose window has closed in ``bmcd_tmon`` before the re-lock pulse reaches it is measured. Every other burst in flight is reported missed with cause relock
      - Monitor description, section Contexts

@@ -216,7 +216,7 @@ Within a lane, beats leave in the order of their blocks, and within a block in t
 Bursts
 ------
 
-Plan writes each slot's next descriptor. In normal operation the pending descriptor has become current before plan writes the next one. A slot that gets no block, because it is forced off, never switches, so its next descriptor stays pending. A descriptor that arrives while the slot's previous next descriptor is still pending replaces it, and the replaced descriptor leaves through the lane's erasure queue with ``ERASE`` added, so its burst still gets one record (cause plan error) or one missed report. A descriptor with the erase flag is not stored. It waits in its lane's erasure queue (32 entries) and leaves as a marker in the first cycle in which the lane has no other beat, with its tag and desc as for any marker. If a descriptor for a slot is stored between the slot's prefetch read and the clear of its pending bit, the clear is dropped, so the new descriptor stays pending. The terminal's frequency word is looked up when the descriptor arrives, and a ``term_error`` sets ``BMCD_FLAG_COEF_ERROR`` in the stored descriptor, because the burst will be filtered with a frequency word of zero. Reserved rate code 3 is processed as rate code 2 everywhere, and the descriptor keeps its fields.
+Plan writes each slot's next descriptor. A descriptor is stored in cycle ``S``, ``BMCD_TERM_LATENCY + 1`` cycles after its ``desc_valid``, and the slot's pending bit is set from ``S + 1`` on. In normal operation the pending descriptor has become current before plan writes the next one. A slot that gets no block never switches, and `Descriptors that never switch`_ states what then happens to its pending descriptor. A descriptor with the erase flag is not stored. It enters its lane's erasure queue (32 entries) in cycle ``S + 3`` and leaves as a marker in the first cycle in which the lane has no other beat, with its tag and desc as for any marker. If a descriptor for a slot is stored in the slot's prefetch read cycle ``F_n`` or in one of the two cycles after it, the clear of the pending bit made in ``F_n + 2`` is dropped, so the new descriptor stays pending. The terminal's frequency word is looked up when the descriptor arrives, and a ``term_error`` sets ``BMCD_FLAG_COEF_ERROR`` in the stored descriptor, because the burst will be filtered with a frequency word of zero. Reserved rate code 3 is processed as rate code 2 everywhere, and the descriptor keeps its fields.
 
 For a burst with start ``(f, b)``, rate ``r``, symbol length ``T_r`` of 2, 4 or 8 ticks and marker lead ``M`` (``MARKER_LEAD_DATA`` for data bursts and 8 for synchronization and acquisition bursts), two times are derived, with ``F_r = D_r - 12``:
 
@@ -286,7 +286,7 @@ Note that acquisition monitors and build A take samples up to 8 or 4 symbols bey
 
 The marker's ``tag`` is ``(f, b)``, its ``rate`` is ``r`` (after the reserved code is mapped) and its ``desc`` is the descriptor. Its ``data``, ``on_time``, ``saturated`` and ``coef_error`` are zero. The sample after a marker placed by tick position has the corrected tag ``(f, b) - M T_r``, so the marker leads the first on-time sample by ``M`` symbols, and every output from that sample on is filtered entirely at rate ``r``.
 
-A descriptor must reach post at least 8 cycles before post receives the first bin pair of the unit after the one holding its ``Q``. The frame must be long enough that each time lies at most one frame away, which holds when ``F`` exceeds ``M T_r + F_r - 12`` and ``D_r`` at every rate. With the current filters (``D_2 = 99``) that is 140 ticks at rate code 2, so ``N_TS * L_TS`` must be at least 18.
+A descriptor must reach post at least 8 cycles before post receives the first bin pair of the unit after the one holding its ``Q``. The frame must be long enough that each time lies at most one frame away, which holds when ``F`` exceeds ``M T_r + F_r - 12`` and ``D_r`` at every rate. With the current filters (``D_2 = 99``) that is 140 ticks at rate code 2, so ``N_TS * L_TS`` must be at least 18. The release tick ``b + (H + len - 1) T_r + T_r / 2 + D_r`` must also be less than ``2 F``, which holds for every burst that fits its time slot.
 
 Rate changes
 ------------
@@ -320,6 +320,17 @@ Post needs a slot enabled from the unit holding ``Q`` of a burst that follows an
      - The unique-word window
 
 A marker or word still owed when the enable ends is taken in the slot's next enabled block. The phase does not advance while the slot is idle.
+
+Descriptors that never switch
+-----------------------------
+
+A slot that gets no block, because it is forced off with ``SLOT_FORCE_OFF``, never switches, so its next descriptor stays pending. Post ends such a descriptor in one of two ways, replacement or expiry. Either way it enters the lane's erasure queue with ``ERASE`` added and leaves as a marker like any erasure, so its burst gets one record with cause plan error, or one missed report. The pending bit then no longer counts the descriptor, and the slot's current descriptor, rate, word and histories are left alone.
+
+A descriptor stored in cycle ``S`` for a slot whose pending bit is set in ``S`` replaces the pending descriptor. The one exception is a block of that slot whose decision cycle ``F_n + 2`` falls in ``S``, ``S + 1`` or ``S + 2`` and which switches to the pending descriptor or flushes it, because that block has already taken it. The replaced descriptor enters the erasure queue in ``S + 3``.
+
+A descriptor that is still pending when the unit holding its start arrives, in a slot that the unit does not list, expires. In every cycle ``U`` in which a unit arrives, post notes the slots whose descriptor is pending and whose ``slot_enable`` bit is clear in ``U``, leaving out slots marked for a flush. It checks the noted slots one per cycle in increasing slot order from ``U + 1`` on. A cycle in which a descriptor reaches its store takes no check, and neither does a lane whose erasure queue holds an entry or which has a check or an entry on its way to the queue in the three cycles before. A slot checked in cycle ``C`` expires when the unit tag ``(f_U, u)`` is not earlier than the unit holding the start ``(f, b)``, compared as for the switch. Its pending bit is cleared in ``C + 3`` and the descriptor enters the erasure queue in that cycle. The check is dropped if the slot's descriptor is no longer pending in ``C + 3``, if a descriptor for the slot reaches its store in ``C + 1`` to ``C + 3``, or if the slot's lane reads it for a block in ``C + 1`` to ``C + 3``. A dropped or unfinished check is made again in the next unit, because a new unit replaces the noted slots with its own.
+
+Plan enables a slot from the unit holding ``Q``, which lies at least one unit ahead of the unit holding the start, so in normal operation no descriptor is replaced and none expires. With a plan and a slot forced off, a descriptor is replaced when the slot has a burst in the next time slot as well, because plan issues that burst's descriptor in unit ``BMCD_ISSUE_OFFSET`` of the current time slot, before the unit holding the current start reaches post. Otherwise it expires when that unit arrives. Either way the erasure enters the queue during time-base unit ``BMCD_ISSUE_OFFSET`` of the burst's own time slot, unless the expiry checks wait for the erasure queue. A descriptor pending in a slot marked for a flush is sent by the flush block instead, as `Reset and re-lock`_ states.
 
 Lookups
 -------
