@@ -300,6 +300,13 @@ module tb_post;
   int rate_closes = 0;
   int flush_markers = 0;
   int erase_markers = 0;
+  int replaced = 0;
+  int expired = 0;
+
+  // Directed slot kept forced off, with its descriptors sent at fixed units
+  int forced_slot;
+  int first_at;
+  int second_at;
 
   longint coef1[N1];
   longint coef2[N2];
@@ -398,6 +405,59 @@ module tb_post;
     open[s] = 0;
   endfunction
 
+  // Erasure of a next descriptor that never became current, with ERASE added
+  function automatic void erase_pending(int s);
+    burst_t b = bursts[s][next_index[s]];
+    erase_t e;
+    e.slot = s;
+    e.tag  = tag_of(b.start);
+    e.rate = 2'(b.rate == 3 ? 2 : b.rate);
+    e.desc = b.desc;
+    e.desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] |= term_bad[b.terminal];
+    e.desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
+    erase_expected.push_back(e);
+    marked[s][next_index[s]] = 1;
+    next_index[s] = -1;
+  endfunction
+
+  // Two data bursts at rate code 0 starting at ticks 200 and 600
+  function automatic void plan_forced_slot(int s);
+    int starts[2] = '{200, 600};
+    bursts[s].delete();
+    marked[s].delete();
+    foreach (starts[i]) begin
+      burst_t b;
+      b.kind = BMCD_TYPE_DATA;
+      b.rate = 0;
+      b.length = 16;
+      b.terminal = $urandom_range(TERMINALS - 1);
+      b.lead = LEAD_DATA;
+      b.start = starts[i];
+      b.switch_tick = b.start - (b.lead * 2 + filter_delay(0) - 12);
+      b.marker_tick = b.start + (12 + filter_delay(0) - b.lead * 2);
+      b.desc = pack_desc(b, s);
+      bursts[s].push_back(b);
+      marked[s].push_back(0);
+    end
+  endfunction
+
+  // Present one of the forced-off slot's descriptors, replacing a pending one
+  task automatic send_forced(int s, int j);
+    if (next_index[s] >= 0) begin
+      $display("INFO cycle %0d: slot %0d descriptor of start %0d replaces the one of start %0d",
+               cycle, s, bursts[s][j].start, bursts[s][next_index[s]].start);
+      erase_pending(s);
+      replaced++;
+    end else begin
+      $display("INFO cycle %0d: slot %0d descriptor of start %0d", cycle, s, bursts[s][j].start);
+    end
+    desc_valid <= 1;
+    desc <= bursts[s][j].desc;
+    next_index[s] = j;
+    send_index[s] = j + 1;
+    sent_total++;
+  endtask
+
   task automatic model_unit(int unit);
     logic [63:0] enable = unit_enable[unit];
     for (int s = 0; s < 64; s++) open[s] &= enable[s];
@@ -412,7 +472,17 @@ module tb_post;
         flush_block(s);
         continue;
       end
-      if (!enable[s]) continue;
+
+      // A pending descriptor of a slot left out at or after its start unit expires
+      if (!enable[s]) begin
+        if (next_index[s] >= 0 && unit >= bursts[s][next_index[s]].start / 8) begin
+          $display("INFO unit %0d: slot %0d descriptor of start %0d expires", unit, s,
+                   bursts[s][next_index[s]].start);
+          erase_pending(s);
+          expired++;
+        end
+        continue;
+      end
       context_valid[s] = 1;
       take_word = 0;
       word_k = 0;
@@ -634,6 +704,9 @@ module tb_post;
     int relock_unit;
     int erase_pct;
     if (!$value$plusargs("units=%d", unit_total)) unit_total = 100;
+    if (!$value$plusargs("forced_slot=%d", forced_slot)) forced_slot = -1;
+    if (!$value$plusargs("first_at=%d", first_at)) first_at = 5;
+    if (!$value$plusargs("second_at=%d", second_at)) second_at = 20;
     if (!$value$plusargs("relock_unit=%d", relock_unit)) relock_unit = -1;
     if (!$value$plusargs("erase_pct=%d", erase_pct)) erase_pct = 0;
     if (!$value$plusargs("enable_pct=%d", enable_percent)) enable_percent = 100;
@@ -672,8 +745,10 @@ module tb_post;
     for (int u = 0; u < unit_total; u++) begin
       logic [63:0] e;
       for (int s = 0; s < 64; s++) e[s] = $urandom_range(99) < enable_percent;
+      if (forced_slot >= 0) e[forced_slot] = 1'b0;
       unit_enable[u] = e;
     end
+    if (forced_slot >= 0) plan_forced_slot(forced_slot);
     $display("INFO planned %0d bursts over %0d units", count_bursts(), unit_total);
 
     repeat (5) @(posedge clk);
@@ -681,8 +756,15 @@ module tb_post;
     repeat (3) @(posedge clk);
 
     for (int unit = 0; unit < unit_total; unit++) begin
+      // Send the forced-off slot's descriptors at fixed units, pending or not
+      if (forced_slot >= 0 && (unit == first_at || unit == second_at)) begin
+        send_forced(forced_slot, unit == first_at ? 0 : 1);
+        @(posedge clk);
+      end
+
       // Send descriptors due in this unit, skipping bursts whose time has passed
       for (int s = 0; s < 64; s++) begin
+        if (s == forced_slot) continue;
         while (send_index[s] < bursts[s].size() && next_index[s] < 0 &&
                unit > bursts[s][send_index[s]].switch_tick / 8 - 2) begin
           marked[s][send_index[s]] = 1;
@@ -835,6 +917,9 @@ module tb_post;
     $display("MEASURE relock_flush_markers %0d", flush_markers);
     $display("MEASURE erase_markers %0d of %0d, %0d in idle slots", erase_markers, erase_sent,
              erase_in_idle);
+    $display("MEASURE replaced %0d expired %0d", replaced, expired);
+    if (forced_slot >= 0 && replaced + expired == 0)
+      $fatal(1, "the forced-off slot had no descriptor replaced or expired");
     if (relock_unit >= 0 && flush_markers == 0) $fatal(1, "the re-lock flushed no burst");
     if (erase_pct > 0 && (erase_markers == 0 || (enable_percent < 100 && erase_in_idle == 0)))
       $fatal(1, "too few erase markers were checked");
