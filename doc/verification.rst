@@ -1118,7 +1118,7 @@ Exclusions
      - Latch model of the integrated clock-gate cell, replaced by the ASAP7 cell in synthesis
    * - ``bmcd_ram_macros.vh``, ``bmcd_secded.vh``, ``bmcd_filter_tables.vh``
      - Constant functions (macro tiling, SECDED matrix, filter coefficients) evaluated only at elaboration
-   * - ``bmcd_post_intake.v`` 46 to 73, ``bmcd_post_adder_tree.v`` 15 to 26, ``bmcd_post_fir.v`` 41 to 52
+   * - ``bmcd_post_intake.v`` 54 to 81, ``bmcd_post_adder_tree.v`` 15 to 26, ``bmcd_post_fir.v`` 41 to 52
      - Constant functions evaluated only at elaboration
 
 Cover points

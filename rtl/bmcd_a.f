@@ -59,6 +59,7 @@ rtl/post/bmcd_post_issue.v
 rtl/post/bmcd_post_output.v
 rtl/post/bmcd_post_lane.v
 rtl/post/bmcd_post_corner_turn.v
+rtl/post/bmcd_post_erasure.v
 rtl/post/bmcd_post_intake.v
 rtl/post/bmcd_post.v
 rtl/plan/bmcd_plan_timebase.v

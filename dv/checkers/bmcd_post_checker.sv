@@ -147,6 +147,26 @@ module bmcd_post_checker (
   descriptor_replaced :
   cover property (@(posedge clk) disable iff (!rst_n) intake.store && intake.pending_reg[intake.write_slot]);
 
+  // One erasure entry per cycle, and an expiry only of a pending descriptor that no block takes
+  erase_one_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) !(intake.lane0_erase && intake.lane1_erase))
+  else $error("erasure entries for both lanes in one cycle");
+
+  expire_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      intake.expire |-> intake.pending_reg[intake.expire_slot] &&
+      !(intake.expire_slot[5] ? intake.lane1_read && intake.lane1_slot == intake.expire_slot[4:0] :
+        intake.lane0_read && intake.lane0_slot == intake.expire_slot[4:0]))
+  else $error("slot %0d expired while not pending or read for a block", intake.expire_slot);
+
+  // Replaced and expired descriptors are seen
+  replaced_erased :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      intake.erasure.kind3_reg == 2'd2 && (intake.lane0_erase || intake.lane1_erase));
+
+  descriptor_expired :
+  cover property (@(posedge clk) disable iff (!rst_n) intake.expire);
+
   // Samples of a slot leave in tag order, except around a re-lock
   longint last_tag[64];
   bit have_last[64];

@@ -14,6 +14,7 @@ rtl/post/bmcd_post_issue.v
 rtl/post/bmcd_post_output.v
 rtl/post/bmcd_post_lane.v
 rtl/post/bmcd_post_corner_turn.v
+rtl/post/bmcd_post_erasure.v
 rtl/post/bmcd_post_intake.v
 rtl/post/bmcd_post.v
 rtl/macros/fakeram7_128x64.v

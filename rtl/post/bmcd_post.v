@@ -77,6 +77,7 @@ module bmcd_post #(
   reg phase_turn_reg;
   wire [1:0] erase_push;
   wire [69:0] erase_record;
+  wire [1:0] erase_idle;
 
   // Corner turn
   bmcd_post_corner_turn corner_turn (
@@ -114,33 +115,39 @@ module bmcd_post #(
       .MARKER_LEAD_DATA(MARKER_LEAD_DATA),
       .BUILD_A         (BUILD_A)
   ) intake (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cfg_frame_ticks (cfg_frame_ticks),
-      .desc_valid      (desc_valid),
-      .desc            (desc),
-      .frame_relock    (frame_relock),
-      .term_req        (term_req),
-      .term_index      (term_index),
-      .term_freq       (term_freq),
-      .term_error      (term_error),
-      .lane0_read      (next_read[0]),
-      .lane0_slot      (next_slot[4:0]),
-      .lane0_data      (next_data[0+:NEXT_W]),
-      .lane0_times     (next_times[0+:TIMES_W]),
-      .lane0_pending   (next_pending[31:0]),
-      .lane0_clear     (next_clear[0]),
-      .lane0_clear_slot(next_clear_slot[4:0]),
-      .lane1_read      (next_read[1]),
-      .lane1_slot      (next_slot[9:5]),
-      .lane1_data      (next_data[NEXT_W+:NEXT_W]),
-      .lane1_times     (next_times[TIMES_W+:TIMES_W]),
-      .lane1_pending   (next_pending[63:32]),
-      .lane1_clear     (next_clear[1]),
-      .lane1_clear_slot(next_clear_slot[9:5]),
-      .lane0_erase     (erase_push[0]),
-      .lane1_erase     (erase_push[1]),
-      .erase_record    (erase_record)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_frame_ticks  (cfg_frame_ticks),
+      .desc_valid       (desc_valid),
+      .desc             (desc),
+      .frame_relock     (frame_relock),
+      .unit_start       (unit_start),
+      .unit_frame       (unit_frame),
+      .unit_index       (unit_index),
+      .slot_enable      (slot_enable),
+      .term_req         (term_req),
+      .term_index       (term_index),
+      .term_freq        (term_freq),
+      .term_error       (term_error),
+      .lane0_read       (next_read[0]),
+      .lane0_slot       (next_slot[4:0]),
+      .lane0_data       (next_data[0+:NEXT_W]),
+      .lane0_times      (next_times[0+:TIMES_W]),
+      .lane0_pending    (next_pending[31:0]),
+      .lane0_clear      (next_clear[0]),
+      .lane0_clear_slot (next_clear_slot[4:0]),
+      .lane1_read       (next_read[1]),
+      .lane1_slot       (next_slot[9:5]),
+      .lane1_data       (next_data[NEXT_W+:NEXT_W]),
+      .lane1_times      (next_times[TIMES_W+:TIMES_W]),
+      .lane1_pending    (next_pending[63:32]),
+      .lane1_clear      (next_clear[1]),
+      .lane1_clear_slot (next_clear_slot[9:5]),
+      .lane0_queue_empty(erase_idle[0]),
+      .lane1_queue_empty(erase_idle[1]),
+      .lane0_erase      (erase_push[0]),
+      .lane1_erase      (erase_push[1]),
+      .erase_record     (erase_record)
   );
 
   // Phase lookups alternate between the lanes
@@ -170,6 +177,7 @@ module bmcd_post #(
       .frame_relock   (frame_relock),
       .erase_push     (erase_push[0]),
       .erase_record   (erase_record),
+      .erase_idle     (erase_idle[0]),
       .tick_written   (tick_written),
       .tick_tag       (tick_tag),
       .tick_saturated (tick_saturated),
@@ -215,6 +223,7 @@ module bmcd_post #(
       .frame_relock   (frame_relock),
       .erase_push     (erase_push[1]),
       .erase_record   (erase_record),
+      .erase_idle     (erase_idle[1]),
       .tick_written   (tick_written),
       .tick_tag       (tick_tag),
       .tick_saturated (tick_saturated),

@@ -10,6 +10,10 @@ module bmcd_post_intake #(
     input  wire         desc_valid,
     input  wire [ 67:0] desc,
     input  wire         frame_relock,
+    input  wire         unit_start,
+    input  wire [  7:0] unit_frame,
+    input  wire [ 14:0] unit_index,
+    input  wire [ 63:0] slot_enable,
     output wire         term_req,
     output wire [ 11:0] term_index,
     input  wire [ 15:0] term_freq,
@@ -28,6 +32,8 @@ module bmcd_post_intake #(
     output wire [ 51:0] lane1_times,
     input  wire         lane1_clear,
     input  wire [  4:0] lane1_clear_slot,
+    input  wire         lane0_queue_empty,
+    input  wire         lane1_queue_empty,
     output wire         lane0_erase,
     output wire         lane1_erase,
     output wire [ 69:0] erase_record
@@ -302,10 +308,6 @@ module bmcd_post_intake #(
   wire erase_only = stored_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE];
   wire store = write & ~erase_only;
 
-  // Erasure-only descriptors bypass the slot and leave as markers
-  assign lane0_erase  = write & erase_only & ~write_slot[5];
-  assign lane1_erase  = write & erase_only & write_slot[5];
-  assign erase_record = {staged[BMCD_DESC_W+:BMCD_RATE_W], stored_desc};
   wire [TIMES_W-1:0] times_record = times_pipe_reg[LATENCY];
   wire [NEXT_W-1:0] record = {
     staged[STAGE_W-1:BMCD_DESC_W+BMCD_RATE_W],
@@ -412,8 +414,42 @@ module bmcd_post_intake #(
     end
   end
 
-  // Pending bits, a new descriptor wins over a clear
+  // Erasures, replaced and expired descriptors for the lane queues
   reg [BMCD_SLOTS-1:0] pending_reg;
+  wire expire;
+  wire [BMCD_SLOT_W-1:0] expire_slot;
+
+  bmcd_post_erasure erasure (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .write            (write),
+      .write_slot       (write_slot),
+      .write_erase      (erase_only),
+      .write_desc       (stored_desc),
+      .pending          (pending_reg),
+      .frame_relock     (frame_relock),
+      .unit_start       (unit_start),
+      .unit_frame       (unit_frame),
+      .unit_index       (unit_index),
+      .slot_enable      (slot_enable),
+      .lane0_read       (lane0_read),
+      .lane0_slot       (lane0_slot),
+      .lane1_read       (lane1_read),
+      .lane1_slot       (lane1_slot),
+      .lane0_clear      (lane0_clear),
+      .lane0_clear_slot (lane0_clear_slot),
+      .lane1_clear      (lane1_clear),
+      .lane1_clear_slot (lane1_clear_slot),
+      .lane0_queue_empty(lane0_queue_empty),
+      .lane1_queue_empty(lane1_queue_empty),
+      .expire           (expire),
+      .expire_slot      (expire_slot),
+      .lane0_erase      (lane0_erase),
+      .lane1_erase      (lane1_erase),
+      .erase_record     (erase_record)
+  );
+
+  // Pending bits, a new descriptor wins over a clear or an expiry
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -424,6 +460,9 @@ module bmcd_post_intake #(
       end
       if (lane1_clear & ~lane1_dirty_reg) begin
         pending_reg[{1'b1, lane1_clear_slot}] <= 1'b0;
+      end
+      if (expire) begin
+        pending_reg[expire_slot] <= 1'b0;
       end
       if (store) begin
         pending_reg[write_slot] <= 1'b1;

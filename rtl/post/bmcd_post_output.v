@@ -12,6 +12,7 @@ module bmcd_post_output #(
     input  wire [69:0] marker_record,
     input  wire        erase_push,
     input  wire [69:0] erase_record,
+    output wire        erase_idle,
     output reg         m_valid,
     output reg         m_marker,
     output reg  [ 5:0] m_slot,
@@ -155,6 +156,7 @@ module bmcd_post_output #(
   end
 
   assign erase_send = ~is_marker & ~is_sample & ~erase_empty;
+  assign erase_idle = erase_empty;
 
   wire [MARKER_W-1:0] marker_source = erase_send ? erase_head : marker_data;
   wire [BMCD_DESC_W-1:0] marker_desc = marker_source[MARKER_DESC_LSB+:BMCD_DESC_W];
