@@ -328,7 +328,7 @@ A slot that gets no block, because it is forced off with ``SLOT_FORCE_OFF``, nev
 
 A descriptor stored in cycle ``S`` for a slot whose pending bit is set in ``S`` replaces the pending descriptor. The one exception is a block of that slot whose decision cycle ``F_n + 2`` falls in ``S``, ``S + 1`` or ``S + 2`` and which switches to the pending descriptor or flushes it, because that block has already taken it. The replaced descriptor enters the erasure queue in ``S + 3``.
 
-A descriptor that is still pending when the unit holding its start arrives, in a slot that the unit does not list, expires. In every cycle ``U`` in which a unit arrives, post notes the slots whose descriptor is pending and whose ``slot_enable`` bit is clear in ``U``, leaving out slots marked for a flush. It checks the noted slots one per cycle in increasing slot order from ``U + 1`` on. A cycle in which a descriptor reaches its store takes no check, and neither does a lane whose erasure queue holds an entry or which has a check or an entry on its way to the queue in the three cycles before. A slot checked in cycle ``C`` expires when the unit tag ``(f_U, u)`` is not earlier than the unit holding the start ``(f, b)``, compared as for the switch. Its pending bit is cleared in ``C + 3`` and the descriptor enters the erasure queue in that cycle. The check is dropped if the slot's descriptor is no longer pending in ``C + 3``, if a descriptor for the slot reaches its store in ``C + 1`` to ``C + 3``, or if the slot's lane reads it for a block in ``C + 1`` to ``C + 3``. A dropped or unfinished check is made again in the next unit, because a new unit replaces the noted slots with its own.
+A descriptor that is still pending when the unit holding its start arrives, in a slot that the unit does not list, expires. In every cycle ``U`` in which a unit arrives, post notes the slots whose pending bit is set and whose ``slot_enable`` bit is clear in ``U``. It leaves out a slot whose descriptor was already pending at a ``frame_relock`` and has not been taken since, because the slot's flush block sends it. From ``U + 1`` on post checks one noted slot per cycle, the lowest one of a lane that can take a check. No check is made in a cycle in which a unit arrives or a descriptor reaches its store. A lane cannot take a check while its erasure queue holds an entry, or when, in one of the three cycles before, a check of the lane was made or a descriptor of the lane reached its store with ``ERASE`` set or with the slot's pending bit set. A slot checked in cycle ``C`` expires when the tag ``(f_U, u)`` of the unit is not earlier than the unit holding the start ``(f, b)``, compared as for the switch. The descriptor then enters the erasure queue in ``C + 3``, and the pending bit is clear from ``C + 4`` on. The check is dropped if the pending bit is clear in ``C + 3``, if a descriptor for the slot is stored in ``C + 1`` to ``C + 3``, if the slot's lane reads the slot for a block in ``C + 1`` to ``C + 3``, if a ``frame_relock`` in ``C + 2`` or earlier has marked the pending descriptor, or if a new unit arrives in ``C + 1`` to ``C + 3``. A new unit replaces the noted slots with its own, so a dropped or unfinished check is made again in the next unit if the slot still qualifies.
 
 Plan enables a slot from the unit holding ``Q``, which lies at least one unit ahead of the unit holding the start, so in normal operation no descriptor is replaced and none expires. With a plan and a slot forced off, a descriptor is replaced when the slot has a burst in the next time slot as well, because plan issues that burst's descriptor in unit ``BMCD_ISSUE_OFFSET`` of the current time slot, before the unit holding the current start reaches post. Otherwise it expires when that unit arrives. Either way the erasure enters the queue during time-base unit ``BMCD_ISSUE_OFFSET`` of the burst's own time slot, unless the expiry checks wait for the erasure queue. A descriptor pending in a slot marked for a flush is sent by the flush block instead, as `Reset and re-lock`_ states.
 
