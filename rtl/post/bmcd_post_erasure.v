@@ -200,17 +200,18 @@ module bmcd_post_erasure (
   end
 
   // A replaced entry is void once its lane takes the old descriptor, and an
-  // expiry once the slot is stored or read for a block.
+  // expiry once the slot is stored or read for a block, or a unit arrives and
+  // notes the slot afresh.
   wire clear0 = lane_hit(write_slot, lane0_clear, lane0_clear_slot, lane1_clear, lane1_clear_slot);
   wire clear1 = lane_hit(slot1_reg, lane0_clear, lane0_clear_slot, lane1_clear, lane1_clear_slot);
   wire clear2 = lane_hit(slot2_reg, lane0_clear, lane0_clear_slot, lane1_clear, lane1_clear_slot);
-  wire taken1 = (store & (write_slot == slot1_reg)) | lane_hit(
+  wire taken1 = unit_start | (store & (write_slot == slot1_reg)) | lane_hit(
       slot1_reg, lane0_read, lane0_slot, lane1_read, lane1_slot
   );
-  wire taken2 = (store & (write_slot == slot2_reg)) | lane_hit(
+  wire taken2 = unit_start | (store & (write_slot == slot2_reg)) | lane_hit(
       slot2_reg, lane0_read, lane0_slot, lane1_read, lane1_slot
   );
-  wire taken3 = (store & (write_slot == slot3_reg)) | lane_hit(
+  wire taken3 = unit_start | (store & (write_slot == slot3_reg)) | lane_hit(
       slot3_reg, lane0_read, lane0_slot, lane1_read, lane1_slot
   );
 
