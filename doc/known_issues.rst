@@ -52,6 +52,8 @@ Limitations
      - The count never accepts an overload, and it needs no per-cycle window list. With ``N_TS`` of 1 a window longer than the frame counts twice in time slot 0 (``smoke/plan`` ``monitor_count``, ``top_s`` ``monitor_count``).
    * - A decoder stall of the full stated length can still drop records when an uncorrectable plan entry is read for issue.
      - The erasure record of such an entry is queued a time slot early, so it takes record-queue space inside the stall (soft-output description).
+   * - A lane's erasure queue in ``bmcd_post`` can overflow, and lose a record without a count, when nearly every descriptor of one lane and time slot carries ``ERASE`` while the lane sends a beat in every cycle.
+     - Each descriptor takes at most one of the 32 entries, and expiries wait for an empty queue, so only uncorrectable errors in about 32 plan entries of one lane and time slot fill it (slot processing and stream descriptions). The bound checker asserts that no entry meets a full queue, and no test reaches that case.
    * - Idle slots still cost corner-turn writes in ``bmcd_post`` and last-stage work in ``bmcd_fft``.
      - The slot enable of a block becomes valid only after the FFT has sent most of that block's ticks. Holding that work for idle slots needs the enables from ``bmcd_plan`` one unit earlier.
    * - ``bmcd_csr`` drives ``check_grant`` combinationally from ``shadow_bank``, an exception to registered unit outputs.
