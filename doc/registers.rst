@@ -520,7 +520,7 @@ Slot enables
      - 0
      - The ``slot_enable`` vector as it is driven now
 
-``slot_enable`` is ``(plan_slot_enable | SLOT_FORCE_ON) & ~SLOT_FORCE_OFF``, registered once, so it lags the plan's vector by one cycle. Force off wins. A burst planned in a slot that is forced off at its switch still gets one record, a header-only erasure with cause plan error, or one missed report (slot processing description, section Descriptors that never switch).
+``slot_enable`` is ``(plan_slot_enable | SLOT_FORCE_ON) & ~SLOT_FORCE_OFF``, registered once, so it lags the plan's vector by one cycle. Force off wins. A burst planned in a slot that stays forced off from its switch to its start still gets one record, a header-only erasure with cause plan error, or one missed report (slot processing description, section Descriptors that never switch).
 
 Tables
 ------
