@@ -36,7 +36,15 @@ Targets not yet measured or not met
 Failing tests
 -------------
 
-No test fails. The three tests listed as failing in the previous release pass under their plain names: ``top_s`` ``coef_error_monitors`` (the test now repairs every coefficient of the broken codeword), ``top_a`` ``bad_input`` (the test reads the record counters after the output has drained) and ``unit/tmon`` ``paused_stream_1024`` (the time-out no longer fires in the cycle of a beat).
+The three tests listed as failing in the previous release pass under their plain names: ``top_s`` ``coef_error_monitors`` (the test now repairs every coefficient of the broken codeword), ``top_a`` ``bad_input`` (the test reads the record counters after the output has drained) and ``unit/tmon`` ``paused_stream_1024`` (the time-out no longer fires in the cycle of a beat).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``top_s`` ``replace``
+     - The test forces a slot off across the switch of its time slot 1 burst and requires that burst to get no record. ``bmcd_post`` now gives the replaced descriptor an erasure marker, as the slot processing description requires, so the burst gets one header-only record with cause plan error (seed 27: slot 58, frame 2, time slot 1, flags ``ERASE``). The scoreboard reports that cause as unexpected and the test counts one record where it wants none. The next burst of the slot still gets its clean record. The test and the reference model have not yet taken the new rule.
 
 Limitations
 -----------
@@ -81,5 +89,7 @@ The reference model follows the specification to the cycle where the specificati
      - A drop one record early or late inside those windows passes.
    * - The lane list of a unit split by a re-lock ignores ``SLOT_FORCE_ON`` and ``SLOT_FORCE_OFF``, and the hand-over of the model stays 86 cycles after the unit's first tick even when a lane is still busy.
      - No test forces slots during a re-lock, and the record contents do not depend on the hand-over.
+   * - The post model overwrites a pending next descriptor without erasing it and lets no descriptor expire.
+     - A burst whose slot is forced off across its switch gets an erasure record that the model does not expect (``top_s`` ``replace``). No other test forces a slot off.
    * - The monitor path keeps a looser rule for outcomes within 500 cycles before a re-lock.
      - A monitor outcome that close to a re-lock is accepted as measured or missed.
