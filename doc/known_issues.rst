@@ -90,6 +90,6 @@ The reference model follows the specification to the cycle where the specificati
    * - The lane list of a unit split by a re-lock ignores ``SLOT_FORCE_ON`` and ``SLOT_FORCE_OFF``, and the hand-over of the model stays 86 cycles after the unit's first tick even when a lane is still busy.
      - No test forces slots during a re-lock, and the record contents do not depend on the hand-over.
    * - The post model overwrites a pending next descriptor without erasing it and lets no descriptor expire.
-     - A burst whose slot is forced off across its switch gets an erasure record that the model does not expect (``top_s`` ``replace``). No other test forces a slot off.
+     - A burst whose slot is forced off across its switch gets an erasure record that the model does not expect (``top_s`` ``replace``). No other top-level test forces a slot off.
    * - The monitor path keeps a looser rule for outcomes within 500 cycles before a re-lock.
      - A monitor outcome that close to a re-lock is accepted as measured or missed.
