@@ -45,6 +45,8 @@ Failing tests
      - Reason
    * - ``top_s`` ``soft_overflow``
      - The reference model still expects every demodulator decision within 64 cycles of the on-time sample of symbol ``k + L``. With the five-cycle slot change the beat schedule of the demodulator description lets a decision of a fully loaded lane leave up to about 20 cycles later than that. With seed 25 the model gives an overflow erasure for the frame 2, time slot 0 burst of slot 54, and the block delivers its full record (98 beats, 765 LLRs). The model is to follow that schedule.
+   * - ``top_s`` ``replace``
+     - The test forces a slot off across the switch of its time slot 1 burst and requires that burst to get no record. ``bmcd_post`` now gives the replaced descriptor an erasure marker, as the slot processing description requires, so the burst gets one header-only record with cause plan error (seed 27: slot 58, frame 2, time slot 1, flags ``ERASE``). The scoreboard reports that cause as unexpected and the test counts one record where it wants none. The next burst of the slot still gets its clean record. The test and the reference model have not yet taken the new rule.
 
 No other test fails. The three tests listed as failing in the previous release pass under their plain names: ``top_s`` ``coef_error_monitors`` (the test now repairs every coefficient of the broken codeword), ``top_a`` ``bad_input`` (the test reads the record counters after the output has drained) and ``unit/tmon`` ``paused_stream_1024`` (the time-out no longer fires in the cycle of a beat).
 
@@ -60,6 +62,8 @@ Limitations
      - The erasure run is paced to the soft output, ``R + 7E`` cycles from the first read for ``R`` entries read and ``E`` planned (``smoke/plan`` ``relock_long``, ``top_s`` ``relock_long``).
    * - The plan checker counts monitor windows per time slot, not by overlap in time, and counts the active and the new plan apart at the frame edge. A plan with ``N_TS`` of 2 that fills its count to eight is therefore rejected after an active plan that spills a window, even after a copy of itself.
      - The count never accepts an overload, and it needs no per-cycle window list. With ``N_TS`` of 1 a window longer than the frame counts twice in time slot 0 (``smoke/plan`` ``monitor_count``, ``top_s`` ``monitor_count``).
+   * - A lane's erasure queue in ``bmcd_post`` can overflow, and lose a record without a count, when nearly every descriptor of one lane and time slot carries ``ERASE`` while the lane sends a beat in every cycle.
+     - Each descriptor takes at most one of the 32 entries, and expiries wait for an empty queue, so only uncorrectable errors in about 32 plan entries of one lane and time slot fill it (slot processing and stream descriptions). The bound checker asserts that no entry meets a full queue, and no test reaches that case.
    * - Idle slots still cost corner-turn writes in ``bmcd_post`` and last-stage work in ``bmcd_fft``.
      - The slot enable of a block becomes valid only after the FFT has sent most of that block's ticks. Holding that work for idle slots needs the enables from ``bmcd_plan`` one unit earlier.
    * - ``bmcd_csr`` drives ``check_grant`` combinationally from ``shadow_bank``, an exception to registered unit outputs.
@@ -87,5 +91,7 @@ The reference model follows the specification to the cycle where the specificati
      - A drop one record early or late inside those windows passes.
    * - The lane list of a unit split by a re-lock ignores ``SLOT_FORCE_ON`` and ``SLOT_FORCE_OFF``, and the hand-over of the model stays 86 cycles after the unit's first tick even when a lane is still busy.
      - No test forces slots during a re-lock, and the record contents do not depend on the hand-over.
+   * - The post model overwrites a pending next descriptor without erasing it and lets no descriptor expire.
+     - A burst whose slot is forced off across its switch gets an erasure record that the model does not expect (``top_s`` ``replace``). No other top-level test forces a slot off.
    * - The monitor path keeps a looser rule for outcomes within 500 cycles before a re-lock.
      - A monitor outcome that close to a re-lock is accepted as measured or missed.
