@@ -229,6 +229,9 @@ class bmcd_post_model;
   int lane_take[2];
   int markers;
   int samples;
+  // Pending descriptors erased because a new one replaced them or their start came unswitched
+  int replaced;
+  int expired;
 
   function new(int frame_ticks, int marker_lead_data = 8, int header_symbols = 0);
     this.frame_ticks = frame_ticks;
@@ -261,6 +264,8 @@ class bmcd_post_model;
     foreach (listed[s]) listed[s] = 0;
     markers = 0;
     samples = 0;
+    replaced = 0;
+    expired = 0;
   endfunction
 
   // Chain delay in ticks, reserved rate 3 as rate 2
@@ -411,11 +416,41 @@ class bmcd_post_model;
       return;
     end
     state = slots[s];
+
+    // A descriptor still pending in a slot that got no block leaves as an erasure
+    if (state.next_pending) begin
+      erase_pending(s);
+      replaced++;
+    end
     terminal = bmcd_desc_fields::terminal(desc);
     state.next_desc = desc;
     state.next_pending = 1;
     state.next_frequency = term_error[terminal] ? 0 : term_frequency[terminal];
     if (term_error[terminal]) state.next_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] = 1'b1;
+  endfunction
+
+  // Pending descriptor into the lane's erasure queue with ERASE added, the slot's context kept
+  function void erase_pending(int s);
+    bit [BMCD_DESC_W-1:0] desc;
+    desc = slots[s].next_desc;
+    desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
+    erasures[s/32].push_back(marker_beat(s, desc));
+    slots[s].next_pending = 0;
+  endfunction
+
+  // Pending descriptors of slots outside the unit whose start unit has come. Slots marked for a
+  // flush are left to their flush block.
+  function void expire(bmcd_post_unit unit);
+    bit [BMCD_TAG_W-1:0] start;
+    if (current_unit == null) return;
+    foreach (slots[s]) begin
+      if (unit.slot_enable[s] || !slots[s].next_pending || slots[s].flushes > 0) continue;
+      start = tag_shift(bmcd_desc_fields::frame(slots[s].next_desc),
+                        bmcd_desc_fields::start(slots[s].next_desc), 0);
+      if (unit_compare(current_tag, start) < 0) continue;
+      erase_pending(s);
+      expired++;
+    end
   endfunction
 
   // Descriptor received before a re-lock and stored after it, erased at its store
@@ -507,14 +542,10 @@ class bmcd_post_model;
     run_lanes(LANE_SPAN, lane);
   endfunction
 
-  // Take a unit at its hand-over, queued erasure markers first. The lane's list holds the
-  // enabled slots and those marked for a flush.
+  // Take a unit at its hand-over, queued erasure markers first, then the expiries that the
+  // unit's arrival finds. The lane's list holds the enabled slots and those marked for a flush.
   function void start_unit(bmcd_post_unit unit, ref bmcd_post_beat lane[2][$]);
     bit found;
-    foreach (erasures[l]) begin
-      foreach (erasures[l][i]) lane[l].push_back(erasures[l][i]);
-      erasures[l].delete();
-    end
     found = 0;
     for (int k = 0; k < BMCD_UNIT_TICKS; k++)
     if (unit.written[k] && !found) begin
@@ -522,6 +553,11 @@ class bmcd_post_model;
       found = 1;
     end
     current_unit = found ? unit : null;
+    expire(unit);
+    foreach (erasures[l]) begin
+      foreach (erasures[l][i]) lane[l].push_back(erasures[l][i]);
+      erasures[l].delete();
+    end
     foreach (listed[s]) listed[s] = (unit.slot_enable[s] && unit.lane_enable[s]) || slots[s].flushes > 0;
     foreach (lane_slot[l]) begin
       lane_slot[l] = 32 * l;

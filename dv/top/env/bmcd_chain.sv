@@ -43,6 +43,11 @@ localparam int ISSUE_READ_LATENCY = 3;
 // Cycles from an erased entry's read to the next read of the erasure run
 localparam int RUN_SPACING = 8;
 
+// Cycles from the APB edge of a force write to the slot_enable it drives, and the distance from
+// a unit's arrival within which the model cannot tell which value the lanes sampled
+localparam int FORCE_LAG = 1;
+localparam int FORCE_GUARD = 8;
+
 class bmcd_chain;
   bmcd_schedule schedule;
   bmcd_in_model front;
@@ -112,6 +117,12 @@ class bmcd_chain;
   bit coef_zeroed[BMCD_COEF_ROWS][BMCD_BRANCH_TAPS/4];
   bmcd_monitor_path monitors;
   longint now;
+  // SLOT_FORCE_ON and SLOT_FORCE_OFF from the edge at which slot_enable follows them, and unit
+  // arrivals that fell too close to a change
+  longint force_edge[$];
+  bit [BMCD_SLOTS-1:0] force_on[$];
+  bit [BMCD_SLOTS-1:0] force_off[$];
+  int force_unsure;
 
   function new(bmcd_schedule schedule, int lag, int half_window, int llr_scale,
                int esn0_threshold, int sat_threshold);
@@ -139,6 +150,7 @@ class bmcd_chain;
     monitors = null;
     now = 0;
     run_erasures = 0;
+    force_unsure = 0;
     reset_state();
   endfunction
 
@@ -249,9 +261,8 @@ class bmcd_chain;
     while (queue.size() > 0) step(queue.pop_front());
     finish_split();
     while (ready.size() > 0) begin
-      void'(ready_edge.pop_front());
       handed = ready.pop_front();
-      handed.lane_enable = plan_enable(ready_cycle.pop_front());
+      set_enables(handed, ready_cycle.pop_front(), ready_edge.pop_front());
       process(handed);
     end
     if (unit_open && last_position == BMCD_UNIT_TICKS - 1) process(unit);
@@ -295,9 +306,8 @@ class bmcd_chain;
     return run_keys.exists(entry_key(epoch, frame_number, t, s));
   endfunction
 
-  // Enable interval of a burst that starts at a beam cycle, from the block holding tick
-  // b - open to the block holding tick e - 1 + close
-  function void add_interval(bit [31:0] e, int s, longint burst_cycle);
+  // Enable interval of an entry in ticks around its start b, from b - lead to b + reach
+  static function void enable_ticks(bit [31:0] e, output int lead, output int reach);
     int rate;
     int span;
     int close;
@@ -310,8 +320,18 @@ class bmcd_chain;
       BMCD_TYPE_ACQ: close = MARGIN_CLOSE_ACQ[rate];
       default: close = MARGIN_CLOSE_DATA[rate];
     endcase
-    enable_first[s].push_back(burst_cycle - BMCD_TICK_CYCLES * MARGIN_OPEN[rate]);
-    enable_last[s].push_back(burst_cycle + BMCD_TICK_CYCLES * longint'(span - 1 + close));
+    lead = MARGIN_OPEN[rate];
+    reach = span - 1 + close;
+  endfunction
+
+  // Enable interval of a burst that starts at a beam cycle, from the block holding tick
+  // b - open to the block holding tick e - 1 + close
+  function void add_interval(bit [31:0] e, int s, longint burst_cycle);
+    int lead;
+    int reach;
+    enable_ticks(e, lead, reach);
+    enable_first[s].push_back(burst_cycle - BMCD_TICK_CYCLES * lead);
+    enable_last[s].push_back(burst_cycle + BMCD_TICK_CYCLES * longint'(reach));
   endfunction
 
   // Slots whose intervals hold a unit starting at a beam cycle, dropping intervals that ended
@@ -328,6 +348,36 @@ class bmcd_chain;
           enable[s] = 1;
     end
     return enable;
+  endfunction
+
+  // Force registers as written at an APB edge
+  function void note_force(longint edge_index, bit [BMCD_SLOTS-1:0] on, bit [BMCD_SLOTS-1:0] off);
+    if (force_edge.size() > 0 && force_on[$] == on && force_off[$] == off) return;
+    force_edge.push_back(edge_index + FORCE_LAG);
+    force_on.push_back(on);
+    force_off.push_back(off);
+  endfunction
+
+  // Slots that the lanes list and process in a unit arriving at an edge. A forced-off slot gets
+  // no block at all, while the others are run whatever the plan, as before.
+  function void set_enables(bmcd_post_unit handed, longint first_cycle, longint edge_index);
+    bit [BMCD_SLOTS-1:0] on;
+    bit [BMCD_SLOTS-1:0] off;
+    on = '0;
+    off = '0;
+    foreach (force_edge[i]) begin
+      if (force_edge[i] > edge_index - FORCE_GUARD && force_edge[i] < edge_index + FORCE_GUARD) begin
+        force_unsure++;
+        $display("INFO chain: force change at edge %0d too close to the unit arrival at %0d",
+                 force_edge[i], edge_index);
+      end
+      if (force_edge[i] <= edge_index) begin
+        on = force_on[i];
+        off = force_off[i];
+      end
+    end
+    handed.lane_enable = (plan_enable(first_cycle) | on) & ~off;
+    handed.slot_enable = ~off;
   endfunction
 
   // Normal issue of a time slot, one read per cycle in slot order from the issue point
@@ -554,7 +604,7 @@ class bmcd_chain;
       void'(ready_edge.pop_front());
       finish_split();
       handed = ready.pop_front();
-      handed.lane_enable = plan_enable(ready_cycle.pop_front());
+      set_enables(handed, ready_cycle.pop_front(), cycle.edge_index);
       hand_over(handed, cycle.edge_index);
     end
 

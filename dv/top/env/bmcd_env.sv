@@ -89,6 +89,9 @@ class bmcd_env;
   int terminal_words[int];
   bmcd_frame planned_frames[$];
   int prototype[BMCD_PROTO_TAPS/2];
+  // SLOT_FORCE_ON and SLOT_FORCE_OFF as written
+  bit [BMCD_SLOTS-1:0] forced_on;
+  bit [BMCD_SLOTS-1:0] forced_off;
 
   longint edge_index;
   longint reset_from;
@@ -144,6 +147,8 @@ class bmcd_env;
     bursts_sent = 0;
     boundary_bursts = 0;
     crossing_bursts = 0;
+    forced_on = '0;
+    forced_off = '0;
   endfunction
 
   // Prototype from the committed coefficient file
@@ -330,7 +335,37 @@ class bmcd_env;
   task reset(longint from, int cycles);
     reset_from = from;
     reset_to = from + cycles;
+    forced_on = '0;
+    forced_off = '0;
+    chain.note_force(from, forced_on, forced_off);
     wait_until(reset_to);
+  endtask
+
+  // Write the force registers whose half changes, each noted for the model at its APB edge
+  task force_slots(bit [BMCD_SLOTS-1:0] on, bit [BMCD_SLOTS-1:0] off);
+    bmcd_apb_result result;
+    for (int half = 0; half < 2; half++) begin
+      if (on[32*half+:32] != forced_on[32*half+:32]) begin
+        apb.transfer(1, REG_SLOT_FORCE_ON + 4 * half, on[32*half+:32], 4'hF, result);
+        if (result.slverr) begin
+          $display("ERROR: SLOT_FORCE_ON write refused at edge %0d", result.access_cycle);
+          errors++;
+        end
+        forced_on[32*half+:32] = on[32*half+:32];
+        chain.note_force(result.access_cycle, forced_on, forced_off);
+      end
+      if (off[32*half+:32] != forced_off[32*half+:32]) begin
+        apb.transfer(1, REG_SLOT_FORCE_OFF + 4 * half, off[32*half+:32], 4'hF, result);
+        if (result.slverr) begin
+          $display("ERROR: SLOT_FORCE_OFF write refused at edge %0d", result.access_cycle);
+          errors++;
+        end
+        forced_off[32*half+:32] = off[32*half+:32];
+        chain.note_force(result.access_cycle, forced_on, forced_off);
+      end
+    end
+    $display("INFO slots forced on %016h off %016h from edge %0d", forced_on, forced_off,
+             vif.cycle + 1);
   endtask
 
   task wait_edges(int count);

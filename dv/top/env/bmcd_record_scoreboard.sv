@@ -212,9 +212,11 @@ class bmcd_scoreboard;
         record.start != plan.slot_ticks() * item.time_slot)
       error($sformatf("header does not match plan %0d entry %08h: %s", plan.generation, e,
                       record.describe()));
-    // The model alone decides which bursts a re-lock erases and which overflow
+    // The model alone decides which bursts a re-lock erases, which overflow and which a forced-off
+    // slot erases
     if (!item.allows(record.cause) && !((record.cause == BMCD_CAUSE_RELOCK ||
-                                         record.cause == BMCD_CAUSE_OVERFLOW) && item.compare))
+                                         record.cause == BMCD_CAUSE_OVERFLOW ||
+                                         record.cause == BMCD_CAUSE_PLAN_ERROR) && item.compare))
       error($sformatf("cause %0d not expected: %s", record.cause, record.describe()));
     if (record.cause == BMCD_CAUSE_NONE && record.llr_count != (record.length - 1) * bits)
       error($sformatf("LLR count %0d, expected %0d: %s", record.llr_count,
@@ -224,6 +226,9 @@ class bmcd_scoreboard;
     if (record.cause == BMCD_CAUSE_RELOCK && (record.flags & (1 << BMCD_FLAG_RELOCK)) == 0 &&
         (record.flags & (1 << BMCD_FLAG_ERASE)) == 0)
       error($sformatf("re-lock erasure without its flag: %s", record.describe()));
+    if (record.cause == BMCD_CAUSE_PLAN_ERROR &&
+        (record.flags & ((1 << BMCD_FLAG_PLAN_ERROR) | (1 << BMCD_FLAG_ERASE))) == 0)
+      error($sformatf("plan-error erasure without its flag: %s", record.describe()));
 
     if (record.cause == BMCD_CAUSE_NONE) count_symbols(item);
     try_compare(item);

@@ -137,9 +137,10 @@ class bmcd_test_replace extends bmcd_test;
     bmcd_check_result result;
     bmcd_frame frame;
     bmcd_expect item;
-    string key;
+    bmcd_expect after;
+    bit [BMCD_SLOTS-1:0] off;
+    string fault;
     int slot;
-    int word;
     env.settings.noise_rms = 10.0;
     env.settings.esn0_db = 20.0;
     env.beam.noise_rms = env.settings.noise_rms;
@@ -158,28 +159,33 @@ class bmcd_test_replace extends bmcd_test;
     frame = env.schedule.current;
 
     // Force off from after the time slot 1 descriptor arrives until the time slot 2 one has
-    word = REG_SLOT_FORCE_OFF + 4 * (slot / 32);
+    off = '0;
+    off[slot] = 1'b1;
     env.wait_until(frame.slot_start(0) + 1000);
-    env.apb.write(word, 32'(1) << (slot % 32));
+    env.force_slots('0, off);
     env.wait_until(frame.slot_start(1) + (ISSUE_OFFSET + 1) * BMCD_UNIT_CYCLES + 200);
-    env.apb.write(word, 32'h0);
+    env.force_slots('0, '0);
     $display("INFO slot %0d forced off from edge %0d to %0d", slot, frame.slot_start(0) + 1000,
              env.vif.cycle + 1);
-
-    // The replaced burst gets no record, the model does not know the override
-    key = bmcd_scoreboard::key_of(frame.epoch, frame.number, 1, slot);
-    item = env.scoreboard.expects[key];
-    item.optional = 1;
-    item.compare = 0;
-    key = bmcd_scoreboard::key_of(frame.epoch, frame.number, 2, slot);
-    env.scoreboard.expects[key].compare = 0;
     repeat (2) next_frame();
     env.check_counters();
     env.finish(env.schedule.current.start, 1);
-    $display("MEASURE replaced_burst_records %0d", item.count);
-    if (item.count != 0) fail($sformatf("replaced burst %s has %0d records", item.key, item.count));
-    if (env.scoreboard.expects[key].count != 1 ||
-        env.scoreboard.expects[key].record.cause != BMCD_CAUSE_NONE)
-      fail($sformatf("burst %s after the replacement has no clean record", key));
+
+    // The replaced burst gets one plan-error erasure, the next burst of the slot a clean record
+    item = env.scoreboard.expects[bmcd_scoreboard::key_of(frame.epoch, frame.number, 1, slot)];
+    after = env.scoreboard.expects[bmcd_scoreboard::key_of(frame.epoch, frame.number, 2, slot)];
+    $display("MEASURE replaced_burst_records %0d model_replaced %0d model_expired %0d unsure %0d",
+             item.count, env.chain.post.replaced, env.chain.post.expired, env.chain.force_unsure);
+    fault = bmcd_forced_rules::erased_fault(item);
+    if (fault != "") fail($sformatf("replaced burst %s: %s", item.key, fault));
+    if (after.count != 1 || after.record.cause != BMCD_CAUSE_NONE || !after.compared)
+      fail($sformatf("burst %s after the replacement has no clean record compared with the model",
+                     after.key));
+    if (env.chain.post.replaced != 1 || env.chain.post.expired != 0)
+      fail($sformatf("model replaced %0d and expired %0d descriptors, one replacement planned",
+                     env.chain.post.replaced, env.chain.post.expired));
+    if (env.chain.force_unsure != 0)
+      fail($sformatf("%0d unit arrivals too close to a force write", env.chain.force_unsure));
+    if (env.scoreboard.compared == 0) fail("no record was compared with the model");
   endtask
 endclass

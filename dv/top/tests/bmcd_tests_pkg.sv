@@ -17,6 +17,7 @@ package bmcd_tests_pkg;
   `include "bmcd_test_faults.sv"
   `include "bmcd_test_ambiguity.sv"
   `include "bmcd_test_strobe_faults.sv"
+  `include "bmcd_test_forced.sv"
   `include "bmcd_test_soft_margin.sv"
   `include "bmcd_test_slot_zero.sv"
   `include "bmcd_test_monitors.sv"
@@ -43,6 +44,7 @@ package bmcd_tests_pkg;
     bmcd_test_soft_overflow soft_overflow;
     bmcd_test_rate_wrap rate_wrap;
     bmcd_test_replace replace;
+    bmcd_test_forced_off forced_off;
     bmcd_test_slot_zero slot_zero;
     bmcd_test_timing_sweep timing_sweep;
     bmcd_test_acquisition acquisition;
@@ -123,6 +125,10 @@ package bmcd_tests_pkg;
       "replace": begin
         replace = new(env);
         return replace;
+      end
+      "forced_off": begin
+        forced_off = new(env);
+        return forced_off;
       end
       "slot_zero": begin
         slot_zero = new(env);
