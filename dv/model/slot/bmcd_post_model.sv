@@ -229,7 +229,8 @@ class bmcd_post_model;
   int lane_take[2];
   int markers;
   int samples;
-  // Pending descriptors erased because a new one replaced them or their start came unswitched
+  // Pending descriptors erased because a new one replaced them or their start came unswitched,
+  // counted across resets
   int replaced;
   int expired;
 
@@ -237,6 +238,8 @@ class bmcd_post_model;
     this.frame_ticks = frame_ticks;
     this.marker_lead_data = marker_lead_data;
     this.header_symbols = header_symbols;
+    replaced = 0;
+    expired = 0;
     foreach (term_frequency[t]) begin
       term_frequency[t] = 0;
       term_error[t] = 0;
@@ -264,8 +267,6 @@ class bmcd_post_model;
     foreach (listed[s]) listed[s] = 0;
     markers = 0;
     samples = 0;
-    replaced = 0;
-    expired = 0;
   endfunction
 
   // Chain delay in ticks, reserved rate 3 as rate 2

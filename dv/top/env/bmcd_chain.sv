@@ -359,14 +359,16 @@ class bmcd_chain;
   endfunction
 
   // Slots that the lanes list and process in a unit arriving at an edge. A forced-off slot gets
-  // no block at all, while the others are run whatever the plan, as before.
+  // no block at all. The others run in every unit, which changes no output because the plan
+  // enables a slot from its filter fill on.
   function void set_enables(bmcd_post_unit handed, longint first_cycle, longint edge_index);
     bit [BMCD_SLOTS-1:0] on;
     bit [BMCD_SLOTS-1:0] off;
     on = '0;
     off = '0;
     foreach (force_edge[i]) begin
-      if (force_edge[i] > edge_index - FORCE_GUARD && force_edge[i] < edge_index + FORCE_GUARD) begin
+      if (force_edge[i] > edge_index - FORCE_GUARD &&
+          force_edge[i] < edge_index + FORCE_GUARD) begin
         force_unsure++;
         $display("INFO chain: force change at edge %0d too close to the unit arrival at %0d",
                  force_edge[i], edge_index);

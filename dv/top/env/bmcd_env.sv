@@ -89,9 +89,10 @@ class bmcd_env;
   int terminal_words[int];
   bmcd_frame planned_frames[$];
   int prototype[BMCD_PROTO_TAPS/2];
-  // SLOT_FORCE_ON and SLOT_FORCE_OFF as written
+  // SLOT_FORCE_ON and SLOT_FORCE_OFF as written, and whether a slot was ever forced
   bit [BMCD_SLOTS-1:0] forced_on;
   bit [BMCD_SLOTS-1:0] forced_off;
+  bit forced_any;
 
   longint edge_index;
   longint reset_from;
@@ -149,6 +150,7 @@ class bmcd_env;
     crossing_bursts = 0;
     forced_on = '0;
     forced_off = '0;
+    forced_any = 0;
   endfunction
 
   // Prototype from the committed coefficient file
@@ -344,6 +346,7 @@ class bmcd_env;
   // Write the force registers whose half changes, each noted for the model at its APB edge
   task force_slots(bit [BMCD_SLOTS-1:0] on, bit [BMCD_SLOTS-1:0] off);
     bmcd_apb_result result;
+    if (on != 0 || off != 0) forced_any = 1;
     for (int half = 0; half < 2; half++) begin
       if (on[32*half+:32] != forced_on[32*half+:32]) begin
         apb.transfer(1, REG_SLOT_FORCE_ON + 4 * half, on[32*half+:32], 4'hF, result);
@@ -559,6 +562,15 @@ class bmcd_env;
     chain.drain();
     collect();
     scoreboard.final_check(horizon, need_model);
+
+    // Without a forced slot every descriptor switches before the next one and before its start
+    $display("MEASURE model_replaced %0d model_expired %0d", chain.post.replaced,
+             chain.post.expired);
+    if (!forced_any && chain.post.replaced + chain.post.expired != 0) begin
+      $display("ERROR: the model replaced %0d and expired %0d descriptors with no slot forced",
+               chain.post.replaced, chain.post.expired);
+      errors++;
+    end
     check_reports();
   endtask
 

@@ -228,7 +228,8 @@ class bmcd_test_forced_off extends bmcd_test;
 
           // Replaced by the next time slot's descriptor, or expired at its start
           if (off) begin
-            if (t + 1 < frame.plan.n_ts && bmcd_entry::kind(frame.plan.entry[t+1][s]) != BMCD_TYPE_EMPTY)
+            if (t + 1 < frame.plan.n_ts &&
+                bmcd_entry::kind(frame.plan.entry[t+1][s]) != BMCD_TYPE_EMPTY)
               replaced++;
             else expired++;
           end
@@ -241,8 +242,7 @@ class bmcd_test_forced_off extends bmcd_test;
             end else begin
               if (item.count != 1 || item.record == null || item.record.cause != BMCD_CAUSE_NONE ||
                   !item.compared)
-                fail($sformatf("burst %s of a slot not forced has no clean record compared with the model",
-                               key));
+                fail($sformatf("burst %s outside the force has no clean compared record", key));
               normal++;
             end
             continue;
@@ -257,7 +257,7 @@ class bmcd_test_forced_off extends bmcd_test;
           if (off && causes[0] != BMCD_CAUSE_PLAN_ERROR)
             fail($sformatf("forced-off monitor burst %s: model cause %0d", key, causes[0]));
           if (!off && causes[0] != BMCD_CAUSE_NONE)
-            fail($sformatf("monitor burst %s of a slot not forced: model cause %0d", key, causes[0]));
+            fail($sformatf("monitor burst %s outside the force: model cause %0d", key, causes[0]));
           if (kind == BMCD_TYPE_ACQ) begin
             key = $sformatf("acquisition %0d:%0d/%0d/%0d", frame.epoch, frame.tag_frame(), t, s);
             if (!env.report_scoreboard.received.exists(key)) begin
