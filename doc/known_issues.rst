@@ -36,15 +36,7 @@ Targets not yet measured or not met
 Failing tests
 -------------
 
-The three tests listed as failing in the previous release pass under their plain names: ``top_s`` ``coef_error_monitors`` (the test now repairs every coefficient of the broken codeword), ``top_a`` ``bad_input`` (the test reads the record counters after the output has drained) and ``unit/tmon`` ``paused_stream_1024`` (the time-out no longer fires in the cycle of a beat).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``top_s`` ``replace``
-     - The test forces a slot off across the switch of its time slot 1 burst and requires that burst to get no record. ``bmcd_post`` now gives the replaced descriptor an erasure marker, as the slot processing description requires, so the burst gets one header-only record with cause plan error (seed 27: slot 58, frame 2, time slot 1, flags ``ERASE``). The scoreboard reports that cause as unexpected and the test counts one record where it wants none. The next burst of the slot still gets its clean record. The test and the reference model have not yet taken the new rule.
+The three tests listed as failing in the previous release pass under their plain names: ``top_s`` ``coef_error_monitors`` (the test now repairs every coefficient of the broken codeword), ``top_a`` ``bad_input`` (the test reads the record counters after the output has drained) and ``unit/tmon`` ``paused_stream_1024`` (the time-out no longer fires in the cycle of a beat). ``top_s`` ``replace`` passes as well, since the reference model and the test expect the plan-error erasure of a replaced descriptor. No test of this list fails.
 
 Limitations
 -----------
@@ -87,9 +79,9 @@ The reference model follows the specification to the cycle where the specificati
      - Build A overflow is decided by the model only where the buffer surely has room, and either record is accepted elsewhere.
    * - The report drop rule is checked against windows of queue-entry cycles, not to the cycle. A drain record's window comes from the model's terminal order (within 3,000 cycles), an acquisition record's from its model time (within 2,000 cycles).
      - A drop one record early or late inside those windows passes.
-   * - The lane list of a unit split by a re-lock ignores ``SLOT_FORCE_ON`` and ``SLOT_FORCE_OFF``, and the hand-over of the model stays 86 cycles after the unit's first tick even when a lane is still busy.
-     - No test forces slots during a re-lock, and the record contents do not depend on the hand-over.
-   * - The post model overwrites a pending next descriptor without erasing it and lets no descriptor expire.
-     - A burst whose slot is forced off across its switch gets an erasure record that the model does not expect (``top_s`` ``replace``). No other top-level test forces a slot off.
+   * - The hand-over of the model stays 86 cycles after the unit's first tick even when a lane is still busy.
+     - The record contents do not depend on the hand-over.
+   * - The post model erases a replaced descriptor at its store and an expired one at the arrival of the unit that holds its start. It does not follow the expiry checks cycle by cycle (one per cycle, spaced in each lane and waiting for its erasure queue) or the check dropped by a re-lock, and it applies a store before or after all blocks of a unit, so a store in the decision window of a block that takes the pending descriptor is not modelled.
+     - An erasure marker can leave post later in the unit, or a unit later, than in the model. Record contents and causes are unchanged, and the scoreboard does not compare the order of soft records. A force lifted while a check is still owed, or forced slots across a re-lock, could give another outcome, so the tests change the force registers only in units where the forced slots are idle and force no slot across a re-lock (``top_s`` ``replace`` and ``forced_off``, ``top_a`` ``forced_off``).
    * - The monitor path keeps a looser rule for outcomes within 500 cycles before a re-lock.
      - A monitor outcome that close to a re-lock is accepted as measured or missed.

@@ -37,7 +37,7 @@ The classes are in ``dv/model/slot`` and are compiled through ``bmcd_slot_pkg.sv
    * - Class
      - Contents
    * - ``bmcd_post_model``
-     - Corner-turn scaling, rotator with the quarter-wave table, NCO, HB1, HB2 and RRC with their kept phases, corrected tags, ``on_time``, switch and marker times, opening markers and open slots. It takes one unit of 8 ticks with the slot enables and returns the beats of each lane in order.
+     - Corner-turn scaling, rotator with the quarter-wave table, NCO, HB1, HB2 and RRC with their kept phases, corrected tags, ``on_time``, switch and marker times, opening markers and open slots, and the erasure of pending descriptors that are replaced or expire. It takes one unit of 8 ticks with the slot enables and returns the beats of each lane in order.
    * - ``bmcd_vv_model``
      - Vectoring CORDIC, M-th power table, window sums truncated at the burst edges, unwrapping, decisions, differential decoding, rebuilt symbols and the Es/N0 code with its logarithm table. It returns the open, symbol, close and erase beats of each slot.
    * - ``bmcd_pre_model``
@@ -243,7 +243,7 @@ These figures were measured with the runs listed in ``tests.txt`` of each bench.
 Re-locks and the soft buffer
 ----------------------------
 
-The ``top_s`` tests below check the rule that every planned data burst yields exactly one record, with the cause that the specification gives it, when strobes come early, late or not at all and when the decoder stalls. They share the environment of the other ``top_s`` tests and are in ``dv/top/tests/bmcd_test_strobe_faults.sv`` and ``dv/top/tests/bmcd_test_soft_margin.sv``. You run one of them on its own after a build of the bench:
+The ``top_s`` tests below check the rule that every planned data burst yields exactly one record, with the cause that the specification gives it, when strobes come early, late or not at all, when the decoder stalls and when slots are forced off. They share the environment of the other ``top_s`` tests and are in ``dv/top/tests/bmcd_test_strobe_faults.sv``, ``dv/top/tests/bmcd_test_soft_margin.sv`` and ``dv/top/tests/bmcd_test_forced.sv``. You run one of them on its own after a build of the bench:
 
 .. code-block:: text
 
@@ -270,6 +270,13 @@ Besides this comparison, a judge gives every planned data burst one of three rul
      - The rest, bursts that took all their symbols but may be aborted while they wait for their lag symbols. Only the model comparison decides their cause.
 
 In build A the burst's last on-time sample lies 56 symbols later, after the preamble and unique word, and ``L`` is the decision lag of the build A demodulator, 56 plus 15 symbols from the planned data, because its last symbol is interpolated from pairs up to 15 symbols after the planned end. A relock record must be header-only with Es/N0 code 0, mark count 0, the relock flag set and the plan-error flag clear. Every record that the judge counts must have been compared with the model. ``SOFT_RELOCK`` must equal the number of relock records received, and ``SOFT_DROPPED`` must read 0.
+
+Forced-off slots
+^^^^^^^^^^^^^^^^
+
+The chain takes ``SLOT_FORCE_ON`` and ``SLOT_FORCE_OFF`` from the cycle after the APB write, merges them with the plan's enables as the register description gives, and runs no block at all for a slot that is forced off when a unit reaches the lanes. A unit that reaches them within 8 cycles of a change cannot be placed on one side, so the chain counts it, and the tests that force slots fail when the count is above 0. The post model erases a pending descriptor with ``ERASE`` added when the next descriptor of its slot is stored, and when a unit arrives in which the slot is forced off and which is not earlier than the unit holding the burst's start. The erasure marker then goes through the demodulator, soft and monitor models like any other, so the scoreboard leaves the plan-error cause to the model comparison, as it does for the relock and overflow causes. Besides the comparison, a plan-error record must carry ``PLAN_ERROR`` or ``ERASE`` in its flags, and a run that forces no slot fails if the model replaced or expired a descriptor, because in normal operation every descriptor switches before the next one arrives and before its start.
+
+The tests that force slots also judge every burst of a forced slot from the plan and the force writes alone. A data burst whose slot stays forced off from before its switch unit to its start must give one header-only record with cause plan error, Es/N0 code 0, mark count 0, ``ERASE`` set and ``RELOCK`` and ``PLAN_ERROR`` clear, compared with the model. A synchronization or acquisition burst must give one model outcome with cause plan error, and an acquisition burst an acquisition record with that cause. The model must have replaced a descriptor wherever the slot's next time slot holds a burst and let it expire otherwise. Bursts of the same slots before and after the force must give their normal records and outcomes.
 
 Tests
 ^^^^^
@@ -300,7 +307,10 @@ Tests
      - Every record bit exact
    * - ``replace``
      - ``N_TS`` 4 and ``L_TS`` 24 with every slot planned. One slot has bursts at rate code 0 in time slots 1 and 2 only, and in the second frame it is forced off with ``SLOT_FORCE_OFF`` from 1,000 cycles into time slot 0 until 200 cycles after the time slot 2 descriptor is issued, so that descriptor replaces the pending one
-     - The replaced burst has no record, the next burst of the slot a clean one, every other record bit exact
+     - The replaced burst has one plan-error erasure as above, the next burst of the slot a clean record, every record bit exact, and the model replaced exactly one descriptor
+   * - ``forced_off``
+     - ``N_TS`` 4 and ``L_TS`` 24 with every slot planned and 24 monitor bursts asked for, both ready inputs at random. Four slots of each lane, monitor slots first, are forced off for two whole frames and then enabled again. Their time slot 0 is left empty, and the force registers change 250 cycles into the unit of time slot 0 where the most slots are idle, so no burst is cut and no switch is met. When the forced slots hold no synchronization or no acquisition burst, a data burst of one of them is turned into one while the checker passes. ``top_a`` runs it with ``N_TS`` 3 (``L_TS`` 88).
+     - The forced-off rules above for every burst of the forced slots, the force registers read back and no forced slot in ``SLOT_ENABLE``, ``SOFT_PLAN_ERROR`` equal to the forced-off data bursts, no relock record, every soft and report record bit exact
 
 Results
 ^^^^^^^
@@ -329,7 +339,11 @@ These results come from one run of each test with the seed in ``tests.txt``, aft
    * - ``rate_wrap`` (26)
      - Passes. 13 slots change rate at every frame edge, 470 records bit exact. 0.6 min.
    * - ``replace`` (27)
-     - Passes. The replaced burst has no record, the burst after it a clean one, and the other 889 records are bit exact. 0.7 min.
+     - Passes. The replaced burst (slot 58, frame 2, time slot 1) has one header-only record with cause plan error and ``ERASE``, the burst after it a clean one, and all 891 records are bit exact. The model replaced one descriptor. 0.6 min.
+   * - ``forced_off`` (29)
+     - Passes. Eight slots forced off for frames 2 and 3, 40 data bursts with one plan-error erasure each and 8 monitor bursts (1 synchronization and 3 acquisition a frame) missed with cause plan error, 32 descriptors replaced and 16 expired as the plan gives, 72 bursts of the same slots normal before and after. 1,309 soft records and 42 report records bit exact, ``SOFT_PLAN_ERROR`` 40, no relock record. 0.8 min.
+   * - ``top_a`` ``forced_off`` (32)
+     - Passes. Eight slots forced off for two frames of ``N_TS`` 3, 18 data bursts erased and 14 monitor bursts missed with cause plan error, 16 descriptors replaced and 16 expired, 48 bursts normal before and after. 937 soft records and 52 report records bit exact, ``SOFT_PLAN_ERROR`` 18. 1.7 min.
 
 Before the re-lock, flush, silent-slot and buffer changes, ``strobe_faults`` found bursts without a record, doubled relock and clean records and a ``SOFT_RELOCK`` count above the records delivered, ``relock_long`` lost 1,512 records to the full record queue, ``silence`` left a burst that waited for its lag symbols open until its slot was used again, and ``soft_margin`` gave 64 overflow erasures.
 
@@ -478,6 +492,11 @@ Invariants and corner cases
      - No record for the cleared plan, the next committed plan runs bit for bit
      -
      - Passing (``top_s`` and ``top_a`` ``reset_traffic``)
+   * - Slots forced off across planned bursts
+     - ``SLOT_FORCE_OFF`` on eight slots of a loaded beam for two frames, monitor bursts among them, and on one slot across the switch of one burst
+     - One plan-error erasure or one missed outcome per planned burst, normal records before and after
+     - Records, outcomes
+     - Passing (``top_s`` ``forced_off`` and ``replace``, ``top_a`` ``forced_off``)
 
 Design review rows
 ^^^^^^^^^^^^^^^^^^
@@ -841,8 +860,8 @@ Running the tests
    * - ``frequency_release``
      - Full-length bursts of two terminals in turn in every slot, terminal words near +15,000 and -15,000
      - As ``full_load``
-   * - ``plan_rewrite``, ``rate_edge``, ``min_slot``, ``coef_error``, ``reset_traffic``, ``bad_input``
-     - The build S tests of the same names with build A bursts and widened time slots
+   * - ``plan_rewrite``, ``rate_edge``, ``min_slot``, ``coef_error``, ``reset_traffic``, ``bad_input``, ``forced_off``
+     - The build S tests of the same names with build A bursts and widened time slots, ``forced_off`` with ``N_TS`` of 3
      - As in build S
 
 A clean burst may have 2 symbol errors because one wrong decision gives two wrong differential symbols. These limits are those of the earlier flat build A bench. Note that at 20 dB the theory of DE-8PSK gives about 1e-7, while the runs see an occasional 8PSK burst with one wrong decision (4 errors in 60,861 8PSK symbols in ``early_late``, all in bursts 4 symbols late).
