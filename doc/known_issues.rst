@@ -82,6 +82,6 @@ The reference model follows the specification to the cycle where the specificati
    * - The hand-over of the model stays 86 cycles after the unit's first tick even when a lane is still busy.
      - The record contents do not depend on the hand-over.
    * - The post model erases a replaced descriptor at its store and an expired one at the arrival of the unit that holds its start. It does not follow the expiry checks cycle by cycle (one per cycle, spaced in each lane and waiting for its erasure queue) or the check dropped by a re-lock, and it applies a store before or after all blocks of a unit, so a store in the decision window of a block that takes the pending descriptor is not modelled.
-     - An erasure marker can leave post later in the unit, or a unit later, than in the model. Record contents and causes are unchanged, and the scoreboard does not compare the order of soft records. A force lifted while a check is still owed, or forced slots across a re-lock, could give another outcome, so the tests change the force registers only in units where the forced slots are idle and force no slot across a re-lock (``top_s`` ``replace`` and ``forced_off``, ``top_a`` ``forced_off``).
+     - An erasure marker can leave post later in the unit, or a unit later, than in the model. Record contents and causes are unchanged, and the scoreboard does not compare the order of soft records. A force lifted while a check is still owed, or forced slots across a re-lock, could give another outcome, so the tests change the force registers only in units where the forced slots are idle and force no slot across a re-lock (``top_s`` ``replace``, ``forced_off`` and ``forced_off_half``, ``top_a`` ``forced_off``).
    * - The monitor path keeps a looser rule for outcomes within 500 cycles before a re-lock.
      - A monitor outcome that close to a re-lock is accepted as measured or missed.

@@ -308,8 +308,8 @@ Tests
    * - ``replace``
      - ``N_TS`` 4 and ``L_TS`` 24 with every slot planned. One slot has bursts at rate code 0 in time slots 1 and 2 only, and in the second frame it is forced off with ``SLOT_FORCE_OFF`` from 1,000 cycles into time slot 0 until 200 cycles after the time slot 2 descriptor is issued, so that descriptor replaces the pending one
      - The replaced burst has one plan-error erasure as above, the next burst of the slot a clean record, every record bit exact, and the model replaced exactly one descriptor
-   * - ``forced_off``
-     - ``N_TS`` 4 and ``L_TS`` 24 with every slot planned and 24 monitor bursts asked for, both ready inputs at random. Four slots of each lane, monitor slots first, are forced off for two whole frames and then enabled again. Their time slot 0 is left empty, and the force registers change 250 cycles into the unit of time slot 0 where the most slots are idle, so no burst is cut and no switch is met. When the forced slots hold no synchronization or no acquisition burst, a data burst of one of them is turned into one while the checker passes. ``top_a`` runs it with ``N_TS`` 3 (``L_TS`` 88).
+   * - ``forced_off``, ``forced_off_half``
+     - ``N_TS`` 4 and ``L_TS`` 24 with every slot planned and 24 monitor bursts asked for, both ready inputs at random. Four slots of each lane, monitor slots first, are forced off for two whole frames and then enabled again. Their time slot 0 is left empty, and the force registers change 250 cycles into the unit of time slot 0 where the most slots are idle, so no burst is cut and no switch is met. When the forced slots hold no synchronization or no acquisition burst, a data burst of one of them is turned into one while the checker passes. ``forced_off_half`` forces 16 slots of each lane, so that 16 descriptors of a lane expire at the arrival of one unit. ``top_a`` runs ``forced_off`` with ``N_TS`` 3 (``L_TS`` 88).
      - The forced-off rules above for every burst of the forced slots, the force registers read back and no forced slot in ``SLOT_ENABLE``, ``SOFT_PLAN_ERROR`` equal to the forced-off data bursts, no relock record, every soft and report record bit exact
 
 Results
@@ -342,6 +342,8 @@ These results come from one run of each test with the seed in ``tests.txt``, aft
      - Passes. The replaced burst (slot 58, frame 2, time slot 1) has one header-only record with cause plan error and ``ERASE``, the burst after it a clean one, and all 891 records are bit exact. The model replaced one descriptor. 0.6 min.
    * - ``forced_off`` (29)
      - Passes. Eight slots forced off for frames 2 and 3, 40 data bursts with one plan-error erasure each and 8 monitor bursts (1 synchronization and 3 acquisition a frame) missed with cause plan error, 32 descriptors replaced and 16 expired as the plan gives, 72 bursts of the same slots normal before and after. 1,309 soft records and 42 report records bit exact, ``SOFT_PLAN_ERROR`` 40, no relock record. 0.8 min.
+   * - ``forced_off_half`` (30)
+     - Passes. 32 slots forced off, 184 data bursts erased and 8 monitor bursts missed with cause plan error, 128 descriptors replaced and 64 expired, 288 bursts normal before and after. 1,188 soft records and 31 report records bit exact, ``SOFT_PLAN_ERROR`` 184. 0.9 min.
    * - ``top_a`` ``forced_off`` (32)
      - Passes. Eight slots forced off for two frames of ``N_TS`` 3, 18 data bursts erased and 14 monitor bursts missed with cause plan error, 16 descriptors replaced and 16 expired, 48 bursts normal before and after. 937 soft records and 52 report records bit exact, ``SOFT_PLAN_ERROR`` 18. 1.7 min.
 
@@ -496,7 +498,7 @@ Invariants and corner cases
      - ``SLOT_FORCE_OFF`` on eight slots of a loaded beam for two frames, monitor bursts among them, and on one slot across the switch of one burst
      - One plan-error erasure or one missed outcome per planned burst, normal records before and after
      - Records, outcomes
-     - Passing (``top_s`` ``forced_off`` and ``replace``, ``top_a`` ``forced_off``)
+     - Passing (``top_s`` ``forced_off``, ``forced_off_half`` and ``replace``, ``top_a`` ``forced_off``)
 
 Design review rows
 ^^^^^^^^^^^^^^^^^^
