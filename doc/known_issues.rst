@@ -36,7 +36,7 @@ Targets not yet measured or not met
 Failing tests
 -------------
 
-The three tests listed as failing in the previous release pass under their plain names: ``top_s`` ``coef_error_monitors`` (the test now repairs every coefficient of the broken codeword), ``top_a`` ``bad_input`` (the test reads the record counters after the output has drained) and ``unit/tmon`` ``paused_stream_1024`` (the time-out no longer fires in the cycle of a beat). ``top_s`` ``replace`` passes as well, since the reference model and the test expect the plan-error erasure of a replaced descriptor. No test of this list fails.
+The three tests listed as failing in the previous release pass under their plain names: ``top_s`` ``coef_error_monitors`` (the test now repairs every coefficient of the broken codeword), ``top_a`` ``bad_input`` (the test reads the record counters after the output has drained) and ``unit/tmon`` ``paused_stream_1024`` (the time-out no longer fires in the cycle of a beat). ``top_s`` ``replace`` passes as well, now that the reference model and the test expect the plan-error erasure of a replaced descriptor.
 
 Limitations
 -----------
