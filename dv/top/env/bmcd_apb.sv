@@ -11,6 +11,9 @@ localparam int REG_TIME_STATUS = 'h018;
 localparam int REG_INT_STATUS = 'h020;
 localparam int REG_INT_ENABLE = 'h024;
 localparam int REG_ECC_INJECT = 'h028;
+localparam int REG_PLAN_UPSET_DATA = 'h02C;
+localparam int REG_PLAN_UPSET_CHECK = 'h030;
+localparam int REG_PLAN_UPSET = 'h034;
 localparam int REG_CNT_STROBE_MISSING = 'h040;
 localparam int REG_CNT_STROBE_EARLY = 'h044;
 localparam int REG_CNT_STROBE_LATE = 'h048;
@@ -70,6 +73,10 @@ localparam int PLAN_TAKEN = 3;
 localparam int PLAN_ACTIVE_BANK = 4;
 localparam int PLAN_ERASING = 5;
 
+// PLAN_UPSET fields
+localparam int PLAN_UPSET_ENTRY_W = 11;
+localparam int PLAN_UPSET_FLIP = 31;
+
 // Interrupt causes
 localparam int INT_COMMIT_DONE = 0;
 localparam int INT_COMMIT_REJECTED = 1;
@@ -96,6 +103,7 @@ class bmcd_apb_result;
   bit [31:0] data;
   bit slverr;
   int waits;
+  longint setup_cycle;
   longint access_cycle;
 endclass
 
@@ -139,6 +147,7 @@ class bmcd_apb_driver;
     vif.s_apb_pstrb <= write ? strobes : 4'h0;
     vif.s_apb_pprot <= 3'($urandom % 8);
     @(posedge vif.clk);
+    result.setup_cycle = vif.cycle + 1;
     vif.s_apb_penable <= 1'b1;
 
     // Access phase until PREADY
@@ -274,6 +283,17 @@ class bmcd_registers;
 
   task write_slot_phase(int slot, int word);
     apb.write(TABLE_PHASE + 4 * slot, 32'(word) & 32'hFFFF);
+  endtask
+
+  task plan_upset_masks(bit [31:0] data_mask, bit [6:0] check_mask);
+    apb.write(REG_PLAN_UPSET_DATA, data_mask);
+    apb.write(REG_PLAN_UPSET_CHECK, 32'(check_mask));
+  endtask
+
+  // Flip the masked bits of one stored entry of the active bank
+  task plan_upset_flip(int time_slot, int slot, output bmcd_apb_result result);
+    apb.transfer(1, REG_PLAN_UPSET, (32'h1 << PLAN_UPSET_FLIP) | 32'(64 * time_slot + slot), 4'hF,
+                 result);
   endtask
 
   task clear_interrupts();
