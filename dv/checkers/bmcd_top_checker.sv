@@ -82,7 +82,11 @@ module bmcd_top_checker
         planned = bmcd_top_expect::planned(epoch, int'(m_soft_tdata[31:24]),
                                            int'(m_soft_tdata[23:19]), int'(m_soft_tdata[5:0]),
                                            edge_count + 1);
-        if (planned == 0) $error("top checker: record %s for no planned data burst", key);
+        // A plan error on issue may erase any entry, planned or not, that was given an upset
+        if (planned == 0 && !(m_soft_tdata[46:44] == BMCD_CAUSE_PLAN_ERROR &&
+                              bmcd_top_expect::upset(epoch, int'(m_soft_tdata[23:19]),
+                                                     int'(m_soft_tdata[5:0]))))
+          $error("top checker: record %s for no planned data burst", key);
         if (records_of.exists(key)) $error("top checker: second record for burst %s", key);
         records_of[key] = 1;
         checked <= checked + 1;

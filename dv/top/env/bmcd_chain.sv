@@ -112,6 +112,9 @@ class bmcd_chain;
   bit coef_zeroed[BMCD_COEF_ROWS][BMCD_BRANCH_TAPS/4];
   bmcd_monitor_path monitors;
   longint now;
+  // Upsets of the stored banks, and the entries that issue read as uncorrectable
+  bmcd_plan_upsets upsets;
+  mailbox #(bmcd_plan_error_notice) plan_errors;
 
   function new(bmcd_schedule schedule, int lag, int half_window, int llr_scale,
                int esn0_threshold, int sat_threshold);
@@ -122,6 +125,8 @@ class bmcd_chain;
     this.esn0_threshold = esn0_threshold;
     this.sat_threshold = sat_threshold;
     records = new();
+    plan_errors = new();
+    upsets = null;
     front = new();
     pfb = new();
     fft = new();
@@ -278,8 +283,12 @@ class bmcd_chain;
 
   function bit [BMCD_DESC_W-1:0] descriptor(bmcd_plan_bank plan, int frame_number, int t, int s,
                                             int flags);
-    bit [31:0] e;
-    e = plan.entry[t][s];
+    return entry_descriptor(plan.entry[t][s], plan, frame_number, t, s, flags);
+  endfunction
+
+  // Descriptor of an entry word as read, which for a plan error holds the raw data bits
+  function bit [BMCD_DESC_W-1:0] entry_descriptor(bit [31:0] e, bmcd_plan_bank plan,
+                                                  int frame_number, int t, int s, int flags);
     return bmcd_desc_fields::pack(bmcd_entry::kind(e), bmcd_entry::rate(e),
                                   bmcd_entry::modulation(e), bmcd_entry::length(e),
                                   bmcd_entry::terminal(e), s, t, frame_number % 256,
@@ -288,6 +297,36 @@ class bmcd_chain;
 
   static function string entry_key(int epoch, int frame_number, int t, int s);
     return $sformatf("%0d:%0d/%0d/%0d", epoch, frame_number, t, s);
+  endfunction
+
+  // Physical bank that issue reads for a frame's entries
+  function int bank_of(int frame_number);
+    foreach (schedule.frames[i])
+      if (schedule.frames[i].epoch == epoch && schedule.frames[i].number == frame_number)
+        return schedule.frames[i].bank;
+    if (frame != null && frame_number == frame.number + 1) return frame.bank ^ frame.next_swap;
+    $fatal(1, "chain: no bank known for frame %0d", frame_number);
+    return 0;
+  endfunction
+
+  // Issue read of an entry. With two inverted bits the raw data goes out with PLAN_ERROR.
+  function bit plan_error(bmcd_plan_bank plan, int frame_number, int t, int s, longint read,
+                          output bit [31:0] word);
+    bmcd_plan_error_notice notice;
+    word = plan.entry[t][s];
+    if (upsets == null || !upsets.any(epoch)) return 0;
+    if (upsets.read(epoch, bank_of(frame_number), 64 * t + s, read, plan.entry[t][s], word) !=
+        ENTRY_UNCORRECTABLE)
+      return 0;
+    notice = new();
+    notice.epoch = epoch;
+    notice.frame_number = frame_number;
+    notice.time_slot = t;
+    notice.slot = s;
+    notice.word = word;
+    notice.read_edge = read;
+    void'(plan_errors.try_put(notice));
+    return 1;
   endfunction
 
   // Whether an entry was issued by an erasure run
@@ -334,10 +373,21 @@ class bmcd_chain;
   function void issue(bmcd_plan_bank plan, int frame_number, int t, longint point,
                       longint slot_cycle);
     longint present;
+    bit [31:0] word;
     for (int s = 0; s < BMCD_SLOTS; s++) begin
+      present = point + ISSUE_LEAD + s;
+
+      // An uncorrectable entry gives an erasure whatever its type, and no enable interval
+      if (plan_error(plan, frame_number, t, s, point + ISSUE_FIRST_READ + s, word)) begin
+        present_cycle.push_back(present);
+        store_cycle.push_back(present + BMCD_TERM_LATENCY + 1);
+        store_desc.push_back(entry_descriptor(word, plan, frame_number, t, s,
+                                              (1 << BMCD_FLAG_PLAN_ERROR) | (1 << BMCD_FLAG_ERASE)));
+        descriptors++;
+        continue;
+      end
       if (bmcd_entry::kind(plan.entry[t][s]) == BMCD_TYPE_EMPTY) continue;
       add_interval(plan.entry[t][s], s, slot_cycle);
-      present = point + ISSUE_LEAD + s;
       present_cycle.push_back(present);
       store_cycle.push_back(present + BMCD_TERM_LATENCY + 1);
       store_desc.push_back(descriptor(plan, frame_number, t, s, 0));
@@ -357,15 +407,19 @@ class bmcd_chain;
   function void run_append(bmcd_plan_bank plan, int frame_number, int t, int first,
                            longint earliest);
     longint read;
+    bit [31:0] word;
+    bit broken;
     read = (run_next_read > earliest) ? run_next_read : earliest;
     for (int s = first; s < BMCD_SLOTS; s++) begin
       run_end = read + ISSUE_READ_LATENCY;
-      if (bmcd_entry::kind(plan.entry[t][s]) == BMCD_TYPE_EMPTY) begin
+      broken = plan_error(plan, frame_number, t, s, read, word);
+      if (!broken && bmcd_entry::kind(plan.entry[t][s]) == BMCD_TYPE_EMPTY) begin
         read++;
         continue;
       end
-      post.write_descriptor(descriptor(plan, frame_number, t, s,
-                                       (1 << BMCD_FLAG_RELOCK) | (1 << BMCD_FLAG_ERASE)));
+      post.write_descriptor(entry_descriptor(word, plan, frame_number, t, s,
+                                             (int'(broken) << BMCD_FLAG_PLAN_ERROR) |
+                                                 (1 << BMCD_FLAG_RELOCK) | (1 << BMCD_FLAG_ERASE)));
       descriptors++;
       run_erasures++;
       run_keys[entry_key(epoch, frame_number, t, s)] = 1;

@@ -33,6 +33,13 @@ class bmcd_top_expect;
   static function int epoch();
     return (schedule == null) ? 0 : schedule.epoch;
   endfunction
+
+  // Entries given an upset of two bits, by epoch and entry address
+  static bit upset_entries[string];
+
+  static function bit upset(int epoch, int t, int s);
+    return upset_entries.exists($sformatf("%0d:%0d", epoch, 64 * t + s));
+  endfunction
 endclass
 
 // Stimulus settings of the beam
@@ -80,6 +87,7 @@ class bmcd_env;
   bmcd_monitor_path monitor_path;
   bmcd_report_port report_port;
   bmcd_report_scoreboard report_scoreboard;
+  bmcd_plan_upsets upsets;
   int report_period_frames;
   bmcd_plan_generator generator;
   bmcd_beam beam;
@@ -120,6 +128,8 @@ class bmcd_env;
     monitor_path = new(schedule);
     chain.monitors = monitor_path;
     chain.packer.releases = monitor.releases;
+    upsets = new();
+    chain.upsets = upsets;
     report_port = new(vif);
     report_scoreboard = new(schedule, monitor_path);
     report_scoreboard.port = report_port;
@@ -269,7 +279,9 @@ class bmcd_env;
     bmcd_record record;
     bmcd_model_record model;
     bmcd_report report;
+    bmcd_plan_error_notice notice;
     while (schedule.new_frames.try_get(frame)) scoreboard.add_frame(frame);
+    while (chain.plan_errors.try_get(notice)) scoreboard.add_plan_error(notice);
     while (monitor.records.try_get(record)) scoreboard.put_record(record);
     while (chain.records.try_get(model)) scoreboard.put_model(model);
     while (report_port.records.try_get(report)) report_scoreboard.put_record(report);
@@ -395,8 +407,58 @@ class bmcd_env;
         if (plan.broken[t][s]) apb.write(REG_ECC_INJECT, 32'h3);
         regs.write_plan_entry(t, s, plan.entry[t][s], rejected);
         if (plan.broken[t][s]) apb.write(REG_ECC_INJECT, 32'h0);
+        if (!rejected) plan_entry_written(t, s);
         refused += rejected;
       end
+  endtask
+
+  // Physical bank active as software sees it, which only a frame start changes
+  function int active_bank();
+    return schedule.commits_done % 2;
+  endfunction
+
+  // A shadow entry written afresh loses its upsets
+  function void plan_entry_written(int t, int s);
+    upsets.written(schedule.epoch, 1 - active_bank(), 64 * t + s, vif.cycle + 1);
+  endfunction
+
+  // Inverted bits that a shadow entry still holds from its time in the active bank
+  function int shadow_upset(int t, int s);
+    return upsets.held(schedule.epoch, 1 - active_bank(), 64 * t + s);
+  endfunction
+
+  // Flip bits of one active entry, with the flip's setup on an edge if one is given. The model
+  // sees the upset from the first issue read after the transfer.
+  task plan_upset(int t, int s, bit [31:0] data_mask, bit [6:0] check_mask,
+                  bit expect_refusal = 0, longint setup_edge = -1);
+    bmcd_apb_result result;
+    bit [31:0] status;
+    int bank;
+    regs.plan_status(status);
+    if (!status[PLAN_LOCKED] && status[PLAN_ACTIVE_BANK] != active_bank()) begin
+      $display("ERROR: ACTIVE_BANK %0d before an upset, model has bank %0d", status[PLAN_ACTIVE_BANK],
+               active_bank());
+      errors++;
+    end
+    regs.plan_upset_masks(data_mask, check_mask);
+    if (setup_edge >= 0) wait_until(setup_edge);
+    bank = active_bank();
+    regs.plan_upset_flip(t, s, result);
+    if (result.slverr != expect_refusal) begin
+      $display("ERROR: upset of entry %0d PSLVERR %0d, expected %0d", 64 * t + s, result.slverr,
+               expect_refusal);
+      errors++;
+    end
+    if (result.slverr) return;
+    if (result.waits < 5) begin
+      $display("ERROR: upset of entry %0d took %0d wait states, at least 5 expected", 64 * t + s,
+               result.waits);
+      errors++;
+    end
+    upsets.flip(schedule.epoch, bank, 64 * t + s, data_mask, check_mask, result.setup_cycle,
+                result.access_cycle);
+    if ($countones(data_mask) + $countones(check_mask) >= 2)
+      bmcd_top_expect::upset_entries[$sformatf("%0d:%0d", schedule.epoch, 64 * t + s)] = 1;
   endtask
 
   // Commit, with the check outcome from the model
@@ -603,6 +665,6 @@ class bmcd_env;
 
   function int total_errors();
     return errors + apb.errors + monitor.errors + scoreboard.errors + schedule.errors +
-        report_port.errors + report_scoreboard.errors;
+        report_port.errors + report_scoreboard.errors + upsets.errors;
   endfunction
 endclass

@@ -13,6 +13,7 @@ package bmcd_env_pkg;
   `include "bmcd_plan_rules.sv"
   `include "bmcd_schedule.sv"
   `include "bmcd_soft_port.sv"
+  `include "bmcd_plan_upsets.sv"
   `include "bmcd_monitor_path.sv"
   `include "bmcd_chain.sv"
   `include "bmcd_record_scoreboard.sv"

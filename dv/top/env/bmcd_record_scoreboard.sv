@@ -12,6 +12,8 @@ class bmcd_expect;
   bit compare;
   bit optional;
   bit coef_flag;
+  // Issued with an uncorrectable error, so the entry holds the raw data bits
+  bit plan_error;
   int count;
   bmcd_record record;
   bmcd_model_record model;
@@ -37,6 +39,10 @@ class bmcd_scoreboard;
   bmcd_expect expects[string];
   bmcd_model_record orphans[string];
   bmcd_burst sent[string];
+  // Entries the model issued with a plan error, and plan-error records that came before it
+  bmcd_plan_error_notice plan_errors[string];
+  bit plan_error_tags[string];
+  bmcd_record parked[$];
   bmcd_relax_window windows[$];
   int errors;
   int records;
@@ -123,11 +129,77 @@ class bmcd_scoreboard;
         item.compare = compare_enabled;
         item.optional = 0;
         item.coef_flag = coef_flag_allowed;
+        item.plan_error = 0;
         item.count = 0;
         item.compared = 0;
         foreach (windows[w]) apply_window(item, windows[w]);
         expects[item.key] = item;
       end
+
+    // Plan errors the model issued ahead of this frame's start
+    for (int t = 0; t < plan.n_ts; t++)
+      for (int s = 0; s < BMCD_SLOTS; s++)
+        if (plan_errors.exists(key_of(frame.epoch, frame.number, t, s)))
+          expect_plan_error(frame, plan_errors[key_of(frame.epoch, frame.number, t, s)]);
+    retry_parked();
+  endfunction
+
+  // An entry that the model's issue read as uncorrectable
+  function void add_plan_error(bmcd_plan_error_notice notice);
+    string key;
+    string tag;
+    bmcd_frame frame;
+    key = key_of(notice.epoch, notice.frame_number, notice.time_slot, notice.slot);
+    tag = key_of(notice.epoch, notice.frame_number % 256, notice.time_slot, notice.slot);
+    plan_errors[key] = notice;
+    plan_error_tags[tag] = 1;
+    frame = null;
+    foreach (schedule.frames[i])
+      if (schedule.frames[i].epoch == notice.epoch && schedule.frames[i].number == notice.frame_number)
+        frame = schedule.frames[i];
+    if (frame != null) expect_plan_error(frame, notice);
+    retry_parked();
+  endfunction
+
+  // The burst's record becomes a header-only erasure with the raw fields of the entry
+  function void expect_plan_error(bmcd_frame frame, bmcd_plan_error_notice notice);
+    bmcd_expect item;
+    string key;
+    string tag;
+    key = key_of(frame.epoch, frame.number, notice.time_slot, notice.slot);
+    tag = key_of(frame.epoch, frame.tag_frame(), notice.time_slot, notice.slot);
+    if (expects.exists(key)) item = expects[key];
+    else begin
+      item = new();
+      item.key = key;
+      item.frame = frame;
+      item.time_slot = notice.time_slot;
+      item.slot = notice.slot;
+      item.burst = null;
+      item.compare = compare_enabled;
+      item.optional = 0;
+      item.coef_flag = 0;
+      item.count = 0;
+      item.compared = 0;
+      expects[key] = item;
+    end
+    if (item.plan_error) return;
+    item.plan_error = 1;
+    item.entry = notice.word;
+    item.allowed = 1 << BMCD_CAUSE_PLAN_ERROR;
+    if (item.model == null && orphans.exists(tag)) begin
+      item.model = orphans[tag];
+      orphans.delete(tag);
+      try_compare(item);
+    end
+  endfunction
+
+  // Plan-error records wait for the model's issue, which runs behind the block
+  function void retry_parked();
+    bmcd_record waiting[$];
+    waiting = parked;
+    parked.delete();
+    foreach (waiting[i]) put_record(waiting[i]);
   endfunction
 
   // Bursts open at a reset never give a record after it
@@ -174,6 +246,14 @@ class bmcd_scoreboard;
     return count;
   endfunction
 
+  // A plan-error record leaves up to a time slot before its frame starts
+  function bmcd_expect lookup_record(bmcd_record record);
+    longint edge_index;
+    edge_index = record.first_edge;
+    if (record.cause == BMCD_CAUSE_PLAN_ERROR) edge_index += 1024 * BMCD_UNIT_CYCLES;
+    return lookup(record.epoch, record.frame, record.time_slot, record.slot, edge_index);
+  endfunction
+
   function bmcd_expect lookup(int epoch, int tag_frame, int t, int s, longint edge_index);
     bmcd_frame frame;
     string key;
@@ -186,12 +266,25 @@ class bmcd_scoreboard;
   // A record from the block
   function void put_record(bmcd_record record);
     bmcd_expect item;
+    if (record.cause == BMCD_CAUSE_PLAN_ERROR && !plan_error_tags.exists(record.key())) begin
+      parked.push_back(record);
+      return;
+    end
+    item = lookup_record(record);
+    if (record.cause == BMCD_CAUSE_PLAN_ERROR && (item == null || !item.plan_error)) begin
+      parked.push_back(record);
+      return;
+    end
+    take_record(record, item);
+  endfunction
+
+  // A record judged against its planned burst, or against none
+  function void take_record(bmcd_record record, bmcd_expect item);
     bmcd_plan_bank plan;
     bit [31:0] e;
     int bits;
     records++;
     erasures[record.cause]++;
-    item = lookup(record.epoch, record.frame, record.time_slot, record.slot, record.first_edge);
     if (item == null) begin
       error($sformatf("record for no planned data burst: %s", record.describe()));
       return;
@@ -233,6 +326,10 @@ class bmcd_scoreboard;
   function void put_model(bmcd_model_record model);
     bmcd_expect item;
     item = lookup(model.epoch, model.record.frame, model.record.time_slot, model.record.slot, -1);
+    if (item == null && model.record.cause == BMCD_CAUSE_PLAN_ERROR) begin
+      orphans[model.key()] = model;
+      return;
+    end
     if (item == null) begin
       model_only++;
       return;
@@ -332,12 +429,30 @@ class bmcd_scoreboard;
     end
   endfunction
 
+  // Key of time slot 0 of the frame after the current one, issued before that frame starts
+  function bit next_frame_key(string key);
+    string prefix;
+    if (schedule.current == null) return 0;
+    prefix = $sformatf("%0d:%0d/0/", schedule.current.epoch, (schedule.current.number + 1) % 256);
+    return key.len() > prefix.len() && key.substr(0, prefix.len() - 1) == prefix;
+  endfunction
+
   // Exactly one record for every burst whose frame ended before the horizon
   function void final_check(longint horizon, bit need_model);
     int missing;
     int unchecked;
+    bmcd_record waiting[$];
     missing = 0;
     unchecked = 0;
+
+    // Plan-error records the model never issued are judged as they stand, except those of the
+    // frame that has not started yet
+    waiting = parked;
+    parked.delete();
+    foreach (waiting[i])
+      if (!next_frame_key(waiting[i].key())) take_record(waiting[i], lookup_record(waiting[i]));
+    foreach (orphans[k])
+      if (!next_frame_key(k)) error($sformatf("model plan error %s for no frame of the schedule", k));
     foreach (expects[k]) begin
       if (expects[k].frame.slot_start(expects[k].time_slot) > horizon) continue;
       if (expects[k].count == 0 && !expects[k].optional) begin
@@ -355,6 +470,7 @@ class bmcd_scoreboard;
              compared, missing, unchecked, model_only);
     $display("MEASURE overflow_undecided %0d overflow_relaxed %0d", overflow_undecided,
              overflow_relaxed);
+    $display("MEASURE plan_error_entries %0d", plan_errors.size());
     $display("MEASURE erasures overflow %0d no_signal %0d saturation %0d plan_error %0d relock %0d",
              erasures[BMCD_CAUSE_OVERFLOW], erasures[BMCD_CAUSE_NO_SIGNAL],
              erasures[BMCD_CAUSE_SATURATION], erasures[BMCD_CAUSE_PLAN_ERROR],

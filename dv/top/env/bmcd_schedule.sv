@@ -30,6 +30,9 @@ class bmcd_frame;
   // Plan that issue reads from this frame's cutoff, and whether it is settled
   bmcd_plan_bank next_plan;
   bit next_known;
+  // Physical bank active in this frame, and whether the cutoff swaps it for the next frame
+  int bank;
+  bit next_swap;
 
   function new(int number, int epoch, longint start, bmcd_plan_bank plan);
     this.number = number;
@@ -42,6 +45,8 @@ class bmcd_frame;
     previous_generation = -1;
     next_plan = null;
     next_known = 0;
+    bank = 0;
+    next_swap = 0;
   endfunction
 
   function int tag_frame();
@@ -162,6 +167,7 @@ class bmcd_schedule;
     end
     if (current == null) first_settings(edge_index);
     frame = new(number, epoch, edge_index, active);
+    frame.bank = commits_done % 2;
     frame.relock = relock;
     frame.previous_generation = (current == null) ? -1 : current.plan.generation;
     current = frame;
@@ -215,6 +221,7 @@ class bmcd_schedule;
     decide(edge_index);
     current.next_plan = (taken != null) ? taken.plan : active;
     current.next_known = (taken == null) || (taken.take != TAKE_UNKNOWN);
+    current.next_swap = taken != null;
   endfunction
 
   function void decide(longint edge_index);
@@ -253,6 +260,7 @@ class bmcd_schedule;
       taken.take = was_taken ? TAKE_YES : TAKE_NO;
       current.next_plan = was_taken ? taken.plan : active;
       current.next_known = 1;
+      current.next_swap = was_taken;
       $display("INFO commit of plan %0d %s at the cutoff of %s", taken.plan.generation,
                was_taken ? "taken" : "deferred", where);
       if (!was_taken) begin

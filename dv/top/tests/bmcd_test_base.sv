@@ -69,12 +69,18 @@ class bmcd_test;
     end
     for (int t = 0; t < PLAN_TIME_SLOTS; t++)
       for (int s = 0; s < BMCD_SLOTS; s++) begin
-        if (plan.entry[t][s] == shadow_image.entry[t][s] && !plan.broken[t][s]) continue;
+        // An entry upset while its bank was active is written again whatever it holds
+        if (plan.entry[t][s] == shadow_image.entry[t][s] && !plan.broken[t][s] &&
+            env.shadow_upset(t, s) == 0)
+          continue;
         if (plan.broken[t][s]) env.apb.write(REG_ECC_INJECT, 32'h3);
         env.regs.write_plan_entry(t, s, plan.entry[t][s], rejected);
         if (plan.broken[t][s]) env.apb.write(REG_ECC_INJECT, 32'h0);
         if (rejected) refused++;
-        else shadow_image.entry[t][s] = plan.entry[t][s];
+        else begin
+          shadow_image.entry[t][s] = plan.entry[t][s];
+          env.plan_entry_written(t, s);
+        end
       end
     if (refused != 0) fail($sformatf("%0d shadow writes refused for plan %0d", refused, plan.generation));
   endtask
