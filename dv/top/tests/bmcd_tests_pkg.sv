@@ -22,6 +22,7 @@ package bmcd_tests_pkg;
   `include "bmcd_test_monitors.sv"
   `include "bmcd_test_closed_loop.sv"
   `include "bmcd_test_preamble.sv"
+  `include "bmcd_test_plan_upsets.sv"
 
   // Test by name
   function automatic bmcd_test create(string name, bmcd_env env);
@@ -51,6 +52,10 @@ package bmcd_tests_pkg;
     bmcd_test_preamble_ser preamble_ser;
     bmcd_test_frequency_release frequency_release;
     bmcd_test_early_late early_late;
+    bmcd_test_plan_upset_corrected plan_upset_corrected;
+    bmcd_test_plan_upset_erasure plan_upset_erasure;
+    bmcd_test_plan_upset_stall plan_upset_stall;
+    bmcd_test_plan_upset_dense plan_upset_dense;
     case (name)
       "full_load": begin
         full_load = new(env);
@@ -155,6 +160,22 @@ package bmcd_tests_pkg;
       "early_late": begin
         early_late = new(env);
         return early_late;
+      end
+      "plan_upset_corrected": begin
+        plan_upset_corrected = new(env);
+        return plan_upset_corrected;
+      end
+      "plan_upset_erasure": begin
+        plan_upset_erasure = new(env);
+        return plan_upset_erasure;
+      end
+      "plan_upset_stall": begin
+        plan_upset_stall = new(env);
+        return plan_upset_stall;
+      end
+      "plan_upset_dense": begin
+        plan_upset_dense = new(env);
+        return plan_upset_dense;
       end
       default: $fatal(1, "tests: unknown test %s", name);
     endcase

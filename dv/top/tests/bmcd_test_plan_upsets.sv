@@ -1,0 +1,528 @@
+// Plan upset tests
+
+// One upset entry, with the frames in which the model must read it as upset
+class bmcd_upset_target;
+  int time_slot;
+  int slot;
+  bit [31:0] data_mask;
+  bit [6:0] check_mask;
+  int first_frame;
+  int last_frame;
+
+  function new(int time_slot, int slot, bit [31:0] data_mask, bit [6:0] check_mask);
+    this.time_slot = time_slot;
+    this.slot = slot;
+    this.data_mask = data_mask;
+    this.check_mask = check_mask;
+    first_frame = -1;
+    last_frame = -1;
+  endfunction
+
+  static function bmcd_upset_target create(int time_slot, int slot, bit [31:0] data_mask,
+                                           bit [6:0] check_mask);
+    bmcd_upset_target target;
+    target = new(time_slot, slot, data_mask, check_mask);
+    return target;
+  endfunction
+
+  function int address();
+    return 64 * time_slot + slot;
+  endfunction
+endclass
+
+class bmcd_test_plan_upset_base extends bmcd_test;
+  bmcd_upset_target targets[$];
+
+  function new(bmcd_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Quiet beam, and the scrubber stopped so that only issue and checker reads meet the upsets
+  task prepare();
+    env.settings.noise_rms = 10.0;
+    env.settings.esn0_db = 20.0;
+    env.beam.noise_rms = env.settings.noise_rms;
+    env.apb.write(REG_SCRUB_PERIOD, 32'h0);
+    env.apb.read_expect(REG_SCRUB_PERIOD, 32'h0, 32'hFFFF, "SCRUB_PERIOD");
+  endtask
+
+  // Issue point of time slot t of a frame. Time slot 0 stands for the next frame's, issued at
+  // the cutoff.
+  static function longint issue_point(bmcd_frame frame, int t);
+    int previous;
+    previous = (t == 0) ? frame.plan.n_ts - 1 : t - 1;
+    return frame.slot_start(previous) + ISSUE_OFFSET * BMCD_UNIT_CYCLES;
+  endfunction
+
+  static function longint read_edge(bmcd_frame frame, int t, int s);
+    return issue_point(frame, t) + ISSUE_FIRST_READ + s;
+  endfunction
+
+  // Distinct random slots
+  static function void pick_slots(int count, ref int slots[$]);
+    bit taken[BMCD_SLOTS];
+    int s;
+    slots.delete();
+    foreach (taken[i]) taken[i] = 0;
+    while (slots.size() < count) begin
+      s = $urandom % BMCD_SLOTS;
+      if (taken[s]) continue;
+      taken[s] = 1;
+      slots.push_back(s);
+    end
+  endfunction
+
+  // Two distinct bits of a field
+  static function bit [31:0] two_bits(int low, int high);
+    int first;
+    int second;
+    first = low + $urandom % (high - low + 1);
+    do second = low + $urandom % (high - low + 1); while (second == first);
+    return (32'h1 << first) | (32'h1 << second);
+  endfunction
+
+  // Same entries under a new generation, so that a commit replaces the active bank
+  function bmcd_plan_bank renewed(bmcd_plan_bank plan, string label);
+    return env.generator.finish(plan.copy(), label);
+  endfunction
+
+  // Commit a plan and wait for the first frame under it
+  task replace_plan(bmcd_plan_bank plan);
+    bit passed;
+    write_shadow(plan);
+    commit_plan(plan, passed);
+    if (!passed) $fatal(1, "%s: %s rejected by the model", name, plan.describe());
+    while (env.schedule.busy()) next_frame();
+    $display("INFO %s active from frame %0d", plan.describe(), env.schedule.current.number);
+  endtask
+
+  // Upset one target, with the flip set up on an edge
+  task upset(bmcd_upset_target target, longint setup_edge);
+    int count;
+    count = env.upsets.events.size();
+    env.plan_upset(target.time_slot, target.slot, target.data_mask, target.check_mask, 0,
+                   setup_edge);
+    if (env.upsets.events.size() == count) return;
+    if (setup_edge >= 0 && env.upsets.events[$].first_edge != setup_edge)
+      fail($sformatf("upset of entry %0d set up at edge %0d, wanted %0d", target.address(),
+                     env.upsets.events[$].first_edge, setup_edge));
+    targets.push_back(target);
+  endtask
+
+  // Record of one entry in one frame, or null
+  function bmcd_expect record_of(int frame_number, int t, int s);
+    string key;
+    key = bmcd_scoreboard::key_of(env.schedule.epoch, frame_number, t, s);
+    return env.scoreboard.expects.exists(key) ? env.scoreboard.expects[key] : null;
+  endfunction
+
+  // Every upset entry gives one record per frame: the erasure from the frames the test expects,
+  // its normal record or none before and after
+  task check_targets(bit erased);
+    bmcd_expect item;
+    bit planned;
+    bit upset_frame;
+    int checked;
+    checked = 0;
+    foreach (targets[i])
+      for (int f = targets[i].first_frame - 1; f <= targets[i].last_frame + 1; f++) begin
+        item = record_of(f, targets[i].time_slot, targets[i].slot);
+        upset_frame = erased && f >= targets[i].first_frame && f <= targets[i].last_frame;
+        planned = env.schedule.find(env.schedule.epoch, f % 256) != null &&
+            env.schedule.find(env.schedule.epoch, f % 256).plan.data_burst(
+                targets[i].time_slot, targets[i].slot);
+        checked++;
+        if (upset_frame) begin
+          if (item == null || item.count != 1 || item.record.cause != BMCD_CAUSE_PLAN_ERROR ||
+              !item.compared)
+            fail($sformatf("entry %0d of frame %0d has no compared plan-error erasure",
+                           targets[i].address(), f));
+        end else if (planned) begin
+          if (item == null || item.count != 1 || item.record.cause != BMCD_CAUSE_NONE ||
+              !item.compared)
+            fail($sformatf("entry %0d of frame %0d has no compared clean record",
+                           targets[i].address(), f));
+        end else if (item != null && item.count != 0)
+          fail($sformatf("empty entry %0d of frame %0d has %0d records", targets[i].address(), f,
+                         item.count));
+      end
+    $display("MEASURE upset_entry_frames_checked %0d", checked);
+  endtask
+
+  // Plan ECC and erasure counters against the model once the upset bank is no longer read
+  task check_plan_counters(int checker_reads);
+    int value;
+    env.regs.read_counter(REG_CNT_PLAN_CORRECTED, value);
+    env.compare("CNT_PLAN_CORRECTED", value, env.upsets.corrected_reads.size());
+    env.regs.read_counter(REG_CNT_PLAN_UNCORRECTABLE, value);
+    env.compare("CNT_PLAN_UNCORRECTABLE", value,
+                env.upsets.uncorrectable_reads.size() + checker_reads);
+    env.regs.read_counter(REG_SOFT_PLAN_ERROR, value);
+    env.compare("SOFT_PLAN_ERROR", value, env.scoreboard.erasures[BMCD_CAUSE_PLAN_ERROR]);
+    if (env.scoreboard.erasures[BMCD_CAUSE_PLAN_ERROR] != env.scoreboard.plan_errors.size())
+      fail($sformatf("%0d plan-error records arrived, the model issued %0d",
+                     env.scoreboard.erasures[BMCD_CAUSE_PLAN_ERROR],
+                     env.scoreboard.plan_errors.size()));
+    env.regs.read_counter(REG_SOFT_DROPPED, value);
+    env.compare("SOFT_DROPPED", value, 0);
+  endtask
+endclass
+
+// Single-bit upsets of planned entries, corrected on every issue
+class bmcd_test_plan_upset_corrected extends bmcd_test_plan_upset_base;
+  function new(bmcd_env env);
+    super.new(env, "plan_upset_corrected");
+  endfunction
+
+  // Reset values and read-back of the three upset registers
+  task check_registers();
+    bit [31:0] data_mask;
+    bit [6:0] check_mask;
+    int entry;
+    env.apb.read_expect(REG_PLAN_UPSET_DATA, 0, '1, "PLAN_UPSET_DATA after reset");
+    env.apb.read_expect(REG_PLAN_UPSET_CHECK, 0, '1, "PLAN_UPSET_CHECK after reset");
+    env.apb.read_expect(REG_PLAN_UPSET, 0, '1, "PLAN_UPSET after reset");
+    data_mask = $urandom;
+    check_mask = 7'($urandom);
+    entry = $urandom % 2048;
+    env.regs.plan_upset_masks(data_mask, check_mask);
+    env.apb.read_expect(REG_PLAN_UPSET_DATA, data_mask, '1, "PLAN_UPSET_DATA");
+    env.apb.read_expect(REG_PLAN_UPSET_CHECK, 32'(check_mask), 32'h7F, "PLAN_UPSET_CHECK");
+
+    // A write with FLIP clear only sets ENTRY
+    env.apb.write(REG_PLAN_UPSET, 32'(entry));
+    env.apb.read_expect(REG_PLAN_UPSET, 32'(entry), 32'h8000_07FF, "PLAN_UPSET");
+  endtask
+
+  virtual task body();
+    bmcd_plan_bank plan;
+    bmcd_frame frame;
+    bit [31:0] status;
+    int slots[$];
+    prepare();
+    check_registers();
+    plan = env.generator.valid_plan(env.schedule.active, 4, slot_units(24), 100, 0, 0, 0);
+    $display("INFO %s", plan.describe());
+    start_traffic(plan);
+    frame = env.schedule.current;
+    env.regs.clear_interrupts();
+
+    pick_slots(3, slots);
+    targets.delete();
+
+    // One data bit, one check bit, and a data bit of a time slot 0 entry, all after their reads
+    // of the previous time slot's issue
+    upset(bmcd_upset_target::create(2, slots[0], 32'h1 << ($urandom % 32), 0),
+          frame.slot_start(0) + 1000);
+    upset(bmcd_upset_target::create(3, slots[1], 0, 7'h1 << ($urandom % 7)),
+          frame.slot_start(0) + 1100);
+    upset(bmcd_upset_target::create(0, slots[2], 32'h1 << ($urandom % 26), 0),
+          frame.slot_start(0) + 1200);
+    foreach (targets[i]) begin
+      if (!plan.data_burst(targets[i].time_slot, targets[i].slot))
+        $fatal(1, "%s: entry %0d is not planned", name, targets[i].address());
+      targets[i].first_frame = frame.number + (targets[i].time_slot == 0);
+    end
+    repeat (3) next_frame();
+
+    // A new commit replaces the upset bank
+    replace_plan(renewed(plan, "clean copy"));
+    foreach (targets[i]) targets[i].last_frame = env.schedule.current.number - 1;
+    next_frame();
+    env.check_counters();
+    env.finish(env.schedule.current.start, 1);
+
+    // Corrected on every issue, no erasure, ECC_CORRECTED raised
+    check_targets(0);
+    check_plan_counters(0);
+    if (env.upsets.corrected_reads.size() < 3 * targets.size())
+      fail($sformatf("only %0d corrected issue reads in the model",
+                     env.upsets.corrected_reads.size()));
+    env.apb.read(REG_INT_STATUS, status);
+    $display("MEASURE INT_STATUS %08h", status);
+    if (!status[INT_ECC_CORRECTED]) fail("ECC_CORRECTED not raised");
+    if (status[INT_PLAN_UNCORRECTABLE]) fail("PLAN_UNCORRECTABLE raised by single-bit upsets");
+    if (env.scoreboard.compared == 0) fail("no record was compared with the model");
+  endtask
+endclass
+
+// Double-bit upsets of entries about to be issued, in traffic on every other slot
+class bmcd_test_plan_upset_erasure extends bmcd_test_plan_upset_base;
+  // PLAN_ERROR_ADDRESS reads to compare with the model once it has run past them
+  longint address_edges[$];
+  int address_values[$];
+
+  function new(bmcd_env env);
+    super.new(env, "plan_upset_erasure");
+  endfunction
+
+  // irq at an edge, with only PLAN_UNCORRECTABLE enabled
+  task expect_irq(longint edge_index, bit level, string what);
+    env.wait_until(edge_index);
+    @(posedge env.vif.clk);
+    if (env.vif.irq !== level) fail($sformatf("irq %b %s, expected %b", env.vif.irq, what, level));
+  endtask
+
+  task read_error_address();
+    bit [31:0] data;
+    env.apb.read(REG_PLAN_ERROR_ADDRESS, data);
+    address_edges.push_back(env.vif.cycle + 1);
+    address_values.push_back(int'(data[11:0]));
+  endtask
+
+  virtual task body();
+    bmcd_plan_bank plan;
+    bmcd_plan_bank clean;
+    bmcd_plan_bank stale;
+    bmcd_check_result result;
+    bmcd_frame frame;
+    bmcd_upset_target refused;
+    bit [31:0] status;
+    bit passed;
+    int slots[$];
+    int last_order;
+    int first_order;
+    int expected_address;
+    int checker_reads;
+    int swap;
+    prepare();
+
+    // Every entry planned except the one that gets an upset while empty
+    forever begin
+      pick_slots(5, slots);
+      plan = env.generator.valid_plan(env.schedule.active, 4, slot_units(24), 100, 0, 0, 0);
+      plan.entry[3][slots[2]] = '0;
+      result = bmcd_plan_checker::check(plan, env.schedule.active);
+      if (result.passed() && !result.doubtful) break;
+    end
+    $display("INFO %s, entry %0d left empty", plan.describe(), 64 * 3 + slots[2]);
+    start_traffic(plan);
+    frame = env.schedule.current;
+    env.apb.write(REG_INT_ENABLE, 32'h1 << INT_PLAN_UNCORRECTABLE);
+    env.regs.clear_interrupts();
+    targets.delete();
+
+    // Just after its own read: erased from the next frame
+    upset(bmcd_upset_target::create(1, slots[1], 32'h1 << (14 + $urandom % 12),
+                                    7'h1 << ($urandom % 7)), read_edge(frame, 1, slots[1]) + 2);
+    targets[$].first_frame = frame.number + 1;
+    expect_irq(read_edge(frame, 1, slots[1]) + 100, 0, "after an upset read later");
+
+    // Two check bits, set up 40 cycles before the issue that reads it: erased in this frame
+    upset(bmcd_upset_target::create(2, slots[0], 0, 7'(two_bits(0, 6))), issue_point(frame, 2) - 40);
+    targets[$].first_frame = frame.number;
+    expect_irq(issue_point(frame, 2), 0, "before the first uncorrectable read");
+    expect_irq(issue_point(frame, 2) + ISSUE_FIRST_READ + BMCD_SLOTS + 50, 1,
+               "after the first uncorrectable read");
+    read_error_address();
+    env.apb.read(REG_INT_STATUS, status);
+    if (!status[INT_PLAN_UNCORRECTABLE]) fail("PLAN_UNCORRECTABLE not raised");
+    env.apb.write(REG_INT_STATUS, 32'h1 << INT_PLAN_UNCORRECTABLE);
+    expect_irq(env.vif.cycle + 4, 0, "after PLAN_UNCORRECTABLE was cleared");
+
+    // An empty entry with a length and a terminal bit: erased whatever its type
+    upset(bmcd_upset_target::create(3, slots[2], (32'h1 << 8) | (32'h1 << 20), 0),
+          frame.slot_start(1) + 1500);
+    targets[$].first_frame = frame.number;
+    expect_irq(issue_point(frame, 3), 0, "before the empty entry is read");
+    expect_irq(issue_point(frame, 3) + ISSUE_FIRST_READ + BMCD_SLOTS + 50, 1,
+               "after the empty entry is read");
+    read_error_address();
+
+    // Two terminal bits of a time slot 0 entry, read at this frame's cutoff for the next frame
+    upset(bmcd_upset_target::create(0, slots[3], two_bits(14, 25), 0), frame.slot_start(2) + 1000);
+    targets[$].first_frame = frame.number + 1;
+    if (targets.size() != 4) $fatal(1, "%s: an upset was refused", name);
+    repeat (3) next_frame();
+
+    // A commit locks the shadow, so an upset is refused while it waits
+    clean = renewed(plan, "clean copy");
+    write_shadow(clean);
+    commit_plan(clean, passed);
+    if (!passed) $fatal(1, "%s: clean copy rejected by the model", name);
+    refused = new(1, slots[4], two_bits(14, 25), 0);
+    env.plan_upset(refused.time_slot, refused.slot, refused.data_mask, refused.check_mask, 1);
+    env.apb.read_expect(REG_PLAN_UPSET_DATA, refused.data_mask, '1, "PLAN_UPSET_DATA after a refusal");
+    while (env.schedule.busy()) next_frame();
+    swap = env.schedule.current.number;
+    foreach (targets[i]) targets[i].last_frame = swap - 1;
+    $display("INFO clean bank active from frame %0d", swap);
+
+    // The upset entries now lie in the shadow. Committing them unwritten is rejected.
+    stale = renewed(plan, "stale");
+    first_order = -1;
+    last_order = -1;
+    checker_reads = 0;
+    foreach (targets[i]) begin
+      stale.broken[targets[i].time_slot][targets[i].slot] = 1;
+      checker_reads++;
+      if (first_order < 0 || bmcd_plan_checker::read_order(targets[i].time_slot, targets[i].slot) <
+          bmcd_plan_checker::read_order(targets[first_order].time_slot, targets[first_order].slot))
+        first_order = i;
+      if (last_order < 0 || bmcd_plan_checker::read_order(targets[i].time_slot, targets[i].slot) >
+          bmcd_plan_checker::read_order(targets[last_order].time_slot, targets[last_order].slot))
+        last_order = i;
+    end
+    commit_plan(stale, passed);
+    if (passed) fail("a shadow with uncorrectable entries passed the model");
+    env.regs.plan_status(status);
+    $display("MEASURE stale_commit PLAN_STATUS %08h", status);
+    if (int'(status[26:16]) != targets[first_order].address())
+      fail($sformatf("REJECT_ENTRY %0d, first uncorrectable entry in checker order is %0d",
+                     status[26:16], targets[first_order].address()));
+    expected_address = ((1 - env.active_bank()) << PLAN_UPSET_ENTRY_W) | targets[last_order].address();
+    env.apb.read_expect(REG_PLAN_ERROR_ADDRESS, 32'(expected_address), 32'hFFF,
+                        "PLAN_ERROR_ADDRESS after the checker");
+
+    // Written again, the same entries pass and run clean
+    replace_plan(renewed(plan, "rewritten"));
+    repeat (2) next_frame();
+    env.check_counters();
+    env.finish(env.schedule.current.start, 1);
+
+    // One erasure per frame for each upset entry, clean records around them
+    check_targets(1);
+    check_plan_counters(checker_reads);
+    foreach (address_edges[i])
+      env.compare($sformatf("PLAN_ERROR_ADDRESS at edge %0d", address_edges[i]), address_values[i],
+                  env.upsets.error_address_before(address_edges[i]));
+    env.apb.read(REG_INT_STATUS, status);
+    $display("MEASURE INT_STATUS %08h irq %b", status, env.vif.irq);
+    if (!status[INT_PLAN_UNCORRECTABLE] || env.vif.irq !== 1'b1)
+      fail("PLAN_UNCORRECTABLE or irq low after uncorrectable reads");
+    if (status[INT_ECC_CORRECTED]) fail("ECC_CORRECTED raised without a single-bit upset");
+    if (env.scoreboard.compared == 0) fail("no record was compared with the model");
+  endtask
+endclass
+
+// Decoder stall at the stated limit while plan-error erasures fill the record queue
+class bmcd_test_plan_upset_stall extends bmcd_test_plan_upset_base;
+  int upset_slots;
+  int upset_time_slots[$];
+  bit stall_wanted;
+  int idle_needed;
+  int frames_upset;
+
+  function new(bmcd_env env, string name = "plan_upset_stall");
+    super.new(env, name);
+    if (!$value$plusargs("upset_slots=%d", upset_slots)) upset_slots = 24;
+    if (!$value$plusargs("idle_cycles=%d", idle_needed)) idle_needed = 64;
+    upset_time_slots = '{2, 3};
+    stall_wanted = 1;
+    frames_upset = 1;
+  endfunction
+
+  // Stall from an empty record queue, before the first erased entry is read; returns the low edges
+  task stall(bmcd_frame frame, int limit, output longint first, output longint last);
+    longint deadline;
+    longint released;
+    int idle;
+    int low;
+    int backlog;
+
+    // Start after idle cycles with tready high, before time slot 2 is issued
+    env.wait_until(frame.slot_start(1) - 1500);
+    deadline = issue_point(frame, 2) - 70;
+    idle = 0;
+    while (idle < idle_needed && env.vif.cycle + 1 < deadline) begin
+      @(posedge env.vif.clk);
+      idle = (env.vif.m_soft_tvalid === 1'b0 && env.vif.m_soft_tready === 1'b1) ? idle + 1 : 0;
+    end
+    if (idle < idle_needed) $fatal(1, "%s: the soft output was never idle before the stall", name);
+    env.decoder.configure(READY_STALL, 0, limit, 1 << 30);
+    do @(posedge env.vif.clk); while (env.vif.m_soft_tready !== 1'b0);
+    first = env.vif.cycle + 1;
+    low = 0;
+    while (env.vif.m_soft_tready === 1'b0) begin
+      low++;
+      @(posedge env.vif.clk);
+    end
+    last = env.vif.cycle;
+    env.decoder.configure(READY_ALWAYS);
+    $display("INFO m_soft_tready low from edge %0d to %0d after %0d idle cycles", first, last,
+             idle_needed);
+
+    // Records sent from the release until the output has been idle for a while
+    backlog = 0;
+    idle = 0;
+    released = env.vif.cycle + 1;
+    while (idle < idle_needed) begin
+      if (env.vif.m_soft_tvalid === 1'b1 && env.vif.m_soft_tready === 1'b1 &&
+          env.vif.m_soft_tlast === 1'b1)
+        backlog++;
+      idle = (env.vif.m_soft_tvalid === 1'b1) ? 0 : idle + 1;
+      @(posedge env.vif.clk);
+    end
+    $display("MEASURE stall_cycles %0d limit %0d backlog_records %0d drained_in %0d", low, limit,
+             backlog, env.vif.cycle + 1 - released - idle_needed);
+    if (low != limit) fail($sformatf("m_soft_tready low for %0d cycles, wanted %0d", low, limit));
+  endtask
+
+  virtual task body();
+    bmcd_plan_bank plan;
+    bmcd_frame frame;
+    longint stall_first;
+    longint stall_last;
+    int limit;
+    int in_stall;
+    int slots[$];
+    prepare();
+    plan = env.generator.valid_plan(env.schedule.active, 4, slot_units(19), 100, 0, 0, 1);
+    $display("INFO %s", plan.describe());
+    limit = 2 * plan.l_ts * BMCD_UNIT_CYCLES;
+    start_traffic(plan);
+    frame = env.schedule.current;
+
+    // Upsets after this frame has issued the time slots, so the next frame erases them
+    for (int s = 0; s < BMCD_SLOTS; s++) slots.push_back(s);
+    slots.shuffle();
+    env.wait_until(issue_point(frame, 0) + 2 * BMCD_SLOTS);
+    targets.delete();
+    for (int i = 0; i < upset_slots; i++)
+      foreach (upset_time_slots[t]) begin
+        upset(bmcd_upset_target::create(upset_time_slots[t], slots[i], 0, 7'(two_bits(0, 6))), -1);
+        targets[$].first_frame = frame.number + 1;
+      end
+    if (env.vif.cycle + 1 >= frame.expected_end())
+      $fatal(1, "%s: upsets ran into the next frame", name);
+    $display("INFO %0d entries upset by edge %0d", targets.size(), env.vif.cycle + 1);
+    next_frame();
+    if (stall_wanted) stall(env.schedule.current, limit, stall_first, stall_last);
+
+    // The upset bank goes out with the next commit
+    repeat (frames_upset) next_frame();
+    replace_plan(renewed(plan, "clean copy"));
+    foreach (targets[i]) targets[i].last_frame = env.schedule.current.number - 1;
+    next_frame();
+    env.check_counters();
+    env.finish(env.schedule.current.start, 1);
+    check_targets(1);
+    check_plan_counters(0);
+    if (env.scoreboard.compared == 0) fail("no record was compared with the model");
+    if (!stall_wanted) return;
+
+    // Every erased entry of the stalled frame was read inside the stall
+    in_stall = 0;
+    foreach (env.scoreboard.plan_errors[k])
+      if (env.scoreboard.plan_errors[k].read_edge >= stall_first &&
+          env.scoreboard.plan_errors[k].read_edge <= stall_last)
+        in_stall++;
+    $display("MEASURE plan_errors_read_in_stall %0d upset_entries %0d longest_tready_low %0d",
+             in_stall, targets.size(), env.decoder.longest_low);
+    if (in_stall != targets.size())
+      fail($sformatf("%0d upset entries read inside the stall, %0d upset", in_stall,
+                     targets.size()));
+    if (env.decoder.longest_low != limit)
+      fail($sformatf("longest tready low %0d, wanted %0d", env.decoder.longest_low, limit));
+  endtask
+endclass
+
+// Every entry of two time slots in a row uncorrectable, with the decoder always ready
+class bmcd_test_plan_upset_dense extends bmcd_test_plan_upset_stall;
+  function new(bmcd_env env);
+    super.new(env, "plan_upset_dense");
+    if (!$value$plusargs("upset_slots=%d", upset_slots)) upset_slots = BMCD_SLOTS;
+    stall_wanted = 0;
+    frames_upset = 2;
+  endfunction
+endclass
