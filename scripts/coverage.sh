@@ -26,11 +26,13 @@ verilator_coverage --annotate "$out/annotated" --annotate-min 1 --annotate-point
 echo "== annotated sources in $out/annotated"
 
 # Figures with the exclusions applied
-python3 - "$out/merged.dat" dv/coverage/exclusions.txt "$target" "$out/uncovered.txt" <<'EOF' || failed=1
-import fnmatch, sys
+python3 - "$out/merged.dat" dv/coverage/exclusions.txt "$target" "$out/uncovered.txt" \
+  dv/coverage/unit_level.txt "$out" <<'EOF' || failed=1
+import fnmatch, os, sys
 from collections import defaultdict
 
 merged, excl_path, target, uncovered_path = sys.argv[1], sys.argv[2], float(sys.argv[3]), sys.argv[4]
+unit_path, out_dir = sys.argv[5], sys.argv[6]
 
 # Read the exclusions: file glob, line, range or "all", reason
 exclusions = []
@@ -142,12 +144,52 @@ with open(uncovered_path, "w") as report:
 for path, low, high, count in runs[:10]:
     print(f"UNCOVERED {path}:{low}-{high} {count} lines")
 
-# Test plan cover points
+# Points that only a unit bench reaches: name, bench, test, reason
+unit_level = {}
+for number, text in enumerate(open(unit_path), 1):
+    text = text.strip()
+    if not text or text.startswith("#"):
+        continue
+    fields = text.split(None, 3)
+    if len(fields) < 4:
+        sys.exit(f"COVERAGE FAILED: {unit_path}:{number} needs a cover point, a bench, a test and a reason")
+    unit_level[fields[0]] = fields[1:]
+
+def unit_test_passed(bench, test):
+    verdict = os.path.join(out_dir, bench.replace("/", "_"), test + ".verdict")
+    return os.path.isfile(verdict) and open(verdict).read().split()[:1] == ["passed"]
+
+# Test plan cover points. A missed point fails unless its unit test passed in this run.
+if not covers:
+    print("COVER none: no bench that builds the whole block ran, so no cover point was counted")
+    sys.exit(0)
 hit = 0
+unit = 0
+missed = []
+names = set()
 for comment, path, line, count in covers:
-    hit += count > 0
-    print(f"COVER {'hit   ' if count else 'missed'} {comment} {path}:{line} {count}")
+    name = comment.split(".")[-1]
+    names.add(name)
+    if count:
+        hit += 1
+        print(f"COVER hit    {name} {path}:{line} {count}")
+    elif name in unit_level and unit_test_passed(*unit_level[name][:2]):
+        unit += 1
+        bench, test, reason = unit_level[name]
+        print(f"COVER unit   {name} {path}:{line} 0, covered by {bench} {test}: {reason}")
+    else:
+        missed.append(name)
+        why = f", {' '.join(unit_level[name][:2])} did not pass in this run" if name in unit_level else ""
+        print(f"COVER missed {name} {path}:{line} 0{why}")
+for name in unit_level:
+    if name not in names:
+        missed.append(name)
+        print(f"COVER missed {name}, listed in {unit_path} but not a cover point of the data")
 print(f"MEASURE cover_points_hit {hit} of {len(covers)}")
+print(f"MEASURE cover_points_unit_level {unit}")
+if missed:
+    print(f"COVERAGE FAILED: cover points missed: {' '.join(missed)}")
+    sys.exit(1)
 EOF
 
 if [ $failed -ne 0 ]; then
