@@ -6,15 +6,7 @@ This list holds every feature not yet built, every target not yet met or not yet
 Features not yet built
 ----------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Item
-     - Reason
-   * - Cover points ``plan_error_on_issue`` and ``plan_error_erasure`` are not hit by ``make coverage``
-     - They cannot be reached from the ports of ``bmcd_top``. ``ECC_INJECT`` corrupts only codewords that APB writes, APB writes only the shadow bank, and the checker rejects a commit with an uncorrectable entry. The issue path and its erasure are checked in ``smoke/csr`` and ``smoke/plan``.
-   * - Cover points ``acquisition_with_monitors_busy`` and the missed synchronization burst with cause no monitor are not hit at the top level
-     - They cannot be reached with a legal plan. The checker keeps the monitor windows of neighbouring time slots to eight, across the frame edge too, and a re-lock closes every context. The missed report with cause no monitor is tested at the monitor level (``unit/tmon`` ``contexts``).
+Every feature of the release is built.
 
 Targets not yet measured or not met
 -----------------------------------
@@ -36,7 +28,15 @@ Targets not yet measured or not met
 Failing tests
 -------------
 
-No test fails. The three tests listed as failing in the previous release pass under their plain names: ``top_s`` ``coef_error_monitors`` (the test now repairs every coefficient of the broken codeword), ``top_a`` ``bad_input`` (the test reads the record counters after the output has drained) and ``unit/tmon`` ``paused_stream_1024`` (the time-out no longer fires in the cycle of a beat).
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``top_s`` ``known_plan_upset_dense`` (seed 33)
+     - Two check bits are inverted in the time slot 2 and 3 entries of all 64 slots (``N_TS`` 4, ``L_TS`` 19, a full-length burst in every entry, ``m_soft_tready`` always high), so each of these time slots must give 64 plan-error erasures per frame. In frames 2, 3 and 4 the erasures of slots 19 to 22 and 54 to 57 never arrive, and those of slots 26 to 31, 62 and 63 arrive twice, in both time slots, while ``SOFT_DROPPED`` stays 0. The same plan loses 7 erasures per time slot with 56 slots upset and none with 48 (``plan_upset_stall``). The plans of seeds 34, 35 and 36 lose none with all 64 slots upset. The cause lies in the RTL and has not been found.
+
+No other test fails. The three tests listed as failing in the previous release pass under their plain names: ``top_s`` ``coef_error_monitors`` (the test now repairs every coefficient of the broken codeword), ``top_a`` ``bad_input`` (the test reads the record counters after the output has drained) and ``unit/tmon`` ``paused_stream_1024`` (the time-out no longer fires in the cycle of a beat).
 
 Limitations
 -----------
@@ -54,6 +54,8 @@ Limitations
      - The slot enable of a block becomes valid only after the FFT has sent most of that block's ticks. Holding that work for idle slots needs the enables from ``bmcd_plan`` one unit earlier.
    * - ``bmcd_csr`` drives ``check_grant`` combinationally from ``shadow_bank``, an exception to registered unit outputs.
      - Issue reads have no handshake and always win, so a registered grant would be decided before a clashing issue read is known. The path had 1.47 ns of slack before placement when it was last timed alone.
+   * - Cover points ``acquisition_with_monitors_busy`` and ``sync_burst_missed_no_monitor`` are not hit at the top level.
+     - They cannot be reached with a legal plan. The checker keeps the monitor windows of neighbouring time slots to eight, across the frame edge too, and a re-lock closes every context. ``unit/tmon`` ``contexts`` covers both, and ``scripts/coverage.sh`` counts them at unit level from ``dv/coverage/unit_level.txt`` when that test passes in the same run.
    * - ``rtl/tmon/bmcd_tmon.v`` (706 lines) and ``rtl/csr/bmcd_csr.v`` (784 lines) are above the 600 lines at which a module is split.
      - The clock gates of the idle monitor flops were added to ``bmcd_tmon``. ``bmcd_csr`` holds the register map and its decode.
 
@@ -79,3 +81,5 @@ The reference model follows the specification to the cycle where the specificati
      - No test forces slots during a re-lock, and the record contents do not depend on the hand-over.
    * - The monitor path keeps a looser rule for outcomes within 500 cycles before a re-lock.
      - A monitor outcome that close to a re-lock is accepted as measured or missed.
+   * - Plan upsets of three or more bits are not modelled, and an issue that a re-lock interrupts counts the reads of its remaining entries twice in the expected ECC counters. The plan description does not say whether the reads that plan drops behind an erasure descriptor count.
+     - No test makes such an upset or combines an upset with a re-lock.

@@ -94,7 +94,7 @@ The report scoreboard also checks the drop rule of the report queue. Each model 
 
 The monitor model runs a unit at a time, so its outcomes carry the time of the unit's hand-over plus 400 cycles rather than the cycle of the DUT's beat. This matters in two places. A synchronization beat whose model time lies within 1,500 cycles of the drain start of its period could be late or in time, so its report is compared only for its totals. An outcome from a unit handed over less than 500 cycles before a re-lock pulse could be closed by the re-lock in the DUT, so it may also come out missed with cause relock. Neither case occurs in the runs below without a re-lock. The model does not close a context after 1,024 cycles without a beat, because no top-level run stops a slot while a burst is open. Neither the model nor the checker follows a period shorter than the drain rule allows, in which beats of the new period wait for the drain, so a test that re-locks must keep its periods long enough.
 
-No top-level run reaches a marker that finds all eight contexts busy, and the cover point ``acquisition_with_monitors_busy`` stays unhit there. The plan checker counts every monitor window in each time slot it touches, its own and the one before, so the windows open at any moment belong to at most two neighbouring time slots and number at most eight (plan description, monitor demand). An early or late strobe does not change this, because ``frame_relock`` closes every open context, the erased markers of the new frame take none, and the only markers that can arrive before the closed contexts are free again belong to the time slot after the closed bursts, which the same count covers (monitor description, contexts). The behaviour is run at unit level by ``unit/tmon`` ``contexts`` and ``smoke/tmon`` ``rules``.
+No top-level run reaches a marker that finds all eight contexts busy, and the cover point ``acquisition_with_monitors_busy`` stays unhit there. The plan checker counts every monitor window in each time slot it touches, its own and the one before, so the windows open at any moment belong to at most two neighbouring time slots and number at most eight (plan description, monitor demand). An early or late strobe does not change this, because ``frame_relock`` closes every open context, the erased markers of the new frame take none, and the only markers that can arrive before the closed contexts are free again belong to the time slot after the closed bursts, which the same count covers (monitor description, contexts). The behaviour is run at unit level by ``unit/tmon`` ``contexts`` and ``smoke/tmon`` ``rules``, and ``scripts/coverage.sh`` counts this point and ``sync_burst_missed_no_monitor`` as covered at unit level when ``contexts`` passes in the same coverage run (see `Cover points`_).
 
 The checker ``bmcd_monitor_checker`` is bound into ``bmcd_top`` beside ``bmcd_top_checker``. It takes the descriptors that plan issues, the frame starts, the measurement stream of ``bmcd_tmon`` and the report port, and it follows ``RPT_PERIOD_FRAMES`` from the APB writes. It checks that a measurement beat names a monitor burst with a legal cause, that no more beats than planned bursts appear, that every timing report holds exactly the synchronization bursts planned for its terminal in its period, and that every acquisition burst gives exactly one record. At the end of the run an outcome still missing after 60,000 cycles (timing reports) or 120,000 cycles (acquisition records) is an error unless a report was dropped.
 
@@ -336,7 +336,80 @@ Before the re-lock, flush, silent-slot and buffer changes, ``strobe_faults`` fou
 Cover points
 ^^^^^^^^^^^^
 
-``strobe_faults`` is meant to reach the early, late and missing strobe and the relock erasure, ``soft_overflow`` the overflow erasure, ``rate_wrap`` the rate change across a frame edge, and ``replace`` the post checker's ``descriptor_replaced``, which the ``top_s`` bench binds for that reason. ``make coverage`` has not yet been run with these tests, so the table of hits in the coverage results does not count them. ``plan_error_on_issue`` and ``plan_error_erasure`` cannot be reached from the ports of ``bmcd_top``. ``ECC_INJECT`` corrupts only what APB writes, APB writes only the shadow bank, and the checker rejects a commit with an uncorrectable entry below ``N_TS``, so an uncorrectable entry never becomes active. The issue path of such an entry is checked in ``smoke/csr`` and ``smoke/plan``.
+``strobe_faults`` is meant to reach the early, late and missing strobe and the relock erasure, ``soft_overflow`` the overflow erasure, ``rate_wrap`` the rate change across a frame edge, and ``replace`` the post checker's ``descriptor_replaced``, which the ``top_s`` bench binds for that reason. ``make coverage`` has not yet been run with these tests, so the table of hits in the coverage results does not count them.
+
+Plan upsets
+-----------
+
+An uncorrectable plan entry reaches issue only through the upset injection of the register description (``PLAN_UPSET``), because the checker rejects a commit that holds one. The ``top_s`` tests below use the injection to drive the plan-error path from the ports. They are in ``dv/top/tests/bmcd_test_plan_upsets.sv``, and each of them writes 0 to ``SCRUB_PERIOD`` first, so that only issue and checker reads meet an upset.
+
+Model
+^^^^^
+
+``bmcd_plan_upsets`` in ``dv/top/env`` keeps every upset with the physical bank that ``ACTIVE_BANK`` showed, the two masks, and the setup and completing edges of the ``PLAN_UPSET`` transfer. A shadow write of the entry ends its upsets, and a reset ends all of them. The chain asks it about every issue read, which it places in cycle ``p + 2 + s`` of the plan description, on the bank of the frame that the read belongs to. An upset counts for a read after its transfer completes and not for one made before the transfer began. A read in between has no defined outcome, so the model reports it as an error of the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Inverted bits
+     - Issue read in the model
+   * - 1
+     - The entry is issued as planned, and the read counts in the expected ``CNT_PLAN_CORRECTED``
+   * - 2
+     - The raw data bits are issued with ``PLAN_ERROR`` and ``ERASE``, whatever the type field says, with no enable interval. The read counts in the expected ``CNT_PLAN_UNCORRECTABLE`` and sets the expected ``PLAN_ERROR_ADDRESS``
+   * - 3 or more
+     - Not modelled, the run stops
+
+An erasure run treats an uncorrectable entry as planned and adds ``PLAN_ERROR`` to its ``RELOCK`` and ``ERASE`` flags. No test combines an upset with a re-lock yet.
+
+The scoreboard takes the plan errors that the model issues as the expected outcome of their slot and time slot, empty entries included, with the raw fields in the header. The erasure of time slot ``t`` is issued during time slot ``t - 1``, and that of time slot 0 before its own frame starts, so a plan-error record that arrives before the model has issued its entry waits until it has, and is then compared beat for beat. The bound top checker accepts a plan-error record for an entry that is not planned only where the test made a two-bit upset.
+
+Tests
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Test
+     - Stimulus
+     - Checks beyond the scoreboard
+   * - ``plan_upset_corrected``
+     - ``N_TS`` 4 and ``L_TS`` 24 with every entry planned. In frame 1, 1,000 cycles into time slot 0, one data bit of a time slot 2 entry, one check bit of a time slot 3 entry and one data bit of a time slot 0 entry are inverted. Three more frames follow, then a commit of the same entries replaces the bank. Before the traffic the test reads the reset values of the three upset registers and writes ``PLAN_UPSET`` with ``FLIP`` clear.
+     - Every record of the upset entries clean and bit exact, ``CNT_PLAN_CORRECTED`` equal to the model's reads, ``CNT_PLAN_UNCORRECTABLE`` and ``SOFT_PLAN_ERROR`` 0, ``ECC_CORRECTED`` raised and ``PLAN_UNCORRECTABLE`` not, ``ENTRY`` read back with bit 31 clear
+   * - ``plan_upset_erasure``
+     - ``N_TS`` 4 and ``L_TS`` 24 with every entry planned but one, and only ``PLAN_UNCORRECTABLE`` enabled. In frame 1: a data and a check bit of a time slot 1 entry, set up 2 cycles after its issue read; two check bits of a time slot 2 entry, set up 40 cycles before the issue that reads it; a length and a terminal bit of the empty entry of time slot 3; two terminal bits of a time slot 0 entry, which is read at the cutoff. Three more frames, then a commit of the same entries, with an upset written while that commit waits. After the swap the shadow is committed with the upset entries unwritten, then written again and committed.
+     - For each upset entry exactly one plan-error erasure with the raw fields in every frame from the first issue read after its transfer to the frame before the swap, and the clean record before and after. ``irq`` low before the first uncorrectable read and high after it, low after the cause is cleared and high after the next read. ``PLAN_ERROR_ADDRESS`` after two reads against the model. The upset during the commit refused with PSLVERR, with no effect and its masks kept. The unwritten shadow rejected with cause uncorrectable, with ``REJECT_ENTRY`` and ``PLAN_ERROR_ADDRESS`` at the first and last upset entry in the checker's reading order. ``CNT_PLAN_UNCORRECTABLE`` equal to the model's issue reads plus the four checker reads, and ``SOFT_PLAN_ERROR`` and the erasures received equal to the erasures that the model issued
+   * - ``plan_upset_stall``
+     - ``N_TS`` 4 and ``L_TS`` 19 with a full-length burst in every entry. Two check bits of the time slot 2 and 3 entries of 24 slots are inverted after frame 1 has issued them, so frame 2 erases 48 entries. In frame 2 ``m_soft_tready`` goes low for exactly ``2 * L_TS * 320`` = 12,160 cycles. The stall starts after 64 cycles with ``m_soft_tvalid`` low and ``m_soft_tready`` high, so that the record queue was empty a few cycles before, and before time slot 2 is issued. Frame 3 runs under the same upsets, then a commit replaces the bank.
+     - The stall lasted 12,160 cycles, and all 48 erased entries were read inside it. Every planned burst has exactly one record, compared with the model. ``SOFT_DROPPED`` 0, ``CNT_PLAN_UNCORRECTABLE`` and ``SOFT_PLAN_ERROR`` as the model gives
+   * - ``known_plan_upset_dense``
+     - As ``plan_upset_stall`` without the stall, with the time slot 2 and 3 entries of all 64 slots inverted for three frames
+     - As ``plan_upset_stall``. Fails, see the known issues
+
+The record queue cannot be seen from the ports, so ``plan_upset_stall`` takes the idle output as the sign that it is empty. With this plan a slot closes at most two bursts in any two time slots, so the stall queues at most 128 records with other causes besides the erasures. The test therefore shows that the erasures are kept within the stall limit, but it cannot fill the 256 places of the other causes.
+
+Results
+^^^^^^^
+
+These results come from one run of each test with the seed in ``tests.txt``, on the commit that added the tests. The times are CPU times on a loaded machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test (seed)
+     - Result
+   * - ``plan_upset_corrected`` (31)
+     - Passes. 11 corrected issue reads, ``CNT_PLAN_CORRECTED`` 11, 1,425 records all compared, the records of the three upset entries clean in the 17 entry frames checked. 0.7 min.
+   * - ``plan_upset_erasure`` (32)
+     - Passes. 14 plan-error erasures over 22 entry frames checked, all bit exact with the raw fields, among 1,924 records all compared. ``CNT_PLAN_UNCORRECTABLE`` 18 (14 issue reads and 4 checker reads), ``SOFT_PLAN_ERROR`` 14, ``PLAN_ERROR_ADDRESS`` 2229 and 2272 (bank 1, entries 181 and 224), the stale commit rejected with cause uncorrectable at entry 22. 0.8 min.
+   * - ``plan_upset_stall`` (33)
+     - Passes. ``m_soft_tready`` low for 12,160 cycles with all 48 erased entries read inside the stall. 190 records left in the 2,536 cycles after it, none dropped, 1,173 records all compared, of which 96 are plan-error erasures. 0.6 min.
+   * - ``known_plan_upset_dense`` (33)
+     - Fails. 384 plan-error erasures are queued and counted in ``SOFT_PLAN_ERROR``, and 384 arrive, but 48 of them repeat an erasure already sent, and 48 entry frames get none. 0.8 min.
+
+The same build also passed ``plan_rewrite``, ``bad_input`` and ``strobe_faults``, whose path through the chain and the scoreboard the upset model touches.
 
 Test plan
 ---------
@@ -409,7 +482,7 @@ Use cases
      - ``m_soft_tready`` low up to the stall limit of the soft-output description and longer, then high
      - No record lost in the first case, overflow erasures and drop counters in the second, clean recovery
      - Counters
-     - Passing (``top_s`` ``soft_margin``, ``soft_overflow``, ``bad_input``)
+     - Passing (``top_s`` ``soft_margin``, ``soft_overflow``, ``bad_input``, and ``plan_upset_stall`` with plan-error erasures queued in the stall)
 
 Invariants and corner cases
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -473,6 +546,11 @@ Invariants and corner cases
      - Coefficient-error flag in the header of every burst in flight, row captured, interrupt
      -
      - Passing (``top_s`` and ``top_a`` ``coef_error``)
+   * - Plan single-bit and double-bit errors on issue
+     - One and two bits of stored entries of the active bank inverted through ``PLAN_UPSET`` in traffic, before and after their issue reads, on planned and empty entries
+     - Single-bit errors corrected and counted with normal records. For double-bit errors one plan-error erasure for the slot and time slot in every frame until a commit replaces the bank, every other record bit exact, counters, ``irq`` and ``PLAN_ERROR_ADDRESS``
+     - Counters
+     - Passing (``top_s`` ``plan_upset_corrected``, ``plan_upset_erasure``). Failing with every entry of two neighbouring time slots uncorrectable (``top_s`` ``known_plan_upset_dense``)
    * - Reset in mid-traffic
      - Reset at random cycles of a loaded beam, then a beam sample, a strobe and an APB access in the first cycle after it
      - No record for the cleared plan, the next committed plan runs bit for bit
@@ -1086,7 +1164,7 @@ Counting
 
 Points are summed over instances, parameter sets and benches, so a source line counts once. A line of ``rtl/`` is coverable when a Verilator line or branch point lists it among its statements, and it is covered when one of those points was hit in any run. The branch figure counts every arm of an ``if`` and of a ``?:`` (with the implicit ``else``) and every ``case`` item, including ``default``. Constant tables written as ``case`` statements therefore count each entry as a branch.
 
-The target is 90% for each figure over the whole RTL. A figure below it prints ``COVERAGE TARGET MISSED`` and the script still exits 0, because a missed target is listed in the known issues and does not block a landing. The script exits non-zero when a build or a run fails, when an exclusion line is malformed or when no figure can be computed. An exclusion that matches no point prints a warning, which usually means that the RTL has moved under it.
+The target is 90% for each figure over the whole RTL. A figure below it prints ``COVERAGE TARGET MISSED`` and the script still exits 0, because a missed target is listed in the known issues and does not block a landing. The script exits non-zero when a build or a run fails, when an exclusion line is malformed, when no figure can be computed, or when a cover point is missed (see `Cover points`_). An exclusion that matches no point prints a warning, which usually means that the RTL has moved under it.
 
 .. list-table::
    :header-rows: 1
@@ -1159,6 +1237,22 @@ Cover points
      - Early, late and missing strobe
    * - ``plan_error_on_issue``, ``plan_error_erasure``
      - Plan double-bit error on issue
+
+No legal plan reaches ``acquisition_with_monitors_busy`` or ``sync_burst_missed_no_monitor`` at the top level (see `Monitor and report model`_), so both are covered at monitor level by ``unit/tmon`` ``contexts``. ``dv/coverage/unit_level.txt`` lists them, one a line, with that bench, that test and the reason. The script prints one ``COVER`` line per point:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Point
+   * - ``COVER hit``
+     - Hit in any run, with its count
+   * - ``COVER unit``
+     - Not hit, listed in ``unit_level.txt``, and its unit test passed in the same coverage run. The line carries the bench, the test and the reason
+   * - ``COVER missed``
+     - Not hit and not listed, or listed while its unit test did not pass in this run, or listed but absent from the data
+
+Any ``COVER missed`` line makes the script print ``COVERAGE FAILED`` with the missed names and exit non-zero, so ``make coverage`` fails. ``MEASURE cover_points_hit`` gives the points hit out of all points, and ``MEASURE cover_points_unit_level`` the points counted at unit level. When no bench that builds the whole block ran, the data holds no cover point and the script says so without counting them.
 
 Results
 ^^^^^^^
@@ -1241,4 +1335,6 @@ One ``.ci/run`` with ``make test coverage`` sharing one instrumented run of 236 
 
 The largest uncovered blocks are register reads and writes in ``bmcd_csr_regs_read`` and ``bmcd_csr``, the saturation of the phase-loop frequency in ``bmcd_pre_back``, the flush of a held marker in ``bmcd_pre_lane``, the ``default`` entries of the twiddle and power tables, and the saturation of ``bmcd_counter``. ``make coverage`` prints the full list as ``UNCOVERED`` lines.
 
-Twenty-six of the 30 cover points were hit, and ``descriptor_replaced`` in the post checker as well. The four misses cannot be reached from the ports with a legal plan. ``plan_error_on_issue`` and ``plan_error_erasure`` need an uncorrectable entry in the active bank, which APB never writes, and the checker rejects a commit with one. ``acquisition_with_monitors_busy`` and ``sync_burst_missed_no_monitor`` need nine monitor windows at once, which the checker refuses and a re-lock clears. The unit benches cover all four (``smoke/csr``, ``smoke/plan``, ``unit/tmon`` ``contexts``).
+In that run 26 of the 30 cover points were hit, and ``descriptor_replaced`` in the post checker as well. The script did not yet fail on missed points then. ``plan_error_on_issue`` and ``plan_error_erasure`` were missed because no test could put an uncorrectable entry into the active bank before the upset injection existed. ``acquisition_with_monitors_busy`` and ``sync_burst_missed_no_monitor`` need nine monitor windows at once, which the checker refuses and a re-lock clears, and the script now counts them at unit level as described above.
+
+The plan upset tests were then run in a coverage build of ``top_s`` on their own, together with ``unit/tmon`` ``contexts`` (``COVERAGE=1 TEST_ONLY="plan_upset_corrected plan_upset_erasure plan_upset_stall contexts" scripts/run_tests.sh unit/tmon top_s``). ``plan_error_on_issue`` was hit 14 times in ``plan_upset_erasure`` and 96 times in ``plan_upset_stall``, and ``plan_error_erasure`` once in each. ``scripts/coverage.sh`` on that data (``COVERAGE_RUN=0``) printed ``COVER unit`` with the reason for ``acquisition_with_monitors_busy`` and ``sync_burst_missed_no_monitor``, and failed, as it must, on the 19 points that only the other tests reach. ``make coverage`` has not been run since.
