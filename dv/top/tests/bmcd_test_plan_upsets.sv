@@ -158,7 +158,7 @@ class bmcd_test_plan_upset_base extends bmcd_test;
     env.compare("CNT_PLAN_UNCORRECTABLE", value,
                 env.upsets.uncorrectable_reads.size() + checker_reads);
     env.regs.read_counter(REG_SOFT_PLAN_ERROR, value);
-    env.compare("SOFT_PLAN_ERROR", value, env.scoreboard.erasures[BMCD_CAUSE_PLAN_ERROR]);
+    env.compare("SOFT_PLAN_ERROR", value, env.scoreboard.plan_errors.size());
     if (env.scoreboard.erasures[BMCD_CAUSE_PLAN_ERROR] != env.scoreboard.plan_errors.size())
       fail($sformatf("%0d plan-error records arrived, the model issued %0d",
                      env.scoreboard.erasures[BMCD_CAUSE_PLAN_ERROR],
