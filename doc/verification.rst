@@ -94,7 +94,7 @@ The report scoreboard also checks the drop rule of the report queue. Each model 
 
 The monitor model runs a unit at a time, so its outcomes carry the time of the unit's hand-over plus 400 cycles rather than the cycle of the DUT's beat. This matters in two places. A synchronization beat whose model time lies within 1,500 cycles of the drain start of its period could be late or in time, so its report is compared only for its totals. An outcome from a unit handed over less than 500 cycles before a re-lock pulse could be closed by the re-lock in the DUT, so it may also come out missed with cause relock. Neither case occurs in the runs below without a re-lock. The model does not close a context after 1,024 cycles without a beat, because no top-level run stops a slot while a burst is open. Neither the model nor the checker follows a period shorter than the drain rule allows, in which beats of the new period wait for the drain, so a test that re-locks must keep its periods long enough.
 
-No top-level run reaches a marker that finds all eight contexts busy, and the cover point ``acquisition_with_monitors_busy`` stays unhit there. The plan checker counts every monitor window in each time slot it touches, its own and the one before, so the windows open at any moment belong to at most two neighbouring time slots and number at most eight (plan description, monitor demand). An early or late strobe does not change this, because ``frame_relock`` closes every open context, the erased markers of the new frame take none, and the only markers that can arrive before the closed contexts are free again belong to the time slot after the closed bursts, which the same count covers (monitor description, contexts). The behaviour is run at unit level by ``unit/tmon`` ``contexts`` and ``smoke/tmon`` ``rules``, and ``scripts/coverage.sh`` counts this point and ``sync_burst_missed_no_monitor`` as covered at unit level when ``contexts`` passes in the same coverage run (see `Cover points`_).
+No top-level run reaches a marker that finds all eight contexts busy, and the cover point ``acquisition_with_monitors_busy`` stays unhit there. The plan checker counts every monitor window in each time slot it touches, its own and the one before, so the windows open at any moment belong to at most two neighbouring time slots and number at most eight (plan description, monitor demand). An early or late strobe does not change this, because ``frame_relock`` closes every open context, the erased markers of the new frame take none, and the only markers that can arrive before the closed contexts are free again belong to the time slot after the closed bursts, which the same count covers (monitor description, contexts). The behaviour is run at unit level by ``unit/tmon`` ``contexts`` and ``smoke/tmon`` ``rules``, and ``scripts/coverage.sh`` counts this point and ``sync_burst_missed_no_monitor`` as covered at unit level when ``contexts`` passes in the same coverage run (see `Coverage`_).
 
 The checker ``bmcd_monitor_checker`` is bound into ``bmcd_top`` beside ``bmcd_top_checker``. It takes the descriptors that plan issues, the frame starts, the measurement stream of ``bmcd_tmon`` and the report port, and it follows ``RPT_PERIOD_FRAMES`` from the APB writes. It checks that a measurement beat names a monitor burst with a legal cause, that no more beats than planned bursts appear, that every timing report holds exactly the synchronization bursts planned for its terminal in its period, and that every acquisition burst gives exactly one record. At the end of the run an outcome still missing after 60,000 cycles (timing reports) or 120,000 cycles (acquisition records) is an error unless a report was dropped.
 
@@ -341,7 +341,7 @@ Cover points
 Plan upsets
 -----------
 
-An uncorrectable plan entry reaches issue only through the upset injection of the register description (``PLAN_UPSET``), because the checker rejects a commit that holds one. The ``top_s`` tests below use the injection to drive the plan-error path from the ports. They are in ``dv/top/tests/bmcd_test_plan_upsets.sv``, and each of them writes 0 to ``SCRUB_PERIOD`` first, so that only issue and checker reads meet an upset.
+An uncorrectable plan entry reaches issue only through the upset injection of the register description (``PLAN_UPSET``), because the checker rejects a commit that holds one. The tests below use the injection to drive the plan-error path from the ports. ``top_s`` runs all four and ``top_a`` the first three, with time slots widened as in the other build A tests. They are in ``dv/top/tests/bmcd_test_plan_upsets.sv``, and each of them writes 0 to ``SCRUB_PERIOD`` first, so that only issue and checker reads meet an upset.
 
 Model
 ^^^^^
@@ -381,13 +381,13 @@ Tests
      - ``N_TS`` 4 and ``L_TS`` 24 with every entry planned but one, and only ``PLAN_UNCORRECTABLE`` enabled. In frame 1: a data and a check bit of a time slot 1 entry, set up 2 cycles after its issue read; two check bits of a time slot 2 entry, set up 40 cycles before the issue that reads it; a length and a terminal bit of the empty entry of time slot 3; two terminal bits of a time slot 0 entry, which is read at the cutoff. Three more frames, then a commit of the same entries, with an upset written while that commit waits. After the swap the shadow is committed with the upset entries unwritten, then written again and committed.
      - For each upset entry exactly one plan-error erasure with the raw fields in every frame from the first issue read after its transfer to the frame before the swap, and the clean record before and after. ``irq`` low before the first uncorrectable read and high after it, low after the cause is cleared and high after the next read. ``PLAN_ERROR_ADDRESS`` after two reads against the model. The upset during the commit refused with PSLVERR, with no effect and its masks kept. The unwritten shadow rejected with cause uncorrectable, with ``REJECT_ENTRY`` and ``PLAN_ERROR_ADDRESS`` at the first and last upset entry in the checker's reading order. ``CNT_PLAN_UNCORRECTABLE`` equal to the model's issue reads plus the four checker reads, and ``SOFT_PLAN_ERROR`` and the erasures received equal to the erasures that the model issued
    * - ``plan_upset_stall``
-     - ``N_TS`` 4 and ``L_TS`` 19 with a full-length burst in every entry. Two check bits of the time slot 2 and 3 entries of 24 slots are inverted after frame 1 has issued them, so frame 2 erases 48 entries. In frame 2 ``m_soft_tready`` goes low for exactly ``2 * L_TS * 320`` = 12,160 cycles. The stall starts after 64 cycles with ``m_soft_tvalid`` low and ``m_soft_tready`` high, so that the record queue was empty a few cycles before, and before time slot 2 is issued. Frame 3 runs under the same upsets, then a commit replaces the bank.
+     - ``N_TS`` 4 and ``L_TS`` 19 with a full-length burst in every entry. Two check bits of the time slot 2 and 3 entries of 24 slots are inverted after frame 1 has issued them, so frame 2 erases 48 entries. In frame 2 ``m_soft_tready`` goes low for exactly ``2 * L_TS * 320`` = 12,160 cycles. The stall starts before time slot 2 is issued and after 64 cycles with ``m_soft_tvalid`` low and ``m_soft_tready`` high, which shows that the record queue was empty a few cycles earlier. Frame 3 runs under the same upsets, then a commit replaces the bank.
      - The stall lasted 12,160 cycles, and all 48 erased entries were read inside it. Every planned burst has exactly one record, compared with the model. ``SOFT_DROPPED`` 0, ``CNT_PLAN_UNCORRECTABLE`` and ``SOFT_PLAN_ERROR`` as the model gives
    * - ``known_plan_upset_dense``
      - As ``plan_upset_stall`` without the stall, with the time slot 2 and 3 entries of all 64 slots inverted for three frames
      - As ``plan_upset_stall``. Fails, see the known issues
 
-The record queue cannot be seen from the ports, so ``plan_upset_stall`` takes the idle output as the sign that it is empty. With this plan a slot closes at most two bursts in any two time slots, so the stall queues at most 128 records with other causes besides the erasures. The test therefore shows that the erasures are kept within the stall limit, but it cannot fill the 256 places of the other causes.
+Because every slot closes one burst per time slot with this plan, the stall queues about 128 records with other causes besides the erasures. The test therefore shows that the erasures are kept within the stall limit, but it cannot fill the 256 places of the other causes.
 
 Results
 ^^^^^^^
@@ -407,9 +407,11 @@ These results come from one run of each test with the seed in ``tests.txt``, on 
    * - ``plan_upset_stall`` (33)
      - Passes. ``m_soft_tready`` low for 12,160 cycles with all 48 erased entries read inside the stall. 190 records left in the 2,536 cycles after it, none dropped, 1,173 records all compared, of which 96 are plan-error erasures. 0.6 min.
    * - ``known_plan_upset_dense`` (33)
-     - Fails. 384 plan-error erasures are queued and counted in ``SOFT_PLAN_ERROR``, and 384 arrive, but 48 of them repeat an erasure already sent, and 48 entry frames get none. 0.8 min.
+     - Fails. The bound top checker stops the run at the second erasure of slot 26 in time slot 2 of frame 2. Run on with ``+verilator+error+limit+100000``, 384 plan-error erasures are counted in ``SOFT_PLAN_ERROR`` and 384 arrive, but 48 of them repeat an erasure already sent, and 48 entry frames get none. 0.8 min.
 
 The same build also passed ``plan_rewrite``, ``bad_input`` and ``strobe_faults``, whose path through the chain and the scoreboard the upset model touches.
+
+In ``top_a`` (``L_TS`` 88 and 83) all three pass with the seeds of its ``tests.txt``. ``plan_upset_corrected`` (41) gives 11 corrected reads and 1,372 records all compared, ``plan_upset_erasure`` (42) 14 plan-error erasures among 1,881 records all compared with ``CNT_PLAN_UNCORRECTABLE`` 18, and ``plan_upset_stall`` (43) a stall of 53,120 cycles with all 48 erased entries read inside it, 211 records after it, none dropped and 1,088 records all compared. They take 2.5 to 3.5 min each.
 
 Test plan
 ---------
@@ -482,7 +484,7 @@ Use cases
      - ``m_soft_tready`` low up to the stall limit of the soft-output description and longer, then high
      - No record lost in the first case, overflow erasures and drop counters in the second, clean recovery
      - Counters
-     - Passing (``top_s`` ``soft_margin``, ``soft_overflow``, ``bad_input``, and ``plan_upset_stall`` with plan-error erasures queued in the stall)
+     - Passing (``top_s`` ``soft_margin``, ``soft_overflow``, ``bad_input``, and ``top_s`` and ``top_a`` ``plan_upset_stall`` with plan-error erasures queued in the stall)
 
 Invariants and corner cases
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -550,7 +552,7 @@ Invariants and corner cases
      - One and two bits of stored entries of the active bank inverted through ``PLAN_UPSET`` in traffic, before and after their issue reads, on planned and empty entries
      - Single-bit errors corrected and counted with normal records. For double-bit errors one plan-error erasure for the slot and time slot in every frame until a commit replaces the bank, every other record bit exact, counters, ``irq`` and ``PLAN_ERROR_ADDRESS``
      - Counters
-     - Passing (``top_s`` ``plan_upset_corrected``, ``plan_upset_erasure``). Failing with every entry of two neighbouring time slots uncorrectable (``top_s`` ``known_plan_upset_dense``)
+     - Passing (``top_s`` and ``top_a`` ``plan_upset_corrected``, ``plan_upset_erasure``). Failing with every entry of two neighbouring time slots uncorrectable (``top_s`` ``known_plan_upset_dense``)
    * - Reset in mid-traffic
      - Reset at random cycles of a loaded beam, then a beam sample, a strobe and an APB access in the first cycle after it
      - No record for the cleared plan, the next committed plan runs bit for bit
@@ -922,6 +924,9 @@ Running the tests
    * - ``plan_rewrite``, ``rate_edge``, ``min_slot``, ``coef_error``, ``reset_traffic``, ``bad_input``
      - The build S tests of the same names with build A bursts and widened time slots
      - As in build S
+   * - ``plan_upset_corrected``, ``plan_upset_erasure``, ``plan_upset_stall``
+     - The build S tests of the same names with widened time slots (see `Plan upsets`_)
+     - As in build S
 
 A clean burst may have 2 symbol errors because one wrong decision gives two wrong differential symbols. These limits are those of the earlier flat build A bench. Note that at 20 dB the theory of DE-8PSK gives about 1e-7, while the runs see an occasional 8PSK burst with one wrong decision (4 errors in 60,861 8PSK symbols in ``early_late``, all in bursts 4 symbols late).
 
@@ -1164,7 +1169,7 @@ Counting
 
 Points are summed over instances, parameter sets and benches, so a source line counts once. A line of ``rtl/`` is coverable when a Verilator line or branch point lists it among its statements, and it is covered when one of those points was hit in any run. The branch figure counts every arm of an ``if`` and of a ``?:`` (with the implicit ``else``) and every ``case`` item, including ``default``. Constant tables written as ``case`` statements therefore count each entry as a branch.
 
-The target is 90% for each figure over the whole RTL. A figure below it prints ``COVERAGE TARGET MISSED`` and the script still exits 0, because a missed target is listed in the known issues and does not block a landing. The script exits non-zero when a build or a run fails, when an exclusion line is malformed, when no figure can be computed, or when a cover point is missed (see `Cover points`_). An exclusion that matches no point prints a warning, which usually means that the RTL has moved under it.
+The target is 90% for each figure over the whole RTL. A figure below it prints ``COVERAGE TARGET MISSED`` and the script still exits 0, because a missed target is listed in the known issues and does not block a landing. The script exits non-zero when a build or a run fails, when an exclusion line is malformed, when no figure can be computed, or when a cover point is missed, as described under Cover points below. An exclusion that matches no point prints a warning, which usually means that the RTL has moved under it.
 
 .. list-table::
    :header-rows: 1
