@@ -56,22 +56,21 @@ class bmcd_plan_upsets;
     item.first_edge = first_edge;
     item.last_edge = last_edge;
     events.push_back(item);
-    $display("INFO upset of bank %0d entry %0d (time slot %0d, slot %0d), data mask %08h, check mask %02h, edges %0d to %0d",
-             bank, address, address / 64, address % 64, data_mask, check_mask, first_edge,
-             last_edge);
+    $display("INFO upset of bank %0d entry %0d, masks %08h %02h, edges %0d to %0d", bank, address,
+             data_mask, check_mask, first_edge, last_edge);
   endfunction
 
   // Inverted bits that an entry holds now, as the writes and upsets so far leave it
   function int held(int epoch, int bank, int address);
     bit [31:0] data_mask;
-    bit [6:0] check_mask;
-    data_mask = '0;
+    bit [ 6:0] check_mask;
+    data_mask  = '0;
     check_mask = '0;
     foreach (events[i]) begin
       if (events[i].epoch != epoch || events[i].bank != bank || events[i].address != address)
         continue;
       if (events[i].write) begin
-        data_mask = '0;
+        data_mask  = '0;
         check_mask = '0;
       end else begin
         data_mask ^= events[i].data_mask;
@@ -115,13 +114,13 @@ class bmcd_plan_upsets;
         continue;
       if (events[i].first_edge > edge_index) continue;
       if (events[i].write) begin
-        data_mask = '0;
+        data_mask  = '0;
         check_mask = '0;
       end else if (events[i].last_edge < edge_index) begin
         data_mask ^= events[i].data_mask;
         check_mask ^= events[i].check_mask;
       end else begin
-        $display("ERROR: plan upsets: issue read of entry %0d at edge %0d falls in its upset transfer (edges %0d to %0d)",
+        $display("ERROR: plan upsets: entry %0d read at edge %0d, inside its upset at %0d to %0d",
                  address, edge_index, events[i].first_edge, events[i].last_edge);
         errors++;
       end
@@ -139,8 +138,8 @@ class bmcd_plan_upsets;
         word = stored ^ data_mask;
         return ENTRY_UNCORRECTABLE;
       end
-      default: $fatal(1, "plan upsets: %0d inverted bits in entry %0d are not modelled", inverted,
-                      address);
+      default:
+      $fatal(1, "plan upsets: %0d inverted bits in entry %0d are not modelled", inverted, address);
     endcase
     return ENTRY_CLEAN;
   endfunction
@@ -149,7 +148,8 @@ class bmcd_plan_upsets;
   function int error_address_before(longint edge_index);
     int value;
     value = -1;
-    foreach (uncorrectable_reads[i]) if (uncorrectable_reads[i] < edge_index) value = error_addresses[i];
+    foreach (uncorrectable_reads[i])
+    if (uncorrectable_reads[i] < edge_index) value = error_addresses[i];
     return value;
   endfunction
 

@@ -104,8 +104,12 @@ class bmcd_test_plan_upset_base extends bmcd_test;
                    setup_edge);
     if (env.upsets.events.size() == count) return;
     if (setup_edge >= 0 && env.upsets.events[$].first_edge != setup_edge)
-      fail($sformatf("upset of entry %0d set up at edge %0d, wanted %0d", target.address(),
-                     env.upsets.events[$].first_edge, setup_edge));
+      fail($sformatf(
+           "upset of entry %0d set up at edge %0d, wanted %0d",
+           target.address(),
+           env.upsets.events[$].first_edge,
+           setup_edge
+           ));
     targets.push_back(target);
   endtask
 
@@ -128,23 +132,25 @@ class bmcd_test_plan_upset_base extends bmcd_test;
       for (int f = targets[i].first_frame - 1; f <= targets[i].last_frame + 1; f++) begin
         item = record_of(f, targets[i].time_slot, targets[i].slot);
         upset_frame = erased && f >= targets[i].first_frame && f <= targets[i].last_frame;
-        planned = env.schedule.find(env.schedule.epoch, f % 256) != null &&
-            env.schedule.find(env.schedule.epoch, f % 256).plan.data_burst(
-                targets[i].time_slot, targets[i].slot);
+        planned = env.schedule.find(env.schedule.epoch, f % 256) != null && env.schedule.find(
+            env.schedule.epoch, f % 256).plan.data_burst(targets[i].time_slot, targets[i].slot);
         checked++;
         if (upset_frame) begin
           if (item == null || item.count != 1 || item.record.cause != BMCD_CAUSE_PLAN_ERROR ||
               !item.compared)
-            fail($sformatf("entry %0d of frame %0d has no compared plan-error erasure",
-                           targets[i].address(), f));
+            fail(
+                $sformatf(
+                "entry %0d of frame %0d has no compared plan-error erasure", targets[i].address(), f
+                ));
         end else if (planned) begin
           if (item == null || item.count != 1 || item.record.cause != BMCD_CAUSE_NONE ||
               !item.compared)
-            fail($sformatf("entry %0d of frame %0d has no compared clean record",
-                           targets[i].address(), f));
+            fail($sformatf(
+                 "entry %0d of frame %0d has no compared clean record", targets[i].address(), f));
         end else if (item != null && item.count != 0)
-          fail($sformatf("empty entry %0d of frame %0d has %0d records", targets[i].address(), f,
-                         item.count));
+          fail($sformatf(
+               "empty entry %0d of frame %0d has %0d records", targets[i].address(), f, item.count
+               ));
       end
     $display("MEASURE upset_entry_frames_checked %0d", checked);
   endtask
@@ -160,9 +166,11 @@ class bmcd_test_plan_upset_base extends bmcd_test;
     env.regs.read_counter(REG_SOFT_PLAN_ERROR, value);
     env.compare("SOFT_PLAN_ERROR", value, env.scoreboard.plan_errors.size());
     if (env.scoreboard.erasures[BMCD_CAUSE_PLAN_ERROR] != env.scoreboard.plan_errors.size())
-      fail($sformatf("%0d plan-error records arrived, the model issued %0d",
-                     env.scoreboard.erasures[BMCD_CAUSE_PLAN_ERROR],
-                     env.scoreboard.plan_errors.size()));
+      fail($sformatf(
+           "%0d plan-error records arrived, the model issued %0d",
+           env.scoreboard.erasures[BMCD_CAUSE_PLAN_ERROR],
+           env.scoreboard.plan_errors.size()
+           ));
     env.regs.read_counter(REG_SOFT_DROPPED, value);
     env.compare("SOFT_DROPPED", value, 0);
   endtask
@@ -212,12 +220,12 @@ class bmcd_test_plan_upset_corrected extends bmcd_test_plan_upset_base;
 
     // One data bit, one check bit, and a data bit of a time slot 0 entry, all after their reads
     // of the previous time slot's issue
-    upset(bmcd_upset_target::create(2, slots[0], 32'h1 << ($urandom % 32), 0),
-          frame.slot_start(0) + 1000);
-    upset(bmcd_upset_target::create(3, slots[1], 0, 7'h1 << ($urandom % 7)),
-          frame.slot_start(0) + 1100);
-    upset(bmcd_upset_target::create(0, slots[2], 32'h1 << ($urandom % 26), 0),
-          frame.slot_start(0) + 1200);
+    upset(bmcd_upset_target::create(2, slots[0], 32'h1 << ($urandom % 32), 0), frame.slot_start(0
+          ) + 1000);
+    upset(bmcd_upset_target::create(3, slots[1], 0, 7'h1 << ($urandom % 7)), frame.slot_start(0
+          ) + 1100);
+    upset(bmcd_upset_target::create(0, slots[2], 32'h1 << ($urandom % 26), 0), frame.slot_start(0
+          ) + 1200);
     foreach (targets[i]) begin
       if (!plan.data_burst(targets[i].time_slot, targets[i].slot))
         $fatal(1, "%s: entry %0d is not planned", name, targets[i].address());
@@ -236,8 +244,8 @@ class bmcd_test_plan_upset_corrected extends bmcd_test_plan_upset_base;
     check_targets(0);
     check_plan_counters(0);
     if (env.upsets.corrected_reads.size() < 3 * targets.size())
-      fail($sformatf("only %0d corrected issue reads in the model",
-                     env.upsets.corrected_reads.size()));
+      fail($sformatf(
+           "only %0d corrected issue reads in the model", env.upsets.corrected_reads.size()));
     env.apb.read(REG_INT_STATUS, status);
     $display("MEASURE INT_STATUS %08h", status);
     if (!status[INT_ECC_CORRECTED]) fail("ECC_CORRECTED not raised");
@@ -303,13 +311,15 @@ class bmcd_test_plan_upset_erasure extends bmcd_test_plan_upset_base;
     targets.delete();
 
     // Just after its own read: erased from the next frame
-    upset(bmcd_upset_target::create(1, slots[1], 32'h1 << (14 + $urandom % 12),
-                                    7'h1 << ($urandom % 7)), read_edge(frame, 1, slots[1]) + 2);
+    upset(bmcd_upset_target::create(
+          1, slots[1], 32'h1 << (14 + $urandom % 12), 7'h1 << ($urandom % 7)), read_edge(
+          frame, 1, slots[1]) + 2);
     targets[$].first_frame = frame.number + 1;
     expect_irq(read_edge(frame, 1, slots[1]) + 100, 0, "after an upset read later");
 
     // Two check bits, set up 40 cycles before the issue that reads it: erased in this frame
-    upset(bmcd_upset_target::create(2, slots[0], 0, 7'(two_bits(0, 6))), issue_point(frame, 2) - 40);
+    upset(bmcd_upset_target::create(2, slots[0], 0, 7'(two_bits(0, 6))), issue_point(frame, 2
+          ) - 40);
     targets[$].first_frame = frame.number;
     expect_irq(issue_point(frame, 2), 0, "before the first uncorrectable read");
     expect_irq(issue_point(frame, 2) + ISSUE_FIRST_READ + BMCD_SLOTS + 50, 1,
@@ -321,8 +331,8 @@ class bmcd_test_plan_upset_erasure extends bmcd_test_plan_upset_base;
     expect_irq(env.vif.cycle + 4, 0, "after PLAN_UNCORRECTABLE was cleared");
 
     // An empty entry with a length and a terminal bit: erased whatever its type
-    upset(bmcd_upset_target::create(3, slots[2], (32'h1 << 8) | (32'h1 << 20), 0),
-          frame.slot_start(1) + 1500);
+    upset(bmcd_upset_target::create(3, slots[2], (32'h1 << 8) | (32'h1 << 20), 0), frame.slot_start(
+          1) + 1500);
     targets[$].first_frame = frame.number;
     expect_irq(issue_point(frame, 3), 0, "before the empty entry is read");
     expect_irq(issue_point(frame, 3) + ISSUE_FIRST_READ + BMCD_SLOTS + 50, 1,
@@ -342,7 +352,8 @@ class bmcd_test_plan_upset_erasure extends bmcd_test_plan_upset_base;
     if (!passed) $fatal(1, "%s: clean copy rejected by the model", name);
     refused = new(1, slots[4], two_bits(14, 25), 0);
     env.plan_upset(refused.time_slot, refused.slot, refused.data_mask, refused.check_mask, 1);
-    env.apb.read_expect(REG_PLAN_UPSET_DATA, refused.data_mask, '1, "PLAN_UPSET_DATA after a refusal");
+    env.apb.read_expect(REG_PLAN_UPSET_DATA, refused.data_mask, '1,
+                        "PLAN_UPSET_DATA after a refusal");
     while (env.schedule.busy()) next_frame();
     swap = env.schedule.current.number;
     foreach (targets[i]) targets[i].last_frame = swap - 1;
@@ -356,11 +367,17 @@ class bmcd_test_plan_upset_erasure extends bmcd_test_plan_upset_base;
     foreach (targets[i]) begin
       stale.broken[targets[i].time_slot][targets[i].slot] = 1;
       checker_reads++;
-      if (first_order < 0 || bmcd_plan_checker::read_order(targets[i].time_slot, targets[i].slot) <
-          bmcd_plan_checker::read_order(targets[first_order].time_slot, targets[first_order].slot))
+      if (first_order < 0 || bmcd_plan_checker::read_order(
+              targets[i].time_slot, targets[i].slot
+          ) < bmcd_plan_checker::read_order(
+              targets[first_order].time_slot, targets[first_order].slot
+          ))
         first_order = i;
-      if (last_order < 0 || bmcd_plan_checker::read_order(targets[i].time_slot, targets[i].slot) >
-          bmcd_plan_checker::read_order(targets[last_order].time_slot, targets[last_order].slot))
+      if (last_order < 0 || bmcd_plan_checker::read_order(
+              targets[i].time_slot, targets[i].slot
+          ) > bmcd_plan_checker::read_order(
+              targets[last_order].time_slot, targets[last_order].slot
+          ))
         last_order = i;
     end
     commit_plan(stale, passed);
@@ -368,9 +385,13 @@ class bmcd_test_plan_upset_erasure extends bmcd_test_plan_upset_base;
     env.regs.plan_status(status);
     $display("MEASURE stale_commit PLAN_STATUS %08h", status);
     if (int'(status[26:16]) != targets[first_order].address())
-      fail($sformatf("REJECT_ENTRY %0d, first uncorrectable entry in checker order is %0d",
-                     status[26:16], targets[first_order].address()));
-    expected_address = ((1 - env.active_bank()) << PLAN_UPSET_ENTRY_W) | targets[last_order].address();
+      fail($sformatf(
+           "REJECT_ENTRY %0d, first uncorrectable entry in checker order is %0d",
+           status[26:16],
+           targets[first_order].address()
+           ));
+    expected_address = ((1 - env.active_bank()) << PLAN_UPSET_ENTRY_W) |
+        targets[last_order].address();
     env.apb.read_expect(REG_PLAN_ERROR_ADDRESS, 32'(expected_address), 32'hFFF,
                         "PLAN_ERROR_ADDRESS after the checker");
 
@@ -432,7 +453,7 @@ class bmcd_test_plan_upset_stall extends bmcd_test_plan_upset_base;
     env.decoder.configure(READY_STALL, 0, limit, 1 << 30);
     do @(posedge env.vif.clk); while (env.vif.m_soft_tready !== 1'b0);
     first = env.vif.cycle + 1;
-    low = 0;
+    low   = 0;
     while (env.vif.m_soft_tready === 1'b0) begin
       low++;
       @(posedge env.vif.clk);
@@ -510,8 +531,8 @@ class bmcd_test_plan_upset_stall extends bmcd_test_plan_upset_base;
     $display("MEASURE plan_errors_read_in_stall %0d upset_entries %0d longest_tready_low %0d",
              in_stall, targets.size(), env.decoder.longest_low);
     if (in_stall != targets.size())
-      fail($sformatf("%0d upset entries read inside the stall, %0d upset", in_stall,
-                     targets.size()));
+      fail($sformatf("%0d upset entries read inside the stall, %0d upset", in_stall, targets.size()
+           ));
     if (env.decoder.longest_low != limit)
       fail($sformatf("longest tready low %0d, wanted %0d", env.decoder.longest_low, limit));
   endtask
