@@ -107,3 +107,13 @@ The architecture was reviewed before design work by working concrete cases throu
      - medium
      - The record queue holds 384 records, of which 128 are kept for plan-error erasures. Holding the erasure until its own time slot does not suffice, because at that ``L_TS`` a burst's record can come more than a time slot after its own time slot ends, so three burst records and two held erasures of one slot still fit in the window.
      - ``smoke/soft`` ``stall_plan_error`` (five records per slot inside a stall of exactly the stated length, none dropped) and ``stall_reserve`` (both limits of the queue)
+   * - 20
+     - An APB write to a coefficient row, plan entry or terminal word that reached the memory one to three cycles after a scrubber read of the same word was undone by the scrubber's write-back of the old corrected word.
+     - high
+     - The scrubber writes a corrected word back only if no other write, an upset injection included, reached that memory between its read and its write-back. Otherwise it drops the write-back and repairs the word on its next pass.
+     - ``smoke/csr`` ``scrub_race`` (fails with three lost writes on the earlier logic)
+   * - 21
+     - A slot forced off with ``SLOT_FORCE_OFF`` never switches, so a descriptor that replaced its pending one, or that stayed pending past its burst, was lost. The burst got no record and a synchronization burst no report.
+     - high
+     - A replaced or expired pending descriptor leaves through the lane's erasure queue with ``ERASE`` added, so its burst gets one header-only record with cause plan error, or one missed outcome.
+     - ``smoke/post`` ``forced_replace``, ``forced_expire``, ``forced_lane1``, ``top_s`` ``replace``, ``forced_off``, ``forced_off_half``, ``top_a`` ``forced_off``
