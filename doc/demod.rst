@@ -210,7 +210,7 @@ Fixed lag
 
 The decision for symbol ``k`` needs symbols up to ``k + L``. The unit decides one symbol for every symbol it receives, at a lag of exactly ``L`` symbols, across burst boundaries and gaps alike. So the output rate always equals the input rate, and a burst's last ``L`` decisions are made while the following symbols of the slot arrive, whether they belong to the next burst or to no burst. Post keeps a slot enabled for at least ``L`` symbols after each burst. Until these symbols have arrived the burst stays open, and its record is late but not lost.
 
-Each decision leaves within 64 cycles of the on-time sample of symbol ``k + L``.
+The cycle in which each decision leaves is given in `Beat timing`_.
 
 After a re-lock flush the next burst of a slot can start before an earlier short burst has made its first decision, because the flush removes the earlier burst's lag symbols. Each burst still gets its own descriptor and its own window sums. The context holds the sum and descriptor of one such burst besides those of the arriving burst, which the 9-symbol spacing of starts always allows for ``L`` up to 16.
 
@@ -265,6 +265,56 @@ An erase beat made at once from a marker is independent of that sequence and may
      - A symbol of the burst carried the coefficient-error mark, on a close beat
 
 Fields that a beat does not use are zero. ``bmcd_pre`` drives the same stream in build A.
+
+Beat timing
+-----------
+
+Each lane follows the rules below to the cycle, and the two lanes never wait for each other. A beat is at the input in cycle ``c`` when ``s0_valid`` or ``s1_valid`` is high in that cycle, and a beat leaves in cycle ``t`` when ``m0_valid`` or ``m1_valid`` is high in that cycle.
+
+Every on-time sample and every opening or abort marker becomes a token in the lane's symbol queue. Samples that are not on time and markers that are erased at once or ignored make no token, although they still restart the silence count of their slot. A token whose beat is at the input in cycle ``c`` is ready in cycle ``r = c + 18``, and a silence token that enters in cycle ``p`` is ready in cycle ``r = p + 17``.
+
+The lane serves its tokens one at a time in order of ``r``. Each token first waits for a change of slot when its slot is not the one loaded, and then takes its work cycles. For token ``i``:
+
+.. code-block:: text
+
+   b_i = max(r_i, e_(i-1) + 1) + w_i       first work cycle
+   e_i = b_i + n_i - 1                     last work cycle
+
+   w_i = 0   same slot as token i - 1
+   w_i = 5   another slot
+   w_i = 4   first token after reset
+
+For the first token after reset, ``e_(i-1) + 1`` is read as ``r_i``. A change of slot takes 5 cycles because the enable, write and address of the context RAM come from registers. It writes the old slot's context back and reads the new one. The work cycles ``n_i`` are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Token
+     - Work cycles
+   * - Opening or abort marker
+     - 1
+   * - On-time sample
+     - 1, plus 1 if it cuts a burst, plus 1 if it gives up the pending burst
+   * - Silence token
+     - ``max(L, 1)``, plus 1 if it cuts a burst, plus 1 if it gives up the pending burst
+
+A cut comes first, then the give-up, then the steps. The last work cycle of a sample, and each of the last ``max(L, 1)`` work cycles of a silence token, is one step, which is one symbol of the slot. The step of slot symbol ``j`` makes the decision for symbol ``j - L`` if that symbol belongs to a burst that is still open. Every decision, and every erase beat that keeps its place in the slot's sequence (from a cut, a pending burst given up or a matching abort), is made in one work cycle ``f`` and can leave from cycle ``f + 30``. An erase beat made at once from a marker at the input in cycle ``c`` can leave from cycle ``c + 3``.
+
+Each lane sends at most one beat per cycle. In every cycle it sends the first of these that exists:
+
+#. The close beat of the burst whose last symbol beat, or whose open beat when ``len`` is 1, left in the previous cycle.
+#. The oldest erase beat made at once that can leave.
+#. The oldest decision or ordered erase beat that can leave. The first decision of a burst leaves as its open beat, and every later decision as a symbol beat.
+
+A decision made by a sample that finds its slot loaded, the queue empty and the output free therefore leaves 48 cycles after the sample is at the input. At full load the wait grows by one cycle with every block of a lane, because a block of 8 samples at 4.096 Msymbol/s brings 4 tokens that take 9 cycles with the change of slot. The queue empties in the idle part of each block period.
+
+A silence token of a slot is due once 16 ``unit_start`` pulses have been counted since the slot's last beat. A beat at the input in cycle ``c`` restarts the count, and pulses from cycle ``c + 2`` on are counted, so the token is due from the cycle after the 16th of them. A slot that has had no beat since reset, or whose token has entered since its last beat, has no token due. A due token enters in the first cycle ``p`` in which all of the following hold:
+
+- No beat of the lane was at the input in cycle ``p - 1``.
+- Every token of the lane whose beat was at the input in cycle ``p - 17`` or earlier, and every silence token that entered in cycle ``p - 16`` or earlier, has had its last work cycle before cycle ``p``.
+- No silence token of the lane entered in cycles ``p - 63`` to ``p - 1``.
+
+When tokens of several slots are due, the lowest slot number enters first. A beat of the slot at the input in cycle ``c`` drops its token if the token has not entered by cycle ``c``.
 
 Ports
 -----
