@@ -70,7 +70,7 @@ A burst that has taken all its ``len`` symbols and is only waiting for its ``L``
 Silent slots
 ------------
 
-Every sample or marker of a slot, of any kind, restarts a count of ``unit_start`` pulses for that slot. When the count reaches 16 the unit places a silence token in the slot's stream. The token enters in a cycle in which the lane's input carries no beat and the lane's symbol queue is empty, and tokens of one lane enter at least 64 cycles apart. It keeps its place in the stream like a sample, so it acts after everything the slot delivered before it. A token that is due but has not yet entered when a sample or marker of its slot arrives is dropped, because the slot is no longer silent, and the count restarts from that beat.
+Every sample or marker of a slot, of any kind, restarts a count of ``unit_start`` pulses for that slot. When the count reaches 16 the unit places a silence token in the slot's stream. The token enters once the lane's input and symbol queue are idle, by the rule in `Beat timing`_, and tokens of one lane enter at least 64 cycles apart. It keeps its place in the stream like a sample, so it acts after everything the slot delivered before it. A token that is due but has not yet entered when a sample or marker of its slot arrives is dropped, because the slot is no longer silent, and the count restarts from that beat.
 
 The token is processed as ``max(L, 1)`` on-time samples of the slot that belong to no burst. The first of them cuts a burst still short of its ``len`` symbols (see `Bursts cut short`_) and gives up the pending burst, in that order, and the following ones let every burst that waits only for its lag symbols make its remaining decisions and close. Because the window sums never reach past a burst's last symbol, these decisions and the Es/N0 code are exactly those that the missing lag symbols would have given, so such a burst gets its normal record. The token symbols count as symbols of the slot in the numbering of the following sections.
 
