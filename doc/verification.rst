@@ -40,6 +40,8 @@ The classes are in ``dv/model/slot`` and are compiled through ``bmcd_slot_pkg.sv
      - Corner-turn scaling, rotator with the quarter-wave table, NCO, HB1, HB2 and RRC with their kept phases, corrected tags, ``on_time``, switch and marker times, opening markers and open slots. It takes one unit of 8 ticks with the slot enables and returns the beats of each lane in order.
    * - ``bmcd_vv_model``
      - Vectoring CORDIC, M-th power table, window sums truncated at the burst edges, unwrapping, decisions, differential decoding, rebuilt symbols and the Es/N0 code with its logarithm table. It returns the open, symbol, close and erase beats of each slot.
+   * - ``bmcd_vv_timing``
+     - Beat schedule of each demodulator lane: tokens and their ready cycles, slot changes, work cycles, silence tokens and the order of the output
    * - ``bmcd_pre_model``
      - The build A demodulator: pairing of the post samples, the marker, abort, give-up and cut rules, the preamble tone sums with their common scaling, the timing fraction, the nine unique-word correlations, the cubic Farrow interpolator, the decision-directed loop, the beats and the counters. It reuses the CORDIC, the rebuilt-symbol tables and the Es/N0 code of ``bmcd_vv_model``.
    * - ``bmcd_soft_model``
@@ -61,7 +63,7 @@ The check bench of these models (``dv/model/slot/check``) joins them into one pa
    * - ``bmcd_bit_scoreboard``
      - Hard decisions of each record scored against the bits the terminal sent
 
-All three models are bit exact to their pages. The demodulator model decides a burst once its last symbol has arrived, so it reproduces the beats of each slot in order but not their timing. Its silence count runs on the unit starts of the time base. The soft model keeps the buffer words of every slot and releases them at the LLR beats that the soft monitor sees at the output. Because it places the input of a unit's beats only within a window of cycles after the hand-over, it decides overflow where every cycle of that window gives the same answer and otherwise marks the record as open to overflow, so the scoreboard accepts either record for it. Queue-full drops of soft records are not modelled. Their buffer words are unknown to the model, so the tests that let records drop allow overflow in that window, and the drop count is checked against ``SOFT_DROPPED``.
+All three models are bit exact to their pages. The demodulator model decides a burst once its last symbol has arrived, and ``bmcd_vv_timing`` gives each of its beats the cycle in which it leaves, following the beat timing of the demodulator description. Every on-time sample and every opening or abort marker is a token of its lane with the work cycles that the model used for it, a silence token enters by the rules for due tokens, and each decision and ordered erase beat is made in its own work cycle. The lane then sends a close, an erase made at once or the oldest decision, in that order of preference. The schedule starts from the cycle in which a lane beat of post reaches the demodulator, which the post description does not give. The model therefore runs it once for every delay from 0 to 40 cycles after the beat's place in the lane schedule, and a beat leaves between the earliest and the latest of the cycles found. An erasure marker from post's erasure queue has no place in the lane schedule and may come at any time in the first 512 cycles after the hand-over, so the schedule is also run with every such marker at the end of that window, and each one may hold back one later beat of its lane. The demodulator model sees only the slots that the lanes process, as the block does. It still runs the filters of the other slots, whose samples it drops. The soft model keeps the buffer words of every slot and releases them at the LLR beats that the soft monitor sees at the output. It decides overflow where every cycle of a beat's window gives the same answer and otherwise marks the record as open to overflow, so the scoreboard accepts either record for it. Queue-full drops of soft records are not modelled. Their buffer words are unknown to the model, so the tests that let records drop allow overflow in that window, and the drop count is checked against ``SOFT_DROPPED``.
 
 Monitor and report model
 ------------------------

@@ -4,6 +4,8 @@
 class bmcd_post_beat;
   // Cycle after the hand-over in which the lane sends the beat, -1 when not scheduled
   int lane_cycle = -1;
+  // Beat of a slot that the lanes skip, kept only for the filter state of the model
+  bit skipped = 0;
   bit marker;
   int slot;
   bit [BMCD_TAG_W-1:0] tag;
@@ -547,8 +549,10 @@ class bmcd_post_model;
         if (!listed[s]) begin
           lane_slot[l]++;
           if (slots[s].flushes > 0) continue;
+          first_beat = lane[l].size();
           if (current_unit.slot_enable[s]) block(s, current_unit, current_tag, lane[l]);
           else slots[s].open = 0;
+          foreach (lane[l][b]) if (b >= first_beat) lane[l][b].skipped = 1;
           continue;
         end
         if (lane_read[l] > limit) break;

@@ -25,11 +25,19 @@ class bmcd_vv_beat;
   // Cycles between which the beat can leave, for the buffer space test of soft
   longint time_first;
   longint time_last;
+  // Decision or erase that gives the leave cycles, one cycle later for a close, and a cycle
+  // before which it cannot leave
+  bmcd_vv_item timing;
+  int after;
+  longint made;
 
   function new();
     kind = BMCD_VV_SYMBOL;
     time_first = 0;
     time_last = 0;
+    timing = null;
+    after = 0;
+    made = 0;
     slot = 0;
     modulation = 0;
     current_x = 0;
@@ -176,6 +184,8 @@ class bmcd_vv_burst;
   // Slot symbol count at which the last decision is due, and of the burst's first symbol
   longint due;
   longint first_symbol;
+  // Decisions made so far, one per symbol from the first
+  bmcd_vv_item items[$];
 endclass
 
 class bmcd_vv_slot;
@@ -187,19 +197,21 @@ class bmcd_vv_slot;
   longint symbols;
   // Unit start of the time base since the slot's last sample or marker
   int quiet_units;
-  // Cycles between which each recent slot symbol arrived, by symbol count
-  longint arrival_first[longint];
-  longint arrival_last[longint];
 endclass
 
 class bmcd_vv_model;
   localparam int SILENCE_UNITS = 16;
-  // Cycles from the on-time sample of symbol k + L to the decision of symbol k, at most
-  localparam int DECISION_LATENCY = 64;
   int half_window;
-  // Cycles between which the samples now put arrive
-  longint arrival_first;
-  longint arrival_last;
+  // Lane schedules, or null when the beats need no times
+  bmcd_vv_timing timing;
+  // Input cycle of the beat now put, or its window, and the cycle of the unit_start pulse
+  longint input_first;
+  longint input_last;
+  longint pulse_cycle;
+  // Input and token of the beat or silence now worked on
+  bmcd_vv_input incoming;
+  bmcd_vv_token token;
+  bit marker_token;
   bmcd_vv_slot slots[BMCD_SLOTS];
   int unit_cos[256];
   int unit_sin[256];
@@ -213,6 +225,7 @@ class bmcd_vv_model;
     real pi;
     pi = 3.14159265358979323846;
     this.half_window = (half_window > 16) ? 16 : half_window;
+    timing = null;
     for (int i = 0; i < 256; i++) begin
       unit_cos[i] = bmcd_vv_math::round_value(1023.0 * $cos(2.0 * pi * i / 256.0));
       unit_sin[i] = bmcd_vv_math::round_value(1023.0 * $sin(2.0 * pi * i / 256.0));
@@ -236,29 +249,52 @@ class bmcd_vv_model;
     stat_bursts = 0;
     stat_erased = 0;
     stat_missed = 0;
-    arrival_first = 0;
-    arrival_last = 0;
+    input_first = 0;
+    input_last = 0;
+    pulse_cycle = 0;
+    incoming = null;
+    token = null;
+    marker_token = 0;
+    if (timing != null) timing.reset();
   endfunction
 
-  // A slot symbol arrives now, and old arrival times are dropped
-  function void note_arrival(bmcd_vv_slot state);
-    state.arrival_first[state.symbols] = arrival_first;
-    state.arrival_last[state.symbols] = arrival_last;
-    if (state.arrival_first.exists(state.symbols - 1024)) begin
-      state.arrival_first.delete(state.symbols - 1024);
-      state.arrival_last.delete(state.symbols - 1024);
+  // Work cycle of the token now worked on, with the beat it makes if any
+  function bmcd_vv_item work_cycle(bit makes);
+    bmcd_vv_item item;
+    item = null;
+    if (token == null) return null;
+    if (makes) begin
+      item = new();
+      token.add(item, marker_token ? 0 : token.work);
     end
+    if (!marker_token) token.work++;
+    return item;
   endfunction
 
-  // Time of the decision made when slot symbol j arrives
-  function void decision_time(bmcd_vv_slot state, longint j, bmcd_vv_beat beat);
-    if (!state.arrival_first.exists(j)) begin
-      beat.time_first = arrival_first;
-      beat.time_last = arrival_last + DECISION_LATENCY;
-      return;
-    end
-    beat.time_first = state.arrival_first[j];
-    beat.time_last = state.arrival_last[j] + DECISION_LATENCY;
+  // Step of the slot's newest symbol, which decides symbol j - L of a burst still open
+  function void step(bmcd_vv_slot state);
+    longint k;
+    bmcd_vv_burst owner;
+    bmcd_vv_item item;
+    if (token == null) return;
+    k = state.symbols - half_window;
+    owner = null;
+    if (state.burst != null && k >= state.burst.first_symbol) owner = state.burst;
+    foreach (state.waiting[i])
+      if (k >= state.waiting[i].first_symbol &&
+          k < state.waiting[i].first_symbol + state.waiting[i].length)
+        owner = state.waiting[i];
+    item = work_cycle(owner != null);
+    if (owner == null) return;
+    item.closes = k == owner.first_symbol + owner.length - 1;
+    owner.items.push_back(item);
+  endfunction
+
+  // Times of one decision beat of a burst
+  function void place(bmcd_vv_burst burst, int k, bmcd_vv_beat beat);
+    beat.made = input_first;
+    if (timing == null || burst.items.size() != burst.length) return;
+    beat.timing = burst.items[k];
   endfunction
 
   static function bit same_burst(bit [BMCD_DESC_W-1:0] a, bit [BMCD_DESC_W-1:0] b);
@@ -266,12 +302,19 @@ class bmcd_vv_model;
         bmcd_desc_fields::start(a) == bmcd_desc_fields::start(b);
   endfunction
 
-  function void send_erase(int slot, bit [BMCD_DESC_W-1:0] desc, ref bmcd_vv_beat out[$]);
+  // Erase beat in the slot's sequence, or made at once from the marker now put
+  function void send_erase(int slot, bit [BMCD_DESC_W-1:0] desc, ref bmcd_vv_beat out[$],
+                           input bit at_once = 0);
     bmcd_vv_beat erase;
     erase = new();
     erase.kind = BMCD_VV_ERASE;
     erase.slot = slot;
     erase.desc = desc;
+    erase.made = input_first;
+    if (timing != null && at_once && incoming != null) begin
+      erase.timing = new();
+      incoming.at_once = erase.timing;
+    end else if (timing != null) erase.timing = work_cycle(1);
     out.push_back(erase);
     stat_erased++;
   endfunction
@@ -344,19 +387,27 @@ class bmcd_vv_model;
   function void silence(int slot, ref bmcd_vv_beat out[$]);
     bmcd_vv_slot state;
     state = slots[slot];
+    token = null;
+    if (timing != null) token = new(slot);
+    marker_token = 0;
+    incoming = null;
+    input_first = pulse_cycle;
     if (state.burst != null) cut(slot, out);
     if (state.pending) give_up(slot, out);
     for (int n = 0; n < ((half_window > 0) ? half_window : 1); n++) begin
       state.symbols++;
-      note_arrival(state);
+      step(state);
       while (state.waiting.size() > 0 && state.waiting[0].due <= state.symbols)
         finish(slot, state.waiting.pop_front(), out);
     end
+    if (token != null) timing.request(token);
+    token = null;
   endfunction
 
   // Unit start of the time base. A slot's count restarts at every beat of the slot, so a token
   // due while the slot wakes is dropped, and the token of a silent slot acts at once.
   function void unit_pulse(ref bmcd_vv_beat out[$]);
+    if (timing != null) timing.pulse(pulse_cycle);
     foreach (slots[s]) begin
       if (slots[s].quiet_units >= SILENCE_UNITS) continue;
       slots[s].quiet_units++;
@@ -364,8 +415,29 @@ class bmcd_vv_model;
     end
   endfunction
 
-  // One post beat in, demodulator beats out in slot order
+  // One post beat in, demodulator beats out in slot order, and the beat into the lane schedule
   function void put(bmcd_post_beat beat, ref bmcd_vv_beat out[$]);
+    token = null;
+    marker_token = 0;
+    incoming = null;
+    if (timing != null) begin
+      incoming = new();
+      incoming.slot = beat.slot;
+      incoming.first = input_first;
+      incoming.last = input_last;
+      incoming.token = null;
+      incoming.at_once = null;
+    end
+    take(beat, out);
+    if (timing != null) begin
+      incoming.token = token;
+      timing.add_input(incoming);
+    end
+    token = null;
+    incoming = null;
+  endfunction
+
+  function void take(bmcd_post_beat beat, ref bmcd_vv_beat out[$]);
     bmcd_vv_slot state;
     int flags;
     int kind;
@@ -377,16 +449,21 @@ class bmcd_vv_model;
 
       // Erase at once, plan errors whatever their type
       if (flags[BMCD_FLAG_PLAN_ERROR]) begin
-        send_erase(beat.slot, beat.desc, out);
+        send_erase(beat.slot, beat.desc, out, 1);
         return;
       end
       if (flags[BMCD_FLAG_ERASE]) begin
-        if (kind == BMCD_TYPE_DATA) send_erase(beat.slot, beat.desc, out);
+        if (kind == BMCD_TYPE_DATA) send_erase(beat.slot, beat.desc, out, 1);
         return;
       end
       if (kind != BMCD_TYPE_DATA) return;
 
-      // Abort or open
+      // Abort or open, one work cycle either way
+      if (timing != null) begin
+        token = new(beat.slot);
+        token.work = 1;
+        marker_token = 1;
+      end
       if (flags[BMCD_FLAG_RELOCK]) begin
         abort(beat.slot, beat.desc, out);
         return;
@@ -398,7 +475,7 @@ class bmcd_vv_model;
     end
     if (!beat.on_time) return;
     state.symbols++;
-    note_arrival(state);
+    if (timing != null) token = new(beat.slot);
 
     // Cut a burst short of its symbols, ahead of any give-up
     if (state.burst != null && ((state.pending && tag_at(beat.tag, state.pending_desc)) ||
@@ -440,6 +517,7 @@ class bmcd_vv_model;
     end
 
     // The last decision leaves L symbols after the burst's last symbol
+    step(state);
     while (state.waiting.size() > 0 && state.waiting[0].due <= state.symbols)
       finish(beat.slot, state.waiting.pop_front(), out);
   endfunction
@@ -546,6 +624,7 @@ class bmcd_vv_model;
     beat.slot = slot;
     beat.modulation = bmcd_desc_fields::modulation(burst.desc);
     beat.desc = burst.desc;
+    place(burst, 0, beat);
     out.push_back(beat);
     for (int k = 1; k < length; k++) begin
       difference = ((decision[k] - decision[k-1]) % m + m) % m;
@@ -559,7 +638,7 @@ class bmcd_vv_model;
       beat.previous_y = y[k-1];
       beat.decision = difference ^ (difference >> 1);
       beat.last = (k == length - 1);
-      decision_time(slots[slot], burst.first_symbol + k + half_window, beat);
+      place(burst, k, beat);
       out.push_back(beat);
     end
     beat = new();
@@ -569,7 +648,8 @@ class bmcd_vv_model;
     beat.esn0 = esn0_code(sum_u, sum_v, length);
     beat.marked = burst.marked;
     beat.coef_error = burst.coef_error;
-    decision_time(slots[slot], burst.first_symbol + length - 1 + half_window, beat);
+    place(burst, length - 1, beat);
+    beat.after = 1;
     out.push_back(beat);
   endfunction
 

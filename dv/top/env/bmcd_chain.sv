@@ -21,10 +21,10 @@ endclass
 // Cycles from a unit's first tick_last at the beam port to post's hand-over of the unit before it
 localparam int HAND_OVER_LAG = 86;
 
-// Cycles from a lane beat of post to the demodulator input, at most, and cycles after a unit
-// start within which a silence token enters
-localparam int LANE_TO_DEMOD = 8;
-localparam int TOKEN_SPREAD = 3500;
+// Cycles from a lane beat of post to the demodulator input. The post description does not give
+// them, so the demodulator schedule runs for every value in the range.
+localparam int LANE_DELAY_MIN = 0;
+localparam int LANE_DELAY_MAX = 40;
 // Cycles after a hand-over within which a beat outside the lane schedule can arrive, and a
 // bound on the build A demodulator's decision latency
 localparam int UNSCHEDULED_SPREAD = 512;
@@ -127,6 +127,7 @@ class bmcd_chain;
     fft = new();
     post = new(BMCD_UNIT_TICKS, BUILD_A ? 4 : 8, BUILD_A ? PREAMBLE_HEADER : 0);
     vv = new(half_window);
+    if (!BUILD_A) vv.timing = new(LANE_DELAY_MIN, LANE_DELAY_MAX);
     pre = new();
     packer = new(llr_scale, esn0_threshold, sat_threshold);
     foreach (prototype[i]) prototype[i] = 0;
@@ -256,6 +257,26 @@ class bmcd_chain;
     end
     if (unit_open && last_position == BMCD_UNIT_TICKS - 1) process(unit);
     unit_open = 0;
+    settle(longint'(1) << 60, 1);
+    if (vv.timing != null)
+      $display("MEASURE demod_beats_timed %0d untimed %0d", vv.timing.delivered - vv.timing.untimed,
+               vv.timing.untimed);
+  endfunction
+
+  // Demodulator beats whose leave cycles the lane schedules have given, up to a cycle before
+  // which every lane input is known, or all of them
+  function void settle(longint limit, bit all);
+    bmcd_vv_beat timed[$];
+    if (vv.timing == null) return;
+    vv.timing.advance(limit);
+    vv.timing.timed_beats(timed, all);
+    deliver(timed);
+  endfunction
+
+  // Demodulator beats go to the packer once their leave cycles are known
+  function void hold(ref bmcd_vv_beat demod[$]);
+    if (vv.timing == null) deliver(demod);
+    else foreach (demod[d]) vv.timing.hold(demod[d]);
   endfunction
 
   // Frame of the schedule that holds an edge, walking forward
@@ -453,12 +474,14 @@ class bmcd_chain;
     if (monitors != null) monitors.put_lanes(lanes, now);
     for (int l = 0; l < 2; l++)
       foreach (lanes[l][b]) begin
+        // The demodulator never sees the samples of a slot that the lanes skip
+        if (!BUILD_A && lanes[l][b].skipped) continue;
         if (lanes[l][b].lane_cycle >= 0) begin
-          vv.arrival_first = handed_edge + lanes[l][b].lane_cycle;
-          vv.arrival_last = vv.arrival_first + LANE_TO_DEMOD;
+          vv.input_first = handed_edge + lanes[l][b].lane_cycle;
+          vv.input_last = vv.input_first;
         end else begin
-          vv.arrival_first = handed_edge;
-          vv.arrival_last = handed_edge + UNSCHEDULED_SPREAD;
+          vv.input_first = handed_edge;
+          vv.input_last = handed_edge + UNSCHEDULED_SPREAD;
         end
         if (BUILD_A) pre.put(lanes[l][b], demod);
         else vv.put(lanes[l][b], demod);
@@ -466,12 +489,16 @@ class bmcd_chain;
 
     // The build A model gives no decision times, so a word may be written from the burst's
     // start to well after this unit
-    if (BUILD_A)
+    if (BUILD_A) begin
       foreach (demod[d]) begin
         demod[d].time_first = 0;
         demod[d].time_last = handed_edge + UNSCHEDULED_SPREAD + PREAMBLE_DECISION_LATENCY;
       end
-    deliver(demod);
+      deliver(demod);
+      return;
+    end
+    hold(demod);
+    settle(now, 0);
   endfunction
 
   // Re-lock pulse that falls while the lanes work on a unit handed over at an edge, or -1
@@ -522,9 +549,11 @@ class bmcd_chain;
     bit [BMCD_TAG_W-1:0] tag;
     int t;
 
-    // Every reset pulse starts a new epoch, as in the schedule
+    // Every reset pulse starts a new epoch, as in the schedule. Beats made before it go out
+    // under the old epoch.
     if (cycle.reset) begin
       if (!in_reset) begin
+        settle(cycle.edge_index, 1);
         epoch++;
         reset_state();
         if (monitors != null) monitors.reset(cycle.edge_index);
@@ -575,11 +604,16 @@ class bmcd_chain;
       if (index % BMCD_UNIT_CYCLES == 0 &&
           index / BMCD_UNIT_CYCLES < longint'(frame.plan.n_ts) * frame.plan.l_ts) begin
         vv_tokens.delete();
-        vv.arrival_first = cycle.edge_index;
-        vv.arrival_last = cycle.edge_index + TOKEN_SPREAD;
-        if (BUILD_A) pre.unit_pulse(vv_tokens);
-        else vv.unit_pulse(vv_tokens);
-        deliver(vv_tokens);
+        if (BUILD_A) begin
+          pre.unit_pulse(vv_tokens);
+          deliver(vv_tokens);
+        end else begin
+          // The demodulator sees unit_start one cycle after the unit start
+          vv.pulse_cycle = cycle.edge_index + 1;
+          vv.unit_pulse(vv_tokens);
+          hold(vv_tokens);
+          settle(cycle.edge_index, 0);
+        end
       end
 
       // Issue of the next time slot one unit into each time slot
