@@ -76,6 +76,33 @@ The soft-burst record format, its erasure causes and the longest decoder stall t
 
 A started data burst whose slot stops delivering samples, after a re-lock flush or when its slot is forced off, still gets exactly one record. Once the slot has been silent for 16 units of the time base, a build A burst that is still open gets a header-only record with cause relock. A build S burst gets the same record if it has not yet taken all its symbols, and otherwise its normal record, because its remaining decisions need no further samples. In both builds the record leaves within 17 units (5,440 cycles) of the slot's last sample or marker, plus 64 cycles for every other slot of the same lane that falls silent at the same time, and plus the time the record waits in the record queue. The demodulator descriptions give the details.
 
+Requests that meet
+------------------
+
+Where two requests meet at the ports, the outcome is fixed to the cycle. The table names each case and the description that gives its rule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+     - Rule
+   * - APB coefficient write and beam samples
+     - Every tick uses the old or the new contents of the whole coefficient memory, never a mix. The first tick with the new contents follows from the cycle in which ``s_apb_pready`` completes the write
+     - Register description, section Coefficient writes in traffic
+   * - ``m_soft_tready`` low and bursts closing
+     - A burst whose word finds its slot's 256 words held gets a header-only record with cause overflow, and a record that finds 256 records queued is dropped and counted. Both tests see the output transfers up to 7 cycles after the beat reaches ``bmcd_soft``
+     - Soft-output description, sections Buffer occupancy and Records
+   * - ``m_report_tready`` low and report records offered
+     - A record that finds 16 records queued and not completed is dropped and counted. While ``m_report_tready`` was high in the cycle before, records wait for room instead
+     - Monitor description, section Record timing
+   * - ``SLOT_FORCE_ON`` or ``SLOT_FORCE_OFF`` and a re-lock strobe
+     - Every slot with a burst in flight is flushed, forced on or off, and its bursts get their records. A forced-off slot is flushed in the first unit after the re-lock
+     - Slot-processing description, sections Lane schedule and Reset and re-lock
+   * - Re-lock strobe and synchronization or acquisition bursts
+     - A burst whose window has closed in ``bmcd_tmon`` before the re-lock pulse reaches it is measured. Every other burst in flight is reported missed with cause relock
+     - Monitor description, section Contexts
+
 Reset
 -----
 
