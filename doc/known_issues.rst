@@ -77,11 +77,8 @@ The reference model follows the specification to the cycle where the specificati
      - Build A overflow is decided by the model only where the buffer surely has room, and either record is accepted elsewhere.
    * - The report drop rule is checked against windows of queue-entry cycles, not to the cycle. A drain record's window comes from the model's terminal order (within 3,000 cycles), an acquisition record's from its model time (within 2,000 cycles).
      - A drop one record early or late inside those windows passes.
-   * - The post description gives no cycle in which a lane beat reaches the demodulator, so the demodulator beat schedule is run for every delay from 0 to 40 cycles after the beat's cycle in the lane schedule.
-     - Soft overflow is decided where every delay gives the same answer, and a record is otherwise open to overflow. No record was left open in ``soft_margin``, ``soft_overflow``, ``full_load``, ``strobe_faults`` and ``relock_long``.
+   * - An erasure marker from post's erasure queue has no cycle in the model's lane schedule, only a window from 34 cycles after it was queued to 545 cycles after the later of that and the hand-over at which the model sends it.
+     - The demodulator schedule is run with every such marker at both ends of its window, and each may hold back one later beat of its lane, so soft overflow is decided only where both give the same answer. These markers come only around re-locks and replaced descriptors, and no run stalls the decoder there.
    * - A silence token that the model places can be dropped in the block, when the lane stays busy from the token's due cycle until the slot's next beat arrives. The model acts on the token at once.
      - The record is the same either way, because the later samples make the same decisions and cuts. The beats that the token made in the model get no leave cycle and are counted at the end of each run (``demod_beats_timed``, 38 of 65,123 beats in ``strobe_faults``), and their soft overflow is open.
-   * - The lane list of a unit split by a re-lock ignores ``SLOT_FORCE_ON`` and ``SLOT_FORCE_OFF``, and the hand-over of the model stays 86 cycles after the unit's first tick even when a lane is still busy.
-     - No test forces slots during a re-lock, and the record contents do not depend on the hand-over.
-   * - The monitor path keeps a looser rule for outcomes within 500 cycles before a re-lock.
-     - A monitor outcome that close to a re-lock is accepted as measured or missed.
+

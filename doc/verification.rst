@@ -63,7 +63,7 @@ The check bench of these models (``dv/model/slot/check``) joins them into one pa
    * - ``bmcd_bit_scoreboard``
      - Hard decisions of each record scored against the bits the terminal sent
 
-All three models are bit exact to their pages. The demodulator model decides a burst once its last symbol has arrived, and ``bmcd_vv_timing`` gives each of its beats the cycle in which it leaves, following the beat timing of the demodulator description. Every on-time sample and every opening or abort marker is a token of its lane with the work cycles that the model used for it, a silence token enters by the rules for due tokens, and each decision and ordered erase beat is made in its own work cycle. The lane then sends a close, an erase made at once or the oldest decision, in that order of preference. The schedule starts from the cycle in which a lane beat of post reaches the demodulator, which the post description does not give. The model therefore runs it once for every delay from 0 to 40 cycles after the beat's place in the lane schedule, and a beat leaves between the earliest and the latest of the cycles found. An erasure marker from post's erasure queue has no place in the lane schedule and may come at any time in the first 512 cycles after the hand-over, so the schedule is also run with every such marker at the end of that window, and each one may hold back one later beat of its lane. The demodulator model sees only the slots that the lanes process, as the block does. It still runs the filters of the other slots, whose samples it drops. The soft model keeps the buffer words of every slot and releases them at the LLR beats that the soft monitor sees at the output. It decides overflow where every cycle of a beat's window gives the same answer and otherwise marks the record as open to overflow, so the scoreboard accepts either record for it. Queue-full drops of soft records are not modelled. Their buffer words are unknown to the model, so the tests that let records drop allow overflow in that window, and the drop count is checked against ``SOFT_DROPPED``.
+All three models are bit exact to their pages. The demodulator model decides a burst once its last symbol has arrived, and ``bmcd_vv_timing`` gives each of its beats the cycle in which it leaves, following the beat timing of the demodulator description. Every on-time sample and every opening or abort marker is a token of its lane with the work cycles that the model used for it, a silence token enters by the rules for due tokens, and each decision and ordered erase beat is made in its own work cycle. The lane then sends a close, an erase made at once or the oldest decision, in that order of preference. The schedule starts from the cycle in which each lane beat of post reaches the demodulator, 33 cycles after the lane issues it, and the post model gives every beat its issue cycle from its lane's hand-over and its place in its block. An erasure marker from post's erasure queue has no place in the lane schedule. It leaves no earlier than 34 cycles after it was queued and, in the model, no later than 512 cycles after that or after the hand-over at which the model sends it, so the schedule is run twice, with every such marker at the start and at the end of its window, and each one may hold back one later beat of its lane. The demodulator model sees only the slots of each lane's list while they are open, as the block does. It still runs the filters of the other slots that are not forced off, and drops their samples. The soft model keeps the buffer words of every slot and releases them at the LLR beats that the soft monitor sees at the output. It decides overflow where every cycle of a beat's window gives the same answer and otherwise marks the record as open to overflow, so the scoreboard accepts either record for it. Queue-full drops of soft records are not modelled. Their buffer words are unknown to the model, so the tests that let records drop allow overflow in that window, and the drop count is checked against ``SOFT_DROPPED``.
 
 Monitor and report model
 ------------------------
@@ -94,7 +94,7 @@ The report scoreboard also checks the drop rule of the report queue. Each model 
 - A record whose window lies inside one run of ``m_report_tready`` low, after its drain started in that run, met 16 queued records if 16 records surely offered before it were still unsent when its window closed. It must then have been dropped.
 - In such a run, no record surely offered before a kept one may be dropped.
 
-The monitor model runs a unit at a time, so its outcomes carry the time of the unit's hand-over plus 400 cycles rather than the cycle of the DUT's beat. This matters in two places. A synchronization beat whose model time lies within 1,500 cycles of the drain start of its period could be late or in time, so its report is compared only for its totals. An outcome from a unit handed over less than 500 cycles before a re-lock pulse could be closed by the re-lock in the DUT, so it may also come out missed with cause relock. Neither case occurs in the runs below without a re-lock. The model does not close a context after 1,024 cycles without a beat, because no top-level run stops a slot while a burst is open. Neither the model nor the checker follows a period shorter than the drain rule allows, in which beats of the new period wait for the drain, so a test that re-locks must keep its periods long enough.
+The monitor path passes each lane beat to the monitor model in the order of its cycle on the lane output, which the lane schedule of the post model gives. A marker counts from that cycle and a sample from the cycle after, in which its context evaluates it. ``frame_relock`` in cycle ``R`` goes in after every marker up to ``R - 1`` and every sample up to ``R - 2``, so a burst whose closing sample leaves in ``R - 2`` keeps its outcome, and one whose closing sample leaves in ``R - 1`` is missed with cause relock, as the monitor description states. A context that sees no beat of its slot for 1,024 cycles is closed with cause relock, as in the block. The outcomes still carry the time of their unit's hand-over plus 400 cycles as model time, for the report model. A synchronization beat whose model time lies within 1,500 cycles of the drain start of its period could be late or in time, so its report is compared only for its totals, which no run below without a re-lock meets. Neither the model nor the checker follows a period shorter than the drain rule allows, in which beats of the new period wait for the drain, so a test that re-locks must keep its periods long enough.
 
 No top-level run reaches a marker that finds all eight contexts busy, and the cover point ``acquisition_with_monitors_busy`` stays unhit there. The plan checker counts every monitor window in each time slot it touches, its own and the one before, so the windows open at any moment belong to at most two neighbouring time slots and number at most eight (plan description, monitor demand). An early or late strobe does not change this, because ``frame_relock`` closes every open context, the erased markers of the new frame take none, and the only markers that can arrive before the closed contexts are free again belong to the time slot after the closed bursts, which the same count covers (monitor description, contexts). The behaviour is run at unit level by ``unit/tmon`` ``contexts`` and ``smoke/tmon`` ``rules``.
 
@@ -255,7 +255,7 @@ The ``top_s`` tests below check the rule that every planned data burst yields ex
 Cause rules
 ^^^^^^^^^^^
 
-The scoreboard compares every record with the model, the records of bursts that a re-lock cuts or erases included, so the model alone decides which bursts a re-lock erases. The chain follows the plan and post descriptions to the cycle. The descriptor of entry ``s`` of an issue is presented in cycle ``p + 6 + s``, and one presented before ``frame_relock`` but stored after it is erased at its store. The erasure run starts with the first entry not yet presented, continues the reads of an issue that is running, reads at the pace of the plan description, and takes in every issue point that takes effect while its last read is unanswered. A re-lock during a run extends it. A unit that the lanes are working on at ``frame_relock`` is split by the lane timing of the post description. The slots whose context the lanes read up to the ``frame_relock`` cycle keep their block, the later slots of the lane's list get their flush block in that unit, and a marked slot outside the list is flushed in the next unit.
+The scoreboard compares every record with the model, the records of bursts that a re-lock cuts or erases included, so the model alone decides which bursts a re-lock erases. The chain follows the plan and post descriptions to the cycle. The descriptor of entry ``s`` of an issue is presented in cycle ``p + 6 + s``, and one presented before ``frame_relock`` but stored after it is erased at its store. The erasure run starts with the first entry not yet presented, continues the reads of an issue that is running, reads at the pace of the plan description, and takes in every issue point that takes effect while its last read is unanswered. A re-lock during a run extends it. Each lane of the post model takes a unit when it arrives, or in the cycle after its last block ends when it is still busy, and a unit that arrives while another waits replaces it. Its list holds the slots enabled in the arrival cycle, with ``SLOT_FORCE_ON`` and ``SLOT_FORCE_OFF`` as written over APB, and the slots marked for a flush. A unit that a lane is working on at ``frame_relock`` is split by the lane timing of the post description. The slots whose context the lane reads up to the ``frame_relock`` cycle keep their block, the later slots of the lane's list get their flush block in that unit, and a marked slot outside the list is flushed in the next unit. A descriptor that replaces a pending one sends the pending one through the erasure queue. The test writes the force registers clear of every unit arrival, because a write within two cycles of the cycle that the lanes sample could be seen or not, and the model reports such a write as an error.
 
 Besides this comparison, a judge gives every planned data burst one of three rules from the schedule of frame starts and strobes and checks the cause of its record at the end of the run. It counts every burst of a cut frame, including the time slots that the cut frame never reached. ``T`` is the symbol period in ticks, ``D_r`` the chain delay, ``L`` the half window and ``c`` the cycle of a strobe that re-locks.
 
@@ -302,7 +302,10 @@ Tests
      - Every record bit exact
    * - ``replace``
      - ``N_TS`` 4 and ``L_TS`` 24 with every slot planned. One slot has bursts at rate code 0 in time slots 1 and 2 only, and in the second frame it is forced off with ``SLOT_FORCE_OFF`` from 1,000 cycles into time slot 0 until 200 cycles after the time slot 2 descriptor is issued, so that descriptor replaces the pending one
-     - The replaced burst has no record, the next burst of the slot a clean one, every other record bit exact
+     - The replaced burst has one record with cause plan error, the next burst of the slot a clean one, every record bit exact
+   * - ``force_relock``
+     - ``N_TS`` 3 and ``L_TS`` 24 with every slot planned except six idle slots in each lane, the decoder always ready. First, two busy slots of each lane are forced off across two descriptor issues of one frame, so both descriptors are replaced. Then three idle and three busy slots of each lane are forced on and four busy slots forced off 2,000 cycles into a frame, an early strobe cuts the frame in its second time slot at a random cycle, and 200 cycles into the new frame two more idle slots of each lane go on and half of the forced-off slots come back, before every force ends three units later. The same is done before a missing strobe, with a late strobe about half a frame into the flywheel frame and the forces ended a unit after it. Every force write lies clear of the unit arrivals of the frames around it.
+     - Every record bit exact against the model, none left open to overflow, ``SOFT_RELOCK`` and ``SOFT_PLAN_ERROR`` equal to the records with those causes, no drop, strobe counters, and at least four replaced descriptors in the model
 
 Results
 ^^^^^^^

@@ -2,9 +2,14 @@
 
 // One beat of a post lane
 class bmcd_post_beat;
-  // Cycle after the hand-over in which the lane sends the beat, -1 when not scheduled
+  // Cycle after the hand-over in which the lane sends the beat, -1 when not scheduled, and the
+  // beat's place in its block, one per tick position and one for a marker
   int lane_cycle = -1;
-  // Beat of a slot that the lanes skip, kept only for the filter state of the model
+  int position = 0;
+  // Cycle in which an erasure marker entered its lane's queue, -1 when not known
+  longint queued = -1;
+  // Beat that the lanes do not send, because the block is skipped or the slot is closed there.
+  // The model still runs the filters of every slot that is not forced off.
   bit skipped = 0;
   bit marker;
   int slot;
@@ -167,6 +172,8 @@ class bmcd_post_slot;
   bit current_valid;
   bit marker_pending;
   bit open;
+  // Open as the lanes see it, from a marker in a block they process until a unit that skips it
+  bit sent_open;
   // Flush blocks still owed after a re-lock
   int flushes;
   bit written;
@@ -189,6 +196,7 @@ class bmcd_post_slot;
     current_valid = 0;
     marker_pending = 0;
     open = 0;
+    sent_open = 0;
     flushes = 0;
     written = 0;
     word_pending = 0;
@@ -210,6 +218,8 @@ class bmcd_post_model;
   localparam int LANE_FIRST_TAKE = 5;
   localparam int FLUSH_CYCLES = 5;
   localparam int LANE_SPAN = 1000;
+  // Cycles from the issue of a beat in a lane to its cycle on the lane output
+  localparam int LANE_LATENCY = 33;
   int frame_ticks;
   int marker_lead_data;
   int header_symbols;
@@ -222,15 +232,23 @@ class bmcd_post_model;
   int hb2[];
   int rrc[];
   bmcd_post_beat erasures[2][$];
-  // Unit in progress, its lane lists, and each lane's next slot, context read and block take
-  bmcd_post_unit current_unit;
-  bit [BMCD_TAG_W-1:0] current_tag;
+  // Unit in progress in each lane, the lane lists, and each lane's next slot, context read,
+  // block take and the end of its last block, in cycles from the lane's hand-over
+  bmcd_post_unit current_unit[2];
+  bit [BMCD_TAG_W-1:0] current_tag[2];
   bit listed[BMCD_SLOTS];
   int lane_slot[2];
   int lane_read[2];
   int lane_take[2];
+  int lane_finish[2];
   int markers;
   int samples;
+  // Whether the lanes process the block now run, and markers that fell in a skipped block
+  bit block_listed;
+  int markers_skipped;
+  int replaced;
+  // Cycle in which the descriptors now written reach the erasure queue
+  longint queue_cycle;
 
   function new(int frame_ticks, int marker_lead_data = 8, int header_symbols = 0);
     this.frame_ticks = frame_ticks;
@@ -255,14 +273,19 @@ class bmcd_post_model;
   function void reset();
     foreach (slots[s]) slots[s] = new(hb1, hb2, rrc);
     foreach (erasures[l]) erasures[l].delete();
-    current_unit = null;
-    current_tag = '0;
+    current_unit = '{null, null};
+    current_tag = '{'0, '0};
     lane_slot = '{32, 64};
     lane_read = '{0, 0};
     lane_take = '{0, 0};
+    lane_finish = '{-1, -1};
     foreach (listed[s]) listed[s] = 0;
     markers = 0;
     samples = 0;
+    block_listed = 1;
+    markers_skipped = 0;
+    replaced = 0;
+    queue_cycle = -1;
   endfunction
 
   // Chain delay in ticks, reserved rate 3 as rate 2
@@ -410,9 +433,18 @@ class bmcd_post_model;
     // Erasure-only descriptors bypass the slot and wait in the lane queue
     if (desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE]) begin
       erasures[s/32].push_back(marker_beat(s, desc));
+      erasures[s/32][$].queued = queue_cycle;
       return;
     end
     state = slots[s];
+
+    // A pending descriptor that a new one replaces leaves through the erasure queue
+    if (state.next_pending) begin
+      state.next_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
+      erasures[s/32].push_back(marker_beat(s, state.next_desc));
+      erasures[s/32][$].queued = queue_cycle;
+      replaced++;
+    end
     terminal = bmcd_desc_fields::terminal(desc);
     state.next_desc = desc;
     state.next_pending = 1;
@@ -429,6 +461,7 @@ class bmcd_post_model;
     desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
     desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
     erasures[s/32].push_back(marker_beat(s, desc));
+    erasures[s/32][$].queued = queue_cycle;
   endfunction
 
   // Rotator for one sample, advances the NCO
@@ -479,15 +512,20 @@ class bmcd_post_model;
   function void flush(int s, ref bmcd_post_beat beats[$]);
     bmcd_post_slot state;
     bit [BMCD_DESC_W-1:0] desc;
+    int sent;
     state = slots[s];
+    sent = 0;
     state.flushes--;
     state.open = 0;
+    state.sent_open = 0;
     state.written = 1;
     if (state.current_valid) begin
       desc = state.current_desc;
       desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
       if (state.marker_pending) desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
       beats.push_back(marker_beat(s, desc));
+      beats[$].position = sent;
+      sent++;
 
       // Rate, NCO and filter histories stay
       state.current_valid = 0;
@@ -499,6 +537,7 @@ class bmcd_post_model;
       desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
       desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
       beats.push_back(marker_beat(s, desc));
+      beats[$].position = sent;
       state.next_pending = 0;
     end
   endfunction
@@ -509,67 +548,81 @@ class bmcd_post_model;
     run_lanes(LANE_SPAN, lane);
   endfunction
 
-  // Take a unit at its hand-over, queued erasure markers first. The lane's list holds the
-  // enabled slots and those marked for a flush.
   function void start_unit(bmcd_post_unit unit, ref bmcd_post_beat lane[2][$]);
-    bit found;
-    foreach (erasures[l]) begin
-      foreach (erasures[l][i]) lane[l].push_back(erasures[l][i]);
-      erasures[l].delete();
-    end
-    found = 0;
-    for (int k = 0; k < BMCD_UNIT_TICKS; k++)
-    if (unit.written[k] && !found) begin
-      current_tag = unit.tag[k];
-      found = 1;
-    end
-    current_unit = found ? unit : null;
-    foreach (listed[s]) listed[s] = (unit.slot_enable[s] && unit.lane_enable[s]) || slots[s].flushes > 0;
-    foreach (lane_slot[l]) begin
-      lane_slot[l] = 32 * l;
-      lane_read[l] = LANE_FIRST_READ;
-      lane_take[l] = LANE_FIRST_TAKE;
-    end
+    for (int l = 0; l < 2; l++) start_lane(l, unit, lane[l]);
   endfunction
 
-  // Slots of each lane's list in increasing order whose context read comes at or before a
-  // cycle counted from the hand-over. A slot's read follows the previous block's take by one
-  // cycle, so a flush mark set later reaches only the slots read after it.
   function void run_lanes(int limit, ref bmcd_post_beat lane[2][$]);
+    for (int l = 0; l < 2; l++) run_lane(l, limit, lane[l]);
+  endfunction
+
+  // One lane takes a unit at its hand-over, queued erasure markers first. Its list holds the
+  // slots enabled when the unit arrived and those marked for a flush now.
+  function void start_lane(int l, bmcd_post_unit unit, ref bmcd_post_beat beats[$]);
+    bit found;
+    foreach (erasures[l][i]) beats.push_back(erasures[l][i]);
+    erasures[l].delete();
+    found = 0;
+    for (int k = 0; k < BMCD_UNIT_TICKS; k++)
+      if (unit.written[k] && !found) begin
+        current_tag[l] = unit.tag[k];
+        found = 1;
+      end
+    current_unit[l] = found ? unit : null;
+    for (int s = 32 * l; s < 32 * (l + 1); s++)
+      listed[s] = (unit.slot_enable[s] && unit.lane_enable[s]) || slots[s].flushes > 0;
+    lane_slot[l] = 32 * l;
+    lane_read[l] = LANE_FIRST_READ;
+    lane_take[l] = LANE_FIRST_TAKE;
+    lane_finish[l] = -1;
+  endfunction
+
+  // Whether the lane has gone through every slot of its unit
+  function bit lane_done(int l);
+    return current_unit[l] == null || lane_slot[l] >= 32 * (l + 1);
+  endfunction
+
+  // Slots of the lane's list in increasing order whose context read comes at or before a cycle
+  // counted from the hand-over. A slot's read follows the previous block's take by one cycle, so
+  // a flush mark set later reaches only the slots read after it.
+  function void run_lane(int l, int limit, ref bmcd_post_beat beats[$]);
     int s;
     int first_beat;
     int cost;
-    if (current_unit == null) return;
-    for (int l = 0; l < 2; l++)
-      while (lane_slot[l] < 32 * (l + 1)) begin
-        s = lane_slot[l];
+    if (current_unit[l] == null) return;
+    while (lane_slot[l] < 32 * (l + 1)) begin
+      s = lane_slot[l];
 
-        // A slot outside the lane's list takes no lane cycle. One marked after the hand-over is
-        // flushed at the next one.
-        if (!listed[s]) begin
-          lane_slot[l]++;
-          if (slots[s].flushes > 0) continue;
-          first_beat = lane[l].size();
-          if (current_unit.slot_enable[s]) block(s, current_unit, current_tag, lane[l]);
-          else slots[s].open = 0;
-          foreach (lane[l][b]) if (b >= first_beat) lane[l][b].skipped = 1;
-          continue;
-        end
-        if (lane_read[l] > limit) break;
+      // A slot outside the lane's list takes no lane cycle and is closed. One marked after the
+      // hand-over is flushed at the next one.
+      if (!listed[s]) begin
         lane_slot[l]++;
-        first_beat = lane[l].size();
-        if (slots[s].flushes > 0) begin
-          flush(s, lane[l]);
-          cost = FLUSH_CYCLES;
-        end else begin
-          block(s, current_unit, current_tag, lane[l]);
-          cost = BMCD_UNIT_TICKS;
-          foreach (lane[l][b]) if (b >= first_beat && lane[l][b].marker) cost++;
-        end
-        foreach (lane[l][b]) if (b >= first_beat) lane[l][b].lane_cycle = lane_take[l] + 1 + b - first_beat;
-        lane_read[l] = lane_take[l] + 1;
-        lane_take[l] += cost;
+        slots[s].sent_open = 0;
+        if (slots[s].flushes > 0) continue;
+        block_listed = 0;
+        if (current_unit[l].slot_enable[s]) block(s, current_unit[l], current_tag[l], beats);
+        else slots[s].open = 0;
+        block_listed = 1;
+        continue;
       end
+      if (lane_read[l] > limit) break;
+      lane_slot[l]++;
+      first_beat = beats.size();
+      if (slots[s].flushes > 0) begin
+        flush(s, beats);
+        cost = FLUSH_CYCLES;
+        lane_finish[l] = lane_take[l] + 1 + beats.size() - first_beat;
+      end else begin
+        block(s, current_unit[l], current_tag[l], beats);
+        cost = BMCD_UNIT_TICKS;
+        foreach (beats[b]) if (b >= first_beat && beats[b].marker) cost++;
+        lane_finish[l] = lane_take[l] + cost;
+      end
+      foreach (beats[b])
+        if (b >= first_beat) beats[b].lane_cycle = lane_take[l] + 1 + beats[b].position;
+      lane_read[l] = lane_take[l] + 1;
+      lane_take[l] += cost;
+    end
   endfunction
 
   function void block(int s, bmcd_post_unit unit, bit [BMCD_TAG_W-1:0] unit_tag,
@@ -597,7 +650,7 @@ class bmcd_post_model;
     bit switched;
     bmcd_post_beat beat;
     state = slots[s];
-    state.written = 1;
+    if (block_listed) state.written = 1;
     marker_position = -1;
     word_position = -1;
     switched = 0;
@@ -608,7 +661,10 @@ class bmcd_post_model;
       boundary = boundary_tag(state.next_desc);
       if (state.current_valid) release_time = release_tag(state.current_desc);
       new_rate = effective_rate(bmcd_desc_fields::rate(state.next_desc));
-      if (new_rate != state.rate) state.open = 0;
+      if (new_rate != state.rate) begin
+        state.open = 0;
+        state.sent_open = 0;
+      end
       state.word_next = state.next_frequency;
       if (!state.current_valid || unit_compare(unit_tag, boundary) > 0 ||
           unit_compare(unit_tag, release_time) > 0)
@@ -648,7 +704,11 @@ class bmcd_post_model;
     for (int k = 0; k < BMCD_UNIT_TICKS; k++) begin
       if (k == marker_position) begin
         beats.push_back(marker_beat(s, state.current_desc));
+        beats[$].position = k;
+        beats[$].skipped = !block_listed;
+        if (!block_listed) markers_skipped++;
         state.open = 1;
+        state.sent_open = block_listed;
       end
       // The sample at the word position is rotated before the new word's first increment
       if (k == word_position) state.frequency = state.word_next;
@@ -687,6 +747,8 @@ class bmcd_post_model;
       beat.saturated = unit.saturated[k];
       beat.coef_error = unit.coef_error[k];
       beat.desc = '0;
+      beat.skipped = !block_listed || !state.sent_open;
+      beat.position = (marker_position >= 0 && k >= marker_position) ? k + 1 : k;
       beats.push_back(beat);
       samples++;
     end

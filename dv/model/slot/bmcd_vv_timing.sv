@@ -402,6 +402,8 @@ class bmcd_vv_timing;
   longint loose_last[2][$];
   int untimed;
   int delivered;
+  // Inputs that came in behind a cycle a schedule had passed, and were moved up to it
+  int late_inputs;
 
   function new(int min_delay, int max_delay);
     this.min_delay = min_delay;
@@ -414,8 +416,9 @@ class bmcd_vv_timing;
           clock = new(d, late, pulses);
           clocks[l].push_back(clock);
         end
-    untimed   = 0;
+    untimed = 0;
     delivered = 0;
+    late_inputs = 0;
   endfunction
 
   function void reset();
@@ -434,21 +437,27 @@ class bmcd_vv_timing;
     pulses.add(cycle);
   endfunction
 
+  // Inputs are kept in the order of their first cycle. An erasure marker can come in later than
+  // the beats after it, but never behind a cycle that a schedule has passed.
   function void add_input(bmcd_vv_input incoming);
     int l;
+    int at;
+    int lowest;
     l = incoming.slot / 32;
-    if (inputs[l].size() > 0 && incoming.first < inputs[l][$].first)
-      $display(
-          "WARNING vv timing: lane %0d input at %0d after one at %0d",
-          l,
-          incoming.first,
-          inputs[l][$].first
-      );
-    inputs[l].push_back(incoming);
+    at = inputs[l].size();
+    while (at > 0 && inputs[l][at-1].first > incoming.first) at--;
+    lowest = 0;
+    foreach (clocks[l][c]) if (clocks[l][c].cursor > lowest) lowest = clocks[l][c].cursor;
+    if (at < lowest) begin
+      late_inputs++;
+      at = lowest;
+      if (at > 0 && incoming.first < inputs[l][at-1].first) incoming.first = inputs[l][at-1].first;
+      if (incoming.last < incoming.first) incoming.last = incoming.first;
+    end
+    inputs[l].insert(at, incoming);
     if (incoming.at_once != null && incoming.first != incoming.last) begin
       loose_first[l].push_back(incoming.first + min_delay + bmcd_vv_lane_clock::AT_ONCE_LEAVE);
-      loose_last[l].push_back(
-          incoming.last + max_delay + bmcd_vv_lane_clock::AT_ONCE_LEAVE +
+      loose_last[l].push_back(incoming.last + max_delay + bmcd_vv_lane_clock::AT_ONCE_LEAVE +
                               bmcd_vv_lane_clock::AT_ONCE_WAIT);
     end
   endfunction

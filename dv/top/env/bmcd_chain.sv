@@ -21,17 +21,21 @@ endclass
 // Cycles from a unit's first tick_last at the beam port to post's hand-over of the unit before it
 localparam int HAND_OVER_LAG = 86;
 
-// Cycles from a lane beat of post to the demodulator input. The post description does not give
-// them, so the demodulator schedule runs for every value in the range.
-localparam int LANE_DELAY_MIN = 0;
-localparam int LANE_DELAY_MAX = 40;
 // Cycles after a hand-over within which a beat outside the lane schedule can arrive, and a
 // bound on the build A demodulator's decision latency
 localparam int UNSCHEDULED_SPREAD = 512;
 localparam int PREAMBLE_DECISION_LATENCY = 1024;
 
 // Latest re-lock pulse after a hand-over that can meet a lane still working on the unit
-localparam int LANE_WINDOW = 319;
+localparam int LANE_WINDOW = 400;
+
+// Cycles by which the demodulator schedule stays behind the model, because an erasure marker
+// reaches the model at the next hand-over although the block may send it up to a unit earlier
+localparam int SETTLE_LAG = 512;
+
+// Cycles around a hand-over in which a write of SLOT_FORCE_ON or SLOT_FORCE_OFF could be seen or
+// not, one cycle of the register, one of slot_enable and one of margin each way
+localparam int FORCE_GUARD = 2;
 
 // Cycles from an issue point to the read and to the descriptor of the issue's first entry
 localparam int ISSUE_FIRST_READ = 2;
@@ -53,9 +57,22 @@ class bmcd_chain;
   bmcd_pre_model pre;
   bmcd_soft_model packer;
   bmcd_post_unit unit;
-  // A unit split by a re-lock pulse waits for the pulse. Hand-over edge of the unit in the lanes.
-  bit split_open;
-  longint handed_edge;
+  // Per lane: hand-over cycle of the unit it works on, cycle in which its last block ends, a unit
+  // waiting for it, and whether it stopped at a re-lock pulse inside its unit
+  longint lane_handed[2];
+  longint lane_end[2];
+  bmcd_post_unit lane_waiting[2];
+  bit lane_split[2];
+  // SLOT_FORCE_ON and SLOT_FORCE_OFF writes by register word (on low, on high, off low, off high)
+  // with the edge that ends each access, and the words in force at the last hand-over
+  longint force_edge[$];
+  int force_word[$];
+  bit [31:0] force_value[$];
+  bit [31:0] forces[4];
+  int errors;
+  // Units that a lane took after its arrival because it was busy, and units replaced unprocessed
+  int lane_waits;
+  int lane_skips;
   int last_position;
   bit unit_open;
   // Complete units waiting for their hand-over edge, with their first beam cycle
@@ -127,7 +144,7 @@ class bmcd_chain;
     fft = new();
     post = new(BMCD_UNIT_TICKS, BUILD_A ? 4 : 8, BUILD_A ? PREAMBLE_HEADER : 0);
     vv = new(half_window);
-    if (!BUILD_A) vv.timing = new(LANE_DELAY_MIN, LANE_DELAY_MAX);
+    if (!BUILD_A) vv.timing = new(0, 0);
     pre = new();
     packer = new(llr_scale, esn0_threshold, sat_threshold);
     foreach (prototype[i]) prototype[i] = 0;
@@ -140,6 +157,9 @@ class bmcd_chain;
     monitors = null;
     now = 0;
     run_erasures = 0;
+    errors = 0;
+    lane_waits = 0;
+    lane_skips = 0;
     reset_state();
   endfunction
 
@@ -158,8 +178,11 @@ class bmcd_chain;
     unit = new();
     unit.slot_enable = '1;
     unit_open = 0;
-    split_open = 0;
-    handed_edge = 0;
+    lane_handed = '{0, 0};
+    lane_end = '{-1, -1};
+    lane_waiting = '{null, null};
+    lane_split = '{0, 0};
+    forces = '{0, 0, 0, 0};
     last_position = -1;
     ready.delete();
     ready_edge.delete();
@@ -247,20 +270,30 @@ class bmcd_chain;
 
   function void drain();
     bmcd_post_unit handed;
+    longint arrival;
     while (queue.size() > 0) step(queue.pop_front());
     finish_split();
     while (ready.size() > 0) begin
-      void'(ready_edge.pop_front());
+      arrival = ready_edge.pop_front();
       handed = ready.pop_front();
-      handed.lane_enable = plan_enable(ready_cycle.pop_front());
-      process(handed);
+      enable_unit(handed, ready_cycle.pop_front(), arrival);
+      for (int l = 0; l < 2; l++) take(l, handed, (lane_end[l] < arrival) ? arrival : lane_end[l] + 1);
     end
-    if (unit_open && last_position == BMCD_UNIT_TICKS - 1) process(unit);
+    if (unit_open && last_position == BMCD_UNIT_TICKS - 1)
+      for (int l = 0; l < 2; l++) take(l, unit, (lane_end[l] < now) ? now : lane_end[l] + 1);
     unit_open = 0;
     settle(longint'(1) << 60, 1);
+    if (monitors != null) monitors.advance(longint'(1) << 60);
+    if (post.markers_skipped != 0) begin
+      $display("ERROR: chain: %0d opening markers fell in blocks that the lanes skip",
+               post.markers_skipped);
+      errors++;
+    end
+    $display("MEASURE post_descriptors_replaced %0d lane_waits %0d lane_skips %0d", post.replaced,
+             lane_waits, lane_skips);
     if (vv.timing != null)
-      $display("MEASURE demod_beats_timed %0d untimed %0d", vv.timing.delivered - vv.timing.untimed,
-               vv.timing.untimed);
+      $display("MEASURE demod_beats_timed %0d untimed %0d late_inputs %0d",
+               vv.timing.delivered - vv.timing.untimed, vv.timing.untimed, vv.timing.late_inputs);
   endfunction
 
   // Demodulator beats whose leave cycles the lane schedules have given, up to a cycle before
@@ -385,6 +418,7 @@ class bmcd_chain;
         read++;
         continue;
       end
+      post.queue_cycle = read + ISSUE_READ_LATENCY;
       post.write_descriptor(descriptor(plan, frame_number, t, s,
                                        (1 << BMCD_FLAG_RELOCK) | (1 << BMCD_FLAG_ERASE)));
       descriptors++;
@@ -417,7 +451,10 @@ class bmcd_chain;
     // Descriptors presented but not yet stored are erased at their store, and the run takes
     // over from the first entry not yet presented
     foreach (store_desc[i])
-      if (present_cycle[i] < edge_index) post.erase_at_store(store_desc[i]);
+      if (present_cycle[i] < edge_index) begin
+        post.queue_cycle = store_cycle[i];
+        post.erase_at_store(store_desc[i]);
+      end
     store_cycle.delete();
     present_cycle.delete();
     store_desc.delete();
@@ -460,48 +497,79 @@ class bmcd_chain;
     end
   endfunction
 
-  // Hand a unit to the post model and run the demodulator and packer on its beats
-  function void process(bmcd_post_unit handed);
-    bmcd_post_beat lanes[2][$];
-    handed_edge = now;
-    post.process_unit(handed, lanes);
-    consume(lanes);
+  // Write of a force register word, noted at the edge that ends the access
+  function void set_force(int word, bit [31:0] value, longint edge_index);
+    force_edge.push_back(edge_index);
+    force_word.push_back(word);
+    force_value.push_back(value);
   endfunction
 
-  // Lane beats through the monitors, the demodulator and the packer
-  function void consume(ref bmcd_post_beat lanes[2][$]);
-    bmcd_vv_beat demod[$];
-    if (monitors != null) monitors.put_lanes(lanes, now);
-    for (int l = 0; l < 2; l++)
-      foreach (lanes[l][b]) begin
-        // The demodulator never sees the samples of a slot that the lanes skip
-        if (!BUILD_A && lanes[l][b].skipped) continue;
-        if (lanes[l][b].lane_cycle >= 0) begin
-          vv.input_first = handed_edge + lanes[l][b].lane_cycle;
-          vv.input_last = vv.input_first;
-        end else begin
-          vv.input_first = handed_edge;
-          vv.input_last = handed_edge + UNSCHEDULED_SPREAD;
-        end
-        if (BUILD_A) pre.put(lanes[l][b], demod);
-        else vv.put(lanes[l][b], demod);
+  // Force words that the lanes see in a unit arriving at an edge. A write is seen when its
+  // access ends two cycles before, because slot_enable registers the merged vector once.
+  function void update_forces(longint arrival);
+    while (force_edge.size() > 0 && force_edge[0] <= arrival + FORCE_GUARD) begin
+      if (force_edge[0] >= arrival - 2 - FORCE_GUARD) begin
+        $display("ERROR: chain: force write at edge %0d too close to the unit arriving at %0d",
+                 force_edge[0], arrival);
+        errors++;
       end
+      if (force_edge[0] > arrival - 2) break;
+      forces[force_word.pop_front()] = force_value.pop_front();
+      void'(force_edge.pop_front());
+    end
+  endfunction
+
+  // Slot enables of a unit as the lanes sample them when it arrives. The model keeps filtering
+  // every slot that is not forced off and drops the beats of the slots the lanes skip.
+  function void enable_unit(bmcd_post_unit handed, longint first_cycle, longint arrival);
+    bit [BMCD_SLOTS-1:0] on;
+    bit [BMCD_SLOTS-1:0] off;
+    update_forces(arrival);
+    on = {forces[1], forces[0]};
+    off = {forces[3], forces[2]};
+    handed.lane_enable = (plan_enable(first_cycle) | on) & ~off;
+    handed.slot_enable = ~off;
+  endfunction
+
+  // Beats of one lane through the monitors, the demodulator and the packer
+  function void consume(int l, ref bmcd_post_beat beats[$]);
+    bmcd_vv_beat demod[$];
+    longint handed;
+    longint arrival;
+    handed = lane_handed[l];
+    if (monitors != null) monitors.put_lane(l, beats, handed);
+    foreach (beats[b]) begin
+      // The demodulator never sees the samples of a slot that the lanes skip
+      if (!BUILD_A && beats[b].skipped) continue;
+      if (beats[b].lane_cycle >= 0) begin
+        vv.input_first = handed + beats[b].lane_cycle + bmcd_post_model::LANE_LATENCY;
+        vv.input_last = vv.input_first;
+      end else begin
+        // An erasure marker leaves in a cycle free of other beats after it is queued
+        arrival = (beats[b].queued >= 0) ? beats[b].queued : handed;
+        vv.input_first = arrival + 1 + bmcd_post_model::LANE_LATENCY;
+        vv.input_last = ((arrival > handed) ? arrival : handed) + UNSCHEDULED_SPREAD +
+            bmcd_post_model::LANE_LATENCY;
+      end
+      if (BUILD_A) pre.put(beats[b], demod);
+      else vv.put(beats[b], demod);
+    end
 
     // The build A model gives no decision times, so a word may be written from the burst's
     // start to well after this unit
     if (BUILD_A) begin
       foreach (demod[d]) begin
         demod[d].time_first = 0;
-        demod[d].time_last = handed_edge + UNSCHEDULED_SPREAD + PREAMBLE_DECISION_LATENCY;
+        demod[d].time_last = handed + UNSCHEDULED_SPREAD + PREAMBLE_DECISION_LATENCY;
       end
       deliver(demod);
       return;
     end
     hold(demod);
-    settle(now, 0);
+    settle(now - SETTLE_LAG, 0);
   endfunction
 
-  // Re-lock pulse that falls while the lanes work on a unit handed over at an edge, or -1
+  // Re-lock pulse after a hand-over that can meet a lane still working on its unit, or -1
   function longint relock_during(longint edge_index);
     for (int i = (frame_index < 0) ? 0 : frame_index; i < schedule.frames.size(); i++) begin
       if (schedule.frames[i].epoch != epoch) continue;
@@ -512,30 +580,56 @@ class bmcd_chain;
     return -1;
   endfunction
 
-  // Unit handed over, split at a re-lock pulse that comes while the lanes work on it. Slots whose
-  // context the lanes read up to the pulse cycle keep their block, later ones see the flush marks.
-  function void hand_over(bmcd_post_unit handed, longint edge_index);
-    bmcd_post_beat lanes[2][$];
+  // A lane takes a unit. When a re-lock pulse comes while it works on the unit, the slots whose
+  // context it reads up to the pulse cycle keep their block and the rest wait for the marks.
+  function void take(int l, bmcd_post_unit handed, longint edge_index);
+    bmcd_post_beat beats[$];
     longint pulse;
+    lane_waiting[l] = null;
+    lane_handed[l] = edge_index;
+    post.start_lane(l, handed, beats);
     pulse = relock_during(edge_index);
-    if (pulse < 0) begin
-      process(handed);
-      return;
-    end
-    handed_edge = edge_index;
-    post.start_unit(handed, lanes);
-    post.run_lanes(int'(pulse - edge_index), lanes);
-    consume(lanes);
-    split_open = 1;
+    post.run_lane(l, (pulse < 0) ? bmcd_post_model::LANE_SPAN : int'(pulse - edge_index), beats);
+    lane_split[l] = !post.lane_done(l);
+    lane_end[l] = lane_split[l] ? longint'(1) << 60 : edge_index + post.lane_finish[l];
+    consume(l, beats);
   endfunction
 
-  // Rest of a split unit, after the re-lock marks
+  // Rest of the units that a re-lock pulse split, after the flush marks
   function void finish_split();
-    bmcd_post_beat lanes[2][$];
-    if (!split_open) return;
-    split_open = 0;
-    post.run_lanes(bmcd_post_model::LANE_SPAN, lanes);
-    consume(lanes);
+    bmcd_post_beat beats[$];
+    for (int l = 0; l < 2; l++) begin
+      if (!lane_split[l]) continue;
+      beats.delete();
+      lane_split[l] = 0;
+      post.run_lane(l, bmcd_post_model::LANE_SPAN, beats);
+      lane_end[l] = lane_handed[l] + post.lane_finish[l];
+      consume(l, beats);
+    end
+  endfunction
+
+  // Units arriving at the lanes at this edge, and waiting units whose lane has become free. A
+  // lane still busy keeps the newest unit and takes it in the cycle after its last block ends.
+  function void hand_over(longint edge_index);
+    bmcd_post_unit handed;
+    longint arrival;
+    while (ready.size() > 0 && ready_edge[0] <= edge_index) begin
+      arrival = ready_edge.pop_front();
+      handed = ready.pop_front();
+      enable_unit(handed, ready_cycle.pop_front(), arrival);
+      for (int l = 0; l < 2; l++)
+        if (lane_end[l] < arrival) begin
+          if (lane_waiting[l] != null) lane_skips++;
+          take(l, handed, edge_index);
+        end else begin
+          if (lane_waiting[l] != null) lane_skips++;
+          lane_waiting[l] = handed;
+          lane_waits++;
+        end
+    end
+    for (int l = 0; l < 2; l++)
+      if (lane_waiting[l] != null && lane_end[l] + 1 <= edge_index)
+        take(l, lane_waiting[l], edge_index);
   endfunction
 
   function void step(bmcd_beam_cycle_t cycle);
@@ -554,6 +648,11 @@ class bmcd_chain;
     if (cycle.reset) begin
       if (!in_reset) begin
         settle(cycle.edge_index, 1);
+        while (force_edge.size() > 0 && force_edge[0] < cycle.edge_index) begin
+          void'(force_edge.pop_front());
+          void'(force_word.pop_front());
+          void'(force_value.pop_front());
+        end
         epoch++;
         reset_state();
         if (monitors != null) monitors.reset(cycle.edge_index);
@@ -576,16 +675,11 @@ class bmcd_chain;
     end
     while (store_cycle.size() > 0 && store_cycle[0] <= cycle.edge_index) begin
       void'(store_cycle.pop_front());
-      void'(present_cycle.pop_front());
+      post.queue_cycle = present_cycle.pop_front();
       post.write_descriptor(store_desc.pop_front());
     end
-    while (ready.size() > 0 && ready_edge[0] <= cycle.edge_index) begin
-      void'(ready_edge.pop_front());
-      finish_split();
-      handed = ready.pop_front();
-      handed.lane_enable = plan_enable(ready_cycle.pop_front());
-      hand_over(handed, cycle.edge_index);
-    end
+    hand_over(cycle.edge_index);
+    if (monitors != null) monitors.advance(cycle.edge_index);
 
     tick_last = 0;
     tag = '0;
@@ -612,7 +706,7 @@ class bmcd_chain;
           vv.pulse_cycle = cycle.edge_index + 1;
           vv.unit_pulse(vv_tokens);
           hold(vv_tokens);
-          settle(cycle.edge_index, 0);
+          settle(cycle.edge_index - SETTLE_LAG, 0);
         end
       end
 

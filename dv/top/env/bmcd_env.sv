@@ -87,6 +87,8 @@ class bmcd_env;
   bmcd_terminal terminals[int];
   // Terminal frequency words written to the block, 2^-22 turn per tick
   int terminal_words[int];
+  // Force words as last written
+  bit [31:0] forced_words[4];
   bmcd_frame planned_frames[$];
   int prototype[BMCD_PROTO_TAPS/2];
 
@@ -144,6 +146,7 @@ class bmcd_env;
     bursts_sent = 0;
     boundary_bursts = 0;
     crossing_bursts = 0;
+    forced_words = '{0, 0, 0, 0};
   endfunction
 
   // Prototype from the committed coefficient file
@@ -331,6 +334,7 @@ class bmcd_env;
     reset_from = from;
     reset_to = from + cycles;
     wait_until(reset_to);
+    forced_words = '{0, 0, 0, 0};
   endtask
 
   task wait_edges(int count);
@@ -360,6 +364,27 @@ class bmcd_env;
     program_slot_path();
     program_reports(report_period_frames);
     $display("INFO bring-up done at edge %0d", vif.cycle + 1);
+  endtask
+
+  // SLOT_FORCE_ON and SLOT_FORCE_OFF words that differ from those written, each noted for the
+  // model at the edge that ends its access
+  task force_slots(bit [BMCD_SLOTS-1:0] on, bit [BMCD_SLOTS-1:0] off);
+    bit [31:0] words[4];
+    bmcd_apb_result result;
+    words = '{on[31:0], on[63:32], off[31:0], off[63:32]};
+    foreach (words[w]) begin
+      if (words[w] == forced_words[w]) continue;
+      apb.transfer(1, ((w < 2) ? REG_SLOT_FORCE_ON : REG_SLOT_FORCE_OFF) + 4 * (w % 2), words[w],
+                   4'hF, result);
+      if (result.slverr) begin
+        $display("ERROR: write of %08h to force word %0d refused", words[w], w);
+        errors++;
+        continue;
+      end
+      forced_words[w] = words[w];
+      chain.set_force(w, words[w], result.access_cycle);
+    end
+    $display("INFO slots forced on %016h off %016h at edge %0d", on, off, vif.cycle + 1);
   endtask
 
   // Terminal frequency word in the block and in the model, before its bursts are planned
@@ -603,6 +628,6 @@ class bmcd_env;
 
   function int total_errors();
     return errors + apb.errors + monitor.errors + scoreboard.errors + schedule.errors +
-        report_port.errors + report_scoreboard.errors;
+        report_port.errors + report_scoreboard.errors + chain.errors;
   endfunction
 endclass

@@ -5,13 +5,21 @@ class bmcd_monitor_outcome;
   int epoch;
   bmcd_mon_meas meas;
   longint time_stamp;
-  bit loose;
+endclass
+
+// A lane beat on its way to the monitors, with its cycle on the lane output, its place against
+// frame_relock and the model time of its results
+class bmcd_monitor_beat;
+  bmcd_post_beat beat;
+  int lane;
+  longint cycle;
+  longint order;
+  longint handed;
+  longint time_stamp;
 endclass
 
 // Cycles from a unit's hand-over to the middle of its beats and their results
 localparam int MONITOR_BEAT_DELAY = 400;
-// Units handed over this close before a re-lock pulse may see it in mid-unit
-localparam int MONITOR_RELOCK_REACH = 500;
 
 class bmcd_monitor_path;
   bmcd_schedule schedule;
@@ -20,7 +28,8 @@ class bmcd_monitor_path;
   bmcd_monitor_outcome outcomes[$];
   int epoch;
   int frames_seen;
-  longint relock_edges[$];
+  // Lane beats not yet taken by the monitor model, in order
+  bmcd_monitor_beat pending[$];
   // RPT_PERIOD_FRAMES writes, by edge
   longint setting_edges[$];
   int setting_values[$];
@@ -58,6 +67,8 @@ class bmcd_monitor_path;
 
   // Reset at an edge starts a new epoch with the register reset values
   function void reset(longint edge_index);
+    advance(edge_index);
+    pending.delete();
     epoch_end[epoch] = edge_index;
     epoch++;
     contexts = new(contexts.frame_ticks, signal_level, uw_threshold);
@@ -79,15 +90,8 @@ class bmcd_monitor_path;
     end
   endfunction
 
-  function bit near_relock(longint edge_index);
-    foreach (relock_edges[i])
-    if (relock_edges[i] >= edge_index && relock_edges[i] < edge_index + MONITOR_RELOCK_REACH)
-      return 1;
-    return 0;
-  endfunction
-
   // Take every result the model has made, which frees its context
-  function void collect(longint time_stamp, bit loose);
+  function void collect(longint time_stamp);
     int keys[$];
     bmcd_mon_meas meas;
     bmcd_monitor_outcome outcome;
@@ -99,44 +103,64 @@ class bmcd_monitor_path;
       outcome.epoch = epoch;
       outcome.meas = meas;
       outcome.time_stamp = time_stamp;
-      outcome.loose = loose;
       outcomes.push_back(outcome);
       key = $sformatf("%0d:%0d/%0d/%0d", epoch, meas.frame, meas.time_slot, meas.slot);
       outcome_count[key] = outcome_count.exists(key) ? outcome_count[key] + 1 : 1;
-      reports.put(meas, time_stamp, loose);
+      reports.put(meas, time_stamp, 0);
     end
   endfunction
 
-  // Beats of one unit in lane order, lane 0 first within each step
-  function void put_lanes(ref bmcd_post_beat lanes[2][$], longint edge_index);
-    bmcd_post_beat beat;
-    longint time_stamp;
-    bit loose;
-    int index[2];
-    frame_starts(edge_index);
-    time_stamp = edge_index + MONITOR_BEAT_DELAY;
-    loose = near_relock(edge_index);
-    index = '{0, 0};
-    while (index[0] < lanes[0].size() || index[1] < lanes[1].size()) begin
-      for (int l = 0; l < 2; l++) begin
-        if (index[l] >= lanes[l].size()) continue;
-        beat = lanes[l][index[l]];
-        index[l]++;
-        if (beat.marker) void'(contexts.marker(beat.desc, time_stamp));
-        else
-          contexts.sample(beat.slot, beat.tag, beat.on_time, {16'(beat.data_q), 16'(beat.data_i)},
-                          time_stamp);
-        collect(time_stamp, loose);
-      end
+  // Beats of a lane that took its unit at an edge. A marker counts from its cycle on the lane
+  // output and a sample from the cycle after, in which its context evaluates it, so a closing
+  // sample two cycles before frame_relock still closes its burst and one a cycle later does not.
+  function void put_lane(int l, ref bmcd_post_beat beats[$], input longint handed);
+    bmcd_monitor_beat item;
+    int at;
+    foreach (beats[b]) begin
+      if (beats[b].skipped) continue;
+      item = new();
+      item.beat = beats[b];
+      item.lane = l;
+      item.cycle = (beats[b].lane_cycle >= 0) ?
+          handed + beats[b].lane_cycle + bmcd_post_model::LANE_LATENCY : handed;
+      item.order = item.cycle + (beats[b].marker ? 0 : 1);
+      item.handed = handed;
+      item.time_stamp = handed + MONITOR_BEAT_DELAY;
+      at = pending.size();
+      while (at > 0 && (pending[at-1].order > item.order ||
+                        (pending[at-1].order == item.order && pending[at-1].lane > l)))
+        at--;
+      pending.insert(at, item);
     end
   endfunction
 
-  // frame_relock closes every open context with cause relock
+  // Beats placed before a cycle go into the model, and contexts whose slot fell silent close
+  function void advance(longint limit);
+    bmcd_monitor_beat item;
+    while (pending.size() > 0 && pending[0].order < limit) begin
+      item = pending.pop_front();
+      frame_starts(item.handed);
+      contexts.expire(item.cycle - 1);
+      collect(item.cycle + 30);
+      if (item.beat.marker) void'(contexts.marker(item.beat.desc, item.cycle));
+      else
+        contexts.sample(item.beat.slot, item.beat.tag, item.beat.on_time,
+                        {16'(item.beat.data_q), 16'(item.beat.data_i)}, item.cycle);
+      contexts.slot_beat(item.beat.slot, item.cycle);
+      collect(item.time_stamp);
+    end
+    if (limit < (longint'(1) << 59)) begin
+      contexts.expire(limit - 1);
+      collect(limit + 30);
+    end
+  endfunction
+
+  // frame_relock closes every open context, after the beats placed before it
   function void relock(longint edge_index);
+    advance(edge_index);
     frame_starts(edge_index);
-    relock_edges.push_back(edge_index);
     contexts.relock(edge_index);
-    collect(edge_index + 30, 0);
+    collect(edge_index + 30);
   endfunction
 
   // Outcomes of one burst, 0 when none was made

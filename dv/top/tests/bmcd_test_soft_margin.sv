@@ -127,6 +127,7 @@ class bmcd_test_rate_wrap extends bmcd_test;
 endclass
 
 // A slot forced off across the switch of its next burst, so the following descriptor replaces it
+// and the replaced one leaves as an erasure
 class bmcd_test_replace extends bmcd_test;
   function new(bmcd_env env);
     super.new(env, "replace");
@@ -139,7 +140,7 @@ class bmcd_test_replace extends bmcd_test;
     bmcd_expect item;
     string key;
     int slot;
-    int word;
+    bit [BMCD_SLOTS-1:0] off;
     env.settings.noise_rms = 10.0;
     env.settings.esn0_db = 20.0;
     env.beam.noise_rms = env.settings.noise_rms;
@@ -157,27 +158,28 @@ class bmcd_test_replace extends bmcd_test;
     next_frame();
     frame = env.schedule.current;
 
-    // Force off from after the time slot 1 descriptor arrives until the time slot 2 one has
-    word = REG_SLOT_FORCE_OFF + 4 * (slot / 32);
+    // Force off from after the time slot 1 descriptor arrives until the time slot 2 one has. The
+    // two edges lie clear of the units arriving at the lanes.
+    off = '0;
+    off[slot] = 1'b1;
     env.wait_until(frame.slot_start(0) + 1000);
-    env.apb.write(word, 32'(1) << (slot % 32));
+    env.force_slots('0, off);
     env.wait_until(frame.slot_start(1) + (ISSUE_OFFSET + 1) * BMCD_UNIT_CYCLES + 200);
-    env.apb.write(word, 32'h0);
-    $display("INFO slot %0d forced off from edge %0d to %0d", slot, frame.slot_start(0) + 1000,
-             env.vif.cycle + 1);
+    env.force_slots('0, '0);
 
-    // The replaced burst gets no record, the model does not know the override
+    // The replaced burst gets one erasure record with cause plan error, which the model decides
     key = bmcd_scoreboard::key_of(frame.epoch, frame.number, 1, slot);
     item = env.scoreboard.expects[key];
-    item.optional = 1;
-    item.compare = 0;
+    item.allowed |= 1 << BMCD_CAUSE_PLAN_ERROR;
     key = bmcd_scoreboard::key_of(frame.epoch, frame.number, 2, slot);
-    env.scoreboard.expects[key].compare = 0;
     repeat (2) next_frame();
     env.check_counters();
     env.finish(env.schedule.current.start, 1);
-    $display("MEASURE replaced_burst_records %0d", item.count);
-    if (item.count != 0) fail($sformatf("replaced burst %s has %0d records", item.key, item.count));
+    $display("MEASURE replaced_burst_records %0d descriptors_replaced %0d", item.count,
+             env.chain.post.replaced);
+    if (item.count != 1 || item.record.cause != BMCD_CAUSE_PLAN_ERROR)
+      fail($sformatf("replaced burst %s has %0d records, the first with cause %0d", item.key,
+                     item.count, (item.record == null) ? -1 : item.record.cause));
     if (env.scoreboard.expects[key].count != 1 ||
         env.scoreboard.expects[key].record.cause != BMCD_CAUSE_NONE)
       fail($sformatf("burst %s after the replacement has no clean record", key));

@@ -18,6 +18,7 @@ package bmcd_tests_pkg;
   `include "bmcd_test_ambiguity.sv"
   `include "bmcd_test_strobe_faults.sv"
   `include "bmcd_test_soft_margin.sv"
+  `include "bmcd_test_force_relock.sv"
   `include "bmcd_test_slot_zero.sv"
   `include "bmcd_test_monitors.sv"
   `include "bmcd_test_closed_loop.sv"
@@ -43,6 +44,7 @@ package bmcd_tests_pkg;
     bmcd_test_soft_overflow soft_overflow;
     bmcd_test_rate_wrap rate_wrap;
     bmcd_test_replace replace;
+    bmcd_test_force_relock force_relock;
     bmcd_test_slot_zero slot_zero;
     bmcd_test_timing_sweep timing_sweep;
     bmcd_test_acquisition acquisition;
@@ -123,6 +125,10 @@ package bmcd_tests_pkg;
       "replace": begin
         replace = new(env);
         return replace;
+      end
+      "force_relock": begin
+        force_relock = new(env);
+        return force_relock;
       end
       "slot_zero": begin
         slot_zero = new(env);
