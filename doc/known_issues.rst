@@ -36,7 +36,15 @@ Targets not yet measured or not met
 Failing tests
 -------------
 
-No test fails. The three tests listed as failing in the previous release pass under their plain names: ``top_s`` ``coef_error_monitors`` (the test now repairs every coefficient of the broken codeword), ``top_a`` ``bad_input`` (the test reads the record counters after the output has drained) and ``unit/tmon`` ``paused_stream_1024`` (the time-out no longer fires in the cycle of a beat).
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+   * - ``top_s`` ``replace``, ``top_s`` and ``top_a`` ``force_relock``
+     - A descriptor that replaces a pending one in a forced-off slot gives the replaced burst no record. The post description sends the replaced descriptor through the erasure queue with ``ERASE`` added, so its burst gets a record with cause plan error (1 burst in ``replace``, 40 in each ``force_relock`` run). Every record the block sends in these runs is bit exact against the model.
+
+The three tests listed as failing in the previous release pass under their plain names: ``top_s`` ``coef_error_monitors`` (the test now repairs every coefficient of the broken codeword), ``top_a`` ``bad_input`` (the test reads the record counters after the output has drained) and ``unit/tmon`` ``paused_stream_1024`` (the time-out no longer fires in the cycle of a beat).
 
 Limitations
 -----------

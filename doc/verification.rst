@@ -37,7 +37,7 @@ The classes are in ``dv/model/slot`` and are compiled through ``bmcd_slot_pkg.sv
    * - Class
      - Contents
    * - ``bmcd_post_model``
-     - Corner-turn scaling, rotator with the quarter-wave table, NCO, HB1, HB2 and RRC with their kept phases, corrected tags, ``on_time``, switch and marker times, opening markers and open slots. It takes one unit of 8 ticks with the slot enables and returns the beats of each lane in order.
+     - Corner-turn scaling, rotator with the quarter-wave table, NCO, HB1, HB2 and RRC with their kept phases, corrected tags, ``on_time``, switch and marker times, opening markers and open slots. Each lane takes a unit of 8 ticks with its own list of slots and its own hand-over cycle and returns its beats in order, each with its issue cycle in the lane. A descriptor that replaces a pending one sends the pending one to the erasure queue.
    * - ``bmcd_vv_model``
      - Vectoring CORDIC, M-th power table, window sums truncated at the burst edges, unwrapping, decisions, differential decoding, rebuilt symbols and the Es/N0 code with its logarithm table. It returns the open, symbol, close and erase beats of each slot.
    * - ``bmcd_vv_timing``
@@ -304,13 +304,13 @@ Tests
      - ``N_TS`` 4 and ``L_TS`` 24 with every slot planned. One slot has bursts at rate code 0 in time slots 1 and 2 only, and in the second frame it is forced off with ``SLOT_FORCE_OFF`` from 1,000 cycles into time slot 0 until 200 cycles after the time slot 2 descriptor is issued, so that descriptor replaces the pending one
      - The replaced burst has one record with cause plan error, the next burst of the slot a clean one, every record bit exact
    * - ``force_relock``
-     - ``N_TS`` 3 and ``L_TS`` 24 with every slot planned except six idle slots in each lane, the decoder always ready. First, two busy slots of each lane are forced off across two descriptor issues of one frame, so both descriptors are replaced. Then three idle and three busy slots of each lane are forced on and four busy slots forced off 2,000 cycles into a frame, an early strobe cuts the frame in its second time slot at a random cycle, and 200 cycles into the new frame two more idle slots of each lane go on and half of the forced-off slots come back, before every force ends three units later. The same is done before a missing strobe, with a late strobe about half a frame into the flywheel frame and the forces ended a unit after it. Every force write lies clear of the unit arrivals of the frames around it.
-     - Every record bit exact against the model, none left open to overflow, ``SOFT_RELOCK`` and ``SOFT_PLAN_ERROR`` equal to the records with those causes, no drop, strobe counters, and at least four replaced descriptors in the model
+     - ``N_TS`` 3 and ``L_TS`` 24 with every slot planned except six idle slots in each lane, the decoder always ready. First, two busy slots of each lane are forced off across two descriptor issues of one frame, so both descriptors are replaced. Then three idle and three busy slots of each lane are forced on and four busy slots forced off 2,000 cycles into a frame, every slot not forced off is forced on for the unit before the cut, an early strobe cuts the frame in its second time slot 1 to 20 cycles after that unit arrives at the lanes, so they are still busy with flush blocks when the cut unit arrives, the forces go back before that arrival, and 200 cycles into the new frame two more idle slots of each lane go on and half of the forced-off slots come back, before every force ends three units later. The same is done before a missing strobe, with a late strobe about half a frame into the flywheel frame and the forces ended a unit after it. Every force write lies clear of the unit arrivals of the frames around it.
+     - Every record bit exact against the model, none left open to overflow, ``SOFT_RELOCK`` and ``SOFT_PLAN_ERROR`` equal to the records with those causes, no drop, strobe counters, at least four replaced descriptors and at least one unit taken by a busy lane in the model
 
 Results
 ^^^^^^^
 
-These results come from one run of each test with the seed in ``tests.txt``, after the model took over the re-lock and overflow decisions. The times are CPU times on a loaded machine.
+These results come from one run of each test with the seed in ``tests.txt``, after the model took over the re-lock and overflow decisions. The runs of ``soft_overflow``, ``replace`` and ``force_relock`` were made on RTL with the register stage on the window context RAM controls of ``bmcd_vv``, against the beat timing of the demodulator description. The times are CPU times on a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -330,11 +330,15 @@ These results come from one run of each test with the seed in ``tests.txt``, aft
    * - ``soft_margin`` (24)
      - Passes. 384 records, all compared, no overflow erasure and none left open by the model, no drop with ``m_soft_tready`` low for 13,000 cycles in every time slot. 1 min.
    * - ``soft_overflow`` (25)
-     - Passes. 384 records, all compared, of which 19 are overflow erasures that the model decides (none left open), ``SOFT_OVERFLOW`` 19, no drop. 1.2 min.
+     - Passes. 384 records, all compared, of which 18 are overflow erasures that the model decides (none left open), ``SOFT_OVERFLOW`` 18, no drop. Every one of the 98,688 demodulator beats has its leave cycle from the beat schedule. 0.9 min.
    * - ``rate_wrap`` (26)
      - Passes. 13 slots change rate at every frame edge, 470 records bit exact. 0.6 min.
    * - ``replace`` (27)
-     - Passes. The replaced burst has no record, the burst after it a clean one, and the other 889 records are bit exact. 0.7 min.
+     - Fails. The replaced burst has no record, where the model gives it one with cause plan error. The burst after it is clean, and all 890 records that arrive are bit exact. 0.6 min.
+   * - ``top_a`` ``force_relock`` (32)
+     - Fails in the same way. 1,590 records, all bit exact, of which 420 are relock erasures, 40 replaced descriptors without a record, both lanes busy at the cut unit. 2.9 min.
+   * - ``force_relock`` (28)
+     - Fails. 1,630 records arrive, all bit exact against the model, of which 398 are relock erasures, and none is left open to overflow. The 40 bursts whose descriptors were replaced in forced-off slots have no record, where the model gives each one with cause plan error. Both lanes took the cut unit after their last flush block, 24 demodulator beats got no leave cycle (silence tokens that the block dropped), and the strobe, relock and drop counters match. 1.1 min.
 
 Before the re-lock, flush, silent-slot and buffer changes, ``strobe_faults`` found bursts without a record, doubled relock and clean records and a ``SOFT_RELOCK`` count above the records delivered, ``relock_long`` lost 1,512 records to the full record queue, ``silence`` left a burst that waited for its lag symbols open until its slot was used again, and ``soft_margin`` gave 64 overflow erasures.
 
@@ -478,6 +482,11 @@ Invariants and corner cases
      - Coefficient-error flag in the header of every burst in flight, row captured, interrupt
      -
      - Passing (``top_s`` and ``top_a`` ``coef_error``)
+   * - Slots forced on and off during a re-lock
+     - ``SLOT_FORCE_ON`` and ``SLOT_FORCE_OFF`` written while bursts are in flight, across an early and a late strobe, and across two descriptor issues (``top_s`` and ``top_a`` ``force_relock``, ``top_s`` ``replace``)
+     - Every record bit exact against the model, one record for every replaced descriptor
+     - Records
+     - Failing (replaced descriptors give no record, see :doc:`known_issues`)
    * - Reset in mid-traffic
      - Reset at random cycles of a loaded beam, then a beam sample, a strobe and an APB access in the first cycle after it
      - No record for the cleared plan, the next committed plan runs bit for bit

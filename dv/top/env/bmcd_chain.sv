@@ -277,7 +277,8 @@ class bmcd_chain;
       arrival = ready_edge.pop_front();
       handed = ready.pop_front();
       enable_unit(handed, ready_cycle.pop_front(), arrival);
-      for (int l = 0; l < 2; l++) take(l, handed, (lane_end[l] < arrival) ? arrival : lane_end[l] + 1);
+      for (int l = 0; l < 2; l++)
+        take(l, handed, (lane_end[l] < arrival) ? arrival : lane_end[l] + 1);
     end
     if (unit_open && last_position == BMCD_UNIT_TICKS - 1)
       for (int l = 0; l < 2; l++) take(l, unit, (lane_end[l] < now) ? now : lane_end[l] + 1);
@@ -634,7 +635,6 @@ class bmcd_chain;
 
   function void step(bmcd_beam_cycle_t cycle);
     bmcd_vv_beat vv_tokens[$];
-    bmcd_post_unit handed;
     bmcd_in_sample conditioned;
     longint index;
     bit tick_last;

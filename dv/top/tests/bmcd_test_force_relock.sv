@@ -85,7 +85,7 @@ class bmcd_test_force_relock extends bmcd_relock_test;
       if (env.schedule.frames[i] == frame && i > 0) previous = env.schedule.frames[i-1];
     edge_index = (target > env.vif.cycle + 4) ? target : env.vif.cycle + 4;
     while (!clear_of(edge_index, frame.start) ||
-           (previous != null && edge_index < frame.start + 600 &&
+           (previous != null && edge_index < frame.start + 200 &&
             !clear_of(edge_index, previous.start)))
       edge_index++;
     return edge_index;
@@ -108,7 +108,10 @@ class bmcd_test_force_relock extends bmcd_relock_test;
   endtask
 
   // Forces in the first time slot, an early strobe in the second, and force changes in the
-  // first units after the re-lock
+  // first units after the re-lock. Just before the cut every other slot goes on as well, so the
+  // lanes have a full list when the pulse comes and are still busy with its flush blocks when the
+  // cut unit arrives. They go back before that arrival, because a full lane during the erasure
+  // run can overflow the erasure queue.
   task early_round(bit [BMCD_SLOTS-1:0] on, bit [BMCD_SLOTS-1:0] off);
     bmcd_frame frame;
     bmcd_frame next;
@@ -124,8 +127,10 @@ class bmcd_test_force_relock extends bmcd_relock_test;
     clear_beam_from(cut_edge);
     place_slots(frame.plan, frame.number + 1, cut_edge, 1, n_ts - 1);
     env.strobe.set(frame.number + 1, STROBE_EARLY, int'(frame.expected_end() - cut_edge));
+    force_at(cut_edge - 170, ~off, off);
     while (env.schedule.current == frame) @(posedge env.vif.clk);
     next = env.schedule.current;
+    force_at(cut_edge + 30, on, off);
 
     // Half the forced-off slots come back and more idle slots go on while the flush runs, then
     // all forces end
@@ -172,7 +177,8 @@ class bmcd_test_force_relock extends bmcd_relock_test;
 
     // Every burst the rounds touch needs a record with the cause the model gives it
     env.scoreboard.extra_causes |= 1 << BMCD_CAUSE_PLAN_ERROR;
-    foreach (env.scoreboard.expects[k]) env.scoreboard.expects[k].allowed |= 1 << BMCD_CAUSE_PLAN_ERROR;
+    foreach (env.scoreboard.expects[k])
+      env.scoreboard.expects[k].allowed |= 1 << BMCD_CAUSE_PLAN_ERROR;
 
     replace_round(pick(busy, 2));
     on = pick(idle, forced_on / 2) | pick(busy, forced_on - forced_on / 2);
