@@ -37,9 +37,11 @@ The classes are in ``dv/model/slot`` and are compiled through ``bmcd_slot_pkg.sv
    * - Class
      - Contents
    * - ``bmcd_post_model``
-     - Corner-turn scaling, rotator with the quarter-wave table, NCO, HB1, HB2 and RRC with their kept phases, corrected tags, ``on_time``, switch and marker times, opening markers and open slots, and the erasure of pending descriptors that are replaced or expire. It takes one unit of 8 ticks with the slot enables and returns the beats of each lane in order.
+     - Corner-turn scaling, rotator with the quarter-wave table, NCO, HB1, HB2 and RRC with their kept phases, corrected tags, ``on_time``, switch and marker times, opening markers and open slots, and the erasure of pending descriptors that are replaced or expire. Each lane takes a unit of 8 ticks with its own list of slots and its own hand-over cycle and returns its beats in order, each with its issue cycle in the lane.
    * - ``bmcd_vv_model``
      - Vectoring CORDIC, M-th power table, window sums truncated at the burst edges, unwrapping, decisions, differential decoding, rebuilt symbols and the Es/N0 code with its logarithm table. It returns the open, symbol, close and erase beats of each slot.
+   * - ``bmcd_vv_timing``
+     - Beat schedule of each demodulator lane: tokens and their ready cycles, slot changes, work cycles, silence tokens and the order of the output
    * - ``bmcd_pre_model``
      - The build A demodulator: pairing of the post samples, the marker, abort, give-up and cut rules, the preamble tone sums with their common scaling, the timing fraction, the nine unique-word correlations, the cubic Farrow interpolator, the decision-directed loop, the beats and the counters. It reuses the CORDIC, the rebuilt-symbol tables and the Es/N0 code of ``bmcd_vv_model``.
    * - ``bmcd_soft_model``
@@ -61,7 +63,7 @@ The check bench of these models (``dv/model/slot/check``) joins them into one pa
    * - ``bmcd_bit_scoreboard``
      - Hard decisions of each record scored against the bits the terminal sent
 
-All three models are bit exact to their pages. The demodulator model decides a burst once its last symbol has arrived, so it reproduces the beats of each slot in order but not their timing. Its silence count runs on the unit starts of the time base. The soft model keeps the buffer words of every slot and releases them at the LLR beats that the soft monitor sees at the output. Because it places the input of a unit's beats only within a window of cycles after the hand-over, it decides overflow where every cycle of that window gives the same answer and otherwise marks the record as open to overflow, so the scoreboard accepts either record for it. Queue-full drops of soft records are not modelled. Their buffer words are unknown to the model, so the tests that let records drop allow overflow in that window, and the drop count is checked against ``SOFT_DROPPED``.
+All three models are bit exact to their pages. The demodulator model decides a burst once its last symbol has arrived, and ``bmcd_vv_timing`` gives each of its beats the cycle in which it leaves, following the beat timing of the demodulator description. Every on-time sample and every opening or abort marker is a token of its lane with the work cycles that the model used for it, a silence token enters by the rules for due tokens, and each decision and ordered erase beat is made in its own work cycle. The lane then sends a close, an erase made at once or the oldest decision, in that order of preference. The schedule starts from the cycle in which each lane beat of post reaches the demodulator, 33 cycles after the lane issues it, and the post model gives every beat its issue cycle from its lane's hand-over and its place in its block. An erasure marker from post's erasure queue has no place in the lane schedule. It leaves no earlier than 34 cycles after it was queued and, in the model, no later than 512 cycles after that or after the hand-over at which the model sends it, so the schedule is run twice, with every such marker at the start and at the end of its window, and each one may hold back one later beat of its lane. The demodulator model sees only the slots of each lane's list while they are open, as the block does. It still runs the filters of the other slots that are not forced off, and drops their samples. The soft model keeps the buffer words of every slot and releases them at the LLR beats that the soft monitor sees at the output. It decides overflow where every cycle of a beat's window gives the same answer and otherwise marks the record as open to overflow, so the scoreboard accepts either record for it. Queue-full drops of soft records are not modelled. Their buffer words are unknown to the model, so the tests that let records drop allow overflow in that window, and the drop count is checked against ``SOFT_DROPPED``.
 
 Monitor and report model
 ------------------------
@@ -92,7 +94,7 @@ The report scoreboard also checks the drop rule of the report queue. Each model 
 - A record whose window lies inside one run of ``m_report_tready`` low, after its drain started in that run, met 16 queued records if 16 records surely offered before it were still unsent when its window closed. It must then have been dropped.
 - In such a run, no record surely offered before a kept one may be dropped.
 
-The monitor model runs a unit at a time, so its outcomes carry the time of the unit's hand-over plus 400 cycles rather than the cycle of the DUT's beat. This matters in two places. A synchronization beat whose model time lies within 1,500 cycles of the drain start of its period could be late or in time, so its report is compared only for its totals. An outcome from a unit handed over less than 500 cycles before a re-lock pulse could be closed by the re-lock in the DUT, so it may also come out missed with cause relock. Neither case occurs in the runs below without a re-lock. The model does not close a context after 1,024 cycles without a beat, because no top-level run stops a slot while a burst is open. Neither the model nor the checker follows a period shorter than the drain rule allows, in which beats of the new period wait for the drain, so a test that re-locks must keep its periods long enough.
+The monitor path passes each lane beat to the monitor model in the order of its cycle on the lane output, which the lane schedule of the post model gives. A marker counts from that cycle and a sample from the cycle after, in which its context evaluates it. ``frame_relock`` in cycle ``R`` goes in after every marker up to ``R - 1`` and every sample up to ``R - 2``, so a burst whose closing sample leaves in ``R - 2`` keeps its outcome, and one whose closing sample leaves in ``R - 1`` is missed with cause relock, as the monitor description states. A context that sees no beat of its slot for 1,024 cycles is closed with cause relock, as in the block. The outcomes still carry the time of their unit's hand-over plus 400 cycles as model time, for the report model. A synchronization beat whose model time lies within 1,500 cycles of the drain start of its period could be late or in time, so its report is compared only for its totals, which no run below without a re-lock meets. Neither the model nor the checker follows a period shorter than the drain rule allows, in which beats of the new period wait for the drain, so a test that re-locks must keep its periods long enough.
 
 No top-level run reaches a marker that finds all eight contexts busy, and the cover point ``acquisition_with_monitors_busy`` stays unhit there. The plan checker counts every monitor window in each time slot it touches, its own and the one before, so the windows open at any moment belong to at most two neighbouring time slots and number at most eight (plan description, monitor demand). An early or late strobe does not change this, because ``frame_relock`` closes every open context, the erased markers of the new frame take none, and the only markers that can arrive before the closed contexts are free again belong to the time slot after the closed bursts, which the same count covers (monitor description, contexts). The behaviour is run at unit level by ``unit/tmon`` ``contexts`` and ``smoke/tmon`` ``rules``, and ``scripts/coverage.sh`` counts this point and ``sync_burst_missed_no_monitor`` as covered at unit level when ``contexts`` passes in the same coverage run (see `Coverage`_).
 
@@ -253,7 +255,7 @@ The ``top_s`` tests below check the rule that every planned data burst yields ex
 Cause rules
 ^^^^^^^^^^^
 
-The scoreboard compares every record with the model, the records of bursts that a re-lock cuts or erases included, so the model alone decides which bursts a re-lock erases. The chain follows the plan and post descriptions to the cycle. The descriptor of entry ``s`` of an issue is presented in cycle ``p + 6 + s``, and one presented before ``frame_relock`` but stored after it is erased at its store. The erasure run starts with the first entry not yet presented, continues the reads of an issue that is running, reads at the pace of the plan description, and takes in every issue point that takes effect while its last read is unanswered. A re-lock during a run extends it. A unit that the lanes are working on at ``frame_relock`` is split by the lane timing of the post description. The slots whose context the lanes read up to the ``frame_relock`` cycle keep their block, the later slots of the lane's list get their flush block in that unit, and a marked slot outside the list is flushed in the next unit.
+The scoreboard compares every record with the model, the records of bursts that a re-lock cuts or erases included, so the model alone decides which bursts a re-lock erases. The chain follows the plan and post descriptions to the cycle. The descriptor of entry ``s`` of an issue is presented in cycle ``p + 6 + s``, and one presented before ``frame_relock`` but stored after it is erased at its store. The erasure run starts with the first entry not yet presented, continues the reads of an issue that is running, reads at the pace of the plan description, and takes in every issue point that takes effect while its last read is unanswered. A re-lock during a run extends it. Each lane of the post model takes a unit when it arrives, or in the cycle after its last block ends when it is still busy, and a unit that arrives while another waits replaces it. Its list holds the slots enabled in the arrival cycle, with ``SLOT_FORCE_ON`` and ``SLOT_FORCE_OFF`` as written over APB, and the slots marked for a flush. A unit that a lane is working on at ``frame_relock`` is split by the lane timing of the post description. The slots whose context the lane reads up to the ``frame_relock`` cycle keep their block, the later slots of the lane's list get their flush block in that unit, and a marked slot outside the list is flushed in the next unit.
 
 Besides this comparison, a judge gives every planned data burst one of three rules from the schedule of frame starts and strobes and checks the cause of its record at the end of the run. It counts every burst of a cut frame, including the time slots that the cut frame never reached. ``T`` is the symbol period in ticks, ``D_r`` the chain delay, ``L`` the half window and ``c`` the cycle of a strobe that re-locks.
 
@@ -274,7 +276,7 @@ In build A the burst's last on-time sample lies 56 symbols later, after the prea
 Forced-off slots
 ^^^^^^^^^^^^^^^^
 
-The chain takes ``SLOT_FORCE_ON`` and ``SLOT_FORCE_OFF`` from the cycle after the APB write, merges them with the plan's enables as the register description gives, and runs no block at all for a slot that is forced off when a unit reaches the lanes. A unit that reaches them within 8 cycles of a change cannot be placed on one side, so the chain counts it, and the tests that force slots fail when the count is above 0. The post model erases a pending descriptor with ``ERASE`` added when the next descriptor of its slot is stored, and when a unit arrives in which the slot is forced off and which is not earlier than the unit holding the burst's start. The erasure marker then goes through the demodulator, soft and monitor models like any other, so the scoreboard leaves the plan-error cause to the model comparison, as it does for the relock and overflow causes. Besides the comparison, a plan-error record must carry ``PLAN_ERROR`` or ``ERASE`` in its flags, and a run that forces no slot fails if the model replaced or expired a descriptor, because in normal operation every descriptor switches before the next one arrives and before its start.
+The chain keeps each word of ``SLOT_FORCE_ON`` and ``SLOT_FORCE_OFF`` as written over APB and merges them with the plan's enables as the register description gives. A write counts for a unit that reaches the lanes at least two cycles after the write's access ends, because ``slot_enable`` registers the merged vector once. A write that ends from four cycles before to two cycles after an arrival could be seen or not, so the chain reports it as an error, and the tests place their force writes clear of every unit arrival. No block at all is run for a slot that is forced off when its unit arrives. The post model erases a pending descriptor with ``ERASE`` added when the next descriptor of its slot is stored, and when a lane takes a unit in which the slot is forced off and which is not earlier than the unit holding the burst's start. The erasure marker then goes through the demodulator, soft and monitor models like any other, so the scoreboard leaves the plan-error cause to the model comparison, as it does for the relock and overflow causes. Besides the comparison, a plan-error record must carry ``PLAN_ERROR`` or ``ERASE`` in its flags, and a run that forces no slot fails if the model replaced or expired a descriptor, because in normal operation every descriptor switches before the next one arrives and before its start.
 
 The tests that force slots also judge every burst of a forced slot from the plan and the force writes alone. A data burst whose slot stays forced off from before its switch unit to its start must give one header-only record with cause plan error, Es/N0 code 0, mark count 0, ``ERASE`` set and ``RELOCK`` and ``PLAN_ERROR`` clear, compared with the model. A synchronization or acquisition burst must give one model outcome with cause plan error, and an acquisition burst an acquisition record with that cause. The model must have replaced a descriptor wherever the slot's next time slot holds a burst and let it expire otherwise. Bursts of the same slots before and after the force must give their normal records and outcomes.
 
@@ -311,11 +313,14 @@ Tests
    * - ``forced_off``, ``forced_off_half``
      - ``N_TS`` 4 and ``L_TS`` 24 with every slot planned and 24 monitor bursts asked for, both ready inputs at random. Four slots of each lane, monitor slots first, are forced off for two whole frames and then enabled again. Their time slot 0 is left empty, and the force registers change 250 cycles into the unit of time slot 0 where the most slots are idle, so no burst is cut and no switch is met. When the forced slots hold no synchronization or no acquisition burst, a data burst of one of them is turned into one while the checker passes. ``forced_off_half`` forces 16 slots of each lane, so that 16 descriptors of a lane expire at the arrival of one unit. ``top_a`` runs ``forced_off`` with ``N_TS`` 3 (``L_TS`` 88).
      - The forced-off rules above for every burst of the forced slots, the force registers read back and no forced slot in ``SLOT_ENABLE``, ``SOFT_PLAN_ERROR`` equal to the forced-off data bursts, no relock record, every soft and report record bit exact
+   * - ``force_relock``
+     - ``N_TS`` 3 and ``L_TS`` 24 with every slot planned except six idle slots in each lane, the decoder always ready. First, two busy slots of each lane are forced off across two descriptor issues of one frame, so both descriptors are replaced. Then three idle and three busy slots of each lane are forced on and four busy slots forced off 2,000 cycles into a frame, every slot not forced off is forced on for the unit before the cut, an early strobe cuts the frame in its second time slot 1 to 20 cycles after that unit arrives at the lanes, so they are still busy with flush blocks when the cut unit arrives, the forces go back before that arrival, and 200 cycles into the new frame two more idle slots of each lane go on and half of the forced-off slots come back, before every force ends three units later. The same is done before a missing strobe, with a late strobe about half a frame into the flywheel frame and the forces ended a unit after it. Every force write lies clear of the unit arrivals of the frames around it.
+     - Every record bit exact against the model, none left open to overflow, ``SOFT_RELOCK`` and ``SOFT_PLAN_ERROR`` equal to the records with those causes, no drop, strobe counters, at least four replaced descriptors and at least one unit taken by a busy lane in the model
 
 Results
 ^^^^^^^
 
-These results come from one run of each test with the seed in ``tests.txt``, after the model took over the re-lock and overflow decisions. The times are CPU times on a loaded machine.
+These results come from one run of each test with the seed in ``tests.txt``, after the model took over the re-lock and overflow decisions. The runs of ``soft_overflow``, ``replace``, ``forced_off``, ``forced_off_half`` and ``force_relock`` were made on RTL with the register stage on the window context RAM controls of ``bmcd_vv`` and with the erasure of replaced and expired descriptors in ``bmcd_post``, against the beat timing of the demodulator description and the per-lane post model. The times are CPU times on a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -335,7 +340,7 @@ These results come from one run of each test with the seed in ``tests.txt``, aft
    * - ``soft_margin`` (24)
      - Passes. 384 records, all compared, no overflow erasure and none left open by the model, no drop with ``m_soft_tready`` low for 13,000 cycles in every time slot. 1 min.
    * - ``soft_overflow`` (25)
-     - Passes. 384 records, all compared, of which 19 are overflow erasures that the model decides (none left open), ``SOFT_OVERFLOW`` 19, no drop. 1.2 min.
+     - Passes. 384 records, all compared, of which 18 are overflow erasures that the model decides (none left open), ``SOFT_OVERFLOW`` 18, no drop. Every one of the 98,688 demodulator beats has its leave cycle from the beat schedule. 0.9 min.
    * - ``rate_wrap`` (26)
      - Passes. 13 slots change rate at every frame edge, 470 records bit exact. 0.6 min.
    * - ``replace`` (27)
@@ -346,6 +351,10 @@ These results come from one run of each test with the seed in ``tests.txt``, aft
      - Passes. 32 slots forced off, 184 data bursts erased and 8 monitor bursts missed with cause plan error, 128 descriptors replaced and 64 expired, 288 bursts normal before and after. 1,188 soft records and 31 report records bit exact, ``SOFT_PLAN_ERROR`` 184. 0.9 min.
    * - ``top_a`` ``forced_off`` (32)
      - Passes. Eight slots forced off for two frames of ``N_TS`` 3, 18 data bursts erased and 14 monitor bursts missed with cause plan error, 16 descriptors replaced and 16 expired, 48 bursts normal before and after. 937 soft records and 52 report records bit exact, ``SOFT_PLAN_ERROR`` 18. 1.7 min.
+   * - ``force_relock`` (28)
+     - Passes. 1,670 records, all compared with the model and none left open to overflow, of which 398 are relock erasures and 40 plan-error erasures of the descriptors replaced in forced-off slots. Both lanes took the cut unit after their last flush block, 24 demodulator beats got no leave cycle (silence tokens that the block dropped), and the strobe, relock, plan-error and drop counters match. 0.9 min.
+   * - ``top_a`` ``force_relock`` (32)
+     - Passes. 1,630 records, all compared with the model, of which 420 are relock erasures and 40 plan-error erasures of replaced descriptors, ``SOFT_PLAN_ERROR`` 40, both lanes busy at the cut unit. 3.1 min.
 
 Before the re-lock, flush, silent-slot and buffer changes, ``strobe_faults`` found bursts without a record, doubled relock and clean records and a ``SOFT_RELOCK`` count above the records delivered, ``relock_long`` lost 1,512 records to the full record queue, ``silence`` left a burst that waited for its lag symbols open until its slot was used again, and ``soft_margin`` gave 64 overflow erasures.
 
@@ -569,6 +578,11 @@ Invariants and corner cases
      - Single-bit errors corrected and counted with normal records. For double-bit errors one plan-error erasure for the slot and time slot in every frame until a commit replaces the bank, every other record bit exact, counters, ``irq`` and ``PLAN_ERROR_ADDRESS``
      - Counters
      - Passing (``top_s`` and ``top_a`` ``plan_upset_corrected``, ``plan_upset_erasure``). Failing with every entry of two neighbouring time slots uncorrectable (``top_s`` ``known_plan_upset_dense``)
+   * - Slots forced on and off during a re-lock
+     - ``SLOT_FORCE_ON`` and ``SLOT_FORCE_OFF`` written while bursts are in flight, across an early and a late strobe, and across two descriptor issues (``top_s`` and ``top_a`` ``force_relock``, ``top_s`` ``replace``)
+     - Every record bit exact against the model, one record for every replaced descriptor
+     - Records
+     - Passing (``top_s`` and ``top_a`` ``force_relock``, ``top_s`` ``replace``)
    * - Reset in mid-traffic
      - Reset at random cycles of a loaded beam, then a beam sample, a strobe and an APB access in the first cycle after it
      - No record for the cleared plan, the next committed plan runs bit for bit

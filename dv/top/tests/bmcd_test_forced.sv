@@ -274,15 +274,13 @@ class bmcd_test_forced_off extends bmcd_test;
     end
     $display("MEASURE forced_erased data %0d monitor %0d replaced %0d expired %0d normal %0d",
              erased_data, erased_monitors, replaced, expired, normal);
-    $display("MEASURE model_replaced %0d model_expired %0d force_unsure %0d",
-             env.chain.post.replaced, env.chain.post.expired, env.chain.force_unsure);
+    $display("MEASURE model_replaced %0d model_expired %0d", env.chain.post.replaced,
+             env.chain.post.expired);
     if (erased_data == 0 || (erased_monitors == 0 && monitors > 0) || normal == 0)
       fail("the run erased or resumed no burst of some kind");
     if (env.chain.post.replaced != replaced || env.chain.post.expired != expired)
       fail($sformatf("model replaced %0d and expired %0d descriptors, the plan gives %0d and %0d",
                      env.chain.post.replaced, env.chain.post.expired, replaced, expired));
-    if (env.chain.force_unsure != 0)
-      fail($sformatf("%0d unit arrivals too close to a force write", env.chain.force_unsure));
   endfunction
 
   virtual task body();
