@@ -81,7 +81,7 @@ The reference model follows the specification to the cycle where the specificati
      - Build A overflow is decided by the model only where the buffer surely has room, and either record is accepted elsewhere.
    * - The report drop rule is checked against windows of queue-entry cycles, not to the cycle. A drain record's window comes from the model's terminal order (within 3,000 cycles), an acquisition record's from its model time (within 2,000 cycles).
      - A drop one record early or late inside those windows passes.
-   * - The post model erases a replaced descriptor at its store and an expired one at the arrival of the unit that holds its start. It does not follow the expiry checks cycle by cycle (one per cycle, spaced in each lane and waiting for its erasure queue) or the check dropped by a re-lock, and it applies a store before or after all blocks of a unit, so a store in the decision window of a block that takes the pending descriptor is not modelled.
+   * - The post model erases a replaced descriptor at its store and an expired one when its lane takes the unit that holds its start, with the earliest queue cycle of the first check (four cycles after the unit arrives). It does not follow the expiry checks cycle by cycle (one per cycle, spaced in each lane and waiting for its erasure queue) or the check dropped by a re-lock, and it applies a store before or after all blocks of a unit, so a store in the decision window of a block that takes the pending descriptor is not modelled.
      - An erasure marker can leave post later in the unit, or a unit later, than in the model. Record contents and causes are unchanged, and the scoreboard does not compare the order of soft records. A force lifted while a check is still owed, or an expiry near a re-lock, could give another outcome, so the tests change the force registers only in units where the forced slots are idle (``top_s`` ``replace``, ``forced_off`` and ``forced_off_half``, ``top_a`` ``forced_off``). ``force_relock`` forces slots across re-locks, but every slot it forces off has a burst in every time slot, so its descriptors are replaced and none expires.
    * - Plan upsets of three or more bits are not modelled, and an issue that a re-lock interrupts counts the reads of its remaining entries twice in the expected ECC counters. The plan description does not say whether the reads that plan drops behind an erasure descriptor count.
      - No test makes such an upset or combines an upset with a re-lock.
