@@ -35,12 +35,10 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_s`` ``soft_overflow``
-     - The reference model still expects every demodulator decision within 64 cycles of the on-time sample of symbol ``k + L``. With the five-cycle slot change the beat schedule of the demodulator description lets a decision of a fully loaded lane leave up to about 20 cycles later than that. With seed 25 the model gives an overflow erasure for the frame 2, time slot 0 burst of slot 54, and the block delivers its full record (98 beats, 765 LLRs). The model is to follow that schedule.
    * - ``top_s`` ``known_plan_upset_dense`` (seed 33)
      - Two check bits are inverted in the time slot 2 and 3 entries of all 64 slots (``N_TS`` 4, ``L_TS`` 19, a full-length burst in every entry, ``m_soft_tready`` always high), so each of these time slots must give 64 plan-error erasures per frame. In frames 2, 3 and 4 the erasures of slots 19 to 22 and 54 to 57 never arrive, and those of slots 26 to 31, 62 and 63 arrive twice, in both time slots, while ``SOFT_DROPPED`` stays 0. The same plan loses 7 erasures per time slot with 56 slots upset and none with 48 (``plan_upset_stall``). The plans of seeds 34, 35 and 36 lose none with all 64 slots upset. The cause lies in the RTL and has not been found.
 
-No other test fails. The three tests listed as failing in the previous release pass under their plain names: ``top_s`` ``coef_error_monitors`` (the test now repairs every coefficient of the broken codeword), ``top_a`` ``bad_input`` (the test reads the record counters after the output has drained) and ``unit/tmon`` ``paused_stream_1024`` (the time-out no longer fires in the cycle of a beat).
+No other test fails. ``top_s`` ``soft_overflow`` passes now that the model follows the beat schedule of the demodulator description. The three tests listed as failing in the previous release pass under their plain names: ``top_s`` ``coef_error_monitors`` (the test now repairs every coefficient of the broken codeword), ``top_a`` ``bad_input`` (the test reads the record counters after the output has drained) and ``unit/tmon`` ``paused_stream_1024`` (the time-out no longer fires in the cycle of a beat).
 
 Limitations
 -----------
@@ -83,11 +81,11 @@ The reference model follows the specification to the cycle where the specificati
      - Build A overflow is decided by the model only where the buffer surely has room, and either record is accepted elsewhere.
    * - The report drop rule is checked against windows of queue-entry cycles, not to the cycle. A drain record's window comes from the model's terminal order (within 3,000 cycles), an acquisition record's from its model time (within 2,000 cycles).
      - A drop one record early or late inside those windows passes.
-   * - The hand-over of the model stays 86 cycles after the unit's first tick even when a lane is still busy.
-     - The record contents do not depend on the hand-over.
-   * - The post model erases a replaced descriptor at its store and an expired one at the arrival of the unit that holds its start. It does not follow the expiry checks cycle by cycle (one per cycle, spaced in each lane and waiting for its erasure queue) or the check dropped by a re-lock, and it applies a store before or after all blocks of a unit, so a store in the decision window of a block that takes the pending descriptor is not modelled.
-     - An erasure marker can leave post later in the unit, or a unit later, than in the model. Record contents and causes are unchanged, and the scoreboard does not compare the order of soft records. A force lifted while a check is still owed, or forced slots across a re-lock, could give another outcome, so the tests change the force registers only in units where the forced slots are idle and force no slot across a re-lock (``top_s`` ``replace``, ``forced_off`` and ``forced_off_half``, ``top_a`` ``forced_off``).
-   * - The monitor path keeps a looser rule for outcomes within 500 cycles before a re-lock.
-     - A monitor outcome that close to a re-lock is accepted as measured or missed.
+   * - The post model erases a replaced descriptor at its store and an expired one when its lane takes the unit that holds its start, with the earliest queue cycle of the first check (four cycles after the unit arrives). It does not follow the expiry checks cycle by cycle (one per cycle, spaced in each lane and waiting for its erasure queue) or the check dropped by a re-lock, and it applies a store before or after all blocks of a unit, so a store in the decision window of a block that takes the pending descriptor is not modelled.
+     - An erasure marker can leave post later in the unit, or a unit later, than in the model. Record contents and causes are unchanged, and the scoreboard does not compare the order of soft records. A force lifted while a check is still owed, or an expiry near a re-lock, could give another outcome, so the tests change the force registers only in units where the forced slots are idle (``top_s`` ``replace``, ``forced_off`` and ``forced_off_half``, ``top_a`` ``forced_off``). ``force_relock`` forces slots across re-locks, but every slot it forces off has a burst in every time slot, so its descriptors are replaced and none expires.
    * - Plan upsets of three or more bits are not modelled, and an issue that a re-lock interrupts counts the reads of its remaining entries twice in the expected ECC counters. The plan description does not say whether the reads that plan drops behind an erasure descriptor count.
      - No test makes such an upset or combines an upset with a re-lock.
+   * - An erasure marker from post's erasure queue has no cycle in the model's lane schedule, only a window from 34 cycles after it was queued to 545 cycles after the later of that and the hand-over at which the model sends it.
+     - The demodulator schedule is run with every such marker at both ends of its window, and each may hold back one later beat of its lane, so soft overflow is decided only where both give the same answer. These markers come only around re-locks, plan errors and replaced or expired descriptors. ``plan_upset_stall`` stalls the decoder while plan-error erasures are queued and leaves no record open to overflow.
+   * - A silence token that the model places can be dropped in the block, when the lane stays busy from the token's due cycle until the slot's next beat arrives. The model acts on the token at once.
+     - The record is the same either way, because the later samples make the same decisions and cuts. The beats that the token made in the model get no leave cycle and are counted at the end of each run (``demod_beats_timed``, 38 of 65,123 beats in ``strobe_faults``), and their soft overflow is open.

@@ -97,9 +97,9 @@ class bmcd_env;
   int terminal_words[int];
   bmcd_frame planned_frames[$];
   int prototype[BMCD_PROTO_TAPS/2];
-  // SLOT_FORCE_ON and SLOT_FORCE_OFF as written, and whether a slot was ever forced
-  bit [BMCD_SLOTS-1:0] forced_on;
-  bit [BMCD_SLOTS-1:0] forced_off;
+  // Force words as last written (on low, on high, off low, off high), and whether a slot was
+  // ever forced
+  bit [31:0] forced_words[4];
   bit forced_any;
 
   longint edge_index;
@@ -158,8 +158,7 @@ class bmcd_env;
     bursts_sent = 0;
     boundary_bursts = 0;
     crossing_bursts = 0;
-    forced_on = '0;
-    forced_off = '0;
+    forced_words = '{0, 0, 0, 0};
     forced_any = 0;
   endfunction
 
@@ -349,38 +348,8 @@ class bmcd_env;
   task reset(longint from, int cycles);
     reset_from = from;
     reset_to = from + cycles;
-    forced_on = '0;
-    forced_off = '0;
-    chain.note_force(from, forced_on, forced_off);
     wait_until(reset_to);
-  endtask
-
-  // Write the force registers whose half changes, each noted for the model at its APB edge
-  task force_slots(bit [BMCD_SLOTS-1:0] on, bit [BMCD_SLOTS-1:0] off);
-    bmcd_apb_result result;
-    if (on != 0 || off != 0) forced_any = 1;
-    for (int half = 0; half < 2; half++) begin
-      if (on[32*half+:32] != forced_on[32*half+:32]) begin
-        apb.transfer(1, REG_SLOT_FORCE_ON + 4 * half, on[32*half+:32], 4'hF, result);
-        if (result.slverr) begin
-          $display("ERROR: SLOT_FORCE_ON write refused at edge %0d", result.access_cycle);
-          errors++;
-        end
-        forced_on[32*half+:32] = on[32*half+:32];
-        chain.note_force(result.access_cycle, forced_on, forced_off);
-      end
-      if (off[32*half+:32] != forced_off[32*half+:32]) begin
-        apb.transfer(1, REG_SLOT_FORCE_OFF + 4 * half, off[32*half+:32], 4'hF, result);
-        if (result.slverr) begin
-          $display("ERROR: SLOT_FORCE_OFF write refused at edge %0d", result.access_cycle);
-          errors++;
-        end
-        forced_off[32*half+:32] = off[32*half+:32];
-        chain.note_force(result.access_cycle, forced_on, forced_off);
-      end
-    end
-    $display("INFO slots forced on %016h off %016h from edge %0d", forced_on, forced_off,
-             vif.cycle + 1);
+    forced_words = '{0, 0, 0, 0};
   endtask
 
   task wait_edges(int count);
@@ -410,6 +379,28 @@ class bmcd_env;
     program_slot_path();
     program_reports(report_period_frames);
     $display("INFO bring-up done at edge %0d", vif.cycle + 1);
+  endtask
+
+  // SLOT_FORCE_ON and SLOT_FORCE_OFF words that differ from those written, each noted for the
+  // model at the edge that ends its access
+  task force_slots(bit [BMCD_SLOTS-1:0] on, bit [BMCD_SLOTS-1:0] off);
+    bit [31:0] words[4];
+    bmcd_apb_result result;
+    words = '{on[31:0], on[63:32], off[31:0], off[63:32]};
+    if (on != 0 || off != 0) forced_any = 1;
+    foreach (words[w]) begin
+      if (words[w] == forced_words[w]) continue;
+      apb.transfer(1, ((w < 2) ? REG_SLOT_FORCE_ON : REG_SLOT_FORCE_OFF) + 4 * (w % 2), words[w],
+                   4'hF, result);
+      if (result.slverr) begin
+        $display("ERROR: write of %08h to force word %0d refused", words[w], w);
+        errors++;
+        continue;
+      end
+      forced_words[w] = words[w];
+      chain.set_force(w, words[w], result.access_cycle);
+    end
+    $display("INFO slots forced on %016h off %016h at edge %0d", on, off, vif.cycle + 1);
   endtask
 
   // Terminal frequency word in the block and in the model, before its bursts are planned
@@ -712,6 +703,6 @@ class bmcd_env;
 
   function int total_errors();
     return errors + apb.errors + monitor.errors + scoreboard.errors + schedule.errors +
-        report_port.errors + report_scoreboard.errors + upsets.errors;
+        report_port.errors + report_scoreboard.errors + upsets.errors + chain.errors;
   endfunction
 endclass
