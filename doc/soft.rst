@@ -94,7 +94,7 @@ A beat that completes a word tests the slot for space. For a beat that arrives a
 Records
 -------
 
-A record is queued when its burst closes, or at once for an erase beat. A slot's burst is open from its open beat until its close beat, or until an erase beat whose descriptor has the open burst's frame number and start tick. Such an erase beat ends the burst. Its buffer words are released, its packing register is cleared and only the header-only record of the erase beat is queued, so the burst still has exactly one record. An erase beat that matches no open burst of its slot leaves the slot's state alone. Records enter the record queue in the order of their close and erase beats at the input of ``bmcd_soft``. Beats of lanes 0 and 1 in the same cycle are taken lane 0 first. The record queue holds 384 records apart from the LLR buffer, so a header-only record never waits for buffer space. A record with cause plan error may take any place, while records with every other cause share 256 places. The other 128 are kept for plan-error erasures, because these reach the queue ahead of their time slot (see `Decoder stall`_). A record keeps its place in the queue until its ``tlast`` beat is transferred, so the count includes the record being sent. A close or erase beat that arrives in cycle *t* finds the queue full when 384 records are queued and not completed by a ``tlast`` transfer up to cycle *t* + 7. A record whose cause is not plan error also finds it full when 256 records with causes other than plan error are queued and not completed by then. The records counted are those queued for close and erase beats that arrived before cycle *t*, and for a beat of lane 1 also the one queued for lane 0 in cycle *t*. Such a record is dropped. Its buffer words are released as the table in `Buffer occupancy`_ gives, ``stat_dropped`` counts it and ``stat_drop_event`` pulses for one cycle. Two records dropped in the same cycle give one pulse.
+A record is queued when its burst closes, or at once for an erase beat. A slot's burst is open from its open beat until its close beat, or until an erase beat whose descriptor has the open burst's frame number and start tick. Such an erase beat ends the burst. Its buffer words are released, its packing register is cleared and only the header-only record of the erase beat is queued, so the burst still has exactly one record. An erase beat that matches no open burst of its slot leaves the slot's state alone. Records enter the record queue in the order of their close and erase beats at the input of ``bmcd_soft``. Beats of lanes 0 and 1 in the same cycle are taken lane 0 first. The queue takes a record from each lane in the same cycle, so erase beats that both lanes send in every cycle, as for a time slot whose 64 entries all fail SECDED decoding, are queued in order and without loss. The record queue holds 384 records apart from the LLR buffer, so a header-only record never waits for buffer space. A record with cause plan error may take any place, while records with every other cause share 256 places. The other 128 are kept for plan-error erasures, because these reach the queue ahead of their time slot (see `Decoder stall`_). A record keeps its place in the queue until its ``tlast`` beat is transferred, so the count includes the record being sent. A close or erase beat that arrives in cycle *t* finds the queue full when 384 records are queued and not completed by a ``tlast`` transfer up to cycle *t* + 7. A record whose cause is not plan error also finds it full when 256 records with causes other than plan error are queued and not completed by then. The records counted are those queued for close and erase beats that arrived before cycle *t*, and for a beat of lane 1 also the one queued for lane 0 in cycle *t*. Such a record is dropped. Its buffer words are released as the table in `Buffer occupancy`_ gives, ``stat_dropped`` counts it and ``stat_drop_event`` pulses for one cycle. Two records dropped in the same cycle give one pulse.
 
 Every record is two header beats, followed by the LLR beats of a record without a cause. ``tlast`` is asserted on the last beat. The output fetches the next record from the queue while it sends the current one, so with ``m_soft_tready`` high header-only records leave at one beat per cycle.
 
