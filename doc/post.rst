@@ -216,7 +216,7 @@ Within a lane, beats leave in the order of their blocks, and within a block in t
 Bursts
 ------
 
-Plan writes each slot's next descriptor. A descriptor is stored in cycle ``S``, ``BMCD_TERM_LATENCY + 1`` cycles after its ``desc_valid``, and the slot's pending bit is set from ``S + 1`` on. In normal operation the pending descriptor has become current before plan writes the next one. A slot that gets no block never switches, and `Descriptors that never switch`_ states what then happens to its pending descriptor. A descriptor with the erase flag is not stored. It enters its lane's erasure queue (32 entries) in cycle ``S + 3`` and leaves as a marker in the first cycle in which the lane has no other beat, with its tag and desc as for any marker. If a descriptor for a slot is stored in the slot's prefetch read cycle ``F_n`` or in one of the two cycles after it, the clear of the pending bit made in ``F_n + 2`` is dropped, so the new descriptor stays pending. The terminal's frequency word is looked up when the descriptor arrives, and a ``term_error`` sets ``BMCD_FLAG_COEF_ERROR`` in the stored descriptor, because the burst will be filtered with a frequency word of zero. Reserved rate code 3 is processed as rate code 2 everywhere, and the descriptor keeps its fields.
+Plan writes each slot's next descriptor. A descriptor is stored in cycle ``S``, ``BMCD_TERM_LATENCY + 1`` cycles after its ``desc_valid``, and the slot's pending bit is set from ``S + 1`` on. In normal operation the pending descriptor has become current before plan writes the next one. A slot that gets no block never switches, and `Descriptors that never switch`_ states what then happens to its pending descriptor. A descriptor with the erase flag is not stored. It enters its lane's erasure queue (33 entries) in cycle ``S + 3`` and leaves as a marker in the first cycle in which the lane has no other beat, with its tag and desc as for any marker. If a descriptor for a slot is stored in the slot's prefetch read cycle ``F_n`` or in one of the two cycles after it, the clear of the pending bit made in ``F_n + 2`` is dropped, so the new descriptor stays pending. The terminal's frequency word is looked up when the descriptor arrives, and a ``term_error`` sets ``BMCD_FLAG_COEF_ERROR`` in the stored descriptor, because the burst will be filtered with a frequency word of zero. Reserved rate code 3 is processed as rate code 2 everywhere, and the descriptor keeps its fields.
 
 For a burst with start ``(f, b)``, rate ``r``, symbol length ``T_r`` of 2, 4 or 8 ticks and marker lead ``M`` (``MARKER_LEAD_DATA`` for data bursts and 8 for synchronization and acquisition bursts), two times are derived, with ``F_r = D_r - 12``:
 
