@@ -11,7 +11,6 @@ module bmcd_soft_checker (
     input logic        record_push1,
     input logic        dropped0,
     input logic        dropped1,
-    input logic        stage_overrun,
     input logic        write_overrun,
     input logic [ 8:0] queue_count,
     input logic [ 8:0] record_count,
@@ -58,8 +57,8 @@ module bmcd_soft_checker (
   else $error("soft output valid in reset");
 
   // Queues never overflow
-  assert property (@(posedge clk) disable iff (!rst_n) !stage_overrun && !write_overrun)
-  else $error("soft staging or write queue overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) !write_overrun)
+  else $error("soft write queue overflow");
 
   assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 9'd384 && record_count <= 9'd384)
   else $error("soft record queue overflow");
@@ -111,7 +110,6 @@ bind bmcd_soft bmcd_soft_checker soft_checker (
     .record_push1 (record_push[1]),
     .dropped0     (dropped[0]),
     .dropped1     (dropped[1]),
-    .stage_overrun(out.stage_overrun),
     .write_overrun(out.write_overrun),
     .queue_count  (out.queue_count_reg),
     .record_count (record_count_reg),

@@ -81,66 +81,104 @@ module bmcd_soft_out (
     end
   endfunction
 
-  // Stage records into the queue
-  wire [       RECORD_W-1:0] stage_head;
-  wire                       stage_empty;
-  wire                       stage_pop = ~stage_empty;
+  // Write both lanes' records into the queue in one cycle
+  // Both lanes can send an erase beat in every cycle for a whole issue, so the
+  // queue takes two records per cycle. Even places sit in bank 0 and odd ones
+  // in bank 1, so the two records of a cycle never meet on a bank.
+  localparam integer BANK_ENTRIES = QUEUE_DEPTH / 2;
+  localparam integer BANK_ADDRESS_W = QUEUE_ADDRESS_W - 1;
+
+  reg                        stage0_valid_reg;
+  reg                        stage1_valid_reg;
+  reg  [       STORED_W-1:0] stage0_reg;
+  reg  [       STORED_W-1:0] stage1_reg;
   reg  [QUEUE_ADDRESS_W-1:0] queue_write_reg;
   reg  [QUEUE_ADDRESS_W-1:0] queue_read_reg;
   reg  [                8:0] queue_count_reg;
+  reg                        read_bank1_reg;
+  reg                        read_bank2_reg;
   wire                       queue_pop;
-  wire [       STORED_W-1:0] queue_stored;
+  wire [       STORED_W-1:0] bank_stored                                [0:1];
+  wire [       STORED_W-1:0] queue_stored = bank_stored[read_bank2_reg];
   wire [       RECORD_W-1:0] queue_read = unpack_record(queue_stored);
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [                3:0] stage_count;
-  wire                       stage_overrun;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  bmcd_fifo2 #(
-      .WIDTH(RECORD_W),
-      .DEPTH(8)
-  ) stage_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push0     (record_push0),
-      .push0_data(record_data0),
-      .push1     (record_push1),
-      .push1_data(record_data1),
-      .pop       (stage_pop),
-      .head      (stage_head),
-      .empty     (stage_empty),
-      .count     (stage_count),
-      .overrun   (stage_overrun)
-  );
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage0_valid_reg <= 1'b0;
+      stage1_valid_reg <= 1'b0;
+    end else begin
+      stage0_valid_reg <= record_push0;
+      stage1_valid_reg <= record_push1;
+    end
+  end
 
-  bmcd_ram_1r1w #(
-      .DEPTH(QUEUE_DEPTH),
-      .WIDTH(STORED_W)
-  ) queue_ram (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .read_enable  (queue_pop),
-      .read_address (queue_read_reg),
-      .read_data    (queue_stored),
-      .write_enable (stage_pop),
-      .write_address(queue_write_reg),
-      .write_data   (pack_record(stage_head))
-  );
+  always @(posedge clk) begin
+    if (record_push0) begin
+      stage0_reg <= pack_record(record_data0);
+    end
+    if (record_push1) begin
+      stage1_reg <= pack_record(record_data1);
+    end
+  end
 
-  // Wrap both queue pointers at the last place
+  // Step a queue pointer, wrapping after the last place
+  function [QUEUE_ADDRESS_W-1:0] queue_advance;
+    input [QUEUE_ADDRESS_W-1:0] pointer;
+    begin
+      queue_advance = (pointer == QUEUE_LAST) ? {QUEUE_ADDRESS_W{1'b0}} : pointer + 1'b1;
+    end
+  endfunction
+
+  // Lane 0 takes the first free place when both lanes write
+  wire [QUEUE_ADDRESS_W-1:0] second_place = queue_advance(queue_write_reg);
+  wire [QUEUE_ADDRESS_W-1:0] lane1_place = stage0_valid_reg ? second_place : queue_write_reg;
+  wire [1:0] stage_writes = {1'b0, stage0_valid_reg} + {1'b0, stage1_valid_reg};
+  wire [BANK_ADDRESS_W-1:0] lane0_row = queue_write_reg[QUEUE_ADDRESS_W-1:1];
+  wire [BANK_ADDRESS_W-1:0] lane1_row = lane1_place[QUEUE_ADDRESS_W-1:1];
+  wire [BANK_ADDRESS_W-1:0] read_row = queue_read_reg[QUEUE_ADDRESS_W-1:1];
+
+  genvar queue_bank;
+  generate
+    for (queue_bank = 0; queue_bank < 2; queue_bank = queue_bank + 1) begin : g_queue_bank
+      localparam [0:0] BANK = queue_bank;
+      wire lane0_here = stage0_valid_reg & (queue_write_reg[0] == BANK);
+      wire lane1_here = stage1_valid_reg & (lane1_place[0] == BANK);
+
+      bmcd_ram_1r1w #(
+          .DEPTH(BANK_ENTRIES),
+          .WIDTH(STORED_W)
+      ) queue_ram (
+          .clk(clk),
+          .rst_n(rst_n),
+          .read_enable(queue_pop & (queue_read_reg[0] == BANK)),
+          .read_address(read_row),
+          .read_data(bank_stored[queue_bank]),
+          .write_enable(lane0_here | lane1_here),
+          .write_address(lane0_here ? lane0_row : lane1_row),
+          .write_data(lane0_here ? stage0_reg : stage1_reg)
+      );
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (!rst_n) begin
       queue_write_reg <= {QUEUE_ADDRESS_W{1'b0}};
       queue_read_reg  <= {QUEUE_ADDRESS_W{1'b0}};
       queue_count_reg <= 9'd0;
+      read_bank1_reg  <= 1'b0;
+      read_bank2_reg  <= 1'b0;
     end else begin
-      if (stage_pop) begin
-        queue_write_reg <= (queue_write_reg == QUEUE_LAST) ? {QUEUE_ADDRESS_W{1'b0}} : queue_write_reg + 1'b1;
+      if (stage_writes == 2'd2) begin
+        queue_write_reg <= queue_advance(second_place);
+      end else if (stage_writes == 2'd1) begin
+        queue_write_reg <= second_place;
       end
       if (queue_pop) begin
-        queue_read_reg <= (queue_read_reg == QUEUE_LAST) ? {QUEUE_ADDRESS_W{1'b0}} : queue_read_reg + 1'b1;
+        queue_read_reg <= queue_advance(queue_read_reg);
       end
-      queue_count_reg <= queue_count_reg + {8'd0, stage_pop} - {8'd0, queue_pop};
+      queue_count_reg <= queue_count_reg + {7'd0, stage_writes} - {8'd0, queue_pop};
+      read_bank1_reg  <= queue_read_reg[0];
+      read_bank2_reg  <= read_bank1_reg;
     end
   end
 
