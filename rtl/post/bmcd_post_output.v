@@ -31,7 +31,7 @@ module bmcd_post_output #(
 
   localparam integer FIFO_DEPTH = 16;
   localparam integer FIFO_W = 4;
-  localparam integer ERASE_DEPTH = 32;
+  localparam integer ERASE_DEPTH = 33;
 
   wire data_clk;
   wire in_beat = in_info[INFO_BEAT];
