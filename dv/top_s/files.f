@@ -13,5 +13,6 @@ dv/top/env/bmcd_env_pkg.sv
 dv/top/tests/bmcd_tests_pkg.sv
 dv/checkers/bmcd_top_checker.sv
 dv/checkers/bmcd_post_checker.sv
+dv/checkers/bmcd_soft_checker.sv
 dv/checkers/bmcd_monitor_checker.sv
 dv/top/tb_bmcd_top.sv

@@ -727,6 +727,17 @@ module tb_soft;
     for (int slot = 0; slot < 64; slot += 16) place_plan_error(slot, start + 1300 + slot);
   endfunction
 
+  // Erase beats on both lanes in every cycle, four issues back to back
+  // Each round is one time slot of uncorrectable entries in all 64 slots, with
+  // both lanes sending their 32 erasures in the same cycles.
+  function automatic void place_erase_both_lanes(int start);
+    for (int round = 0; round < 4; round++) begin
+      for (int slot = 0; slot < 64; slot++) begin
+        place_plan_error(slot, start + 32 * round + (slot % 32));
+      end
+    end
+  endfunction
+
   // Hand each placed beat to its lane once its cycle has come
   task automatic run_timed();
     int next = 0;
@@ -836,6 +847,7 @@ module tb_soft;
     int expect_drops;
     int l_ts;
     string pattern;
+    bit stall_pattern;
 
     if (!$value$plusargs("blocks=%d", blocks)) blocks = 300;
     if (!$value$plusargs("len_min=%d", len_min)) len_min = 1;
@@ -880,12 +892,14 @@ module tb_soft;
 
     // Directed stall of exactly two time slots from the first close
     if (pattern != "") begin
-      ready_mode = "close";
-      stall_low = 2 * l_ts * PERIOD;
+      stall_pattern = (pattern != "erase_both_lanes");
+      ready_mode = stall_pattern ? "close" : "high";
+      stall_low = stall_pattern ? 2 * l_ts * PERIOD : 0;
       blocks = 0;
       case (pattern)
         "plan_error_stall": place_plan_error_stall(cycle + 10, l_ts * PERIOD);
         "reserve_fill": place_reserve_fill(cycle + 10);
+        "erase_both_lanes": place_erase_both_lanes(cycle + 10);
         default: $fatal(1, "unknown pattern %s", pattern);
       endcase
       $display("INFO pattern %s, %0d records planned, cycle %0d", pattern, planned_records, cycle);
@@ -973,11 +987,11 @@ module tb_soft;
                  planned_records, expect_drops);
         errors++;
       end
-      if (pattern != "" && longest_low != stall_low) begin
+      if (stall_pattern && longest_low != stall_low) begin
         $display("ERROR tready low for %0d cycles, the stall is %0d", longest_low, stall_low);
         errors++;
       end
-      if (pattern != "" && peak_records != planned_records - expect_drops) begin
+      if (stall_pattern && peak_records != planned_records - expect_drops) begin
         $display("ERROR at most %0d records queued, the stall should hold %0d", peak_records,
                  planned_records - expect_drops);
         errors++;
