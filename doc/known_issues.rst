@@ -37,8 +37,6 @@ Failing tests
      - Reason
    * - ``top_s`` ``soft_overflow``
      - The reference model still expects every demodulator decision within 64 cycles of the on-time sample of symbol ``k + L``. With the five-cycle slot change the beat schedule of the demodulator description lets a decision of a fully loaded lane leave up to about 20 cycles later than that. With seed 25 the model gives an overflow erasure for the frame 2, time slot 0 burst of slot 54, and the block delivers its full record (98 beats, 765 LLRs). The model is to follow that schedule.
-   * - ``top_s`` ``known_plan_upset_dense`` (seed 33)
-     - Two check bits are inverted in the time slot 2 and 3 entries of all 64 slots (``N_TS`` 4, ``L_TS`` 19, a full-length burst in every entry, ``m_soft_tready`` always high), so each of these time slots must give 64 plan-error erasures per frame. In frames 2, 3 and 4 the erasures of slots 19 to 22 and 54 to 57 never arrive, and those of slots 26 to 31, 62 and 63 arrive twice, in both time slots, while ``SOFT_DROPPED`` stays 0. The same plan loses 7 erasures per time slot with 56 slots upset and none with 48 (``plan_upset_stall``). The plans of seeds 34, 35 and 36 lose none with all 64 slots upset. The cause lies in the RTL and has not been found.
 
 No other test fails. The three tests listed as failing in the previous release pass under their plain names: ``top_s`` ``coef_error_monitors`` (the test now repairs every coefficient of the broken codeword), ``top_a`` ``bad_input`` (the test reads the record counters after the output has drained) and ``unit/tmon`` ``paused_stream_1024`` (the time-out no longer fires in the cycle of a beat).
 
@@ -54,8 +52,6 @@ Limitations
      - The erasure run is paced to the soft output, ``R + 7E`` cycles from the first read for ``R`` entries read and ``E`` planned (``smoke/plan`` ``relock_long``, ``top_s`` ``relock_long``).
    * - The plan checker counts monitor windows per time slot, not by overlap in time, and counts the active and the new plan apart at the frame edge. A plan with ``N_TS`` of 2 that fills its count to eight is therefore rejected after an active plan that spills a window, even after a copy of itself.
      - The count never accepts an overload, and it needs no per-cycle window list. With ``N_TS`` of 1 a window longer than the frame counts twice in time slot 0 (``smoke/plan`` ``monitor_count``, ``top_s`` ``monitor_count``).
-   * - A lane's erasure queue in ``bmcd_post`` can overflow, and lose a record without a count, when nearly every descriptor of one lane and time slot carries ``ERASE`` while the lane sends a beat in every cycle.
-     - Each descriptor takes at most one of the 32 entries, and expiries wait for an empty queue, so only uncorrectable errors in about 32 plan entries of one lane and time slot fill it (slot processing and stream descriptions). The bound checker asserts that no entry meets a full queue, and no test reaches that case.
    * - Idle slots still cost corner-turn writes in ``bmcd_post`` and last-stage work in ``bmcd_fft``.
      - The slot enable of a block becomes valid only after the FFT has sent most of that block's ticks. Holding that work for idle slots needs the enables from ``bmcd_plan`` one unit earlier.
    * - ``bmcd_csr`` drives ``check_grant`` combinationally from ``shadow_bank``, an exception to registered unit outputs.

@@ -353,3 +353,6 @@ The testbench in ``dv/smoke/soft`` drives both input lanes with bursts on up to 
    * - ``stall_reserve``
      - As ``stall_plan_error``, with 256 one-symbol bursts, then 4 more, then 128 plan-error erase beats, then 4 more
      - 384 records queued at once, the 8 records offered beyond the two limits dropped
+   * - ``erase_both_lanes``
+     - Ready high. Both lanes send a plan-error erase beat in every cycle for 128 cycles, as four issues of 64 uncorrectable entries in a row
+     - 256 records in order, none lost or repeated, no drop, peak 197 records queued. Before the queue took two records per cycle, the soft checker found its staging FIFO overrun in this test

@@ -399,9 +399,9 @@ Tests
    * - ``plan_upset_stall``
      - ``N_TS`` 4 and ``L_TS`` 19 with a full-length burst in every entry. Two check bits of the time slot 2 and 3 entries of 24 slots are inverted after frame 1 has issued them, so frame 2 erases 48 entries. In frame 2 ``m_soft_tready`` goes low for exactly ``2 * L_TS * 320`` = 12,160 cycles. The stall starts before time slot 2 is issued and after 64 cycles with ``m_soft_tvalid`` low and ``m_soft_tready`` high, which shows that the record queue was empty a few cycles earlier. Frame 3 runs under the same upsets, then a commit replaces the bank.
      - The stall lasted 12,160 cycles, and all 48 erased entries were read inside it. Every planned burst has exactly one record, compared with the model. ``SOFT_DROPPED`` 0, ``CNT_PLAN_UNCORRECTABLE`` and ``SOFT_PLAN_ERROR`` as the model gives
-   * - ``known_plan_upset_dense``
+   * - ``plan_upset_dense``
      - As ``plan_upset_stall`` without the stall, with the time slot 2 and 3 entries of all 64 slots inverted for three frames
-     - As ``plan_upset_stall``. Fails, see the known issues
+     - As ``plan_upset_stall``
 
 Because every slot closes one burst per time slot with this plan, the stall queues about 128 records with other causes besides the erasures. The test therefore shows that the erasures are kept within the stall limit, but it cannot fill the 256 places of the other causes.
 
@@ -422,8 +422,8 @@ These results come from one run of each test with the seed in ``tests.txt``, on 
      - Passes. 14 plan-error erasures over 22 entry frames checked, all bit exact with the raw fields, among 1,924 records all compared. ``CNT_PLAN_UNCORRECTABLE`` 18 (14 issue reads and 4 checker reads), ``SOFT_PLAN_ERROR`` 14, ``PLAN_ERROR_ADDRESS`` 2229 and 2272 (bank 1, entries 181 and 224), the stale commit rejected with cause uncorrectable at entry 22. 0.8 min.
    * - ``plan_upset_stall`` (33)
      - Passes. ``m_soft_tready`` low for 12,160 cycles with all 48 erased entries read inside the stall. 190 records left in the 2,536 cycles after it, none dropped, 1,173 records all compared, of which 96 are plan-error erasures. 0.6 min.
-   * - ``known_plan_upset_dense`` (33)
-     - Fails. The bound top checker stops the run at the second erasure of slot 26 in time slot 2 of frame 2. Run on with ``+verilator+error+limit+100000``, 384 plan-error erasures are counted in ``SOFT_PLAN_ERROR`` and 384 arrive, but 48 of them repeat an erasure already sent, and 48 entry frames get none. 0.8 min.
+   * - ``plan_upset_dense`` (33)
+     - Passes, on the RTL whose soft record queue takes a record from each lane in one cycle. 384 plan-error erasures over 640 entry frames checked, among 1,429 records all compared, ``CNT_PLAN_UNCORRECTABLE`` and ``SOFT_PLAN_ERROR`` 384 as the model gives, ``SOFT_DROPPED`` 0. Before that change both lanes sent their erasures in the same cycles, the eight-record staging FIFO in front of the queue overran and wrapped, and 48 erasures were lost while 48 others arrived twice. 0.8 min.
 
 The same build also passed ``plan_rewrite``, ``bad_input`` and ``strobe_faults``, whose path through the chain and the scoreboard the upset model touches.
 
@@ -568,7 +568,7 @@ Invariants and corner cases
      - One and two bits of stored entries of the active bank inverted through ``PLAN_UPSET`` in traffic, before and after their issue reads, on planned and empty entries
      - Single-bit errors corrected and counted with normal records. For double-bit errors one plan-error erasure for the slot and time slot in every frame until a commit replaces the bank, every other record bit exact, counters, ``irq`` and ``PLAN_ERROR_ADDRESS``
      - Counters
-     - Passing (``top_s`` and ``top_a`` ``plan_upset_corrected``, ``plan_upset_erasure``). Failing with every entry of two neighbouring time slots uncorrectable (``top_s`` ``known_plan_upset_dense``)
+     - Passing (``top_s`` and ``top_a`` ``plan_upset_corrected``, ``plan_upset_erasure``, and with every entry of two neighbouring time slots uncorrectable ``top_s`` ``plan_upset_dense``)
    * - Reset in mid-traffic
      - Reset at random cycles of a loaded beam, then a beam sample, a strobe and an APB access in the first cycle after it
      - No record for the cleared plan, the next committed plan runs bit for bit
