@@ -117,3 +117,8 @@ The architecture was reviewed before design work by working concrete cases throu
      - high
      - A replaced or expired pending descriptor leaves through the lane's erasure queue with ``ERASE`` added, so its burst gets one header-only record with cause plan error, or one missed outcome.
      - ``smoke/post`` ``forced_replace``, ``forced_expire``, ``forced_lane1``, ``top_s`` ``replace``, ``forced_off``, ``forced_off_half``, ``top_a`` ``forced_off``
+   * - 22
+     - With every entry of two neighbouring time slots uncorrectable, both lanes pushed erasure records in most cycles into an eight-entry staging queue in front of the soft record queue, which wrote one record per cycle. The staging queue wrapped, so eight erasures were lost and eight sent twice, with no drop counted.
+     - high
+     - The record queue is split into an even and an odd bank and takes a record from each lane in one cycle, so the staging queue is gone. The post erasure queue holds 33 entries per lane, the 32 descriptors of one issue and one expiry.
+     - ``top_s`` ``plan_upset_dense``, ``smoke/soft`` ``erase_both_lanes`` (fails on the earlier queue). No test fills the post erasure queue to its depth (see the known issues)
