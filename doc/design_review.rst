@@ -66,7 +66,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - The front end cannot follow occupancy and was estimated at 35% to 50% of full-load power, which puts the 45% target at 25% occupancy out of reach.
      - high
      - The front end is built for low energy (shared coefficient reads, bank-gated sample buffer, least widths, idle hold), and slot enables cover only filter fill to last decision.
-     - ``make synth-frontend`` estimates the front end's power with activity on ports and clock gates only. ``make power`` compares full and 25% load with activity from gate-level runs of each unit inside an RTL top level. Five of the ten units have run (12.80 mW at full load, 12.77 mW at 25%, none follows occupancy), and the five largest have not, so the ratio is not yet measured (see the known issues)
+     - ``make synth-frontend`` estimates the front end's power with activity on ports and clock gates only. ``make power`` compares full and 25% load with activity from gate-level runs of each unit inside an RTL top level. Every unit has now run: the front end draws 15.1% of full load, under the 27% budget, but the block draws 55.3% at 25% occupancy, so the target is still missed by other units (see the known issues)
    * - 12
      - With pairs of identical symbols the per-burst bound on the timing error is 1.26% of a symbol, so no single 128-symbol burst can meet 1%.
      - high

@@ -60,7 +60,7 @@ After the flow, ``syn/pnr_report.tcl`` loads the final database and parasitics a
 Gate-level simulation
 ---------------------
 
-``make gate`` runs two checks on the build S netlist.
+``make gate`` runs two checks on the build S netlist. Set ``GATE_BUILD=a`` for the build A netlist and ``RESET_ONLY=1`` for the reset check alone.
 
 The reset check (``dv/gate/tb_bmcd_gate_reset.v``) runs in Icarus with the ASAP7 cell models and the macro models of ``rtl/macros``, so every flop and macro starts unknown. It holds reset for 8 cycles with all inputs known, then runs 100 cycles with a valid beam and reads the ``ID`` register. The run is short because Icarus evaluates every cell of the netlist in every cycle. It fails if a control output (``m_soft_tvalid``, ``m_soft_tlast``, ``m_report_tvalid``, ``m_report_tlast``, ``s_apb_pready``, ``s_apb_pslverr``, ``irq``) is unknown at the end of reset or in any later cycle, if one of them is high at the end of reset, or if ``ID`` reads wrong.
 
@@ -92,79 +92,132 @@ The ``make power`` figures below were not rerun with this change.
 Results
 -------
 
-Synthesis of build S (``make synth``, slow corner, 3,051 ps, data pins only) gave the figures below on the RTL that contains the per-bank write register of the ``bmcd_pfb`` sample buffer. Cells include the macros, and area includes the macro area.
+Synthesis of builds S and A (``make synth``, slow corner, 3,051 ps, data pins only) ran side by side on the final RTL of this release. Cells include the macros, and area includes the macro area. Each build took 36 minutes in Yosys and peaked at 2.6 GB.
 
 .. list-table::
-   :header-rows: 1
+   :header-rows: 2
 
    * - Unit
+     - Build S
+     -
+     -
+     -
+     - Build A
+     -
+     -
+     -
+   * -
      - Cells
      - Area (um^2)
      - Macros
-     - Worst setup slack (ps)
+     - Slack (ps)
+     - Cells
+     - Area (um^2)
+     - Macros
+     - Slack (ps)
    * - ``bmcd_in``
-     - 8,250
-     - 994
+     - 8,224
+     - 993
      - 0
-     - +792
+     - +792.1
+     - 8,224
+     - 993
+     - 0
+     - +792.1
    * - ``bmcd_pfb``
-     - 248,631
-     - 32,180
+     - 202,717
+     - 28,100
      - 0
-     - +1,347
+     - +1,371.7
+     - 202,804
+     - 28,101
+     - 0
+     - +1,371.7
    * - ``bmcd_fft``
-     - 41,116
-     - 5,348
+     - 42,003
+     - 5,463
      - 0
-     - +1,071
+     - +1,047.5
+     - 42,003
+     - 5,463
+     - 0
+     - +1,047.5
    * - ``bmcd_post``
-     - 223,615
-     - 39,646
-     - 102
-     - +1,198
-   * - ``bmcd_vv``
-     - 150,478
-     - 24,338
+     - 226,682
+     - 40,516
+     - 104
+     - +1,193.8
+     - 226,858
+     - 40,521
+     - 104
+     - +1,200.3
+   * - ``bmcd_vv`` / ``bmcd_pre``
+     - 151,174
+     - 24,394
      - 72
-     - -237
+     - +1,124.6
+     - 206,733
+     - 31,566
+     - 70
+     - +717.6
    * - ``bmcd_tmon``
-     - 168,172
-     - 19,063
+     - 163,620
+     - 18,772
      - 0
-     - +837
+     - +873.1
+     - 162,008
+     - 18,672
+     - 0
+     - +873.1
    * - ``bmcd_soft``
-     - 80,285
-     - 65,858
-     - 30
-     - +1,324
+     - 74,250
+     - 65,714
+     - 32
+     - +1,394.0
+     - 74,250
+     - 65,714
+     - 32
+     - +1,384.9
    * - ``bmcd_rpt``
-     - 31,634
-     - 57,569
+     - 30,790
+     - 57,505
      - 16
-     - +837
+     - +844.6
+     - 30,790
+     - 57,505
+     - 16
+     - +844.6
    * - ``bmcd_plan``
-     - 28,508
-     - 3,909
+     - 28,430
+     - 3,905
      - 0
-     - +1,572
+     - +1,637.5
+     - 28,892
+     - 3,954
+     - 0
+     - +1,637.5
    * - ``bmcd_csr``
-     - 23,873
-     - 16,975
+     - 30,675
+     - 17,718
      - 11
-     - +1,450
+     - +1,450.3
+     - 30,675
+     - 17,718
+     - 11
+     - +1,450.3
    * - Block
-     - 1,004,562
-     - 266,043
-     - 231
-     - -237
+     - 958,565
+     - 263,208
+     - 235
+     - +792.1
+     - 1,013,237
+     - 270,347
+     - 233
+     - +717.6
 
-The sample-buffer fanout from ``bmcd_in`` no longer limits the block. Three endpoints fail, all in lane 1 of the ``bmcd_vv`` front, with a total negative slack of 656 ps. The worst path runs from ``demod/lane1/front/_21276_`` to ``demod/lane1/front/_19693_``. It passes through the write and enable nets of the context RAM, which is 33 ``fakeram_32x46`` macros wide, so each net carries 33 macro pins. ABC maps the front without seeing those pins inside the RAM wrapper, and in lane 1 it drove both nets with ``INVx1`` cells (1,081 ps and 1,254 ps). Lane 0 has the same logic and passes with +1,295 ps. The enable, write and address of the context RAM in ``bmcd_pre`` now come from flops, which costs one cycle at each slot change. The same stage in ``bmcd_vv`` gave +1,075.8 ps for ``bmcd_vv`` synthesized alone (``scripts/synth.sh rtl/bmcd_s.f bmcd_vv``), but it moves the decisions of ``bmcd_vv`` off the schedule of its description, so it was taken out until the description and the model follow it. A second run of ``make synth`` for build S, on the final RTL of this release with that stage still in ``bmcd_vv``, gave 954,682 cells, 261,727 um^2, 231 macros and a worst setup slack of +792.1 ps with no failing endpoint. The worst path is then inside ``bmcd_in``. Per unit: ``bmcd_in`` +792, ``bmcd_pfb`` +1,347, ``bmcd_fft`` +1,048, ``bmcd_post`` +1,198, ``bmcd_vv`` +1,106, ``bmcd_tmon`` +870, ``bmcd_soft`` +1,358, ``bmcd_rpt`` +837, ``bmcd_plan`` +1,572 and ``bmcd_csr`` +1,450 ps.
+No endpoint fails in either build. The worst path of build S lies inside ``bmcd_in`` (``in/_9522_`` to ``in/_9553_``), and that of build A in lane 1 of ``bmcd_pre``, from its beat queue into its front end. The window context RAM controls of ``bmcd_vv`` now come from flops, as those of ``bmcd_pre`` do, which took ``bmcd_vv`` from -236.9 ps in the previous release to +1,124.6 ps. The stage costs one cycle at each slot change, and the demodulator description gives the beat schedule that follows. The figures of ``bmcd_soft`` include its record queue of 384 places in two banks, and those of ``bmcd_post`` its erasure path for descriptors of slots forced off.
 
-The power estimate with default activity was stopped after the timing run, to free memory for other jobs. Build A has not been synthesized as a whole on this RTL, because its run was stopped twice to keep the shared machine from running out of memory. Its own unit, ``bmcd_pre``, synthesized alone from the build A file list (``scripts/synth.sh rtl/bmcd_a.f bmcd_pre``), gives 206,607 cells, 31,513 um^2, 70 macros and a worst setup slack of +738 ps.
-
-The ``bmcd_csr`` figures in the table predate the plan upset injection, the held coefficient-error flag and the split of ``bmcd_csr`` into submodules. ``bmcd_csr`` synthesized alone with them (``scripts/synth.sh rtl/bmcd_s.f bmcd_csr``) gives 30,763 cells, 17,740 um^2, 11 macros and a worst setup slack of +1,383.8 ps, from ``PADDR`` into the APB slave. The coefficient memory takes 14,993 of the cells with its macros, including one flag per coefficient for the codewords under repair. The whole block has not been synthesized again.
-
-Layout results (``make pnr``) are given per unit. Runtime is wall time on a shared machine.
+Layout results (``make pnr``) are given per unit. Runtime is wall time on a shared machine. No layout ran in this release.
 
 .. list-table::
    :header-rows: 1
@@ -192,60 +245,108 @@ Layout results (``make pnr``) are given per unit. Runtime is wall time on a shar
 
 The other units have not been laid out yet. The flow needs about 18 GB for 60,000 cells on ASAP7, so ``bmcd_soft``, ``bmcd_tmon``, ``bmcd_vv``, ``bmcd_pre``, ``bmcd_post`` and ``bmcd_pfb`` need a machine with more memory or a layout at reduced sizes.
 
-An earlier build S netlist failed the reset check of ``make gate``. ``m_soft_tlast`` was unknown in the last reset cycle and in every cycle after it, because it came straight from the head word of the soft output FIFO, whose storage is not reset. Every other control output was known and low, and ``ID`` read 0x424D4344 without error. ``m_soft_tlast`` is now gated with ``m_soft_tvalid``. The macros print a warning at the first clock edge, before reset has reached their enables, and lose their contents, which is expected from an unknown start.
+Gate-level simulation
+^^^^^^^^^^^^^^^^^^^^^
 
-The reset check has not run on the netlist above. Icarus needs about 10 KB per cell to compile the netlist with the ASAP7 models (105 MB for ``bmcd_in`` alone), so about 10 GB for the block. The compile passed 8.2 GB and was stopped while a layout held 7 GB of the same machine. Run it alone with ``RESET_ONLY=1 scripts/gate.sh``.
+The reset check of ``make gate`` passed on the build S netlist of the synthesis above (``RESET_ONLY=1 scripts/gate.sh``, 958,565 cells). Every control output was known and low at the end of reset and known in every later cycle, and ``ID`` read 0x424D4344 without PSLVERR. The Icarus compile and run took 4 minutes. The macro models warn at the first clock edge, before reset has reached their enables, that their contents are lost, which is expected from an unknown start. The same check passed on the build A netlist (``GATE_BUILD=a RESET_ONLY=1 scripts/gate.sh``, 1,013,237 cells), also in 4 minutes.
 
-The traffic check and ``make power`` have not been run on the whole netlist. Verilator parses every module of the files it is given, so a run on the 117 MB netlist takes 6.2 GB before it elaborates even the smallest unit. Verilated alone from its own file, ``bmcd_fft`` (41,116 cells) takes 1.0 GB, and ``bmcd_pfb`` (248,631 cells) should take about 6 GB at the same rate. A whole-netlist bench therefore has to give each unit its own Verilator run on its own file and link the results under the bench. Verilator's ``--hierarchical`` mode does not do that, because every block is verilated from the full file list. The netlist bench itself has been run on the RTL in place of the netlist, where it compares 303 records at full load and 28 records at 25% occupancy with the reference model without error.
+The whole netlist has never been simulated in one traffic run. Verilator parses every module of the files it is given, so a build of the 112 MB netlist takes more than 6 GB before it elaborates the smallest unit, and a build of one unit with a netlist of 200,000 cells takes up to 6 GB and 40 to 130 minutes. The traffic check is therefore run unit by unit, by the runs of ``make power``: each unit of build S runs as its own netlist inside the RTL top level, at 64 and at 16 busy slots, and the bench compares every record received with the reference model. All ten units of build S have passed such a run (98 records compared at full load and 22 at 25% occupancy in each run), on the RTL given below. ``bmcd_pre`` of build A has not, because the power bench builds build S only.
 
-``make power`` has been run for five of the ten units so far, on build S RTL of commit ``91dce45`` (the five units are the same in ``e83baf9``), with every pin of each unit annotated from its own gate-level run. The five units were netlists together in one run, and the other units were RTL. Both runs compared their records with the reference model without error (105 records at full load and 24 at 25% occupancy). The figures below are dynamic power (internal plus switching) in mW. Every unit carries its own synthesis, so the area figures above do not apply.
+Power
+^^^^^
+
+``make power`` ran on the RTL of commit ``c95830f``, before this release's clock gates and operand holds in ``bmcd_rpt``, ``bmcd_fft`` and ``bmcd_pfb``, the ``bmcd_vv`` context stage and the later fixes in ``bmcd_post``, ``bmcd_soft`` and ``bmcd_csr``. Each unit was synthesized alone, so the cell counts differ slightly from the table above. The groups ran in two waves of two or three side by side on this machine, with the report step of each rerun once the clock-gate transition fix above was in (``REPORT_ONLY=1``), which raised ``bmcd_pfb`` from 8.081 to 8.376 mW and ``bmcd_soft`` from 6.150 to 6.872 mW at full load. Figures are dynamic power (internal plus switching) in mW at full load and at 25% occupancy.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Pins annotated
      - Full load
      - 25% occupancy
      - Ratio
-     - Largest part at 25%
+     - Full: sequential, combinational, clock, macro
+     - 25%: sequential, combinational, clock, macro
    * - ``bmcd_in``
-     - 27,464
-     - 0.532
-     - 0.526
-     - 0.99
-     - Combinational 0.285
+     - 0.537
+     - 0.525
+     - 0.98
+     - 0.243, 0.293, 0.000, 0.000
+     - 0.240, 0.285, 0.000, 0.000
+   * - ``bmcd_pfb``
+     - 8.376
+     - 8.350
+     - 1.00
+     - 1.822, 6.244, 0.311, 0.000
+     - 1.826, 6.214, 0.311, 0.000
    * - ``bmcd_fft``
-     - 131,622
-     - 3.215
-     - 3.215
-     - 1.00
-     - Combinational 2.269
-   * - ``bmcd_plan``
-     - 99,789
-     - 1.153
-     - 1.167
-     - 1.01
-     - Sequential 1.150
-   * - ``bmcd_csr``
-     - 83,247
-     - 6.251
-     - 6.221
-     - 1.00
-     - Macros 4.954
+     - 3.030
+     - 3.015
+     - 0.99
+     - 0.795, 2.143, 0.093, 0.000
+     - 0.798, 2.124, 0.093, 0.000
+   * - ``bmcd_post``
+     - 28.246
+     - 9.958
+     - 0.35
+     - 7.161, 4.074, 0.835, 16.176
+     - 3.641, 0.957, 0.252, 5.108
+   * - ``bmcd_vv``
+     - 24.253
+     - 11.632
+     - 0.48
+     - 8.078, 2.101, 0.091, 13.985
+     - 7.660, 0.509, 0.023, 3.441
+   * - ``bmcd_soft``
+     - 6.872
+     - 2.552
+     - 0.37
+     - 2.253, 0.926, 0.212, 3.481
+     - 1.434, 0.219, 0.060, 0.839
+   * - ``bmcd_tmon``
+     - 0.301
+     - 0.208
+     - 0.69
+     - 0.197, 0.088, 0.015, 0.000
+     - 0.146, 0.056, 0.006, 0.000
    * - ``bmcd_rpt``
-     - 108,954
-     - 1.644
-     - 1.644
+     - 0.242
+     - 0.239
+     - 0.99
+     - 0.234, 0.002, 0.001, 0.005
+     - 0.237, 0.001, 0.001, 0.000
+   * - ``bmcd_plan``
+     - 1.156
+     - 1.169
+     - 1.01
+     - 1.138, 0.004, 0.013, 0.000
+     - 1.152, 0.004, 0.013, 0.000
+   * - ``bmcd_csr``
+     - 6.128
+     - 6.100
      - 1.00
-     - Sequential 1.643
-   * - Sum of the five
+     - 0.862, 0.264, 0.040, 4.962
+     - 0.862, 0.245, 0.040, 4.954
+   * - Sum of the units run
+     - 79.141
+     - 43.747
+     - 0.55
      -
-     - 12.796
-     - 12.773
+     -
+   * - Front end (``bmcd_in``, ``bmcd_pfb``, ``bmcd_fft``)
+     - 11.943
+     - 11.889
      - 1.00
+     -
      -
 
-None of these units follows occupancy. In ``bmcd_csr`` the seven coefficient RAM macros draw 0.706 mW each, because the filter bank reads them in 32 of every 40 cycles at any occupancy. ``bmcd_rpt`` received no measurement in these runs, which carry data bursts only, so none of its 1.6 mW follows load. These runs were made before its measurement and record queues, which hold most of its flops, were put behind clock gates, so those flops were clocked in every cycle. Its queues and its control, engine, drain and counter flops have since been put behind clock gates (see the power section of the monitors page), and ``make power`` has not been run on that RTL.
+The block draws 79.141 mW at full load and 43.747 mW at 25% occupancy, a ratio of 0.553 against the target of 0.45, so the target is missed. ``make power`` prints these sums and fails on the ratio. The front end draws 11.943 mW, 15.1% of full load, below the architecture's budget of 27%, and does not follow occupancy, as the architecture expects. The bench build of ``bmcd_post`` took 2 hours 30 minutes in Verilator beside the other work.
 
-``bmcd_tmon``, ``bmcd_soft``, ``bmcd_vv``, ``bmcd_post`` and ``bmcd_pfb`` have been synthesized alone but not yet run, so the block's ratio has not been measured yet. Their bench builds were stopped unfinished on a shared machine, after Verilator alone had run for 27 to 70 minutes and up to 4 GB per group. The five measured units took 25 minutes to verilate, 20 minutes to compile and 6 minutes to run both loads.
+These parts do not follow occupancy, in order of their draw at 25% occupancy:
+
+* ``bmcd_pfb`` and ``bmcd_fft`` (11.37 mW) filter and transform the whole beam at any load.
+* ``bmcd_post`` draws 9.96 mW at 25% occupancy, 0.353 of its full load, with 3.64 mW in flops and 5.11 mW in macros. Its corner turn writes every slot of every block, because the slot enables arrive after the FFT has sent most of a block.
+* The flops of ``bmcd_vv`` draw 7.66 mW at 25% occupancy against 8.08 mW at full load, so most of them are clocked whatever the slot enables say. Which of them has not been traced yet. Its context macros follow occupancy (3.44 against 13.99 mW).
+* The coefficient macros of ``bmcd_csr`` (4.95 mW at both loads), which the filter bank reads in 32 of every 40 cycles. Reading each row once for branches ``p`` and ``63 - p`` and holding the macros disabled in the idle cycles is not yet built.
+* The flops of ``bmcd_plan`` (1.15 mW at both loads), which are clocked in every cycle.
+
+``bmcd_soft`` follows occupancy (0.37), and so does ``bmcd_tmon`` (0.69) with its small draw. ``bmcd_rpt`` drew 0.24 mW at both loads, because the runs carry few monitor bursts. The clock gates and operand holds added to ``bmcd_rpt``, ``bmcd_fft`` and ``bmcd_pfb`` in this release are not in these figures.

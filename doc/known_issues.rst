@@ -17,15 +17,11 @@ Targets not yet measured or not met
    * - Target
      - Status
    * - Use case 4, dynamic power at 25% occupancy at most 45% of full load (``make power``)
-     - Not measured for the block. ``make power`` now takes activity from gate-level runs of each unit inside an RTL top level, because a Verilator build of the whole netlist does not fit in memory. Five of the ten units have run, with every pin annotated and every record compared with the model: ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr`` and ``bmcd_rpt`` draw 12.80 mW at full load and 12.77 mW at 25% occupancy, so none of them follows occupancy (the coefficient macros of ``bmcd_csr`` alone draw 4.95 mW). The bench builds of ``bmcd_pfb``, ``bmcd_post``, ``bmcd_vv``, ``bmcd_tmon`` and ``bmcd_soft`` were stopped unfinished after 27 to 70 minutes of Verilator each, up to 4 GB, on the shared machine, so the ratio and the front end's share are not known. This is the second attempt at the figure.
-   * - Whole-block setup slack at 3,051 ps before placement (``make synth``)
-     - Missed in build S by -236.9 ps (3 endpoints, total -656.2 ps), on the RTL with the per-bank write register of the sample buffer, which removed the earlier -3,403 ps. The three endpoints are in the window front end of ``bmcd_vv`` lane 1, where the write and enable of the context RAM each drive 33 macro pins and feed the state update. Those controls now come from registers, as in ``bmcd_pre``, so a slot change of ``bmcd_vv`` takes 5 cycles, and the demodulator description gives the beat schedule that follows. ``bmcd_vv`` synthesized alone with the stage (``scripts/synth.sh rtl/bmcd_s.f bmcd_vv``) meets timing with +1,075.8 ps, and ``make synth`` of build S with the stage in place met timing with +792.1 ps and no failing endpoint (954,682 cells). The block has not been synthesized again since the stage went back in. This is the second attempt at the block's timing. Build A was not run to the end on this RTL, because it was stopped twice when the shared machine fell below 2 GB of free memory. The run also predates the clock gates added to ``bmcd_post``, ``bmcd_soft``, ``bmcd_tmon`` and ``bmcd_rpt`` and the front-end power changes.
+     - Missed with 55.3%: every unit of build S ran as its own netlist inside the RTL top level with every pin annotated, and the block draws 79.141 mW at full load and 43.747 mW at 25% occupancy. This is the third attempt at the figure and the first with every unit measured. The front end draws 11.943 mW, 15.1% of full load, below the architecture's 27% budget, so the front end is not what keeps the block from the target. The parts that do not follow occupancy are the front end (11.37 mW in ``bmcd_pfb`` and ``bmcd_fft``), ``bmcd_post`` (9.96 mW at 25%, 0.353 of its full load, because its corner turn writes every slot), the flops of ``bmcd_vv`` (7.66 mW at 25% against 8.08 mW at full load, not yet traced), the coefficient macros of ``bmcd_csr`` (4.95 mW at both loads) and the flops of ``bmcd_plan`` (1.15 mW at both loads). The per-unit breakdown is in the implementation notes. The runs used the RTL of commit ``c95830f`` and predate the clock gates of this release in ``bmcd_rpt``, ``bmcd_fft`` and ``bmcd_pfb``, whose effect is not measured. Not yet built: one coefficient read per row for branches ``p`` and ``63 - p`` with the macros held disabled in idle cycles, slot-block gating of the ``bmcd_vv`` flops, gating of the ``bmcd_plan`` flops, and slot enables one unit earlier so that ``bmcd_fft`` and ``bmcd_post`` skip idle slots.
    * - Netlist checks (``make gate``)
-     - Not run on the current netlist. The Icarus compile of the reset check needs about 10 GB (10.2 KB per cell, measured on ``bmcd_in``) and was stopped at 8.2 GB next to a running layout. The traffic run needs one Verilator library per unit, because Verilator parses every module of the 117 MB netlist file (6.2 GB before it reaches the first unit), and that flow is not built.
-   * - Mutants killed or proved equivalent (``make mutants``)
-     - Mutant 48, which resets ``ram_write_reg`` of the preamble context stage to 1, survives all six ``smoke/pre`` tests and is now proved equivalent by eqy, with its control change proved not equivalent. Rows 2 and 12 were proved again with the ``sby`` strategy, because the ``sat`` strategy of their earlier proofs passes any partition that holds a register. Mutant 35 on the window context stage is killed by ``smoke/vv`` ``half0``. ``make mutants`` was not run as a whole, only rows 2, 12 and 48 with ``scripts/mutants.py run``.
+     - The reset check passed on the whole netlists of builds S and A from this release's synthesis: every control output known and low at the end of reset, and ``ID`` read back. The traffic check has run unit by unit: each of the ten units of build S, as its own netlist inside the RTL top level, passed the runs of ``make power`` with every record compared with the model, on the RTL of commit ``c95830f``. ``bmcd_pre`` of build A has not run as a netlist, because the power bench builds build S only. The whole netlist has never been simulated in one traffic run, because a Verilator build of it does not fit in memory (implementation notes).
    * - Unit layouts (``make pnr``)
-     - Only ``bmcd_in`` has been laid out, on the previous release's RTL, and it passes. ``bmcd_plan`` (31,237 cells after synthesis) was started on this release's RTL with ``NUM_CORES`` of 3. It placed, built its clock tree and routed globally, and its detailed routing was stopped after 2 hours 20 minutes, with about 1,900 violations left at 80% of its second iteration, so no result is given. ``bmcd_rpt``, ``bmcd_csr`` and ``bmcd_fft`` were queued behind it and not reached. ``bmcd_pfb``, ``bmcd_post``, ``bmcd_vv``, ``bmcd_pre``, ``bmcd_soft`` and ``bmcd_tmon`` are above 60,000 cells, which needs more memory than the 23 GiB machine has free while other work runs.
+     - Only ``bmcd_in`` has been laid out, on an earlier release's RTL, and it passes. No layout ran in this release. ``bmcd_plan`` (28,430 cells), ``bmcd_csr`` (30,675), ``bmcd_rpt`` (30,790) and ``bmcd_fft`` (42,003) remain to be laid out. The earlier run of ``bmcd_plan`` stopped in detailed routing after 2 hours 20 minutes with about 1,900 violations left, and its congestion and DRC reports were not kept, so the cause of the slow convergence is not yet known. Six units are above 60,000 cells after synthesis and do not fit the machine's memory, because the flow needs about 18 GB for 60,000 cells on ASAP7: ``bmcd_post`` (226,682), ``bmcd_pre`` (206,733), ``bmcd_pfb`` (202,717), ``bmcd_tmon`` (163,620), ``bmcd_vv`` (151,174) and ``bmcd_soft`` (74,250).
 
 Failing tests
 -------------
@@ -50,6 +46,12 @@ Limitations
      - Issue reads have no handshake and always win, so a registered grant would be decided before a clashing issue read is known. The path had 1.47 ns of slack before placement when it was last timed alone.
    * - Cover points ``acquisition_with_monitors_busy`` and ``sync_burst_missed_no_monitor`` are not hit at the top level.
      - They cannot be reached with a legal plan. The checker keeps the monitor windows of neighbouring time slots to eight, across the frame edge too, and a re-lock closes every context. ``unit/tmon`` ``contexts`` covers both, and ``scripts/coverage.sh`` counts them at unit level from ``dv/coverage/unit_level.txt`` when that test passes in the same run.
+   * - No test fills a lane's erasure queue in ``bmcd_post`` to its 33 entries.
+     - The depth covers the 32 descriptors of one issue in a lane and one expiry, because expiry checks wait for an empty queue (slot processing and stream descriptions). A directed test of the worst case needs every slot of a lane open with a beat in every cycle and an expiry just before the issue, and it is not written. The bound checker asserts that no entry meets a full queue, and ``top_s`` ``plan_upset_dense`` reaches 64 erasures per time slot without loss.
+   * - ``top_s`` binds the checkers of ``bmcd_top``, ``bmcd_post``, ``bmcd_soft`` and the monitors only, while ``top_a`` binds every unit checker.
+     - The other unit checkers run in their own benches. A fault that only a unit checker sees in full traffic can pass ``top_s``, as the record-queue overrun did until the soft checker was bound.
+   * - ``issue_error`` of ``bmcd_csr`` is also driven for a cycle when the scrubber or the checker decodes a double-bit error in the bank being issued.
+     - ``bmcd_plan`` samples it only at its own issue latency, so no descriptor is affected, but the cover point ``plan_error_on_issue`` can also be hit by such a read. The plan upset tests hit it on issue reads as well, and ``plan_error_erasure`` only on an issued erasure.
 
 Model limits
 ------------

@@ -4,22 +4,24 @@ set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD_DIR:-$root/build}
-out=$build/gate
-netlist=$build/synth/s/bmcd_top/netlist.v
+# GATE_BUILD=a checks the build A netlist
+gate_build=${GATE_BUILD:-s}
+out=$build/gate/$gate_build
+netlist=$build/synth/$gate_build/bmcd_top/netlist.v
 cells=${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}/platforms/asap7/verilog/stdcell
 export TMPDIR=/tmp
 status=0
 mkdir -p "$out"
 
-# Synthesize build S unless a netlist is there
+# Synthesize the build unless a netlist is there
 if [ ! -f "$netlist" ]; then
-  SYNTH_DIR=$build/synth/s "$root/scripts/synth.sh" "$root/rtl/bmcd_s.f" bmcd_top || exit 1
+  SYNTH_DIR=$build/synth/$gate_build "$root/scripts/synth.sh" "$root/rtl/bmcd_$gate_build.f" bmcd_top || exit 1
 fi
 
 # Build the Verilator bench on the netlist, with cell models from the slow-corner Liberty files
 build_bench() {
   echo "== build the netlist bench"
-  libs=$build/synth/s/bmcd_top/lib
+  libs=$build/synth/$gate_build/bmcd_top/lib
   {
     for lib in "$libs"/*.lib; do
       echo "read_liberty -ignore_miss_func $lib"

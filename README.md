@@ -31,7 +31,7 @@ Everything that is not yet built, not yet measured or not yet meeting its figure
 - Build S: Viterbi-and-Viterbi phase estimation at a fixed decision lag, differential decoding and an Es/N0 code per burst. Build A: preamble timing, unique-word search, cubic Farrow interpolation and a decision-directed phase loop.
 - Max-log LLRs packed into soft-burst records with headers and erasure records on a 64-bit AXI4-Stream port that may stall without stalling the datapath.
 - Eight time-shared timing monitors on alternating-symbol bursts, acquisition search over ±8 symbols, and per-terminal timing reports for 4,096 terminals on a second 64-bit AXI4-Stream port.
-- A double-buffered burst time plan of 64 slots by up to 32 time slots, checked at every commit and swapped only at frame start, with SECDED-protected plan, coefficient and terminal memories, a scrubber, counters and interrupts behind APB4.
+- A double-buffered burst time plan of 64 slots by up to 32 time slots, checked at every commit and swapped only at frame start, with SECDED-protected plan, coefficient and terminal memories, a scrubber, counters and interrupts behind APB4, and an upset injection that flips chosen bits of one stored word of the active plan bank, so that the plan-error path can be tested from the ports.
 
 ## Measured results
 
@@ -54,19 +54,21 @@ Targets are the requirements' figures. Each figure names the make target and the
 | Build A, preamble bursts at -4 to +4 symbols, symbol error rate near 1e-2 | DE-QPSK within 2.0 dB, DE-8PSK within 2.5 dB of theory | DE-QPSK 0.41, 0.38, 0.44 dB; DE-8PSK 0.64, 0.71, 0.98 dB at rate codes 0, 1, 2 | `make test`, `top_a` `preamble_ser` |
 | Build A full load, 200,000 cycles | every record bit exact, none missing | 594 records bit exact, none missing | `make test`, `top_a` `full_load` |
 | LLR buffer, every slot ending a 256-symbol 8PSK burst in one block | no overflow erasure with the decoder ready | peak 127 of 256 words; 255 words after a 27,000-cycle stall | `make test`, `smoke/soft` `full_load`, `full_load_stall` |
-| RTL line and branch coverage, exclusions with reasons in `dv/coverage/exclusions.txt` | at least 90% each | 99.35% lines, 98.98% branches | `make coverage` |
-| Test-plan cover points bound to the top level | every point | 26 of 30; the other four cannot be reached from the ports with a legal plan (see the known issues) | `make coverage` |
+| RTL line and branch coverage, exclusions with reasons in `dv/coverage/exclusions.txt` | at least 90% each | 99.45% lines, 99.11% branches | `make coverage` |
+| Test-plan cover points bound to the top level | every point | 30 of 32 hit at the top level; `acquisition_with_monitors_busy` and `sync_burst_missed_no_monitor` cannot be reached with a legal plan and are counted from `unit/tmon` `contexts` in the same run, with the reason in `dv/coverage/unit_level.txt`. `plan_error_on_issue` and `plan_error_erasure` are now hit through the plan upset injection | `make coverage` |
 | Formal proofs (FIFO order and loss, monitor ownership, plan swaps, soft output) | every proof closes | 6 of 6 by k-induction | `make formal` |
-| Mutants killed or proved equivalent | 30, at most two waived | 26 killed, 2 proved equivalent by eqy, 2 waived as equivalent with reasons. Mutant 48, drawn later, proved equivalent by eqy. Each eqy proof counts only when a control change of the same file fails it | `make mutants` |
-| Worst setup slack at 3,051 ps, slow corner, data pins only, per unit in the whole-block run of build S | at least 0 | `bmcd_in` +792, `bmcd_pfb` +1,347, `bmcd_fft` +1,048, `bmcd_post` +1,198, `bmcd_tmon` +870, `bmcd_soft` +1,358, `bmcd_rpt` +837, `bmcd_plan` +1,572, `bmcd_csr` +1,450 ps; `bmcd_vv` -237 as shipped, +1,106 with the held-back register stage; `bmcd_pre` alone +738 ps | `make synth`, `scripts/synth.sh rtl/bmcd_a.f bmcd_pre` |
-| Worst setup slack of the whole block, same conditions | at least 0 | build S as shipped -236.9 ps at 3 endpoints in `bmcd_vv` lane 1, missed (see the known issues); +792.1 ps with no failing endpoint on the same RTL plus a register stage on the `bmcd_vv` context RAM controls, which is held back until the demodulator schedule in the specification follows it; build A not run on this RTL | `make synth` |
-| Cells, area and macros of the whole block | none set | build S 954,682 cells, 261,727 um2, 231 macros (with the register stage) | `make synth` |
+| Mutants killed or proved equivalent | 30, at most two waived | 44 rows: 39 killed, 3 proved equivalent by eqy (each with a control change proved not equivalent), 2 waived as equivalent with reasons. The 14 rows added in this release cover the logic added since the table was made | `make mutants` |
+| Worst setup slack at 3,051 ps, slow corner, data pins only, per unit in the whole-block runs | at least 0 | build S: `bmcd_in` +792, `bmcd_pfb` +1,372, `bmcd_fft` +1,048, `bmcd_post` +1,194, `bmcd_vv` +1,125, `bmcd_tmon` +873, `bmcd_soft` +1,394, `bmcd_rpt` +845, `bmcd_plan` +1,638, `bmcd_csr` +1,450 ps. Build A: `bmcd_pre` +718, the other units within 10 ps of build S | `make synth` |
+| Worst setup slack of the whole block, same conditions | at least 0 | build S +792.1 ps, build A +717.6 ps, no failing endpoint in either | `make synth` |
+| Cells, area and macros of the whole block | none set | build S 958,565 cells, 263,208 um2, 235 macros; build A 1,013,237 cells, 270,347 um2, 233 macros | `make synth` |
 | Front-end dynamic power at full load, estimate with activity on ports and clock gates only | none set alone; the architecture budgets the front end at about 27% of the block | `bmcd_in` 5.0, `bmcd_pfb` 35.1, `bmcd_fft` 36.1, together 76.2 mW, against 117.3 mW before this release's front-end changes. OpenSTA propagates the activity of every other net, so only the relative cut is meaningful. The gate-level figures below are far lower | `make synth-frontend` |
 | Unit layout, every net routed, no DRC, no negative slack at WC and BC | every unit | `bmcd_in` only (previous release): 9,291 cells, setup +1,482.5 / +2,104.5 ps and hold +32.2 / +20.2 ps at WC / BC, no violation. `bmcd_plan` stopped in detailed routing after 2 hours 20 minutes with about 1,900 violations left, other units not run | `make pnr` |
-| Dynamic power at 25% slot occupancy against full load, activity from gate-level runs of each unit inside an RTL top level | at most 45% | not measured for the block: 5 of 10 units run. Full / 25% in mW: `bmcd_in` 0.532 / 0.526, `bmcd_fft` 3.215 / 3.215, `bmcd_plan` 1.153 / 1.167, `bmcd_csr` 6.251 / 6.221, `bmcd_rpt` 1.644 / 1.644, sum 12.80 / 12.77. `bmcd_pfb`, `bmcd_post`, `bmcd_vv`, `bmcd_tmon` and `bmcd_soft` not run (see the known issues) | `make power` |
-| CI time of `.ci/run` on 8 cores | about 30 minutes | 41 minutes on a clean clone with an empty HOME, 239 tests passed and none failed, with a whole-block synthesis and a layout running beside it for most of the run. The mutant equivalence proofs now start first. The previous release's CI run took 38 minutes | `.ci/run` |
+| Netlist from unknown state in Icarus, whole block | every control output known and low at the end of reset, `ID` read back | builds S and A pass (958,565 and 1,013,237 cells, 4 minutes each) | `make gate` with `RESET_ONLY=1`, and `GATE_BUILD=a` |
+| One top-level test on the synthesized netlist | passes | every unit of build S as its own netlist inside the RTL top level, every record compared with the model, at 64 and 16 busy slots (RTL of commit `c95830f`); `bmcd_pre` not run; the whole netlist does not fit one Verilator build | `make power` |
+| Dynamic power at 25% slot occupancy against full load, activity from gate-level runs of each unit inside an RTL top level | at most 45% | 55.3%, missed: 79.141 mW at full load and 43.747 mW at 25%. Full / 25% in mW: `bmcd_in` 0.537 / 0.525, `bmcd_pfb` 8.376 / 8.350, `bmcd_fft` 3.030 / 3.015, `bmcd_post` 28.246 / 9.958, `bmcd_vv` 24.253 / 11.632, `bmcd_soft` 6.872 / 2.552, `bmcd_tmon` 0.301 / 0.208, `bmcd_rpt` 0.242 / 0.239, `bmcd_plan` 1.156 / 1.169, `bmcd_csr` 6.128 / 6.100. The front end draws 15.1% of full load. Measured on the RTL of commit `c95830f`, before this release's clock gates in `bmcd_rpt`, `bmcd_fft` and `bmcd_pfb`; the parts that do not follow occupancy are listed in the known issues | `make power` |
+| CI time of `.ci/run` on 8 cores | about 30 minutes | 48 minutes on a clean clone with an empty HOME: 262 tests passed and none failed, formal 6 of 6, the 44 mutants. A power run shared the machine for the whole run and two whole-block syntheses for its first half | `.ci/run` |
 
-The -236.9 ps run of `make synth` used this release's RTL before the clock gates and the front-end power changes. The +792.1 ps run used the final RTL with the `bmcd_vv` register stage still in it. The `bmcd_in` layout ran on the previous release's RTL. `make gate` was not run on the current netlist (see the known issues). The use cases and figures that are not yet measured or not yet met are listed in [doc/known_issues.rst](doc/known_issues.rst).
+Both `make synth` runs used the final RTL of this release. The `bmcd_in` layout ran on the previous release's RTL. The use cases and figures that are not yet measured or not yet met are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Running
 
