@@ -61,7 +61,7 @@ Targets are the requirements' figures. Each figure names the make target and the
 | Worst setup slack at 3,051 ps, slow corner, data pins only, per unit in the whole-block runs | at least 0 | build S: `bmcd_in` +792, `bmcd_pfb` +1,372, `bmcd_fft` +1,048, `bmcd_post` +1,194, `bmcd_vv` +1,125, `bmcd_tmon` +873, `bmcd_soft` +1,394, `bmcd_rpt` +845, `bmcd_plan` +1,638, `bmcd_csr` +1,450 ps. Build A: `bmcd_pre` +718, the other units within 10 ps of build S | `make synth` |
 | Worst setup slack of the whole block, same conditions | at least 0 | build S +792.1 ps, build A +717.6 ps, no failing endpoint in either | `make synth` |
 | Cells, area and macros of the whole block | none set | build S 958,565 cells, 263,208 um2, 235 macros; build A 1,013,237 cells, 270,347 um2, 233 macros | `make synth` |
-| Front-end dynamic power at full load, estimate with activity on ports and clock gates only | none set alone; the architecture budgets the front end at about 27% of the block | `bmcd_in` 5.0, `bmcd_pfb` 35.1, `bmcd_fft` 36.1, together 76.2 mW, against 117.3 mW before this release's front-end changes. OpenSTA propagates the activity of every other net, so only the relative cut is meaningful. The gate-level figures below are far lower | `make synth-frontend` |
+| Front-end dynamic power at full load, estimate with activity on ports and clock gates only | none set alone; the architecture budgets the front end at about 27% of the block | `bmcd_in` 5.0, `bmcd_pfb` 35.1, `bmcd_fft` 36.1, together 76.2 mW, against 117.3 mW before the previous release's front-end changes, and not rerun since. OpenSTA propagates the activity of every other net, so only the relative cut is meaningful. The gate-level figures below are far lower | `make synth-frontend` |
 | Unit layout, every net routed, no DRC, no negative slack at WC and BC | every unit | `bmcd_in` only (previous release): 9,291 cells, setup +1,482.5 / +2,104.5 ps and hold +32.2 / +20.2 ps at WC / BC, no violation. `bmcd_plan` stopped in detailed routing after 2 hours 20 minutes with about 1,900 violations left, other units not run | `make pnr` |
 | Netlist from unknown state in Icarus, whole block | every control output known and low at the end of reset, `ID` read back | builds S and A pass (958,565 and 1,013,237 cells, 4 minutes each) | `make gate` with `RESET_ONLY=1`, and `GATE_BUILD=a` |
 | One top-level test on the synthesized netlist | passes | every unit of build S as its own netlist inside the RTL top level, every record compared with the model, at 64 and 16 busy slots (RTL of commit `c95830f`); `bmcd_pre` not run; the whole netlist does not fit one Verilator build | `make power` |
