@@ -63,6 +63,8 @@ module bmcd_csr_apb (
   wire        reg_refused;
   wire        mem_refused;
   wire        upset_start;
+  wire        slave_enable;
+  wire        slave_clk;
 
   // Address decode
   assign setup = PSEL & ~PENABLE;
@@ -92,7 +94,17 @@ module bmcd_csr_apb (
   assign reg_write = transfer_done & write_reg &
       ((target_reg == TARGET_REG) | (target_reg == TARGET_UPSET)) & ~PSLVERR;
 
-  always @(posedge clk) begin
+  // Clock the slave only while a transfer or its table access is open
+  assign slave_enable = ~rst_n | PSEL | mem_req_reg;
+
+  bmcd_clock_gate slave_gate (
+      .clk        (clk),
+      .enable     (slave_enable),
+      .test_enable(1'b0),
+      .gated_clk  (slave_clk)
+  );
+
+  always @(posedge slave_clk) begin
     if (!rst_n) begin
       PREADY <= 1'b0;
       PRDATA <= 32'd0;

@@ -30,6 +30,7 @@ module bmcd_csr_coef_ram (
   localparam integer ROW_W = WORDS * WORD_W;
   localparam integer ROWS = 32;
   localparam integer TAPS = 16;
+  localparam integer DATA_MACRO = 5;
 
   localparam [2:0] OWNER_NONE = 3'd0;
   localparam [2:0] OWNER_UNIT = 3'd1;
@@ -71,6 +72,10 @@ module bmcd_csr_coef_ram (
   wire [          4:0] ram_address;
   wire [    ROW_W-1:0] ram_write_data;
   wire [    ROW_W-1:0] ram_read_data;
+  wire [ WORDS*64-1:0] write_data_bits;
+  wire [  WORDS*8-1:0] write_check_bits;
+  wire [ WORDS*64-1:0] read_data_bits;
+  wire [  WORDS*8-1:0] read_check_bits;
   wire [ WORDS*64-1:0] corrected;
   wire [    WORDS-1:0] single_error;
   wire [    WORDS-1:0] double_error;
@@ -78,6 +83,8 @@ module bmcd_csr_coef_ram (
   wire [    ROW_W-1:0] patched_row;
   wire                 apb_commit;
   wire                 row_unwritten;
+  wire                 upkeep_enable;
+  wire                 upkeep_clk;
   genvar word;
 
   // Place of coefficient n in the rows
@@ -99,18 +106,48 @@ module bmcd_csr_coef_ram (
       grant_apb ? apb_row : grant_repair ? repair_row_reg : scrub_row_reg;
   assign ram_write_data = grant_sweep ? {ROW_W{1'b0}} : grant_repair ? repair_data_reg : apb_row_reg;
 
+  // Split each row into data and check bits
+  generate
+    for (word = 0; word < WORDS; word = word + 1) begin : g_split
+      assign write_data_bits[word*WORD_DATA_W+:WORD_DATA_W] = ram_write_data[word*WORD_W+:WORD_DATA_W];
+      assign write_check_bits[word*8+:8] = ram_write_data[word*WORD_W+WORD_DATA_W+:8];
+      assign ram_read_data[word*WORD_W+:WORD_W] = {
+        read_check_bits[word*8+:8], read_data_bits[word*WORD_DATA_W+:WORD_DATA_W]
+      };
+    end
+  endgenerate
+
+  // Data words in one wide macro, check bits in flops
+  // A fakeram draws the same clock energy per access whatever its size, so
+  // the row is read through one 256-bit macro rather than seven narrow ones,
+  // and its 1,024 check bits are too few for a macro of their own.
   bmcd_ram_sp #(
-      .DEPTH     (32),
-      .WIDTH     (ROW_W),
-      .OUTPUT_REG(1)
-  ) ram (
+      .DEPTH     (ROWS),
+      .WIDTH     (WORDS * WORD_DATA_W),
+      .OUTPUT_REG(1),
+      .MACRO     (DATA_MACRO)
+  ) data_ram (
       .clk       (clk),
       .rst_n     (rst_n),
       .enable    (ram_enable),
       .write     (ram_write),
       .address   (ram_address),
-      .write_data(ram_write_data),
-      .read_data (ram_read_data)
+      .write_data(write_data_bits),
+      .read_data (read_data_bits)
+  );
+
+  bmcd_ram_sp #(
+      .DEPTH     (ROWS),
+      .WIDTH     (WORDS * 8),
+      .OUTPUT_REG(1)
+  ) check_ram (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (ram_enable),
+      .write     (ram_write),
+      .address   (ram_address),
+      .write_data(write_check_bits),
+      .read_data (read_check_bits)
   );
 
   // Decode and re-encode each codeword
@@ -226,8 +263,19 @@ module bmcd_csr_coef_ram (
     end
   end
 
+  // Clock the APB, merge and repair state only while they work
+  assign upkeep_enable = ~rst_n | grant_apb | (apb_state_reg != APB_IDLE) | scrub_tick |
+      scrub_pending_reg | scrub_wrap | repair_pending_reg | (owner_reg[1] == OWNER_SCRUB);
+
+  bmcd_clock_gate upkeep_gate (
+      .clk        (clk),
+      .enable     (upkeep_enable),
+      .test_enable(1'b0),
+      .gated_clk  (upkeep_clk)
+  );
+
   // APB read and read-modify-write
-  always @(posedge clk) begin
+  always @(posedge upkeep_clk) begin
     if (!rst_n) begin
       apb_state_reg <= APB_IDLE;
       apb_row_reg <= {ROW_W{1'b0}};
@@ -277,7 +325,7 @@ module bmcd_csr_coef_ram (
   assign apb_commit = grant_apb & (apb_state_reg == APB_WRITE);
   assign row_unwritten = |unwritten_reg[{coef_branch, 4'd0}+:TAPS];
 
-  always @(posedge clk) begin
+  always @(posedge upkeep_clk) begin
     if (!rst_n) begin
       unwritten_reg <= {(ROWS * TAPS) {1'b0}};
     end else if (apb_commit) begin
@@ -292,7 +340,7 @@ module bmcd_csr_coef_ram (
   // Scrub and repair
   // A repair is dropped when any write reaches the memory after the scrub
   // read, the writes made while the read is still in the pipeline included.
-  always @(posedge clk) begin
+  always @(posedge upkeep_clk) begin
     if (!rst_n) begin
       scrub_pending_reg <= 1'b0;
       scrub_row_reg <= 5'd0;

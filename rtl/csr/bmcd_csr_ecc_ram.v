@@ -95,6 +95,8 @@ module bmcd_csr_ecc_ram #(
   wire               double_error;
   wire               unit_masked;
   wire [ DATA_W-1:0] flip_mask;
+  wire               busy_enable;
+  wire               busy_clk;
 
   // Arbitration
   // Unit reads during the sweep are answered with zero and never reach the
@@ -162,8 +164,21 @@ module bmcd_csr_ecc_ram #(
       .double_error  (double_error)
   );
 
+  // Clock the table state only around accesses
+  assign busy_enable = ~rst_n | ram_enable | unit_req | aux_req | apb_req | apb_busy_reg |
+      upset_req | (upset_state_reg != UPSET_IDLE) | scrub_tick | scrub_pending_reg | scrub_wrap |
+      repair_pending_reg | overtaken_reg | (owner_reg[0] != OWNER_NONE) |
+      (owner_reg[1] != OWNER_NONE) | (decoded_owner_reg != OWNER_NONE) | read_single | read_double;
+
+  bmcd_clock_gate busy_gate (
+      .clk        (clk),
+      .enable     (busy_enable),
+      .test_enable(1'b0),
+      .gated_clk  (busy_clk)
+  );
+
   // Sweep after reset
-  always @(posedge clk) begin
+  always @(posedge busy_clk) begin
     if (!rst_n) begin
       sweep_reg <= 1'b1;
       sweep_address_reg <= {ADDR_W{1'b0}};
@@ -178,7 +193,7 @@ module bmcd_csr_ecc_ram #(
   assign sweep_busy = sweep_reg;
 
   // Read pipeline
-  always @(posedge clk) begin
+  always @(posedge busy_clk) begin
     if (!rst_n) begin
       owner_reg[0] <= OWNER_NONE;
       owner_reg[1] <= OWNER_NONE;
@@ -199,7 +214,7 @@ module bmcd_csr_ecc_ram #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge busy_clk) begin
     if (!rst_n) begin
       decoded_owner_reg <= OWNER_NONE;
       decoded_address_reg <= {ADDR_W{1'b0}};
@@ -240,7 +255,7 @@ module bmcd_csr_ecc_ram #(
       assign unit_double = unit_double_reg;
     end else begin : g_unit_direct
       assign unit_data   = decoded_data_reg;
-      assign unit_double = decoded_double_reg;
+      assign unit_double = (decoded_owner_reg == OWNER_UNIT) & decoded_double_reg;
     end
   endgenerate
 
@@ -248,7 +263,7 @@ module bmcd_csr_ecc_ram #(
   assign aux_double = decoded_double_reg;
 
   // APB completion
-  always @(posedge clk) begin
+  always @(posedge busy_clk) begin
     if (!rst_n) begin
       apb_busy_reg <= 1'b0;
       apb_done <= 1'b0;
@@ -271,7 +286,7 @@ module bmcd_csr_ecc_ram #(
   end
 
   // Upset injection, read the stored word and write it back inverted
-  always @(posedge clk) begin
+  always @(posedge busy_clk) begin
     if (!rst_n) begin
       upset_state_reg <= UPSET_IDLE;
       upset_word_reg <= {WORD_W{1'b0}};
@@ -307,7 +322,7 @@ module bmcd_csr_ecc_ram #(
   // A repair is dropped when any other write reaches the table after the
   // scrub read, because it would restore stale data. Writes made while the
   // read is still in the pipeline are caught by the overtaken flags.
-  always @(posedge clk) begin
+  always @(posedge busy_clk) begin
     if (!rst_n) begin
       scrub_pending_reg <= 1'b0;
       scrub_address_reg <= {ADDR_W{1'b0}};
@@ -340,7 +355,7 @@ module bmcd_csr_ecc_ram #(
   // Read results for counters and capture
   assign decoded_counted = (decoded_owner_reg != OWNER_NONE) & (decoded_owner_reg != OWNER_UPSET);
 
-  always @(posedge clk) begin
+  always @(posedge busy_clk) begin
     if (!rst_n) begin
       read_single  <= 1'b0;
       read_double  <= 1'b0;

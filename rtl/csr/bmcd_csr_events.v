@@ -65,12 +65,13 @@ module bmcd_csr_events (
   reg  [   INTERRUPTS-1:0] int_status_reg;
   reg  [   INTERRUPTS-1:0] int_enable_reg;
   reg                      sweep_seen_reg;
-  reg  [             31:0] counter_reg    [0:COUNTERS-1];
   reg  [UNIT_COUNTERS-1:0] unit_clear_reg;
 
   wire [   INTERRUPTS-1:0] int_set;
   wire [     COUNTERS-1:0] counter_clear;
   wire [              1:0] counter_add    [0:COUNTERS-1];
+  wire                     status_enable;
+  wire                     status_clk;
   genvar index;
 
   // Interrupts, set wins over clear
@@ -88,7 +89,17 @@ module bmcd_csr_events (
   assign int_set[INT_REPORT_DROPPED] = report_drop_event;
   assign int_set[INT_RECORD_DROPPED] = record_drop_event;
 
-  always @(posedge clk) begin
+  // Clock the status flops only on an event, a write or a pending clear pulse
+  assign status_enable = ~rst_n | reg_write | (|int_set) | (|unit_clear_reg);
+
+  bmcd_clock_gate status_gate (
+      .clk        (clk),
+      .enable     (status_enable),
+      .test_enable(1'b0),
+      .gated_clk  (status_clk)
+  );
+
+  always @(posedge status_clk) begin
     if (!rst_n) begin
       int_status_reg <= {INTERRUPTS{1'b0}};
       int_enable_reg <= {INTERRUPTS{1'b0}};
@@ -108,7 +119,7 @@ module bmcd_csr_events (
   assign int_enable = {{(32 - INTERRUPTS) {1'b0}}, int_enable_reg};
 
   // Capture the last uncorrectable address
-  always @(posedge clk) begin
+  always @(posedge status_clk) begin
     if (!rst_n) begin
       plan_error_address <= 12'd0;
       term_error_address <= 12'd0;
@@ -142,23 +153,33 @@ module bmcd_csr_events (
   generate
     for (index = 0; index < COUNTERS; index = index + 1) begin : g_counter
       localparam [13:0] COUNTER_WORD = WORD_COUNTERS + index;
-      wire [32:0] sum = {1'b0, counter_reg[index]} + {31'd0, counter_add[index]};
+      reg  [31:0] count_reg;
+      wire [32:0] sum = {1'b0, count_reg} + {31'd0, counter_add[index]};
+      wire        counter_clk;
 
       assign counter_clear[index] = reg_write & (word_reg == COUNTER_WORD);
 
-      always @(posedge clk) begin
+      // Clock the counter only when it adds or clears
+      bmcd_clock_gate counter_gate (
+          .clk        (clk),
+          .enable     (~rst_n | counter_clear[index] | (|counter_add[index])),
+          .test_enable(1'b0),
+          .gated_clk  (counter_clk)
+      );
+
+      always @(posedge counter_clk) begin
         if (!rst_n) begin
-          counter_reg[index] <= 32'd0;
+          count_reg <= 32'd0;
         end else if (counter_clear[index]) begin
-          counter_reg[index] <= {30'd0, counter_add[index]};
+          count_reg <= {30'd0, counter_add[index]};
         end else if (sum[32]) begin
-          counter_reg[index] <= 32'hFFFF_FFFF;
+          count_reg <= 32'hFFFF_FFFF;
         end else begin
-          counter_reg[index] <= sum[31:0];
+          count_reg <= sum[31:0];
         end
       end
 
-      assign counters[index*32+:32] = counter_reg[index];
+      assign counters[index*32+:32] = count_reg;
     end
   endgenerate
 
@@ -170,7 +191,7 @@ module bmcd_csr_events (
           WORD_MONITOR_COUNTERS;
       localparam [13:0] CLEAR_WORD = CLEAR_BASE + CLEAR_INDEX[13:0];
 
-      always @(posedge clk) begin
+      always @(posedge status_clk) begin
         if (!rst_n) begin
           unit_clear_reg[index] <= 1'b0;
         end else begin

@@ -7,6 +7,7 @@ module bmcd_csr_settings (
     input  wire [13:0] word_reg,
     input  wire [31:0] wdata_reg,
     input  wire [63:0] plan_slot_enable,
+    input  wire [63:0] plan_slot_enable_early,
     output reg  [ 5:0] cfg_n_ts,
     output reg  [ 9:0] cfg_l_ts,
     output reg         commit_request,
@@ -18,6 +19,7 @@ module bmcd_csr_settings (
     output reg  [63:0] force_on,
     output reg  [63:0] force_off,
     output reg  [63:0] slot_enable,
+    output reg  [63:0] slot_idle,
     output reg         cfg_dc_enable,
     output reg  [ 4:0] cfg_dc_shift,
     output reg  [15:0] cfg_gain,
@@ -138,12 +140,16 @@ module bmcd_csr_settings (
     end
   end
 
-  // Slot-enable vector
+  // Slot-enable vector, and the slots idle in the coming unit
+  // Force off is left out of the idle vector, because a slot released
+  // during a unit is processed with that unit's samples.
   always @(posedge clk) begin
     if (!rst_n) begin
       slot_enable <= 64'd0;
+      slot_idle   <= {64{1'b1}};
     end else begin
       slot_enable <= (plan_slot_enable | force_on) & ~force_off;
+      slot_idle   <= ~(plan_slot_enable_early | force_on);
     end
   end
 

@@ -11,6 +11,7 @@ module bmcd_fft (
     input wire [25:0] s_tag,
     input wire        s_saturated,
     input wire        s_coef_error,
+    input wire [63:0] slot_idle,
 
     output wire        m_valid,
     output wire        m_first,
@@ -20,7 +21,9 @@ module bmcd_fft (
     output wire [35:0] m_data_b,
     output wire [25:0] m_tag,
     output wire        m_saturated,
-    output wire        m_coef_error
+    output wire        m_coef_error,
+    output wire        m_hold_a,
+    output wire        m_hold_b
 );
 
   `include "bmcd_defs.vh"
@@ -93,6 +96,8 @@ module bmcd_fft (
       .in_count  (input_count),
       .in_a      (s_data_a),
       .in_b      (s_data_b),
+      .hold_a    (1'b0),
+      .hold_b    (1'b0),
       .next_valid(unused_stage0_bf1_next_valid),
       .next_count(unused_stage0_bf1_next_count),
       .out_valid (stage0_bf1_valid),
@@ -118,6 +123,8 @@ module bmcd_fft (
       .in_count  (stage0_bf1_count),
       .in_a      (stage0_bf1_a),
       .in_b      (stage0_bf1_b),
+      .hold_a    (1'b0),
+      .hold_b    (1'b0),
       .next_valid(stage0_bf2_next_valid),
       .next_count(stage0_bf2_next_count),
       .out_valid (stage0_bf2_valid),
@@ -166,6 +173,8 @@ module bmcd_fft (
       .in_count  (stage0_rot_count),
       .in_a      (stage0_rot_a),
       .in_b      (stage0_rot_b),
+      .hold_a    (1'b0),
+      .hold_b    (1'b0),
       .next_valid(unused_stage1_bf1_next_valid),
       .next_count(unused_stage1_bf1_next_count),
       .out_valid (stage1_bf1_valid),
@@ -191,6 +200,8 @@ module bmcd_fft (
       .in_count  (stage1_bf1_count),
       .in_a      (stage1_bf1_a),
       .in_b      (stage1_bf1_b),
+      .hold_a    (1'b0),
+      .hold_b    (1'b0),
       .next_valid(stage1_bf2_next_valid),
       .next_count(stage1_bf2_next_count),
       .out_valid (stage1_bf2_valid),
@@ -239,6 +250,8 @@ module bmcd_fft (
       .in_count  (stage1_rot_count),
       .in_a      (stage1_rot_a),
       .in_b      (stage1_rot_b),
+      .hold_a    (1'b0),
+      .hold_b    (1'b0),
       .next_valid(unused_stage2_bf1_next_valid),
       .next_count(unused_stage2_bf1_next_count),
       .out_valid (stage2_bf1_valid),
@@ -249,6 +262,8 @@ module bmcd_fft (
 
   wire stage2_bf2_next_valid;
   wire [COUNT_W-1:0] stage2_bf2_next_count;
+  wire hold_a;
+  wire hold_b;
   wire stage2_bf2_valid;
   wire [COUNT_W-1:0] stage2_bf2_count;
   wire [POINT_W-1:0] stage2_bf2_a;
@@ -256,7 +271,8 @@ module bmcd_fft (
 
   bmcd_fft_stage #(
       .DELAY     (1),
-      .ROTATE_BIT(0)
+      .ROTATE_BIT(0),
+      .HOLD_PATHS(1)
   ) stage2_bf2 (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -264,6 +280,8 @@ module bmcd_fft (
       .in_count  (stage2_bf1_count),
       .in_a      (stage2_bf1_a),
       .in_b      (stage2_bf1_b),
+      .hold_a    (hold_a),
+      .hold_b    (hold_b),
       .next_valid(stage2_bf2_next_valid),
       .next_count(stage2_bf2_next_count),
       .out_valid (stage2_bf2_valid),
@@ -295,13 +313,28 @@ module bmcd_fft (
       .gated_clk  (mark_clk)
   );
 
+  // Idle slots of the unit, taken at its first tick as post starts the unit
+  reg [BMCD_SLOTS-1:0] unit_idle_reg;
+  reg unit_seen_reg;
+  reg [2:0] unit_tick_reg;
+  wire [2:0] start_tick = mark_hold_reg[mark_read_reg][2:0];
+  wire unit_begin = output_start & unit_seen_reg &
+      ((start_tick == 3'd0) | (start_tick <= unit_tick_reg));
+  wire [BMCD_SLOTS-1:0] unit_idle = unit_begin ? slot_idle : unit_idle_reg;
+
   always @(posedge mark_clk) begin
     if (!rst_n) begin
       m_mark_reg <= {MARK_W{1'b0}};
       mark_read_reg <= 1'b0;
+      unit_idle_reg <= {BMCD_SLOTS{1'b0}};
+      unit_seen_reg <= 1'b0;
+      unit_tick_reg <= 3'd0;
     end else begin
       m_mark_reg <= mark_hold_reg[mark_read_reg];
       mark_read_reg <= ~mark_read_reg;
+      unit_seen_reg <= 1'b1;
+      unit_tick_reg <= start_tick;
+      if (unit_begin) unit_idle_reg <= slot_idle;
     end
   end
 
@@ -313,6 +346,34 @@ module bmcd_fft (
     stage2_bf2_count[4]
   };
 
+  // Hold the bins of slots idle at the unit's first tick and still idle now
+  // A slot that turns busy during the unit, by a force-on write or by the
+  // next unit's plan, is computed again from that point on.
+  wire [COUNT_W-1:0] hold_bin = {
+    stage2_bf2_next_count[0],
+    stage2_bf2_next_count[1],
+    stage2_bf2_next_count[2],
+    stage2_bf2_next_count[3],
+    stage2_bf2_next_count[4]
+  };
+  wire [5:0] hold_slot_a = {1'b0, hold_bin};
+  wire [5:0] hold_slot_b = {1'b1, hold_bin};
+  reg hold_a_reg;
+  reg hold_b_reg;
+
+  assign hold_a = stage2_bf2_next_valid & unit_idle[hold_slot_a] & slot_idle[hold_slot_a];
+  assign hold_b = stage2_bf2_next_valid & unit_idle[hold_slot_b] & slot_idle[hold_slot_b];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_a_reg <= 1'b0;
+      hold_b_reg <= 1'b0;
+    end else begin
+      hold_a_reg <= hold_a;
+      hold_b_reg <= hold_b;
+    end
+  end
+
   assign m_valid = stage2_bf2_valid;
   assign m_first = m_first_reg;
   assign m_bin_a = {1'b0, bin_reversed};
@@ -322,5 +383,7 @@ module bmcd_fft (
   assign m_tag = m_mark_reg[BMCD_TAG_W-1:0];
   assign m_saturated = m_mark_reg[BMCD_TAG_W];
   assign m_coef_error = m_mark_reg[BMCD_TAG_W+1];
+  assign m_hold_a = hold_a_reg;
+  assign m_hold_b = hold_b_reg;
 
 endmodule

@@ -2,7 +2,8 @@
 
 module bmcd_fft_stage #(
     parameter integer DELAY = 16,
-    parameter integer ROTATE_BIT = -1
+    parameter integer ROTATE_BIT = -1,
+    parameter integer HOLD_PATHS = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -11,6 +12,8 @@ module bmcd_fft_stage #(
     input wire [ 4:0] in_count,
     input wire [35:0] in_a,
     input wire [35:0] in_b,
+    input wire        hold_a,
+    input wire        hold_b,
 
     output wire       next_valid,
     output wire [4:0] next_count,
@@ -130,14 +133,26 @@ module bmcd_fft_stage #(
     end
   endgenerate
 
-  wire signed [PART_W-1:0] a_re = pair_a[PART_W-1:0];
-  wire signed [PART_W-1:0] a_im = pair_a[POINT_W-1:PART_W];
-  wire signed [PART_W-1:0] c_re = pair_b[PART_W-1:0];
-  wire signed [PART_W-1:0] c_im = pair_b[POINT_W-1:PART_W];
+  // Zero the operands of a held path, so that its adders do not switch
+  wire [POINT_W-1:0] sum_upper = hold_a ? {POINT_W{1'b0}} : pair_a;
+  wire [POINT_W-1:0] sum_lower = hold_a ? {POINT_W{1'b0}} : pair_b;
+  wire [POINT_W-1:0] diff_upper = hold_b ? {POINT_W{1'b0}} : pair_a;
+  wire [POINT_W-1:0] diff_lower = hold_b ? {POINT_W{1'b0}} : pair_b;
+
+  wire signed [PART_W-1:0] sum_a_re = sum_upper[PART_W-1:0];
+  wire signed [PART_W-1:0] sum_a_im = sum_upper[POINT_W-1:PART_W];
+  wire signed [PART_W-1:0] sum_c_re = sum_lower[PART_W-1:0];
+  wire signed [PART_W-1:0] sum_c_im = sum_lower[POINT_W-1:PART_W];
+  wire signed [PART_W-1:0] diff_a_re = diff_upper[PART_W-1:0];
+  wire signed [PART_W-1:0] diff_a_im = diff_upper[POINT_W-1:PART_W];
+  wire signed [PART_W-1:0] diff_c_re = diff_lower[PART_W-1:0];
+  wire signed [PART_W-1:0] diff_c_im = diff_lower[POINT_W-1:PART_W];
 
   // Multiplying c by -j gives (c_im, -c_re), folded into the add or subtract
-  wire signed [PART_W-1:0] c_for_re = rotate ? c_im : c_re;
-  wire signed [PART_W-1:0] c_for_im = rotate ? c_re : c_im;
+  wire signed [PART_W-1:0] sum_c_for_re = rotate ? sum_c_im : sum_c_re;
+  wire signed [PART_W-1:0] sum_c_for_im = rotate ? sum_c_re : sum_c_im;
+  wire signed [PART_W-1:0] diff_c_for_re = rotate ? diff_c_im : diff_c_re;
+  wire signed [PART_W-1:0] diff_c_for_im = rotate ? diff_c_re : diff_c_im;
 
   function [PART_W-1:0] half_round;
     input signed [PART_W-1:0] left;
@@ -164,29 +179,64 @@ module bmcd_fft_stage #(
     end
   endfunction
 
-  wire [PART_W-1:0] sum_re = half_round(a_re, c_for_re, 1'b0);
-  wire [PART_W-1:0] sum_im = half_round(a_im, c_for_im, rotate);
-  wire [PART_W-1:0] diff_re = half_round(a_re, c_for_re, 1'b1);
-  wire [PART_W-1:0] diff_im = half_round(a_im, c_for_im, !rotate);
+  wire [ PART_W-1:0] sum_re = half_round(sum_a_re, sum_c_for_re, 1'b0);
+  wire [ PART_W-1:0] sum_im = half_round(sum_a_im, sum_c_for_im, rotate);
+  wire [ PART_W-1:0] diff_re = half_round(diff_a_re, diff_c_for_re, 1'b1);
+  wire [ PART_W-1:0] diff_im = half_round(diff_a_im, diff_c_for_im, !rotate);
 
-  // Output bank
-  wire bank_clk;
+  // Output banks
+  reg  [POINT_W-1:0] out_a_reg;
+  reg  [POINT_W-1:0] out_b_reg;
+  reg  [COUNT_W-1:0] out_count_reg;
 
-  bmcd_clock_gate bank_gate (
-      .clk        (clk),
-      .enable     (next_valid),
-      .test_enable(1'b0),
-      .gated_clk  (bank_clk)
-  );
+  generate
+    if (HOLD_PATHS != 0) begin : g_path_banks
+      wire bank_a_clk;
+      wire bank_b_clk;
 
-  reg [POINT_W-1:0] out_a_reg;
-  reg [POINT_W-1:0] out_b_reg;
-  reg [COUNT_W-1:0] out_count_reg;
+      // Clock each path only for the points it computes
+      bmcd_clock_gate bank_a_gate (
+          .clk        (clk),
+          .enable     (next_valid & ~hold_a),
+          .test_enable(1'b0),
+          .gated_clk  (bank_a_clk)
+      );
 
-  always @(posedge bank_clk) begin
-    out_a_reg <= {sum_im, sum_re};
-    out_b_reg <= {diff_im, diff_re};
-  end
+      bmcd_clock_gate bank_b_gate (
+          .clk        (clk),
+          .enable     (next_valid & ~hold_b),
+          .test_enable(1'b0),
+          .gated_clk  (bank_b_clk)
+      );
+
+      always @(posedge bank_a_clk) begin
+        out_a_reg <= {sum_im, sum_re};
+      end
+
+      always @(posedge bank_b_clk) begin
+        out_b_reg <= {diff_im, diff_re};
+      end
+    end else begin : g_bank
+      wire bank_clk;
+
+      bmcd_clock_gate bank_gate (
+          .clk        (clk),
+          .enable     (next_valid),
+          .test_enable(1'b0),
+          .gated_clk  (bank_clk)
+      );
+
+      always @(posedge bank_clk) begin
+        out_a_reg <= {sum_im, sum_re};
+        out_b_reg <= {diff_im, diff_re};
+      end
+
+      // Only the last stage holds paths
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_hold = hold_a | hold_b;
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
 
   reg out_valid_reg;
 

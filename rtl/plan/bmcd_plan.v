@@ -16,6 +16,7 @@ module bmcd_plan #(
     output wire        unit_start,
     output reg  [17:0] frame_ticks,
     output wire [63:0] plan_slot_enable,
+    output wire [63:0] plan_slot_enable_early,
     input  wire [ 5:0] cfg_n_ts,
     input  wire [ 9:0] cfg_l_ts,
     input  wire        commit_request,
@@ -166,18 +167,19 @@ module bmcd_plan #(
   bmcd_plan_enable #(
       .BUILD_A(BUILD_A)
   ) enable (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .clear            (relock),
-      .event_unit_start (unit_start),
-      .event_abs_unit   (event_abs_unit),
-      .enable_write     (enable_write),
-      .enable_slot      (enable_slot),
-      .enable_rate      (enable_rate),
-      .enable_type      (enable_type),
-      .enable_length    (enable_length),
-      .enable_start_unit(enable_start_unit),
-      .plan_slot_enable (plan_slot_enable)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .clear                 (relock),
+      .event_unit_start      (unit_start),
+      .event_abs_unit        (event_abs_unit),
+      .enable_write          (enable_write),
+      .enable_slot           (enable_slot),
+      .enable_rate           (enable_rate),
+      .enable_type           (enable_type),
+      .enable_length         (enable_length),
+      .enable_start_unit     (enable_start_unit),
+      .plan_slot_enable      (plan_slot_enable),
+      .plan_slot_enable_early(plan_slot_enable_early)
   );
 
   // Commit checker

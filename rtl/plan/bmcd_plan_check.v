@@ -169,6 +169,16 @@ module bmcd_plan_check #(
   integer                   limit_index;
   integer                   overload_index;
 
+  // Clock the checker only while a check runs or the active plan is taken
+  wire                      check_clk;
+
+  bmcd_clock_gate check_gate (
+      .clk        (clk),
+      .enable     (~rst_n | start | busy | done | take),
+      .test_enable(1'b0),
+      .gated_clk  (check_clk)
+  );
+
   // Walk slot by slot, time slot by time slot
   assign walk_last = ({1'b0, walk_ts_reg} == n_ts - 1'b1) & (&walk_slot_reg);
   assign check_req = state_reg == STATE_WALK;
@@ -176,7 +186,7 @@ module bmcd_plan_check #(
   assign granted = check_req & check_grant;
   assign busy = state_reg != STATE_IDLE;
 
-  always @(posedge clk) begin
+  always @(posedge check_clk) begin
     if (!rst_n) begin
       state_reg <= STATE_IDLE;
       walk_ts_reg <= {BMCD_TS_W{1'b0}};
@@ -234,7 +244,7 @@ module bmcd_plan_check #(
   );
 
   // Read pipeline
-  always @(posedge clk) begin
+  always @(posedge check_clk) begin
     if (!rst_n) begin
       for (stage = 0; stage < READ_LATENCY; stage = stage + 1) begin
         pipe_reg[stage] <= {TAG_W{1'b0}};
@@ -327,7 +337,7 @@ module bmcd_plan_check #(
   assign entry_fault[CAUSE_GAP] = gap_short & (prev_rate_reg == entry_rate);
 
   // Slot state and monitor demand
-  always @(posedge clk) begin
+  always @(posedge check_clk) begin
     if (!rst_n) begin
       ts_start_reg <= {TICK_W{1'b0}};
       prev_valid_reg <= 1'b0;
@@ -413,7 +423,7 @@ module bmcd_plan_check #(
   endfunction
 
   // Snapshot at the last entry of a slot
-  always @(posedge clk) begin
+  always @(posedge check_clk) begin
     if (!rst_n) begin
       slot_valid_reg <= 1'b0;
       slot_reg <= {BMCD_SLOT_W{1'b0}};
@@ -524,7 +534,7 @@ module bmcd_plan_check #(
   end
 
   // Faults and result
-  always @(posedge clk) begin
+  always @(posedge check_clk) begin
     if (!rst_n) begin
       fault_reg <= 5'd0;
       fault_seen_reg <= 1'b0;
@@ -567,7 +577,7 @@ module bmcd_plan_check #(
   end
 
   // Active plan summary
-  always @(posedge clk) begin
+  always @(posedge check_clk) begin
     if (!rst_n) begin
       active_sel_reg   <= 1'b0;
       active_valid_reg <= 1'b0;

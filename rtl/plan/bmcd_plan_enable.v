@@ -14,7 +14,8 @@ module bmcd_plan_enable #(
     input  wire [ 1:0] enable_type,
     input  wire [ 8:0] enable_length,
     input  wire [12:0] enable_start_unit,
-    output reg  [63:0] plan_slot_enable
+    output wire [63:0] plan_slot_enable,
+    output wire [63:0] plan_slot_enable_early
 );
 
   `include "bmcd_defs.vh"
@@ -52,6 +53,9 @@ module bmcd_plan_enable #(
   wire [UNIT_W-1:0] open_unit;
   wire [UNIT_W-1:0] close_unit;
   wire [UNIT_W-1:0] block;
+  wire [UNIT_W-1:0] written_wait;
+  wire [UNIT_W-1:0] written_left;
+  wire              written_coming;
   genvar slot;
 
   // Margins of the written burst
@@ -89,8 +93,13 @@ module bmcd_plan_enable #(
   wire unused_end = ^end_ticks[2:0];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Block being decided
+  // Block being decided, and the coming block of the current unit
   assign block = event_abs_unit - 1'b1;
+
+  // Written burst in the coming block
+  assign written_wait = event_abs_unit - open_unit;
+  assign written_left = close_unit - event_abs_unit;
+  assign written_coming = ~written_wait[UNIT_W-1] & ~written_left[UNIT_W-1];
 
   // Per-slot intervals
   generate
@@ -109,6 +118,12 @@ module bmcd_plan_enable #(
       wire              next_open;
       wire              next_on;
       wire              next_later;
+      wire              current_coming;
+      wire              next_coming;
+      reg               enable_reg;
+      reg               early_reg;
+      wire              slot_write;
+      wire              slot_clk;
 
       // Wrapping comparisons against the block
       assign current_left = current_close_reg - block;
@@ -120,16 +135,33 @@ module bmcd_plan_enable #(
       assign next_on = next_open & ~next_left[UNIT_W-1];
       assign next_later = ~current_valid_reg | ~close_order[UNIT_W-1];
 
-      always @(posedge clk) begin
+      // The same intervals one block later
+      assign current_coming = current_on & (current_left != {UNIT_W{1'b0}});
+      assign next_coming = next_valid_reg & (~next_wait[UNIT_W-1] | (&next_wait)) &
+          ~next_left[UNIT_W-1] & (next_left != {UNIT_W{1'b0}});
+
+      // Clock the slot at unit starts, its own writes and clears
+      assign slot_write = enable_write & (enable_slot == SLOT_INDEX);
+
+      bmcd_clock_gate slot_gate (
+          .clk        (clk),
+          .enable     (~rst_n | clear | event_unit_start | slot_write),
+          .test_enable(1'b0),
+          .gated_clk  (slot_clk)
+      );
+
+      always @(posedge slot_clk) begin
         if (!rst_n || clear) begin
           current_valid_reg <= 1'b0;
           current_close_reg <= {UNIT_W{1'b0}};
           next_valid_reg <= 1'b0;
           next_open_reg <= {UNIT_W{1'b0}};
           next_close_reg <= {UNIT_W{1'b0}};
-          plan_slot_enable[slot] <= 1'b0;
+          enable_reg <= 1'b0;
+          early_reg <= 1'b0;
         end else if (event_unit_start) begin
-          plan_slot_enable[slot] <= current_on | next_on;
+          enable_reg <= current_on | next_on;
+          early_reg  <= current_coming | next_coming;
           if (next_open) begin
             current_valid_reg <= 1'b1;
             current_close_reg <= next_later ? next_close_reg : current_close_reg;
@@ -137,12 +169,16 @@ module bmcd_plan_enable #(
           end else if (~current_on) begin
             current_valid_reg <= 1'b0;
           end
-        end else if (enable_write && enable_slot == SLOT_INDEX) begin
+        end else if (slot_write) begin
+          early_reg <= current_coming | written_coming;
           next_valid_reg <= 1'b1;
-          next_open_reg  <= open_unit;
+          next_open_reg <= open_unit;
           next_close_reg <= close_unit;
         end
       end
+
+      assign plan_slot_enable[slot] = enable_reg;
+      assign plan_slot_enable_early[slot] = early_reg;
     end
   endgenerate
 

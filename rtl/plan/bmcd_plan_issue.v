@@ -79,6 +79,7 @@ module bmcd_plan_issue #(
   wire                       run_tail;
   wire                       reading;
   wire                       run_emit;
+  wire                       pace_running;
   wire    [       TAG_W-1:0] tag_in;
   wire    [       TAG_W-1:0] tag_out;
   integer                    stage;
@@ -112,6 +113,7 @@ module bmcd_plan_issue #(
   assign issue_req = reading;
   assign issue_address = {seq_ts_reg, seq_slot_reg};
   assign run_active = erase_reg & (active_reg | pipe_busy);
+  assign pace_running = pace_reg != 3'd0;
 
   // Entry after the one leaving the read pipeline
   wire [BMCD_FRAME_W-1:0] out_frame = tag_out[BMCD_TS_W+BMCD_SLOT_W+BMCD_LTS_W+:BMCD_FRAME_W];
@@ -184,7 +186,19 @@ module bmcd_plan_issue #(
     end
   end
 
-  always @(posedge clk) begin
+  // Clock issue only while an issue or a run is in flight
+  wire issue_clk;
+  wire issue_enable = ~rst_n | event_issue | event_relock | active_reg | pipe_busy | pace_running |
+      desc_valid | frame_relock;
+
+  bmcd_clock_gate issue_gate (
+      .clk        (clk),
+      .enable     (issue_enable),
+      .test_enable(1'b0),
+      .gated_clk  (issue_clk)
+  );
+
+  always @(posedge issue_clk) begin
     if (!rst_n) begin
       active_reg <= 1'b0;
       erase_reg <= 1'b0;
@@ -218,7 +232,7 @@ module bmcd_plan_issue #(
   };
   assign tag_out = pipe_reg[READ_LATENCY-1];
 
-  always @(posedge clk) begin
+  always @(posedge issue_clk) begin
     if (!rst_n) begin
       for (stage = 0; stage < READ_LATENCY; stage = stage + 1) begin
         pipe_reg[stage] <= {TAG_W{1'b0}};
@@ -263,7 +277,7 @@ module bmcd_plan_issue #(
   assign flags[BMCD_FLAG_ERASE] = issue_error | tag_erase;
 
   // Descriptor and enable update
-  always @(posedge clk) begin
+  always @(posedge issue_clk) begin
     if (!rst_n) begin
       desc_valid <= 1'b0;
       desc <= {BMCD_DESC_W{1'b0}};

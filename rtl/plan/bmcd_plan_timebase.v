@@ -68,6 +68,8 @@ module bmcd_plan_timebase #(
   wire                    frame_end;
   wire                    unit_start;
   wire [             5:0] phase_next;
+  wire                    count_enable;
+  wire                    count_clk;
 
   // Classify the strobe
   assign expected = locked_reg & (phase_reg == 6'd0) & (unit_tick_reg == 3'd0) &
@@ -107,23 +109,43 @@ module bmcd_plan_timebase #(
   end
   assign tick_tag = {frame_reg, tick_reg};
 
-  // Counters
+  // Cycle within the tick
   always @(posedge clk) begin
+    if (!rst_n) begin
+      phase_reg <= 6'd0;
+      tick_due_reg <= 1'b0;
+    end else if (locked_reg | frame_strobe) begin
+      phase_reg <= phase_next;
+      tick_due_reg <= phase_next == TICK_PHASE;
+    end
+  end
+
+  // Clock the slower counters at tick ends, strobes and phase 0
+  // The event positions copy the counters one cycle later, which is phase 0
+  // after a tick end and the strobe cycle itself after a re-lock.
+  assign count_enable = ~rst_n | frame_strobe |
+      (locked_reg & ((phase_reg == LAST_PHASE) | (phase_reg == 6'd0)));
+
+  bmcd_clock_gate count_gate (
+      .clk        (clk),
+      .enable     (count_enable),
+      .test_enable(1'b0),
+      .gated_clk  (count_clk)
+  );
+
+  // Counters
+  always @(posedge count_clk) begin
     if (!rst_n) begin
       locked_reg <= 1'b0;
       missed_reg <= 1'b0;
-      phase_reg <= 6'd0;
       unit_tick_reg <= 3'd0;
       unit_reg <= {BMCD_LTS_W{1'b0}};
       ts_reg <= {BMCD_TS_W{1'b0}};
       tick_reg <= {BMCD_TICK_W{1'b0}};
       frame_reg <= {BMCD_FRAME_W{1'b0}};
-      tick_due_reg <= 1'b0;
       abs_unit_reg <= 13'd0;
     end else if (locked_reg | frame_strobe) begin
       locked_reg <= 1'b1;
-      phase_reg <= phase_next;
-      tick_due_reg <= phase_next == TICK_PHASE;
       if (tick_end) begin
         unit_tick_reg <= unit_tick + 1'b1;
       end else begin
@@ -168,7 +190,7 @@ module bmcd_plan_timebase #(
   // strobe cycle never compare against the settings. Frame 0 takes the
   // settings of a commit that has already passed, because a frame run at
   // the reset settings would be cut by the next strobe before its cutoff.
-  always @(posedge clk) begin
+  always @(posedge count_clk) begin
     if (!rst_n) begin
       n_ts_reg <= N_TS_RESET;
       l_ts_reg <= L_TS_RESET;
@@ -192,9 +214,6 @@ module bmcd_plan_timebase #(
       event_unit_start_reg <= 1'b0;
       event_issue_reg <= 1'b0;
       event_cutoff_reg <= 1'b0;
-      event_frame_reg <= {BMCD_FRAME_W{1'b0}};
-      event_ts_reg <= {BMCD_TS_W{1'b0}};
-      event_abs_unit_reg <= 13'd0;
     end else begin
       event_frame_start_reg <= frame_start;
       event_relock_reg <= relock;
@@ -205,6 +224,16 @@ module bmcd_plan_timebase #(
       event_issue_reg <= (locked_reg | frame_strobe) & unit_start & (unit == ISSUE_UNIT);
       event_cutoff_reg <= (locked_reg | frame_strobe) & unit_start & (unit == ISSUE_UNIT) &
           ({1'b0, ts} == n_ts_reg - 1'b1);
+    end
+  end
+
+  // Position of the events
+  always @(posedge count_clk) begin
+    if (!rst_n) begin
+      event_frame_reg <= {BMCD_FRAME_W{1'b0}};
+      event_ts_reg <= {BMCD_TS_W{1'b0}};
+      event_abs_unit_reg <= 13'd0;
+    end else begin
       event_frame_reg <= frame;
       event_ts_reg <= ts;
       event_abs_unit_reg <= (unit_start & locked_reg & ~first_strobe) ?

@@ -12,6 +12,8 @@ module bmcd_post_corner_turn (
     input  wire [ 25:0] s_tag,
     input  wire         s_saturated,
     input  wire         s_coef_error,
+    input  wire         s_hold_a,
+    input  wire         s_hold_b,
     output reg          unit_start,
     output reg          unit_buffer,
     output reg  [  7:0] unit_frame,
@@ -60,6 +62,8 @@ module bmcd_post_corner_turn (
   reg [BMCD_TAG_W-1:0] tag_reg;
   reg saturated_reg;
   reg coef_error_reg;
+  reg hold_a_reg;
+  reg hold_b_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -80,6 +84,8 @@ module bmcd_post_corner_turn (
       tag_reg        <= s_tag;
       saturated_reg  <= s_saturated;
       coef_error_reg <= s_coef_error;
+      hold_a_reg     <= s_hold_a;
+      hold_b_reg     <= s_hold_b;
     end
   end
 
@@ -155,12 +161,16 @@ module bmcd_post_corner_turn (
       localparam integer BANK_BUFFER = bank / 2;
       localparam integer BANK_HALF = bank % 2;
       wire in_buffer = in_valid_reg & (buffer == BANK_BUFFER[0]);
-      wire write_a = in_buffer & (bin_a_reg[5] == BANK_HALF[0]);
-      wire write_b = in_buffer & (bin_b_reg[5] == BANK_HALF[0]) & ~write_a;
+      wire want_a = in_buffer & (bin_a_reg[5] == BANK_HALF[0]);
+      wire want_b = in_buffer & (bin_b_reg[5] == BANK_HALF[0]) & ~want_a;
+
+      // Skip the bins that the FFT held for idle slots
+      wire write_a = want_a & ~hold_a_reg;
+      wire write_b = want_b & ~hold_b_reg;
       wire read = (BANK_HALF == 0) ? (lane0_read & (lane0_buffer == BANK_BUFFER[0])) :
           (lane1_read & (lane1_buffer == BANK_BUFFER[0]));
       wire [7:0] read_address = (BANK_HALF == 0) ? lane0_address : lane1_address;
-      wire [7:0] write_address = write_a ? {tick, bin_a_reg[4:0]} : {tick, bin_b_reg[4:0]};
+      wire [7:0] write_address = want_a ? {tick, bin_a_reg[4:0]} : {tick, bin_b_reg[4:0]};
 
       bmcd_ram_sp #(
           .DEPTH     (256),
@@ -172,7 +182,7 @@ module bmcd_post_corner_turn (
           .enable    (write_a | write_b | read),
           .write     (write_a | write_b),
           .address   ((write_a | write_b) ? write_address : read_address),
-          .write_data(write_a ? sample_a : sample_b),
+          .write_data(want_a ? sample_a : sample_b),
           .read_data (bank_data[bank*32+:32])
       );
     end

@@ -40,37 +40,9 @@ module bmcd_post_erasure (
   localparam [KIND_W-1:0] KIND_ERASED = 2'd1;
   localparam [KIND_W-1:0] KIND_REPLACED = 2'd2;
   localparam [KIND_W-1:0] KIND_EXPIRY = 2'd3;
+  localparam integer ORDER_MASK_W = BMCD_SLOTS;
 
-  // Time order of (frame, unit) pairs within half the frame counter
-  function not_before;
-    input [BMCD_FRAME_W-1:0] frame;
-    input [POST_UNIT_W-1:0] unit;
-    input [BMCD_FRAME_W-1:0] limit_frame;
-    input [POST_UNIT_W-1:0] limit_unit;
-    reg [BMCD_FRAME_W-1:0] difference;
-    begin
-      difference = frame - limit_frame;
-      if (difference == {BMCD_FRAME_W{1'b0}}) begin
-        not_before = unit >= limit_unit;
-      end else begin
-        not_before = ~difference[BMCD_FRAME_W-1];
-      end
-    end
-  endfunction
-
-  // Lowest set bit
-  function [BMCD_SLOT_W-1:0] lowest;
-    input [BMCD_SLOTS-1:0] mask;
-    integer index;
-    begin
-      lowest = {BMCD_SLOT_W{1'b0}};
-      for (index = BMCD_SLOTS - 1; index >= 0; index = index - 1) begin
-        if (mask[index]) begin
-          lowest = index[BMCD_SLOT_W-1:0];
-        end
-      end
-    end
-  endfunction
+  `include "bmcd_order.vh"
 
   // A lane event on one slot
   function lane_hit;
@@ -118,9 +90,17 @@ module bmcd_post_erasure (
   wire lane1_open = lane1_queue_empty & ~lane1_busy;
   wire [BMCD_SLOTS-1:0] ready = noted_reg & {{POST_LANE_SLOTS{lane1_open}}, {POST_LANE_SLOTS{lane0_open}}};
   wire check = ~write & ~unit_start & (ready != {BMCD_SLOTS{1'b0}});
-  wire [BMCD_SLOT_W-1:0] check_slot = lowest(ready);
+  wire [BMCD_SLOT_W-1:0] check_slot = lowest_index(ready);
+  wire noted_clk;
 
-  always @(posedge clk) begin
+  bmcd_clock_gate noted_gate (
+      .clk        (clk),
+      .enable     (~rst_n | unit_start | check),
+      .test_enable(1'b0),
+      .gated_clk  (noted_clk)
+  );
+
+  always @(posedge noted_clk) begin
     if (!rst_n) begin
       noted_reg     <= {BMCD_SLOTS{1'b0}};
       tag_frame_reg <= {BMCD_FRAME_W{1'b0}};
@@ -147,7 +127,16 @@ module bmcd_post_erasure (
     end
   end
 
-  always @(posedge clk) begin
+  wire owed_clk;
+
+  bmcd_clock_gate owed_gate (
+      .clk        (clk),
+      .enable     (~rst_n | frame_relock | lane0_clear | lane1_clear),
+      .test_enable(1'b0),
+      .gated_clk  (owed_clk)
+  );
+
+  always @(posedge owed_clk) begin
     if (!rst_n) begin
       owed_reg <= {BMCD_SLOTS{1'b0}};
     end else begin
@@ -187,7 +176,17 @@ module bmcd_post_erasure (
   );
 
   // Carry the entries while the old descriptor is read
-  always @(posedge clk) begin
+  wire entry_clk;
+
+  bmcd_clock_gate entry_gate (
+      .clk(clk),
+      .enable     (~rst_n | (kind0 != KIND_NONE) | (kind1_reg != KIND_NONE) | (kind2_reg != KIND_NONE) |
+                   (kind3_reg != KIND_NONE)),
+      .test_enable(1'b0),
+      .gated_clk(entry_clk)
+  );
+
+  always @(posedge entry_clk) begin
     if (!rst_n) begin
       kind1_reg <= KIND_NONE;
       kind2_reg <= KIND_NONE;
@@ -215,7 +214,7 @@ module bmcd_post_erasure (
       slot3_reg, lane0_read, lane0_slot, lane1_read, lane1_slot
   );
 
-  always @(posedge clk) begin
+  always @(posedge entry_clk) begin
     slot1_reg <= slot0;
     slot2_reg <= slot1_reg;
     slot3_reg <= slot2_reg;
@@ -230,7 +229,7 @@ module bmcd_post_erasure (
     );
   end
 
-  always @(posedge clk) begin
+  always @(posedge entry_clk) begin
     if (kind0 == KIND_ERASED) begin
       desc1_reg <= write_desc;
     end

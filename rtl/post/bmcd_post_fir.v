@@ -158,14 +158,21 @@ module bmcd_post_fir #(
   wire [POST_LANE_SLOT_W-1:0] slot2 = info2_reg[INFO_SLOT_LSB+:POST_LANE_SLOT_W];
   wire [      CONTEXT_W-1:0] base_line = first2 ? (valid2_reg ? context_data : {CONTEXT_W{1'b0}}) : line_reg;
   wire [CONTEXT_W+POST_SAMPLE_W-1:0] window = {base_line, data2_reg};
+  wire line_clk;
 
-  always @(posedge data_clk) begin
-    if (beat2 & active2) begin
-      if (sample2) begin
-        line_reg <= window[CONTEXT_W-1:0];
-      end else begin
-        line_reg <= base_line;
-      end
+  // Clock the delay line only for beats of the rates that use this stage
+  bmcd_clock_gate line_gate (
+      .clk        (clk),
+      .enable     (beat2 & active2),
+      .test_enable(1'b0),
+      .gated_clk  (line_clk)
+  );
+
+  always @(posedge line_clk) begin
+    if (sample2) begin
+      line_reg <= window[CONTEXT_W-1:0];
+    end else begin
+      line_reg <= base_line;
     end
   end
 

@@ -115,10 +115,18 @@ module bmcd_post_intake #(
     end
   end
 
-  always @(posedge clk) begin
-    if (desc_valid) begin
-      desc1_reg <= desc;
-    end
+  // Clock the intake registers only for a descriptor
+  wire desc_clk;
+
+  bmcd_clock_gate desc_gate (
+      .clk        (clk),
+      .enable     (desc_valid),
+      .test_enable(1'b0),
+      .gated_clk  (desc_clk)
+  );
+
+  always @(posedge desc_clk) begin
+    desc1_reg <= desc;
   end
 
   assign term_req   = valid1_reg;
@@ -202,6 +210,14 @@ module bmcd_post_intake #(
   reg [LATENCY:1] valid_pipe_reg;
   reg [STAGE_W-1:0] stage_pipe_reg[1:LATENCY];
   integer stage;
+  wire stage_clk;
+
+  bmcd_clock_gate stage_gate (
+      .clk        (clk),
+      .enable     (valid1_reg | (|valid_pipe_reg[LATENCY-1:1])),
+      .test_enable(1'b0),
+      .gated_clk  (stage_clk)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -211,7 +227,7 @@ module bmcd_post_intake #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk) begin
     stage_pipe_reg[1] <= {marker_time, switch_time[BMCD_FRAME_W+BMCD_TICK_W-1:3], rate, desc1_reg};
     for (stage = 2; stage <= LATENCY; stage = stage + 1) begin
       stage_pipe_reg[stage] <= stage_pipe_reg[stage-1];
@@ -266,7 +282,7 @@ module bmcd_post_intake #(
   wire [TIME_PAIR_W-1:0] release_time = wrap(frame_stage1, release_wide, cfg_frame_ticks);
   integer time_stage;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk) begin
     release_offset1_reg <= release_offset;
     boundary1_reg <= boundary_time;
     times_pipe_reg[2] <= {release_time, boundary1_reg};
@@ -450,8 +466,16 @@ module bmcd_post_intake #(
   );
 
   // Pending bits, a new descriptor wins over a clear or an expiry
+  wire pending_clk;
 
-  always @(posedge clk) begin
+  bmcd_clock_gate pending_gate (
+      .clk        (clk),
+      .enable     (~rst_n | lane0_clear | lane1_clear | expire | store),
+      .test_enable(1'b0),
+      .gated_clk  (pending_clk)
+  );
+
+  always @(posedge pending_clk) begin
     if (!rst_n) begin
       pending_reg <= {BMCD_SLOTS{1'b0}};
     end else begin

@@ -40,54 +40,9 @@ module bmcd_post_issue (
   `include "bmcd_post_defs.vh"
 
   localparam integer SLOT_W = POST_LANE_SLOT_W;
+  localparam integer ORDER_MASK_W = POST_LANE_SLOTS;
 
-  // Time order of (frame, unit) pairs within half the frame counter
-  function not_before;
-    input [BMCD_FRAME_W-1:0] frame;
-    input [POST_UNIT_W-1:0] unit;
-    input [BMCD_FRAME_W-1:0] limit_frame;
-    input [POST_UNIT_W-1:0] limit_unit;
-    reg [BMCD_FRAME_W-1:0] difference;
-    begin
-      difference = frame - limit_frame;
-      if (difference == {BMCD_FRAME_W{1'b0}}) begin
-        not_before = unit >= limit_unit;
-      end else begin
-        not_before = ~difference[BMCD_FRAME_W-1];
-      end
-    end
-  endfunction
-
-  // Time order of (frame, tick) pairs
-  function tick_not_before;
-    input [BMCD_FRAME_W-1:0] frame;
-    input [BMCD_TICK_W-1:0] tick;
-    input [BMCD_FRAME_W-1:0] limit_frame;
-    input [BMCD_TICK_W-1:0] limit_tick;
-    reg [BMCD_FRAME_W-1:0] difference;
-    begin
-      difference = frame - limit_frame;
-      if (difference == {BMCD_FRAME_W{1'b0}}) begin
-        tick_not_before = tick >= limit_tick;
-      end else begin
-        tick_not_before = ~difference[BMCD_FRAME_W-1];
-      end
-    end
-  endfunction
-
-  // Lowest set bit
-  function [SLOT_W-1:0] lowest;
-    input [POST_LANE_SLOTS-1:0] mask;
-    integer index;
-    begin
-      lowest = {SLOT_W{1'b0}};
-      for (index = POST_LANE_SLOTS - 1; index >= 0; index = index - 1) begin
-        if (mask[index]) begin
-          lowest = index[SLOT_W-1:0];
-        end
-      end
-    end
-  endfunction
+  `include "bmcd_order.vh"
 
   // Unit state
   reg active_reg;
@@ -177,7 +132,17 @@ module bmcd_post_issue (
   assign take_new = unit_start & (~active_reg | finished);
   assign take_held = held_reg & ~unit_start & (~active_reg | finished);
 
-  always @(posedge clk) begin
+  // Clock the unit state only while the lane has a unit to take or to run
+  wire unit_clk;
+
+  bmcd_clock_gate unit_gate (
+      .clk        (clk),
+      .enable     (~rst_n | unit_start | take_held | finished | fetch_start),
+      .test_enable(1'b0),
+      .gated_clk  (unit_clk)
+  );
+
+  always @(posedge unit_clk) begin
     if (!rst_n) begin
       active_reg      <= 1'b0;
       buffer_reg      <= 1'b0;
@@ -223,14 +188,23 @@ module bmcd_post_issue (
   end
 
   // Prefetch the next enabled slot
-  assign fetch_slot = lowest(remaining_reg);
+  assign fetch_slot = lowest_index(remaining_reg);
   assign fetch_start = active_reg & (remaining_reg != {POST_LANE_SLOTS{1'b0}}) & ~fetch1_reg & ~fetch2_reg &
       ~prep_valid_reg & ~prep_write_reg;
 
   assign next_read = fetch_start;
   assign next_slot = fetch_slot;
 
-  always @(posedge clk) begin
+  wire fetch_clk;
+
+  bmcd_clock_gate fetch_gate (
+      .clk        (clk),
+      .enable     (~rst_n | fetch_start | fetch1_reg | fetch2_reg),
+      .test_enable(1'b0),
+      .gated_clk  (fetch_clk)
+  );
+
+  always @(posedge fetch_clk) begin
     if (!rst_n) begin
       fetch1_reg         <= 1'b0;
       fetch2_reg         <= 1'b0;
@@ -257,7 +231,16 @@ module bmcd_post_issue (
   end
 
   // Phase word lookup on this lane's turn
-  always @(posedge clk) begin
+  wire phase_clk;
+
+  bmcd_clock_gate phase_gate (
+      .clk        (clk),
+      .enable     (~rst_n | fetch_start | phase_request | phase_wait_reg),
+      .test_enable(1'b0),
+      .gated_clk  (phase_clk)
+  );
+
+  always @(posedge phase_clk) begin
     if (!rst_n) begin
       phase_need_reg  <= 1'b0;
       phase_wait_reg  <= 1'b0;
@@ -310,7 +293,16 @@ module bmcd_post_issue (
       .read_data (word_data)
   );
 
-  always @(posedge clk) begin
+  wire control_valid_clk;
+
+  bmcd_clock_gate control_valid_gate (
+      .clk        (clk),
+      .enable     (~rst_n | prep_write_reg),
+      .test_enable(1'b0),
+      .gated_clk  (control_valid_clk)
+  );
+
+  always @(posedge control_valid_clk) begin
     if (!rst_n) begin
       control_valid_reg <= {POST_LANE_SLOTS{1'b0}};
     end else if (prep_write_reg) begin
@@ -414,7 +406,25 @@ module bmcd_post_issue (
     end
   end
 
-  always @(posedge clk) begin
+  // Clock the prepared block only when a decision lands or the block leaves
+  wire prep_state_clk;
+  wire prep_clk;
+
+  bmcd_clock_gate prep_state_gate (
+      .clk        (clk),
+      .enable     (~rst_n | fetch2_reg | prep_write_reg | block_take),
+      .test_enable(1'b0),
+      .gated_clk  (prep_state_clk)
+  );
+
+  bmcd_clock_gate prep_gate (
+      .clk        (clk),
+      .enable     (fetch2_reg),
+      .test_enable(1'b0),
+      .gated_clk  (prep_clk)
+  );
+
+  always @(posedge prep_state_clk) begin
     if (!rst_n) begin
       prep_valid_reg <= 1'b0;
       prep_write_reg <= 1'b0;
@@ -430,41 +440,48 @@ module bmcd_post_issue (
     end
   end
 
-  always @(posedge clk) begin
-    if (fetch2_reg) begin
-      prep_rate_reg  <= current_rate;
-      prep_word_reg  <= word_update;
-      prep_close_reg <= switch_now & rate_change;
-      prep_flush_reg <= flush2_reg;
-      if (switch_now) begin
-        prep_word_take_reg <= word_at_once;
-        prep_word_tick_reg <= 3'd0;
-        prep_freq_reg <= next_freq;
-      end else begin
-        prep_word_take_reg <= word_due & ~flush2_reg;
-        prep_word_tick_reg <= word_here ? word_tick[2:0] : 3'd0;
-        prep_freq_reg <= word_context[WORD_FREQ_LSB+:BMCD_FREQ_W];
-      end
-      prep_second_reg <= flush_both;
-      prep_second_record_reg <= {next_data[NEXT_RATE_LSB+:BMCD_RATE_W], erase_desc};
-      if (flush2_reg) begin
-        prep_marker_reg <= flush_current | flush_next;
-        prep_marker_tick_reg <= 3'd0;
-        prep_marker_record_reg <= {flush_rate, flush_desc};
-        prep_control_reg <= {marker_frame, marker_tick, 1'b0, current_rate, {BMCD_DESC_W{1'b0}}};
-      end else begin
-        prep_marker_reg <= marker_now;
-        prep_marker_tick_reg <= marker_here ? marker_tick[2:0] : 3'd0;
-        prep_marker_record_reg <= {current_rate, current_desc};
-        prep_control_reg <= {
-          marker_frame, marker_tick, marker_pending & ~marker_now, current_rate, current_desc
-        };
-      end
+  always @(posedge prep_clk) begin
+    prep_rate_reg  <= current_rate;
+    prep_word_reg  <= word_update;
+    prep_close_reg <= switch_now & rate_change;
+    prep_flush_reg <= flush2_reg;
+    if (switch_now) begin
+      prep_word_take_reg <= word_at_once;
+      prep_word_tick_reg <= 3'd0;
+      prep_freq_reg <= next_freq;
+    end else begin
+      prep_word_take_reg <= word_due & ~flush2_reg;
+      prep_word_tick_reg <= word_here ? word_tick[2:0] : 3'd0;
+      prep_freq_reg <= word_context[WORD_FREQ_LSB+:BMCD_FREQ_W];
+    end
+    prep_second_reg <= flush_both;
+    prep_second_record_reg <= {next_data[NEXT_RATE_LSB+:BMCD_RATE_W], erase_desc};
+    if (flush2_reg) begin
+      prep_marker_reg <= flush_current | flush_next;
+      prep_marker_tick_reg <= 3'd0;
+      prep_marker_record_reg <= {flush_rate, flush_desc};
+      prep_control_reg <= {marker_frame, marker_tick, 1'b0, current_rate, {BMCD_DESC_W{1'b0}}};
+    end else begin
+      prep_marker_reg <= marker_now;
+      prep_marker_tick_reg <= marker_here ? marker_tick[2:0] : 3'd0;
+      prep_marker_record_reg <= {current_rate, current_desc};
+      prep_control_reg <= {
+        marker_frame, marker_tick, marker_pending & ~marker_now, current_rate, current_desc
+      };
     end
   end
 
   // Slots left to flush
-  always @(posedge clk) begin
+  wire flush_clk;
+
+  bmcd_clock_gate flush_gate (
+      .clk        (clk),
+      .enable     (~rst_n | frame_relock | fetch2_reg),
+      .test_enable(1'b0),
+      .gated_clk  (flush_clk)
+  );
+
+  always @(posedge flush_clk) begin
     if (!rst_n) begin
       flush_reg <= {POST_LANE_SLOTS{1'b0}};
     end else if (frame_relock) begin
@@ -484,7 +501,25 @@ module bmcd_post_issue (
   assign block_end = block_valid_reg & ~emit_marker & ((tick_reg == 3'd7) | block_flush_reg);
   assign block_take = prep_valid_reg & ~prep_write_reg & phase_ready_reg & (~block_valid_reg | block_end);
 
-  always @(posedge clk) begin
+  // Clock the block registers only while a block is taken or issued
+  wire block_state_clk;
+  wire block_clk;
+
+  bmcd_clock_gate block_state_gate (
+      .clk        (clk),
+      .enable     (~rst_n | block_take | block_valid_reg | take_new | take_held),
+      .test_enable(1'b0),
+      .gated_clk  (block_state_clk)
+  );
+
+  bmcd_clock_gate block_gate (
+      .clk        (clk),
+      .enable     (block_take),
+      .test_enable(1'b0),
+      .gated_clk  (block_clk)
+  );
+
+  always @(posedge block_state_clk) begin
     if (!rst_n) begin
       block_valid_reg       <= 1'b0;
       block_started_reg     <= 1'b0;
@@ -522,22 +557,20 @@ module bmcd_post_issue (
     end
   end
 
-  always @(posedge clk) begin
-    if (block_take) begin
-      block_slot_reg          <= prep_slot_reg;
-      block_rate_reg          <= prep_rate_reg;
-      block_word_take_reg     <= prep_word_take_reg;
-      block_word_tick_reg     <= prep_word_tick_reg;
-      block_freq_reg          <= prep_freq_reg;
-      block_phase_reg         <= prep_phase_reg;
-      block_marker_reg        <= prep_marker_reg;
-      block_flush_reg         <= prep_flush_reg;
-      block_marker_tick_reg   <= prep_marker_tick_reg;
-      block_marker_record_reg <= prep_marker_record_reg;
-      block_second_reg        <= prep_second_reg;
-      block_second_record_reg <= prep_second_record_reg;
-      block_open_reg          <= open_reg[prep_slot_reg] & ~prep_flush_reg & ~prep_close_reg;
-    end
+  always @(posedge block_clk) begin
+    block_slot_reg          <= prep_slot_reg;
+    block_rate_reg          <= prep_rate_reg;
+    block_word_take_reg     <= prep_word_take_reg;
+    block_word_tick_reg     <= prep_word_tick_reg;
+    block_freq_reg          <= prep_freq_reg;
+    block_phase_reg         <= prep_phase_reg;
+    block_marker_reg        <= prep_marker_reg;
+    block_flush_reg         <= prep_flush_reg;
+    block_marker_tick_reg   <= prep_marker_tick_reg;
+    block_marker_record_reg <= prep_marker_record_reg;
+    block_second_reg        <= prep_second_reg;
+    block_second_record_reg <= prep_second_record_reg;
+    block_open_reg          <= open_reg[prep_slot_reg] & ~prep_flush_reg & ~prep_close_reg;
   end
 
   // Beat information, two cycles behind the corner-turn read

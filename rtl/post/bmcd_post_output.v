@@ -71,7 +71,16 @@ module bmcd_post_output #(
       .write_data   (marker_record)
   );
 
-  always @(posedge clk) begin
+  wire pointer_clk;
+
+  bmcd_clock_gate pointer_gate (
+      .clk        (clk),
+      .enable     (~rst_n | marker_push | pop),
+      .test_enable(1'b0),
+      .gated_clk  (pointer_clk)
+  );
+
+  always @(posedge pointer_clk) begin
     if (!rst_n) begin
       write_pointer_reg <= {FIFO_W{1'b0}};
       read_pointer_reg  <= {FIFO_W{1'b0}};
@@ -85,13 +94,23 @@ module bmcd_post_output #(
     end
   end
 
-  // Erasure-only markers wait for a cycle without a lane beat
+  // Erasure-only markers wait for a cycle without a lane beat, and their
+  // queue is clocked only when an entry enters or leaves.
+  wire erase_clk;
+
+  bmcd_clock_gate erase_gate (
+      .clk        (clk),
+      .enable     (~rst_n | erase_push | erase_send),
+      .test_enable(1'b0),
+      .gated_clk  (erase_clk)
+  );
+
   /* verilator lint_off PINCONNECTEMPTY */
   bmcd_fifo #(
       .WIDTH(MARKER_W),
       .DEPTH(ERASE_DEPTH)
   ) erase_fifo (
-      .clk      (clk),
+      .clk      (erase_clk),
       .rst_n    (rst_n),
       .push     (erase_push),
       .push_data(erase_record),

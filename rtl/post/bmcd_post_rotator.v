@@ -104,8 +104,16 @@ module bmcd_post_rotator (
   // while the last beats of this one are still in the entry registers.
   reg [15:0] phase1_reg;
   reg [BMCD_FREQ_W-1:0] freq1_reg;
+  wire settings_clk;
 
-  always @(posedge data_clk) begin
+  bmcd_clock_gate settings_gate (
+      .clk        (clk),
+      .enable     (read_now | (info1_reg[INFO_BEAT] & info1_reg[INFO_FIRST])),
+      .test_enable(1'b0),
+      .gated_clk  (settings_clk)
+  );
+
+  always @(posedge settings_clk) begin
     if (read_now) begin
       phase1_reg <= block_phase;
       freq1_reg  <= block_freq;

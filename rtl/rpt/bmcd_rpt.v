@@ -132,17 +132,22 @@ module bmcd_rpt (
   reg [BMCD_PERIOD_W-1:0] period_frames_reg;
   reg [BMCD_FRAME_W-1:0] first_frame_reg[0:1];
   reg [BMCD_FRAME_W-1:0] last_frame_reg[0:1];
+  reg [BMCD_FRAME_W-1:0] drain_first_reg[0:1];
   reg [1:0] closed_reg;
   reg [1:0] pending_reg;
   reg [DELAY_W-1:0] delay_reg[0:1];
 
   localparam [BMCD_PERIOD_W-1:0] PERIOD_MAX = 128;
   localparam [BMCD_PERIOD_W-1:0] PERIOD_ONE = 1;
+  localparam [BMCD_PERIOD_W-1:0] FRAMES_MAX = {BMCD_PERIOD_W{1'b1}};
 
   wire [BMCD_PERIOD_W-1:0] period_frames = (cfg_period_frames == {BMCD_PERIOD_W{1'b0}}) ? PERIOD_ONE :
                                            (cfg_period_frames > PERIOD_MAX) ? PERIOD_MAX :
                                            cfg_period_frames;
-  wire period_end = started_reg && frame_start && (frames_reg >= period_frames_reg);
+
+  // A period runs on while its bank still holds the period before, so a bank never takes two
+  wire period_end = started_reg && frame_start && (frames_reg >= period_frames_reg) &&
+                    !pending_reg[fill_bank_reg];
   wire open_bank = fill_bank_reg;
   wire closed_bank = ~fill_bank_reg;
 
@@ -184,6 +189,8 @@ module bmcd_rpt (
       first_frame_reg[1] <= {BMCD_FRAME_W{1'b0}};
       last_frame_reg[0]  <= {BMCD_FRAME_W{1'b0}};
       last_frame_reg[1]  <= {BMCD_FRAME_W{1'b0}};
+      drain_first_reg[0] <= {BMCD_FRAME_W{1'b0}};
+      drain_first_reg[1] <= {BMCD_FRAME_W{1'b0}};
     end else begin
       if (frame_start && !started_reg) begin
         started_reg <= 1'b1;
@@ -201,8 +208,11 @@ module bmcd_rpt (
         closed_reg[open_bank] <= 1'b1;
         closed_reg[closed_bank] <= 1'b0;
         pending_reg[open_bank] <= 1'b1;
+        drain_first_reg[open_bank] <= first_frame_reg[open_bank];
       end else if (frame_start) begin
-        frames_reg <= frames_reg + 8'd1;
+        if (frames_reg != FRAMES_MAX) begin
+          frames_reg <= frames_reg + 8'd1;
+        end
         last_frame_reg[open_bank] <= frame_number;
       end
       if (drain_start) closed_reg[start_bank] <= 1'b0;
@@ -450,7 +460,7 @@ module bmcd_rpt (
   end
 
   always @(posedge drain_clk) begin
-    if (drain_start) drain_frame_reg <= first_frame_reg[start_bank];
+    if (drain_start) drain_frame_reg <= drain_first_reg[start_bank];
     if (list_valid_reg) entry_terminal_reg <= list_read_data[drain_bank_reg];
   end
 

@@ -140,7 +140,16 @@ module bmcd_soft #(
   assign shared_taken = {1'b0, lane0_shared}
       + {1'b0, record_request[1] & record_accept[1] & ~record_plan_error[1]};
 
-  always @(posedge clk) begin
+  wire count_clk;
+
+  bmcd_clock_gate count_gate (
+      .clk        (clk),
+      .enable     (~rst_n | (records_taken != 2'd0) | record_done),
+      .test_enable(1'b0),
+      .gated_clk  (count_clk)
+  );
+
+  always @(posedge count_clk) begin
     if (!rst_n) begin
       record_count_reg <= 9'd0;
       shared_count_reg <= 9'd0;
@@ -234,71 +243,68 @@ module bmcd_soft #(
     end
   endfunction
 
-  bmcd_counter records_counter (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (stat_clear_records),
-      .increment({1'b0, record_push[0]} + {1'b0, record_push[1]}),
-      .count    (stat_records)
-  );
+  localparam integer COUNTERS = 7;
+  wire [COUNTERS-1:0] counter_clear = {
+    stat_clear_dropped,
+    stat_clear_relock,
+    stat_clear_plan_error,
+    stat_clear_saturation,
+    stat_clear_no_signal,
+    stat_clear_overflow,
+    stat_clear_records
+  };
+  wire [2*COUNTERS-1:0] counter_increment = {
+    {1'b0, dropped[0]} + {1'b0, dropped[1]},
+    cause_count(
+        record_push[0], record_cause[0], record_push[1], record_cause[1], BMCD_CAUSE_RELOCK
+    ),
+    cause_count(
+        record_push[0], record_cause[0], record_push[1], record_cause[1], BMCD_CAUSE_PLAN_ERROR
+    ),
+    cause_count(
+        record_push[0], record_cause[0], record_push[1], record_cause[1], BMCD_CAUSE_SATURATION
+    ),
+    cause_count(
+        record_push[0], record_cause[0], record_push[1], record_cause[1], BMCD_CAUSE_NO_SIGNAL
+    ),
+    cause_count(
+        record_push[0], record_cause[0], record_push[1], record_cause[1], BMCD_CAUSE_OVERFLOW
+    ),
+    {1'b0, record_push[0]} + {1'b0, record_push[1]}
+  };
+  wire [32*COUNTERS-1:0] counter_value;
+  genvar counter;
 
-  bmcd_counter overflow_counter (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clear(stat_clear_overflow),
-      .increment(cause_count(
-          record_push[0], record_cause[0], record_push[1], record_cause[1], BMCD_CAUSE_OVERFLOW
-      )),
-      .count(stat_overflow)
-  );
+  // Clock each counter only when it counts or clears
+  generate
+    for (counter = 0; counter < COUNTERS; counter = counter + 1) begin : g_counter
+      wire increment_any = counter_increment[2*counter+:2] != 2'd0;
+      wire counter_clk;
 
-  bmcd_counter no_signal_counter (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clear(stat_clear_no_signal),
-      .increment(cause_count(
-          record_push[0], record_cause[0], record_push[1], record_cause[1], BMCD_CAUSE_NO_SIGNAL
-      )),
-      .count(stat_no_signal)
-  );
+      bmcd_clock_gate gate (
+          .clk        (clk),
+          .enable     (~rst_n | counter_clear[counter] | increment_any),
+          .test_enable(1'b0),
+          .gated_clk  (counter_clk)
+      );
 
-  bmcd_counter saturation_counter (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clear(stat_clear_saturation),
-      .increment(cause_count(
-          record_push[0], record_cause[0], record_push[1], record_cause[1], BMCD_CAUSE_SATURATION
-      )),
-      .count(stat_saturation)
-  );
+      bmcd_counter event_counter (
+          .clk      (counter_clk),
+          .rst_n    (rst_n),
+          .clear    (counter_clear[counter]),
+          .increment(counter_increment[2*counter+:2]),
+          .count    (counter_value[32*counter+:32])
+      );
+    end
+  endgenerate
 
-  bmcd_counter plan_error_counter (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clear(stat_clear_plan_error),
-      .increment(cause_count(
-          record_push[0], record_cause[0], record_push[1], record_cause[1], BMCD_CAUSE_PLAN_ERROR
-      )),
-      .count(stat_plan_error)
-  );
-
-  bmcd_counter relock_counter (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clear(stat_clear_relock),
-      .increment(cause_count(
-          record_push[0], record_cause[0], record_push[1], record_cause[1], BMCD_CAUSE_RELOCK
-      )),
-      .count(stat_relock)
-  );
-
-  bmcd_counter dropped_counter (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (stat_clear_dropped),
-      .increment({1'b0, dropped[0]} + {1'b0, dropped[1]}),
-      .count    (stat_dropped)
-  );
+  assign stat_records    = counter_value[0+:32];
+  assign stat_overflow   = counter_value[32+:32];
+  assign stat_no_signal  = counter_value[64+:32];
+  assign stat_saturation = counter_value[96+:32];
+  assign stat_plan_error = counter_value[128+:32];
+  assign stat_relock     = counter_value[160+:32];
+  assign stat_dropped    = counter_value[192+:32];
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -61,23 +61,15 @@ module bmcd_soft_llr #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Clock the data stages only while a beat is in flight
-  wire data_clk;
-  wire busy;
-
-  bmcd_clock_gate gate (
-      .clk        (clk),
-      .enable     (busy),
-      .test_enable(1'b0),
-      .gated_clk  (data_clk)
-  );
+  // Clock each data stage only for the beat it takes
+  wire [           6:0] stage_clk;
 
   // Stage 1, point metrics
-  reg                  valid1_reg;
-  reg                  eight1_reg;
-  reg [8*METRIC_W-1:0] current1_reg;
-  reg [8*METRIC_W-1:0] previous1_reg;
-  reg [    SIDE_W-1:0] side1_reg;
+  reg                   valid1_reg;
+  reg                   eight1_reg;
+  reg  [8*METRIC_W-1:0] current1_reg;
+  reg  [8*METRIC_W-1:0] previous1_reg;
+  reg  [    SIDE_W-1:0] side1_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -87,13 +79,11 @@ module bmcd_soft_llr #(
     end
   end
 
-  always @(posedge data_clk) begin
-    if (s_valid) begin
-      eight1_reg    <= s_eight;
-      current1_reg  <= metrics(s_current, s_eight);
-      previous1_reg <= metrics(s_previous, s_eight);
-      side1_reg     <= s_side;
-    end
+  always @(posedge stage_clk[0]) begin
+    eight1_reg    <= s_eight;
+    current1_reg  <= metrics(s_current, s_eight);
+    previous1_reg <= metrics(s_previous, s_eight);
+    side1_reg     <= s_side;
   end
 
   // Stage 2, pair metrics and the better of each two pairs
@@ -140,14 +130,12 @@ module bmcd_soft_llr #(
     end
   end
 
-  always @(posedge data_clk) begin
-    if (valid1_reg) begin
-      eight2_reg <= eight1_reg;
-      side2_reg  <= side1_reg;
-      for (row = 0; row < 8; row = row + 1) begin
-        for (column = 0; column < 4; column = column + 1) begin
-          half2_reg[(4*row+column)*METRIC_W+:METRIC_W] <= half_best[row][column];
-        end
+  always @(posedge stage_clk[1]) begin
+    eight2_reg <= eight1_reg;
+    side2_reg  <= side1_reg;
+    for (row = 0; row < 8; row = row + 1) begin
+      for (column = 0; column < 4; column = column + 1) begin
+        half2_reg[(4*row+column)*METRIC_W+:METRIC_W] <= half_best[row][column];
       end
     end
   end
@@ -189,12 +177,10 @@ module bmcd_soft_llr #(
     end
   end
 
-  always @(posedge data_clk) begin
-    if (valid2_reg) begin
-      eight3_reg <= eight2_reg;
-      best3_reg  <= {best[7], best[6], best[5], best[4], best[3], best[2], best[1], best[0]};
-      side3_reg  <= side2_reg;
-    end
+  always @(posedge stage_clk[2]) begin
+    eight3_reg <= eight2_reg;
+    best3_reg  <= {best[7], best[6], best[5], best[4], best[3], best[2], best[1], best[0]};
+    side3_reg  <= side2_reg;
   end
 
   // Stage 4, best of each bit value over the Gray labels
@@ -242,15 +228,13 @@ module bmcd_soft_llr #(
     end
   end
 
-  always @(posedge data_clk) begin
-    if (valid3_reg) begin
-      eight4_reg <= eight3_reg;
-      for (bit_lane = 0; bit_lane < 3; bit_lane = bit_lane + 1) begin
-        zero4_reg[bit_lane] <= zero_best[bit_lane];
-        one4_reg[bit_lane]  <= one_best[bit_lane];
-      end
-      side4_reg <= side3_reg;
+  always @(posedge stage_clk[3]) begin
+    eight4_reg <= eight3_reg;
+    for (bit_lane = 0; bit_lane < 3; bit_lane = bit_lane + 1) begin
+      zero4_reg[bit_lane] <= zero_best[bit_lane];
+      one4_reg[bit_lane]  <= one_best[bit_lane];
     end
+    side4_reg <= side3_reg;
   end
 
   // Stage 5, bit LLRs
@@ -267,14 +251,12 @@ module bmcd_soft_llr #(
     end
   end
 
-  always @(posedge data_clk) begin
-    if (valid4_reg) begin
-      eight5_reg <= eight4_reg;
-      for (llr_lane = 0; llr_lane < 3; llr_lane = llr_lane + 1) begin
-        llr5_reg[llr_lane] <= zero4_reg[llr_lane] - one4_reg[llr_lane];
-      end
-      side5_reg <= side4_reg;
+  always @(posedge stage_clk[4]) begin
+    eight5_reg <= eight4_reg;
+    for (llr_lane = 0; llr_lane < 3; llr_lane = llr_lane + 1) begin
+      llr5_reg[llr_lane] <= zero4_reg[llr_lane] - one4_reg[llr_lane];
     end
+    side5_reg <= side4_reg;
   end
 
   // Stage 6, scale
@@ -293,14 +275,12 @@ module bmcd_soft_llr #(
     end
   end
 
-  always @(posedge data_clk) begin
-    if (valid5_reg) begin
-      eight6_reg <= eight5_reg;
-      for (scale_lane = 0; scale_lane < 3; scale_lane = scale_lane + 1) begin
-        product6_reg[scale_lane] <= llr5_reg[scale_lane] * $signed({1'b0, cfg_llr_scale});
-      end
-      side6_reg <= side5_reg;
+  always @(posedge stage_clk[5]) begin
+    eight6_reg <= eight5_reg;
+    for (scale_lane = 0; scale_lane < 3; scale_lane = scale_lane + 1) begin
+      product6_reg[scale_lane] <= llr5_reg[scale_lane] * $signed({1'b0, cfg_llr_scale});
     end
+    side6_reg <= side5_reg;
   end
 
   // Stage 7, round and saturate, first bit in the low byte
@@ -331,17 +311,30 @@ module bmcd_soft_llr #(
     end
   end
 
-  always @(posedge data_clk) begin
-    if (valid6_reg) begin
-      if (eight6_reg) begin
-        m_llr <= {limit(product6_reg[0]), limit(product6_reg[1]), limit(product6_reg[2])};
-      end else begin
-        m_llr <= {8'd0, limit(product6_reg[0]), limit(product6_reg[1])};
-      end
-      m_side <= side6_reg;
+  always @(posedge stage_clk[6]) begin
+    if (eight6_reg) begin
+      m_llr <= {limit(product6_reg[0]), limit(product6_reg[1]), limit(product6_reg[2])};
+    end else begin
+      m_llr <= {8'd0, limit(product6_reg[0]), limit(product6_reg[1])};
     end
+    m_side <= side6_reg;
   end
 
-  assign busy = s_valid | valid1_reg | valid2_reg | valid3_reg | valid4_reg | valid5_reg | valid6_reg;
+  // Stage clocks
+  wire [6:0] stage_valid = {
+    valid6_reg, valid5_reg, valid4_reg, valid3_reg, valid2_reg, valid1_reg, s_valid
+  };
+  genvar stage;
+
+  generate
+    for (stage = 0; stage < 7; stage = stage + 1) begin : g_stage
+      bmcd_clock_gate gate (
+          .clk        (clk),
+          .enable     (stage_valid[stage]),
+          .test_enable(1'b0),
+          .gated_clk  (stage_clk[stage])
+      );
+    end
+  endgenerate
 
 endmodule

@@ -97,6 +97,8 @@ module bmcd_soft_out (
   reg  [                8:0] queue_count_reg;
   reg                        read_bank1_reg;
   reg                        read_bank2_reg;
+  reg                        fetch1_reg;
+  reg                        fetch2_reg;
   wire                       queue_pop;
   wire [       STORED_W-1:0] bank_stored                                [0:1];
   wire [       STORED_W-1:0] queue_stored = bank_stored[read_bank2_reg];
@@ -112,13 +114,33 @@ module bmcd_soft_out (
     end
   end
 
-  always @(posedge clk) begin
-    if (record_push0) begin
-      stage0_reg <= pack_record(record_data0);
-    end
-    if (record_push1) begin
-      stage1_reg <= pack_record(record_data1);
-    end
+  // Clock each lane's staging register only for its record
+  wire stage0_clk;
+  wire stage1_clk;
+
+  bmcd_clock_gate stage0_gate (
+      .clk        (clk),
+      .enable     (record_push0),
+      .test_enable(1'b0),
+      .gated_clk  (stage0_clk)
+  );
+
+  bmcd_clock_gate stage1_gate (
+      .clk        (clk),
+      .enable     (record_push1),
+      .test_enable(1'b0),
+      .gated_clk  (stage1_clk)
+  );
+
+  wire [STORED_W-1:0] stored0 = pack_record(record_data0);
+  wire [STORED_W-1:0] stored1 = pack_record(record_data1);
+
+  always @(posedge stage0_clk) begin
+    stage0_reg <= stored0;
+  end
+
+  always @(posedge stage1_clk) begin
+    stage1_reg <= stored1;
   end
 
   // Step a queue pointer, wrapping after the last place
@@ -160,7 +182,17 @@ module bmcd_soft_out (
     end
   endgenerate
 
-  always @(posedge clk) begin
+  // Clock the queue pointers only while records enter or are fetched
+  wire queue_clk;
+
+  bmcd_clock_gate queue_gate (
+      .clk(clk),
+      .enable(~rst_n | stage0_valid_reg | stage1_valid_reg | queue_pop | fetch1_reg),
+      .test_enable(1'b0),
+      .gated_clk(queue_clk)
+  );
+
+  always @(posedge queue_clk) begin
     if (!rst_n) begin
       queue_write_reg <= {QUEUE_ADDRESS_W{1'b0}};
       queue_read_reg  <= {QUEUE_ADDRESS_W{1'b0}};
@@ -203,11 +235,20 @@ module bmcd_soft_out (
 
   assign drain_read = drain_wanted & ~(write_go & (drain_address[0] == write_bank));
 
+  wire write_clk;
+
+  bmcd_clock_gate write_gate (
+      .clk        (clk),
+      .enable     (~rst_n | word_push0 | word_push1 | write_go),
+      .test_enable(1'b0),
+      .gated_clk  (write_clk)
+  );
+
   bmcd_fifo2 #(
       .WIDTH(WORD_W),
       .DEPTH(8)
   ) write_fifo (
-      .clk       (clk),
+      .clk       (write_clk),
       .rst_n     (rst_n),
       .push0     (word_push0),
       .push0_data({word_address0, word_data0}),
@@ -253,8 +294,6 @@ module bmcd_soft_out (
 
   reg [2:0] drain_state_reg;
   reg [RECORD_W-1:0] record_reg;
-  reg fetch1_reg;
-  reg fetch2_reg;
   reg next_valid_reg;
   reg [RECORD_W-1:0] next_record_reg;
   reg [6:0] word_index_reg;
@@ -294,7 +333,16 @@ module bmcd_soft_out (
 
   // Words reach the buffer after their record enters the queue, so a record
   // waits before its first read until the write queue has emptied once.
-  always @(posedge clk) begin
+  wire drain_clk;
+
+  bmcd_clock_gate drain_gate (
+      .clk        (clk),
+      .enable     (~rst_n | record_begin | (drain_state_reg != DR_IDLE) | (pipe_valid_reg != 2'd0)),
+      .test_enable(1'b0),
+      .gated_clk  (drain_clk)
+  );
+
+  always @(posedge drain_clk) begin
     if (!rst_n) begin
       drain_state_reg <= DR_IDLE;
       word_index_reg  <= 7'd0;
@@ -337,12 +385,33 @@ module bmcd_soft_out (
     end
   end
 
-  always @(posedge clk) begin
+  // Clock the read pipeline only for word reads, and the records only when they move
+  wire read_clk;
+  wire record_clk;
+
+  bmcd_clock_gate read_gate (
+      .clk        (clk),
+      .enable     (drain_read | pipe_valid_reg[0]),
+      .test_enable(1'b0),
+      .gated_clk  (read_clk)
+  );
+
+  bmcd_clock_gate record_gate (
+      .clk        (clk),
+      .enable     (record_begin | fetch2_reg),
+      .test_enable(1'b0),
+      .gated_clk  (record_clk)
+  );
+
+  always @(posedge read_clk) begin
     pipe_bank_reg       <= {pipe_bank_reg[0], drain_address[0]};
     pipe_slot_reg[0]    <= record_slot;
     pipe_slot_reg[1]    <= pipe_slot_reg[0];
     pipe_pointer_reg[0] <= word_pointer + 1'b1;
     pipe_pointer_reg[1] <= pipe_pointer_reg[0];
+  end
+
+  always @(posedge record_clk) begin
     if (record_begin) begin
       record_reg <= next_valid_reg ? next_record_reg : queue_read;
     end
@@ -391,11 +460,20 @@ module bmcd_soft_out (
     end
   end
 
+  wire out_clk;
+
+  bmcd_clock_gate out_gate (
+      .clk        (clk),
+      .enable     (~rst_n | out_push | (m_soft_tready & ~out_empty)),
+      .test_enable(1'b0),
+      .gated_clk  (out_clk)
+  );
+
   bmcd_fifo #(
       .WIDTH(OUT_W),
       .DEPTH(8)
   ) out_fifo (
-      .clk      (clk),
+      .clk      (out_clk),
       .rst_n    (rst_n),
       .push     (out_push),
       .push_data(out_data),
@@ -426,11 +504,18 @@ module bmcd_soft_out (
     end
   end
 
-  always @(posedge clk) begin
-    if (transfer) begin
-      release_slot    <= out_head[64+POINTER_W+:6];
-      release_pointer <= out_head[64+:POINTER_W];
-    end
+  wire transfer_clk;
+
+  bmcd_clock_gate transfer_gate (
+      .clk        (clk),
+      .enable     (transfer),
+      .test_enable(1'b0),
+      .gated_clk  (transfer_clk)
+  );
+
+  always @(posedge transfer_clk) begin
+    release_slot    <= out_head[64+POINTER_W+:6];
+    release_pointer <= out_head[64+:POINTER_W];
   end
 
 endmodule

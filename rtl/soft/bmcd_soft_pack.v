@@ -138,6 +138,9 @@ module bmcd_soft_pack #(
   reg                    pointer_known1_reg;
   reg                    pointer_known2_reg;
 
+  wire [            4:0] write_index = slot_index(slot2_reg);
+  wire [            4:0] release_index = slot_index(release_slot);
+
   bmcd_ram_1r1w #(
       .DEPTH(32),
       .WIDTH(CONTEXT_W)
@@ -148,7 +151,7 @@ module bmcd_soft_pack #(
       .read_address (arrive_index),
       .read_data    (context_read),
       .write_enable (write_back),
-      .write_address(slot_index(slot2_reg)),
+      .write_address(write_index),
       .write_data   (context_next)
   );
 
@@ -162,7 +165,7 @@ module bmcd_soft_pack #(
       .read_address (arrive_index),
       .read_data    (pointer_read),
       .write_enable (release_valid),
-      .write_address(slot_index(release_slot)),
+      .write_address(release_index),
       .write_data   (release_pointer)
   );
 
@@ -176,88 +179,122 @@ module bmcd_soft_pack #(
     end
   end
 
-  // Clock the beat registers only while a beat is in flight
-  wire beat_clk;
+  // Clock each beat stage only for the beat it takes
+  wire arrive_clk;
+  wire stage_clk;
+  wire result_clk;
 
-  bmcd_clock_gate beat_gate (
+  bmcd_clock_gate arrive_gate (
       .clk        (clk),
-      .enable     (s_valid | valid1_reg | valid2_reg),
+      .enable     (s_valid),
       .test_enable(1'b0),
-      .gated_clk  (beat_clk)
+      .gated_clk  (arrive_clk)
   );
 
-  always @(posedge beat_clk) begin
-    if (s_valid) begin
-      kind1_reg          <= s_kind;
-      slot1_reg          <= s_slot;
-      eight1_reg         <= s_eight;
-      llr1_reg           <= s_llr;
-      desc1_reg          <= s_desc;
-      esn01_reg          <= s_esn0;
-      marked1_reg        <= s_marked;
-      coef1_reg          <= s_coef_error;
-      context_known1_reg <= context_valid_reg[arrive_index];
-      pointer_known1_reg <= pointer_valid_reg[arrive_index];
-    end
-    if (valid1_reg) begin
-      kind2_reg          <= kind1_reg;
-      slot2_reg          <= slot1_reg;
-      eight2_reg         <= eight1_reg;
-      llr2_reg           <= llr1_reg;
-      desc2_reg          <= desc1_reg;
-      esn02_reg          <= esn01_reg;
-      marked2_reg        <= marked1_reg;
-      coef2_reg          <= coef1_reg;
-      context_known2_reg <= context_known1_reg;
-      pointer_known2_reg <= pointer_known1_reg;
-    end
+  bmcd_clock_gate stage_gate (
+      .clk        (clk),
+      .enable     (valid1_reg),
+      .test_enable(1'b0),
+      .gated_clk  (stage_clk)
+  );
+
+  bmcd_clock_gate result_gate (
+      .clk        (clk),
+      .enable     (valid2_reg),
+      .test_enable(1'b0),
+      .gated_clk  (result_clk)
+  );
+
+  always @(posedge arrive_clk) begin
+    kind1_reg          <= s_kind;
+    slot1_reg          <= s_slot;
+    eight1_reg         <= s_eight;
+    llr1_reg           <= s_llr;
+    desc1_reg          <= s_desc;
+    esn01_reg          <= s_esn0;
+    marked1_reg        <= s_marked;
+    coef1_reg          <= s_coef_error;
+    context_known1_reg <= context_valid_reg[arrive_index];
+    pointer_known1_reg <= pointer_valid_reg[arrive_index];
+  end
+
+  always @(posedge stage_clk) begin
+    kind2_reg          <= kind1_reg;
+    slot2_reg          <= slot1_reg;
+    eight2_reg         <= eight1_reg;
+    llr2_reg           <= llr1_reg;
+    desc2_reg          <= desc1_reg;
+    esn02_reg          <= esn01_reg;
+    marked2_reg        <= marked1_reg;
+    coef2_reg          <= coef1_reg;
+    context_known2_reg <= context_known1_reg;
+    pointer_known2_reg <= pointer_known1_reg;
   end
 
   // Last two context and pointer writes
   // The memories miss writes made while a read is in flight, so the newest
   // matching write of the last two takes the place of the read data.
-  reg                 recent_valid_reg    [0:1];
-  reg [          5:0] recent_slot_reg     [0:1];
-  reg [CONTEXT_W-1:0] recent_context_reg  [0:1];
-  reg                 released_valid_reg  [0:1];
-  reg [          5:0] released_slot_reg   [0:1];
-  reg [POINTER_W-1:0] released_pointer_reg[0:1];
+  reg                  recent_valid_reg    [0:1];
+  reg  [          5:0] recent_slot_reg     [0:1];
+  reg  [CONTEXT_W-1:0] recent_context_reg  [0:1];
+  reg                  released_valid_reg  [0:1];
+  reg  [          5:0] released_slot_reg   [0:1];
+  reg  [POINTER_W-1:0] released_pointer_reg[0:1];
 
-  always @(posedge clk) begin
+  // Clock the forwarding registers only when a context or pointer is written
+  wire                 context_clk;
+  wire                 release_clk;
+
+  bmcd_clock_gate context_gate (
+      .clk        (clk),
+      .enable     (~rst_n | write_back),
+      .test_enable(1'b0),
+      .gated_clk  (context_clk)
+  );
+
+  bmcd_clock_gate release_gate (
+      .clk        (clk),
+      .enable     (~rst_n | release_valid),
+      .test_enable(1'b0),
+      .gated_clk  (release_clk)
+  );
+
+  always @(posedge context_clk) begin
     if (!rst_n) begin
-      recent_valid_reg[0]   <= 1'b0;
-      recent_valid_reg[1]   <= 1'b0;
-      released_valid_reg[0] <= 1'b0;
-      released_valid_reg[1] <= 1'b0;
-      context_valid_reg     <= 32'd0;
-      pointer_valid_reg     <= 32'd0;
+      recent_valid_reg[0] <= 1'b0;
+      recent_valid_reg[1] <= 1'b0;
+      context_valid_reg   <= 32'd0;
     end else begin
-      if (write_back) begin
-        recent_valid_reg[0] <= 1'b1;
-        recent_valid_reg[1] <= recent_valid_reg[0];
-        context_valid_reg[slot_index(slot2_reg)] <= 1'b1;
-      end
-      if (release_valid) begin
-        released_valid_reg[0] <= 1'b1;
-        released_valid_reg[1] <= released_valid_reg[0];
-        pointer_valid_reg[slot_index(release_slot)] <= 1'b1;
-      end
+      recent_valid_reg[0] <= 1'b1;
+      recent_valid_reg[1] <= recent_valid_reg[0];
+      context_valid_reg[write_index] <= 1'b1;
     end
   end
 
-  always @(posedge clk) begin
-    if (write_back) begin
-      recent_slot_reg[0]    <= slot2_reg;
-      recent_slot_reg[1]    <= recent_slot_reg[0];
-      recent_context_reg[0] <= context_next;
-      recent_context_reg[1] <= recent_context_reg[0];
+  always @(posedge release_clk) begin
+    if (!rst_n) begin
+      released_valid_reg[0] <= 1'b0;
+      released_valid_reg[1] <= 1'b0;
+      pointer_valid_reg     <= 32'd0;
+    end else begin
+      released_valid_reg[0] <= 1'b1;
+      released_valid_reg[1] <= released_valid_reg[0];
+      pointer_valid_reg[release_index] <= 1'b1;
     end
-    if (release_valid) begin
-      released_slot_reg[0]    <= release_slot;
-      released_slot_reg[1]    <= released_slot_reg[0];
-      released_pointer_reg[0] <= release_pointer;
-      released_pointer_reg[1] <= released_pointer_reg[0];
-    end
+  end
+
+  always @(posedge context_clk) begin
+    recent_slot_reg[0]    <= slot2_reg;
+    recent_slot_reg[1]    <= recent_slot_reg[0];
+    recent_context_reg[0] <= context_next;
+    recent_context_reg[1] <= recent_context_reg[0];
+  end
+
+  always @(posedge release_clk) begin
+    released_slot_reg[0]    <= release_slot;
+    released_slot_reg[1]    <= released_slot_reg[0];
+    released_pointer_reg[0] <= release_pointer;
+    released_pointer_reg[1] <= released_pointer_reg[0];
   end
 
   reg [CONTEXT_W-1:0] slot_context;
@@ -407,13 +444,11 @@ module bmcd_soft_pack #(
     end
   end
 
-  always @(posedge beat_clk) begin
-    if (valid2_reg) begin
-      word_address <= {slot2_reg, write_pointer[POINTER_W-2:0]};
-      word_data    <= symbol ? combined[63:0] : word;
-      record_data  <= {start_pointer, header1, header0};
-      record_cause <= cause;
-    end
+  always @(posedge result_clk) begin
+    word_address <= {slot2_reg, write_pointer[POINTER_W-2:0]};
+    word_data    <= symbol ? combined[63:0] : word;
+    record_data  <= {start_pointer, header1, header0};
+    record_cause <= cause;
   end
 
 endmodule

@@ -192,24 +192,15 @@ module bmcd_tmon #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Give each lane the lowest free context, lane 0 first
-  function [CONTEXTS:0] lowest;
-    input [CONTEXTS-1:0] mask;
-    integer bit_index;
-    begin
-      lowest = {(CONTEXTS + 1) {1'b0}};
-      for (bit_index = CONTEXTS - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (mask[bit_index]) begin
-          lowest = {1'b1, {CONTEXTS{1'b0}}} | ({{CONTEXTS{1'b0}}, 1'b1} << bit_index);
-        end
-      end
-    end
-  endfunction
+  localparam integer ORDER_MASK_W = CONTEXTS;
+
+  `include "bmcd_order.vh"
 
   wire want0 = monitor_marker[0] && !erased_marker[0];
   wire want1 = monitor_marker[1] && !erased_marker[1];
-  wire [CONTEXTS:0] pick0 = lowest(free);
+  wire [CONTEXTS:0] pick0 = lowest_one_hot(free);
   wire [CONTEXTS-1:0] load0 = want0 ? pick0[CONTEXTS-1:0] : {CONTEXTS{1'b0}};
-  wire [CONTEXTS:0] pick1 = lowest(free & ~load0);
+  wire [CONTEXTS:0] pick1 = lowest_one_hot(free & ~load0);
   wire [CONTEXTS-1:0] load1 = want1 ? pick1[CONTEXTS-1:0] : {CONTEXTS{1'b0}};
   wire [CONTEXTS-1:0] load = load0 | load1;
   wire starved0 = want0 && !pick0[CONTEXTS];

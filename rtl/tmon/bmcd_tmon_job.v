@@ -70,19 +70,10 @@ module bmcd_tmon_job #(
   localparam [BMCD_JOB_W-1:0] JOB_RELOCK = JOB_P1 + 6;
   localparam [BMCD_JOB_W-1:0] JOB_SHORT = JOB_P1 + 7;
 
-  // Pick the lowest set bit
-  function [CONTEXTS:0] lowest;
-    input [CONTEXTS-1:0] mask;
-    integer bit_index;
-    begin
-      lowest = {(CONTEXTS + 1) {1'b0}};
-      for (bit_index = CONTEXTS - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (mask[bit_index]) begin
-          lowest = {1'b1, {CONTEXTS{1'b0}}} | ({{CONTEXTS{1'b0}}, 1'b1} << bit_index);
-        end
-      end
-    end
-  endfunction
+  // Lowest set bit
+  localparam integer ORDER_MASK_W = CONTEXTS;
+
+  `include "bmcd_order.vh"
 
   // Schedule closed contexts onto the CORDIC
   reg schedule_active_reg;
@@ -90,25 +81,12 @@ module bmcd_tmon_job #(
   reg [BMCD_JOB_W-1:0] schedule_job_reg;
   reg [CONTEXTS-1:0] scheduled_reg;
 
-  wire [CONTEXTS:0] next_pick = lowest(context_done & ~scheduled_reg);
-  wire [BMCD_CONTEXT_W-1:0] next_context = encode(next_pick[CONTEXTS-1:0]);
+  wire [CONTEXTS:0] next_pick = lowest_one_hot(context_done & ~scheduled_reg);
+  wire [BMCD_CONTEXT_W-1:0] next_context = lowest_index(context_done & ~scheduled_reg);
   wire schedule_last = (schedule_job_reg >= JOB_Q);
   wire [BMCD_JOB_W-1:0] next_job = context_aborted[next_context] ? JOB_RELOCK :
                                    context_too_short[next_context] ? JOB_SHORT :
                                    context_acquisition[next_context] ? {BMCD_JOB_W{1'b0}} : JOB_P1;
-
-  function [BMCD_CONTEXT_W-1:0] encode;
-    input [CONTEXTS-1:0] one_hot;
-    integer bit_index;
-    begin
-      encode = {BMCD_CONTEXT_W{1'b0}};
-      for (bit_index = 0; bit_index < CONTEXTS; bit_index = bit_index + 1) begin
-        if (one_hot[bit_index]) begin
-          encode = bit_index[BMCD_CONTEXT_W-1:0];
-        end
-      end
-    end
-  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin

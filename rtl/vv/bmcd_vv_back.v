@@ -35,6 +35,20 @@ module bmcd_vv_back #(
   localparam integer SU_W = 24;
   localparam integer SV_W = 38;
   localparam integer LATENCY = 27;
+  localparam integer ARG_STAGES = 15;
+
+  // Stage clocks, in pipeline order
+  localparam integer STAGE_COUNT = 10;
+  localparam integer CLK_WAIT0 = 0;
+  localparam integer CLK_WAIT1 = 1;
+  localparam integer CLK_UNWRAP = 2;
+  localparam integer CLK_DECIDE = 3;
+  localparam integer CLK_REBUILD = 4;
+  localparam integer CLK_ROTATE = 5;
+  localparam integer CLK_ERROR = 6;
+  localparam integer CLK_SUMS = 7;
+  localparam integer CLK_ESN0 = 8;
+  localparam integer CLK_ERASE = 9;
 
   // Context word fields
   localparam integer C_PHASE = 0;
@@ -57,12 +71,13 @@ module bmcd_vv_back #(
   wire [      15:0] arg_angle;
   wire [      17:0] arg_magnitude;
   wire [SIDE_W-1:0] arg_side;
+  wire              arg_clk;
 
   bmcd_cordic #(
       .IN_W  (17),
       .SIDE_W(SIDE_W)
   ) arg_cordic (
-      .clk(clk),
+      .clk(arg_clk),
       .rst_n(rst_n),
       .s_valid(s_valid),
       .s_x(s_sum_x),
@@ -73,6 +88,29 @@ module bmcd_vv_back #(
       .m_magnitude(arg_magnitude),
       .m_side(arg_side)
   );
+
+  // Clock the CORDIC while a sum is inside it
+  // The count covers every stage, so the last stage still sees the edge that
+  // clears its valid bit.
+  reg [3:0] arg_count_reg;
+  wire arg_enable = ~rst_n | s_valid | (arg_count_reg != 4'd0);
+
+  bmcd_clock_gate arg_gate (
+      .clk        (clk),
+      .enable     (arg_enable),
+      .test_enable(1'b0),
+      .gated_clk  (arg_clk)
+  );
+
+  always @(posedge arg_clk) begin
+    if (!rst_n) begin
+      arg_count_reg <= 4'd0;
+    end else if (s_valid) begin
+      arg_count_reg <= ARG_STAGES[3:0];
+    end else begin
+      arg_count_reg <= arg_count_reg - 4'd1;
+    end
+  end
 
   // Context memory, read as the argument leaves the CORDIC
   wire [CONTEXT_W-1:0] context_read;
@@ -112,11 +150,17 @@ module bmcd_vv_back #(
     end
   end
 
-  always @(posedge clk) begin
+  // Stage clocks, gated at the end of the module
+  wire [STAGE_COUNT-1:0] stage_clk;
+
+  always @(posedge stage_clk[CLK_WAIT0]) begin
     if (arg_valid) begin
       arg0_reg  <= arg_angle;
       side0_reg <= arg_side;
     end
+  end
+
+  always @(posedge stage_clk[CLK_WAIT1]) begin
     if (valid0_reg) begin
       arg1_reg  <= arg0_reg;
       side1_reg <= side0_reg;
@@ -156,7 +200,7 @@ module bmcd_vv_back #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[CLK_UNWRAP]) begin
     if (valid1_reg) begin
       side2_reg       <= side1_reg;
       phase2_reg      <= phase;
@@ -207,7 +251,7 @@ module bmcd_vv_back #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[CLK_DECIDE]) begin
     if (valid2_reg) begin
       side3_reg          <= side2_reg;
       phase3_reg         <= phase2_reg;
@@ -231,7 +275,7 @@ module bmcd_vv_back #(
   bmcd_polar_rebuild #(
       .SIDE_W(REBUILD_W)
   ) rebuild (
-      .clk        (clk),
+      .clk        (stage_clk[CLK_REBUILD]),
       .rst_n      (rst_n),
       .s_valid    (valid3_reg),
       .s_index    (table3_reg),
@@ -292,7 +336,7 @@ module bmcd_vv_back #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[CLK_ROTATE]) begin
     if (valid5) begin
       side6_reg        <= side5;
       phase6_reg       <= phase5;
@@ -328,7 +372,7 @@ module bmcd_vv_back #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[CLK_ERROR]) begin
     if (valid6_reg) begin
       side7_reg      <= side6_reg;
       phase7_reg     <= phase6_reg;
@@ -387,7 +431,7 @@ module bmcd_vv_back #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[CLK_SUMS]) begin
     if (valid7_reg) begin
       side8_reg      <= side7_reg;
       gray8_reg      <= gray7_reg;
@@ -409,7 +453,7 @@ module bmcd_vv_back #(
   bmcd_esn0_code #(
       .SIDE_W(RESULT_W)
   ) esn0_code (
-      .clk(clk),
+      .clk(stage_clk[CLK_ESN0]),
       .rst_n(rst_n),
       .s_valid(valid8_reg),
       .s_signal_sum(sums8_reg[SU_W-1:0]),
@@ -438,7 +482,7 @@ module bmcd_vv_back #(
   // among the decisions and touch no slot state.
   reg [LATENCY-1:0] erase_delay_reg;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[CLK_ERASE]) begin
     if (!rst_n) begin
       erase_delay_reg <= {LATENCY{1'b0}};
     end else begin
@@ -447,5 +491,51 @@ module bmcd_vv_back #(
   end
 
   assign m_erase = erase_delay_reg[LATENCY-1];
+
+  // Follow the rebuild and Es/N0 stages, whose valid bits are inside them
+  reg valid4_reg;
+  reg valid9_reg;
+  reg valid10_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid4_reg  <= 1'b0;
+      valid9_reg  <= 1'b0;
+      valid10_reg <= 1'b0;
+    end else begin
+      valid4_reg  <= valid3_reg;
+      valid9_reg  <= valid8_reg;
+      valid10_reg <= valid9_reg;
+    end
+  end
+
+  // Clock each stage only when it loads
+  // A stage built from a shared block clocks while a symbol is inside it and
+  // for the cycle after, so its output valid bit is cleared. Reset is added
+  // to every enable to reach the valid bits inside those blocks.
+  wire [STAGE_COUNT-1:0] stage_enable;
+
+  assign stage_enable[CLK_WAIT0] = arg_valid;
+  assign stage_enable[CLK_WAIT1] = valid0_reg;
+  assign stage_enable[CLK_UNWRAP] = valid1_reg;
+  assign stage_enable[CLK_DECIDE] = valid2_reg;
+  assign stage_enable[CLK_REBUILD] = valid3_reg | valid4_reg | valid5;
+  assign stage_enable[CLK_ROTATE] = valid5;
+  assign stage_enable[CLK_ERROR] = valid6_reg;
+  assign stage_enable[CLK_SUMS] = valid7_reg;
+  assign stage_enable[CLK_ESN0] = valid8_reg | valid9_reg | valid10_reg | m_valid;
+  assign stage_enable[CLK_ERASE] = s_erase | (erase_delay_reg != {LATENCY{1'b0}});
+
+  genvar stage;
+  generate
+    for (stage = 0; stage < STAGE_COUNT; stage = stage + 1) begin : g_stage_gate
+      bmcd_clock_gate gate (
+          .clk        (clk),
+          .enable     (~rst_n | stage_enable[stage]),
+          .test_enable(1'b0),
+          .gated_clk  (stage_clk[stage])
+      );
+    end
+  endgenerate
 
 endmodule

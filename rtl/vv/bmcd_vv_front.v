@@ -187,6 +187,19 @@ module bmcd_vv_front #(
   assign mark = here & head_marker;
   assign step = here & ~head_marker & ~give_up_late & ~cut;
 
+  // Clock the active context only when it loads or takes the head
+  // Every step, marker, cut and give-up needs the head in the active slot, so
+  // the context and the token fields hold still in every other cycle.
+  wire active_clk;
+  wire active_enable = ~rst_n | loading | here;
+
+  bmcd_clock_gate active_gate (
+      .clk        (clk),
+      .enable     (active_enable),
+      .test_enable(1'b0),
+      .gated_clk  (active_clk)
+  );
+
   // Context memory
   wire [CONTEXT_W-1:0] context_write = {
     next_desc_reg,
@@ -233,7 +246,7 @@ module bmcd_vv_front #(
   wire drain_last = ~head_probe | (drain_reg + 5'd1 >= half);
   assign consume = step & drain_last;
 
-  always @(posedge clk) begin
+  always @(posedge active_clk) begin
     if (!rst_n) begin
       drain_reg <= 5'd0;
     end else if (consume) begin
@@ -367,7 +380,7 @@ module bmcd_vv_front #(
       .sine  (source_sin)
   );
 
-  always @(posedge clk) begin
+  always @(posedge active_clk) begin
     if (loading || (step && half != 5'd0)) begin
       leave_cos_reg <= source_cos;
       leave_sin_reg <= source_sin;
@@ -436,7 +449,7 @@ module bmcd_vv_front #(
   );
 
   // Load or step the active context
-  always @(posedge clk) begin
+  always @(posedge active_clk) begin
     if (!rst_n) begin
       next_valid_reg <= 1'b0;
     end else if (loading) begin
@@ -446,7 +459,7 @@ module bmcd_vv_front #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge active_clk) begin
     if (!rst_n) begin
       pending_valid_reg <= 1'b0;
       remaining_reg     <= {BMCD_LEN_W{1'b0}};
@@ -472,7 +485,7 @@ module bmcd_vv_front #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge active_clk) begin
     if (loading) begin
       if (load_valid) begin
         window_reg       <= context_read[WINDOW_W-1:0];
@@ -556,7 +569,7 @@ module bmcd_vv_front #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge active_clk) begin
     if (step & decide_data) begin
       m_slot       <= head_slot;
       m_angle      <= entry_decide[E_ANGLE+:12];

@@ -73,11 +73,22 @@ module bmcd_vv_intake #(
   wire [       5:0] fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Clock the queue and the head only when a token moves
+  wire              queue_clk;
+  wire              queue_enable = ~rst_n | s_valid | pop | take;
+
+  bmcd_clock_gate queue_gate (
+      .clk        (clk),
+      .enable     (queue_enable),
+      .test_enable(1'b0),
+      .gated_clk  (queue_clk)
+  );
+
   bmcd_fifo #(
       .WIDTH(FIFO_W),
       .DEPTH(FIFO_DEPTH)
   ) symbol_fifo (
-      .clk      (clk),
+      .clk      (queue_clk),
       .rst_n    (rst_n),
       .push     (s_valid),
       .push_data({s_probe, s_marker, s_body, s_tag, s_slot}),
@@ -115,7 +126,7 @@ module bmcd_vv_intake #(
       .sine  (fifo_sin8)
   );
 
-  always @(posedge clk) begin
+  always @(posedge queue_clk) begin
     if (!rst_n) begin
       head_valid <= 1'b0;
     end else if (pop) begin
@@ -125,7 +136,7 @@ module bmcd_vv_intake #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge queue_clk) begin
     if (pop) begin
       head_reg  <= fifo_head;
       head_cos4 <= fifo_cos4;

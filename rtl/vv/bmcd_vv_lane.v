@@ -52,17 +52,19 @@ module bmcd_vv_lane #(
   localparam integer GIVE_UP_UNITS = 16;
   localparam integer BUNDLE_W = 95;
   localparam integer ERASE_W = 6 + BMCD_DESC_W;
+  localparam integer POLAR_STAGES = 15;
 
   // Register the post lane
-  reg                   valid_reg;
-  reg                   marker_reg;
-  reg [            5:0] slot_reg;
-  reg [ BMCD_TAG_W-1:0] tag_reg;
-  reg                   on_time_reg;
-  reg [           31:0] data_reg;
-  reg                   saturated_reg;
-  reg                   coef_reg;
-  reg [BMCD_DESC_W-1:0] desc_reg;
+  wire                   polar_clk;
+  reg                    valid_reg;
+  reg                    marker_reg;
+  reg  [            5:0] slot_reg;
+  reg  [ BMCD_TAG_W-1:0] tag_reg;
+  reg                    on_time_reg;
+  reg  [           31:0] data_reg;
+  reg                    saturated_reg;
+  reg                    coef_reg;
+  reg  [BMCD_DESC_W-1:0] desc_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -72,7 +74,7 @@ module bmcd_vv_lane #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge polar_clk) begin
     if (s_valid) begin
       marker_reg    <= s_marker;
       slot_reg      <= s_slot;
@@ -129,12 +131,36 @@ module bmcd_vv_lane #(
     end
   end
 
+  // Clock the intake, the timers and the CORDIC only while tokens pass
+  // The count covers every CORDIC stage, so the last stage still sees the
+  // edge that clears its valid bit. Unit starts age the armed timers.
+  wire polar_start = symbol | stream_marker | probe;
+  reg [3:0] polar_count_reg;
+  wire polar_enable = ~rst_n | s_valid | valid_reg | probe | unit_start | (polar_count_reg != 4'd0);
+
+  bmcd_clock_gate polar_gate (
+      .clk        (clk),
+      .enable     (polar_enable),
+      .test_enable(1'b0),
+      .gated_clk  (polar_clk)
+  );
+
+  always @(posedge polar_clk) begin
+    if (!rst_n) begin
+      polar_count_reg <= 4'd0;
+    end else if (polar_start) begin
+      polar_count_reg <= POLAR_STAGES[3:0];
+    end else if (polar_count_reg != 4'd0) begin
+      polar_count_reg <= polar_count_reg - 4'd1;
+    end
+  end
+
   bmcd_give_up_timers #(
       .UNITS   (GIVE_UP_UNITS),
       .LANE_BIT(LANE_BIT),
       .LANE    (LANE)
   ) give_up_timers (
-      .clk       (clk),
+      .clk       (polar_clk),
       .rst_n     (rst_n),
       .unit_start(unit_start),
       .arm       (valid_reg),
@@ -157,9 +183,9 @@ module bmcd_vv_lane #(
       .IN_W  (16),
       .SIDE_W(POLAR_SIDE_W)
   ) polar_cordic (
-      .clk        (clk),
+      .clk        (polar_clk),
       .rst_n      (rst_n),
-      .s_valid    (symbol | stream_marker | probe),
+      .s_valid    (polar_start),
       .s_x        (data_reg[15:0]),
       .s_y        (data_reg[31:16]),
       .s_side     (token_side),
@@ -274,6 +300,7 @@ module bmcd_vv_lane #(
   );
 
   // Queues in front of the output
+  wire                   queue_clk;
   wire [   BUNDLE_W-1:0] bundle;
   wire                   bundle_empty;
   wire                   bundle_full;
@@ -296,7 +323,7 @@ module bmcd_vv_lane #(
       .WIDTH(BUNDLE_W),
       .DEPTH(16)
   ) bundle_fifo (
-      .clk(clk),
+      .clk(queue_clk),
       .rst_n(rst_n),
       .push(result_valid | result_erase),
       .push_data({
@@ -323,7 +350,7 @@ module bmcd_vv_lane #(
       .WIDTH(BMCD_DESC_W),
       .DEPTH(16)
   ) desc_fifo (
-      .clk      (clk),
+      .clk      (queue_clk),
       .rst_n    (rst_n),
       .push     (desc_valid),
       .push_data(front_desc),
@@ -338,7 +365,7 @@ module bmcd_vv_lane #(
       .WIDTH(ERASE_W),
       .DEPTH(4)
   ) erase_fifo (
-      .clk      (clk),
+      .clk      (queue_clk),
       .rst_n    (rst_n),
       .push     (erase_marker),
       .push_data({desc_reg, slot_reg}),
@@ -402,6 +429,16 @@ module bmcd_vv_lane #(
 
   assign erased = beat & (beat_kind == KIND_ERASE);
 
+  // Clock the queues and the beat fields only when a beat or a push comes
+  wire queue_enable = ~rst_n | result_valid | result_erase | desc_valid | erase_marker | beat;
+
+  bmcd_clock_gate queue_gate (
+      .clk        (clk),
+      .enable     (queue_enable),
+      .test_enable(1'b0),
+      .gated_clk  (queue_clk)
+  );
+
   // Erase beats from the queue or from the front, in the order chosen above
   wire ordered_erase = beat & (beat_kind == KIND_ERASE) & ~erase_pop;
   wire [BMCD_DESC_W-1:0] erase_desc = erase_pop ? erase_head[6+:BMCD_DESC_W] : desc_head;
@@ -420,7 +457,7 @@ module bmcd_vv_lane #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge queue_clk) begin
     if (beat) begin
       m_kind <= beat_kind;
       if (erase_pop) begin
