@@ -17,7 +17,9 @@ module bmcd_fft_checker #(
     input logic [35:0] m_data_b,
     input logic [25:0] m_tag,
     input logic        m_saturated,
-    input logic        m_coef_error
+    input logic        m_coef_error,
+    input logic        m_hold_a,
+    input logic        m_hold_b
 );
 
   localparam int Beats = 32;
@@ -86,6 +88,13 @@ module bmcd_fft_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_valid && !m_first && beat_count == Beats - 1 |-> (bins_before | bins_now) == {64{1'b1}});
 
+  // Hold marks come only with a pair
+  a_hold_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({m_hold_a, m_hold_b}));
+
+  a_hold_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) m_hold_a || m_hold_b |-> m_valid);
+
   // Tick marks stay fixed over a tick
   a_marks_stable :
   assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_first |-> $stable(
@@ -109,5 +118,7 @@ bind bmcd_fft bmcd_fft_checker fft_checker (
     .m_data_b    (m_data_b),
     .m_tag       (m_tag),
     .m_saturated (m_saturated),
-    .m_coef_error(m_coef_error)
+    .m_coef_error(m_coef_error),
+    .m_hold_a    (m_hold_a),
+    .m_hold_b    (m_hold_b)
 );

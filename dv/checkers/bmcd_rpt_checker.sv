@@ -23,7 +23,18 @@ module bmcd_rpt_checker #(
     input logic [RECORD_COUNT_W-1:0] record_count,
     input logic                      list_issue,
     input logic                      drain_record_valid,
-    input logic                      hold_records
+    input logic                      hold_records,
+    input logic                      period_end,
+    input logic                      fill_bank_reg,
+    input logic                      take_sync,
+    input logic                      target_bank,
+    input logic                      drain_start,
+    input logic                      start_bank,
+    input logic                      drain_finish,
+    input logic [              11:0] work_terminal_reg,
+    input logic                      work_new_reg,
+    input logic                      entry_valid_reg,
+    input logic [              11:0] entry_terminal_reg
 );
 
   int beats;
@@ -61,6 +72,80 @@ module bmcd_rpt_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    !(drain_active_reg && state_reg != 2'd0 && work_bank_reg == drain_bank_reg))
   else $error("rpt updated bank %0d while draining it", drain_bank_reg);
+
+  // Track banks that hold an ended period, and their drain starts
+  logic [1:0] holding;
+  logic [1:0] drain_begun;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      holding     <= 2'b00;
+      drain_begun <= 2'b00;
+    end else begin
+      if (period_end) begin
+        holding[fill_bank_reg]     <= 1'b1;
+        drain_begun[fill_bank_reg] <= 1'b0;
+      end
+      if (drain_start) drain_begun[start_bank] <= 1'b1;
+      if (drain_finish) holding[drain_bank_reg] <= 1'b0;
+    end
+  end
+
+  // A bank holds one ended period at most
+  assert property (@(posedge clk) disable iff (!rst_n) period_end |-> !holding[fill_bank_reg])
+  else $error("rpt closed a period in bank %0d before its previous drain ended", fill_bank_reg);
+
+  // Beats of the open period wait until its bank is drained of the period before
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   take_sync && target_bank == fill_bank_reg |-> !holding[target_bank])
+  else $error("rpt took a beat for bank %0d while it was pending or draining", target_bank);
+
+  // Beats of the closed period only reach it before its drain begins
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   take_sync && target_bank != fill_bank_reg |->
+                   holding[target_bank] && !drain_begun[target_bank])
+  else $error("rpt took a beat for closed bank %0d after its drain began", target_bank);
+
+  // Track the entries that are not zero
+  bit nonzero[2][4096];
+  int nonzero_count[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (nonzero[bank, terminal]) nonzero[bank][terminal] <= 1'b0;
+      nonzero_count <= '{0, 0};
+    end else begin
+      if (state_reg == 2'd2 && !nonzero[work_bank_reg][work_terminal_reg]) begin
+        nonzero[work_bank_reg][work_terminal_reg] <= 1'b1;
+        nonzero_count[work_bank_reg] <= nonzero_count[work_bank_reg] + 1;
+      end
+      if (drain_active_reg && entry_valid_reg && nonzero[drain_bank_reg][entry_terminal_reg]) begin
+        nonzero[drain_bank_reg][entry_terminal_reg] <= 1'b0;
+        nonzero_count[drain_bank_reg] <= nonzero_count[drain_bank_reg] - 1;
+      end
+    end
+  end
+
+  // An entry joins the list exactly when it stops being zero
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   state_reg == 2'd2 |-> work_new_reg == !nonzero[work_bank_reg][work_terminal_reg])
+  else
+    $error(
+        "rpt list append %0d for terminal %0d of bank %0d",
+        work_new_reg,
+        work_terminal_reg,
+        work_bank_reg
+    );
+
+  // A drain leaves its bank all zero
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drain_finish |-> nonzero_count[drain_bank_reg] == 0)
+  else
+    $error(
+        "rpt drain of bank %0d left %0d entries outside its list",
+        drain_bank_reg,
+        nonzero_count[drain_bank_reg]
+    );
 
   // Nothing is taken before the sweep ends
   assert property (@(posedge clk) disable iff (!rst_n) sweep_reg |-> !meas_pop && !drain_active_reg)
@@ -154,5 +239,16 @@ bind bmcd_rpt bmcd_rpt_checker #(
     .record_count      (record_count),
     .list_issue        (list_issue),
     .drain_record_valid(drain_record_valid),
-    .hold_records      (hold_records)
+    .hold_records      (hold_records),
+    .period_end        (period_end),
+    .fill_bank_reg     (fill_bank_reg),
+    .take_sync         (take_sync),
+    .target_bank       (target_bank),
+    .drain_start       (drain_start),
+    .start_bank        (start_bank),
+    .drain_finish      (drain_finish),
+    .work_terminal_reg (work_terminal_reg),
+    .work_new_reg      (work_new_reg),
+    .entry_valid_reg   (entry_valid_reg),
+    .entry_terminal_reg(entry_terminal_reg)
 );

@@ -10,7 +10,10 @@ module bmcd_vv_context_checker #(
     input logic [      4:0] ram_address,
     input logic [      4:0] head_index,
     input logic             loading,
-    input logic [WIDTH-1:0] write_data
+    input logic [WIDTH-1:0] write_data,
+    input logic             head_valid,
+    input logic             access,
+    input logic             sequence_enable
 );
 
   // The macro write lands one cycle after its decision, on unchanged data
@@ -40,17 +43,27 @@ module bmcd_vv_context_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) loading |-> head_read)
   else $error("vv context load without a read of slot index %0d", head_index);
 
+  // The sequencer clock runs on a waiting head, which every access needs
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> head_valid)
+  else $error("vv context access under way with no head waiting");
+
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> sequence_enable)
+  else $error("vv context head waiting with the sequencer clock off");
+
 endmodule
 
 bind bmcd_vv_context bmcd_vv_context_checker #(
     .WIDTH(WIDTH)
 ) vv_context_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .ram_enable (ram_enable_reg),
-    .ram_write  (ram_write_reg),
-    .ram_address(ram_address_reg),
-    .head_index (head_index),
-    .loading    (loading),
-    .write_data (write_data)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ram_enable     (ram_enable_reg),
+    .ram_write      (ram_write_reg),
+    .ram_address    (ram_address_reg),
+    .head_index     (head_index),
+    .loading        (loading),
+    .write_data     (write_data),
+    .head_valid     (head_valid),
+    .access         (state_reg != ST_RUN || ram_enable_reg),
+    .sequence_enable(sequence_enable)
 );

@@ -9,18 +9,16 @@ class bmcd_report;
   int frame;
   int slot;
   int time_slot;
-  // Model time of the terminal's first beat in its period, or of the acquisition beat
-  longint time_stamp;
-  // The outcome of some beat was open to a re-lock, so only the totals are compared
-  bit loose;
   int total;
+  // Edges of the first and the tlast transfer on m_report_*
   longint arrival;
   longint first_edge;
-  // Cycles between which the record can reach the report queue
-  longint offer_first;
-  longint offer_last;
-  // Drain start of a timing report's period, -1 for an acquisition record
-  longint drain_edge;
+  // Model only: offer cycle, and whether the record was dropped or cut by a reset
+  longint offer;
+  bit dropped;
+  bit cut;
+  // Period of a timing report whose touched list order the model does not fix, else empty
+  string group;
 
   function new();
     beats = '{64'd0, 64'd0};
@@ -30,14 +28,13 @@ class bmcd_report;
     frame = 0;
     slot = 0;
     time_slot = 0;
-    time_stamp = 0;
-    loose = 0;
     total = 0;
     arrival = -1;
     first_edge = -1;
-    offer_first = -1;
-    offer_last = -1;
-    drain_edge = -1;
+    offer = -1;
+    dropped = 0;
+    cut = 0;
+    group = "";
   endfunction
 
   // Fields of a received record
@@ -103,20 +100,16 @@ class bmcd_rpt_entry;
   int count;
   int missed;
   int cause;
-  longint first_time;
-  bit loose;
   int beats;
 
-  function new(int terminal, longint first_time);
+  function new(int terminal);
     this.terminal = terminal;
-    this.first_time = first_time;
     first = 0;
     sum_difference = 0;
     sum_frequency = 0;
     count = 0;
     missed = 0;
     cause = 0;
-    loose = 0;
     beats = 0;
   endfunction
 
@@ -141,54 +134,120 @@ endclass
 // One correction period of one reset epoch
 class bmcd_rpt_period;
   int epoch;
+  int bank;
   int first_frame;
   int first_number;
   int frames;
   int frames_run;
+  // frame_start pulses that opened and closed the period, and the drain
   longint open_edge;
   longint close_edge;
+  longint drain_start;
+  longint drain_end;
   bmcd_rpt_entry entries[int];
   int order[$];
+  // A terminal entered the touched list with a beat whose cycle is only known within a window
+  bit order_open;
 
-  function new(int epoch, int first_number, int frames, longint open_edge);
+  function new(int epoch, int bank, int first_number, int frames, longint open_edge);
     this.epoch = epoch;
+    this.bank = bank;
     this.first_number = first_number;
     first_frame = first_number % 256;
     this.frames = frames;
     this.open_edge = open_edge;
     frames_run = 1;
     close_edge = -1;
+    drain_start = -1;
+    drain_end = -1;
+    order_open = 0;
   endfunction
 
   function bit holds(int frame);
     return ((frame - first_frame + 256) % 256) < frames_run;
   endfunction
 
+  // First cycle of the drain rule, -1 while the period is open
   function longint drain_edge();
-    return (close_edge < 0) ? -1 : close_edge + bmcd_rpt_model::DRAIN_DELAY;
+    return (close_edge < 0) ? -1 : close_edge + bmcd_rpt_model::DRAIN_READY;
   endfunction
 endclass
 
-class bmcd_rpt_model;
-  static int DRAIN_DELAY = 8192;
-
+// A beat on s_meas_*, a frame_start pulse or a reset, in cycle order
+class bmcd_rpt_event;
+  longint cycle;
+  int kind;
   int epoch;
-  int period_frames;
-  // Margin on the model's beat times against the drain start
-  longint margin;
-  bmcd_rpt_period periods[$];
-  bmcd_report acquisitions[$];
-  longint late;
-  longint doubtful;
-  longint sync_beats;
+  bmcd_mon_meas meas;
+  int number;
+  int setting;
+endclass
 
-  function new(longint margin = 1500);
-    this.margin = margin;
+// Report unit to the cycle: input queue, periods, drains, the record queue and its output
+class bmcd_rpt_model;
+  // A bank is ready from the 8,193rd cycle after the frame_start pulse, and a drain's first
+  // report is on the port 7 cycles after the drain starts when nothing holds it
+  static int DRAIN_READY = 8193;
+  static int REPORT_LATENCY = 7;
+  static int INPUT_QUEUE = 32;
+  static int RECORD_QUEUE = 16;
+  static int READ_TO_OFFER = 5;
+  static int EVENT_BEAT = 0;
+  static int EVENT_FRAME = 1;
+  static int EVENT_RESET = 2;
+
+  bmcd_rpt_event events[$];
+  int next_event;
+  longint now;
+  int epoch;
+
+  // Input queue, with the last synchronization and acquisition takes
+  bmcd_rpt_event queue[$];
+  longint sync_taken;
+  int sync_bank;
+  longint acq_taken;
+
+  // Periods, and the drain that runs
+  bmcd_rpt_period periods[$];
+  bmcd_rpt_period open;
+  bmcd_rpt_period closed;
+  bmcd_rpt_period waiting[$];
+  bmcd_rpt_period draining;
+  int drain_next;
+  bmcd_report reads[$];
+
+  // Record queue and its head
+  bmcd_report held[$];
+  bit head_sent;
+
+  // Every record offered, and the counters with the cycles that count them
+  bmcd_report records[$];
+  longint late_cycles[$];
+  longint drop_cycles[$];
+  longint lost;
+  int longest_queue;
+  // Cycles in which the hold rule stopped a drain with terminals left
+  int holds;
+
+  // m_report_tready low runs, first and last edge
+  longint low_from[$];
+  longint low_to[$];
+
+  function new();
+    next_event = 0;
+    now = 0;
     epoch = 0;
-    period_frames = 4;
-    late = 0;
-    doubtful = 0;
-    sync_beats = 0;
+    sync_taken = -10;
+    sync_bank = 0;
+    acq_taken = -10;
+    open = null;
+    closed = null;
+    draining = null;
+    drain_next = 0;
+    head_sent = 0;
+    lost = 0;
+    longest_queue = 0;
+    holds = 0;
   endfunction
 
   static function int clamp_frames(int value);
@@ -197,83 +256,321 @@ class bmcd_rpt_model;
     return value;
   endfunction
 
-  // Open period of the current epoch, or null
-  function bmcd_rpt_period open_period();
-    if (periods.size() == 0) return null;
-    if (periods[$].epoch != epoch || periods[$].close_edge >= 0) return null;
-    return periods[$];
+  // Inputs, each list in cycle order of its own
+  function void add(bmcd_rpt_event item);
+    int at;
+    at = events.size();
+    while (at > next_event && events[at-1].cycle > item.cycle) at--;
+    events.insert(at, item);
   endfunction
 
-  // Reset drops the open period and its beats
-  function void reset(int new_epoch);
-    epoch = new_epoch;
+  function void add_beat(bmcd_mon_meas meas, int for_epoch, longint cycle);
+    bmcd_rpt_event item;
+    item = new();
+    item.kind = EVENT_BEAT;
+    item.cycle = cycle;
+    item.epoch = for_epoch;
+    item.meas = meas;
+    add(item);
   endfunction
 
-  // A frame start, re-locks included, with the setting that a new period samples
-  function void frame_start(longint edge_index, int frame_number, int setting);
-    bmcd_rpt_period period;
-    period = open_period();
-    if (period != null && period.frames_run < period.frames) begin
-      period.frames_run++;
-      return;
+  function void add_frame_start(longint cycle, int number, int for_epoch, int setting);
+    bmcd_rpt_event item;
+    item = new();
+    item.kind = EVENT_FRAME;
+    item.cycle = cycle;
+    item.epoch = for_epoch;
+    item.number = number;
+    item.setting = setting;
+    add(item);
+  endfunction
+
+  function void add_reset(longint cycle, int new_epoch);
+    bmcd_rpt_event item;
+    item = new();
+    item.kind = EVENT_RESET;
+    item.cycle = cycle;
+    item.epoch = new_epoch;
+    add(item);
+  endfunction
+
+  // m_report_tready as sampled at an edge
+  function bit ready(longint cycle);
+    int low;
+    int high;
+    int middle;
+    low  = 0;
+    high = low_from.size() - 1;
+    while (low <= high) begin
+      middle = (low + high) / 2;
+      if (low_to[middle] < cycle) low = middle + 1;
+      else if (low_from[middle] > cycle) high = middle - 1;
+      else return 0;
     end
-    if (period != null) period.close_edge = edge_index;
-    period = new(epoch, frame_number, clamp_frames(setting), edge_index);
-    periods.push_back(period);
+    return 1;
   endfunction
 
-  // Period of the beat's own frame, with the lateness decided at the beat time
-  function bmcd_rpt_period find(int frame, longint time_stamp, output bit late_beat,
-                                output bit near);
-    late_beat = 0;
-    near = 0;
-    for (int i = periods.size() - 1; i >= 0 && periods[i].epoch == epoch; i--) begin
-      if (!periods[i].holds(frame)) continue;
-      if (periods[i].close_edge < 0) return periods[i];
-      if (i + 2 < periods.size() && periods[i+2].epoch == epoch) break;
-      if (time_stamp < periods[i].drain_edge() - margin) return periods[i];
-      if (time_stamp < periods[i].drain_edge() + margin) near = 1;
-      break;
+  function int count_before(ref longint cycles[$], input longint limit);
+    int total;
+    total = 0;
+    foreach (cycles[i]) if (cycles[i] < limit) total++;
+    return total;
+  endfunction
+
+  function int late_before(longint limit);
+    return count_before(late_cycles, limit);
+  endfunction
+
+  function int dropped_before(longint limit);
+    return count_before(drop_cycles, limit);
+  endfunction
+
+  // Whether a bank holds an ended period whose drain has not ended. A drain that ends in cycle e
+  // is cleared at the start of cycle e + 1, so this holds through e.
+  function bit bank_held(int bank);
+    if (draining != null && draining.bank == bank) return 1;
+    foreach (waiting[i]) if (waiting[i].bank == bank) return 1;
+    return 0;
+  endfunction
+
+  // Period of a synchronization beat's own frame at the start of a cycle, null when late.
+  // wait_drain is set when the period is open and its bank still holds an earlier period.
+  function bmcd_rpt_period find(int frame, output bit wait_drain);
+    wait_drain = 0;
+    if (open != null && open.holds(frame)) begin
+      wait_drain = bank_held(open.bank);
+      return open;
     end
-    late_beat = 1;
+    if (closed != null && closed.drain_start < 0 && closed.holds(frame)) return closed;
     return null;
   endfunction
 
-  // One measurement beat at a model time; loose marks an outcome open to a re-lock
-  function void put(bmcd_mon_meas meas, longint time_stamp, bit loose);
-    bmcd_rpt_period period;
-    bmcd_rpt_entry entry;
-    bmcd_report record;
-    bit late_beat;
-    bit near;
-
-    // Acquisition beats become records at once
-    if (meas.kind == BMCD_TYPE_ACQ) begin
-      record = acquisition_record(meas);
-      record.time_stamp = time_stamp;
-      record.loose = loose;
-      acquisitions.push_back(record);
-      return;
-    end
-
-    sync_beats++;
-    period = find(meas.frame, time_stamp, late_beat, near);
-    if (near) doubtful++;
-    if (late_beat) begin
-      late++;
-      return;
-    end
-    if (!period.entries.exists(meas.terminal)) begin
-      entry = new(meas.terminal, time_stamp);
-      period.entries[meas.terminal] = entry;
-      period.order.push_back(meas.terminal);
-    end
-    entry = period.entries[meas.terminal];
-    entry.add(meas);
-    if (loose || near) entry.loose = 1;
+  // Drain start and end cycles of a period, -1 where not reached yet
+  function void drain_cycles(int index, output longint start, output longint finish);
+    start  = periods[index].drain_start;
+    finish = periods[index].drain_end;
   endfunction
 
-  function bmcd_report acquisition_record(bmcd_mon_meas meas);
+  // Edge of the first timing report beat of a period on the port, -1 when none left
+  function longint first_report_edge(int index);
+    bmcd_rpt_period period;
+    longint edge_index;
+    period = periods[index];
+    edge_index = -1;
+    if (period.drain_start < 0) return -1;
+    foreach (records[i])
+    if (records[i].kind == 1 && records[i].epoch == period.epoch &&
+          records[i].frame == period.first_frame && records[i].offer > period.drain_start &&
+          (period.drain_end < 0 || records[i].offer <= period.drain_end + READ_TO_OFFER) &&
+          records[i].first_edge >= 0 && (edge_index < 0 || records[i].first_edge < edge_index))
+      edge_index = records[i].first_edge;
+    return edge_index;
+  endfunction
+
+  // Everything that a reset clears
+  function void clear(longint cycle, int new_epoch);
+    foreach (held[i]) held[i].cut = 1;
+    foreach (reads[i]) reads[i].cut = 1;
+    held.delete();
+    reads.delete();
+    queue.delete();
+    head_sent = 0;
+    open = null;
+    closed = null;
+    waiting.delete();
+    draining = null;
+    drain_next = 0;
+    epoch = new_epoch;
+  endfunction
+
+  // A period that has run its frames while its bank still holds an earlier period runs on, so
+  // that a bank never holds two ended periods
+  function void frame_start(bmcd_rpt_event item);
+    bmcd_rpt_period period;
+    if (open != null && (open.frames_run < open.frames || bank_held(open.bank))) begin
+      open.frames_run++;
+      return;
+    end
+    if (open != null) begin
+      open.close_edge = item.cycle;
+      waiting.push_back(open);
+      closed = open;
+    end
+    period = new(
+        item.epoch,
+        (open == null) ? 0 : 1 - open.bank,
+        item.number,
+        clamp_frames(
+            item.setting
+        ),
+        item.cycle
+    );
+    periods.push_back(period);
+    open = period;
+  endfunction
+
+  // Events of earlier cycles: beats on s_meas_* in cycle m are queued from m + 1, and a
+  // frame_start in cycle f counts from f + 1
+  function void take_events(longint cycle);
+    bmcd_rpt_event item;
+    while (next_event < events.size() && events[next_event].cycle < cycle) begin
+      item = events[next_event];
+      next_event++;
+      if (item.kind == EVENT_RESET) clear(item.cycle, item.epoch);
+      else if (item.epoch != epoch) continue;
+      else if (item.kind == EVENT_FRAME) frame_start(item);
+      else if (queue.size() >= INPUT_QUEUE) lost++;
+      else queue.push_back(item);
+    end
+  endfunction
+
+  // Synchronization beat into its entry
+  function void accumulate(bmcd_rpt_period period, bmcd_mon_meas meas);
+    bmcd_rpt_entry entry;
+    if (!period.entries.exists(meas.terminal)) begin
+      entry = new(meas.terminal);
+      period.entries[meas.terminal] = entry;
+    end
+    entry = period.entries[meas.terminal];
+    if (entry.count == 0 && entry.missed == 0) begin
+      period.order.push_back(meas.terminal);
+      if (meas.ready_late != meas.ready) period.order_open = 1;
+    end
+    entry.add(meas);
+  endfunction
+
+  // First cycle from a given one in which something can happen
+  function longint next_busy(longint from);
+    longint next;
+    if (queue.size() > 0 || held.size() > 0 || reads.size() > 0 || draining != null) return from;
+    next = (next_event < events.size()) ? events[next_event].cycle + 1 : longint'(1) << 62;
+    foreach (waiting[i]) if (waiting[i].drain_edge() < next) next = waiting[i].drain_edge();
+    return (next > from) ? next : from;
+  endfunction
+
+  // One cycle of the record timing rules
+  function void step(longint c);
+    bmcd_report offered;
+    bmcd_rpt_period period;
+    bmcd_rpt_period chosen;
+    bit hold;
+    bit acq_now;
+    bit wait_drain;
+    int in_flight;
+    int occupancy;
+
+    take_events(c);
+    occupancy = held.size();
+
+    // A drain runs up to and including its end cycle
+    if (draining != null && draining.drain_end >= 0 && draining.drain_end < c) draining = null;
+
+    // Reports read and not yet offered, and the one offered now
+    offered   = null;
+    in_flight = 0;
+    foreach (reads[i]) if (reads[i].offer >= c) in_flight++;
+    if (reads.size() > 0 && reads[0].offer == c) offered = reads.pop_front();
+    hold = ready(c - 1) && occupancy + in_flight >= RECORD_QUEUE;
+    if (hold && draining != null && drain_next < draining.order.size()) holds++;
+
+    // Head of the input queue
+    acq_now = 0;
+    if (queue.size() > 0 && c - sync_taken > 2) begin
+      if (queue[0].meas.kind == BMCD_TYPE_ACQ) begin
+        if (offered == null && acq_taken != c - 1 && !hold) begin
+          offered   = bmcd_rpt_model::acquisition_record(queue.pop_front().meas, epoch);
+          acq_taken = c;
+          acq_now   = 1;
+        end
+      end else begin
+        period = find(queue[0].meas.frame, wait_drain);
+        if (period == null) begin
+          void'(queue.pop_front());
+          late_cycles.push_back(c + 1);
+          sync_taken = c;
+          sync_bank  = -1;
+        end else if (!wait_drain) begin
+          accumulate(period, queue.pop_front().meas);
+          sync_taken = c;
+          sync_bank  = period.bank;
+        end
+      end
+    end
+
+    // Next terminal of the drain
+    if (draining != null && c > draining.drain_start && (c - draining.drain_start) % 2 == 1 &&
+        drain_next < draining.order.size() && !acq_now && acq_taken != c - 1 && !hold) begin
+      reads.push_back(
+          timing_record(
+          draining.entries[draining.order[drain_next]], draining.first_frame, draining.epoch));
+      reads[$].offer = c + READ_TO_OFFER;
+      if (draining.order_open)
+        reads[$].group = $sformatf("%0d:%0d", draining.epoch, draining.first_number);
+      drain_next++;
+      if (drain_next == draining.order.size()) draining.drain_end = c + 3;
+    end
+
+    // Drain start, bank 0 first
+    if (draining == null) begin
+      chosen = null;
+      foreach (waiting[i]) begin
+        period = waiting[i];
+        if (c < period.drain_edge()) continue;
+        if ((c - sync_taken <= 2) && sync_bank == period.bank) continue;
+        if (chosen == null || period.bank == 0) chosen = period;
+      end
+      if (chosen != null) begin
+        for (int i = 0; i < waiting.size(); i++)
+        if (waiting[i] == chosen) begin
+          waiting.delete(i);
+          break;
+        end
+        draining = chosen;
+        draining.drain_start = c;
+        drain_next = 0;
+        if (draining.order.size() == 0) draining.drain_end = c + 1;
+      end
+    end
+
+    // Offer against the records held at the start of the cycle
+    if (offered != null) begin
+      offered.offer = c;
+      records.push_back(offered);
+      if (occupancy < RECORD_QUEUE) held.push_back(offered);
+      else begin
+        offered.dropped = 1;
+        drop_cycles.push_back(c + 1);
+      end
+    end
+
+    // Output beats, the first from the cycle after the record was queued
+    if (held.size() > 0 && held[0].offer < c && ready(c)) begin
+      if (!head_sent) begin
+        held[0].first_edge = c;
+        head_sent = 1;
+      end else begin
+        held[0].arrival = c;
+        void'(held.pop_front());
+        head_sent = 0;
+      end
+    end
+    if (held.size() > longest_queue) longest_queue = held.size();
+  endfunction
+
+  // Run every cycle up to and including an edge
+  function void run(longint upto);
+    while (now <= upto) begin
+      now = next_busy(now);
+      if (now > upto) begin
+        now = upto + 1;
+        break;
+      end
+      step(now);
+      now++;
+    end
+  endfunction
+
+  static function bmcd_report acquisition_record(bmcd_mon_meas meas, int epoch);
     bmcd_report record;
     record = new();
     record.epoch = epoch;
@@ -307,8 +604,6 @@ class bmcd_rpt_model;
     record.kind = 1;
     record.terminal = entry.terminal;
     record.frame = first_frame;
-    record.time_stamp = entry.first_time;
-    record.loose = entry.loose;
     record.total = entry.count + entry.missed;
     fraction = 0;
     frequency = 0;
@@ -327,16 +622,5 @@ class bmcd_rpt_model;
     record.beats[0][63:48] = 16'(fraction);
     record.beats[1][15:0]  = 16'(frequency);
     return record;
-  endfunction
-
-  // Timing reports of every period drained by an edge, in first-beat order
-  function void drained(longint edge_index, ref bmcd_report out[$]);
-    foreach (periods[i]) begin
-      if (periods[i].close_edge < 0 || periods[i].drain_edge() > edge_index) continue;
-      foreach (periods[i].order[k])
-      out.push_back(
-          timing_record(
-          periods[i].entries[periods[i].order[k]], periods[i].first_frame, periods[i].epoch));
-    end
   endfunction
 endclass

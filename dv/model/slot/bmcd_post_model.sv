@@ -8,6 +8,8 @@ class bmcd_post_beat;
   int position = 0;
   // Cycle in which an erasure marker entered its lane's queue, -1 when not known
   longint queued = -1;
+  // Cycle in which the beat leaves on its lane output, -1 when not known
+  longint leave = -1;
   // Beat that the lanes do not send, because the block is skipped or the slot is closed there.
   // The model still runs the filters of every slot that is not forced off.
   bit skipped = 0;
@@ -255,11 +257,35 @@ class bmcd_post_model;
   int expired;
   // Cycle in which the descriptors now written reach the erasure queue
   longint queue_cycle;
+  // Erasure markers placed at their exact leave cycle. Each lane keeps its hand-over cycle, the
+  // end of its last block and the output cycles of the beats it sends, and an erasure leaves in
+  // the first free output cycle from two cycles after its queue entry and after the one before.
+  bit exact_erasures;
+  longint lane_handed[2];
+  longint lane_end[2];
+  bit lane_sent[2][longint];
+  longint erasure_last[2];
+  // Expiry checks, one a cycle. Slots noted at a unit's arrival wait in staged until that cycle,
+  // each with its erasure marker or null when its start has not come. Stores and arrivals are
+  // kept by cycle, and placed erasures until they leave, for the cycles in which no check is made.
+  int staged_slot[$];
+  bmcd_post_beat staged_beat[$];
+  longint staged_arrival[$];
+  int noted_slot[$];
+  bmcd_post_beat noted_beat[$];
+  bit arrivals[longint];
+  bit stores[longint];
+  bit lane_stores[2][longint];
+  longint lane_checked[2];
+  longint held_queued[2][$];
+  longint held_leave[2][$];
+  longint checked_to;
 
   function new(int frame_ticks, int marker_lead_data = 8, int header_symbols = 0);
     this.frame_ticks = frame_ticks;
     this.marker_lead_data = marker_lead_data;
     this.header_symbols = header_symbols;
+    exact_erasures = 0;
     markers_skipped = 0;
     replaced = 0;
     expired = 0;
@@ -293,6 +319,24 @@ class bmcd_post_model;
     samples = 0;
     block_listed = 1;
     queue_cycle = -1;
+    lane_handed = '{-1, -1};
+    lane_end = '{-1, -1};
+    foreach (lane_sent[l]) lane_sent[l].delete();
+    erasure_last = '{-1, -1};
+    staged_slot.delete();
+    staged_beat.delete();
+    staged_arrival.delete();
+    noted_slot.delete();
+    noted_beat.delete();
+    arrivals.delete();
+    stores.delete();
+    foreach (lane_stores[l]) lane_stores[l].delete();
+    lane_checked = '{-10, -10};
+    foreach (held_queued[l]) begin
+      held_queued[l].delete();
+      held_leave[l].delete();
+    end
+    checked_to = -1;
   endfunction
 
   // Chain delay in ticks, reserved rate 3 as rate 2
@@ -436,11 +480,15 @@ class bmcd_post_model;
     int terminal;
     int s;
     s = bmcd_desc_fields::slot(desc);
+    if (exact_erasures && queue_cycle >= 0) begin
+      stores[queue_cycle-3] = 1;
+      if (desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] || slots[s].next_pending)
+        lane_stores[s/32][queue_cycle-3] = 1;
+    end
 
     // Erasure-only descriptors bypass the slot and wait in the lane queue
     if (desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE]) begin
-      erasures[s/32].push_back(marker_beat(s, desc));
-      erasures[s/32][$].queued = queue_cycle;
+      enqueue(s, desc, queue_cycle);
       return;
     end
     state = slots[s];
@@ -459,12 +507,15 @@ class bmcd_post_model;
 
   // Pending descriptor into the lane's erasure queue with ERASE added, the slot's context kept
   function void erase_pending(int s, longint queued);
+    enqueue(s, pending_erasure(s), queued);
+    slots[s].next_pending = 0;
+  endfunction
+
+  function bit [BMCD_DESC_W-1:0] pending_erasure(int s);
     bit [BMCD_DESC_W-1:0] desc;
     desc = slots[s].next_desc;
     desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
-    erasures[s/32].push_back(marker_beat(s, desc));
-    erasures[s/32][$].queued = queued;
-    slots[s].next_pending = 0;
+    return desc;
   endfunction
 
   // Pending descriptors of the lane's slots outside the unit whose start unit has come. Slots
@@ -477,10 +528,88 @@ class bmcd_post_model;
       if (unit.slot_enable[s] || !slots[s].next_pending || slots[s].flushes > 0) continue;
       start = tag_shift(bmcd_desc_fields::frame(slots[s].next_desc),
                         bmcd_desc_fields::start(slots[s].next_desc), 0);
+
+      // With exact erasures every noted slot takes a check cycle, and an expiry is queued then
+      if (exact_erasures && unit.arrival >= 0) begin
+        staged_slot.push_back(s);
+        staged_arrival.push_back(unit.arrival);
+        staged_beat.push_back(null);
+        if (unit_compare(current_tag[l], start) < 0) continue;
+        staged_beat[$] = marker_beat(s, pending_erasure(s));
+        slots[s].next_pending = 0;
+        expired++;
+        continue;
+      end
       if (unit_compare(current_tag[l], start) < 0) continue;
       erase_pending(s, (unit.arrival >= 0) ? unit.arrival + 4 : -1);
       expired++;
     end
+  endfunction
+
+  // Whether a lane's erasure queue holds an entry in a cycle
+  function bit queue_holds(int l, longint cycle);
+    while (held_leave[l].size() > 0 && held_leave[l][0] <= cycle) begin
+      void'(held_queued[l].pop_front());
+      void'(held_leave[l].pop_front());
+    end
+    foreach (held_queued[l][i]) if (held_queued[l][i] < cycle) return 1;
+    return erasures[l].size() > 0 && erasures[l][0].queued >= 0 && erasures[l][0].queued < cycle;
+  endfunction
+
+  function bit lane_can_check(int l, longint cycle);
+    if (queue_holds(l, cycle) || cycle - lane_checked[l] <= 3) return 0;
+    for (longint c = cycle - 3; c < cycle; c++) if (lane_stores[l].exists(c)) return 0;
+    return 1;
+  endfunction
+
+  // Expiry checks up to a cycle, up to which every arrival and, three cycles further, every store
+  // is known. A new unit replaces the noted slots, and an expiry still unchecked then is checked in
+  // that unit. The checks that a store, a block read or a re-lock drops are not followed.
+  function void run_checks(longint checked_by);
+    int pick;
+    int carried_slot[$];
+    bmcd_post_beat carried_beat[$];
+    longint key;
+    for (longint c = checked_to + 1; c <= checked_by; c++) begin
+      if (arrivals.exists(c)) begin
+        carried_slot.delete();
+        carried_beat.delete();
+        foreach (noted_slot[i])
+          if (noted_beat[i] != null) begin
+            carried_slot.push_back(noted_slot[i]);
+            carried_beat.push_back(noted_beat[i]);
+          end
+        noted_slot = carried_slot;
+        noted_beat = carried_beat;
+        while (staged_arrival.size() > 0 && staged_arrival[0] <= c) begin
+          pick = 0;
+          while (pick < noted_slot.size() && noted_slot[pick] < staged_slot[0]) pick++;
+          noted_slot.insert(pick, staged_slot.pop_front());
+          noted_beat.insert(pick, staged_beat.pop_front());
+          void'(staged_arrival.pop_front());
+        end
+        continue;
+      end
+      if (stores.exists(c)) continue;
+      pick = -1;
+      foreach (noted_slot[i])
+        if (pick < 0 && lane_can_check(noted_slot[i] / 32, c)) pick = i;
+      if (pick < 0) continue;
+      lane_checked[noted_slot[pick]/32] = c;
+      if (noted_beat[pick] != null) begin
+        noted_beat[pick].queued = c + 3;
+        insert_erasure(noted_slot[pick] / 32, noted_beat[pick]);
+      end
+      noted_slot.delete(pick);
+      noted_beat.delete(pick);
+    end
+    checked_to = checked_by;
+
+    // Forget stores and arrivals that no check looks at any more
+    while (stores.first(key) && key < checked_to - 3) stores.delete(key);
+    while (arrivals.first(key) && key < checked_to) arrivals.delete(key);
+    foreach (lane_stores[l])
+      while (lane_stores[l].first(key) && key < checked_to - 3) lane_stores[l].delete(key);
   endfunction
 
   // Descriptor received before a re-lock and stored after it, erased at its store
@@ -491,8 +620,51 @@ class bmcd_post_model;
       desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] = 1'b1;
     desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
     desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
-    erasures[s/32].push_back(marker_beat(s, desc));
-    erasures[s/32][$].queued = queue_cycle;
+    enqueue(s, desc, queue_cycle);
+  endfunction
+
+  // Erasure marker into its lane's queue, kept in order of queue entry
+  function void enqueue(int s, bit [BMCD_DESC_W-1:0] desc, longint queued);
+    bmcd_post_beat beat;
+    beat = marker_beat(s, desc);
+    beat.queued = queued;
+    insert_erasure(s / 32, beat);
+  endfunction
+
+  function void insert_erasure(int l, bmcd_post_beat beat);
+    int place;
+    place = erasures[l].size();
+    while (exact_erasures && place > 0 && erasures[l][place-1].queued > beat.queued) place--;
+    erasures[l].insert(place, beat);
+  endfunction
+
+  // Erasure markers of a lane whose leave cycle is now known. The caller gives the latest queue
+  // entry cycle that every write and expiry made so far covers, and the latest output cycle up to
+  // which every lane beat is already placed.
+  function void place_erasures(int l, longint entered_by, longint placed_by,
+                               ref bmcd_post_beat beats[$]);
+    longint leave;
+    longint bound;
+    while (erasures[l].size() > 0 && erasures[l][0].queued >= 0 &&
+           erasures[l][0].queued <= entered_by) begin
+      leave = erasures[l][0].queued + 2;
+      if (leave <= erasure_last[l]) leave = erasure_last[l] + 1;
+      while (lane_sent[l].exists(leave)) leave++;
+      if (leave > placed_by) break;
+      erasures[l][0].leave = leave;
+      erasure_last[l] = leave;
+      held_queued[l].push_back(erasures[l][0].queued);
+      held_leave[l].push_back(leave);
+      beats.push_back(erasures[l].pop_front());
+    end
+
+    // Forget output cycles that no erasure can take any more. An entry still to come can go
+    // ahead of the waiting ones.
+    bound = entered_by + 3;
+    if (erasures[l].size() > 0 && erasures[l][0].queued + 2 < bound)
+      bound = erasures[l][0].queued + 2;
+    if (bound <= erasure_last[l]) bound = erasure_last[l] + 1;
+    while (lane_sent[l].first(leave) && leave < bound) lane_sent[l].delete(leave);
   endfunction
 
   // Rotator for one sample, advances the NCO
@@ -600,8 +772,15 @@ class bmcd_post_model;
       end
     current_unit[l] = found ? unit : null;
     expire(l, unit);
-    foreach (erasures[l][i]) beats.push_back(erasures[l][i]);
-    erasures[l].delete();
+    if (!exact_erasures) begin
+      foreach (erasures[l][i]) beats.push_back(erasures[l][i]);
+      erasures[l].delete();
+    end
+
+    // A lane still busy at the arrival takes the unit in the cycle after its last block ends
+    if (exact_erasures && unit.arrival >= 0) arrivals[unit.arrival] = 1;
+    if (unit.arrival < 0) lane_handed[l] = -1;
+    else lane_handed[l] = (lane_end[l] < unit.arrival) ? unit.arrival : lane_end[l] + 1;
     for (int s = 32 * l; s < 32 * (l + 1); s++)
       listed[s] = (unit.slot_enable[s] && unit.lane_enable[s]) || slots[s].flushes > 0;
     lane_slot[l] = 32 * l;
@@ -652,7 +831,14 @@ class bmcd_post_model;
         lane_finish[l] = lane_take[l] + cost;
       end
       foreach (beats[b])
-        if (b >= first_beat) beats[b].lane_cycle = lane_take[l] + 1 + beats[b].position;
+        if (b >= first_beat) begin
+          beats[b].lane_cycle = lane_take[l] + 1 + beats[b].position;
+          if (lane_handed[l] >= 0 && !beats[b].skipped) begin
+            beats[b].leave = lane_handed[l] + beats[b].lane_cycle + LANE_LATENCY;
+            if (exact_erasures) lane_sent[l][beats[b].leave] = 1;
+          end
+        end
+      if (lane_handed[l] >= 0) lane_end[l] = lane_handed[l] + lane_finish[l];
       lane_read[l] = lane_take[l] + 1;
       lane_take[l] += cost;
     end

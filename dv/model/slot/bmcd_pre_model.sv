@@ -59,6 +59,8 @@ class bmcd_pre_slot;
   bit [BMCD_TAG_W-1:0] held_tag;
   bit held_saturated;
   bit held_coef_error;
+  // Queue entry of the held sample's pair
+  bmcd_pre_entry held_entry;
   // Open bursts, oldest first
   bmcd_pre_burst_state bursts[$];
 endclass
@@ -74,6 +76,16 @@ class bmcd_pre_model;
   static int SILENCE_UNITS = 16;
 
   bmcd_pre_slot slots[BMCD_SLOTS];
+  // Lane schedules, or null when the beats need no times
+  bmcd_pre_timing timing;
+  // Input cycle of the beat now put, or its window, and the cycle of the unit_start pulse
+  longint input_first;
+  longint input_last;
+  longint pulse_cycle;
+  // Input now taken, and the queue entry whose processing cycles make the beats
+  bmcd_pre_input incoming;
+  bmcd_pre_entry entry;
+  bit at_once_now;
   int rebuild_cos[1024];
   int rebuild_sin[1024];
   int stat_bursts;
@@ -87,6 +99,7 @@ class bmcd_pre_model;
       rebuild_cos[i] = bmcd_vv_math::round_value(2047.0 * $cos(2.0 * pi * i / 1024.0));
       rebuild_sin[i] = bmcd_vv_math::round_value(2047.0 * $sin(2.0 * pi * i / 1024.0));
     end
+    timing = null;
     reset();
   endfunction
 
@@ -95,10 +108,18 @@ class bmcd_pre_model;
       slots[s] = new();
       slots[s].pending = 0;
       slots[s].held = 0;
+      slots[s].held_entry = null;
     end
     stat_bursts = 0;
     stat_erased = 0;
     stat_missed = 0;
+    input_first = 0;
+    input_last = 0;
+    pulse_cycle = 0;
+    incoming = null;
+    entry = null;
+    at_once_now = 0;
+    if (timing != null) timing.reset();
   endfunction
 
   // Angle of the 24-bit CORDIC, zero for a zero vector
@@ -130,6 +151,11 @@ class bmcd_pre_model;
     erase.kind = BMCD_VV_ERASE;
     erase.slot = slot;
     erase.desc = desc;
+    erase.made = input_first;
+    if (at_once_now && incoming != null) begin
+      erase.timing = new();
+      incoming.at_once = erase.timing;
+    end else if (entry != null) erase.timing = entry.make();
     out.push_back(erase);
     stat_erased++;
   endfunction
@@ -160,8 +186,20 @@ class bmcd_pre_model;
     end
   endfunction
 
-  // One post beat in, demodulator beats out in slot order
+  // One post beat in, demodulator beats out in slot order, and the beat on its lane's input
   function void put(bmcd_post_beat beat, ref bmcd_vv_beat out[$]);
+    if (timing != null) begin
+      incoming = new(beat.slot, PRE_INPUT_PLAIN);
+      incoming.first = input_first;
+      incoming.last = input_last;
+    end
+    take(beat, out);
+    if (timing != null) timing.add_input(incoming);
+    incoming = null;
+    entry = null;
+  endfunction
+
+  function void take(bmcd_post_beat beat, ref bmcd_vv_beat out[$]);
     bmcd_pre_slot state;
     int flags;
     int kind;
@@ -172,18 +210,30 @@ class bmcd_pre_model;
       kind = bmcd_desc_fields::kind(beat.desc);
 
       // Sort the marker, erasures leave at once
+      at_once_now = 1;
       if (flags[BMCD_FLAG_PLAN_ERROR]) begin
         send_erase(beat.slot, beat.desc, out);
+        at_once_now = 0;
         return;
       end
-      if (kind != BMCD_TYPE_DATA) return;
+      if (kind != BMCD_TYPE_DATA) begin
+        at_once_now = 0;
+        return;
+      end
       if (flags[BMCD_FLAG_ERASE]) begin
         send_erase(beat.slot, beat.desc, out);
+        at_once_now = 0;
         return;
       end
+      at_once_now = 0;
 
       // Finish a held pair so the marker comes after it
       if (state.held) take_pair(beat.slot, 0, 0, out);
+      if (incoming != null) begin
+        incoming.kind = PRE_INPUT_MARKER;
+        incoming.entry = new(beat.slot);
+      end
+      entry = (incoming != null) ? incoming.entry : null;
       if (flags[BMCD_FLAG_RELOCK]) begin
         abort(beat.slot, beat.desc, out);
         return;
@@ -197,6 +247,11 @@ class bmcd_pre_model;
     // Pair an on-time sample with the sample after it, or with zero
     if (beat.on_time) begin
       if (state.held) take_pair(beat.slot, 0, 0, out);
+      if (incoming != null) begin
+        incoming.kind = PRE_INPUT_ON_TIME;
+        incoming.entry = new(beat.slot);
+      end
+      state.held_entry = (incoming != null) ? incoming.entry : null;
       state.held = 1;
       state.held_i = bmcd_sext(beat.data_i, 16);
       state.held_q = bmcd_sext(beat.data_q, 16);
@@ -205,6 +260,7 @@ class bmcd_pre_model;
       state.held_coef_error = beat.coef_error;
       return;
     end
+    if (incoming != null) incoming.kind = PRE_INPUT_OFF_TIME;
     if (state.held) take_pair(beat.slot, bmcd_sext(beat.data_i, 16), bmcd_sext(beat.data_q, 16), out);
   endfunction
 
@@ -212,14 +268,28 @@ class bmcd_pre_model;
   // every open burst, oldest first, and then gives up the pending burst. A held sample is paired
   // with zero first, because the token never overtakes a pair of its slot.
   function void unit_pulse(ref bmcd_vv_beat out[$]);
+    bmcd_pre_entry token;
+    input_first = pulse_cycle;
+    input_last = pulse_cycle;
+    if (timing != null) timing.pulse(pulse_cycle);
     foreach (slots[s]) begin
       if (slots[s].quiet_units >= SILENCE_UNITS) continue;
       slots[s].quiet_units++;
       if (slots[s].quiet_units < SILENCE_UNITS) continue;
       if (slots[s].held) take_pair(s, 0, 0, out);
-      foreach (slots[s].bursts[b]) erase_relock(s, slots[s].bursts[b].desc, out);
+
+      // The token takes one processing cycle more for every open burst it ends
+      token = null;
+      if (timing != null) token = new(s, 1);
+      entry = token;
+      foreach (slots[s].bursts[b]) begin
+        erase_relock(s, slots[s].bursts[b].desc, out);
+        if (token != null) token.again();
+      end
       slots[s].bursts.delete();
       if (slots[s].pending) give_up(s, out);
+      entry = null;
+      if (token != null) timing.request(token);
     end
   endfunction
 
@@ -235,8 +305,12 @@ class bmcd_pre_model;
     bmcd_pre_burst_state burst;
     bmcd_pre_burst_state kept[$];
     bit starting;
+    bmcd_pre_entry outer;
     state = slots[slot];
     state.held = 0;
+    outer = entry;
+    entry = state.held_entry;
+    state.held_entry = null;
     starting = state.pending && bmcd_vv_model::tag_at(state.held_tag, state.pending_desc);
 
     // Cut bursts short of their span, and a search the pending burst would displace
@@ -244,15 +318,18 @@ class bmcd_pre_model;
       burst = state.bursts[b];
       if ((!burst.span_taken() && (starting || bmcd_vv_model::tag_after_tick(
               state.held_tag, bmcd_desc_fields::frame(burst.desc), span_tick(burst.desc)))) ||
-          (starting && burst.searching()))
+          (starting && burst.searching())) begin
         erase_relock(slot, burst.desc, out);
-      else kept.push_back(burst);
+        if (entry != null) entry.again();
+      end else kept.push_back(burst);
     end
     state.bursts = kept;
 
     // Give up a pending burst whose start has passed
-    if (state.pending && bmcd_vv_model::tag_after(state.held_tag, state.pending_desc))
+    if (state.pending && bmcd_vv_model::tag_after(state.held_tag, state.pending_desc)) begin
       give_up(slot, out);
+      if (entry != null) entry.again();
+    end
 
     // Start the pending burst on its own tag
     if (starting) begin
@@ -286,6 +363,7 @@ class bmcd_pre_model;
       if (!advance(slot, burst, out)) kept.push_back(burst);
     end
     state.bursts = kept;
+    entry = outer;
   endfunction
 
   // Timing after pair 15, unique word after pair 60, symbol k at pair k + 11; 1 when closed
@@ -470,6 +548,7 @@ class bmcd_pre_model;
     longint u;
     longint v;
     bmcd_vv_beat beat;
+    bmcd_vv_item timing_item;
     m = burst.points;
     k = 56 + burst.offset + burst.next_symbol;
     base = 2 * k + burst.early;
@@ -530,6 +609,8 @@ class bmcd_pre_model;
 
     // Open at the reference, a symbol beat for every later one
     beat = new();
+    beat.made = input_first;
+    if (entry != null) beat.timing = entry.make();
     beat.slot = slot;
     beat.modulation = bmcd_desc_fields::modulation(burst.desc);
     if (burst.next_symbol == 0) begin
@@ -552,8 +633,13 @@ class bmcd_pre_model;
 
     // Close after the last symbol
     if (burst.next_symbol == burst.length - 1) begin
+      if (beat.timing != null) beat.timing.closes = 1;
+      timing_item = beat.timing;
       beat = new();
       beat.kind = BMCD_VV_CLOSE;
+      beat.made = input_first;
+      beat.timing = timing_item;
+      beat.after = 1;
       beat.slot = slot;
       beat.modulation = bmcd_desc_fields::modulation(burst.desc);
       beat.esn0 = bmcd_vv_model::esn0_code(burst.sum_u, burst.sum_v, burst.length);

@@ -10,6 +10,7 @@ package bmcd_slot_pkg;
   `include "bmcd_post_model.sv"
   `include "bmcd_vv_timing.sv"
   `include "bmcd_vv_model.sv"
+  `include "bmcd_pre_timing.sv"
   `include "bmcd_pre_model.sv"
   `include "bmcd_soft_model.sv"
 

@@ -8,6 +8,9 @@ class bmcd_soft_record;
   int cause;
   // The buffer may or may not have been full for one of its words, so overflow is possible too
   bit overflow_possible;
+  // Dropped at the full record queue, or perhaps dropped where the beat's cycle is not known
+  bit dropped;
+  bit drop_possible;
   bit [63:0] beats[$];
 
   function string describe();
@@ -22,9 +25,12 @@ class bmcd_soft_record;
   endfunction
 endclass
 
-// LLR beats of each slot as transferred at the soft output, per reset epoch
+// LLR beats of each slot and tlast beats as transferred at the soft output, per reset epoch
 class bmcd_soft_releases;
   longint edges[int][BMCD_SLOTS][$];
+  // tlast transfers, and how many of the records up to each had a cause other than plan error
+  longint last_edges[int][$];
+  int last_others[int][$];
   // Causes of the records seen, by epoch and record key
   int causes[string];
   longint observed_until;
@@ -35,6 +41,33 @@ class bmcd_soft_releases;
 
   function void add(int epoch, int slot, longint edge_index);
     edges[epoch][slot].push_back(edge_index);
+  endfunction
+
+  function void complete(int epoch, longint edge_index, bit plan_error);
+    int others;
+    others = (last_others.exists(epoch) && last_others[epoch].size() > 0) ?
+        last_others[epoch][$] : 0;
+    last_edges[epoch].push_back(edge_index);
+    last_others[epoch].push_back(others + int'(!plan_error));
+  endfunction
+
+  // Records completed up to an edge, all of them and those whose cause is not plan error
+  function void completed(int epoch, longint edge_index, output longint all, output longint others);
+    int low;
+    int high;
+    int middle;
+    all = 0;
+    others = 0;
+    if (!last_edges.exists(epoch)) return;
+    low = 0;
+    high = last_edges[epoch].size();
+    while (low < high) begin
+      middle = (low + high) / 2;
+      if (last_edges[epoch][middle] <= edge_index) low = middle + 1;
+      else high = middle;
+    end
+    all = low;
+    if (low > 0) others = last_others[epoch][low-1];
   endfunction
 
   // LLR beats of a slot transferred up to an edge, or far more when that edge is not yet seen
@@ -80,8 +113,10 @@ endclass
 
 class bmcd_soft_model;
   localparam int SLOT_WORDS = 256;
-  // Cycles from a demodulator beat to its input cycle in soft, at most
-  localparam int INPUT_LATENCY = 8;
+  localparam int QUEUE_RECORDS = 384;
+  localparam int QUEUE_OTHERS = 256;
+  // Output transfers up to this many cycles after a beat's input cycle count for its tests
+  localparam int SEEN_AHEAD = 7;
   int llr_scale;
   int esn0_threshold;
   int sat_threshold;
@@ -92,6 +127,13 @@ class bmcd_soft_model;
   bmcd_soft_releases releases;
   int epoch;
   int undecided;
+  // Records queued since reset, all and those whose cause is not plan error, and drops
+  longint queued_all;
+  longint queued_others;
+  int stat_dropped;
+  int drops_undecided;
+  // Tests made before the output was seen that far
+  int unseen;
 
   function new(int llr_scale = 1024, int esn0_threshold = 0, int sat_threshold = 256);
     this.llr_scale = llr_scale;
@@ -115,8 +157,9 @@ class bmcd_soft_model;
       return;
     end
     resolve(slot);
-    most = state.held_high - releases.released(epoch, slot, beat.time_first + 7);
-    least = state.held_low - releases.released(epoch, slot, beat.time_last + INPUT_LATENCY + 7);
+    if (beat.time_last + SEEN_AHEAD > releases.observed_until) unseen++;
+    most = state.held_high - releases.released(epoch, slot, beat.time_first + SEEN_AHEAD);
+    least = state.held_low - releases.released(epoch, slot, beat.time_last + SEEN_AHEAD);
     if (least >= SLOT_WORDS) begin
       state.overflow = SOFT_FULL;
       return;
@@ -168,6 +211,11 @@ class bmcd_soft_model;
       slots[s].held_high = 0;
     end
     undecided = 0;
+    queued_all = 0;
+    queued_others = 0;
+    stat_dropped = 0;
+    drops_undecided = 0;
+    unseen = 0;
     stat_records = 0;
     foreach (stat_causes[c]) stat_causes[c] = 0;
   endfunction
@@ -261,11 +309,48 @@ class bmcd_soft_model;
     record.time_slot = bmcd_desc_fields::time_slot(desc);
     record.cause = cause;
     record.overflow_possible = 0;
+    record.dropped = 0;
+    record.drop_possible = 0;
     record.beats.push_back(word0);
     record.beats.push_back(word1);
-    stat_records++;
-    stat_causes[cause]++;
     return record;
+  endfunction
+
+  // Whether the record queue is full for a beat at the input in a cycle. The records counted
+  // are those the model queued before it, less those whose tlast the output sent by then.
+  function bit queue_full(longint cycle, bit plan_error);
+    longint all;
+    longint others;
+    if (releases == null) return 0;
+    if (cycle + SEEN_AHEAD > releases.observed_until) unseen++;
+    releases.completed(epoch, cycle + SEEN_AHEAD, all, others);
+    if (queued_all - all >= QUEUE_RECORDS) return 1;
+    return !plan_error && queued_others - others >= QUEUE_OTHERS;
+  endfunction
+
+  // A record queued at a close or erase beat, or dropped at the full queue
+  function void enqueue(bmcd_soft_record record, bmcd_vv_beat beat, ref bmcd_soft_record out[$]);
+    bit plan_error;
+    bit early;
+    bit late;
+    plan_error = record.cause == BMCD_CAUSE_PLAN_ERROR;
+    early = queue_full(beat.time_first, plan_error);
+    late = queue_full(beat.time_last, plan_error);
+    if (early != late) begin
+      record.drop_possible = 1;
+      drops_undecided++;
+    end
+    if (early && late) begin
+      record.dropped = 1;
+      stat_dropped++;
+      out.push_back(record);
+      return;
+    end
+    queued_all++;
+    if (!plan_error) queued_others++;
+    stat_records++;
+    stat_causes[record.cause]++;
+    out.push_back(record);
   endfunction
 
   // One demodulator beat in, records out in the order they are queued
@@ -289,7 +374,7 @@ class bmcd_soft_model;
         flags = bmcd_desc_fields::flags(beat.desc);
         cause = flags[BMCD_FLAG_PLAN_ERROR] ? BMCD_CAUSE_PLAN_ERROR :
             flags[BMCD_FLAG_RELOCK] ? BMCD_CAUSE_RELOCK : BMCD_CAUSE_PLAN_ERROR;
-        out.push_back(header(beat.desc, cause, 0, 0, 0, 0));
+        enqueue(header(beat.desc, cause, 0, 0, 0, 0), beat, out);
       end
       BMCD_VV_OPEN: begin
         if (state.open) $fatal(1, "soft model: slot %0d opens twice", beat.slot);
@@ -316,16 +401,6 @@ class bmcd_soft_model;
         else if (state.overflow == SOFT_FULL) cause = BMCD_CAUSE_OVERFLOW;
         else cause = BMCD_CAUSE_NONE;
 
-        // Words of a record without LLR beats leave at the close, the others with their beats
-        if (cause != BMCD_CAUSE_NONE) release_open(beat.slot);
-        else if (state.overflow == SOFT_MAYBE_FULL) begin
-          state.held_low -= state.written_high;
-          if (state.held_low < 0) state.held_low = 0;
-          state.maybe_keys.push_back($sformatf("%0d:%0d/%0d/%0d", epoch,
-                                               bmcd_desc_fields::frame(state.desc),
-                                               bmcd_desc_fields::time_slot(state.desc), beat.slot));
-          state.maybe_words.push_back(state.written_high);
-        end
         record = header(
             state.desc,
             cause,
@@ -343,8 +418,19 @@ class bmcd_soft_model;
           end
         record.overflow_possible = cause == BMCD_CAUSE_NONE && state.overflow == SOFT_MAYBE_FULL;
         undecided += record.overflow_possible;
-        out.push_back(record);
         state.open = 0;
+        enqueue(record, beat, out);
+
+        // Words of a record without LLR beats leave at the close, the others with their beats
+        if (cause != BMCD_CAUSE_NONE || record.dropped) release_open(beat.slot);
+        else if (state.overflow == SOFT_MAYBE_FULL) begin
+          state.held_low -= state.written_high;
+          if (state.held_low < 0) state.held_low = 0;
+          state.maybe_keys.push_back($sformatf("%0d:%0d/%0d/%0d", epoch,
+                                               bmcd_desc_fields::frame(state.desc),
+                                               bmcd_desc_fields::time_slot(state.desc), beat.slot));
+          state.maybe_words.push_back(state.written_high);
+        end
       end
     endcase
   endfunction

@@ -290,6 +290,23 @@ class bmcd_vv_model;
     owner.items.push_back(item);
   endfunction
 
+  // Earliest leave cycle of a decision already placed for a burst whose beats are not yet made,
+  // because the model makes them only once the burst has its last symbol
+  function longint open_floor(longint limit);
+    longint earliest;
+    earliest = limit;
+    foreach (slots[s]) begin
+      if (slots[s].burst != null) earliest = item_floor(slots[s].burst, earliest);
+      foreach (slots[s].waiting[i]) earliest = item_floor(slots[s].waiting[i], earliest);
+    end
+    return earliest;
+  endfunction
+
+  static function longint item_floor(bmcd_vv_burst burst, longint earliest);
+    if (burst.items.size() == 0 || burst.items[0].sent == 0) return earliest;
+    return (burst.items[0].time_first < earliest) ? burst.items[0].time_first : earliest;
+  endfunction
+
   // Times of one decision beat of a burst
   function void place(bmcd_vv_burst burst, int k, bmcd_vv_beat beat);
     beat.made = input_first;

@@ -490,6 +490,19 @@ class bmcd_vv_timing;
     end
   endfunction
 
+  // Earliest leave cycle of a beat not yet handed out, which is at least the limit for a beat
+  // that no lane schedule has sent
+  function longint floor(longint limit);
+    longint earliest;
+    earliest = limit;
+    foreach (held[l])
+      foreach (held[l][i])
+        if (held[l][i].timing != null && held[l][i].timing.sent > 0 &&
+            held[l][i].timing.time_first + held[l][i].after < earliest)
+          earliest = held[l][i].timing.time_first + held[l][i].after;
+    return earliest;
+  endfunction
+
   function bit timed(bmcd_vv_item item);
     return item == null || item.unknown || item.sent >= clocks[0].size();
   endfunction
