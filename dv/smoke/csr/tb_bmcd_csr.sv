@@ -826,6 +826,74 @@ module tb_bmcd_csr;
     $display("INFO: upset during the reset sweep checked");
   endtask
 
+  // Cycles in which issue_error is asserted
+  int issue_error_cycles = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && issue_error === 1'b1) issue_error_cycles++;
+  end
+
+  // issue_error follows issue reads only, never a scrubber read of the issued bank
+  task automatic run_issue_error_scrub();
+    int entry;
+    logic [31:0] value;
+    logic [31:0] mask;
+    logic [31:0] count;
+    int earlier;
+
+    // Stop the scrubber and write the entry into bank 0 while it is the shadow
+    expect_write(16'h0080, 32'h0, 1'b0);
+    repeat (8) @(posedge clk);
+    entry = $urandom_range(0, 2047);
+    value = $urandom;
+    shadow_bank = 1'b0;
+    expect_write(16'h4000 + 16'(4 * entry), value, 1'b0);
+
+    // Bank 0 active and issued, two data bits inverted
+    shadow_bank = 1'b1;
+    issue_bank = 1'b0;
+    mask = two_bits(32);
+    expect_upset(entry, mask, 7'h0);
+    expect_write(16'h0060, 32'h0, 1'b0);
+    expect_write(16'h0020, 32'hFFFF_FFFF, 1'b0);
+
+    // One scrubber pass with no issue read
+    earlier = issue_error_cycles;
+    expect_write(16'h0080, 32'd1, 1'b0);
+    repeat (SCRUB_PASS_WORDS + SCRUB_MARGIN) @(posedge clk);
+    expect_write(16'h0080, 32'd0, 1'b0);
+    repeat (8) @(posedge clk);
+    read_register(16'h0060, count);
+    $display("MEASURE scrub_uncorrectable_reads %0d, issue_error cycles %0d", count,
+             issue_error_cycles - earlier);
+    if (count < 1) begin
+      errors++;
+      $display("ERROR: the scrubber pass found no uncorrectable plan entry");
+    end
+    expect_read(16'h008C, {20'h0, 1'b0, 11'(entry)});
+    expect_read(16'h0020, 32'h0000_0020, 32'h0000_0020);
+    if (issue_error_cycles != earlier) begin
+      errors++;
+      $display("ERROR: issue_error asserted in %0d cycles of a scrubber pass without issue reads",
+               issue_error_cycles - earlier);
+    end
+    $display("INFO: scrubber read of the issued bank left issue_error low");
+
+    // Clear the count, then an issue read of the entry asserts issue_error for one cycle
+    expect_write(16'h0060, 32'h0, 1'b0);
+    expect_read(16'h0060, 32'h0);
+    earlier = issue_error_cycles;
+    expect_issue(0, entry, value ^ mask, 1'b1);
+    repeat (4) @(posedge clk);
+    if (issue_error_cycles != earlier + 1) begin
+      errors++;
+      $display("ERROR: issue_error asserted in %0d cycles for one issue read",
+               issue_error_cycles - earlier);
+    end
+    expect_read(16'h0060, 32'd1);
+    $display("INFO: issue read of the entry asserted issue_error");
+  endtask
+
   // Scrubber reads that a write overtakes, found through the memories' own ports
   `define BANK0 dut.plan_banks.g_bank[0].bank
   `define COEF dut.coef
@@ -1192,6 +1260,7 @@ module tb_bmcd_csr;
         "upset": run_upset();
         "scrub_race": run_scrub_race();
         "coef_repair": run_coef_repair();
+        "issue_error_scrub": run_issue_error_scrub();
         default: begin
           errors++;
           $display("ERROR: unknown test %s", test);

@@ -36,6 +36,7 @@ module bmcd_fft_smoke_tb;
       .s_tag       (s_tag),
       .s_saturated (s_saturated),
       .s_coef_error(s_coef_error),
+      .slot_idle   (64'd0),
       .m_valid     (m_valid),
       .m_first     (m_first),
       .m_bin_a     (m_bin_a),
@@ -44,7 +45,9 @@ module bmcd_fft_smoke_tb;
       .m_data_b    (m_data_b),
       .m_tag       (m_tag),
       .m_saturated (m_saturated),
-      .m_coef_error(m_coef_error)
+      .m_coef_error(m_coef_error),
+      .m_hold_a    (),
+      .m_hold_b    ()
   );
 
   always #1 clk = ~clk;

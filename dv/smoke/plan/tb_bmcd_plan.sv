@@ -311,6 +311,7 @@ module tb_bmcd_plan #(
   logic [ 7:0] frame_number;
   logic [17:0] frame_ticks;
   logic [63:0] plan_slot_enable;
+  logic [63:0] plan_slot_enable_early;
   logic [ 5:0] cfg_n_ts = 6'd16;
   logic [ 9:0] cfg_l_ts = 10'd64;
   logic        commit_request = 1'b0;
@@ -364,6 +365,7 @@ module tb_bmcd_plan #(
       .unit_start           (),
       .frame_ticks          (frame_ticks),
       .plan_slot_enable     (plan_slot_enable),
+      .plan_slot_enable_early(plan_slot_enable_early),
       .cfg_n_ts             (cfg_n_ts),
       .cfg_l_ts             (cfg_l_ts),
       .commit_request       (commit_request),
@@ -1177,6 +1179,7 @@ module tb_bmcd_plan #(
   endtask
 
   // Enable margins of the plan description, in ticks
+  localparam int EARLY_FINAL = 70;
   int open_margin [3];
   int close_margin[4] [3];
 
@@ -1194,17 +1197,42 @@ module tb_bmcd_plan #(
     return (start + rules.air_ticks(e) - 1 + close_margin[e[1:0]][e[3:2]]) / 8;
   endfunction
 
-  // Compare every cycle's enables with the intervals of plan p, which runs from frame 1
+  // Intervals of plan p, which runs from frame 1, that cover a block
+  function automatic logic [63:0] enables_of(bmcd_plan_image p, int frames, longint block);
+    logic [63:0] expected;
+    int frame_ticks;
+    frame_ticks = 8 * p.n_ts * p.l_ts;
+    expected = 64'd0;
+    for (int f = 1; f <= frames + 1; f++)
+    for (int t = 0; t < p.n_ts; t++)
+    for (int s = 0; s < 64; s++) begin
+      logic [31:0] e;
+      longint start;
+      longint first_block;
+      e = p.entry[t*64+s];
+      if (e[1:0] == 0) continue;
+      start = longint'(f) * frame_ticks + 8 * t * p.l_ts;
+      first_block = (start - open_margin[e[3:2]]) / 8;
+      if (block >= first_block && block <= close_block(e, start)) expected[s] = 1'b1;
+    end
+    return expected;
+  endfunction
+
+  // Compare every cycle's enables with the intervals of plan p
+  // The early vector of a unit's own block is final once the issue of the
+  // unit has written its last entry, 70 cycles into the unit.
   task automatic check_enables(bmcd_plan_image p, int frames);
     longint check_end;
     int mismatches;
-    int frame_ticks;
-    frame_ticks = 8 * p.n_ts * p.l_ts;
-    check_end   = first_strobe_cycle + longint'(frames) * frame_cycles(p.n_ts, p.l_ts);
+    int early_mismatches;
+    int early_checks;
+    check_end = first_strobe_cycle + longint'(frames) * frame_cycles(p.n_ts, p.l_ts);
     $display("INFO: checking slot enables for %0d frames", frames);
 
     // Every cycle presents the enable of the block before the current unit
     mismatches = 0;
+    early_mismatches = 0;
+    early_checks = 0;
     while (cycle < check_end) begin
       longint absolute;
       longint unit;
@@ -1214,26 +1242,25 @@ module tb_bmcd_plan #(
       absolute = cycle - first_strobe_cycle;
       unit = absolute / 320;
       block = (absolute % 320 >= 2) ? unit - 1 : unit - 2;
-      expected = 64'd0;
-      for (int f = 1; f <= frames + 1; f++)
-      for (int t = 0; t < p.n_ts; t++)
-      for (int s = 0; s < 64; s++) begin
-        logic [31:0] e;
-        longint start;
-        longint first_block;
-        e = p.entry[t*64+s];
-        if (e[1:0] == 0) continue;
-        start = longint'(f) * frame_ticks + 8 * t * p.l_ts;
-        first_block = (start - open_margin[e[3:2]]) / 8;
-        if (block >= first_block && block <= close_block(e, start)) expected[s] = 1'b1;
-      end
+      expected = enables_of(p, frames, block);
       if (plan_slot_enable !== expected) begin
         mismatches++;
         if (mismatches < 10)
           error($sformatf("block %0d enables %h, expected %h", block, plan_slot_enable, expected));
       end
+      if (absolute % 320 >= EARLY_FINAL || absolute % 320 < 2) begin
+        expected = enables_of(p, frames, block + 1);
+        early_checks++;
+        if (plan_slot_enable_early !== expected) begin
+          early_mismatches++;
+          if (early_mismatches < 10)
+            error($sformatf("block %0d early enables %h, expected %h", block + 1,
+                            plan_slot_enable_early, expected));
+        end
+      end
     end
     $display("MEASURE enable_mismatches %0d", mismatches);
+    $display("MEASURE early_enable_mismatches %0d of %0d cycles", early_mismatches, early_checks);
   endtask
 
   // Slot enable intervals of acquisition, data and synchronization bursts
@@ -1262,6 +1289,22 @@ module tb_bmcd_plan #(
       if (close_block(e, 0) < (length_ticks(e) - period(r) + 7 * period(r) + chain_delay(r)) / 8)
         error($sformatf("slot %0d enable ends before a burst 7 symbols late", s));
     end
+  endtask
+
+  // Shortest time slots, so that bursts open in the unit of their own issue
+  task automatic test_early_enable();
+    bmcd_plan_image p;
+    p = new(3, 19);
+    for (int t = 0; t < 3; t++) begin
+      p.set(t, 0, entry(1, 2, 0, 10, 1));
+      p.set(t, 63, entry(1, 2, 1, 19, 2));
+      p.set(t, 5, entry(1, 0, 0, 40, 3));
+    end
+    p.set(1, 20, entry(1, 1, 0, 30, 4));
+    p.set(2, 40, entry(2, 2, 0, 12, 5));
+    set_margins();
+    start_with(p);
+    check_enables(p, 6);
   endtask
 
   // Build A data bursts hold their slot for preamble, unique word, data and the demodulator lag
@@ -1745,6 +1788,7 @@ module tb_bmcd_plan #(
       "relock_late": relock_points(1);
       "relock_long": test_relock_long();
       "acq_hold": test_acq_hold();
+      "early_enable": test_early_enable();
       "double_bit_recheck": test_double_bit_recheck();
       "active_upset": test_active_upset();
       "build_a_gap": test_build_a_gap();

@@ -66,6 +66,8 @@ module tb_post;
       .s_tag          (s_tag),
       .s_saturated    (s_saturated),
       .s_coef_error   (s_coef_error),
+      .s_hold_a       (1'b0),
+      .s_hold_b       (1'b0),
       .desc_valid     (desc_valid),
       .desc           (desc),
       .frame_relock   (frame_relock),

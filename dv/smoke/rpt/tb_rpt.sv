@@ -10,6 +10,7 @@ module tb_rpt;
   localparam int FIRST_FRAME = 250;
   localparam int TERMINALS = 24;
   localparam int WATCHDOG = 2_000_000;
+  localparam int DRAIN_MARGIN = 200;
 
   int frame_cycles = 6000;
   int period_frames = 3;
@@ -127,11 +128,81 @@ module tb_rpt;
     periods[period][terminal] = entry;
   endfunction
 
+  // Periods as the report description states them
+  int frame_period[int];
+  int period_first[int];
+  int period_close_cycle[int];
+  int period_drain_end[int];
+  int acquisition_cycles[$];
+  int open_period = 0;
+  int open_frames = 0;
+  bit period_opened = 0;
+  int held_ends = 0;
+
+  // Latest cycle in which the drain of a period can end, or -1 while it is not yet closed
+  function automatic int latest_drain_end(int period);
+    int ready;
+    int start;
+    int records = 0;
+    if (period < 0) return 0;
+    if (!period_close_cycle.exists(period)) return -1;
+    if (period_drain_end.exists(period)) return period_drain_end[period];
+    ready = period_close_cycle[period] + DRAIN_DELAY + 1;
+    start = ready;
+    if (period > 0 && latest_drain_end(period - 1) + 1 > start)
+      start = latest_drain_end(period - 1) + 1;
+    foreach (acquisition_cycles[index]) if (acquisition_cycles[index] >= ready - 100) records++;
+    return start + DRAIN_MARGIN + 2 * order[period].size() + 2 * records;
+  endfunction
+
+  // Whether the drain of a period has ended before a frame start in this cycle
+  function automatic bit drain_ended(int period, int cycle);
+    int earliest;
+    int latest;
+    if (period < 0) return 1;
+    earliest = period_close_cycle[period] + DRAIN_DELAY + 1 +
+        (order[period].size() == 0 ? 1 : 2 * order[period].size() + 2);
+    if (cycle <= earliest) return 0;
+    latest = latest_drain_end(period);
+    if (cycle > latest) begin
+      period_drain_end[period] = latest;
+      return 1;
+    end
+    $display("ERROR frame start at cycle %0d too near the end of the drain of period %0d", cycle,
+             period);
+    failures++;
+    return 1;
+  endfunction
+
+  // A frame start ends the open period once it has run its frames and its bank is free
+  function automatic void frame_started(int cycle);
+    period_opened = 0;
+    if (frame_index == 0) begin
+      period_first[0] = 0;
+      open_frames = 1;
+    end else if (open_frames >= period_frames && drain_ended(open_period - 2, cycle)) begin
+      period_close_cycle[open_period] = cycle;
+      open_period++;
+      period_first[open_period] = frame_index;
+      open_frames = 1;
+      period_opened = 1;
+      $display("INFO period %0d opened at frame %0d", open_period, frame_index);
+    end else begin
+      if (open_frames >= period_frames) begin
+        held_ends++;
+        $display("INFO period %0d runs on into frame %0d, its bank is still busy", open_period,
+                 frame_index);
+      end
+      open_frames++;
+    end
+    frame_period[frame_index] = open_period;
+  endfunction
+
   // Close a period into its expected reports
   bit closed_periods[int];
 
   function automatic void close_period(int period);
-    int first_frame = (FIRST_FRAME + period * period_frames) % 256;
+    int first_frame = (FIRST_FRAME + period_first[period]) % 256;
     closed_periods[period] = 1;
     foreach (order[period][index]) begin
       int terminal = order[period][index];
@@ -188,8 +259,9 @@ module tb_rpt;
     int fraction = wrap16(terminal_timing[pick] + $signed($urandom_range(0, 2 * spread)) - spread);
     int frequency = $urandom_range(0, 2000) - 1000;
     int roll = $urandom_range(0, 9);
-    int period = frame / period_frames;
+    int period = frame_period[frame];
     if (roll == 0) begin
+      acquisition_cycles.push_back(cycles);
       expected_acquisitions.push_back({
                                       43'd0,
                                       5'(terminal % 17 - 8),
@@ -223,15 +295,12 @@ module tb_rpt;
     @(posedge clk);
     frame_start <= 0;
     frame_start_cycle.push_back(cycles);
-    if (frame_index % period_frames == 0 && frame_index > 0) begin
-      $display("INFO period %0d opened at frame %0d", frame_index / period_frames, frame_index);
-    end
+    frame_started(cycles);
     for (int cycle = 0; cycle < frame_cycles - 200; cycle += 100) begin
       if (late_beats > 0 && frame_index > 0) begin
         send_random(frame_index - 1);
         late_beats--;
-        if (late_beats == 0 && frame_index % period_frames == 0)
-          close_period(frame_index / period_frames - 1);
+        if (late_beats == 0 && period_opened) close_period(open_period - 1);
       end else if (cycle < frame_cycles - 800) begin
         send_random(frame_index);
       end else begin
@@ -258,24 +327,27 @@ module tb_rpt;
   int last_report_period = 0;
 
   function automatic void check_report_period(logic [127:0] report);
-    int offset = (int'(report[21:14]) - FIRST_FRAME + 256) % 256;
-    int period = offset / period_frames;
-    int close_index = (period + 1) * period_frames;
+    int period = -1;
     int terminal = int'(report[13:2]);
-    if (offset % period_frames != 0) begin
+    foreach (closed_periods[index]) begin
+      if (period < 0 && index >= last_report_period &&
+          (FIRST_FRAME + period_first[index]) % 256 == int'(report[21:14]))
+        period = index;
+    end
+    if (period < 0) begin
       $display("ERROR report of terminal %0d names frame %0d, not the first frame of a period",
                terminal, report[21:14]);
       failures++;
       return;
     end
-    if (close_index >= frame_start_cycle.size() ||
-        cycles < frame_start_cycle[close_index] + DRAIN_DELAY) begin
+    if (cycles < period_close_cycle[period] + DRAIN_DELAY) begin
       $display("ERROR report of period %0d at cycle %0d, before its drain could start", period,
                cycles);
       failures++;
     end
-    if (strict && close_index + period_frames < frame_start_cycle.size() &&
-        cycles >= frame_start_cycle[close_index + period_frames] + DRAIN_DELAY) begin
+    if (strict && period_close_cycle.exists(
+            period + 1
+        ) && cycles >= period_close_cycle[period+1] + DRAIN_DELAY) begin
       $display("ERROR report of period %0d at cycle %0d, after the next period's drain began",
                period, cycles);
       failures++;
@@ -346,7 +418,7 @@ module tb_rpt;
 
   // Acquisition record as the input beat of present() gives it
   function automatic logic [127:0] acquisition_record(int terminal, int frame, int fraction,
-                                                     int frequency);
+                                                      int frequency);
     return {
       43'd0,
       5'(terminal % 17 - 8),
@@ -367,6 +439,11 @@ module tb_rpt;
 
   task automatic strobe();
     while (cycles % frame_cycles != 0) @(posedge clk);
+    strobe_now();
+  endtask
+
+  // Frame start in the coming cycle, early or on time
+  task automatic strobe_now();
     frame_index++;
     @(posedge clk);
     frame_start  <= 1;
@@ -374,6 +451,7 @@ module tb_rpt;
     @(posedge clk);
     frame_start <= 0;
     frame_start_cycle.push_back(cycles);
+    frame_started(cycles);
   endtask
 
   // Queue levels seen while the worst case runs
@@ -382,7 +460,8 @@ module tb_rpt;
 
   always @(posedge clk) begin
     if (rst_n && int'(dut.meas_count) > input_level_max) input_level_max = int'(dut.meas_count);
-    if (rst_n && int'(dut.record_count) > record_level_max) record_level_max = int'(dut.record_count);
+    if (rst_n && int'(dut.record_count) > record_level_max)
+      record_level_max = int'(dut.record_count);
   end
 
   // One beat for the worst case, sync beats go to the period model
@@ -391,8 +470,9 @@ module tb_rpt;
     int frequency = $urandom_range(0, 2000) - 1000;
     @(posedge clk);
     if (kind == BMCD_TYPE_ACQ) begin
-      expected_acquisitions.push_back(acquisition_record(terminal, (FIRST_FRAME + frame) % 256,
-                                                         fraction, frequency));
+      acquisition_cycles.push_back(cycles);
+      expected_acquisitions.push_back(acquisition_record(
+                                      terminal, (FIRST_FRAME + frame) % 256, fraction, frequency));
     end else begin
       accumulate(period, terminal, cause, cause == 0 ? fraction : 0, frequency);
     end
@@ -426,8 +506,7 @@ module tb_rpt;
 
     // Beats of period 1 while the drain of period 0 runs
     while (cycles < frame_start_cycle[3] + DRAIN_DELAY + 200) @(posedge clk);
-    $display("INFO worst case starts at cycle %0d, %0d records received", cycles,
-             received_reports);
+    $display("INFO worst case starts at cycle %0d, %0d records received", cycles, received_reports);
     for (int index = 0; index < 8; index++)
       worst_beat(BMCD_TYPE_SYNC, BMCD_CAUSE_RELOCK, 3200 + index, 1, 4);
     for (int index = 0; index < 64; index++) begin
@@ -448,6 +527,90 @@ module tb_rpt;
     strobe();
     $display("MEASURE worst case input queue level at most %0d of 32", input_level_max);
     $display("MEASURE worst case record queue level at most %0d of 16", record_level_max);
+  endtask
+
+  task automatic wait_until(int cycle);
+    while (cycles < cycle) @(posedge clk);
+  endtask
+
+  // Beats of one frame, 20 cycles apart
+  task automatic frame_beats(int frame, int count);
+    repeat (count) begin
+      send_random(frame);
+      repeat (18) @(posedge clk);
+    end
+  endtask
+
+  // Frame starts that come while a bank still holds an undrained period, one in mid-drain
+  task automatic run_early();
+    int start;
+    int drainers;
+    if (!$value$plusargs("drainers=%d", drainers)) drainers = 600;
+    tready <= 1;
+
+    // Period 0 touches many terminals, so its drain is long
+    strobe_now();
+    start = frame_start_cycle[0];
+    for (int index = 0; index < drainers; index++) begin
+      worst_beat(BMCD_TYPE_SYNC, index % 7 == 0 ? BMCD_CAUSE_NO_SIGNAL : 0, 2048 + index, 0, 0);
+      pause(3);
+    end
+
+    // Period 1 in bank 1
+    wait_until(start + 6080);
+    strobe_now();
+    close_period(0);
+    frame_beats(1, 10);
+
+    // Period 2 opens in bank 0 before the drain of period 0, so its beats wait
+    wait_until(start + 12160);
+    strobe_now();
+    frame_beats(1, 4);
+    close_period(1);
+    frame_beats(2, 12);
+
+    // Early frame start in mid-drain, period 2 runs on
+    wait_until(start + 6080 + DRAIN_DELAY + drainers);
+    $display("INFO early frame start at cycle %0d, drain running: %0d, input queue %0d", cycles,
+             dut.drain_active_reg, dut.meas_count);
+    strobe_now();
+    frame_beats(3, 8);
+
+    // After the drain period 2 ends, and period 3 waits for the drain of period 1
+    wait_until(start + 17500);
+    strobe_now();
+    frame_beats(3, 4);
+    close_period(2);
+    frame_beats(4, 6);
+
+    // Early frame start before that drain, period 3 runs on
+    wait_until(start + 19500);
+    strobe_now();
+    frame_beats(5, 6);
+
+    // Frame starts on time from here
+    wait_until(start + 23000);
+    strobe_now();
+    frame_beats(5, 4);
+    close_period(3);
+    frame_beats(6, 10);
+    wait_until(start + 29080);
+    strobe_now();
+    frame_beats(6, 4);
+    close_period(4);
+    frame_beats(7, 10);
+    wait_until(start + 35160);
+    strobe_now();
+    frame_beats(7, 4);
+    close_period(5);
+    frame_beats(8, 6);
+    wait_until(start + 35160 + DRAIN_DELAY + 1000);
+    $display("MEASURE period ends held %0d, input queue level at most %0d of 32", held_ends,
+             input_level_max);
+    if (held_ends != 2) begin
+      $display("ERROR %0d period ends held, the run was meant to hold 2", held_ends);
+      failures++;
+    end
   endtask
 
   initial begin
@@ -483,19 +646,21 @@ module tb_rpt;
       forever begin
         @(posedge clk);
         if (test == "stall") tready <= (frame_index % period_frames == 1) ? 1'b0 : 1'b1;
-        else if (test == "burst") tready <= 1'b1;
+        else if (test == "burst" || test == "early_strobe") tready <= 1'b1;
         else tready <= ($urandom_range(0, 9) < 7);
       end
     join_none
     if (test == "burst") begin
       run_burst();
+    end else if (test == "early_strobe") begin
+      run_early();
     end else begin
       for (int period = 0; period < count; period++) begin
         for (int frame = 0; frame < period_frames; frame++) begin
           run_frame(frame == 0 ? 8 : 0, frame == period_frames - 1);
         end
-        $display("INFO period %0d sent, %0d reports and %0d acquisition records received",
-                 period, received_reports, received_acquisitions);
+        $display("INFO period %0d sent, %0d reports and %0d acquisition records received", period,
+                 received_reports, received_acquisitions);
       end
       for (int frame = 0; frame < period_frames + 2; frame++) run_frame(8, 0);
     end

@@ -798,7 +798,11 @@ module tb_vv;
 
     repeat (5) @(posedge clk);
     rst_n = 1;
-    @(posedge clk);
+
+    // Drive the lanes at the falling edge
+    // The unit's gated clocks rise after the processes woken by the rising
+    // edge, so inputs changed at that edge would reach the gated flops early.
+    @(negedge clk);
 
     // Send blocks of 8 samples, 4 symbols, per slot, with a free beat after them
     for (int block = 0; block < blocks; block++) begin
@@ -960,7 +964,7 @@ module tb_vv;
             last_beat[s_slot[lane]] = cycle;
           end
         end
-        @(posedge clk);
+        @(negedge clk);
       end
     end
     for (int lane = 0; lane < LANES; lane++) s_valid[lane] = 0;

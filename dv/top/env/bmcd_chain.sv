@@ -21,11 +21,6 @@ endclass
 // Cycles from a unit's first tick_last at the beam port to post's hand-over of the unit before it
 localparam int HAND_OVER_LAG = 86;
 
-// Cycles after a hand-over within which a beat outside the lane schedule can arrive, and a
-// bound on the build A demodulator's decision latency
-localparam int UNSCHEDULED_SPREAD = 512;
-localparam int PREAMBLE_DECISION_LATENCY = 1024;
-
 // Latest re-lock pulse after a hand-over that can meet a lane still working on the unit
 localparam int LANE_WINDOW = 400;
 
@@ -46,6 +41,10 @@ localparam int ISSUE_READ_LATENCY = 3;
 
 // Cycles from an erased entry's read to the next read of the erasure run
 localparam int RUN_SPACING = 8;
+
+// Cycles from the newest sample of the first tick that uses a coefficient write to the write's
+// PREADY
+localparam int COEF_WRITE_LEAD = 8;
 
 class bmcd_chain;
   bmcd_schedule schedule;
@@ -110,6 +109,11 @@ class bmcd_chain;
   bmcd_beam_cycle_t queue[$];
   int lag;
   mailbox #(bmcd_model_record) records;
+  // Demodulator beats on their way to the packer in the order of their input cycle in soft,
+  // lane 0 first, the cycle up to which the packer has taken them, and beats that came later
+  bmcd_vv_beat soft_waiting[$];
+  longint soft_done;
+  int soft_behind;
   int prototype[BMCD_PROTO_TAPS/2];
   int half_window;
   int llr_scale;
@@ -118,15 +122,16 @@ class bmcd_chain;
   longint ticks;
   longint descriptors;
   bit coef_error_mark;
-  // Coefficient changes waiting for their edge: a codeword zeroed (index -1) or one coefficient
-  // written
+  // Coefficient writes waiting for the first tick that uses them
   longint coef_edge[$];
   int coef_row[$];
-  int coef_codeword[$];
-  int coef_index[$];
+  int coef_tap[$];
   int coef_value[$];
-  // Codewords that read as zero with the error mark
-  bit coef_zeroed[BMCD_COEF_ROWS][BMCD_BRANCH_TAPS/4];
+  bit coef_inject[$];
+  // Codewords that read as uncorrectable, and those under repair with the taps written so far
+  bit coef_broken[BMCD_COEF_ROWS][BMCD_BRANCH_TAPS/4];
+  bit coef_repairing[BMCD_COEF_ROWS][BMCD_BRANCH_TAPS/4];
+  bit [3:0] coef_written[BMCD_COEF_ROWS][BMCD_BRANCH_TAPS/4];
   bmcd_monitor_path monitors;
   longint now;
   // Upsets of the stored banks, and the entries that issue read as uncorrectable
@@ -148,9 +153,11 @@ class bmcd_chain;
     pfb = new();
     fft = new();
     post = new(BMCD_UNIT_TICKS, BUILD_A ? 4 : 8, BUILD_A ? PREAMBLE_HEADER : 0);
+    post.exact_erasures = 1;
     vv = new(half_window);
     if (!BUILD_A) vv.timing = new(0, 0);
     pre = new();
+    if (BUILD_A) pre.timing = new();
     packer = new(llr_scale, esn0_threshold, sat_threshold);
     foreach (prototype[i]) prototype[i] = 0;
     ticks = 0;
@@ -158,10 +165,15 @@ class bmcd_chain;
     epoch = 0;
     in_reset = 0;
     coef_error_mark = 0;
-    foreach (coef_zeroed[r, c]) coef_zeroed[r][c] = 0;
+    foreach (coef_broken[r, c]) begin
+      coef_broken[r][c] = 0;
+      coef_repairing[r][c] = 0;
+      coef_written[r][c] = '0;
+    end
     monitors = null;
     now = 0;
     run_erasures = 0;
+    soft_behind = 0;
     errors = 0;
     lane_waits = 0;
     lane_skips = 0;
@@ -180,6 +192,8 @@ class bmcd_chain;
     vv.reset();
     pre.reset();
     packer.reset();
+    soft_waiting.delete();
+    soft_done = -1;
     unit = new();
     unit.slot_enable = '1;
     unit_open = 0;
@@ -225,46 +239,45 @@ class bmcd_chain;
     pfb.load_rows();
   endfunction
 
-  // Zero one codeword of a row, as a double-bit error does, from a beam edge on
-  function void zero_codeword(int row, int codeword, longint edge_index);
-    coef_edge.push_back(edge_index);
+  // APB write of tap k of a row whose PREADY came in cycle completed. Ticks whose newest sample
+  // is at the beam port from cycle completed - 8 on use it.
+  function void write_coefficient(int row, int k, int value, bit inject, longint completed);
+    coef_edge.push_back(completed - COEF_WRITE_LEAD);
     coef_row.push_back(row);
-    coef_codeword.push_back(codeword);
-    coef_index.push_back(-1);
-    coef_value.push_back(0);
-  endfunction
-
-  // One coefficient written at tap k of a row from a beam edge on. A write into a zeroed
-  // codeword leaves its other coefficients at zero and ends the error mark.
-  function void write_coefficient(int row, int k, int value, longint edge_index);
-    coef_edge.push_back(edge_index);
-    coef_row.push_back(row);
-    coef_codeword.push_back(k / 4);
-    coef_index.push_back(k);
+    coef_tap.push_back(k);
     coef_value.push_back(value);
+    coef_inject.push_back(inject);
   endfunction
 
-  // Apply the coefficient changes due by this edge
+  // Apply the coefficient writes due by this edge. A write into an uncorrectable codeword merges
+  // into zeros and starts its repair, which ends once all four taps have been written.
   function void apply_coefficients(longint edge_index);
     int row;
+    int k;
     int codeword;
-    int index;
     int value;
+    bit inject;
     while (coef_edge.size() > 0 && coef_edge[0] <= edge_index) begin
       void'(coef_edge.pop_front());
       row = coef_row.pop_front();
-      codeword = coef_codeword.pop_front();
-      index = coef_index.pop_front();
+      k = coef_tap.pop_front();
       value = coef_value.pop_front();
-      if (index < 0) begin
-        for (int k = 4 * codeword; k < 4 * codeword + 4; k++) pfb.rows[row][k] = 0;
-        coef_zeroed[row][codeword] = 1;
-      end else begin
-        pfb.rows[row][index] = value;
-        coef_zeroed[row][codeword] = 0;
+      inject = coef_inject.pop_front();
+      codeword = k / 4;
+      if (coef_broken[row][codeword]) begin
+        coef_repairing[row][codeword] = 1;
+        coef_written[row][codeword] = '0;
       end
+      pfb.rows[row][k] = value;
+      coef_written[row][codeword][k%4] = 1'b1;
+      if (coef_written[row][codeword] == 4'hF) coef_repairing[row][codeword] = 0;
+
+      // Both inverted bits leave the codeword uncorrectable, read as zeros
+      coef_broken[row][codeword] = inject;
+      if (inject) for (int i = 4 * codeword; i < 4 * codeword + 4; i++) pfb.rows[row][i] = 0;
       coef_error_mark = 0;
-      foreach (coef_zeroed[r, c]) if (coef_zeroed[r][c]) coef_error_mark = 1;
+      foreach (coef_broken[r, c])
+        if (coef_broken[r][c] || coef_repairing[r][c]) coef_error_mark = 1;
     end
   endfunction
 
@@ -288,6 +301,7 @@ class bmcd_chain;
     if (unit_open && last_position == BMCD_UNIT_TICKS - 1)
       for (int l = 0; l < 2; l++) take(l, unit, (lane_end[l] < now) ? now : lane_end[l] + 1);
     unit_open = 0;
+    release_erasures(now, 1);
     settle(longint'(1) << 60, 1);
     if (monitors != null) monitors.advance(longint'(1) << 60);
     if (post.markers_skipped != 0) begin
@@ -296,24 +310,40 @@ class bmcd_chain;
       errors++;
     end
     $display("MEASURE lane_waits %0d lane_skips %0d", lane_waits, lane_skips);
+    $display("MEASURE soft_beats_behind %0d soft_tests_unseen %0d soft_dropped %0d drops_undecided %0d",
+             soft_behind, packer.unseen, packer.stat_dropped, packer.drops_undecided);
     if (vv.timing != null)
       $display("MEASURE demod_beats_timed %0d untimed %0d late_inputs %0d",
                vv.timing.delivered - vv.timing.untimed, vv.timing.untimed, vv.timing.late_inputs);
+    if (pre.timing != null)
+      $display("MEASURE demod_beats_timed %0d untimed %0d late_inputs %0d",
+               pre.timing.delivered - pre.timing.untimed, pre.timing.untimed,
+               pre.timing.late_inputs);
   endfunction
 
   // Demodulator beats whose leave cycles the lane schedules have given, up to a cycle before
   // which every lane input is known, or all of them
   function void settle(longint limit, bit all);
     bmcd_vv_beat timed[$];
+    if (pre.timing != null) begin
+      pre.timing.advance(limit);
+      pre.timing.timed_beats(timed, all);
+      deliver(timed);
+      pass_soft(all ? longint'(1) << 60 : pre.timing.floor(limit));
+      return;
+    end
     if (vv.timing == null) return;
     vv.timing.advance(limit);
     vv.timing.timed_beats(timed, all);
     deliver(timed);
+    if (all) pass_soft(longint'(1) << 60);
+    else pass_soft(vv.open_floor(vv.timing.floor(limit)));
   endfunction
 
-  // Demodulator beats go to the packer once their leave cycles are known
+  // Demodulator beats go to the packer once their input cycles in soft are known
   function void hold(ref bmcd_vv_beat demod[$]);
-    if (vv.timing == null) deliver(demod);
+    if (pre.timing != null) foreach (demod[d]) pre.timing.hold(demod[d]);
+    else if (vv.timing == null) deliver(demod);
     else foreach (demod[d]) vv.timing.hold(demod[d]);
   endfunction
 
@@ -480,7 +510,7 @@ class bmcd_chain;
         read++;
         continue;
       end
-      post.queue_cycle = read + ISSUE_READ_LATENCY;
+      post.queue_cycle = read + ISSUE_LEAD - ISSUE_FIRST_READ + BMCD_TERM_LATENCY + 4;
       post.write_descriptor(entry_descriptor(word, plan, frame_number, t, s,
                                              (int'(broken) << BMCD_FLAG_PLAN_ERROR) |
                                                  (1 << BMCD_FLAG_RELOCK) | (1 << BMCD_FLAG_ERASE)));
@@ -515,7 +545,7 @@ class bmcd_chain;
     // over from the first entry not yet presented
     foreach (store_desc[i])
       if (present_cycle[i] < edge_index) begin
-        post.queue_cycle = store_cycle[i];
+        post.queue_cycle = store_cycle[i] + 3;
         post.erase_at_store(store_desc[i]);
       end
     store_cycle.delete();
@@ -546,12 +576,29 @@ class bmcd_chain;
     run_append(frame.plan, frame.number, 0, 0, edge_index);
   endfunction
 
-  // Demodulator beats through the packer into labelled records
+  // Demodulator beats wait for the packer in the order in which soft takes them
   function void deliver(bmcd_vv_beat demod[$]);
+    int at;
+    foreach (demod[d]) begin
+      if (demod[d].time_first < soft_done) soft_behind++;
+      at = soft_waiting.size();
+      while (at > 0 && (soft_waiting[at-1].time_first > demod[d].time_first ||
+                        (soft_waiting[at-1].time_first == demod[d].time_first &&
+                         soft_waiting[at-1].slot / 32 > demod[d].slot / 32)))
+        at--;
+      soft_waiting.insert(at, demod[d]);
+    end
+    if (vv.timing == null && pre.timing == null) pass_soft(longint'(1) << 60);
+  endfunction
+
+  // Beats at soft's input before a cycle through the packer into labelled records
+  function void pass_soft(longint horizon);
     bmcd_soft_record out[$];
     bmcd_model_record labelled;
     packer.epoch = epoch;
-    foreach (demod[d]) packer.put(demod[d], out);
+    while (soft_waiting.size() > 0 && soft_waiting[0].time_first < horizon)
+      packer.put(soft_waiting.pop_front(), out);
+    if (horizon > soft_done) soft_done = horizon;
     foreach (out[r]) begin
       labelled = new();
       labelled.epoch = epoch;
@@ -595,39 +642,40 @@ class bmcd_chain;
     handed.arrival = arrival;
   endfunction
 
+  // Erasure markers whose leave cycle is settled. Every unit still to come is taken from the next
+  // cycle on, and every descriptor still to come reaches its store from then on. A re-lock that
+  // splits a unit places the rest of its beats at least 39 cycles after the pulse.
+  function void release_erasures(longint edge_index, bit all);
+    bmcd_post_beat beats[$];
+    post.run_checks(all ? edge_index + 100000 : edge_index);
+    for (int l = 0; l < 2; l++) begin
+      beats.delete();
+      post.place_erasures(l, all ? longint'(1) << 60 : edge_index + 3,
+                          all ? longint'(1) << 60 : edge_index + 33, beats);
+      if (beats.size() > 0) consume(l, beats);
+    end
+  endfunction
+
   // Beats of one lane through the monitors, the demodulator and the packer
   function void consume(int l, ref bmcd_post_beat beats[$]);
     bmcd_vv_beat demod[$];
     longint handed;
-    longint arrival;
     handed = lane_handed[l];
     if (monitors != null) monitors.put_lane(l, beats, handed);
     foreach (beats[b]) begin
       // The demodulator never sees the samples of a slot that the lanes skip
-      if (!BUILD_A && beats[b].skipped) continue;
-      if (beats[b].lane_cycle >= 0) begin
-        vv.input_first = handed + beats[b].lane_cycle + bmcd_post_model::LANE_LATENCY;
-        vv.input_last = vv.input_first;
-      end else begin
-        // An erasure marker leaves in a cycle free of other beats after it is queued
-        arrival = (beats[b].queued >= 0) ? beats[b].queued : handed;
-        vv.input_first = arrival + 1 + bmcd_post_model::LANE_LATENCY;
-        vv.input_last = ((arrival > handed) ? arrival : handed) + UNSCHEDULED_SPREAD +
-            bmcd_post_model::LANE_LATENCY;
+      if (beats[b].skipped) continue;
+      if (beats[b].leave < 0) begin
+        $display("ERROR: chain: post beat without a leave cycle, %s", beats[b].describe());
+        errors++;
       end
-      if (BUILD_A) pre.put(beats[b], demod);
-      else vv.put(beats[b], demod);
-    end
-
-    // The build A model gives no decision times, so a word may be written from the burst's
-    // start to well after this unit
-    if (BUILD_A) begin
-      foreach (demod[d]) begin
-        demod[d].time_first = 0;
-        demod[d].time_last = handed + UNSCHEDULED_SPREAD + PREAMBLE_DECISION_LATENCY;
-      end
-      deliver(demod);
-      return;
+      vv.input_first = beats[b].leave;
+      vv.input_last = beats[b].leave;
+      if (BUILD_A) begin
+        pre.input_first = vv.input_first;
+        pre.input_last = vv.input_last;
+        pre.put(beats[b], demod);
+      end else vv.put(beats[b], demod);
     end
     hold(demod);
     settle(now - SETTLE_LAG, 0);
@@ -652,6 +700,7 @@ class bmcd_chain;
     lane_waiting[l] = null;
     lane_handed[l] = edge_index;
     post.start_lane(l, handed, beats);
+    post.lane_handed[l] = edge_index;
     pulse = relock_during(edge_index);
     post.run_lane(l, (pulse < 0) ? bmcd_post_model::LANE_SPAN : int'(pulse - edge_index), beats);
     lane_split[l] = !post.lane_done(l);
@@ -737,11 +786,12 @@ class bmcd_chain;
       finish_split();
     end
     while (store_cycle.size() > 0 && store_cycle[0] <= cycle.edge_index) begin
-      void'(store_cycle.pop_front());
-      post.queue_cycle = present_cycle.pop_front();
+      void'(present_cycle.pop_front());
+      post.queue_cycle = store_cycle.pop_front() + 3;
       post.write_descriptor(store_desc.pop_front());
     end
     hand_over(cycle.edge_index);
+    release_erasures(cycle.edge_index, 0);
     if (monitors != null) monitors.advance(cycle.edge_index);
 
     tick_last = 0;
@@ -762,8 +812,11 @@ class bmcd_chain;
           index / BMCD_UNIT_CYCLES < longint'(frame.plan.n_ts) * frame.plan.l_ts) begin
         vv_tokens.delete();
         if (BUILD_A) begin
+          // The demodulator sees unit_start one cycle after the unit start
+          pre.pulse_cycle = cycle.edge_index + 1;
           pre.unit_pulse(vv_tokens);
-          deliver(vv_tokens);
+          hold(vv_tokens);
+          settle(cycle.edge_index - SETTLE_LAG, 0);
         end else begin
           // The demodulator sees unit_start one cycle after the unit start
           vv.pulse_cycle = cycle.edge_index + 1;

@@ -16,15 +16,22 @@ class bmcd_monitor_beat;
   longint order;
   longint handed;
   longint time_stamp;
+  // Cycles on the lane output, a window for an erasure marker of post's erasure queue. Such a
+  // marker leaves in the first cycle after it was queued in which its lane has no other beat,
+  // so its window opens in the cycle after the queue cycle.
+  longint earliest;
+  longint latest;
 endclass
 
 // Cycles from a unit's hand-over to the middle of its beats and their results
 localparam int MONITOR_BEAT_DELAY = 400;
+// Latest lane cycle of an erasure marker after it was queued or handed over, as in the
+// demodulator schedule
+localparam int MONITOR_UNSCHEDULED_SPREAD = 512;
 
 class bmcd_monitor_path;
   bmcd_schedule schedule;
   bmcd_mon_model contexts;
-  bmcd_rpt_model reports;
   bmcd_monitor_outcome outcomes[$];
   int epoch;
   int frames_seen;
@@ -45,7 +52,6 @@ class bmcd_monitor_path;
     signal_level = 64;
     uw_threshold = 6;
     contexts = new(BMCD_UNIT_TICKS * 4 * 24, signal_level, uw_threshold);
-    reports = new();
     epoch = 0;
     frames_seen = 0;
     setting_edges.push_back(0);
@@ -72,7 +78,6 @@ class bmcd_monitor_path;
     epoch_end[epoch] = edge_index;
     epoch++;
     contexts = new(contexts.frame_ticks, signal_level, uw_threshold);
-    reports.reset(epoch);
     setting_edges.push_back(edge_index);
     setting_values.push_back(4);
   endfunction
@@ -85,7 +90,6 @@ class bmcd_monitor_path;
       frame = schedule.frames[frames_seen];
       frames_seen++;
       if (frame.epoch != epoch) continue;
-      reports.frame_start(frame.start, frame.number, period_setting(frame.start));
       contexts.frame_ticks = frame.plan.frame_ticks();
     end
   endfunction
@@ -106,7 +110,6 @@ class bmcd_monitor_path;
       outcomes.push_back(outcome);
       key = $sformatf("%0d:%0d/%0d/%0d", epoch, meas.frame, meas.time_slot, meas.slot);
       outcome_count[key] = outcome_count.exists(key) ? outcome_count[key] + 1 : 1;
-      reports.put(meas, time_stamp, 0);
     end
   endfunction
 
@@ -121,15 +124,21 @@ class bmcd_monitor_path;
       item = new();
       item.beat = beats[b];
       item.lane = l;
-      item.cycle = (beats[b].lane_cycle >= 0) ?
-          handed + beats[b].lane_cycle + bmcd_post_model::LANE_LATENCY : handed;
+      item.cycle = (beats[b].leave >= 0) ? beats[b].leave : handed;
       item.order = item.cycle + (beats[b].marker ? 0 : 1);
+      item.earliest = item.cycle;
+      item.latest = item.cycle;
+      if (beats[b].lane_cycle < 0) begin
+        item.earliest = ((beats[b].queued >= 0) ? beats[b].queued : handed) + 1;
+        item.latest = ((beats[b].queued > handed) ? beats[b].queued : handed) +
+            MONITOR_UNSCHEDULED_SPREAD + bmcd_post_model::LANE_LATENCY;
+      end
       item.handed = handed;
       item.time_stamp = handed + MONITOR_BEAT_DELAY;
       at = pending.size();
       while (at > 0 && (pending[at-1].order > item.order ||
                         (pending[at-1].order == item.order && pending[at-1].lane > l)))
-        at--;
+      at--;
       pending.insert(at, item);
     end
   endfunction
@@ -142,10 +151,11 @@ class bmcd_monitor_path;
       frame_starts(item.handed);
       contexts.expire(item.cycle - 1);
       collect(item.cycle + 30);
-      if (item.beat.marker) void'(contexts.marker(item.beat.desc, item.cycle));
+      if (item.beat.marker)
+        void'(contexts.marker(item.beat.desc, item.cycle, item.earliest, item.latest));
       else
-        contexts.sample(item.beat.slot, item.beat.tag, item.beat.on_time,
-                        {16'(item.beat.data_q), 16'(item.beat.data_i)}, item.cycle);
+        contexts.sample(item.beat.slot, item.beat.tag, item.beat.on_time, {
+                        16'(item.beat.data_q), 16'(item.beat.data_i)}, item.cycle);
       contexts.slot_beat(item.beat.slot, item.cycle);
       collect(item.time_stamp);
     end
@@ -161,6 +171,36 @@ class bmcd_monitor_path;
     frame_starts(edge_index);
     contexts.relock(edge_index);
     collect(edge_index + 30);
+  endfunction
+
+  // Cycle of every outcome on m_meas_*, epoch by epoch. A beat due after the reset that ends
+  // its epoch is never sent.
+  function void time_outcomes();
+    bmcd_mon_meas beats[$];
+    for (int e = 0; e <= epoch; e++) begin
+      beats.delete();
+      foreach (outcomes[i]) if (outcomes[i].epoch == e) beats.push_back(outcomes[i].meas);
+      bmcd_mon_timing::schedule(beats, 0);
+      bmcd_mon_timing::schedule(beats, 1);
+    end
+  endfunction
+
+  // Report model fed with the outcomes at their earliest cycles, or at their latest shifted by
+  // some cycles, the frame_start pulses one cycle after each frame start, and the resets
+  function bmcd_rpt_model report_model(bit late, longint shift);
+    bmcd_rpt_model model;
+    longint cycle;
+    model = new();
+    foreach (epoch_end[e]) model.add_reset(epoch_end[e], e + 1);
+    foreach (schedule.frames[i])
+    model.add_frame_start(schedule.frames[i].start + 1, schedule.frames[i].number,
+                          schedule.frames[i].epoch, period_setting(schedule.frames[i].start));
+    foreach (outcomes[i]) begin
+      cycle = late ? outcomes[i].meas.beat_late + shift : outcomes[i].meas.beat_cycle;
+      if (epoch_end.exists(outcomes[i].epoch) && cycle >= epoch_end[outcomes[i].epoch]) continue;
+      model.add_beat(outcomes[i].meas, outcomes[i].epoch, cycle);
+    end
+    return model;
   endfunction
 
   // Outcomes of one burst, 0 when none was made

@@ -11,7 +11,6 @@ class bmcd_expect;
   int allowed;
   bit compare;
   bit optional;
-  bit coef_flag;
   // Issued with an uncorrectable error, so the entry holds the raw data bits
   bit plan_error;
   int count;
@@ -31,7 +30,6 @@ class bmcd_relax_window;
   int causes;
   bit stop_compare;
   bit may_miss;
-  bit coef_flag;
 endclass
 
 class bmcd_scoreboard;
@@ -49,9 +47,11 @@ class bmcd_scoreboard;
   int erasures[8];
   int compared;
   int model_only;
-  // Records whose overflow the model left open, and those a relax window let go
+  // Records whose overflow the model left open, records the model drops at the full record
+  // queue and finds missing, and those it may or may not drop
   int overflow_undecided;
-  int overflow_relaxed;
+  int drops_matched;
+  int drops_open;
   longint symbols[2];
   longint symbol_errors[2];
   longint bit_errors;
@@ -67,7 +67,6 @@ class bmcd_scoreboard;
   // Causes every burst may also end with, beyond none
   int extra_causes;
   bit compare_enabled;
-  bit coef_flag_allowed;
   int max_errors_shown;
 
   function new(bmcd_schedule schedule);
@@ -77,7 +76,8 @@ class bmcd_scoreboard;
     compared = 0;
     model_only = 0;
     overflow_undecided = 0;
-    overflow_relaxed = 0;
+    drops_matched = 0;
+    drops_open = 0;
     foreach (erasures[c]) erasures[c] = 0;
     symbols = '{0, 0};
     symbol_errors = '{0, 0};
@@ -92,7 +92,6 @@ class bmcd_scoreboard;
     bursts_over_limit = 0;
     extra_causes = 0;
     compare_enabled = 1;
-    coef_flag_allowed = 0;
     if (!$value$plusargs("errors_shown=%d", max_errors_shown)) max_errors_shown = 40;
   endfunction
 
@@ -128,7 +127,6 @@ class bmcd_scoreboard;
         item.allowed |= extra_causes;
         item.compare = compare_enabled;
         item.optional = 0;
-        item.coef_flag = coef_flag_allowed;
         item.plan_error = 0;
         item.count = 0;
         item.compared = 0;
@@ -178,7 +176,6 @@ class bmcd_scoreboard;
       item.burst = null;
       item.compare = compare_enabled;
       item.optional = 0;
-      item.coef_flag = 0;
       item.count = 0;
       item.compared = 0;
       expects[key] = item;
@@ -210,7 +207,7 @@ class bmcd_scoreboard;
 
   // Relax the expectations of bursts that overlap an interval of beam edges, frames planned later too
   function void relax(longint from_edge, longint to_edge, int causes, bit stop_compare,
-                      bit may_miss, bit coef_flag);
+                      bit may_miss);
     bmcd_relax_window window;
     window = new();
     window.from_edge = from_edge;
@@ -218,7 +215,6 @@ class bmcd_scoreboard;
     window.causes = causes;
     window.stop_compare = stop_compare;
     window.may_miss = may_miss;
-    window.coef_flag = coef_flag;
     windows.push_back(window);
     foreach (expects[k]) apply_window(expects[k], window);
   endfunction
@@ -233,7 +229,6 @@ class bmcd_scoreboard;
     item.allowed |= window.causes;
     if (window.stop_compare) item.compare = 0;
     if (window.may_miss) item.optional = 1;
-    if (window.coef_flag) item.coef_flag = 1;
   endfunction
 
   // Planned bursts without a record, counted up to an edge
@@ -314,7 +309,9 @@ class bmcd_scoreboard;
     if (record.cause == BMCD_CAUSE_NONE && record.llr_count != (record.length - 1) * bits)
       error($sformatf("LLR count %0d, expected %0d: %s", record.llr_count,
                       (record.length - 1) * bits, record.describe()));
-    if (record.cause == BMCD_CAUSE_NONE && !item.coef_flag && record.flags != 0)
+    // The model decides the coefficient-error flag of a record it compares
+    if (record.cause == BMCD_CAUSE_NONE &&
+        (record.flags & ~(int'(item.compare) << BMCD_FLAG_COEF_ERROR)) != 0)
       error($sformatf("flags set on a clean burst: %s", record.describe()));
     if (record.cause == BMCD_CAUSE_RELOCK && (record.flags & (1 << BMCD_FLAG_RELOCK)) == 0 &&
         (record.flags & (1 << BMCD_FLAG_ERASE)) == 0)
@@ -343,14 +340,22 @@ class bmcd_scoreboard;
     try_compare(item);
   endfunction
 
+  // A burst whose record the model drops must have none
+  function bit dropped(bmcd_expect item);
+    return item.model != null && (item.model.record.dropped || item.model.record.drop_possible);
+  endfunction
+
   // Every beat bit for bit once both records are in; the model also decides the cause
   function void try_compare(bmcd_expect item);
     bit [63:0] want[$];
-    bit rtl_overflow;
-    bit model_overflow;
     if (item.compared || item.record == null || item.model == null || !item.compare) return;
     item.compared = 1;
     want = item.model.record.beats;
+    if (item.model.record.dropped) begin
+      error($sformatf("record of a burst that the model drops at the full record queue: %s",
+                      item.record.describe()));
+      return;
+    end
 
     // Where the model cannot tell whether a word found the buffer full, either record is right
     if (item.record.cause == BMCD_CAUSE_OVERFLOW && item.model.record.overflow_possible) begin
@@ -358,16 +363,6 @@ class bmcd_scoreboard;
       want[1][27:18] = '0;
       while (want.size() > 2) void'(want.pop_back());
       overflow_undecided++;
-    end
-
-    // Dropped records free buffer words that the model does not know of, so a window that
-    // allows overflow leaves that decision to the block
-    rtl_overflow = item.record.cause == BMCD_CAUSE_OVERFLOW;
-    model_overflow = item.model.record.cause == BMCD_CAUSE_OVERFLOW;
-    if (rtl_overflow != model_overflow && !item.model.record.overflow_possible &&
-        item.allows(BMCD_CAUSE_OVERFLOW)) begin
-      overflow_relaxed++;
-      return;
     end
     compared++;
     if (item.record.beats.size() != want.size()) begin
@@ -460,7 +455,10 @@ class bmcd_scoreboard;
       if (!next_frame_key(k)) error($sformatf("model plan error %s for no frame of the schedule", k));
     foreach (expects[k]) begin
       if (expects[k].frame.slot_start(expects[k].time_slot) > horizon) continue;
-      if (expects[k].count == 0 && !expects[k].optional) begin
+      if (expects[k].count == 0 && expects[k].model != null && expects[k].model.record.dropped)
+        drops_matched++;
+      else if (expects[k].count == 0 && dropped(expects[k])) drops_open++;
+      else if (expects[k].count == 0 && !expects[k].optional) begin
         missing++;
         error($sformatf("no record for burst %s, entry %08h of plan %0d", k, expects[k].entry,
                         expects[k].frame.plan.generation));
@@ -473,13 +471,33 @@ class bmcd_scoreboard;
     end
     $display("MEASURE records %0d compared %0d missing %0d unchecked %0d model_only %0d", records,
              compared, missing, unchecked, model_only);
-    $display("MEASURE overflow_undecided %0d overflow_relaxed %0d", overflow_undecided,
-             overflow_relaxed);
+    report_uncompared(horizon);
+    $display("MEASURE overflow_undecided %0d drops_matched %0d drops_open %0d", overflow_undecided,
+             drops_matched, drops_open);
     $display("MEASURE plan_error_entries %0d", plan_errors.size());
     $display("MEASURE erasures overflow %0d no_signal %0d saturation %0d plan_error %0d relock %0d",
              erasures[BMCD_CAUSE_OVERFLOW], erasures[BMCD_CAUSE_NO_SIGNAL],
              erasures[BMCD_CAUSE_SATURATION], erasures[BMCD_CAUSE_PLAN_ERROR],
              erasures[BMCD_CAUSE_RELOCK]);
+  endfunction
+
+  // Records compared beat for beat, and the others by reason
+  function void report_uncompared(longint horizon);
+    int relaxed;
+    int no_model;
+    relaxed = 0;
+    no_model = 0;
+    foreach (expects[k]) begin
+      if (expects[k].record == null || expects[k].compared) continue;
+      if (!expects[k].compare) relaxed++;
+      else no_model++;
+    end
+    $display("MEASURE records_compared %0d uncompared %0d", compared - overflow_undecided,
+             overflow_undecided + relaxed + no_model);
+    $display("MEASURE uncompared_overflow_open %0d drops_open %0d", overflow_undecided,
+             drops_open);
+    $display("MEASURE uncompared_relax_window %0d uncompared_no_model_record %0d", relaxed,
+             no_model);
   endfunction
 
   function int expected_count(longint horizon);

@@ -3,16 +3,11 @@
 // Records that must have left by the end, counted back from it
 localparam int REPORT_DRAIN_ALLOWANCE = 20000;
 localparam int REPORT_ACQ_ALLOWANCE = 6000;
-// Closer model times than this do not decide the order of two reports
-localparam int REPORT_ORDER_SLACK = 3000;
-// Records the report queue holds
-localparam int REPORT_QUEUE = 16;
-// Spread of an acquisition record's queue entry around the model time, and the drain's own
-// pipeline on top of two cycles per terminal
-localparam int REPORT_ACQ_SPREAD = 2000;
-localparam int REPORT_DRAIN_LATENCY = 100;
-// Cycles kept clear of a low run's ends when a record must have met it whole
-localparam int REPORT_RUN_GUARD = 8;
+// The monitor description fixes a result beat 21 cycles after the last job of its context, but
+// not how many register stages lie between a closing sample or a marker and the first job or
+// the miss queue. The report model runs at the earliest reading and again this many cycles
+// later, and judges a record only where both runs agree.
+localparam int REPORT_BEAT_SPREAD = 2;
 
 class bmcd_report_scoreboard;
   bmcd_schedule schedule;
@@ -20,21 +15,25 @@ class bmcd_report_scoreboard;
   bmcd_report_port port;
   bmcd_report received[string];
   bmcd_report arrivals[$];
+  // Report model at the earliest beat timing and at the latest
+  bmcd_rpt_model models[2];
   int errors;
   int records;
   int compared;
-  int loose_compared;
-  int missing;
-  int optional_missing;
+  int drops_compared;
+  int not_due;
+  // Judged records whose beats left in the cycles of the earliest run, and of the latest
+  int timing_early;
+  int timing_late;
+  // Reports judged as the set of their drain
+  int grouped;
   int reports;
   int acquisitions;
+  // Records not compared, by reason
+  int uncompared[string];
   // Whether the test lets the report queue overflow
   bit drops_allowed;
   int dropped;
-  // Drop rule checks made: dropped records, kept ones that met a full queue, order in a stall
-  int drops_judged;
-  int full_judged;
-  int order_judged;
   int max_errors_shown;
 
   function new(bmcd_schedule schedule, bmcd_monitor_path path);
@@ -43,17 +42,18 @@ class bmcd_report_scoreboard;
     errors = 0;
     records = 0;
     compared = 0;
-    loose_compared = 0;
-    missing = 0;
-    optional_missing = 0;
+    drops_compared = 0;
+    not_due = 0;
+    timing_early = 0;
+    timing_late = 0;
+    grouped = 0;
     reports = 0;
     acquisitions = 0;
     drops_allowed = 0;
     dropped = 0;
-    drops_judged = 0;
-    full_judged = 0;
-    order_judged = 0;
     port = null;
+    models[0] = null;
+    models[1] = null;
     if (!$value$plusargs("errors_shown=%d", max_errors_shown)) max_errors_shown = 40;
   endfunction
 
@@ -77,15 +77,58 @@ class bmcd_report_scoreboard;
     return path.epoch_end.exists(epoch) && path.epoch_end[epoch] <= finish;
   endfunction
 
-  // Field for field, or only what a re-lock cannot change
-  function void compare(bmcd_report want, bmcd_report seen);
-    if (!want.loose) begin
-      compared++;
+  // Both report models up to an edge, built from the outcomes at the first call
+  function void run_models(longint upto);
+    if (models[0] == null) begin
+      path.time_outcomes();
+      foreach (models[m]) begin
+        models[m] = path.report_model(m, REPORT_BEAT_SPREAD);
+        models[m].low_from = port.low_from;
+        models[m].low_to = port.low_to;
+      end
+    end
+    foreach (models[m]) begin
+      models[m].low_from = port.low_from;
+      models[m].low_to   = port.low_to;
+      models[m].run(upto);
+    end
+  endfunction
+
+  function int late_low(longint edge_index);
+    int first;
+    int second;
+    first  = models[0].late_before(edge_index);
+    second = models[1].late_before(edge_index);
+    return (first < second) ? first : second;
+  endfunction
+
+  function int late_high(longint edge_index);
+    int first;
+    int second;
+    first  = models[0].late_before(edge_index);
+    second = models[1].late_before(edge_index);
+    return (first > second) ? first : second;
+  endfunction
+
+  function int total_uncompared();
+    int total;
+    total = 0;
+    foreach (uncompared[reason]) total += uncompared[reason];
+    return total;
+  endfunction
+
+  function void skip(string reason);
+    uncompared[reason] = uncompared.exists(reason) ? uncompared[reason] + 1 : 1;
+  endfunction
+
+  // Field for field, or only the totals where the two model runs differ
+  function void compare(bmcd_report want, bmcd_report other, bmcd_report seen);
+    if (want.beats[0] == other.beats[0] && want.beats[1] == other.beats[1]) begin
       if (seen.beats[0] != want.beats[0] || seen.beats[1] != want.beats[1])
         error($sformatf("%s, model gives %s", seen.show(), want.show()));
       return;
     end
-    loose_compared++;
+    skip("fields open to a late beat");
     if (want.kind == 1 && seen.count() + seen.missed() != want.total)
       error($sformatf(
             "%s holds %0d beats, model gives %0d (%s)",
@@ -94,9 +137,15 @@ class bmcd_report_scoreboard;
             want.total,
             want.show()
             ));
-    if (want.kind == 2 && seen.beats[0] != want.beats[0] &&
-        seen.beats[0][24:22] != BMCD_CAUSE_RELOCK)
-      error($sformatf("%s, model gives %s or a re-lock miss", seen.show(), want.show()));
+  endfunction
+
+  // What became of a model record by the end of the run
+  static function string fate(bmcd_report record);
+    if (record == null) return "not offered";
+    if (record.cut) return "cut by reset";
+    if (record.dropped) return "dropped";
+    if (record.arrival >= 0) return "sent";
+    return "queued";
   endfunction
 
   // Planned synchronization bursts of a terminal over the frames of a period
@@ -131,8 +180,8 @@ class bmcd_report_scoreboard;
     int terminal;
     longint finish;
     unmet = 0;
-    foreach (path.reports.periods[p]) begin
-      period = path.reports.periods[p];
+    foreach (models[0].periods[p]) begin
+      period = models[0].periods[p];
       if (period.close_edge < 0 || period.drain_edge() > end_edge - REPORT_DRAIN_ALLOWANCE)
         continue;
       if (cut_by_reset(period.epoch, period.drain_edge() + REPORT_DRAIN_ALLOWANCE)) continue;
@@ -183,208 +232,187 @@ class bmcd_report_scoreboard;
       error($sformatf("%0d planned outcomes without a record, only %0d dropped", unmet, dropped));
   endfunction
 
-  // Reports of one period leave in the order of their terminals' first beats
-  function void check_order();
-    bmcd_report last[string];
-    string period;
-    foreach (arrivals[i]) begin
-      if (arrivals[i].kind != 1 || arrivals[i].time_stamp < 0) continue;
-      period = $sformatf("%0d:%0d", arrivals[i].epoch, arrivals[i].frame);
-      if (last.exists(
-              period
-          ) && arrivals[i].time_stamp + REPORT_ORDER_SLACK < last[period].time_stamp)
-        error(
-            $sformatf(
-            "%s left after %s, whose first beat came later", arrivals[i].show(), last[period].show()
+  // Output cycles of the records of one run that a drain sends, in order
+  function void group_cycles(string keys[$], bmcd_report runs[string], output string cycles[$],
+                             output int sent, output int dropped);
+    cycles.delete();
+    sent = 0;
+    dropped = 0;
+    foreach (keys[k]) begin
+      if (!runs.exists(keys[k])) continue;
+      if (runs[keys[k]].dropped) dropped++;
+      if (fate(runs[keys[k]]) != "sent") continue;
+      cycles.push_back($sformatf("%0d:%0d", runs[keys[k]].first_edge, runs[keys[k]].arrival));
+      sent++;
+    end
+    cycles.sort();
+  endfunction
+
+  // A drain whose touched list holds a terminal first met by an erasure marker sends its reports
+  // in cycles that do not depend on their order, so the cycles are compared as a set. The records
+  // of the drain are judged when both runs give the same set and the same drops.
+  function void judge_group(string keys[$], bmcd_report by_key[2][string]);
+    string cycles[2][$];
+    string seen_cycles[$];
+    int sent[2];
+    int dropped[2];
+    foreach (cycles[m]) group_cycles(keys, by_key[m], cycles[m], sent[m], dropped[m]);
+    if (cycles[0] != cycles[1] || dropped[0] != dropped[1] || sent[0] + dropped[0] != keys.size())
+    begin
+      foreach (keys[k]) skip("order of erasure misses open");
+      return;
+    end
+    foreach (keys[k])
+    if (received.exists(keys[k]))
+      seen_cycles.push_back($sformatf(
+                            "%0d:%0d", received[keys[k]].first_edge, received[keys[k]].arrival));
+    seen_cycles.sort();
+    if (seen_cycles != cycles[0])
+      error($sformatf(
+            "the %0d reports of a drain with open order left in other cycles than the model's (%0d sent, %0d dropped)",
+            keys.size(),
+            sent[0],
+            dropped[0]
             ));
-      last[period] = arrivals[i];
-    end
+    compared += sent[0];
+    drops_compared += dropped[0];
+    grouped += keys.size();
   endfunction
 
-  // Cycles in which each model record can reach the report queue. A drain takes two cycles
-  // per terminal and two more per acquisition record taken meanwhile, in first-beat order.
-  function void offer_windows(ref bmcd_report expected[$]);
-    bmcd_rpt_period period;
-    bmcd_rpt_entry entry;
-    bmcd_report want;
-    longint stamp;
-    longint drain;
-    int before_low;
-    int before_high;
-    int taken;
-    foreach (expected[i]) begin
-      want = expected[i];
-      if (want.kind == 2) begin
-        want.offer_first = want.time_stamp - REPORT_ACQ_SPREAD;
-        want.offer_last = want.time_stamp + REPORT_ACQ_SPREAD;
-        continue;
-      end
-      foreach (path.reports.periods[p]) begin
-        period = path.reports.periods[p];
-        if (period.epoch != want.epoch || period.first_frame != want.frame ||
-            period.close_edge < 0 || !period.entries.exists(want.terminal))
-          continue;
-        drain = period.drain_edge();
-        stamp = period.entries[want.terminal].first_time;
-        before_low = 0;
-        before_high = 0;
-        foreach (period.order[k]) begin
-          entry = period.entries[period.order[k]];
-          if (entry.terminal == want.terminal) continue;
-          if (entry.first_time < stamp - REPORT_ORDER_SLACK) before_low++;
-          if (entry.first_time < stamp + REPORT_ORDER_SLACK) before_high++;
-        end
-        taken = 0;
-        foreach (path.reports.acquisitions[a])
-          if (path.reports.acquisitions[a].epoch == period.epoch &&
-              path.reports.acquisitions[a].time_stamp + REPORT_ACQ_SPREAD >= drain &&
-              path.reports.acquisitions[a].time_stamp - REPORT_ACQ_SPREAD <=
-                  drain + 2 * period.order.size() + REPORT_DRAIN_LATENCY)
-            taken++;
-        want.drain_edge = drain;
-        want.offer_first = drain + 2 * before_low;
-        want.offer_last = drain + 2 * (before_high + taken) + REPORT_DRAIN_LATENCY;
-      end
-    end
-  endfunction
-
-  // Whether a record surely reached the queue within one low run of m_report_tready, after
-  // its drain started in that run, so that no wait for room can have moved it
-  function int run_of(bmcd_report want);
-    int run;
-    if (want.offer_first < 0) return -1;
-    run = port.low_run(want.offer_first - REPORT_RUN_GUARD, want.offer_last + REPORT_RUN_GUARD);
-    if (run < 0) return -1;
-    if (want.drain_edge >= 0 && want.drain_edge < port.low_from[run] + REPORT_RUN_GUARD) return -1;
-    return run;
-  endfunction
-
-  // Drop rule of the report queue. A record is dropped only when it finds 16 records queued,
-  // each kept until its tlast beat and still counted in that cycle, and a record that surely
-  // finds them while m_report_tready stays low is dropped. In such a stall the records kept come
-  // before those dropped.
-  function void check_drops(bmcd_report expected[$], bit required[string]);
-    bmcd_report kept[$];
+  // Offer, drop and output cycles of every model record against the port. A record is judged
+  // when both model runs give it the same fate, and then a record sent must have left in the
+  // cycles that the runs give, and a record dropped or cut must not have left at all.
+  function void final_check(longint end_edge, int dropped);
+    bmcd_report by_key[2][string];
+    string groups[string][$];
     bmcd_report want;
     bmcd_report other;
-    int queued;
-    int run;
-    if (port == null) return;
-    foreach (expected[i])
-      if (received.exists(expected[i].key())) begin
-        received[expected[i].key()].offer_first = expected[i].offer_first;
-        received[expected[i].key()].offer_last = expected[i].offer_last;
-        kept.push_back(received[expected[i].key()]);
-      end
-    foreach (expected[i]) begin
-      want = expected[i];
-      if (want.offer_first < 0) continue;
-      if (!received.exists(want.key())) begin
-        if (!required.exists(want.key())) continue;
-
-        // A dropped record met records that could still be queued
-        drops_judged++;
-        queued = 0;
-        foreach (kept[k])
-          if (kept[k].offer_first < want.offer_last && kept[k].arrival >= want.offer_first) queued++;
-        if (queued < REPORT_QUEUE)
-          error($sformatf("%s dropped, at most %0d records could be queued", want.show(), queued));
-        continue;
-      end
-
-      // A kept record that surely met a full queue in a stall
-      run = run_of(want);
-      if (run < 0) continue;
-      full_judged++;
-      queued = 0;
-      foreach (kept[k])
-        if (kept[k] != received[want.key()] && kept[k].offer_last < want.offer_first &&
-            kept[k].arrival >= want.offer_last)
-          queued++;
-      if (queued >= REPORT_QUEUE)
-        error($sformatf("%s kept with %0d earlier records queued in a stall", want.show(), queued));
-
-      // No record offered before it in the same stall was dropped
-      foreach (expected[j]) begin
-        other = expected[j];
-        if (!received.exists(other.key()) && !required.exists(other.key())) continue;
-        if (run_of(other) != run || other.offer_last >= want.offer_first) continue;
-        order_judged++;
-        if (!received.exists(other.key()))
-          error($sformatf("%s kept in a stall after the earlier %s was dropped", want.show(),
-                          other.show()));
-      end
-    end
-    $display("MEASURE report_drop_rule dropped_judged %0d kept_in_stall %0d order_checks %0d",
-             drops_judged, full_judged, order_judged);
-  endfunction
-
-  function void final_check(longint end_edge, int dropped);
-    bmcd_report expected[$];
-    bmcd_report want;
-    bit known[string];
-    bit required;
-    bit due[string];
+    bmcd_report seen;
+    string keys[$];
+    string state;
+    longint first_low;
+    longint first_high;
+    longint last_low;
+    longint last_high;
+    int drops_low;
+    int drops_high;
     this.dropped = dropped;
 
-    // Model records, with those that must have left by now
-    path.reports.drained(end_edge + REPORT_DRAIN_ALLOWANCE, expected);
-    foreach (path.reports.acquisitions[i]) expected.push_back(path.reports.acquisitions[i]);
-    offer_windows(expected);
-    foreach (expected[i]) begin
-      want = expected[i];
-      known[want.key()] = 1;
-      if (want.kind == 1) reports++;
-      else acquisitions++;
-      if (received.exists(want.key())) begin
-        received[want.key()].time_stamp = want.time_stamp;
-        compare(want, received[want.key()]);
-        continue;
-      end
-      required = (want.kind == 2) ? want.time_stamp < end_edge - REPORT_ACQ_ALLOWANCE :
-          report_due(want, end_edge);
-      if (required && want.kind == 2 && cut_by_reset(want.epoch, want.time_stamp + 3000))
-        required = 0;
-      if (!required) begin
-        optional_missing++;
-        continue;
-      end
-      due[want.key()] = 1;
-      missing++;
-      if (!drops_allowed) error($sformatf("no record for model %s", want.show()));
+    run_models(end_edge);
+    foreach (models[m])
+    foreach (models[m].records[i]) begin
+      if (!by_key[0].exists(
+              models[m].records[i].key()
+          ) && !by_key[1].exists(
+              models[m].records[i].key()
+          ))
+        keys.push_back(models[m].records[i].key());
+      by_key[m][models[m].records[i].key()] = models[m].records[i];
     end
 
-    // Records the model does not make
-    foreach (received[k]) begin
-      received[k].time_stamp = known.exists(k) ? received[k].time_stamp : -1;
-      if (!known.exists(k))
-        error($sformatf("record the model does not make: %s", received[k].show()));
+    foreach (keys[k]) begin
+      want  = by_key[0].exists(keys[k]) ? by_key[0][keys[k]] : null;
+      other = by_key[1].exists(keys[k]) ? by_key[1][keys[k]] : null;
+      seen  = received.exists(keys[k]) ? received[keys[k]] : null;
+      if (want == null) want = other;
+      if (other == null) other = want;
+      if (want.kind == 1) reports++;
+      else acquisitions++;
+
+      // Reports of a drain whose order is open are judged together below
+      if (want.group != "" || other.group != "") begin
+        groups[(want.group!="")?want.group : other.group].push_back(keys[k]);
+        if (seen != null) compare(want, other, seen);
+        continue;
+      end
+
+      // Fates that differ between the runs leave the record unjudged
+      state = fate(by_key[0].exists(keys[k]) ? by_key[0][keys[k]] : null);
+      if (state != fate(by_key[1].exists(keys[k]) ? by_key[1][keys[k]] : null)) begin
+        skip("fate open to the beat timing");
+        if (seen != null) compare(want, other, seen);
+        continue;
+      end
+
+      case (state)
+        "sent": begin
+          if (seen == null) begin
+            error($sformatf(
+                  "no record for model %s, which left at edge %0d", want.show(), want.arrival));
+            continue;
+          end
+          compare(want, other, seen);
+          first_low  = (want.first_edge < other.first_edge) ? want.first_edge : other.first_edge;
+          first_high = (want.first_edge > other.first_edge) ? want.first_edge : other.first_edge;
+          last_low   = (want.arrival < other.arrival) ? want.arrival : other.arrival;
+          last_high  = (want.arrival > other.arrival) ? want.arrival : other.arrival;
+          if (seen.first_edge < first_low || seen.first_edge > first_high ||
+              seen.arrival < last_low || seen.arrival > last_high)
+            error($sformatf(
+                  "%s left at edges %0d and %0d, model gives %0d to %0d and %0d to %0d (offered at %0d)",
+                  seen.show(),
+                  seen.first_edge,
+                  seen.arrival,
+                  first_low,
+                  first_high,
+                  last_low,
+                  last_high,
+                  want.offer
+                  ));
+          if (seen.first_edge == want.first_edge && seen.arrival == want.arrival) timing_early++;
+          if (seen.first_edge == other.first_edge && seen.arrival == other.arrival) timing_late++;
+          compared++;
+        end
+        "dropped", "cut by reset": begin
+          if (seen != null)
+            error($sformatf("%s left, model gives it %s at edge %0d", seen.show(), state, want.offer
+                  ));
+          else if (state == "dropped") drops_compared++;
+          else skip("cut by reset");
+        end
+        default: begin
+          if (seen != null)
+            error(
+                $sformatf(
+                "%s left, model still holds it at the end (offered at %0d)", seen.show(), want.offer
+                ));
+          not_due++;
+        end
+      endcase
     end
-    check_order();
-    check_drops(expected, due);
-    check_outcomes(end_edge, dropped);
+
+    foreach (groups[g]) judge_group(groups[g], by_key);
+
+    // Records the model does not make
+    foreach (received[k])
+    if (!by_key[0].exists(k) && !by_key[1].exists(k))
+      error($sformatf("record the model does not make: %s", received[k].show()));
+
+    // Drops counted before the counter was read, which is shortly before the end
+    drops_low  = models[0].dropped_before(end_edge);
+    drops_high = models[1].dropped_before(end_edge);
+    if (drops_low > drops_high) begin
+      drops_low  = drops_high;
+      drops_high = models[0].dropped_before(end_edge);
+    end
+    if (dropped < drops_low || dropped > drops_high)
+      error($sformatf("RPT_DROPPED %0d, model drops %0d to %0d", dropped, drops_low, drops_high));
     if (!drops_allowed && dropped != 0) error($sformatf("%0d report records dropped", dropped));
-    if (drops_allowed && missing != dropped)
-      error($sformatf("%0d model records missing, %0d dropped", missing, dropped));
+    check_outcomes(end_edge, dropped);
     foreach (path.outcome_count[k])
     if (path.outcome_count[k] > 1)
       error($sformatf("model made %0d outcomes for burst %s", path.outcome_count[k], k));
-    $display(
-        "MEASURE report_records %0d timing %0d acquisition %0d compared %0d loose %0d missing %0d not_due %0d",
-        records, reports, acquisitions, compared, loose_compared, missing, optional_missing);
-  endfunction
 
-  // A timing report is due once its period has drained, unless a reset came first
-  function bit report_due(bmcd_report want, longint end_edge);
-    foreach (path.reports.periods[p])
-    if (path.reports.periods[p].epoch == want.epoch &&
-          path.reports.periods[p].first_frame == want.frame &&
-          path.reports.periods[p].close_edge >= 0) begin
-      if (path.reports.periods[p].drain_edge() > end_edge - REPORT_DRAIN_ALLOWANCE) return 0;
-      if (cut_by_reset(want.epoch, path.reports.periods[p].drain_edge() + REPORT_DRAIN_ALLOWANCE))
-        return 0;
-      return 1;
-    end
-    return 0;
+    $display(
+        "MEASURE report_records %0d timing %0d acquisition %0d compared %0d dropped %0d not_due %0d",
+        records, reports, acquisitions, compared, drops_compared, not_due);
+    $display("MEASURE report_timing_early %0d late %0d of %0d, %0d judged by drain", timing_early,
+             timing_late, compared, grouped);
+    $display("MEASURE report_queue_longest %0d and %0d, hold_cycles %0d and %0d, input_lost %0d",
+             models[0].longest_queue, models[1].longest_queue, models[0].holds, models[1].holds,
+             models[0].lost);
+    if (uncompared.size() == 0) $display("MEASURE report_uncompared 0");
+    foreach (uncompared[reason])
+    $display("MEASURE report_uncompared %0d: %s", uncompared[reason], reason);
   endfunction
 endclass

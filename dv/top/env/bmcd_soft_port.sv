@@ -170,6 +170,8 @@ class bmcd_soft_monitor;
     bmcd_record record;
     record = partial;
     partial = null;
+    releases.complete(record.epoch, vif.cycle + 1,
+                      int'(record.beats[0][46:44]) == BMCD_CAUSE_PLAN_ERROR);
     if (record.beats.size() < 2) begin
       error($sformatf("record of %0d beats", record.beats.size()));
       return;

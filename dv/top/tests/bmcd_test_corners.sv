@@ -52,10 +52,9 @@ class bmcd_test_coef_error extends bmcd_test;
     super.new(env, "coef_error");
   endfunction
 
-  // Row and codeword that hold h[n]
-  static function void location(int n, output int row, output int codeword);
+  // Row and tap that hold h[n]
+  static function void location(int n, output int row, output int k);
     int branch;
-    int k;
     branch = n % BMCD_BRANCHES;
     k = n / BMCD_BRANCHES;
     if (branch >= BMCD_COEF_ROWS) begin
@@ -63,8 +62,18 @@ class bmcd_test_coef_error extends bmcd_test;
       k = (BMCD_PROTO_TAPS - 1 - n) / BMCD_BRANCHES;
     end
     row = branch;
-    codeword = k / 4;
   endfunction
+
+  // Write one stored coefficient, and the same write into the model from its PREADY cycle
+  task write_tap(int row, int k, bit inject);
+    bmcd_apb_result result;
+    int n;
+    n = stored_index(row, k);
+    env.apb.transfer(1, TABLE_COEF + 4 * n, 32'(env.prototype[n]) & 32'hFFFF, 4'hF, result);
+    if (result.slverr) fail($sformatf("write of h[%0d] refused", n));
+    env.chain.write_coefficient(row, k, env.prototype[n], inject, result.access_cycle);
+    last_write = result.access_cycle;
+  endtask
 
   // Stored coefficient of tap k of a row, the upper half of the prototype mirrored
   static function int stored_index(int row, int k);
@@ -73,6 +82,8 @@ class bmcd_test_coef_error extends bmcd_test;
     return (index >= BMCD_PROTO_TAPS / 2) ? BMCD_PROTO_TAPS - 1 - index : index;
   endfunction
 
+  longint last_write;
+
   virtual task body();
     bmcd_plan_bank first;
     longint broken_at;
@@ -80,6 +91,7 @@ class bmcd_test_coef_error extends bmcd_test;
     bit [31:0] data;
     int n;
     int row;
+    int tap;
     int codeword;
     int flagged;
     int clean;
@@ -96,17 +108,14 @@ class bmcd_test_coef_error extends bmcd_test;
     // Rewrite one coefficient with two data bits inverted
     env.wait_edges(5000);
     n = $urandom % (BMCD_PROTO_TAPS / 2);
-    location(n, row, codeword);
+    location(n, row, tap);
+    codeword = tap / 4;
     env.apb.write(REG_ECC_INJECT, 32'h3);
-    env.apb.write(TABLE_COEF + 4 * n, 32'(env.prototype[n]) & 32'hFFFF);
+    write_tap(row, tap, 1);
     env.apb.write(REG_ECC_INJECT, 32'h0);
-    broken_at = env.vif.cycle + 1;
-    env.chain.zero_codeword(row, codeword, broken_at);
-    $display("INFO h[%0d] broken at edge %0d, row %0d codeword %0d", n, broken_at, row, codeword);
-
-    // The model follows the error, so only bursts around the change go uncompared
-    env.scoreboard.relax(broken_at, broken_at + 2 * first.frame_cycles(), 0, 0, 0, 1);
-    env.scoreboard.relax(broken_at, broken_at, 0, 1, 0, 0);
+    broken_at = last_write;
+    $display("INFO h[%0d] broken with PREADY at edge %0d, row %0d codeword %0d", n, broken_at, row,
+             codeword);
 
     env.wait_edges(int'(first.frame_cycles()));
     env.apb.read(REG_COEF_ERROR_ROW, data);
@@ -120,16 +129,11 @@ class bmcd_test_coef_error extends bmcd_test;
 
     // Repair by writing every coefficient of the codeword in tap order, because a write to a
     // codeword with an uncorrectable error leaves its other coefficients zero or corrupt
-    for (int k = 4 * codeword; k < 4 * codeword + 4; k++) begin
-      env.apb.write(TABLE_COEF + 4 * stored_index(row, k),
-                    32'(env.prototype[stored_index(row, k)]) & 32'hFFFF);
-      env.chain.write_coefficient(row, k, env.prototype[stored_index(row, k)], env.vif.cycle + 1);
-    end
-    repaired_at = env.vif.cycle + 1;
-    env.scoreboard.relax(repaired_at, repaired_at, 0, 1, 0, 0);
-    $display("INFO h[%0d] repaired at edge %0d", n, repaired_at);
+    for (int k = 4 * codeword; k < 4 * codeword + 4; k++) write_tap(row, k, 0);
+    repaired_at = last_write;
+    $display("INFO h[%0d] repaired with PREADY at edge %0d", n, repaired_at);
     repeat (3) next_frame();
-    env.finish(env.schedule.current.start, 0);
+    env.finish(env.schedule.current.start, 1);
 
     // Bursts wholly inside the error carry the flag, bursts well after it do not
     flagged = 0;

@@ -69,7 +69,6 @@ class bmcd_test_bad_input extends bmcd_test;
     bmcd_plan_bank first;
     bmcd_plan_bank quiet;
     bit passed;
-    longint stall_from;
     longint horizon;
     int limit;
     int empties;
@@ -106,18 +105,15 @@ class bmcd_test_bad_input extends bmcd_test;
     env.settings.saturate_gain = 1.0;
     next_frame();
 
-    // Decoder stall at the stated limit loses no record
+    // Decoder stall at the stated limit loses no record. The model decides every overflow
+    // erasure and every drop in both stalls.
     limit = 2 * first.l_ts * BMCD_UNIT_CYCLES;
-    stall_from = env.vif.cycle + 2;
-    env.scoreboard.relax(stall_from, stall_from + limit, 1 << BMCD_CAUSE_OVERFLOW, 0, 0, 0);
     env.decoder.configure(READY_STALL, 50, limit, 4 * limit);
     env.wait_edges(limit + 100);
     env.decoder.configure(READY_ALWAYS);
     next_frame();
 
     // A stall three times as long may drop records
-    stall_from = env.vif.cycle + 2;
-    env.scoreboard.relax(stall_from, stall_from + 3 * limit, 1 << BMCD_CAUSE_OVERFLOW, 0, 1, 0);
     env.decoder.configure(READY_STALL, 50, 3 * limit, 8 * limit);
     env.wait_edges(3 * limit + 100);
     env.decoder.configure(READY_RANDOM, 30);
@@ -150,6 +146,9 @@ class bmcd_test_bad_input extends bmcd_test;
              missing, queued);
     if (dropped != missing)
       fail($sformatf("SOFT_DROPPED is %0d, %0d planned bursts have no record", dropped, missing));
+    if (dropped != env.chain.packer.stat_dropped)
+      fail($sformatf("SOFT_DROPPED is %0d, the model drops %0d records", dropped,
+                     env.chain.packer.stat_dropped));
     if (queued != env.monitor.received)
       fail($sformatf("SOFT_RECORDS is %0d, %0d records received", queued, env.monitor.received));
     if (dropped == 0) fail("the long stall dropped no record");

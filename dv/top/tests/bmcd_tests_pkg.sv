@@ -22,9 +22,11 @@ package bmcd_tests_pkg;
   `include "bmcd_test_force_relock.sv"
   `include "bmcd_test_slot_zero.sv"
   `include "bmcd_test_monitors.sv"
+  `include "bmcd_test_report_stall.sv"
   `include "bmcd_test_closed_loop.sv"
   `include "bmcd_test_preamble.sv"
   `include "bmcd_test_plan_upsets.sv"
+  `include "bmcd_test_drain_edges.sv"
 
   // Test by name
   function automatic bmcd_test create(string name, bmcd_env env);
@@ -52,6 +54,8 @@ package bmcd_tests_pkg;
     bmcd_test_timing_sweep timing_sweep;
     bmcd_test_acquisition acquisition;
     bmcd_test_monitor_count monitor_count;
+    bmcd_test_drain_edge drain_edge;
+    bmcd_test_report_stall report_stall;
     bmcd_test_closed_loop closed_loop;
     bmcd_test_preamble_ser preamble_ser;
     bmcd_test_frequency_release frequency_release;
@@ -156,6 +160,14 @@ package bmcd_tests_pkg;
       "monitor_count": begin
         monitor_count = new(env);
         return monitor_count;
+      end
+      "drain_edge": begin
+        drain_edge = new(env);
+        return drain_edge;
+      end
+      "report_stall": begin
+        report_stall = new(env);
+        return report_stall;
       end
       "closed_loop": begin
         closed_loop = new(env);

@@ -11,6 +11,7 @@ interface bmcd_fft_if (
   logic [25:0] s_tag;
   logic        s_saturated;
   logic        s_coef_error;
+  logic [63:0] slot_idle;
   logic        m_valid;
   logic        m_first;
   logic [ 5:0] m_bin_a;
@@ -20,6 +21,8 @@ interface bmcd_fft_if (
   logic [25:0] m_tag;
   logic        m_saturated;
   logic        m_coef_error;
+  logic        m_hold_a;
+  logic        m_hold_b;
 endinterface
 
 package bmcd_fft_tb_pkg;
@@ -258,6 +261,7 @@ package bmcd_fft_tb_pkg;
     int x_re[POINTS];
     int x_im[POINTS];
     bit seen[POINTS];
+    bit held[POINTS];
     bit [25:0] tag;
     bit saturated;
     bit coef_error;
@@ -270,18 +274,40 @@ package bmcd_fft_tb_pkg;
     fft_result current;
     fft_result done[$];
     int errors;
+    bit [63:0] idle_before;
+    bit [63:0] unit_idle;
+    bit unit_seen;
+    bit [2:0] unit_tick;
+    int held_points;
 
     function new(virtual bmcd_fft_if vif);
       this.vif = vif;
       errors   = 0;
+      held_points = 0;
+      forget_units();
     endfunction
 
-    function void take(fft_result result, logic [5:0] bin, logic [35:0] data);
+    function void forget_units();
+      unit_seen = 0;
+      unit_tick = 0;
+      unit_idle = '0;
+    endfunction
+
+    // A bin is held when its slot was idle before the unit's first tick and is idle now
+    function void take(fft_result result, logic [5:0] bin, logic [35:0] data, logic hold);
+      bit expected;
       if (result.seen[bin]) begin
         $display("ERROR: bin %0d presented twice in one tick", bin);
         errors++;
       end
+      expected = unit_idle[bin] & idle_before[bin];
+      if (hold !== expected) begin
+        $display("ERROR: bin %0d hold %0d, expected %0d", bin, hold, expected);
+        errors++;
+      end
       result.seen[bin] = 1;
+      result.held[bin] = expected;
+      if (expected) held_points++;
       result.x_re[bin] = bmcd_sext(data[17:0], 18);
       result.x_im[bin] = bmcd_sext(data[35:18], 18);
     endfunction
@@ -294,6 +320,10 @@ package bmcd_fft_tb_pkg;
           errors++;
         end
         current = new();
+        if (unit_seen && (vif.m_tag[2:0] == 3'd0 || vif.m_tag[2:0] <= unit_tick))
+          unit_idle = idle_before;
+        unit_seen = 1;
+        unit_tick = vif.m_tag[2:0];
         current.tag = vif.m_tag;
         current.saturated = vif.m_saturated;
         current.coef_error = vif.m_coef_error;
@@ -308,8 +338,8 @@ package bmcd_fft_tb_pkg;
         $display("ERROR: tag or flags change inside a tick at cycle %0d", cycle);
         errors++;
       end
-      take(current, vif.m_bin_a, vif.m_data_a);
-      take(current, vif.m_bin_b, vif.m_data_b);
+      take(current, vif.m_bin_a, vif.m_data_a, vif.m_hold_a);
+      take(current, vif.m_bin_b, vif.m_data_b, vif.m_hold_b);
       current.pairs++;
       if (current.pairs == PAIRS) begin
         done.push_back(current);
@@ -320,6 +350,7 @@ package bmcd_fft_tb_pkg;
     function void flush();
       current = null;
       done.delete();
+      forget_units();
     endfunction
   endclass
 
@@ -378,6 +409,8 @@ package bmcd_fft_tb_pkg;
         if (!result.seen[k]) begin
           $display("ERROR: tick %0d bin %0d missing", compared, k);
           errors++;
+        end else if (result.held[k]) begin
+          continue;
         end else if (result.x_re[k] != tick.x_re[k] || result.x_im[k] != tick.x_im[k]) begin
           if (worst_errors_shown < 20)
             $display(
@@ -413,9 +446,13 @@ package bmcd_fft_tb_pkg;
     int cuts_done;
     int cut_left;
     string tail_next;
+    string mode;
+    bit [63:0] idle;
 
     function new(virtual bmcd_fft_if vif, string mode);
       this.vif = vif;
+      this.mode = mode;
+      idle = '0;
       cuts_done = 0;
       cut_left = 0;
       generator = new(mode);
@@ -480,6 +517,7 @@ package bmcd_fft_tb_pkg;
         $display("ERROR: m_valid during reset at cycle %0d", cycle);
         monitor.errors++;
       end
+      monitor.idle_before = idle;
       if (in_reset_count == 0) monitor.sample(cycle);
       while (monitor.done.size() > 0) scoreboard.compare(monitor.done.pop_front());
 
@@ -499,6 +537,16 @@ package bmcd_fft_tb_pkg;
       end
       driver.drive(generator, reset_request);
       while (driver.sent.size() > 0) scoreboard.expect_tick(driver.sent.pop_front());
+
+      // Change the idle slots now and then, and flip single slots in between
+      if (mode == "idle") begin
+        if ($urandom % 97 == 0) begin
+          for (int k = 0; k < POINTS; k++) idle[k] = ($urandom % 4 != 0);
+        end else if ($urandom % 7 == 0) begin
+          idle[$urandom % POINTS] ^= 1'b1;
+        end
+      end
+      vif.slot_idle <= idle;
     endfunction
   endclass
 
@@ -523,6 +571,7 @@ module tb_bmcd_fft;
       .s_tag(bus.s_tag),
       .s_saturated(bus.s_saturated),
       .s_coef_error(bus.s_coef_error),
+      .slot_idle(bus.slot_idle),
       .m_valid(bus.m_valid),
       .m_first(bus.m_first),
       .m_bin_a(bus.m_bin_a),
@@ -531,7 +580,9 @@ module tb_bmcd_fft;
       .m_data_b(bus.m_data_b),
       .m_tag(bus.m_tag),
       .m_saturated(bus.m_saturated),
-      .m_coef_error(bus.m_coef_error)
+      .m_coef_error(bus.m_coef_error),
+      .m_hold_a(bus.m_hold_a),
+      .m_hold_b(bus.m_hold_b)
   );
 
   fft_env env;
@@ -551,7 +602,7 @@ module tb_bmcd_fft;
     if (!$value$plusargs("ticks=%d", ticks)) ticks = 400;
     if (!$value$plusargs("cuts=%d", cuts)) cuts = 4;
     if (!$value$plusargs("tail_next=%s", tail_next)) tail_next = "mixed";
-    if (!(mode inside {"random", "tones", "corners", "gaps", "reset", "reset_tail"}))
+    if (!(mode inside {"random", "tones", "corners", "gaps", "reset", "reset_tail", "idle"}))
       $fatal(1, "fft: unknown mode %s", mode);
     if (!(tail_next inside {"gap", "next", "mixed"}))
       $fatal(1, "fft: unknown tail_next %s", tail_next);
@@ -565,6 +616,7 @@ module tb_bmcd_fft;
     bus.rst_n = 1'b0;
     bus.s_valid = 1'b0;
     bus.s_first = 1'b0;
+    bus.slot_idle = '0;
     cycle = 0;
   end
 
@@ -588,6 +640,10 @@ module tb_bmcd_fft;
         );
       $display("MEASURE fft_latency_cycles %0d", env.scoreboard.latency);
       $display("MEASURE fft_ticks_compared %0d", env.scoreboard.compared);
+      if (mode == "idle") begin
+        $display("MEASURE fft_held_points %0d", env.monitor.held_points);
+        if (env.monitor.held_points == 0) $fatal(1, "fft: no point was held");
+      end
       if (mode == "reset_tail") begin
         $display("MEASURE fft_cut_ticks %0d", env.cuts_done);
         $display("MEASURE fft_tail_beats %0d", env.driver.tail_beats);

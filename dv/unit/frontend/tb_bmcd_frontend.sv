@@ -493,6 +493,7 @@ module tb_bmcd_frontend;
       .s_tag(pfb_tag),
       .s_saturated(pfb_saturated),
       .s_coef_error(pfb_coef_error),
+      .slot_idle(64'd0),
       .m_valid(slots.m_valid),
       .m_first(slots.m_first),
       .m_bin_a(slots.m_bin_a),
@@ -501,7 +502,9 @@ module tb_bmcd_frontend;
       .m_data_b(slots.m_data_b),
       .m_tag(slots.m_tag),
       .m_saturated(slots.m_saturated),
-      .m_coef_error(slots.m_coef_error)
+      .m_coef_error(slots.m_coef_error),
+      .m_hold_a(),
+      .m_hold_b()
   );
 
   bmcd_coef_rom rom;

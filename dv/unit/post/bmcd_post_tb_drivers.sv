@@ -68,6 +68,12 @@ class bmcd_post_stream_driver;
     int place;
     foreach (valid_cycle[i]) valid_cycle[i] = 1;
     idle = 0;
+
+    // Keep every unit exactly 320 cycles after the last for the erasure queue test
+    if (cfg.mode == "equeue") begin
+      foreach (valid_cycle[i]) valid_cycle[i] = i < 32;
+      idle = BMCD_TICK_CYCLES - 32;
+    end
     while (idle < BMCD_TICK_CYCLES - 32) begin
       place = rng.below(BMCD_TICK_CYCLES);
       if (first_tick_of_start && place == 0) continue;
@@ -194,10 +200,39 @@ class bmcd_post_desc_driver;
     ready_cycle.delete();
   endfunction
 
+  // Erasure queue test. The lane 1 erasures reach their store in every cycle from three before
+  // the arrival of the unit holding the expiry to 48 after it, so no expiry check is made until
+  // lane 0 sends the unit's beats. The check then comes in the one cycle without a store, and the
+  // lane 0 erasures reach their store from the next cycle on, while the expiry is still queued.
+  function void schedule_erasure_queue(longint cycle);
+    longint first;
+    longint next;
+    first = cycle + BMCD_UNIT_TICKS * BMCD_TICK_CYCLES + 2 - 3 - (BMCD_TERM_LATENCY + 1);
+    next  = first;
+    foreach (gen.hold_list[i]) begin
+      waiting.push_back(gen.hold_list[i]);
+      ready_cycle.push_back(next++);
+    end
+    next++;
+    foreach (gen.erased_list[i]) begin
+      waiting.push_back(gen.erased_list[i]);
+      ready_cycle.push_back(next++);
+    end
+    $display("INFO cycle %0d: %0d lane 1 and %0d lane 0 erasures from cycle %0d", cycle,
+             gen.hold_list.size(), gen.erased_list.size(), first);
+  endfunction
+
   function void unit_started(longint unit, longint cycle);
     int time_slot;
     bmcd_post_burst list[$];
     bmcd_post_burst swap;
+    if (cfg.mode == "equeue" && unit == longint'(cfg.l_ts) * gen.expiry_ts)
+      schedule_erasure_queue(cycle);
+    if ((cfg.mode == "eidle" || cfg.mode == "ebusy") && unit == gen.erasure_unit)
+      foreach (gen.erased_list[i]) begin
+        waiting.push_back(gen.erased_list[i]);
+        ready_cycle.push_back(cycle + gen.erasure_offsets[i]);
+      end
     if (unit % cfg.l_ts != BMCD_ISSUE_OFFSET) return;
     time_slot = int'(unit / cfg.l_ts) + 1;
     if (!gen.issue_list.exists(time_slot)) return;
@@ -224,6 +259,7 @@ class bmcd_post_desc_driver;
       void'(ready_cycle.pop_front());
       vif.desc_valid = 1'b1;
       vif.desc = burst.desc;
+      burst.issued = cycle;
       issued++;
       return burst;
     end

@@ -2,6 +2,7 @@
 
 class bmcd_post_env;
   localparam int DRAIN_CYCLES = 1500;
+  localparam int ERASURE_QUEUE_DEPTH = 33;
 
   virtual bmcd_post_tb_if vif;
   bmcd_post_config cfg;
@@ -31,6 +32,7 @@ class bmcd_post_env;
     monitor = new(vif, scoreboard);
     monitor.inject = cfg.inject;
     model = new(cfg.frame_ticks(), marker_lead_data, header_symbols);
+    model.exact_erasures = 1;
     lookup.load(model);
     cycle = 0;
     reset_low_last = 1;
@@ -63,6 +65,9 @@ class bmcd_post_env;
 
   function void hand_over(bmcd_post_unit unit);
     int frame_units;
+
+    // The unit reaches the lanes two cycles after the first pair of the next one
+    unit.arrival = cycle + 2;
     model.process_unit(unit, lane_beats);
     scoreboard.add_expected(lane_beats);
     units_done++;
@@ -85,7 +90,10 @@ class bmcd_post_env;
     if (stream.done_unit != null) hand_over(stream.done_unit);
     if (stream.unit_started) descriptors.unit_started(stream.started_unit, cycle);
     burst = descriptors.step(cycle);
-    if (burst != null) model.write_descriptor(burst.desc);
+    if (burst != null) begin
+      model.queue_cycle = cycle + BMCD_TERM_LATENCY + 4;
+      model.write_descriptor(burst.desc);
+    end
     lookup.step(cycle, burst != null, (burst != null) ? burst.terminal : 0);
   endfunction
 
@@ -95,14 +103,27 @@ class bmcd_post_env;
     if (cycle > cfg.max_cycles) $fatal(1, "watchdog: %0d cycles", cycle);
 
     // Skip the first cycle, whose state is the random initial one
-    if (cycle > 1) monitor.sample(cycle, reset_low_last);
+    if (cycle > 1) begin
+      place_erasures();
+      monitor.sample(cycle, reset_low_last);
+    end
   endtask
+
+  // Erasure markers whose leave cycle is settled. Every unit still to come arrives from cycle + 2
+  // on and leaves its first beat from cycle + 41 on, every descriptor still to come reaches its
+  // store from cycle + 5 on, and every expiry not yet checked enters its queue from cycle + 5 on.
+  function void place_erasures();
+    model.run_checks(cycle + 1);
+    for (int l = 0; l < 2; l++) model.place_erasures(l, cycle + 4, cycle + 40, lane_beats[l]);
+    scoreboard.add_expected(lane_beats);
+  endfunction
 
   task run_reset(int length);
     for (int i = 0; i < length; i++) begin
       next_cycle();
       if (i == 0) begin
         scoreboard.flush();
+        model.reset();
         stream.stop();
         descriptors.clear();
         lookup.clear();
@@ -129,6 +150,7 @@ class bmcd_post_env;
         $display("INFO cycle %0d: reset in mid-traffic for %0d cycles", cycle, cfg.reset_length);
         restarts++;
         scoreboard.flush();
+        model.reset();
         stream.stop();
         descriptors.clear();
         lookup.clear();
@@ -187,12 +209,109 @@ class bmcd_post_env;
     if (cfg.mode == "preamble") begin
       if (pairs == 0) scoreboard.fail("no pair of neighbouring bursts");
       if (differing != pairs)
-        scoreboard.fail($sformatf("%0d of %0d pairs change to a different nonzero word", differing,
-                                  pairs));
+        scoreboard.fail($sformatf(
+                        "%0d of %0d pairs change to a different nonzero word", differing, pairs));
       if (cfg.header_symbols > 0 && moved != pairs)
-        scoreboard.fail($sformatf("the header moves the word time of %0d of %0d pairs", moved,
-                                  pairs));
+        scoreboard.fail($sformatf("the header moves the word time of %0d of %0d pairs", moved, pairs
+                        ));
     end
+  endfunction
+
+  // An erasure marker on its own lane, as the descriptor sent with ERASE added
+  function bit is_erasure_of(bmcd_post_burst burst, bmcd_post_beat beat, int lane);
+    bit [BMCD_DESC_W-1:0] desc;
+    bit plan_error;
+    desc = burst.desc;
+    plan_error = desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_PLAN_ERROR];
+    desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
+    if (!plan_error && lookup.term_error[burst.terminal])
+      desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] = 1'b1;
+    if (lane != burst.slot / (BMCD_SLOTS / 2) || beat.slot != burst.slot) return 0;
+    if (beat.tag != gen.tag_of(burst.start) || beat.rate != burst.effective_rate()) return 0;
+    return beat.desc == desc;
+  endfunction
+
+  // Every erasure of the stimulus leaves exactly once, and lane 0 fills its queue
+  function void check_erasure_queue();
+    bmcd_post_burst wanted[$];
+    int count;
+    int seen;
+    wanted.push_back(gen.expiry_burst);
+    foreach (gen.hold_list[i]) wanted.push_back(gen.hold_list[i]);
+    foreach (gen.erased_list[i]) wanted.push_back(gen.erased_list[i]);
+    foreach (wanted[i]) begin
+      count = 0;
+      foreach (scoreboard.erasures_seen[j])
+      count += is_erasure_of(wanted[i], scoreboard.erasures_seen[j], scoreboard.erasure_lanes[j]);
+      if (count != 1)
+        scoreboard.fail($sformatf("erasure of %s left %0d times", wanted[i].describe(), count));
+    end
+    seen = scoreboard.erasures_seen.size();
+    $display("MEASURE erasures expected %0d seen %0d", wanted.size(), seen);
+    if (seen != wanted.size())
+      scoreboard.fail($sformatf("%0d erasures left for %0d made", seen, wanted.size()));
+    if (monitor.erase_peak[0] < ERASURE_QUEUE_DEPTH)
+      scoreboard.fail($sformatf(
+                      "lane 0 erasure queue reached %0d of %0d entries",
+                      monitor.erase_peak[0],
+                      ERASURE_QUEUE_DEPTH
+                      ));
+  endfunction
+
+  // Each erasure of the stimulus leaves in the first cycle from BMCD_TERM_LATENCY + 6 after its
+  // desc_valid in which its lane sends nothing else, judged from the lane output alone. An idle
+  // lane sends it at that very cycle, and a lane busy with open rate code 0 blocks only after the
+  // last beat of its unit.
+  function void check_erasure_cycles();
+    longint earliest;
+    longint seen;
+    int lane;
+    int waited;
+    waited = 0;
+    foreach (gen.erased_list[i]) begin
+      seen = -1;
+      lane = gen.erased_list[i].slot / (BMCD_SLOTS / 2);
+      foreach (scoreboard.erasures_seen[j])
+      if (is_erasure_of(
+              gen.erased_list[i], scoreboard.erasures_seen[j], scoreboard.erasure_lanes[j]
+          ))
+        seen = scoreboard.erasure_cycles[j];
+      if (seen < 0 || gen.erased_list[i].issued < 0) begin
+        scoreboard.fail($sformatf("erasure of %s never left", gen.erased_list[i].describe()));
+        continue;
+      end
+      earliest = gen.erased_list[i].issued + BMCD_TERM_LATENCY + 6;
+      $display("MEASURE erasure slot %0d desc_valid %0d leaves %0d after %0d cycles",
+               gen.erased_list[i].slot, gen.erased_list[i].issued, seen,
+               seen - gen.erased_list[i].issued);
+      if (seen < earliest)
+        scoreboard.fail($sformatf(
+                        "erasure of slot %0d left in cycle %0d, before %0d",
+                        gen.erased_list[i].slot,
+                        seen,
+                        earliest
+                        ));
+      for (longint c = earliest; c < seen; c++)
+      if (!scoreboard.lane_busy[lane].exists(c))
+        scoreboard.fail($sformatf(
+                        "erasure of slot %0d left in cycle %0d, although cycle %0d was free",
+                        gen.erased_list[i].slot,
+                        seen,
+                        c
+                        ));
+      if (cfg.mode == "eidle" && seen != earliest)
+        scoreboard.fail($sformatf(
+                        "erasure of slot %0d took %0d cycles in an idle lane",
+                        gen.erased_list[i].slot,
+                        seen - gen.erased_list[i].issued
+                        ));
+      if (seen > earliest && !scoreboard.is_erasure_at(lane, seen - 1)) waited++;
+    end
+
+    // The busy lane must make the first erasure wait for the end of its unit
+    if (cfg.mode == "ebusy" && waited == 0)
+      scoreboard.fail("no erasure waited for the lane's own beats");
+    $display("MEASURE erasures_after_own_beats %0d of %0d", waited, gen.erased_list.size());
   endfunction
 
   function void report();
@@ -235,6 +354,10 @@ class bmcd_post_env;
     $display("MEASURE tag_steps_back %0d", scoreboard.order_steps_back);
     $display("MEASURE dropped_by_reset %0d", scoreboard.dropped_by_reset);
     $display("MEASURE cycles %0d units_done %0d", cycle, units_done);
+    $display("MEASURE erasure_queue_peak lane0 %0d lane1 %0d", monitor.erase_peak[0],
+             monitor.erase_peak[1]);
+    if (cfg.mode == "equeue") check_erasure_queue();
+    if (cfg.mode == "eidle" || cfg.mode == "ebusy") check_erasure_cycles();
     if (scoreboard.compared[0] + scoreboard.compared[1] == 0)
       scoreboard.fail("no beat was compared");
     if (cfg.inject > 0) begin

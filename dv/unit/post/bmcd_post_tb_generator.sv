@@ -13,6 +13,8 @@ class bmcd_post_burst;
   bit [BMCD_DESC_W-1:0] desc;
   int markers;
   int on_time;
+  // Cycle of the descriptor's desc_valid, -1 before its issue
+  longint issued = -1;
 
   function int effective_rate();
     return (rate > 2) ? 2 : rate;
@@ -53,6 +55,9 @@ class bmcd_post_rate_pair;
 endclass
 
 class bmcd_post_generator;
+  localparam int POST_LANE_SLOTS = BMCD_SLOTS / 2;
+  localparam int EXPIRY_SLOT = POST_LANE_SLOTS - 1;
+  localparam int HOLD_COUNT = 52;
   bmcd_post_config cfg;
   bmcd_post_random rng;
   int frame_ticks;
@@ -64,6 +69,15 @@ class bmcd_post_generator;
   bmcd_post_burst issue_list[int][$];
   bmcd_post_rate_pair pairs[$];
   bit [BMCD_SLOTS-1:0] enables[longint];
+  // Erasure queue test: the expiry, the lane 1 erasures that hold off its check, and the lane 0
+  // issue in which every entry is uncorrectable
+  int expiry_ts;
+  bmcd_post_burst expiry_burst;
+  // Erasure timing tests: the unit whose start issues the erasures, and the offsets in cycles
+  longint erasure_unit;
+  int erasure_offsets[$];
+  bmcd_post_burst hold_list[$];
+  bmcd_post_burst erased_list[$];
 
   function new(bmcd_post_config cfg, bmcd_post_random rng);
     this.cfg = cfg;
@@ -143,12 +157,10 @@ class bmcd_post_generator;
     return rng.range(1, capacity(rate));
   endfunction
 
-  function bmcd_post_burst add_burst(int slot, int time_slot, int kind, int rate, int length,
-                                     int avoid_terminal = -1);
+  // Burst and its descriptor, outside the plan
+  function bmcd_post_burst make_burst(int slot, int time_slot, int kind, int rate, int length,
+                                      int avoid_terminal = -1, int flags = 0);
     bmcd_post_burst burst;
-    int effective;
-    longint first_unit;
-    longint last_unit;
     burst = new();
     burst.slot = slot;
     burst.kind = kind;
@@ -169,8 +181,18 @@ class bmcd_post_generator;
         time_slot % cfg.n_ts,
         (frame_origin + time_slot / cfg.n_ts) % 256,
         BMCD_UNIT_TICKS * cfg.l_ts * (time_slot % cfg.n_ts),
-        0
+        flags
     );
+    return burst;
+  endfunction
+
+  function bmcd_post_burst add_burst(int slot, int time_slot, int kind, int rate, int length,
+                                     int avoid_terminal = -1);
+    bmcd_post_burst burst;
+    int effective;
+    longint first_unit;
+    longint last_unit;
+    burst = make_burst(slot, time_slot, kind, rate, length, avoid_terminal);
     bursts.push_back(burst);
     issue_list[time_slot].push_back(burst);
 
@@ -195,7 +217,7 @@ class bmcd_post_generator;
     int effective;
     longint start;
     previous = null;
-    longest = null;
+    longest  = null;
     for (int time_slot = from_ts; time_slot <= last_ts(); time_slot++) begin
       if (rng.percent(empty_pct)) continue;
       if (fixed_rate >= 0) rate = fixed_rate;
@@ -233,14 +255,8 @@ class bmcd_post_generator;
     if (length > BMCD_MAX_BURST) length = BMCD_MAX_BURST;
     if (length < 1) $fatal(1, "L_TS %0d leaves no data symbol at rate %0d", cfg.l_ts, rate);
     for (int time_slot = from_ts; time_slot <= last_ts(); time_slot++)
-    previous = add_burst(
-        slot,
-        time_slot,
-        BMCD_TYPE_DATA,
-        rate,
-        length,
-        (previous == null) ? -1 : previous.terminal
-    );
+    previous = add_burst(slot, time_slot, BMCD_TYPE_DATA, rate, length,
+                         (previous == null) ? -1 : previous.terminal);
   endfunction
 
   // Old and new rates for each directed slot
@@ -271,6 +287,78 @@ class bmcd_post_generator;
       pair.gap = pair.new_burst.start - pair.old_burst.last_symbol();
       pairs.push_back(pair);
     end
+  endfunction
+
+  // Erasure-only descriptor of an uncorrectable plan entry, whose other fields are noise
+  function bmcd_post_burst plan_error_entry(int slot, int time_slot);
+    int kind;
+    int rate;
+    int length;
+    kind   = rng.below(4);
+    rate   = rng.below(4);
+    length = rng.range(1, BMCD_MAX_BURST);
+    return make_burst(
+        slot,
+        time_slot,
+        kind,
+        rate,
+        length,
+        -1,
+        (1 << BMCD_FLAG_PLAN_ERROR) | (1 << BMCD_FLAG_ERASE)
+    );
+  endfunction
+
+  // Lane 0 slots open at rate code 0 in every time slot but the erased one, so the lane sends a
+  // beat in every cycle of its blocks, and one lane 0 slot forced off with a single burst that
+  // expires when the unit holding its start arrives
+  function void plan_erasure_queue(int hold_count);
+    int erased_ts;
+    int slot;
+    expiry_ts = first_ts + 3;
+    erased_ts = expiry_ts + 1;
+    for (int s = 0; s < EXPIRY_SLOT; s++)
+    for (int time_slot = first_ts + 1; time_slot <= last_ts(); time_slot++)
+    if (time_slot != erased_ts) void'(add_burst(s, time_slot, BMCD_TYPE_DATA, 0, capacity(0)));
+    expiry_burst = make_burst(EXPIRY_SLOT, expiry_ts, BMCD_TYPE_DATA, 0, capacity(0));
+    issue_list[expiry_ts].push_back(expiry_burst);
+
+    // Lane 1 entries of the erased time slot and the next, then the whole lane 0 issue
+    hold_list.delete();
+    erased_list.delete();
+    for (int i = 0; i < hold_count; i++) begin
+      slot = POST_LANE_SLOTS + i % POST_LANE_SLOTS;
+      hold_list.push_back(plan_error_entry(slot, erased_ts + i / POST_LANE_SLOTS));
+    end
+    for (int s = 0; s < POST_LANE_SLOTS; s++) erased_list.push_back(plan_error_entry(s, erased_ts));
+  endfunction
+
+  // Erasures to lane 0 while it sends nothing else, with lane 1 carrying traffic. Neighbouring
+  // offsets one cycle apart make the second entry wait for the first.
+  function void plan_erasure_idle();
+    int time_slot;
+    time_slot = first_ts + 2;
+    for (int s = POST_LANE_SLOTS; s < BMCD_SLOTS; s++)
+    plan_slot(s, cfg.empty_pct, -1, first_ts + 1);
+    erased_list.delete();
+    erasure_offsets = '{20, 21, 22, 60, 100, 161, 230, 300};
+    foreach (erasure_offsets[i])
+    erased_list.push_back(plan_error_entry(rng.below(POST_LANE_SLOTS), last_ts() + 2));
+    erasure_unit = longint'(cfg.l_ts) * time_slot + 4;
+  endfunction
+
+  // Erasures to lane 0 while every lane 0 slot is open at rate code 0, issued from the unit start
+  // so that they reach the queue while the lane sends the beats of the unit before
+  function void plan_erasure_busy();
+    int time_slot;
+    time_slot = first_ts + 3;
+    for (int s = 0; s < POST_LANE_SLOTS; s++)
+    for (int t = first_ts + 1; t <= last_ts(); t++)
+    void'(add_burst(s, t, BMCD_TYPE_DATA, 0, capacity(0)));
+    erased_list.delete();
+    erasure_offsets = '{60, 61, 120, 180, 200, 240};
+    foreach (erasure_offsets[i])
+    erased_list.push_back(plan_error_entry(rng.below(POST_LANE_SLOTS), last_ts() + 2));
+    erasure_unit = longint'(cfg.l_ts) * time_slot + cfg.l_ts / 2;
   endfunction
 
   function bit is_pair_slot(int slot);
@@ -314,6 +402,9 @@ class bmcd_post_generator;
         if (!is_pair_slot(s)) plan_slot(s, cfg.empty_pct, -1, first_ts + 1);
       end
       "preamble": for (int s = 0; s < BMCD_SLOTS; s++) plan_headed_slot(s, first_ts + 1);
+      "equeue": plan_erasure_queue(HOLD_COUNT);
+      "eidle": plan_erasure_idle();
+      "ebusy": plan_erasure_busy();
       default: for (int s = 0; s < BMCD_SLOTS; s++) plan_slot(s, cfg.empty_pct, -1, first_ts + 1);
     endcase
 

@@ -33,4 +33,5 @@ interface bmcd_post_tb_if (
   logic [ 1:0]       m_saturated;
   logic [ 1:0]       m_coef_error;
   logic [ 1:0][67:0] m_desc;
+  logic [ 1:0][ 5:0] erase_count;
 endinterface

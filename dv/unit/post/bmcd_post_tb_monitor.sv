@@ -5,17 +5,22 @@ class bmcd_post_monitor;
   bmcd_post_scoreboard scoreboard;
   int quiet_errors;
   int inject;
+  int erase_peak[2];
 
   function new(virtual bmcd_post_tb_if vif, bmcd_post_scoreboard scoreboard);
     this.vif = vif;
     this.scoreboard = scoreboard;
     quiet_errors = 0;
     inject = 0;
+    erase_peak = '{0, 0};
   endfunction
 
   // Sample both lanes, nothing may leave right after a reset cycle
   function void sample (longint cycle, bit after_reset);
     bmcd_post_beat beat;
+    foreach (erase_peak[lane])
+    if (int'(vif.erase_count[lane]) > erase_peak[lane])
+      erase_peak[lane] = int'(vif.erase_count[lane]);
     if (after_reset) begin
       if (vif.m_valid !== 2'b00 || vif.term_req !== 1'b0 || vif.phase_req !== 1'b0) begin
         $display("ERROR cycle %0d: output during reset or in the cycle after it", cycle);
@@ -23,6 +28,7 @@ class bmcd_post_monitor;
       end
       return;
     end
+    scoreboard.check_missing(cycle);
     for (int lane = 0; lane < 2; lane++) begin
       if (vif.m_valid[lane] !== 1'b1) continue;
       beat = new();

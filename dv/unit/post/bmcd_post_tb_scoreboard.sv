@@ -2,7 +2,8 @@
 
 class bmcd_post_scoreboard;
   bmcd_post_generator gen;
-  bmcd_post_beat expected[2][$];
+  // Expected beats of each lane by the cycle in which they leave
+  bmcd_post_beat due[2][longint];
   bmcd_post_burst slot_bursts[BMCD_SLOTS][$];
   longint last_tick[BMCD_SLOTS];
   bit have_last[BMCD_SLOTS];
@@ -15,6 +16,11 @@ class bmcd_post_scoreboard;
   int order_steps_back;
   int dropped_by_reset;
   int max_errors;
+  // Erasure markers and the output cycles of every beat seen, for the erasure tests
+  bmcd_post_beat erasures_seen[$];
+  int erasure_lanes[$];
+  longint erasure_cycles[$];
+  bit lane_busy[2][longint];
 
   function new(bmcd_post_generator gen);
     this.gen = gen;
@@ -31,6 +37,10 @@ class bmcd_post_scoreboard;
     max_errors = 10;
   endfunction
 
+  static function bit is_erasure(bmcd_post_beat beat);
+    return beat.marker && beat.desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE];
+  endfunction
+
   // Index the plan by slot for the accounting
   function void new_plan();
     foreach (slot_bursts[s]) begin
@@ -40,9 +50,23 @@ class bmcd_post_scoreboard;
     foreach (gen.bursts[i]) slot_bursts[gen.bursts[i].slot].push_back(gen.bursts[i]);
   endfunction
 
+  // File model beats under their leave cycle, one beat per lane and cycle
   function void add_expected(ref bmcd_post_beat lane_beats[2][$]);
     foreach (lane_beats[l]) begin
-      foreach (lane_beats[l][i]) expected[l].push_back(lane_beats[l][i]);
+      foreach (lane_beats[l][i]) begin
+        if (lane_beats[l][i].leave < 0)
+          fail($sformatf(
+               "lane %0d: model beat without a leave cycle, %s", l, lane_beats[l][i].describe()));
+        else if (due[l].exists(lane_beats[l][i].leave))
+          fail($sformatf(
+               "lane %0d cycle %0d: model places two beats, %s and %s",
+               l,
+               lane_beats[l][i].leave,
+               due[l][lane_beats[l][i].leave].describe(),
+               lane_beats[l][i].describe()
+               ));
+        else due[l][lane_beats[l][i].leave] = lane_beats[l][i];
+      end
       lane_beats[l].delete();
     end
   endfunction
@@ -53,13 +77,33 @@ class bmcd_post_scoreboard;
     if (errors >= max_errors) $fatal(1, "too many mismatches");
   endfunction
 
+  // Expected beats whose cycle has passed without them
+  function void check_missing(longint cycle);
+    longint when;
+    foreach (due[l])
+    while (due[l].first(
+        when
+    ) && when < cycle) begin
+      fail($sformatf("cycle %0d lane %0d: expected %s never came", when, l, due[l][when].describe()
+           ));
+      due[l].delete(when);
+    end
+  endfunction
+
   function void check(int lane, bmcd_post_beat beat, longint cycle);
     bmcd_post_beat want;
-    if (expected[lane].size() == 0) begin
+    lane_busy[lane][cycle] = 1;
+    if (is_erasure(beat)) begin
+      erasures_seen.push_back(beat);
+      erasure_lanes.push_back(lane);
+      erasure_cycles.push_back(cycle);
+    end
+    if (!due[lane].exists(cycle)) begin
       fail($sformatf("cycle %0d lane %0d: unexpected %s", cycle, lane, beat.describe()));
       return;
     end
-    want = expected[lane].pop_front();
+    want = due[lane][cycle];
+    due[lane].delete(cycle);
     compared[lane]++;
     if (!want.same(beat))
       fail($sformatf(
@@ -71,6 +115,12 @@ class bmcd_post_scoreboard;
            want.describe()
            ));
     account(beat);
+  endfunction
+
+  function bit is_erasure_at(int lane, longint cycle);
+    foreach (erasure_cycles[i])
+    if (erasure_cycles[i] == cycle && erasure_lanes[i] == lane) return 1;
+    return 0;
   endfunction
 
   // Credit markers and on-time samples to the planned bursts
@@ -109,9 +159,9 @@ class bmcd_post_scoreboard;
   endfunction
 
   function void flush();
-    foreach (expected[l]) begin
-      dropped_by_reset += expected[l].size();
-      expected[l].delete();
+    foreach (due[l]) begin
+      dropped_by_reset += due[l].num();
+      due[l].delete();
     end
   endfunction
 
@@ -132,13 +182,15 @@ class bmcd_post_scoreboard;
   endfunction
 
   function void check_drained();
-    foreach (expected[l])
-    if (expected[l].size() > 0)
+    longint when;
+    foreach (due[l])
+    if (due[l].first(when))
       fail($sformatf(
-           "lane %0d: %0d expected beats never came, first %s",
+           "lane %0d: %0d expected beats never came, first %s at cycle %0d",
            l,
-           expected[l].size(),
-           expected[l][0].describe()
+           due[l].num(),
+           due[l][when].describe(),
+           when
            ));
   endfunction
 endclass

@@ -27,6 +27,8 @@ module tb_bmcd_post #(
       .s_tag          (post_if.s_tag),
       .s_saturated    (post_if.s_saturated),
       .s_coef_error   (post_if.s_coef_error),
+      .s_hold_a       (1'b0),
+      .s_hold_b       (1'b0),
       .desc_valid     (post_if.desc_valid),
       .desc           (post_if.desc),
       .frame_relock   (1'b0),
@@ -62,6 +64,10 @@ module tb_bmcd_post #(
   );
 
   bind bmcd_post bmcd_post_checker post_checker (.*);
+
+  // Erasure queue occupancy of each lane
+  assign post_if.erase_count[0] = dut.lane0.output_stage.erase_fifo.count_reg;
+  assign post_if.erase_count[1] = dut.lane1.output_stage.erase_fifo.count_reg;
 
   logic [17:0] frame_ticks;
 

@@ -79,6 +79,7 @@ class bmcd_tmon_env;
     this.n_ts = n_ts;
     frame_ticks = BMCD_UNIT_TICKS * n_ts * l_ts;
     model = new(frame_ticks);
+    model.timed = 1'b1;
   endfunction
 
   // Plan one burst in a time slot counted from the segment origin
@@ -200,6 +201,7 @@ class bmcd_tmon_env;
 
   // Drive both lanes for one cycle and show them to the model
   task automatic drive(bmcd_tmon_beat_t lane_beats[2]);
+    if (vif.rst_n) model.advance(cycle + 1);
     for (int lane = 0; lane < 2; lane++) begin
       vif.s_valid[lane] = lane_beats[lane].valid;
       vif.s_marker[lane] = lane_beats[lane].marker;
@@ -232,8 +234,13 @@ class bmcd_tmon_env;
   function void observe();
     bmcd_mon_meas seen;
     bmcd_mon_meas want;
+    bmcd_mon_meas due;
     int latency;
-    if (!vif.m_meas_valid) return;
+    due = model.due_at(cycle);
+    if (!vif.m_meas_valid) begin
+      if (due != null) error($sformatf("no beat, model gives %s in this cycle", due.show()));
+      return;
+    end
     beats++;
     seen = new();
     seen.kind = vif.m_meas_type;
@@ -251,6 +258,9 @@ class bmcd_tmon_env;
       error($sformatf("beat during reset: %s", seen.show()));
       return;
     end
+    if (due == null) error($sformatf("beat in a cycle the model leaves empty: %s", seen.show()));
+    else if (due.key() != seen.key())
+      error($sformatf("beat of another burst\n  seen %s\n  due  %s", seen.show(), due.show()));
     want = model.take_expected(seen.key());
     if (want == null) begin
       error($sformatf("beat not expected: %s", seen.show()));
@@ -375,7 +385,7 @@ class bmcd_tmon_env;
         vif.stat_no_signal != model.no_signal || vif.stat_outside != model.outside ||
         vif.stat_lost != 0)
       error($sformatf(
-            "counters measured %0d no_monitor %0d no_signal %0d outside %0d lost %0d, want %0d %0d %0d %0d 0",
+            "counters measured %0d no_monitor %0d no_signal %0d outside %0d lost %0d, want %0d %0d %0d %0d %0d",
             vif.stat_measured,
             vif.stat_no_monitor,
             vif.stat_no_signal,
@@ -384,7 +394,8 @@ class bmcd_tmon_env;
             model.measured,
             model.no_monitor,
             model.no_signal,
-            model.outside
+            model.outside,
+            model.lost
             ));
     $display("counters: measured %0d, no monitor %0d, no signal %0d, outside %0d, lost %0d",
              vif.stat_measured, vif.stat_no_monitor, vif.stat_no_signal, vif.stat_outside,
@@ -408,6 +419,13 @@ class bmcd_tmon_env;
               "cause %0d, stated %0d: %s",
               bursts[b].seen.cause,
               bursts[b].expect_cause,
+              bursts[b].describe()
+              ));
+      if (bursts[b].expect_cycle >= 0 && bursts[b].seen.cycle != bursts[b].expect_cycle)
+        error($sformatf(
+              "beat in cycle %0d, stated %0d: %s",
+              bursts[b].seen.cycle,
+              bursts[b].expect_cycle,
               bursts[b].describe()
               ));
       if (bursts[b].expect_outside >= 0 && bursts[b].seen.outside != bursts[b].expect_outside)
@@ -444,6 +462,9 @@ class bmcd_tmon_env;
       "relock": test_relock();
       "stopped": test_stopped();
       "paused": test_paused();
+      "reuse": test_reuse();
+      "miss_spacing": test_miss_spacing();
+      "relock_edge": test_relock_edge();
       default: $fatal(1, "unknown test %s", test);
     endcase
     $display("MEASURE tmon_result_latency_max_cycles %0d", worst_latency);
@@ -457,4 +478,5 @@ class bmcd_tmon_env;
   endtask
 
   `include "bmcd_tmon_tb_tests.sv"
+  `include "bmcd_tmon_tb_timing.sv"
 endclass

@@ -22,6 +22,7 @@ class bmcd_tmon_burst;
   // Outcome the test states for this burst, -1 when only the model decides, -2 for no beat
   int expect_cause;
   int expect_outside;
+  longint expect_cycle;
 
   // Beat seen from the DUT
   bmcd_mon_meas seen;
@@ -34,6 +35,7 @@ class bmcd_tmon_burst;
     frequency = 0.0;
     expect_cause = -1;
     expect_outside = -1;
+    expect_cycle = -1;
     seen = null;
   endfunction
 

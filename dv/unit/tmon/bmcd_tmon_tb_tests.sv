@@ -534,8 +534,8 @@ task automatic test_relock();
 
   // Re-lock, then two bursts open after it
   vif.frame_relock = 1'b1;
-  idle(1);
   model.relock(cycle);
+  idle(1);
   vif.frame_relock = 1'b0;
   idle(60);
   if (model.busy() != 0) error("re-lock: contexts not freed");
