@@ -381,6 +381,63 @@ The design relies on the following, which the plan and post guarantee:
 - A marker's ``tag`` equals the frame number and start tick of its descriptor. The unit carries an opening or abort marker through its pipeline without those fields and rebuilds them from the tag.
 - ``cfg_half_window`` changes only while no slot has a burst open, because the window length of a slot in progress would change under it.
 
+Clock gating
+------------
+
+Every register bank of the unit sits behind the clock-gate wrapper, and its clock runs only in the cycles in which the bank can load. A lane that receives nothing from post clocks only the 33 control flops listed last, and its input bank once per unit start for the silence timers. The flop activity of the unit therefore follows the number of symbols, not the number of slots. The unit needs no slot enables for this, because post sends a lane nothing for an idle slot. Every bank whose flops are reset has reset in its clock enable, so a reset reaches it in every cycle. Flop counts are per lane unless the table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bank
+     - Flops
+     - Clock runs when
+   * - Statistics counters (once in the unit)
+     - 96
+     - a burst starts, is given up or erased, or a counter is cleared
+   * - Lane input register, silence timers and polar CORDIC
+     - 2,236
+     - a beat arrives from post, in the cycle after it, for a silence token or a unit start, and for the 15 cycles in which a token passes the CORDIC
+   * - Symbol queue (32 tokens) and its head with both power vectors
+     - 2,244
+     - a token is pushed, popped or taken
+   * - Context sequencer and the slot valid bits
+     - 49
+     - a token waits at the head of the symbol queue
+   * - Active context (window, sums, descriptors, counts, leaving vector) and the decision token
+     - 1,660
+     - the context loads, or the head token belongs to the active slot
+   * - Window context read register (in the RAM wrapper)
+     - 1,475
+     - the cycle after a context read
+   * - Argument CORDIC
+     - 1,492
+     - a window sum enters, and for the 15 cycles in which it passes
+   * - Wait stages 0 and 1, unwrap, decision
+     - 54, 54, 208, 211
+     - the stage takes a symbol
+   * - Symbol rebuild (stages 4 and 5)
+     - 459
+     - a symbol is inside, and for the cycle after
+   * - Rotation, error power, burst sums and context write
+     - 326, 304, 411
+     - the stage takes a symbol
+   * - Burst context read register (in the RAM wrapper)
+     - 132
+     - the cycle after a context read
+   * - Es/N0 code (stages 9 to 11)
+     - 403
+     - a symbol is inside, and for the cycle after
+   * - Erase token delay line
+     - 27
+     - an erase token is inside
+   * - Output queues (symbols, descriptors, erasures) and the beat fields
+     - 3,111
+     - a queue is pushed or a beat leaves
+   * - Valid bits of the pipelines and RAM ports, forwarding flags, silence token spacing and the closing flag
+     - 33
+     - every cycle
+
 Reset
 -----
 

@@ -122,3 +122,8 @@ The architecture was reviewed before design work by working concrete cases throu
      - high
      - The record queue is split into an even and an odd bank and takes a record from each lane in one cycle, so the staging queue is gone. The post erasure queue holds 33 entries per lane, the 32 descriptors of one issue and one expiry.
      - ``top_s`` ``plan_upset_dense``, ``smoke/soft`` ``erase_both_lanes`` (fails on the earlier queue). No test fills the post erasure queue to its depth (see the known issues)
+   * - 23
+     - A correction period shorter than its drain, from ``RPT_PERIOD_FRAMES`` or from early strobes, reopened a bank that still held an undrained period. The drain reported the new period's first frame, and a period that ended before its bank was drained wrote into the bank during the drain, merged with the period before and left entries that were on no list.
+     - high
+     - Each bank keeps the first frame of its ended period until its drain. Beats of a period that opens in such a bank wait in the input queue until the drain has ended, and a period that has run its frames while its own bank still holds the period before runs on until the first frame start after that drain.
+     - ``smoke/rpt`` ``short_period`` (fails on the earlier logic with wrong first frames) and ``early_strobe`` (fails with a bank updated during its drain when the period end is not held), the bound checker's bank and list assertions

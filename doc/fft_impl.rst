@@ -66,6 +66,8 @@ Timing at the ports
      - 32 consecutive cycles, ``m_first`` on the first
    * - ``m_tag``, ``m_saturated``, ``m_coef_error``
      - Constant over the 32 output cycles of a tick
+   * - ``m_hold_a``, ``m_hold_b``
+     - Set with a pair whose path held its point for an idle slot
    * - Minimum input spacing
      - 40 cycles from ``s_first`` to ``s_first``
 
@@ -86,6 +88,8 @@ The commutators with delays 16, 8 and 4 keep their two banks in ``bmcd_ram_1r1w`
 Every register bank of the datapath sits behind ``bmcd_clock_gate``. A stage bank is clocked only in the 32 cycles in which its block holds a tick, a delay word only when it is written, and a twiddle bank only when its twiddles change. In a rotator each path has its own product, bypass and twiddle banks. A point with a trivial twiddle clocks only the bypass bank of its path, holds the twiddle and product banks, and drives zero into the multipliers of its path, so they do not switch. With ticks 40 cycles apart, the stage banks are clocked in 80% of cycles, so they hold their value in the 8 idle cycles of every tick.
 
 The inputs of each butterfly also hold in those cycles. Between output windows the count of a commutator block rests at 31 instead of wrapping to 0. With all its bits set, the swap keeps the lower operand on the delay bank, whose read register holds, and the read address stays on word 0, where the next window starts. The next tick starts to arrive while a block is still idle, in all 8 idle cycles for delays of 8 and 16 and in as many cycles as the delay for the shorter ones, and the butterfly adders no longer follow it. The result of a butterfly in an idle cycle is never registered, so the outputs are unchanged.
+
+The last butterfly (``stage2_bf2``) also leaves out the bins of idle slots. In output cycle ``w`` its path ``a`` holds the bin of slot ``bitreverse5(w)`` and path ``b`` that of slot ``32 + bitreverse5(w)``, so each path decides alone. A path that holds drives zero into its adders and keeps its output bank, and the unit marks the pair on ``m_hold_a`` or ``m_hold_b``, registered with the data. ``m_data_a`` or ``m_data_b`` then repeats the path's previous point. The rule for ``slot_idle``, which ``bmcd_top`` connects from ``bmcd_csr``, is given in the slot processing description, section Idle slots in the front end. The unit takes the vector at the clock edge that starts an output tick, together with the tick marks. With ``slot_idle`` low nothing is held and every output is as before. The ``unit/fft`` runs ``idle_1`` and ``idle_2`` change ``slot_idle`` at random, both for whole vectors and for single slots inside a tick, check every hold mark against the rule and every bin that is not held against the model.
 
 The tick marks (``s_tag``, ``s_saturated`` and ``s_coef_error``) are clocked into their two holding registers only in the first cycle of an input tick, and into ``m_tag``, ``m_saturated`` and ``m_coef_error`` only at the clock edge that starts an output tick. These gates also open while ``rst_n`` is low, so the marks and their pointers are cleared by reset as before. Valid flags and counts are on the free-running clock and are cleared by reset. Data banks are never reset, and their contents are meaningful only while the matching valid flag is set.
 

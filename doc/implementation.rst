@@ -346,7 +346,141 @@ These parts do not follow occupancy, in order of their draw at 25% occupancy:
 * ``bmcd_pfb`` and ``bmcd_fft`` (11.37 mW) filter and transform the whole beam at any load.
 * ``bmcd_post`` draws 9.96 mW at 25% occupancy, 0.353 of its full load, with 3.64 mW in flops and 5.11 mW in macros. Its corner turn writes every slot of every block, because the slot enables arrive after the FFT has sent most of a block.
 * The flops of ``bmcd_vv`` draw 7.66 mW at 25% occupancy against 8.08 mW at full load, so most of them are clocked whatever the slot enables say. Which of them has not been traced yet. Its context macros follow occupancy (3.44 against 13.99 mW).
-* The coefficient macros of ``bmcd_csr`` (4.95 mW at both loads), which the filter bank reads in 32 of every 40 cycles. Reading each row once for branches ``p`` and ``63 - p`` and holding the macros disabled in the idle cycles is not yet built.
+* The coefficient macros of ``bmcd_csr`` (4.95 mW at both loads), which the filter bank reads in 32 of every 40 cycles. The memory has since moved to one wide macro, which is expected to save most of this (`Coefficient memory estimate`_).
 * The flops of ``bmcd_plan`` (1.15 mW at both loads), which are clocked in every cycle.
 
 ``bmcd_soft`` follows occupancy (0.37), and so does ``bmcd_tmon`` (0.69) with its small draw. ``bmcd_rpt`` drew 0.24 mW at both loads, because the runs carry few monitor bursts. The clock gates and operand holds added to ``bmcd_rpt``, ``bmcd_fft`` and ``bmcd_pfb`` in this release are not in these figures.
+
+Coefficient memory estimate
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``bmcd_pfb`` reads each of the 32 coefficient rows exactly once per tick and computes branches ``p`` and ``63 - p`` from that one read, so the memory is read in 32 of every 40 cycles, 262.1 million reads per second. The RAM wrapper holds the chip enable low and the macro clock gated in every cycle without a read or a write. Every fakeram of the platform has the same clock-pin internal power in its Liberty table, 1.345 pJ for the rising and again for the falling edge, so each clocked cycle costs 2.69 pJ per macro whatever its size. ``ce_in`` and ``we_in`` take 0.013 pJ per transition. The measured run mapped the 288-bit rows to seven ``fakeram_32x46`` macros, which gives 18.8 pJ per read and 4.94 mW, in line with the 4.95 mW that ``make power`` reported.
+
+The rows are now split. The 256 data bits of the four codewords are read through one ``fakeram7_64x256`` (2.69 pJ per read, 0.71 mW), and the 32 check bits through a 1,024-bit flop array behind the same wrapper, whose words are clocked only when written. Two ``fakeram7_64x256`` for the whole row would take 5.38 pJ per read (1.41 mW), and the flop array adds 64 flop clock pins per read, well below 0.1 pJ. The expected saving is about 4.2 mW of the 6.13 mW that ``bmcd_csr`` drew, at both loads. This is an estimate from the Liberty tables and the read rate, not a ``make power`` figure, and ``make power`` has not been run since. Macro leakage drops from 0.90 to 0.13 mW (128.9 uW per macro), and macro area grows from 433 to 1,517 um2.
+
+The flop banks of ``bmcd_csr`` that change only around an access are now behind clock gates, each enabled by ``~rst_n`` as well, so that reset reaches every gated flop. They are the APB slave, the interrupt, capture and clear-pulse flops and each of the 13 event counters, the access pipeline and the APB, upset and scrub state of both plan banks and the terminal table, and the APB, merge and repair state of the coefficient memory. By count these are about 2,400 of the unit's roughly 3,100 flops, so the gates are expected to save up to about 0.6 mW of the 0.86 mW that its flops drew. That figure is a count, not a measurement. The settings registers and slot enables, the scrub pacing counter, the coefficient row register that ``bmcd_pfb`` reads and the bank staging of the plan read ports stay on ``clk``.
+
+Since these runs, the flop banks of ``bmcd_post`` and ``bmcd_soft`` that were clocked in every cycle sit behind clock gates that open only for their own work. In ``bmcd_post`` these are the unit, prefetch, phase, prepared-block and block registers of each lane schedule, the halfband and RRC delay lines (only for blocks at the rates that use them), the rotator's block settings, the descriptor intake stages and pending bits, the erasure entries and the lane erasure queues. In ``bmcd_soft`` they are every stage of the LLR pipeline, the packer stages and forwarding registers, the record staging, the queue pointers, the read pipeline, the LLR write queue, the output FIFO and the counters. Every gated register either changes only when its gate is open or is read only behind a valid bit, so no output changes. Only the corner turn of ``bmcd_post`` and some small control registers (valid bits, pulses, the read tracking of the intake and the macro controls of the RAM wrappers, 101 flops in the two units) remain on ``clk``.
+
+``make power`` has not been rerun with these gates. As a proxy, the power bench ran on the RTL with seed 21 over the same 10,000-cycle window, and each flop was charged one event per edge of its clock, counted at every clock gate. The flops were counted by Yosys after ``proc`` and ``memory_map``. The count covers flops only, not macros or logic.
+
+.. list-table:: Flop clock events per cycle, RTL power bench
+   :header-rows: 1
+
+   * - Unit
+     - Flops
+     - Before, 64 / 16 slots
+     - Ratio
+     - After, 64 / 16 slots
+     - Ratio
+   * - ``bmcd_post``
+     - 52,440
+     - 23,682 / 12,645
+     - 0.53
+     - 15,044 / 4,458
+     - 0.30
+   * - ``bmcd_soft``
+     - 9,373
+     - 6,516 / 3,858
+     - 0.59
+     - 1,632 / 431
+     - 0.26
+
+Power of the gated units
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make power`` ran again on the RTL of commit ``9ade345``, which holds every clock gate of this release, for the units whose logic changed most: ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr`` and ``bmcd_rpt`` as one group, ``bmcd_soft`` alone and ``bmcd_vv`` alone (``POWER_GROUPS``), side by side with other work on the machine. The setup is the one described above, with seed 21, and every run compared every record with the model (98 records at full load and 22 at 25% occupancy). ``bmcd_post``, ``bmcd_pfb`` and ``bmcd_tmon`` were not rerun, because their bench builds take 40 to 150 minutes each, so no block sum of this RTL exists and the ratio of the block is not measured. Figures are dynamic power in mW.
+
+.. list-table:: Dynamic power of the rerun units, RTL of ``9ade345``
+   :header-rows: 1
+
+   * - Unit
+     - Full load
+     - 25% occupancy
+     - Ratio
+     - 25%: sequential, combinational, clock, macro
+     - Previous full / 25% (``c95830f``)
+   * - ``bmcd_in``
+     - 0.537
+     - 0.525
+     - 0.98
+     - 0.240, 0.285, 0.000, 0.000
+     - 0.537 / 0.525
+   * - ``bmcd_fft``
+     - 3.046
+     - 2.972
+     - 0.98
+     - 0.752, 2.129, 0.091, 0.000
+     - 3.030 / 3.015
+   * - ``bmcd_plan``
+     - 0.057
+     - 0.056
+     - 0.99
+     - 0.031, 0.004, 0.021, 0.000
+     - 1.156 / 1.169
+   * - ``bmcd_csr``
+     - 1.485
+     - 1.454
+     - 0.98
+     - 0.366, 0.337, 0.032, 0.720
+     - 6.128 / 6.100
+   * - ``bmcd_rpt``
+     - 0.022
+     - 0.015
+     - 0.67
+     - 0.010, 0.001, 0.004, 0.000
+     - 0.242 / 0.239
+   * - ``bmcd_soft``
+     - 4.896
+     - 1.197
+     - 0.24
+     - 0.154, 0.170, 0.039, 0.835
+     - 6.872 / 2.552
+   * - ``bmcd_vv``
+     - 21.082
+     - 5.270
+     - 0.25
+     - 1.115, 0.507, 0.208, 3.441
+     - 24.253 / 11.632
+
+The coefficient memory of ``bmcd_csr`` moved from seven narrow macros to one wide macro and the idle flop banks are gated, which took the unit from 6.13 to 1.48 mW, close to the Liberty estimate above. The gates of ``bmcd_plan`` and ``bmcd_rpt`` leave them below 0.06 mW. ``bmcd_soft`` now follows occupancy with a ratio of 0.24, and ``bmcd_vv`` with 0.25, below the 0.35 aimed at, because its flops fell from 7.66 to 1.11 mW at 25% occupancy. Its context macros are unchanged at 13.98 and 3.44 mW. The hold of idle bins in the last stage of ``bmcd_fft`` saves only 0.07 mW at 25% occupancy, because the stage is a small part of the unit and the other stages combine bins of several slots.
+
+Taken together with the previous figures of ``bmcd_post``, ``bmcd_pfb`` and ``bmcd_tmon`` (``c95830f``), which predate this release's gates in ``bmcd_post`` and ``bmcd_pfb``, the units would sum to 68.048 mW at full load and 30.005 mW at 25% occupancy, a ratio of 0.441. That sum mixes two RTL versions and is not a measurement of the block.
+
+Continuous integration
+^^^^^^^^^^^^^^^^^^^^^^
+
+``.ci/run`` installs its packages and a Python environment, then runs ``make lint elab test formal coverage mutants`` in one call. The stages below were timed on a clean clone of commit ``6914086`` with an empty ``HOME``, on this 8-core machine, while a ``make power`` run and a second test run of ``top_s`` and ``top_a`` shared it (load average 12 to 20), so they are longer than on an idle machine. The previous release's run took 38 minutes on the CI machine.
+
+.. list-table:: Stages of one ``.ci/run``, shared machine
+   :header-rows: 1
+
+   * - Stage
+     - Time
+     - Result
+   * - Packages and Python environment
+     - 42 s
+     - Installed
+   * - ``make lint`` (Verilator and slang, builds S and A)
+     - 47 s
+     - Clean
+   * - ``make elab`` (Yosys, builds S and A)
+     - 45 s
+     - Clean
+   * - Fixed-point model and table checks
+     - 12 s
+     - Passed
+   * - ``make test``, built with coverage for ``make coverage``
+     - 79 min
+     - 273 passed, 0 failed
+   * - ``make formal``
+     - 7 s
+     - 6 of 6 proofs
+   * - ``make coverage`` (merge and report)
+     - 8 s
+     - 99.45% lines, 98.92% branches, 30 of 32 cover points and 2 at unit level
+   * - ``make mutants`` (76 rows, 4 at a time)
+     - more than 33 min, not finished when this was written
+     - 48 of 76 rows done: 43 killed, 3 proved equivalent, rows 22 and 28 survived as waived
+
+The benches that the later commits touched (``top_s``, ``top_a``, ``unit/post``, ``unit/post/lead4``, ``unit/tmon``, ``model/check`` and ``model/slot/check``) were run again on the final commit without coverage, 108 passed and none failed. The test stage is dominated by the top-level tests of build A (``plan_rewrite`` and ``bad_input`` took 17 and 19 minutes under this load, against a time-out of 20 minutes per test) and by the coverage instrumentation, which every bench carries when test and coverage run together.

@@ -98,6 +98,9 @@ Where two requests meet at the ports, the outcome is fixed to the cycle. The tab
    * - ``m_report_tready`` low and report records offered
      - A record that finds 16 records queued and not completed is dropped and counted. While ``m_report_tready`` was high in the cycle before, records wait for room instead
      - Monitor description, section Record timing
+   * - A correction period shorter than its drain, set by ``RPT_PERIOD_FRAMES`` or by early strobes, and the drain of the bank it opens in
+     - The period's measurements wait until the drain has ended, and a measurement that finds the report input queue full is lost and counted. A period that has run its frames while its bank is still pending or being drained runs on until the first frame start after that drain
+     - Monitor description, sections Drain and Record timing
    * - ``SLOT_FORCE_ON`` or ``SLOT_FORCE_OFF`` and a re-lock strobe
      - Every slot with a burst in flight is flushed, forced on or off, and its bursts get their records. A forced-off slot is flushed in the first unit after the re-lock
      - Slot-processing description, sections Lane schedule and Reset and re-lock

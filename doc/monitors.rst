@@ -170,7 +170,31 @@ Exactly ±8 symbols lies inside the window and ±8.5 outside it. Within a few hu
 Jobs and latency
 ----------------
 
-A context closes when it sees a sample of its slot at or beyond its closing position. Closed contexts are served in increasing context order, and each issues its CORDIC jobs in consecutive cycles: the 21 candidates ``C[0]`` to ``C[20]`` for an acquisition burst, then ``P1``, ``Q1``, ``P2``, ``Q2``, ``P`` and ``Q``. A context closed by a re-lock, an abort marker or a time-out, or an acquisition burst shorter than 64 symbols, issues one empty job. The result beat appears on ``m_meas_*`` 21 cycles after the last job is issued. Eight acquisition bursts that close together are all written within 240 cycles, inside the 320 cycles of ``BMCD_MONITOR_TAIL``.
+A context closes when it sees a sample of its slot at or beyond its closing position. Each closed context issues its CORDIC jobs in consecutive cycles: the 21 candidates ``C[0]`` to ``C[20]`` for an acquisition burst, then ``P1``, ``Q1``, ``P2``, ``Q2``, ``P`` and ``Q``. A context closed by a re-lock, an abort marker or a time-out, or an acquisition burst shorter than 64 symbols, issues one empty job. The result beat appears on ``m_meas_*`` 21 cycles after the last job is issued. Eight acquisition bursts that close together are all written within 240 cycles, inside the 320 cycles of ``BMCD_MONITOR_TAIL``.
+
+The cycles below count a lane beat in the cycle ``m`` in which it leaves post, which is the cycle in which it is on ``s0_*`` or ``s1_*``. A context that closes in cycle ``x`` counts as closed from ``x + 1``.
+
+.. list-table:: Monitor timing
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - An opening marker takes a context, or is found without one
+     - ``m + 1``
+   * - A sample is evaluated (region, time-out restart)
+     - ``m + 1``
+   * - A sample at or beyond the closing position closes its context
+     - ``m + 2``
+   * - An abort marker closes the context that holds its burst
+     - ``m + 1``
+   * - ``frame_relock`` in cycle ``R`` closes the open contexts
+     - ``R + 1``
+   * - A time-out closes its context
+     - ``c + 1024`` as given in `Contexts`_, where ``c`` is the cycle in which the context evaluated the slot's last beat (``m + 1``)
+
+In every cycle in which no job is issued, or in which the job issued is the last one of its context, the scheduler picks the lowest-numbered context that counts as closed in that cycle and has not issued its jobs. That context issues its first job in the next cycle. A context that closes in cycle ``x`` therefore issues its first job in cycle ``x + 2`` at the earliest, and a synchronization burst whose closing sample leaves post in cycle ``m`` has its result beat on ``m_meas_*`` in cycle ``m + 30`` at the earliest. A context that closes while others issue their jobs waits, and a lower-numbered context that closes later can still go ahead of it.
+
+A context whose result beat is on ``m_meas_*`` in cycle ``t`` can take the marker of a burst that leaves post in cycle ``t - 1`` or later. Loading a context clears its tone sums and its 21 unique-word candidates and restarts its time-out count, and the new burst takes the samples of its slot that leave post after its marker. Nothing of the previous burst reaches the new one. That burst stopped adding to the sums and candidates when it closed, every one of its jobs was issued before its result beat, and the scheduler does not pick the context again until the new burst closes.
 
 Contexts
 --------
@@ -202,14 +226,16 @@ A marker is not given a context, and its burst is reported missed at once, in th
 
 The result beat of a context closed in any of these ways is served by the rules of `Jobs and latency`_. A context that sees no beat of its slot for 1,024 cycles is closed the same way, because its stream has stopped (a re-lock or a slot forced off). The ``COEF_ERROR`` flag and the sample marks do not change the measurement. Markers of data and empty bursts are ignored.
 
-The time-out count starts with the opening marker. Every valid beat of the slot restarts it, whether a sample or a marker of any type and flags, and whether or not the context takes it. If the last beat of the slot came in cycle ``c`` and none comes in cycles ``c + 1`` to ``c + 1024``, the context is closed in cycle ``c + 1024``, so a beat in that cycle keeps it open. The beat of a timed-out burst is the same as after ``frame_relock``. It carries cause relock and the fields of the descriptor, with the outside flag, offset, fraction and frequency zero, also for an acquisition burst shorter than 64 symbols. It is a context result, so it is served with the other closed contexts in increasing context order as described in `Jobs and latency`_, and it goes ahead of the misses waiting in the queue.
+The time-out count starts with the opening marker. Every valid beat of the slot restarts it, whether a sample or a marker of any type and flags, and whether or not the context takes it. If the last beat of the slot came in cycle ``c`` and none comes in cycles ``c + 1`` to ``c + 1024``, the context is closed in cycle ``c + 1024``, so a beat in that cycle keeps it open. The beat of a timed-out burst is the same as after ``frame_relock``. It carries cause relock and the fields of the descriptor, with the outside flag, offset, fraction and frequency zero, also for an acquisition burst shorter than 64 symbols. It is a context result, so it is served with the other closed contexts as described in `Jobs and latency`_, and it goes ahead of the misses waiting in the queue.
 
 A marker with ``RELOCK`` alone is the abort marker of a re-lock flush. It takes no context and gives no beat of its own. If a context still measures the burst it names (same slot, frame and time slot), that context is closed and its burst is reported missed with cause relock. Otherwise the burst's beat has been sent or is on its way, and the marker is ignored. In this way a burst opened between ``frame_relock`` and the flush is closed as well, and a burst that was measured before the re-lock is not reported twice.
 
 Measurement stream
 ------------------
 
-``bmcd_tmon`` sends one beat on ``m_meas_*`` for every synchronization and acquisition marker it receives, abort markers excepted, at most one beat per cycle and without backpressure. Context results go first. Markers reported missed at once wait in a queue of 64 and leave in cycles without a result, at most one in every four cycles, so that ``bmcd_rpt`` keeps up with them (an entry update takes three cycles). The queue holds an erased marker for every slot even if none has left yet, so a re-lock that erases the synchronization bursts of all 64 slots at once loses none of them. Misses that find the queue full are lost and counted in ``stat_lost``, which an accepted plan never causes. Fields a beat does not use are zero, and so are the offset, fraction and frequency of a missed burst and of an acquisition burst flagged outside the window.
+``bmcd_tmon`` sends one beat on ``m_meas_*`` for every synchronization and acquisition marker it receives, abort markers excepted, at most one beat per cycle and without backpressure. Context results go first. Markers reported missed at once wait in a queue of 64 and leave at most one in every four cycles, so that ``bmcd_rpt`` keeps up with them (an entry update takes three cycles). The queue holds an erased marker for every slot even if none has left yet, so a re-lock that erases the synchronization bursts of all 64 slots at once loses none of them.
+
+A miss enters the queue in the cycle ``m + 1`` in which its marker is evaluated (see `Jobs and latency`_), lane 0 first when both lanes bring one. Misses leave in the order in which they entered. A miss whose marker left post in cycle ``m`` is on ``m_meas_*`` in the first cycle ``t`` from ``m + 3`` on in which no context result is on ``m_meas_*``, no other miss was on ``m_meas_*`` in cycles ``t - 3`` to ``t - 1``, and every miss that entered before it has left. When no result comes between them, the last of ``k`` misses queued at once leaves ``4 (k - 1)`` cycles after the first. A miss finds the queue full when 64 misses are queued at the start of cycle ``m + 1``, that is, misses that entered before ``m + 1`` and are not on ``m_meas_*`` in ``m + 1`` or earlier. For a miss of lane 1, a miss of lane 0 that enters in the same cycle counts as well. A miss that finds the queue full is lost. It gives no beat and is counted in ``stat_lost`` from cycle ``m + 2``. An accepted plan never causes it. Fields a beat does not use are zero, and so are the offset, fraction and frequency of a missed burst and of an acquisition burst flagged outside the window.
 
 .. list-table::
    :header-rows: 1
@@ -251,7 +277,7 @@ Measurement stream
 Reports
 -------
 
-``bmcd_rpt`` keeps two banks of 4,096 accumulator entries, one entry per terminal, each behind ``bmcd_ram_sp``. The banks alternate by correction period. The first ``frame_start`` after reset opens a period in bank 0. A period holds ``cfg_period_frames`` frames (0 reads as 1 and values above 128 as 128, sampled when the period opens), and the ``frame_start`` after its last frame opens the next period in the other bank.
+``bmcd_rpt`` keeps two banks of 4,096 accumulator entries, one entry per terminal, each behind ``bmcd_ram_sp``. The banks alternate by correction period. The first ``frame_start`` after reset opens a period in bank 0. A period holds ``cfg_period_frames`` frames (0 reads as 1 and values above 128 as 128, sampled when the period opens), and the ``frame_start`` after its last frame opens the next period in the other bank. Only a period whose own bank has not yet been drained of the period before runs longer, as `Drain`_ describes.
 
 .. list-table:: Accumulator entry
    :header-rows: 1
@@ -280,7 +306,7 @@ A synchronization beat goes to the bank whose period holds its own frame: the op
    measured, count = 255:       no change
    missed:                      missed = min(missed + 1, 255), cause = the beat's cause
 
-An entry found with zero counts is new in the period, and its terminal is appended to the bank's touched list (4,096 words of 12 bits behind ``bmcd_ram_sp``). Beats wait in an input queue of 32, and beats for a bank that is still draining wait at its head. A synchronization beat takes three cycles and an acquisition beat one. ``bmcd_tmon`` sends misses no faster than one in four cycles, so on top of them the queue only has to hold the eight context results that can arrive back to back, and it never fills while the period and sweep rules below are kept. A beat that finds it full is lost and counted in ``stat_lost``.
+An entry found with zero counts is new in the period, and its terminal is appended to the bank's touched list (4,096 words of 12 bits behind ``bmcd_ram_sp``). Beats wait in an input queue of 32, and beats for a bank that still holds an undrained period wait at its head. A synchronization beat takes three cycles and an acquisition beat one. ``bmcd_tmon`` sends misses no faster than one in four cycles, so on top of them the queue only has to hold the eight context results that can arrive back to back, and it never fills while the period and sweep rules below are kept. A beat that finds it full is lost and counted in ``stat_lost``.
 
 Drain
 -----
@@ -292,7 +318,9 @@ The closed bank is drained from the 8,193rd cycle after the ``frame_start`` that
    fraction  = wrap16(first + ((sum_d * Rc(count) + 32768) >> 16))
    frequency = sat16((sum_f * Rc(count) + 32768) >> 16)
 
-A terminal with only misses is reported with count 0, fraction 0 and frequency 0. The drain then empties the list, and the bank is ready for its next period. A period must therefore last at least 16,448 cycles, plus two cycles for every acquisition record taken during the drain (three frames of the shortest length are enough). If it is shorter, beats of the new period wait for the drain and can fill the input queue.
+A terminal with only misses is reported with count 0, fraction 0 and frequency 0. The drain then empties the list, and the bank is ready for its next period. A period that lasts at least 16,448 cycles, plus two cycles for every acquisition record taken during the drain, never waits for a drain (three frames of the shortest length are enough).
+
+A shorter period opens on time in a bank that still holds the period before the closed one, pending or being drained. That bank takes no beat until its drain has ended. The synchronization beats of the new period wait at the head of the input queue, and every beat behind them waits as well. A beat that finds the queue full meanwhile is lost and counted in ``stat_lost``. Each report still carries the first frame of its own period, and a beat of the older period is late once the new period has opened. If a period has run its frames while its own bank is still pending or being drained, which only early strobes can cause, it does not end. It takes the following frames until the first ``frame_start`` after that drain has ended, so a bank never holds two ended periods. `Record timing`_ gives the cycles.
 
 After reset ``bmcd_rpt`` writes zero to every entry of both banks, which takes 4,096 cycles. Beats wait in the input queue until the sweep has ended. The plan is empty after reset, so no burst can be measured that early.
 
@@ -373,12 +401,14 @@ The head of the input queue is taken in cycle *c* when the reset sweep has ended
      - Always
      - Counted in ``stat_late``
    * - Synchronization, in a period
-     - Unless its period is the open one and the open bank's previous drain has not ended
+     - Unless its period is the open one and the open bank holds a period whose drain ends in *c* or later
      - Its entry is read in *c* and written in *c* + 2
 
 The bank and the lateness of a beat are decided from the period state at the start of cycle *c*. A ``frame_start`` or a drain start in cycle *c* counts from cycle *c* + 1.
 
-The ``frame_start`` in cycle *f* that ends a period makes its bank ready for the drain from cycle *f* + 8,193. The drain starts in the first cycle *s* from then on in which no other drain runs, no synchronization beat taken in *s* - 2 or *s* - 1 is written to that bank and none is taken for it in *s*. Bank 0 goes first when both banks are ready. The touched list is read only in cycles *s* + 1, *s* + 3, *s* + 5 and so on. The next terminal is read in the first of these cycles in which no acquisition beat is taken, none was taken in the cycle before, and the hold rule does not apply. The terminal read in cycle *i* gives a timing report offered in cycle *i* + 5. The drain ends 3 cycles after its last read, or in *s* + 1 when the list is empty, and the bank's list is then empty.
+The ``frame_start`` in cycle *f* ends the open period when the period has run at least its ``cfg_period_frames`` frames and its bank holds no earlier period whose drain ends in *f* or later. Otherwise the frame that starts in *f* is one more frame of the open period. A bank holds its period from the ``frame_start`` that ends it until the end cycle *e* of its drain. When a period opens in cycle *f* in a bank that holds an earlier period, its first beat at the head waits from cycle *f* + 1, or from the cycle in which it reaches the head, and can be taken from *e* + 1 on.
+
+The ``frame_start`` in cycle *f* that ends a period makes its bank ready for the drain from cycle *f* + 8,193. The drain starts in the first cycle *s* from then on in which no other drain runs, no synchronization beat taken in *s* - 2 or *s* - 1 is written to that bank and none is taken for it in *s*. Bank 0 goes first when both banks are ready. The touched list is read only in cycles *s* + 1, *s* + 3, *s* + 5 and so on. The next terminal is read in the first of these cycles in which no acquisition beat is taken, none was taken in the cycle before, and the hold rule does not apply. The terminal read in cycle *i* gives a timing report offered in cycle *i* + 5. A drain runs from its start cycle *s* to its end cycle *e*, both included, and ends 3 cycles after its last read. A period in which no beat reached its bank leaves an empty list, and its drain reads nothing, offers no record and ends in *s* + 1. From *e* + 1 on the bank's list is empty, its drain counts as ended, and the other bank's drain can start. The least period length of `Drain`_ makes every drain end before the ``frame_start`` that opens the next period in its bank, so that no beat waits for a drain.
 
 Hold rule. In cycle *c*, if ``m_report_tready`` was high in cycle *c* - 1 and the records held in the queue at the start of *c*, plus the timing reports read before *c* and not yet offered, number 16 or more, no terminal is read and no acquisition beat is taken in *c*.
 
@@ -552,7 +582,7 @@ The job gate is held open for 20 cycles after the last job, which covers the two
 Verification
 ------------
 
-The designer smoke benches drive the units from behavioural code written from this page. Run them with ``scripts/run_tests.sh smoke/tmon smoke/rpt``. The checkers ``bmcd_tmon_checker`` and ``bmcd_rpt_checker`` are bound in both. They assert that the miss queue loses nothing and releases misses at most one in four cycles, that the report input queue never overflows, that a record is dropped only within six cycles of ``m_report_tready`` low, and that after a cycle with ``m_report_tready`` high a new record waits exactly while the queue lacks room for it and for the drain's records in flight. The checker counts those records itself, from the list reads of the drain to the records that reach the queue. The worst case of a re-lock is run on the monitor bench as ``unit/tmon`` ``relock_erase_all`` and on the report bench as ``smoke/rpt`` ``burst``, and the offsets around the window edge as ``unit/tmon`` ``acquisition_grid``.
+The designer smoke benches drive the units from behavioural code written from this page. Run them with ``scripts/run_tests.sh smoke/tmon smoke/rpt``. The checkers ``bmcd_tmon_checker`` and ``bmcd_rpt_checker`` are bound in both. They assert that the miss queue loses nothing and releases misses at most one in four cycles, that the report input queue never overflows, that a record is dropped only within six cycles of ``m_report_tready`` low, and that after a cycle with ``m_report_tready`` high a new record waits exactly while the queue lacks room for it and for the drain's records in flight. The checker counts those records itself, from the list reads of the drain to the records that reach the queue. It also asserts that a period ends only in a bank that holds no earlier period, that a beat of the open period is never taken for a bank that holds one, that a beat of the closed period is never taken after its drain has started, and that no bank is updated while it is drained. It keeps its own map of the entries that are not zero, asserts that an entry joins its list exactly when it stops being zero, and asserts that every drain leaves its bank all zero. The worst case of a re-lock is run on the monitor bench as ``unit/tmon`` ``relock_erase_all`` and on the report bench as ``smoke/rpt`` ``burst``, and the offsets around the window edge as ``unit/tmon`` ``acquisition_grid``.
 
 .. list-table::
    :header-rows: 1
@@ -590,6 +620,12 @@ The designer smoke benches drive the units from behavioural code written from th
    * - ``smoke/rpt/burst``
      - A drain of 1,000 terminals meets, with ``tready`` high, 8 relock beats back to back, 64 relock misses one in four cycles with 16 acquisition beats among them, and 8 more beats back to back
      - 1,076 of 1,076 reports and 20 acquisition records bit exact, none dropped or lost, input queue at most 7 of 32, record queue at most 3 of 16
+   * - ``smoke/rpt/short_period``
+     - Periods of one frame of 6,080 cycles, so every period opens in a bank that still holds the period before the closed one, random causes, random ``tready``
+     - 162 of 162 reports bit exact with the first frame of their own period, 5 late beats counted
+   * - ``smoke/rpt/early_strobe``
+     - Periods of one frame, a first period of 600 terminals, one frame start in the middle of its drain and one before the next drain starts, so two periods run on for a second frame while their beats wait, ``tready`` high
+     - 656 of 656 reports and 7 acquisition records bit exact, both periods held as stated, input queue at most 20 of 32
 
 The time-out is run on the monitor bench as ``unit/tmon`` ``stopped_stream`` and ``stopped_acquisition``, where two contexts lose their streams after the opening marker, and ``paused_stream_1023`` and ``paused_stream_1024``, where a context receives a data marker and two samples of its slot after gaps of 1,000, 1,023 or 1,024, and 1,000 cycles and then closes on its last sample.
 

@@ -199,6 +199,8 @@ Post processes a slot in blocks of 8 ticks, one unit. Block ``k`` holds ticks ``
 
 ``plan_slot_enable`` for block ``k`` is presented from the third cycle of time-base unit ``k + 1`` to the second cycle of unit ``k + 2``, and post takes it when it starts that block. A re-lock and a reset clear every interval. ``bmcd_csr`` merges ``plan_slot_enable`` with the overrides into ``slot_enable``, one cycle later, so ``slot_enable`` for block ``k`` is valid from the fourth cycle of unit ``k + 1`` to the third cycle of unit ``k + 2``. Post samples it two cycles after it receives the first bin pair of unit ``k + 1``, which the front end delivers a fixed 115 cycles after the unit starts at the beam port (measured by the top-level smoke bench). Any latency from 1 to 320 cycles would work.
 
+``plan_slot_enable_early`` carries the same intervals one unit ahead, so that the FFT and the corner turn can leave out idle slots while the block's ticks still arrive. For block ``k`` it is presented from the third cycle of time-base unit ``k``. A descriptor that plan writes into the enable state during unit ``k`` adds its interval at once when that interval holds block ``k``, because at ``L_TS`` of 19 a burst at 1.024 Msymbol/s opens in the unit of its own issue. Counting the unit's first cycle as cycle 0, the last descriptor of an issue is written in cycle 69, so the vector for block ``k`` is final from cycle 70 of unit ``k`` to cycle 1 of unit ``k + 1``. In that span it equals ``plan_slot_enable`` for block ``k`` one unit later, bit for bit. Erasure descriptors write no interval, so an erasure run does not delay it. A re-lock and a reset clear it with the intervals. ``bmcd_csr`` forms ``slot_idle`` from it, and the slot processing description, section Idle slots in the front end, gives its use.
+
 These intervals cover what post needs. Post switches a slot to a burst in the unit holding ``Q = b - (M T_r + D_r - 24)``, and ``open`` equals ``8 T_r + D_r - 24``, so the interval opens exactly there for a marker lead of 8 and one to two units early for the 4-symbol lead of build A data bursts. Post needs the slot until raw tick ``e + tail + D_r``, with ``e`` the last on-time symbol. The interval closes at the block holding ``e + T_r - 1 + close``, which is ``T_r - 1`` ticks later than needed for data bursts (tail of 16 symbols) and for acquisition bursts held until 8 symbols after their planned end. A synchronization burst needs no decision tail, because the demodulator ignores it and the monitor takes its last sample at ``e + T_r / 2``. In build A the demodulator interpolates the last data symbol of a terminal 4 symbols late from the pair 15 symbols after the planned last symbol, so it needs raw ticks up to ``e + 15 T_r + T_r / 2 + D_r``, which the data margin covers. The margins do not depend on the demodulator's lag ``L``. With ``L`` = 4 an acquisition burst still keeps its slot until 8 symbols after its planned end, so a burst that arrives 7 symbols late delivers its unique word.
 
 Late descriptors
@@ -242,7 +244,7 @@ Reset
      - Low
    * - ``frame_number``
      - Zero until the first strobe
-   * - ``plan_slot_enable``
+   * - ``plan_slot_enable``, ``plan_slot_enable_early``
      - All low
    * - ``frame_strobe``
      - Ignored during reset. A strobe in the first cycle after reset starts frame 0
@@ -293,6 +295,10 @@ Ports
      - 64
      - out
      - Plan's slot enables, to ``bmcd_csr``
+   * - ``plan_slot_enable_early``
+     - 64
+     - out
+     - The same enables one unit ahead, to ``bmcd_csr``
    * - ``cfg_n_ts``, ``cfg_l_ts``
      - 6, 10
      - in
@@ -326,10 +332,31 @@ Ports
      - out
      - Status levels and one-cycle event pulses for ``bmcd_csr``
 
+Clock gating
+------------
+
+Plan clocks each group of registers through ``bmcd_clock_gate`` only in the cycles in which the group can change. Every gate is also open while ``rst_n`` is low, so reset reaches every register. The gates change no output.
+
+.. list-table:: Gated register groups
+   :header-rows: 1
+
+   * - Group
+     - Clocked
+   * - Checker: walk, read pipeline, demand counters, result, active-plan summary
+     - From the start of a check to the cycle after its result, and at a take
+   * - Issue: sequence, read pipeline, descriptor and enable outputs
+     - At issue points and re-locks, while reads are made or in flight, while an erasure run is paced, and in the cycle after a descriptor or ``frame_relock``
+   * - Time base above the cycle within the tick, frame settings, event positions
+     - In the last cycle of every tick, in the cycle after it and in every strobe cycle
+   * - Enable state of one slot
+     - At unit starts, at re-locks and when a descriptor of that slot is written
+
+The cycle within the tick, the tick spacing and the event pulses stay on the free-running clock.
+
 Verification
 ------------
 
-The testbench in ``dv/smoke/plan`` drives the strobe, the commits and both plan banks, and keeps its own time base and plan model. At the end of a run it checks that every planned entry of every finished frame got exactly one descriptor with the fields of the entry, and that the descriptor carries ``RELOCK`` and ``ERASE`` exactly when it was issued after the re-lock that cut its frame. In a frame started by a re-lock it accepts a later time slot issued entirely as erasures, provided every time slot before it was too. It also checks that erasure descriptors are at least 8 cycles apart, which ``bmcd_plan_checker`` asserts as well. Run it with ``scripts/run_tests.sh smoke/plan smoke/plan/build_a``.
+The testbench in ``dv/smoke/plan`` drives the strobe, the commits and both plan banks, and keeps its own time base and plan model. At the end of a run it checks that every planned entry of every finished frame got exactly one descriptor with the fields of the entry, and that the descriptor carries ``RELOCK`` and ``ERASE`` exactly when it was issued after the re-lock that cut its frame. In a frame started by a re-lock it accepts a later time slot issued entirely as erasures, provided every time slot before it was too. It also checks that erasure descriptors are at least 8 cycles apart, which ``bmcd_plan_checker`` asserts as well. The runs ``acq_hold``, ``early_enable`` and ``build_a_enable`` compare both enable vectors with the bench's own intervals, ``plan_slot_enable`` in every cycle and ``plan_slot_enable_early`` in every cycle of its final span. ``early_enable`` uses time slots of 19 units, so its bursts at 1.024 Msymbol/s open in the unit of their issue. Run it with ``scripts/run_tests.sh smoke/plan smoke/plan/build_a``.
 
 Every commit is checked against the bench's own reading of the checker rules, and the runs below also state the verdict they must reach. The run ``monitor_count`` commits eight and then nine synchronization bursts at ``N_TS`` of 1 (short bursts), 2 and 3 (spilling bursts in neighbouring time slots), and four and five bursts whose windows outlast a frame of one time slot. Each eight or four passes and each nine or five is rejected for monitor overload, every commit following a plan without monitors.
 

@@ -23,6 +23,10 @@ Ports
      - as the FFT stream
      - in
      - Bins from ``bmcd_fft``
+   * - ``s_hold_a``, ``s_hold_b``
+     - 1, 1
+     - in
+     - The FFT held the bin on path ``a`` or ``b`` for an idle slot
    * - ``desc_valid``, ``desc``
      - 1, ``BMCD_DESC_W``
      - in
@@ -63,7 +67,7 @@ Each FFT bin ``X`` is scaled to a 16-bit sample as it is written:
 
    x = sat16(rnd(X, 2))
 
-The buffer holds two units of 8 ticks by 64 slots. It is made of four one-port RAMs, one per buffer half and per slot half, each of 256 words of 32 bits at address ``8 * k + (bin mod 32)``, where ``k = n mod 8``. Post requires the two bins of every FFT cycle to lie in different slot halves (bit 5 of ``bin_a`` and ``bin_b`` differs). Then the two writes of a cycle go to the two RAMs of the write buffer and the two lane reads go to the two RAMs of the read buffer, so no RAM ever sees two accesses in one cycle.
+The buffer holds two units of 8 ticks by 64 slots. It is made of four one-port RAMs, one per buffer half and per slot half, each of 256 words of 32 bits at address ``8 * k + (bin mod 32)``, where ``k = n mod 8``. Post requires the two bins of every FFT cycle to lie in different slot halves (bit 5 of ``bin_a`` and ``bin_b`` differs). Then the two writes of a cycle go to the two RAMs of the write buffer and the two lane reads go to the two RAMs of the read buffer, so no RAM ever sees two accesses in one cycle. A bin that arrives with ``s_hold_a`` or ``s_hold_b`` set is not written, and its RAM is not enabled in that cycle (see `Idle slots in the front end`_).
 
 A new unit starts at the first pair of a tick whose ``n mod 8`` is 0 or is not greater than that of the previous tick. The buffers then swap, and the unit just completed is handed to both lanes. For every tick position ``k`` the buffer also keeps the raw tag, the saturation and coefficient-error marks and a written bit. A position that no tick wrote in the unit (only possible around a re-lock) is processed as an absent sample. The unit's own tag ``(f_U, u)`` is the frame and ``n div 8`` of its first written tick.
 
@@ -90,7 +94,7 @@ The lane reads one slot ahead of the block it issues. Let ``H`` be the hand-over
      - ``H + 5``
      - ``T_(n-1) + c_(n-1)``
 
-Here ``c`` is 8 for a block, 9 for a block with a marker beat and 5 for a flush block. A block taken in cycle ``T`` issues its beats in consecutive cycles from ``T + 1``: the 8 tick positions in order with the marker beat, if any, in its place among them, or for a flush block its markers in ``T + 1`` and ``T + 2``. A beat issued in cycle ``x`` leaves the lane on ``m0_*`` or ``m1_*`` in cycle ``x + 33``. A block ends with its last beat, in cycle ``T + 8`` or ``T + 9``, and a flush block in cycle ``T + 1``, ``T + 2`` or ``T + 3`` with no, one or two markers.
+Here ``c`` is 8 for a block, 9 for a block with a marker beat and 5 for a flush block. A block taken in cycle ``T`` issues its beats in consecutive cycles from ``T + 1``: the 8 tick positions in order with the marker beat, if any, in its place among them, or for a flush block its markers in ``T + 1`` and ``T + 2``. A beat issued in cycle ``x`` leaves the lane on ``m0_*`` or ``m1_*`` in cycle ``x + 33`` if it is a marker or a sample that the lane sends. A sample is sent when its tick position was written, every halfband of its rate keeps it (see `Filters`_) and its slot is open (see `Tags and outputs`_). Every other beat leaves its cycle free on the lane output, and the erasure markers of `Bursts`_ use these free cycles. A block ends with its last beat, in cycle ``T + 8`` or ``T + 9``, and a flush block in cycle ``T + 1``, ``T + 2`` or ``T + 3`` with no, one or two markers.
 
 A unit arrives at the lanes in cycle ``U``, two cycles after post receives the first bin pair of the following unit, and each lane samples its 32 bits of ``slot_enable`` in that cycle. The lane's list for the unit holds the slots whose bit was set in ``U`` and every slot marked for a flush (see `Reset and re-lock`_) in the cycle ``H`` in which the lane takes the unit. ``slot_enable`` already carries ``SLOT_FORCE_ON`` and ``SLOT_FORCE_OFF``, so a forced-on slot is listed in every unit and a forced-off slot only when it is marked. A slot whose bit is clear in ``U`` is closed in ``H``, so its samples stop until a new marker. A lane whose last block ended before ``U`` takes the unit in ``U``, so ``H = U``. A lane that is still busy keeps the unit, with the bits sampled in ``U``, and takes it in the cycle after its last block ends, which is then ``H``. A unit that arrives while another one waits replaces it, and the unit replaced is not processed. A unit that arrives in the very cycle after the lane's last block ends is taken at once, and a waiting unit is then not processed either.
 
@@ -122,6 +126,27 @@ Every stage keeps its part of the slot context in its own RAM, and reads it once
      - ``32 (N3 - 1)``
 
 The next descriptor of each slot and its pending bit are held outside the lanes, because plan writes them at any time.
+
+Idle slots in the front end
+---------------------------
+
+``bmcd_fft`` holds its last-stage work for the bins of idle slots and marks those bins on ``s_hold_a`` and ``s_hold_b``, and the corner turn does not write them, so an idle slot costs no corner-turn write and no last-stage butterfly. ``bmcd_csr`` forms the vector of idle slots from the plan's early enables and the force-on register, registered once:
+
+.. code-block:: text
+
+   slot_idle = ~(plan_slot_enable_early | SLOT_FORCE_ON)
+
+The FFT takes ``slot_idle`` in the cycle before the first pair of a unit leaves it. A unit starts at the same ticks as in the corner turn, at a tick whose ``n mod 8`` is 0 or is not greater than that of the previous tick, and the first tick after reset starts none. Bin ``s`` of a pair is held when bit ``s`` was set in that cycle and is still set in the cycle before the pair leaves. A slot that turns busy during the unit, by a ``SLOT_FORCE_ON`` write or because ``slot_idle`` already shows the next unit, is therefore computed and written from that pair on, and until the first unit after reset nothing is held.
+
+Counting the first cycle of a time-base unit as cycle 0, ``slot_idle`` for block ``k`` is final from cycle 71 of unit ``k`` to cycle 2 of unit ``k + 1``. The FFT takes it in cycle 114, because post receives the first pair of a unit 115 cycles after the unit starts at the beam port. Any front-end latency from 72 to 323 cycles would work. The hold changes no other output of the FFT, and the lanes still take ``slot_enable`` as described in `Lane schedule`_, so a force write takes effect at the same unit as before.
+
+``SLOT_FORCE_OFF`` is left out of ``slot_idle``, because a slot released during a unit is processed in that unit and needs all of its samples. A slot that is forced on during a unit is processed in that unit as well, but the pairs that left the FFT before the force reached ``slot_idle`` were not written, so those tick positions still hold the slot's samples of an earlier unit. Such a block reaches no record and no report:
+
+* ``plan_slot_enable`` for block ``k`` equals ``plan_slot_enable_early`` for block ``k`` in its final span, so a slot that had a burst interval in block ``k`` was not idle when the FFT took the vector, and its block was written in full. A partly written block is processed only because of ``SLOT_FORCE_ON``, outside every burst's interval.
+* Every output that a record or a report uses depends only on raw ticks from the burst's switch tick ``Q`` to ``e + c + D_r`` (see `Rate changes`_), and plan's interval holds every block of that span. The old samples may pass into the filter histories and may leave post while the slot is open, but no used output depends on them.
+* From the force on, every block of the slot is written in full for as long as the force or an interval lasts, and a slot that is neither forced on nor enabled is not processed, so its histories do not change.
+
+The ``top_s`` tests ``forced_off``, ``forced_off_half``, ``force_relock`` and ``replace``, and ``top_a`` ``forced_off``, write the force registers in traffic and compare every record with the model.
 
 Rotator
 -------
@@ -216,7 +241,9 @@ Within a lane, beats leave in the order of their blocks, and within a block in t
 Bursts
 ------
 
-Plan writes each slot's next descriptor. A descriptor is stored in cycle ``S``, ``BMCD_TERM_LATENCY + 1`` cycles after its ``desc_valid``, and the slot's pending bit is set from ``S + 1`` on. In normal operation the pending descriptor has become current before plan writes the next one. A slot that gets no block never switches, and `Descriptors that never switch`_ states what then happens to its pending descriptor. A descriptor with the erase flag is not stored. It enters its lane's erasure queue (33 entries) in cycle ``S + 3`` and leaves as a marker in the first cycle in which the lane has no other beat, with its tag and desc as for any marker. If a descriptor for a slot is stored in the slot's prefetch read cycle ``F_n`` or in one of the two cycles after it, the clear of the pending bit made in ``F_n + 2`` is dropped, so the new descriptor stays pending. The terminal's frequency word is looked up when the descriptor arrives, and a ``term_error`` sets ``BMCD_FLAG_COEF_ERROR`` in the stored descriptor, because the burst will be filtered with a frequency word of zero. Reserved rate code 3 is processed as rate code 2 everywhere, and the descriptor keeps its fields.
+Plan writes each slot's next descriptor. A descriptor is stored in cycle ``S``, ``BMCD_TERM_LATENCY + 1`` cycles after its ``desc_valid``, and the slot's pending bit is set from ``S + 1`` on. In normal operation the pending descriptor has become current before plan writes the next one. A slot that gets no block never switches, and `Descriptors that never switch`_ states what then happens to its pending descriptor. A descriptor with the erase flag is not stored. It enters its lane's erasure queue (33 entries) in cycle ``S + 3`` and leaves as a marker, with its tag and desc as for any marker. If a descriptor for a slot is stored in the slot's prefetch read cycle ``F_n`` or in one of the two cycles after it, the clear of the pending bit made in ``F_n + 2`` is dropped, so the new descriptor stays pending. The terminal's frequency word is looked up when the descriptor arrives, and a ``term_error`` sets ``BMCD_FLAG_COEF_ERROR`` in the stored descriptor, because the burst will be filtered with a frequency word of zero. Reserved rate code 3 is processed as rate code 2 everywhere, and the descriptor keeps its fields.
+
+Entries leave the erasure queue in the order in which they entered it, one per cycle. An entry that enters the queue in cycle ``q`` leaves on ``m0_*`` or ``m1_*`` in the first cycle from ``q + 2`` on in which the lane sends no beat of its own (see `Lane schedule`_) and no earlier entry leaves. A lane beat is never delayed by an erasure marker. In a lane that sends nothing else, an erasure descriptor therefore leaves ``BMCD_TERM_LATENCY + 6`` cycles (10 cycles) after its ``desc_valid``. In a lane busy with rate code 0 blocks of open slots, whose 8 samples are all sent, entries wait for the cycles between the last beat of a unit and the first beat of the next one, or for the cycles left by absent samples and closed slots. At rate codes 1 and 2 every block leaves 4 and 6 of its 8 sample cycles free.
 
 For a burst with start ``(f, b)``, rate ``r``, symbol length ``T_r`` of 2, 4 or 8 ticks and marker lead ``M`` (``MARKER_LEAD_DATA`` for data bursts and 8 for synchronization and acquisition bursts), two times are derived, with ``F_r = D_r - 12``:
 

@@ -506,7 +506,7 @@ These registers drive ``bmcd_tmon`` and ``bmcd_rpt``, whose measurement and repo
      - 0
      - Measurements lost because the report input queue was full
 
-``RPT_PERIOD_FRAMES`` is sampled when a period opens, so a write takes effect from the next period. Keep a period at least 16,448 cycles long, as the monitor description requires.
+``RPT_PERIOD_FRAMES`` is sampled when a period opens, so a write takes effect from the next period. A period shorter than 16,448 cycles makes measurements wait for the drain of the bank it opens in, and they can then be lost (``RPT_LOST``), as the monitor description states.
 
 The counters of the two sections above are kept in the units, like those of ``bmcd_in``. A write to one of them sends a one-cycle clear pulse in the cycle after the access, and the clear-versus-event rule of the event counters applies to that pulse.
 
@@ -537,7 +537,7 @@ Slot enables
      - 0
      - The ``slot_enable`` vector as it is driven now
 
-``slot_enable`` is ``(plan_slot_enable | SLOT_FORCE_ON) & ~SLOT_FORCE_OFF``, registered once, so it lags the plan's vector by one cycle. Force off wins. A burst planned in a slot that stays forced off from its switch to its start still gets one record, a header-only erasure with cause plan error, or one missed report (slot processing description, section Descriptors that never switch).
+``slot_enable`` is ``(plan_slot_enable | SLOT_FORCE_ON) & ~SLOT_FORCE_OFF``, registered once, so it lags the plan's vector by one cycle. Force off wins. ``bmcd_csr`` also drives ``slot_idle``, which is ``~(plan_slot_enable_early | SLOT_FORCE_ON)`` registered once, to ``bmcd_fft``. Force off does not enter it, and the slot processing description, section Idle slots in the front end, gives the reason. A burst planned in a slot that stays forced off from its switch to its start still gets one record, a header-only erasure with cause plan error, or one missed report (slot processing description, section Descriptors that never switch).
 
 Tables
 ------
@@ -605,7 +605,7 @@ The next read of the entry decodes what the injection left, as below. An entry k
    * - 1, data or check bit
      - Single-bit error. Every read that finds it is corrected in flight, counts once in ``CNT_PLAN_CORRECTED`` and raises ``ECC_CORRECTED``. The scrubber writes it back corrected when it passes the entry
    * - 2, data or check bits
-     - Uncorrectable. Every read that finds it counts once in ``CNT_PLAN_UNCORRECTABLE``, raises ``PLAN_UNCORRECTABLE`` and writes the entry address and the physical bank into ``PLAN_ERROR_ADDRESS``. An issue read gives a descriptor with ``PLAN_ERROR`` and ``ERASE``, so the slot and time slot of the entry get a header-only erasure record with cause plan error in every frame, even where the entry is empty. The scrubber counts it on every pass and leaves it
+     - Uncorrectable. Every read that finds it counts once in ``CNT_PLAN_UNCORRECTABLE``, raises ``PLAN_UNCORRECTABLE`` and writes the entry address and the physical bank into ``PLAN_ERROR_ADDRESS``. An issue read gives a descriptor with ``PLAN_ERROR`` and ``ERASE``, so the slot and time slot of the entry get a header-only erasure record with cause plan error in every frame, even where the entry is empty. Only an issue read asserts ``issue_error``, in the cycle its data reaches the issue port. The scrubber counts the entry on every pass and leaves it, and neither its reads nor the checker's assert ``issue_error``
    * - 3 or more
      - The Hsiao code decides, so the word can be read as correctable and be corrected to a wrong entry
 
@@ -690,6 +690,8 @@ Reset
      - Low
    * - ``slot_enable``
      - All low
+   * - ``slot_idle``
+     - All high
    * - ``coef_row``, ``coef_error``
      - Zero until the coefficient sweep ends
    * - ``term_freq``, ``term_error``, ``phase_word``
@@ -723,5 +725,7 @@ The smoke bench in ``dv/smoke/csr`` drives ``bmcd_csr`` alone, with the unit por
      - Reset values and writable bits of the three registers, one data bit and one check bit corrected and counted on each issue read, the same mask twice restoring the entry, two data bits, a data and a check bit and two check bits reaching the issue port as raw data bits with ``issue_error``, ``PLAN_ERROR_ADDRESS`` for both banks, the refusal while locked, ``FLIP`` without its byte strobe, the wait behind 60 back-to-back issue reads, a scrubber pass repairing each single-bit upset once, and an injection in the first cycle after reset waiting for the sweep
    * - Scrubber write-back after a write (test ``scrub_race``)
      - Plan and coefficient writes that reach the memory 1 to 3 cycles after a scrubber read of the same word, which must not be undone by the scrubber's write-back. The test fails if fewer than two such meetings per memory happen
+   * - ``issue_error`` on issue reads only (test ``issue_error_scrub``)
+     - A double-bit upset in the issued bank, found by a scrubber pass (counted and captured) with ``issue_error`` low in every cycle of the pass, then one issue read of the entry asserting it for exactly one cycle and counting once
    * - Coefficient repair (test ``coef_repair``)
      - ``coef_error`` held through taps written in random order, a tap written twice and a refused partial write, ending only with the fourth tap, the count starting over after a new double-bit error, a whole-row write ending the flags of two codewords, the flag ending with the first row read served after the last write, and reset clearing a codeword under repair

@@ -37,15 +37,17 @@ The classes are in ``dv/model/slot`` and are compiled through ``bmcd_slot_pkg.sv
    * - Class
      - Contents
    * - ``bmcd_post_model``
-     - Corner-turn scaling, rotator with the quarter-wave table, NCO, HB1, HB2 and RRC with their kept phases, corrected tags, ``on_time``, switch and marker times, opening markers and open slots, and the erasure of pending descriptors that are replaced or expire. Each lane takes a unit of 8 ticks with its own list of slots and its own hand-over cycle and returns its beats in order, each with its issue cycle in the lane.
+     - Corner-turn scaling, rotator with the quarter-wave table, NCO, HB1, HB2 and RRC with their kept phases, corrected tags, ``on_time``, switch and marker times, opening markers and open slots, and the erasure of pending descriptors that are replaced or expire. Each lane takes a unit of 8 ticks with its own list of slots and its own hand-over cycle and returns its beats in order, each with its issue cycle in the lane. Where the bench gives each unit's arrival cycle and each descriptor's queue cycle, the model also gives every beat the cycle in which it leaves its lane. It then keeps the erasure markers in their lane's queue and places each one at its leave cycle from the erasure-queue rule of the slot processing description, and it makes the expiry checks one per cycle.
    * - ``bmcd_vv_model``
      - Vectoring CORDIC, M-th power table, window sums truncated at the burst edges, unwrapping, decisions, differential decoding, rebuilt symbols and the Es/N0 code with its logarithm table. It returns the open, symbol, close and erase beats of each slot.
    * - ``bmcd_vv_timing``
      - Beat schedule of each demodulator lane: tokens and their ready cycles, slot changes, work cycles, silence tokens and the order of the output
    * - ``bmcd_pre_model``
      - The build A demodulator: pairing of the post samples, the marker, abort, give-up and cut rules, the preamble tone sums with their common scaling, the timing fraction, the nine unique-word correlations, the cubic Farrow interpolator, the decision-directed loop, the beats and the counters. It reuses the CORDIC, the rebuilt-symbol tables and the Es/N0 code of ``bmcd_vv_model``.
+   * - ``bmcd_pre_timing``
+     - Beat times of each build A demodulator lane: queue entries of pairs, markers and silence tokens, the active slot and its change, the extra processing cycles of cuts, late give-ups and ended bursts, and the order of the output
    * - ``bmcd_soft_model``
-     - Max-log LLRs with the 8PSK half-angle metric, scaling and saturation, byte packing and the two header beats with the cause rules
+     - Max-log LLRs with the 8PSK half-angle metric, scaling and saturation, byte packing and the two header beats with the cause rules, the buffer words of every slot and the record queue
    * - ``bmcd_desc_fields``
      - Packing and unpacking of burst descriptors
 
@@ -63,7 +65,9 @@ The check bench of these models (``dv/model/slot/check``) joins them into one pa
    * - ``bmcd_bit_scoreboard``
      - Hard decisions of each record scored against the bits the terminal sent
 
-All three models are bit exact to their pages. The demodulator model decides a burst once its last symbol has arrived, and ``bmcd_vv_timing`` gives each of its beats the cycle in which it leaves, following the beat timing of the demodulator description. Every on-time sample and every opening or abort marker is a token of its lane with the work cycles that the model used for it, a silence token enters by the rules for due tokens, and each decision and ordered erase beat is made in its own work cycle. The lane then sends a close, an erase made at once or the oldest decision, in that order of preference. The schedule starts from the cycle in which each lane beat of post reaches the demodulator, 33 cycles after the lane issues it, and the post model gives every beat its issue cycle from its lane's hand-over and its place in its block. An erasure marker from post's erasure queue has no place in the lane schedule. It leaves no earlier than 34 cycles after it was queued and, in the model, no later than 512 cycles after that or after the hand-over at which the model sends it, so the schedule is run twice, with every such marker at the start and at the end of its window, and each one may hold back one later beat of its lane. The demodulator model sees only the slots of each lane's list while they are open, as the block does. It still runs the filters of the other slots that are not forced off, and drops their samples. The soft model keeps the buffer words of every slot and releases them at the LLR beats that the soft monitor sees at the output. It decides overflow where every cycle of a beat's window gives the same answer and otherwise marks the record as open to overflow, so the scoreboard accepts either record for it. Queue-full drops of soft records are not modelled. Their buffer words are unknown to the model, so the tests that let records drop allow overflow in that window, and the drop count is checked against ``SOFT_DROPPED``.
+All three models are bit exact to their pages. The demodulator model decides a burst once its last symbol has arrived, and ``bmcd_vv_timing`` gives each of its beats the cycle in which it leaves, following the beat timing of the demodulator description. Every on-time sample and every opening or abort marker is a token of its lane with the work cycles that the model used for it, a silence token enters by the rules for due tokens, and each decision and ordered erase beat is made in its own work cycle. The lane then sends a close, an erase made at once or the oldest decision, in that order of preference. The schedule starts from the cycle in which each lane beat of post reaches the demodulator, 33 cycles after the lane issues it, and the post model gives every beat its issue cycle from its lane's hand-over and its place in its block. An erasure marker from post's erasure queue gets its leave cycle from the post model as well, by the erasure-queue rule, from the queue cycle of its descriptor or expiry check and the lane beats already placed (see the post unit bench). The chain gives each descriptor its queue cycle three cycles after its store and each lane its hand-over cycle, lets the model make the expiry checks up to the current cycle, and hands a marker to the demodulator model once no later unit, store or check can move it, which is 33 cycles before it leaves or later. So every input of the demodulator schedule has one cycle. The schedules still keep an early and a late variant of each lane for an input with a window of cycles, and with no such input the two variants agree. The demodulator model sees only the slots of each lane's list while they are open, as the block does. It still runs the filters of the other slots that are not forced off, and drops their samples. The soft model takes the demodulator beats in the order of their input cycle in soft, lane 0 first in a cycle, holding each beat back until no beat with an earlier cycle can still come, also from a burst whose decisions are placed but not yet made. It keeps the buffer words of every slot and the records of the record queue. Words are released at the LLR beats and records completed at the ``tlast`` beats that the soft monitor sees at the output, up to 7 cycles after each beat's input cycle as the soft-output description gives, so the model decides every overflow erasure and every record dropped at the full queue. A dropped record releases the words of its burst at its close or erase beat, and the scoreboard then expects no record for the burst. Only a beat whose input cycle is open could leave a decision open, and the post model now gives every beat its cycle. Where the cycles of such a window gave different answers, the record would be marked open to overflow or to a drop, the scoreboard would accept either outcome, and the run would count the record as not compared.
+
+Every top-level run prints how many records it compared beat for beat (``records_compared``) and how many it did not, by reason: open to overflow, in a relax window of the test, or without a model record. Records that the model drops and that are missing are counted as ``drops_matched``.
 
 Monitor and report model
 ------------------------
@@ -76,29 +80,36 @@ The top-level bench also follows every synchronization and acquisition burst to 
    * - Class
      - Contents
    * - ``bmcd_monitor_path`` (``dv/top/env``)
-     - Feeds the lanes of each unit to ``bmcd_mon_model``, closes every open context at ``frame_relock``, follows the frame starts of the schedule and the writes of ``RPT_PERIOD_FRAMES``, and passes each burst outcome to the report model with a model time
+     - Feeds the lanes of each unit to ``bmcd_mon_model``, closes every open context at ``frame_relock``, follows the frame starts of the schedule and the writes of ``RPT_PERIOD_FRAMES``, gives each burst outcome its cycle on ``s_meas_*`` with ``bmcd_mon_timing``, and builds the report model from the outcomes, the frame starts and the resets
    * - ``bmcd_rpt_model`` (``dv/model/mon``)
-     - Correction periods opened and closed at frame starts, the bank of a beat chosen by its own frame, late beats, the accumulator entry of each terminal, the averages with ``Rc(c)``, acquisition records, and the bits of both record formats
+     - The report unit cycle by cycle: the input queue with the beats that wait at its head for a bank that still holds an earlier period, correction periods opened and closed at ``frame_start`` and run on while their bank still holds an earlier period, the bank or lateness of each beat, the accumulator entry of each terminal, drains under the hold rule with their start and end cycles, the averages with ``Rc(c)``, acquisition records, the record queue with its drops and its output on ``m_report_tready``, and the bits of both record formats
    * - ``bmcd_report_port``
      - Formatter model on ``m_report_tready`` (always ready, random or stalled) and the record monitor, which checks the two-beat framing and the reserved bits
    * - ``bmcd_report_scoreboard``
-     - Record comparison, missing and extra records, the order of reports within a period, and one outcome per planned monitor burst counted from the plans of the schedule
+     - Record comparison, missing, extra and dropped records, the output cycles of every record, and one outcome per planned monitor burst counted from the plans of the schedule
    * - ``bmcd_monitor_plans``
      - Turns data bursts of a random plan into synchronization and acquisition bursts while the plan checker passes, and places a synchronization burst on a silent carrier
 
-Timing reports are matched by terminal and first frame of the period, and acquisition records by frame, time slot and slot. A timing report must carry as many measured and missed bursts as the plans of its period hold for the terminal, and every planned acquisition burst must give one record. At the end of a run the scoreboard reads ``TMON_MEASURED``, ``TMON_NO_MONITOR``, ``TMON_NO_SIGNAL`` and ``TMON_OUTSIDE`` and checks each against the model's outcomes, counting outcomes within 1,000 cycles of the read as either in or out. ``TMON_LOST``, ``RPT_LOST`` and ``RPT_LATE`` must match the model, and ``RPT_DROPPED`` must be 0 unless the test stalls the formatter. In that case the number of model records that never arrived must equal ``RPT_DROPPED``. The ``REPORT_DROPPED`` and ``RECORD_DROPPED`` bits of ``INT_STATUS`` must be set exactly when ``RPT_DROPPED`` and ``SOFT_DROPPED`` are above 0.
+Timing reports are matched by terminal and first frame of the period, and acquisition records by frame, time slot and slot. A timing report must carry as many measured and missed bursts as the plans of its period hold for the terminal, and every planned acquisition burst must give one record. At the end of a run the scoreboard reads ``TMON_MEASURED``, ``TMON_NO_MONITOR``, ``TMON_NO_SIGNAL`` and ``TMON_OUTSIDE`` and checks each against the model's outcomes, counting outcomes within 1,000 cycles of the read as either in or out. ``TMON_LOST``, ``RPT_LOST`` and ``RPT_LATE`` must match the model, and ``RPT_DROPPED`` must equal the model's drops and be 0 unless the test lets the formatter stall. The ``REPORT_DROPPED`` and ``RECORD_DROPPED`` bits of ``INT_STATUS`` must be set exactly when ``RPT_DROPPED`` and ``SOFT_DROPPED`` are above 0.
 
-The report scoreboard also checks the drop rule of the report queue. Each model record gets a window of cycles in which it can reach the queue. For a timing report the window starts at the drain start plus two cycles per terminal surely drained before it and ends 100 cycles after the same count for every terminal that may come before it, plus two cycles per acquisition record near the drain. An acquisition record's window is its model time ±2,000 cycles. A record counts as queued until its ``tlast`` beat, and the queue holds 16 records. The checks are as follows.
+The report model follows the record timing of the monitor description to the cycle. It takes the beats on ``s_meas_*`` in the cycles that the monitor model gives them, the ``frame_start`` pulse one cycle after each frame start of the schedule, and ``m_report_tready`` as the formatter model drove it. From these it takes each beat from the input queue, decides its bank or lateness, starts each drain, reads the touched list under the hold rule and offers every record in its own cycle. A record offered while 16 records are held is dropped. Every other record is queued, and its two beats leave in the first cycles with ``m_report_tready`` high from the cycle after. The scoreboard then checks each record against the port:
 
-- A dropped record must have met at least 16 records that could still be queued, that is records received whose window opens before its own closes and whose ``tlast`` beat comes after its window opens.
-- A record whose window lies inside one run of ``m_report_tready`` low, after its drain started in that run, met 16 queued records if 16 records surely offered before it were still unsent when its window closed. It must then have been dropped.
-- In such a run, no record surely offered before a kept one may be dropped.
+- A record the model sends must arrive with the model's fields, its first beat and its ``tlast`` beat in the model's cycles.
+- A record the model drops, or that a reset cuts from the queue, must never arrive.
+- A record the model still holds at the end must not have arrived.
+- ``RPT_DROPPED`` must equal the model's drops, and ``RPT_LATE`` its late beats.
 
-The monitor path passes each lane beat to the monitor model in the order of its cycle on the lane output, which the lane schedule of the post model gives. A marker counts from that cycle and a sample from the cycle after, in which its context evaluates it. ``frame_relock`` in cycle ``R`` goes in after every marker up to ``R - 1`` and every sample up to ``R - 2``, so a burst whose closing sample leaves in ``R - 2`` keeps its outcome, and one whose closing sample leaves in ``R - 1`` is missed with cause relock, as the monitor description states. A context that sees no beat of its slot for 1,024 cycles is closed with cause relock, as in the block. The outcomes still carry the time of their unit's hand-over plus 400 cycles as model time, for the report model. A synchronization beat whose model time lies within 1,500 cycles of the drain start of its period could be late or in time, so its report is compared only for its totals, which no run below without a re-lock meets. Neither the model nor the checker follows a period shorter than the drain rule allows, in which beats of the new period wait for the drain, so a test that re-locks must keep its periods long enough.
+The monitor model gives each result beat the cycle 21 cycles after the last CORDIC job of its context, with the contexts that closed served in increasing context order and each issuing its jobs in consecutive cycles, and each miss the first cycle after its marker that is free of results and at least four cycles after the previous miss. The monitor description does not say how many register stages lie between a closing sample, an abort marker or ``frame_relock`` and the first job, or between a marker and the miss queue. The model reads the lane register and the sample evaluation of the contexts description as three cycles from a closing sample to the first job and two from a marker or ``frame_relock``, and runs the report model a second time with every beat two cycles later. An erasure marker of post's erasure queue has a window from the cycle after it was queued to 545 cycles after the later of its queue cycle and its hand-over, and it is taken at the start of the window in the first run and at its end in the second. This window opens 33 cycles earlier than the one of the demodulator schedule, because in ``strobe_monitors`` the relock misses of three acquisition bursts reached the report port 22 cycles before a window opening 34 cycles after the queue cycle allows. A record is judged only when both runs give it the same fate, and its beats must then leave between the cycles of the two runs. The order of a touched list in which an erasure marker brought a terminal is open, because the model does not fix the order of erasure markers against other beats. Such a drain sends its reports in the same cycles whatever their order, so the scoreboard compares the set of their output cycles and the number dropped with the model's, and matches the fields by terminal. Each test prints how many records it compared and dropped, and how many it did not judge, with the reason (``report_uncompared``).
+
+The monitor path passes each lane beat to the monitor model in the order of its cycle on the lane output, which the lane schedule of the post model gives. A marker counts from that cycle and a sample from the cycle after, in which its context evaluates it. ``frame_relock`` in cycle ``R`` goes in after every marker up to ``R - 1`` and every sample up to ``R - 2``, so a burst whose closing sample leaves in ``R - 2`` keeps its outcome, and one whose closing sample leaves in ``R - 1`` is missed with cause relock, as the monitor description states. A context that sees no beat of its slot for 1,024 cycles is closed with cause relock, as in the block. The outcomes still carry the time of their unit's hand-over plus 400 cycles as model time, for the monitor counters. A synchronization beat is late or in time by the period state in the cycle in which the report model takes it. Where the two runs disagree, its report is compared only for its totals. The checker ``bmcd_monitor_checker`` does not follow a period shorter than the drain rule allows, in which a period can run on and beats of the new period wait for the drain, so a test that re-locks must keep its periods long enough.
+
+The report model follows the run-on rule and the waiting beats of the record timing rules. At a ``frame_start`` that would end the open period, the period runs on while its bank still holds an earlier period, pending or being drained, whose drain ends in that cycle or later. A synchronization beat of the open period then waits at the head of the input queue, with every beat behind it, until the cycle after that drain ends, and a beat that finds the queue full meanwhile is lost. Each period keeps the start and end cycles of its drain as the model ran it, so they include the delays of beats, acquisition records and the hold rule. ``drain_edge`` reads them, and the first report beat of a period, from both runs of the model.
 
 No top-level run reaches a marker that finds all eight contexts busy, and the cover point ``acquisition_with_monitors_busy`` stays unhit there. The plan checker counts every monitor window in each time slot it touches, its own and the one before, so the windows open at any moment belong to at most two neighbouring time slots and number at most eight (plan description, monitor demand). An early or late strobe does not change this, because ``frame_relock`` closes every open context, the erased markers of the new frame take none, and the only markers that can arrive before the closed contexts are free again belong to the time slot after the closed bursts, which the same count covers (monitor description, contexts). The behaviour is run at unit level by ``unit/tmon`` ``contexts`` and ``smoke/tmon`` ``rules``, and ``scripts/coverage.sh`` counts this point and ``sync_burst_missed_no_monitor`` as covered at unit level when ``contexts`` passes in the same coverage run (see `Coverage`_).
 
 The checker ``bmcd_monitor_checker`` is bound into ``bmcd_top`` beside ``bmcd_top_checker``. It takes the descriptors that plan issues, the frame starts, the measurement stream of ``bmcd_tmon`` and the report port, and it follows ``RPT_PERIOD_FRAMES`` from the APB writes. It checks that a measurement beat names a monitor burst with a legal cause, that no more beats than planned bursts appear, that every timing report holds exactly the synchronization bursts planned for its terminal in its period, and that every acquisition burst gives exactly one record. At the end of the run an outcome still missing after 60,000 cycles (timing reports) or 120,000 cycles (acquisition records) is an error unless a report was dropped.
+
+Every unit checker of build S is bound in ``top_s`` as well. ``dv/top_s/bmcd_top_s_binds.sv`` binds the CSR and plan checkers, and ``dv/top_s/files.f`` adds the checkers of ``bmcd_in``, ``bmcd_pfb``, ``bmcd_fft``, ``bmcd_post``, ``bmcd_vv`` and its context memory, ``bmcd_soft``, ``bmcd_tmon`` and ``bmcd_rpt``, which carry their own bind statements, beside the top and monitor checkers. All 36 ``top_s`` tests pass with these checkers bound, and none of their assertions fires (``JOBS=2 PARALLEL=2 scripts/run_tests.sh top_s``, 2 hours 25 minutes of test time on the shared machine). ``top_loop`` builds from the same file list, and its closed loop has not been run with them.
 
 Monitor runs
 ^^^^^^^^^^^^
@@ -125,19 +136,25 @@ The monitor tests are part of ``top_s`` (``BUILD_DIR=build JOBS=2 scripts/run_te
      - 73 of 73 records bit exact
    * - ``bad_input``
      - As before, with 12 monitor bursts, one synchronization burst on a silent carrier, and ``m_report_tready`` low for two frames
-     - Every record bit exact, 4 timing reports dropped and counted in ``RPT_DROPPED``, 7 no-signal misses, every planned outcome present or dropped, and the drop rule checked on the dropped reports and on those kept in the stall. The run ends with an empty plan and reads the counters after the output has drained
+     - Every record bit exact, 4 timing reports dropped and counted in ``RPT_DROPPED``, 7 no-signal misses, every planned outcome present or dropped. All 76 report records and the 4 drops are judged to the cycle, none left open. The run ends with an empty plan and reads the counters after the output has drained
    * - ``plan_rewrite``, ``rate_edge``, ``reset_traffic``
      - As before, with 8 or 12 monitor bursts and both ready inputs at random
      - 76, 33 and 19 records bit exact
    * - ``strobe_monitors``
      - ``strobe`` (missing, early and late strobe) with 12 monitor bursts and periods of three frames, because the late strobe leaves a frame of 873 cycles and a one-frame period would break the period rule of the monitor description
-     - 47 of 47 records bit exact (15 timing reports, 32 acquisition records), no record open to a re-lock
+     - 47 of 47 records bit exact (15 timing reports, 32 acquisition records), no record open to a re-lock, every record's output cycles within those of the two report model runs
    * - ``monitor_count``
      - Plans of ``L_TS`` 40 with synchronization bursts at rate code 0, each after a plan without monitors: nine and then eight bursts of 16 symbols at ``N_TS`` 1, nine (4 and 5) and then eight (4 and 4) bursts of 158 symbols that spill at ``N_TS`` 2, and the same in time slots 1 and 2 at ``N_TS`` 3. Each accepted plan runs for three or four frames, ``m_report_tready`` high 70% of the cycles.
      - Every nine rejected for monitor overload and every eight accepted, as the model gives. 104 of 104 timing reports bit exact, ``TMON_MEASURED`` 104 and ``TMON_NO_MONITOR`` 0
+   * - ``drain_edge``
+     - ``N_TS`` 2 and ``L_TS`` 40 with four synchronization bursts of 128 symbols in time slot 1, active from frame 1, so the period of frame 0 is empty. The strobe of frame 2 comes one cycle after that of frame 1, which erases the bursts of frame 1 and closes its period one cycle after the empty one. ``m_report_tready`` is always high
+     - The first report of frame 1's period must be on ``m_report_*`` 8,203 cycles after the strobe of frame 1, that is 7 cycles after its drain starts two cycles after the empty drain. A start one cycle earlier (an empty drain ending in its start cycle) or later (an empty drain taking the 3 cycles of a read) moves it, and both runs of the report model must give the same drain start and report cycle
+   * - ``report_stall``
+     - 32 synchronization bursts of 128 symbols a frame at rate code 0, each from its own terminal, for three frames of one-frame periods, ``m_report_tready`` high 25% of the cycles. The test fails unless the hold rule stops a drain, a report is dropped and every record is judged
+     - 96 timing reports, of which 71 sent and 25 dropped exactly as the report model gives, every sent report in its first and ``tlast`` cycles, the hold rule active in 22 cycles, none left open
    * - ``coef_error_monitors``
      - ``coef_error`` with 12 monitor bursts and both ready inputs at random, which draws another coefficient
-     - 1,350 records, of which 1,060 compared bit for bit, 123 flagged with the coefficient error, 735 clean after the repair, and 47 of 47 report records bit exact. The repair writes all four coefficients of the corrupted codeword in tap order, because a write to a codeword with an uncorrectable error leaves its other coefficients unrepaired. The model follows each write: the written coefficient replaces the zero, the others stay zero until written, and the error mark ends with the first write. It takes each change at the beam edge after the APB write returns, which can be one tick later than the row read of the block, so the records around both edges are not compared
+     - 1,350 records, all compared bit for bit and none left uncompared, 123 flagged with the coefficient error, 735 clean after the repair, and 47 of 47 report records bit exact. The repair writes all four coefficients of the corrupted codeword in tap order, because a write to a codeword with an uncorrectable error leaves its other coefficients unrepaired. The model follows each write from the first tick that the register description gives for it, the first whose newest sample is at the beam port 8 cycles or less before the write's PREADY. The write with both ``ECC_INJECT`` bits zeroes the codeword, the first repair write merges into the zeros, and the coefficient-error mark holds until all four coefficients have been written. ``coef_error`` (seed 7) compares 1,417 of 1,417 records the same way, 128 of them flagged
    * - ``closed_loop`` (``make closed-loop``)
      - 256 terminals, 128 synchronization bursts of 64 symbols per frame at Es/N0 12 dB (``N_TS`` 32, ``L_TS`` 19) in two alternating plans, periods of two frames, starting offsets within ±0.4 symbol, drift up to 0.002 symbol per frame, corrections applied 30,000 cycles into the frame after the report and counted only from a period that measured the previous one, 17 frames
      - Every terminal corrected at least four times, worst offset after the third correction 2.73% of a symbol (limit 5%), 1,920 reports bit exact. The run takes about 30 minutes on a loaded machine.
@@ -355,6 +372,8 @@ These results come from one run of each test with the seed in ``tests.txt``, aft
      - Passes. 1,670 records, all compared with the model and none left open to overflow, of which 398 are relock erasures and 40 plan-error erasures of the descriptors replaced in forced-off slots. Both lanes took the cut unit after their last flush block, 24 demodulator beats got no leave cycle (silence tokens that the block dropped), and the strobe, relock, plan-error and drop counters match. 0.9 min.
    * - ``top_a`` ``force_relock`` (32)
      - Passes. 1,630 records, all compared with the model, of which 420 are relock erasures and 40 plan-error erasures of replaced descriptors, ``SOFT_PLAN_ERROR`` 40, both lanes busy at the cut unit. 3.1 min.
+
+After the model took over record drops and the order of soft input cycles, and the coefficient writes took the tick of the register description, the following ``top_s`` runs were repeated on the same seeds. Each compares every record it receives with the model, and none is left uncompared: ``coef_error`` 1,417 records, ``coef_error_monitors`` 1,350, ``bad_input`` 1,848 with 120 records dropped as the model gives (equal to ``SOFT_DROPPED``), ``soft_margin`` 384, ``soft_overflow`` 384 with 18 overflow erasures, ``full_load`` 2,085, ``strobe_faults`` 4,004 (38 beats without a leave cycle, from silence tokens that the block drops), ``replace`` 891 and ``plan_upset_stall`` 1,173. ``plan_upset_dense`` (1,429), ``relock_long`` (2,542) and ``force_relock`` (1,670, with 24 beats without a leave cycle) fill the record queue with erasures and were run as well. All of them pass.
 
 Before the re-lock, flush, silent-slot and buffer changes, ``strobe_faults`` found bursts without a record, doubled relock and clean records and a ``SOFT_RELOCK`` count above the records delivered, ``relock_long`` lost 1,512 records to the full record queue, ``silence`` left a burst that waited for its lag symbols open until its slot was used again, and ``soft_margin`` gave 64 overflow erasures.
 
@@ -602,7 +621,7 @@ The test or run that covers each row of the design review is given in the last c
 Post unit bench
 ---------------
 
-The post unit bench in ``dv/unit/post`` drives ``bmcd_post`` alone and compares both lanes beat for beat with ``bmcd_post_model``. Every field of every beat is compared (marker, slot, tag, rate, ``on_time``, data, marks and descriptor), and the beats of each lane must arrive in the model's order. The bench takes the model's expected beats for a unit at the cycle in which it hands that unit to the DUT.
+The post unit bench in ``dv/unit/post`` drives ``bmcd_post`` alone and compares both lanes beat for beat with ``bmcd_post_model``. Every field of every beat is compared (marker, slot, tag, rate, ``on_time``, data, marks and descriptor), and every beat must leave its lane in the very cycle that the model gives it, so order and timing are both checked, erasure markers included. The bench takes the model's beats for a unit at the cycle in which it hands that unit to the DUT and gives the model the unit's arrival two cycles after the first pair of the next unit. It gives each descriptor its queue cycle ``BMCD_TERM_LATENCY + 4`` cycles after its ``desc_valid``. Each cycle it lets the model make the expiry checks up to the next cycle and place the erasure markers whose leave cycle no later unit, descriptor or expiry can still change, that is those queued up to 4 cycles ahead and leaving up to 40 cycles ahead.
 
 .. list-table::
    :header-rows: 1
@@ -612,7 +631,7 @@ The post unit bench in ``dv/unit/post`` drives ``bmcd_post`` alone and compares 
    * - ``bmcd_post_generator``
      - Burst plan per slot and time slot, descriptors, rate guards and the slot enables of every unit
    * - ``bmcd_post_stream_driver``
-     - FFT stream with one tick every 40 cycles, 32 pairs in random order with 8 random gap cycles, ``bin_a`` from 0 to 31 and ``bin_b`` from 32 to 63, tags as in the time base, noise on every input while ``s_valid`` is low
+     - FFT stream with one tick every 40 cycles, 32 pairs in random order with 8 random gap cycles (the last 8 cycles of every tick in ``erasure_queue_depth``), ``bin_a`` from 0 to 31 and ``bin_b`` from 32 to 63, tags as in the time base, noise on every input while ``s_valid`` is low
    * - ``bmcd_post_desc_driver``
      - Descriptors of time slot ``t + 1`` from the first pair of unit 1 of time slot ``t`` (plus ``+issue_delay``), one a cycle in slot order
    * - ``bmcd_post_lookup``
@@ -655,6 +674,32 @@ You run the bench, and its build A variant with a data marker lead of 4, with:
      - ``L_TS`` of 19 with rate codes 0 and 1, and descriptors issued 160 cycles late
    * - ``scoreboard_self_check``
      - One lane 0 beat corrupted in the monitor, which must give exactly one mismatch
+   * - ``erasure_queue_depth``
+     - The erasure queue of lane 0 filled to its 33 entries, as below
+   * - ``erasure_idle_lane``
+     - Bursts in lane 1 only, and eight erasure-only descriptors for lane 0 slots, three of them in consecutive cycles. Each must leave exactly ``BMCD_TERM_LATENCY + 6`` (10) cycles after its ``desc_valid``.
+   * - ``erasure_busy_lane``
+     - Every lane 0 slot open at rate code 0 in every time slot, and six erasure-only descriptors for lane 0 sent while the lane sends the beats of a unit. They must leave in consecutive cycles from the first cycle after the unit's last beat.
+
+``erasure_queue_depth`` fills the erasure queue of lane 0 to its depth of 33, with one expiry followed by an issue in which every plan entry of the lane is uncorrectable. Slots 0 to 30 carry data bursts of full length at rate code 0 in every time slot but one, so lane 0 sends a sample in every cycle of its blocks. Slot 31 is never enabled and gets a single burst, whose descriptor expires when the unit holding its start arrives. The stream keeps its gap cycles at the end of every tick, so each unit arrives exactly 320 cycles after the one before, and the descriptor driver times the rest from the start of the previous unit. 52 erasure-only descriptors for the slots of lane 1 reach their store in every cycle from 3 cycles before that arrival, so no expiry check is made until lane 0 has started to send the unit's beats. The check comes in the one cycle without a store, and in the next 32 cycles one erasure-only descriptor with ``PLAN_ERROR`` reaches its store for each slot of lane 0, the whole issue of the time slot in which slots 0 to 30 have no burst. The expiry and the 32 erasures wait in the queue until the lane's blocks end.
+
+The bench reads the occupancy of both queues through a hierarchical reference to the queue's ``count_reg`` and fails the test unless lane 0 reaches 33 entries. From its own stimulus it also checks that each of the 85 erasures leaves exactly once, on its own lane, as the descriptor it was sent with ``ERASE`` added. That covers slot, frame, time slot, start and cause, which is ``PLAN_ERROR`` for the uncorrectable entries and ``ERASE`` alone for the expiry. Every beat is compared with the model at its cycle as in the other tests, the expiry and the 32 erasures included, so the test also checks that the expiry check waits for the 52 stores. Mutant row 79 cuts the queue to 32 entries.
+
+In ``erasure_idle_lane`` and ``erasure_busy_lane`` the bench also checks the leave rule from the lane output alone, apart from the model. For every erasure it sent, the marker must leave no earlier than ``BMCD_TERM_LATENCY + 6`` cycles after its ``desc_valid``, and every cycle from then to the one before the marker must carry a beat of the same lane. In ``erasure_idle_lane`` the marker must leave in that first cycle, and in ``erasure_busy_lane`` at least one marker must follow a lane beat of its own, that is the last beat of the unit. In the run with seed 102 all eight erasures leave 10 cycles after their ``desc_valid``. In the run with seed 103 the six erasures leave in the six cycles after the unit's last beat, 62 to 237 cycles after their ``desc_valid``, and 51,078 lane 0 beats are compared at their cycle.
+
+.. list-table:: Result of ``erasure_queue_depth`` (seed 101)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Peak occupancy, lane 0 and lane 1
+     - 33 and 1
+   * - Erasures made and seen, each exactly once
+     - 85 and 85
+   * - Beats compared with the model, lane 0 and lane 1
+     - 45,138 and 52
+   * - Bursts with one marker and all on-time samples
+     - 217 of 217
 
 The build A variant in ``dv/unit/post/lead4`` builds post with ``BUILD_A`` set, so every data burst carries the 56-symbol preamble and unique word ahead of its data and the accounting expects on-time samples over all of them. It runs ``mixed``, ``rate2_full`` and ``rate_guard`` as above, plus ``mixed_rate01`` (rate codes 0 and 1 with random words), ``rate2_long_time_slot`` (rate code 2 with ``L_TS`` of 27) and ``words_preamble``. In ``words_preamble`` every slot carries data bursts of one rate in every time slot (``N_TS`` of 2, ``L_TS`` of 72), each as long as the build A plan allows, so the planned end of one lies 8 symbols before the start of the next. Neighbouring bursts belong to different terminals with different nonzero frequency words, and the test fails unless every such pair has a word time that the preamble and unique word move, compared with a release timed from the data length alone. The run plans 256 bursts with 192 such pairs, all of which the header moves, and every burst gets one marker and all of its on-time samples. With the release timed from the length alone the same run fails on the first samples after the early word change.
 
@@ -716,7 +761,7 @@ The bench does not yet cover re-lock, erase descriptors, descriptor replacement,
 Monitor bench
 -------------
 
-The monitor bench in ``dv/unit/tmon`` drives ``bmcd_tmon`` alone through its two post lanes and compares every beat on ``m_meas_*`` with the monitor model in ``dv/model/mon``. The monitor description makes the measurement exact, so every field of every beat must match bit for bit, and the counters must match at the end of each run. Beats are matched to bursts by frame, slot and time slot, because results and immediate misses may leave in any order that the description allows. The bound checker ``bmcd_tmon_checker`` is compiled into the bench.
+The monitor bench in ``dv/unit/tmon`` drives ``bmcd_tmon`` alone through its two post lanes and compares every beat on ``m_meas_*`` with the monitor model in ``dv/model/mon``. The monitor description makes the measurement exact and gives the cycle of every beat, so every field of every beat must match bit for bit, in the cycle the model gives, and the counters must match at the end of each run. A beat is matched to its burst by frame, slot and time slot for its fields, and a beat of another burst, a beat in a cycle the model leaves empty and a model beat with none from the DUT are errors of their own. The bound checker ``bmcd_tmon_checker`` is compiled into the bench.
 
 .. list-table::
    :header-rows: 1
@@ -728,13 +773,13 @@ The monitor bench in ``dv/unit/tmon`` drives ``bmcd_tmon`` alone through its two
    * - ``bmcd_mon_context``
      - One burst: the half-symbol position of each tag across frame edges, the measured region and its halves, the tone sums, the 21 unique-word sums, the closing position and the result with the no-signal rule (flagged for acquisition bursts), the peak and neighbour rules, the window edge at ±8.25 symbols and the outside rule on the peak pair against the level of each half
    * - ``bmcd_mon_model``
-     - Eight contexts taken lowest first, flagged markers, abort markers, ``frame_relock``, the 1,024-cycle time-out, no-monitor misses, the expected beat of every burst and the counters
+     - Eight contexts taken lowest first, flagged markers, abort markers, ``frame_relock``, the 1,024-cycle time-out, no-monitor misses, the expected beat of every burst and the counters. With ``timed`` set it also runs the job scheduler and the miss queue cycle by cycle and frees each context in the cycle of its result beat
    * - ``bmcd_tmon_burst``, ``bmcd_tmon_stream``
      - Planned bursts with their terminal signal, and the matched-filter samples of each slot
    * - ``bmcd_tmon_env``
      - Lane schedule, drive, scoreboard, counter checks and the figures of each test
 
-The model does not time the CORDIC. It frees a context in the cycle in which the DUT's beat for that burst appears, and the scoreboard checks that every result beat leaves within 240 cycles of the sample that closed its context. The bench shows the model the slot of every valid beat, marker or sample, and the model keeps the cycle of the last one for each open context. After the beats of each cycle it closes with cause relock every context whose slot has been silent for 1,024 cycles, and a timed-out context counts as closed in that cycle for the 240-cycle check.
+The bench sets ``timed``, and the model then follows the jobs and latency rules of the monitor description. A lane beat in cycle ``m`` is shown to the model in ``m``. A closing sample closes its context in ``m + 2``, an abort marker or a time-out in ``m + 1``, and ``frame_relock`` in ``R`` closes in ``R + 1`` every context loaded by then. In each cycle with no job, or with the last job of a context, the lowest-numbered context closed before that cycle and still waiting is picked, and it issues 27 jobs for an acquisition burst of at least 64 symbols, 6 for a synchronization burst and one empty job otherwise, from the next cycle on. Its result beat is 21 cycles after its last job, and the context is free in that cycle, so a marker in the cycle before can take it. A miss enters in ``m + 1``, lane 0 first, and leaves in the first cycle from ``m + 3`` on with no result beat and no miss in the three cycles before. It is lost when 64 misses that entered before it have not been on ``m_meas_*`` by ``m + 1``, a miss of lane 0 in the same cycle counting for lane 1. No test of the suite loses a miss. Before each cycle's beats the model is run up to the next cycle, so a marker sees the contexts freed and the misses sent in its own evaluation cycle. A close by a sample that left post in ``R - 1`` is taken over by ``frame_relock`` in ``R``, as the monitor description states. The top-level monitor path leaves ``timed`` clear and frees a context when it takes the result, as before.
 
 Samples
 ^^^^^^^
@@ -808,13 +853,22 @@ The suite takes about 85 s, build included.
    * - ``paused_stream_1023``, ``paused_stream_1024``
      - One synchronization context on lane 0 whose slot then sends a data marker after 1,000 cycles, a sample inside the region after 1,023 or 1,024 more cycles and the closing sample after 1,000 more, all samples zero
      - No time-out, then one no-signal beat for the burst
+   * - ``context_reuse``
+     - Eight open contexts. Context 0 closes alone on the closing sample of an acquisition burst of 96 symbols, so its result is due 51 cycles later, in cycle ``t``. A synchronization marker on lane 1 in ``t - 2``, then an acquisition marker of 96 symbols on lane 0 in ``t - 1`` with its samples after it. The other seven contexts time out
+     - The marker in ``t - 2`` is a no-monitor miss in ``t + 1``. The marker in ``t - 1`` takes context 0 and its result, bit exact against a freshly loaded model context, is 51 cycles after its closing sample. Every beat in its model cycle
+   * - ``miss_spacing``
+     - A context closed by an abort marker, so its relock beat is due 24 cycles later. Eight erased markers on lane 1 in consecutive cycles from ``f``, placed so that the result beat takes ``f + 11``, the third due cycle of the misses
+     - Misses in ``f + 3`` and ``f + 7``, the collided one in ``f + 12`` and the others 4 cycles apart to ``f + 32``, stated in the test and checked against the beats as well as against the model
+   * - ``relock_edge``
+     - Two synchronization bursts of 64 symbols, whose closing samples leave on lane 0 in ``R - 2`` and on lane 1 in ``R - 1`` of a ``frame_relock`` in ``R``
+     - The first burst measured, bit exact, in ``R + 28``, the second missed with cause relock in ``R + 29``, after the six jobs of the first
 
-Every test also checks that ``stat_lost`` stays zero and that no beat appears during reset or in the first cycle after it.
+Every test also checks that ``stat_lost`` matches the model, zero in every test of the suite, and that no beat appears during reset or in the first cycle after it. The cycle of a stated beat is checked in the test as well as against the model, so ``context_reuse`` fails if a context is free only from the cycle after its result beat or already in the cycle before, and ``miss_spacing`` fails if the misses behind the collided one keep the 4-cycle grid. A test of the full miss queue cannot run in this bench, because ``bmcd_tmon_checker`` asserts that no miss is ever lost.
 
 Results
 ^^^^^^^
 
-All 20 runs pass, and every beat matches the model. The per-burst bound of the monitor description is 0.63% at these conditions.
+All 23 runs pass, and every beat matches the model in its fields and its cycle. The per-burst bound of the monitor description is 0.63% at these conditions.
 
 .. list-table::
    :header-rows: 1
@@ -889,7 +943,7 @@ Over the 768 bursts the RMS is 0.679%. Without noise the RMS is 0.227%, with a m
      - 149 (8)
      - 1.21%
 
-In ``acquisition_grid`` (4 bursts per offset and sign) and ``acquisition_grid_long`` (8), every burst at ±7.5 and ±8 symbols had the right whole symbol, and every burst at ±8.5, ±9, ±10, ±10.5, ±12, ±16 and ±20 symbols was flagged. Outside the suite, ``acquisition_far`` at 240 bursts with seeds 205 to 210, ``acquisition_grid_long`` with seeds 211 to 213 and ``acquisition_outside`` with 40% outside and seeds 301 to 303 also passed, so every burst outside the window was flagged there. In ``relock_erase_all`` the miss queue reached 56 of its 64 entries, and the last of the 74 beats left 226 cycles after the last erased marker. In ``stopped_stream`` the markers came in cycle 11, the model closed both contexts in cycle 1035, and their relock beats left in cycles 1059 and 1060. In ``paused_stream_1023`` and ``paused_stream_1024`` the data marker and the sample after 1,023 or 1,024 cycles kept the context open, and it closed on its last sample.
+In ``acquisition_grid`` (4 bursts per offset and sign) and ``acquisition_grid_long`` (8), every burst at ±7.5 and ±8 symbols had the right whole symbol, and every burst at ±8.5, ±9, ±10, ±10.5, ±12, ±16 and ±20 symbols was flagged. Outside the suite, ``acquisition_far`` at 240 bursts with seeds 205 to 210, ``acquisition_grid_long`` with seeds 211 to 213 and ``acquisition_outside`` with 40% outside and seeds 301 to 303 also passed, so every burst outside the window was flagged there. In ``relock_erase_all`` the miss queue reached 56 of its 64 entries, and the last of the 74 beats left 226 cycles after the last erased marker. In ``stopped_stream`` the markers came in cycle 11, both contexts closed in cycle 1036, 1,024 cycles after the markers were evaluated, and their relock beats left in cycles 1059 and 1060, the cycles the model gives for two empty jobs in context order. In ``paused_stream_1023`` and ``paused_stream_1024`` the data marker and the sample after 1,023 or 1,024 cycles kept the context open, and it closed on its last sample. In ``context_reuse`` the closing sample of context 0 left in cycle 725, its result beat came in cycle 776, the marker of cycle 775 took the context and the marker of cycle 774 was missed in cycle 777. In ``miss_spacing`` the eight misses left 3, 7, 12, 16, 20, 24, 28 and 32 cycles after the first erased marker.
 
 Known issues
 ^^^^^^^^^^^^
@@ -927,6 +981,8 @@ Preamble demodulator model
 ``bmcd_pre_model`` in ``dv/model/slot`` follows the build A demodulator page. It pairs the post samples of each slot, sorts the markers and applies the pending, abort, give-up and cut rules. For each started burst it keeps every sample from pair 0 on, measures the timing fraction from the tone sums of samples 12 to 31 once pair 15 has arrived, and correlates the unique word at the nine whole offsets once pair 60 has arrived. Data symbol ``k`` is interpolated, tracked and decided when pair ``k + 11`` arrives, so the beats of a slot come in the order of the page. The CORDIC, the rebuilt symbol tables and the Es/N0 code are those of ``bmcd_vv_model``, as the page prescribes.
 
 ``bmcd_pre_model`` counts the units it is handed for the give-up token of a pending burst, which can differ from the time base by one unit. Pair 0 of a burst comes at most 5 units after its marker, so the difference matters only after a re-lock flush, where the scoreboard relaxes the records anyway.
+
+``bmcd_pre_timing`` places every beat of the model at the cycle in which it reaches ``bmcd_soft``, by the beat times of the build A demodulator page. The model gives each queue entry (a pair, an opening or abort marker, a silence token) the beats made in its processing cycles. A pair enters in the cycle after the lane beat that ends the wait of its on-time sample, a marker in the first free cycle after its beat, and a silence token by the due rule of the page. Each entry is processed when it reaches the head, 4 cycles later when it changes the active slot, and takes one more cycle for each cut, late give-up or ended burst. Decisions and ordered erase beats are ready 33 cycles after they are made and erase beats made at once 2 cycles after their marker, and the output sends a close, an erase made at once or the oldest ready beat, one a cycle. The demodulator sees only the beats of the slots that the lanes send, as in build S, so a skipped block restarts no silence count. As in build S, an erasure marker outside the lane schedule is placed at both ends of its window, and a silence token that a later beat of its slot cancels leaves its beats without a time.
 
 The comparison was tried once against a deliberate fault in a copy of the model. With the integral gain of the loop halved (``nu + 2 e``), ``full_load`` reported 488 errors over its 600 records. A change of the Farrow rounding constant from 16,384 to 16,383 went unnoticed in the same run, because it alters an interpolated value only when ``5461 H1 + 16384`` is a multiple of 32,768.
 
@@ -1005,6 +1061,8 @@ The runs below were made one by one with the bench binary, on the commit given. 
      - ``f2efd74``
      - 10 empty slots, one saturated frame and ``m_soft_tready`` low for up to 168,960 cycles, then an empty plan until the output has drained. 1,920 records, all bit exact, with 297 no-signal and 219 saturation erasures, and ``SOFT_RECORDS`` equal to the 1,920 records received. 128 records dropped, equal to ``SOFT_DROPPED`` and to the planned bursts without a record
 
+With the beat times of ``bmcd_pre_timing`` (commit ``57e4b8a``) every demodulator beat of build A has its input cycle in soft, and the soft model decides overflow and drops as in build S. These runs were repeated on the same seeds, and each compares every record it receives with none left uncompared and none of its beats without a time: ``full_load`` 594 records, ``bad_input`` 1,920 with 128 records dropped as the model gives (equal to ``SOFT_DROPPED``), ``coef_error`` 1,368 with 192 flagged and 792 clean after the repair, ``forced_off`` 937, ``silence`` 384, ``force_relock`` 1,630 and ``plan_upset_stall`` 1,088. The other ``top_a`` tests gave ``preamble_ser`` 704, ``plan_rewrite`` 1,575, ``rate_edge`` 980, ``min_slot`` 576, ``reset_traffic`` 990 (16 beats without a time, cut by the reset), ``frequency_release`` 832, ``early_late`` 832, ``plan_upset_corrected`` 1,372 and ``plan_upset_erasure`` 1,881, also with none left uncompared. All sixteen pass. They were run one by one with the bench binary, because the machine was loaded and ``scripts/run_tests.sh`` stopped the first three at its 1,200-second limit.
+
 .. list-table:: Loss at every rate (``preamble_ser``)
    :header-rows: 1
 
@@ -1058,7 +1116,7 @@ On ``36c2b2c`` ``frequency_release`` failed: every record matched the model, but
 
 DE-8PSK at rate code 2 loses 1.59 dB, about 1 dB more than at rate code 0, with the same relative residual frequency. It is within its limit, and the cause has not been looked into.
 
-The test ``rate_edge`` stopped in its first build A run because its plan without the guard kept the build S time slot, which holds no preamble burst at rate code 1. The time slot is now widened like the others, and the test has not been run since. The soft records are scored, and the timing reports of build A are not yet compared with a model.
+The test ``rate_edge`` stopped in its first build A run because its plan without the guard kept the build S time slot, which holds no preamble burst at rate code 1. The time slot is now widened like the others, and the test passes (980 records, all compared with the model, on commit ``57e4b8a``). The soft records are scored, and the timing reports of build A are not yet compared with a model.
 
 Formal
 ------
@@ -1105,9 +1163,9 @@ Proofs
      - A beat offered while ``m_soft_tready`` is low stays valid with the same ``tdata`` and ``tlast``. No beat is pushed into a full output FIFO, so none is lost, and no beat is offered in reset.
      - ``soft output changed while stalled`` and ``formal_out_fifo_room`` in ``bmcd_soft_checker``
 
-The checker properties run in every bench that compiles the checker: ``bmcd_tmon_checker`` in ``unit/tmon``, ``smoke/tmon``, ``smoke/top`` and ``top_a``, ``bmcd_soft_checker`` in ``smoke/soft``, ``smoke/top`` and ``top_a``, ``bmcd_rpt_checker`` in ``smoke/rpt``, ``smoke/top`` and ``top_a``, and ``bmcd_plan_checker`` in ``smoke/plan``, ``smoke/plan/build_a``, ``smoke/top`` and ``top_a``.
+The checker properties run in every bench that compiles the checker: ``bmcd_tmon_checker`` in ``unit/tmon``, ``smoke/tmon``, ``smoke/top``, ``top_s`` and ``top_a``, ``bmcd_soft_checker`` in ``smoke/soft``, ``smoke/top``, ``top_s`` and ``top_a``, ``bmcd_rpt_checker`` in ``smoke/rpt``, ``smoke/top``, ``top_s`` and ``top_a``, and ``bmcd_plan_checker`` in ``smoke/plan``, ``smoke/plan/build_a``, ``smoke/top``, ``top_s`` and ``top_a``.
 
-The proofs of ``bmcd_plan`` and ``bmcd_soft_out`` replace the RAM wrappers with stand-ins whose read data is free (``bmcd_ram_1r1w_free.sv``, ``bmcd_ram_sp_free.sv``), so the properties hold for any memory contents. All other logic, the CORDIC and correlators of ``bmcd_tmon`` included, is the RTL. The proof of ``bmcd_tmon`` reads a stand-in for ``bmcd_clock_gate`` that passes the clock through (``bmcd_clock_gate_pass.sv``), because the prover takes one clock. It therefore covers the monitor logic with every gate open, and the simulations cover the gating. Each script maps small arrays to flops with ``memory_map``, because induction over arrays kept as solver arrays did not finish in ten minutes. The harnesses of ``bmcd_fifo``, ``bmcd_fifo2``, ``bmcd_tmon`` and ``bmcd_soft_out`` also assert internal invariants (pointer distance against occupancy, the tracked token in its entry, one result in flight per scheduled context), which the induction needs and which are proved with the rest.
+The proofs of ``bmcd_plan`` and ``bmcd_soft_out`` replace the RAM wrappers with stand-ins whose read data is free (``bmcd_ram_1r1w_free.sv``, ``bmcd_ram_sp_free.sv``), so the properties hold for any memory contents. All other logic, the CORDIC and correlators of ``bmcd_tmon`` included, is the RTL. The proofs of ``bmcd_tmon`` and ``bmcd_soft_out`` read a stand-in for ``bmcd_clock_gate`` that passes the clock through (``bmcd_clock_gate_pass.sv``), because the prover takes one clock. They therefore cover the logic with every gate open, and the simulations cover the gating. Each script maps small arrays to flops with ``memory_map``, because induction over arrays kept as solver arrays did not finish in ten minutes. The harnesses of ``bmcd_fifo``, ``bmcd_fifo2``, ``bmcd_tmon`` and ``bmcd_soft_out`` also assert internal invariants (pointer distance against occupancy, the tracked token in its entry, one result in flight per scheduled context), which the induction needs and which are proved with the rest.
 
 Results
 ^^^^^^^
@@ -1388,6 +1446,8 @@ Mutants
    python3 scripts/mutants.py run pre
    python3 scripts/mutants.py run 2 12 48
 
+Row 79 was added by hand rather than drawn. It cuts the erasure queue of each post lane (``ERASE_DEPTH`` in ``bmcd_post_output``) from 33 to 32 entries and is run against ``unit/post`` ``erasure_queue_depth``, the only test that fills the queue. ``scripts/mutants.py run 79`` reports it killed. In a copy with the fault, the assertion ``erase_queue_lane0`` of the post checker stops the run when the 33rd entry meets a full queue. With that stop lifted (``+verilator+error+limit+100``) the test fails on its own checks as well: the plan-error erasure of slot 31 never leaves, 84 of 85 erasures are seen, and the queue peaks at 32.
+
 Equivalence proofs
 ^^^^^^^^^^^^^^^^^^
 
@@ -1442,3 +1502,5 @@ The table gives the rows proved by eqy, run with ``scripts/mutants.py run 48`` a
      - equivalent
 
 Row 48 took 2 to 3 minutes. Rows 2 and 12 took 17.5 minutes together, run side by side on the shared machine, because each has more than 500 partitions and eqy runs every partition of the control as well. The other rows and ``make mutants`` as a whole were not run with this script.
+
+Rows 57 to 62 cover the clock gates of ``bmcd_csr`` and the rule that only issue reads drive ``issue_error``. Each of rows 57 to 61 takes one term out of a gate's enable, so that the gate closes in a cycle in which its flops still have to change (the last cycle of a coefficient access or of an APB transfer, the decode stage of a table read, a counter clear or the end of a clear pulse). Row 62 lets every decoded read of a plan bank drive ``issue_error`` again. ``scripts/mutants.py run 57 58 59 60 61 62`` killed all six in ``smoke/csr``.

@@ -5,17 +5,23 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD_DIR:-$root/build}
 [[ $build == /* ]] || build=$PWD/$build
+# POWER_BUILD=a runs bmcd_pre of build A as a netlist; the block sums come from build S
+power_build=${POWER_BUILD:-s}
+filelist=rtl/bmcd_$power_build.f
 out=$build/power
+[ "$power_build" = s ] || out=$build/power_$power_build
 lib_dir=${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow}/platforms/asap7/lib/NLDM
 limit=0.45
 seed=21
 export TMPDIR=/tmp
 
 # Units run together share one bench build, the groups run one after another
-groups=${POWER_GROUPS:-"in,fft,plan,csr,rpt tmon,soft vv post pfb"}
+default_groups="in,fft,plan,csr,rpt tmon,soft vv post pfb"
+[ "$power_build" = s ] || default_groups=pre
+groups=${POWER_GROUPS:-$default_groups}
 # REPORT_ONLY=1 reports the runs already in the build folder again, without synthesis or simulation
 report_only=${REPORT_ONLY:-0}
-declare -A instance=([in]=in [pfb]=pfb [fft]=fft [post]=post [vv]=demod [soft]=soft_output
+declare -A instance=([in]=in [pfb]=pfb [fft]=fft [post]=post [vv]=demod [pre]=demod [soft]=soft_output
   [tmon]=tmon [rpt]=rpt [plan]=plan [csr]=csr)
 mkdir -p "$out"
 
@@ -27,7 +33,7 @@ synthesize() {
     return 0
   fi
   echo "== synthesize bmcd_$unit"
-  SYNTH_DIR=$out/synth "$root/scripts/synth.sh" "$root/rtl/bmcd_s.f" "bmcd_$unit" >"$out/synth_$unit.log" 2>&1
+  SYNTH_DIR=$out/synth "$root/scripts/synth.sh" "$root/$filelist" "bmcd_$unit" >"$out/synth_$unit.log" 2>&1
   rc=$?
   # A setup violation still leaves a netlist whose power is valid.
   if [ $rc != 0 ] && [ $rc != 3 ] || [ ! -s "$netlist" ]; then
@@ -66,7 +72,7 @@ build_bench() {
   local group=$1 dir=$2 unit netlists=()
   rm -f "$dir"/*.power "$dir"/*.saif
   mkdir -p "$dir"
-  cp "$root/rtl/bmcd_s.f" "$dir/rtl.f"
+  cp "$root/$filelist" "$dir/rtl.f"
   for unit in ${group//,/ }; do
     synthesize "$unit" || return 1
     simulation_netlist "$unit" "$dir/bmcd_$unit.v"
@@ -207,6 +213,12 @@ for group in $groups; do
     done
   done
 done
+
+# Build A measures its demodulator only
+if [ "$power_build" != s ]; then
+  echo "== build $power_build runs passed, no block sum"
+  exit 0
+fi
 
 # Sum the units, every one of which must have both figures
 : >"$out/units.power"

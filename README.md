@@ -54,19 +54,19 @@ Targets are the requirements' figures. Each figure names the make target and the
 | Build A, preamble bursts at -4 to +4 symbols, symbol error rate near 1e-2 | DE-QPSK within 2.0 dB, DE-8PSK within 2.5 dB of theory | DE-QPSK 0.41, 0.38, 0.44 dB; DE-8PSK 0.64, 0.71, 0.98 dB at rate codes 0, 1, 2 | `make test`, `top_a` `preamble_ser` |
 | Build A full load, 200,000 cycles | every record bit exact, none missing | 594 records bit exact, none missing | `make test`, `top_a` `full_load` |
 | LLR buffer, every slot ending a 256-symbol 8PSK burst in one block | no overflow erasure with the decoder ready | peak 127 of 256 words; 255 words after a 27,000-cycle stall | `make test`, `smoke/soft` `full_load`, `full_load_stall` |
-| RTL line and branch coverage, exclusions with reasons in `dv/coverage/exclusions.txt` | at least 90% each | 99.45% lines, 99.11% branches | `make coverage` |
+| RTL line and branch coverage, exclusions with reasons in `dv/coverage/exclusions.txt` | at least 90% each | 99.45% lines, 98.92% branches (commit `6914086`) | `make coverage` |
 | Test-plan cover points bound to the top level | every point | 30 of 32 hit at the top level; `acquisition_with_monitors_busy` and `sync_burst_missed_no_monitor` cannot be reached with a legal plan and are counted from `unit/tmon` `contexts` in the same run, with the reason in `dv/coverage/unit_level.txt`. `plan_error_on_issue` and `plan_error_erasure` are now hit through the plan upset injection | `make coverage` |
 | Formal proofs (FIFO order and loss, monitor ownership, plan swaps, soft output) | every proof closes | 6 of 6 by k-induction | `make formal` |
-| Mutants killed or proved equivalent | 30, at most two waived | 44 rows: 39 killed, 3 proved equivalent by eqy (each with a control change proved not equivalent), 2 waived as equivalent with reasons. The 14 rows added in this release cover the logic added since the table was made | `make mutants` |
-| Worst setup slack at 3,051 ps, slow corner, data pins only, per unit in the whole-block runs | at least 0 | build S: `bmcd_in` +792, `bmcd_pfb` +1,372, `bmcd_fft` +1,048, `bmcd_post` +1,194, `bmcd_vv` +1,125, `bmcd_tmon` +873, `bmcd_soft` +1,394, `bmcd_rpt` +845, `bmcd_plan` +1,638, `bmcd_csr` +1,450 ps. Build A: `bmcd_pre` +718, the other units within 10 ps of build S | `make synth` |
-| Worst setup slack of the whole block, same conditions | at least 0 | build S +792.1 ps, build A +717.6 ps, no failing endpoint in either | `make synth` |
-| Cells, area and macros of the whole block | none set | build S 958,565 cells, 263,208 um2, 235 macros; build A 1,013,237 cells, 270,347 um2, 233 macros | `make synth` |
+| Mutants killed or proved equivalent | 30, at most two waived | 76 rows: the 44 of the previous release, one per new clock gate (each holds its enable low one cycle early or in one lane), the `issue_error` rule, the erasure queue at 32 entries and the `bmcd_rpt` period hold. Each new row was killed by its test when it was added; the CI run of commit `6914086` had killed or proved equivalent every row it had finished (48 of 76, all killed or proved equivalent but the two waived rows) when this was written. Rows 22 and 28 stay waived with reasons | `make mutants` |
+| Worst setup slack at 3,051 ps, slow corner, data pins only, per unit in the whole-block runs, RTL of the previous release (commit `7c2e9cf`), before this release's clock gates; not rerun | at least 0 | build S: `bmcd_in` +792, `bmcd_pfb` +1,372, `bmcd_fft` +1,048, `bmcd_post` +1,194, `bmcd_vv` +1,125, `bmcd_tmon` +873, `bmcd_soft` +1,394, `bmcd_rpt` +845, `bmcd_plan` +1,638, `bmcd_csr` +1,450 ps. Build A: `bmcd_pre` +718, the other units within 10 ps of build S | `make synth` |
+| Worst setup slack of the whole block, same conditions and RTL | at least 0 | build S +792.1 ps, build A +717.6 ps, no failing endpoint in either | `make synth` |
+| Cells, area and macros of the whole block, same RTL | none set | build S 958,565 cells, 263,208 um2, 235 macros; build A 1,013,237 cells, 270,347 um2, 233 macros | `make synth` |
 | Front-end dynamic power at full load, estimate with activity on ports and clock gates only | none set alone; the architecture budgets the front end at about 27% of the block | `bmcd_in` 5.0, `bmcd_pfb` 35.1, `bmcd_fft` 36.1, together 76.2 mW, against 117.3 mW before the previous release's front-end changes, and not rerun since. OpenSTA propagates the activity of every other net, so only the relative cut is meaningful. The gate-level figures below are far lower | `make synth-frontend` |
 | Unit layout, every net routed, no DRC, no negative slack at WC and BC | every unit | `bmcd_in` only (previous release): 9,291 cells, setup +1,482.5 / +2,104.5 ps and hold +32.2 / +20.2 ps at WC / BC, no violation. `bmcd_plan` stopped in detailed routing after 2 hours 20 minutes with about 1,900 violations left, other units not run | `make pnr` |
 | Netlist from unknown state in Icarus, whole block | every control output known and low at the end of reset, `ID` read back | builds S and A pass (958,565 and 1,013,237 cells, 4 minutes each) | `make gate` with `RESET_ONLY=1`, and `GATE_BUILD=a` |
-| One top-level test on the synthesized netlist | passes | every unit of build S as its own netlist inside the RTL top level, every record compared with the model, at 64 and 16 busy slots (RTL of commit `c95830f`); `bmcd_pre` not run; the whole netlist does not fit one Verilator build | `make power` |
-| Dynamic power at 25% slot occupancy against full load, activity from gate-level runs of each unit inside an RTL top level | at most 45% | 55.3%, missed: 79.141 mW at full load and 43.747 mW at 25%. Full / 25% in mW: `bmcd_in` 0.537 / 0.525, `bmcd_pfb` 8.376 / 8.350, `bmcd_fft` 3.030 / 3.015, `bmcd_post` 28.246 / 9.958, `bmcd_vv` 24.253 / 11.632, `bmcd_soft` 6.872 / 2.552, `bmcd_tmon` 0.301 / 0.208, `bmcd_rpt` 0.242 / 0.239, `bmcd_plan` 1.156 / 1.169, `bmcd_csr` 6.128 / 6.100. The front end draws 15.1% of full load. Measured on the RTL of commit `c95830f`, before this release's clock gates in `bmcd_rpt`, `bmcd_fft` and `bmcd_pfb`; the parts that do not follow occupancy are listed in the known issues | `make power` |
-| CI time of `.ci/run` on 8 cores | about 30 minutes | 48 minutes on a clean clone with an empty HOME: 262 tests passed and none failed, formal 6 of 6, the 44 mutants. A power run shared the machine for the whole run and two whole-block syntheses for its first half | `.ci/run` |
+| One top-level test on the synthesized netlist | passes | each unit of build S as its own netlist inside the RTL top level, every record compared with the model, at 64 and 16 busy slots: `bmcd_in`, `bmcd_fft`, `bmcd_plan`, `bmcd_csr`, `bmcd_rpt`, `bmcd_soft` and `bmcd_vv` on this release's RTL (commit `9ade345`), the other units on the RTL of commit `c95830f`; `bmcd_pre` not run; the whole netlist does not fit one Verilator build | `make power` |
+| Dynamic power at 25% slot occupancy against full load, activity from gate-level runs of each unit inside an RTL top level | at most 45% | Not measured as a block on this release's RTL. Rerun units, full / 25% in mW (RTL of commit `9ade345`): `bmcd_in` 0.537 / 0.525, `bmcd_fft` 3.046 / 2.972, `bmcd_plan` 0.057 / 0.056, `bmcd_csr` 1.485 / 1.454, `bmcd_rpt` 0.022 / 0.015, `bmcd_soft` 4.896 / 1.197, `bmcd_vv` 21.082 / 5.270. `bmcd_post`, `bmcd_pfb` and `bmcd_tmon` were not rerun; their last figures (commit `c95830f`, before this release's gates in `bmcd_post` and `bmcd_pfb`) are 28.246 / 9.958, 8.376 / 8.350 and 0.301 / 0.208. Summed with those older figures the units give 30.005 / 68.048 mW, 44.1%, which mixes two RTL versions and is no block figure. The last block figure, 55.3% on commit `c95830f`, missed the target. Details in the implementation notes and known issues | `make power` |
+| CI time of `.ci/run` on 8 cores | about 30 minutes | not measured on an idle machine. On this machine, shared with a power run and a second test run, the test stage alone took 79 minutes (273 passed, 0 failed); the stages are listed in the implementation notes. The previous release took 38 minutes on the CI machine | `.ci/run` |
 
 Both `make synth` runs used the final RTL of this release. The `bmcd_in` layout ran on the previous release's RTL. The use cases and figures that are not yet measured or not yet met are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
@@ -81,7 +81,7 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, and Python 3 with NumP
 | `make test` | The fixed-point model figures and table checks, then every unit, smoke and top-level testbench |
 | `make formal` | SymbiYosys proofs in `dv/formal` |
 | `make coverage` | Line and branch coverage of the RTL over the testbenches |
-| `make mutants` | The 30 one-line mutants in `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, or proved equivalent by eqy once a control change has failed the same proof |
+| `make mutants` | The one-line mutants in `dv/mutants/mutants.tsv`, each applied to a copy and run against its test, or proved equivalent by eqy once a control change has failed the same proof |
 | `make closed-loop` | The closed timing loop of 256 terminal models through the whole block (outside CI, about half an hour) |
 | `make synth` | Synthesis and timing of `bmcd_top` in builds S and A on ASAP7 (outside CI) |
 | `make synth-frontend` | Per-unit synthesis of the front end with activity from a loaded-beam simulation (outside CI) |
