@@ -260,7 +260,7 @@ module bmcd_csr_ecc_ram #(
   endgenerate
 
   assign aux_data   = decoded_data_reg;
-  assign aux_double = decoded_double_reg;
+  assign aux_double = (decoded_owner_reg == OWNER_AUX) & decoded_double_reg;
 
   // APB completion
   always @(posedge busy_clk) begin

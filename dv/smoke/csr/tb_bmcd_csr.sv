@@ -48,6 +48,8 @@ module tb_bmcd_csr;
   logic [ 10:0] issue_address = 11'd0;
   logic [ 31:0] issue_data;
   logic         issue_error;
+  logic         check_req = 1'b0;
+  logic [ 10:0] check_address = 11'd0;
   logic         check_grant;
   logic [ 31:0] check_data;
   logic         check_error;
@@ -117,8 +119,8 @@ module tb_bmcd_csr;
       .issue_address             (issue_address),
       .issue_data                (issue_data),
       .issue_error               (issue_error),
-      .check_req                 (1'b0),
-      .check_address             (11'd0),
+      .check_req                 (check_req),
+      .check_address             (check_address),
       .check_grant               (check_grant),
       .check_data                (check_data),
       .check_error               (check_error),
@@ -894,6 +896,125 @@ module tb_bmcd_csr;
     $display("INFO: issue read of the entry asserted issue_error");
   endtask
 
+  // Checker read of the shadow bank, held until granted and answered three cycles later
+  task automatic checker_read(input int address, output logic [31:0] value, output logic flag);
+    @(posedge clk);
+    check_req <= 1'b1;
+    check_address <= 11'(address);
+    @(negedge clk);
+    while (!check_grant) @(negedge clk);
+    @(posedge clk);
+    check_req <= 1'b0;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    value = check_data;
+    flag  = check_error;
+  endtask
+
+  task automatic expect_checker_read(int entry, logic [31:0] expected, logic flag_expected);
+    logic [31:0] value;
+    logic flag;
+    checker_read(entry, value, flag);
+    if (value !== expected || flag !== flag_expected) begin
+      errors++;
+      $display("ERROR: checker read of entry %0d = %h check_error %b, expected %h and %b", entry,
+               value, flag, expected, flag_expected);
+    end
+
+    // Let the counters take the read
+    repeat (2) @(posedge clk);
+  endtask
+
+  // Cycles in which check_error is asserted
+  int check_error_cycles = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && check_error === 1'b1) check_error_cycles++;
+  end
+
+  // check_error follows checker reads only, never a scrubber or APB read of the shadow bank
+  task automatic run_check_error_scrub();
+    int entry;
+    int clean_entry;
+    logic [31:0] value;
+    logic [31:0] clean_value;
+    logic [31:0] rdata;
+    logic [31:0] count;
+    logic error;
+    int waits;
+    int earlier;
+
+    // Stop the scrubber, then write one entry with both data bits of ECC_INJECT and one clean
+    expect_write(16'h0080, 32'h0, 1'b0);
+    repeat (8) @(posedge clk);
+    shadow_bank = 1'b1;
+    issue_bank = 1'b0;
+    entry = $urandom_range(0, 2047);
+    clean_entry = (entry + $urandom_range(1, 2047)) % 2048;
+    value = $urandom;
+    clean_value = $urandom;
+    expect_write(16'h0028, 32'h3, 1'b0);
+    expect_write(16'h4000 + 16'(4 * entry), value, 1'b0);
+    expect_write(16'h0028, 32'h0, 1'b0);
+    expect_write(16'h4000 + 16'(4 * clean_entry), clean_value, 1'b0);
+    expect_write(16'h0060, 32'h0, 1'b0);
+    expect_write(16'h0020, 32'hFFFF_FFFF, 1'b0);
+
+    // One scrubber pass with no checker read
+    earlier = check_error_cycles;
+    expect_write(16'h0080, 32'd1, 1'b0);
+    repeat (SCRUB_PASS_WORDS + SCRUB_MARGIN) @(posedge clk);
+    expect_write(16'h0080, 32'd0, 1'b0);
+    repeat (8) @(posedge clk);
+    read_register(16'h0060, count);
+    $display("MEASURE scrub_uncorrectable_reads %0d, check_error cycles %0d", count,
+             check_error_cycles - earlier);
+    if (count < 1) begin
+      errors++;
+      $display("ERROR: the scrubber pass found no uncorrectable plan entry");
+    end
+    expect_read(16'h008C, {20'h0, 1'b1, 11'(entry)});
+    expect_read(16'h0020, 32'h0000_0020, 32'h0000_0020);
+    if (check_error_cycles != earlier) begin
+      errors++;
+      $display("ERROR: check_error asserted in %0d cycles of a scrubber pass without checker reads",
+               check_error_cycles - earlier);
+    end
+    $display("INFO: scrubber pass of the shadow bank checked");
+
+    // An APB read of the entry is refused with the raw data bits and leaves check_error low
+    expect_write(16'h0060, 32'h0, 1'b0);
+    earlier = check_error_cycles;
+    apb(0, 16'h4000 + 16'(4 * entry), 0, 0, rdata, error, waits);
+    repeat (4) @(posedge clk);
+    if (error !== 1'b1 || rdata !== (value ^ 32'h3)) begin
+      errors++;
+      $display("ERROR: APB read of the entry = %h PSLVERR %b, expected %h and 1", rdata, error,
+               value ^ 32'h3);
+    end
+    if (check_error_cycles != earlier) begin
+      errors++;
+      $display("ERROR: check_error asserted in %0d cycles for an APB read",
+               check_error_cycles - earlier);
+    end
+    expect_read(16'h0060, 32'd1);
+    $display("INFO: APB read of the uncorrectable entry checked");
+
+    // A checker read of the entry asserts check_error for one cycle, a clean entry after it none
+    expect_write(16'h0060, 32'h0, 1'b0);
+    earlier = check_error_cycles;
+    expect_checker_read(entry, value ^ 32'h3, 1'b1);
+    expect_checker_read(clean_entry, clean_value, 1'b0);
+    repeat (4) @(posedge clk);
+    if (check_error_cycles != earlier + 1) begin
+      errors++;
+      $display("ERROR: check_error asserted in %0d cycles for one uncorrectable checker read",
+               check_error_cycles - earlier);
+    end
+    expect_read(16'h0060, 32'd1);
+    $display("INFO: checker reads of the shadow bank checked");
+  endtask
+
   // Scrubber reads that a write overtakes, found through the memories' own ports
   `define BANK0 dut.plan_banks.g_bank[0].bank
   `define COEF dut.coef
@@ -1261,6 +1382,7 @@ module tb_bmcd_csr;
         "scrub_race": run_scrub_race();
         "coef_repair": run_coef_repair();
         "issue_error_scrub": run_issue_error_scrub();
+        "check_error_scrub": run_check_error_scrub();
         default: begin
           errors++;
           $display("ERROR: unknown test %s", test);
