@@ -127,3 +127,8 @@ The architecture was reviewed before design work by working concrete cases throu
      - high
      - Each bank keeps the first frame of its ended period until its drain. Beats of a period that opens in such a bank wait in the input queue until the drain has ended, and a period that has run its frames while its own bank still holds the period before runs on until the first frame start after that drain.
      - ``smoke/rpt`` ``short_period`` (fails on the earlier logic with wrong first frames) and ``early_strobe`` (fails with a bank updated during its drain when the period end is not held), the bound checker's bank and list assertions
+   * - 24
+     - A scrubber or APB read of an uncorrectable entry in the shadow bank asserted ``check_error``, and the flag then stayed high until the next decoded read of that bank. Plan samples it only in the cycle in which its own read returns, so no commit was decided wrongly, but a checker that took the flag in any other cycle would reject a sound plan.
+     - low
+     - ``check_error`` is asserted only for a checker read, in the cycle its data reaches the checker port, as ``issue_error`` is for issue reads.
+     - ``smoke/csr`` ``check_error_scrub`` (fails on the earlier logic with the flag high in 1 cycle of a scrubber pass and 7 cycles after one APB read)

@@ -318,7 +318,7 @@ Ports
    * - ``issue_data``, ``issue_error``
      - 32, 1
      - in
-     - Corrected entry and uncorrectable flag
+     - Corrected entry and uncorrectable flag of an issue read. No other read asserts ``issue_error``
    * - ``check_req``, ``check_address``, ``check_grant``
      - 1, 11, 1
      - out, out, in
@@ -326,7 +326,7 @@ Ports
    * - ``check_data``, ``check_error``
      - 32, 1
      - in
-     - Corrected entry and uncorrectable flag
+     - Corrected entry and uncorrectable flag of a checker read. No other read asserts ``check_error``
    * - ``status_*``, ``event_*``
      -
      - out

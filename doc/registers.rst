@@ -586,6 +586,8 @@ Note that ``ECC_INJECT`` inverts bits 0 and 1 of the codeword's data, which belo
 
 Write the shadow bank and commit it to change the plan. The active bank cannot be read or written through APB. Only the upset injection below reaches it.
 
+Every read that finds an uncorrectable entry in the shadow bank counts it in ``CNT_PLAN_UNCORRECTABLE``, raises ``PLAN_UNCORRECTABLE`` and captures it in ``PLAN_ERROR_ADDRESS``. Only a checker read asserts ``check_error``, for the one cycle in which its data reaches the checker port, three cycles after its grant. Scrubber and APB reads of the entry leave ``check_error`` low.
+
 Plan upset injection
 --------------------
 
@@ -727,5 +729,7 @@ The smoke bench in ``dv/smoke/csr`` drives ``bmcd_csr`` alone, with the unit por
      - Plan and coefficient writes that reach the memory 1 to 3 cycles after a scrubber read of the same word, which must not be undone by the scrubber's write-back. The test fails if fewer than two such meetings per memory happen
    * - ``issue_error`` on issue reads only (test ``issue_error_scrub``)
      - A double-bit upset in the issued bank, found by a scrubber pass (counted and captured) with ``issue_error`` low in every cycle of the pass, then one issue read of the entry asserting it for exactly one cycle and counting once
+   * - ``check_error`` on checker reads only (test ``check_error_scrub``)
+     - A shadow entry written with both ``ECC_INJECT`` bits, found by a scrubber pass (counted and captured) and refused to an APB read with its raw data bits, with ``check_error`` low in every cycle of both. Then one checker read of the entry returns the raw data bits and asserts ``check_error`` for exactly one cycle and counts once, and a checker read of a clean entry after it leaves the flag low
    * - Coefficient repair (test ``coef_repair``)
      - ``coef_error`` held through taps written in random order, a tap written twice and a refused partial write, ending only with the fourth tap, the count starting over after a new double-bit error, a whole-row write ending the flags of two codewords, the flag ending with the first row read served after the last write, and reset clearing a codeword under repair

@@ -1504,3 +1504,5 @@ The table gives the rows proved by eqy, run with ``scripts/mutants.py run 48`` a
 Row 48 took 2 to 3 minutes. Rows 2 and 12 took 17.5 minutes together, run side by side on the shared machine, because each has more than 500 partitions and eqy runs every partition of the control as well. The other rows and ``make mutants`` as a whole were not run with this script.
 
 Rows 57 to 62 cover the clock gates of ``bmcd_csr`` and the rule that only issue reads drive ``issue_error``. Each of rows 57 to 61 takes one term out of a gate's enable, so that the gate closes in a cycle in which its flops still have to change (the last cycle of a coefficient access or of an APB transfer, the decode stage of a table read, a counter clear or the end of a clear pulse). Row 62 lets every decoded read of a plan bank drive ``issue_error`` again. ``scripts/mutants.py run 57 58 59 60 61 62`` killed all six in ``smoke/csr``.
+
+Row 90, added by hand, does the same for ``check_error``. It lets every decoded read of the shadow bank drive the flag again, scrubber and APB reads included. ``scripts/mutants.py run 90`` reports it killed in ``smoke/csr`` ``check_error_scrub``.
