@@ -24,7 +24,8 @@ JOBS          compile jobs per build (4)
 COVERAGE=1    build with line and user coverage and keep one data file per
               passing test in BUILD_DIR/coverage/dat for scripts/coverage.sh
 FIRST_FAIL=1  skip the remaining tests once one has failed
-TEST_TIMEOUT  seconds per test (1200)
+TEST_TIMEOUT  seconds per test (3600), a guard against a hung process only,
+              since every testbench ends on its own cycle watchdog
 TEST_ONLY     run only the tests of these names, separated by spaces
 EOF
   exit 2
@@ -104,7 +105,7 @@ run_test() {
   fi
   start=$SECONDS
   # shellcheck disable=SC2086
-  (cd "$root" && timeout "${TEST_TIMEOUT:-1200}" "$out/obj/V$top" +verilator+rand+reset+2 $args \
+  (cd "$root" && timeout "${TEST_TIMEOUT:-3600}" "$out/obj/V$top" +verilator+rand+reset+2 $args \
     "${data[@]}") >"$log" 2>&1
   rc=$?
   verdict=failed
