@@ -24,7 +24,13 @@ module bmcd_tmon_checker #(
     input logic [              MISS_W-1:0] miss_record0,
     input logic [              MISS_W-1:0] miss_record1,
     input logic [              MISS_W-1:0] miss_head,
-    input logic                            miss_overrun
+    input logic                            miss_overrun,
+    input logic                            s0_valid,
+    input logic                            s0_marker,
+    input logic                            s1_valid,
+    input logic                            s1_marker,
+    input logic                            stat_clear_lost,
+    input logic [                    31:0] stat_lost
 );
 
   // Longest context life: 272 symbols at 320 cycles plus the time-out and the tail
@@ -91,10 +97,6 @@ module bmcd_tmon_checker #(
         lost
     );
 
-  // The queue holds every miss of an accepted plan, a re-lock that erases every slot included
-  assert property (@(posedge clk) disable iff (!rst_n) lost == 0)
-  else $error("tmon lost a missed marker");
-
   // Misses leave no faster than the report unit updates its entries
   int miss_gap;
 
@@ -160,6 +162,71 @@ module bmcd_tmon_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) int'(miss_count) == miss_expected.size())
   else $error("tmon miss queue holds %0d, expected %0d", miss_count, miss_expected.size());
 
+  // A marker is evaluated in the cycle after it leaves post, and a miss popped there is on
+  // m_meas_* one cycle later
+  assert property (@(posedge clk) disable iff (!rst_n) monitor_marker[0] |-> $past(
+      s0_valid && s0_marker
+  ))
+  else $error("tmon evaluated a lane 0 marker that did not arrive in the cycle before");
+
+  assert property (@(posedge clk) disable iff (!rst_n) monitor_marker[1] |-> $past(
+      s1_valid && s1_marker
+  ))
+  else $error("tmon evaluated a lane 1 marker that did not arrive in the cycle before");
+
+  assert property (@(posedge clk) disable iff (!rst_n) miss_pop |=> m_meas_valid)
+  else $error("tmon popped a miss that did not reach m_meas_*");
+
+  // A marker that takes no context is a miss. It is lost exactly when 64 misses are queued at the
+  // start of its evaluation cycle. A miss popped in that cycle still counts, because it reaches
+  // m_meas_* only in the next one, and a lane 0 miss of the same cycle counts for lane 1.
+  logic miss_try0;
+  logic miss_try1;
+  logic lose0;
+  logic lose1;
+
+  always_comb begin
+    miss_try0 = monitor_marker[0] && load0 == '0;
+    miss_try1 = monitor_marker[1] && load1 == '0;
+    lose0 = miss_try0 && miss_expected.size() >= MISS_DEPTH;
+    lose1 = miss_try1 && miss_expected.size() + int'(miss_try0 && !lose0) >= MISS_DEPTH;
+  end
+
+  miss_queue_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   miss_push0 == (miss_try0 && !lose0) && miss_push1 == (miss_try1 && !lose1) &&
+      int'(miss_lost) == int'(lose0) + int'(lose1))
+  else
+    $error(
+        "tmon misses pushed %b%b and %0d lost, expected %b%b and %0d with %0d queued",
+        miss_push1,
+        miss_push0,
+        miss_lost,
+        miss_try1 && !lose1,
+        miss_try0 && !lose0,
+        int'(lose0) + int'(lose1),
+        miss_expected.size()
+    );
+
+  // Every lost miss is in stat_lost from the cycle after its evaluation
+  logic [31:0] lost_expected;
+  wire  [ 1:0] lost_now = 2'(lose0) + 2'(lose1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost_expected <= '0;
+    end else if (stat_clear_lost) begin
+      lost_expected <= 32'(lost_now);
+    end else if (lost_expected > 32'hFFFF_FFFF - 32'(lost_now)) begin
+      lost_expected <= 32'hFFFF_FFFF;
+    end else begin
+      lost_expected <= lost_expected + 32'(lost_now);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) stat_lost == lost_expected)
+  else $error("tmon stat_lost %0d, %0d misses lost", stat_lost, lost_expected);
+
   formal_miss_queue_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       miss_pop |-> miss_expected.size() != 0 && miss_head == miss_expected[0])
@@ -173,23 +240,29 @@ bind bmcd_tmon bmcd_tmon_checker #(
     .MISS_DEPTH  (MISS_DEPTH),
     .MISS_SPACING(MISS_SPACING)
 ) tmon_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .load0         (load0),
-    .load1         (load1),
-    .busy          (busy),
-    .free_context  (free_context),
-    .monitor_marker(monitor_marker),
-    .miss_pop      (miss_pop),
-    .miss_count    (miss_count),
-    .miss_lost     (miss_lost),
-    .result_valid  (result_valid),
-    .m_meas_valid  (m_meas_valid),
-    .m_meas_type   (m_meas_type),
-    .miss_push0    (miss_push0),
-    .miss_push1    (miss_push1),
-    .miss_record0  (miss_record[0]),
-    .miss_record1  (miss_record[1]),
-    .miss_head     (miss_head),
-    .miss_overrun  (miss_overrun)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .load0          (load0),
+    .load1          (load1),
+    .busy           (busy),
+    .free_context   (free_context),
+    .monitor_marker (monitor_marker),
+    .miss_pop       (miss_pop),
+    .miss_count     (miss_count),
+    .miss_lost      (miss_lost),
+    .result_valid   (result_valid),
+    .m_meas_valid   (m_meas_valid),
+    .m_meas_type    (m_meas_type),
+    .miss_push0     (miss_push0),
+    .miss_push1     (miss_push1),
+    .miss_record0   (miss_record[0]),
+    .miss_record1   (miss_record[1]),
+    .miss_head      (miss_head),
+    .miss_overrun   (miss_overrun),
+    .s0_valid       (s0_valid),
+    .s0_marker      (s0_marker),
+    .s1_valid       (s1_valid),
+    .s1_marker      (s1_marker),
+    .stat_clear_lost(stat_clear_lost),
+    .stat_lost      (stat_lost)
 );

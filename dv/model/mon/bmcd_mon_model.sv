@@ -49,9 +49,11 @@ class bmcd_mon_model;
   bmcd_mon_meas misses[$];
   bmcd_mon_meas due[longint];
   longint lost;
+  // First cycle in which stat_lost counts each lost miss
+  longint lost_cycles[$];
 
   function new(int frame_ticks, int signal_level = 64, int uw_threshold = 6);
-    this.frame_ticks  = frame_ticks;
+    this.frame_ticks = frame_ticks;
     this.signal_level = signal_level;
     this.uw_threshold = uw_threshold;
     timed = 1'b0;
@@ -76,6 +78,7 @@ class bmcd_mon_model;
     misses.delete();
     due.delete();
     lost = 0;
+    lost_cycles.delete();
     measured = 0;
     no_monitor = 0;
     no_signal = 0;
@@ -230,6 +233,7 @@ class bmcd_mon_model;
   function void add(bmcd_mon_meas meas, int index);
     if (timed && index < 0 && misses.size() >= MISS_DEPTH) begin
       lost++;
+      lost_cycles.push_back(meas.cycle + 2);
       return;
     end
     if (timed && index < 0) misses.push_back(meas);
@@ -332,6 +336,14 @@ class bmcd_mon_model;
       due[cycle] = meas;
       miss_out = cycle;
     end
+  endfunction
+
+  // Value of stat_lost in a cycle
+  function longint lost_by(longint cycle);
+    longint count;
+    count = 0;
+    foreach (lost_cycles[index]) if (lost_cycles[index] <= cycle) count++;
+    return count;
   endfunction
 
   // Beat that the stream carries in a cycle, or null

@@ -237,6 +237,8 @@ class bmcd_tmon_env;
     bmcd_mon_meas due;
     int latency;
     due = model.due_at(cycle);
+    if (vif.rst_n && vif.stat_lost != model.lost_by(cycle))
+      error($sformatf("stat_lost %0d, model %0d", vif.stat_lost, model.lost_by(cycle)));
     if (!vif.m_meas_valid) begin
       if (due != null) error($sformatf("no beat, model gives %s in this cycle", due.show()));
       return;
@@ -383,7 +385,7 @@ class bmcd_tmon_env;
   function void check_counters();
     if (vif.stat_measured != model.measured || vif.stat_no_monitor != model.no_monitor ||
         vif.stat_no_signal != model.no_signal || vif.stat_outside != model.outside ||
-        vif.stat_lost != 0)
+        vif.stat_lost != model.lost)
       error($sformatf(
             "counters measured %0d no_monitor %0d no_signal %0d outside %0d lost %0d, want %0d %0d %0d %0d %0d",
             vif.stat_measured,
@@ -465,6 +467,7 @@ class bmcd_tmon_env;
       "reuse": test_reuse();
       "miss_spacing": test_miss_spacing();
       "relock_edge": test_relock_edge();
+      "miss_queue_full": test_miss_queue_full();
       default: $fatal(1, "unknown test %s", test);
     endcase
     $display("MEASURE tmon_result_latency_max_cycles %0d", worst_latency);

@@ -245,3 +245,128 @@ task automatic test_relock_edge();
            (early.seen != null) ? early.seen.cycle - relock_cycle : -1,
            (late.seen != null) ? late.seen.cycle - relock_cycle : -1);
 endtask
+
+// Missed markers on both lanes in every cycle until the miss queue is full and loses some
+task automatic test_miss_queue_full();
+  localparam int FLOOD = 48;
+  localparam int AFTER = 8;
+  bmcd_tmon_burst opened[8];
+  bmcd_tmon_burst flood[2][$];
+  bmcd_tmon_burst after[$];
+  bmcd_tmon_burst burst;
+  bmcd_tmon_beat_t lane_beats[2];
+  int flag_kinds[3] = '{BMCD_FLAG_ERASE, BMCD_FLAG_RELOCK, BMCD_FLAG_PLAN_ERROR};
+  longint first;
+  longint restart;
+  longint leave[$];
+  int stated_lost;
+  int depth_max;
+  gap_percent = 0;
+  depth_max = 0;
+  $display("INFO miss queue full, %0d missed markers on both lanes in %0d cycles", 2 * FLOOD,
+           FLOOD);
+  start(40, 8);
+
+  // Eight open contexts, which stay open until their time-out
+  foreach (ALL_SLOTS[index]) begin
+    opened[index] = plan(ALL_SLOTS[index], 0, BMCD_TYPE_SYNC, 128, 0, 0.0);
+    opened[index].expect_cause = BMCD_CAUSE_RELOCK;
+  end
+  for (int index = 0; index < 4; index++) begin
+    for (int lane = 0; lane < 2; lane++) lane_beats[lane] = marker_beat(opened[4*lane+index]);
+    tick(lane_beats);
+    idle(7);
+  end
+  idle(20);
+  if (model.open_contexts() != 8) error("miss queue full: eight contexts not open");
+
+  // Flagged markers, with plain markers on lane 0 in the first cycle and in the 41st
+  for (int index = 0; index < FLOOD; index++) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      burst = plan(32 * lane + index % 32, 0, (index % 3 == 1) ? BMCD_TYPE_ACQ : BMCD_TYPE_SYNC,
+                   128, 1 + index / 32, 0.0);
+      if (lane == 0 && (index == 0 || index == 40)) begin
+        burst.expect_cause = BMCD_CAUSE_NO_MONITOR;
+      end else begin
+        case (flag_kinds[(index+lane)%3])
+          BMCD_FLAG_ERASE: burst.expect_cause = BMCD_CAUSE_PLAN_ERROR;
+          BMCD_FLAG_RELOCK: begin
+            burst.flags[BMCD_FLAG_ERASE] = 1'b1;
+            burst.expect_cause = BMCD_CAUSE_RELOCK;
+          end
+          default: burst.expect_cause = BMCD_CAUSE_PLAN_ERROR;
+        endcase
+        burst.flags[flag_kinds[(index+lane)%3]] = 1'b1;
+      end
+      flood[lane].push_back(burst);
+    end
+  end
+
+  // Eight more on lane 1 once the queue has room again
+  for (int index = 0; index < AFTER; index++) begin
+    burst = plan(32 + index, 0, BMCD_TYPE_SYNC, 128, 3, 0.0);
+    burst.flags[BMCD_FLAG_ERASE] = 1'b1;
+    burst.expect_cause = BMCD_CAUSE_PLAN_ERROR;
+    after.push_back(burst);
+  end
+
+  // Stated outcome. A miss evaluated in cycle e leaves in e + 2 or 4 cycles after the miss
+  // before it, and it is lost when 64 misses that entered before it, or on lane 0 in its own
+  // cycle, leave after e. No result beat falls in these cycles.
+  first = cycle + 1;
+  restart = first + FLOOD + 40;
+  stated_lost = 0;
+  for (int index = 0; index < FLOOD + AFTER; index++) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      longint evaluated;
+      int queued;
+      if (index < FLOOD) begin
+        burst = flood[lane][index];
+        evaluated = first + 1 + index;
+      end else begin
+        if (lane == 0) continue;
+        burst = after[index-FLOOD];
+        evaluated = restart + 1 + index - FLOOD;
+      end
+      queued = 0;
+      foreach (leave[j]) if (leave[j] > evaluated) queued++;
+      if (queued >= 64) begin
+        burst.expect_cause = NO_BEAT;
+        stated_lost++;
+        continue;
+      end
+      leave.push_back((leave.size() == 0 || leave[$] + 4 < evaluated + 2) ? evaluated + 2 :
+                          leave[$] + 4);
+      burst.expect_cycle = leave[$];
+    end
+  end
+  if (flood[0][40].expect_cause != NO_BEAT) $fatal(1, "bench: the second plain marker is kept");
+  foreach (after[index])
+    if (after[index].expect_cause == NO_BEAT) $fatal(1, "bench: a miss after the flood is lost");
+
+  // Send the flood, then the eight after it
+  for (int index = 0; index < FLOOD; index++) begin
+    for (int lane = 0; lane < 2; lane++) lane_beats[lane] = marker_beat(flood[lane][index]);
+    tick(lane_beats);
+    if (vif.miss_depth > depth_max) depth_max = vif.miss_depth;
+  end
+  if (cycle != first + FLOOD - 1) $fatal(1, "bench: flood not in consecutive cycles");
+  while (cycle < restart) begin
+    idle(1);
+    if (vif.miss_depth > depth_max) depth_max = vif.miss_depth;
+  end
+  foreach (after[index]) send_marker(1, after[index]);
+  finish_timing();
+
+  $display("MEASURE tmon_miss_queue_full_lost %0d, stated %0d, model %0d", vif.stat_lost,
+           stated_lost, model.lost);
+  $display("MEASURE tmon_miss_queue_full_depth_max %0d of 64", depth_max);
+  $display("MEASURE tmon_miss_queue_full_no_monitor %0d", vif.stat_no_monitor);
+  if (model.lost != stated_lost || vif.stat_lost != stated_lost)
+    error($sformatf("%0d misses lost, model %0d, stated %0d", vif.stat_lost, model.lost,
+                    stated_lost));
+  if (model.no_monitor != 2 || vif.stat_no_monitor != 2)
+    error($sformatf("%0d no-monitor misses, model %0d, stated 2", vif.stat_no_monitor,
+                    model.no_monitor));
+  if (depth_max != 64) error($sformatf("miss queue reached %0d, not 64", depth_max));
+endtask
