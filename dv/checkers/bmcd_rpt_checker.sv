@@ -2,12 +2,13 @@
 
 module bmcd_rpt_checker #(
     parameter int RECORD_DEPTH   = 16,
-    parameter int RECORD_COUNT_W = 5
+    parameter int RECORD_COUNT_W = 5,
+    parameter int INPUT_DEPTH    = 32
 ) (
     input logic                      clk,
     input logic                      rst_n,
     input logic                      s_meas_valid,
-    input logic                      meas_full,
+    input logic [               5:0] meas_count,
     input logic [               1:0] state_reg,
     input logic                      work_bank_reg,
     input logic                      drain_active_reg,
@@ -34,7 +35,9 @@ module bmcd_rpt_checker #(
     input logic [              11:0] work_terminal_reg,
     input logic                      work_new_reg,
     input logic                      entry_valid_reg,
-    input logic [              11:0] entry_terminal_reg
+    input logic [              11:0] entry_terminal_reg,
+    input logic                      stat_clear_lost,
+    input logic [              31:0] stat_lost
 );
 
   int beats;
@@ -151,8 +154,81 @@ module bmcd_rpt_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) sweep_reg |-> !meas_pop && !drain_active_reg)
   else $error("rpt used a bank during the reset sweep");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(s_meas_valid && meas_full))
-  else $error("rpt input queue overflow");
+  // Count the input queue. A beat that meets a full queue in a cycle in which the head is taken
+  // may be kept or lost, because the monitor description does not order the two, so its fate is
+  // read from meas_count in the next cycle.
+  int   held;
+  logic open_reg;
+  int   settled;
+  logic open_lost;
+  logic must_lose;
+  logic may_lose;
+
+  always_comb begin
+    open_lost = open_reg && int'(meas_count) == held - 1;
+    settled   = held - int'(open_lost);
+    must_lose = s_meas_valid && settled >= INPUT_DEPTH && !meas_pop;
+    may_lose  = s_meas_valid && settled >= INPUT_DEPTH && meas_pop;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held     <= 0;
+      open_reg <= 1'b0;
+    end else begin
+      held     <= settled - int'(meas_pop) + int'(s_meas_valid && !must_lose);
+      open_reg <= may_lose;
+    end
+  end
+
+  // A beat is lost only at a full queue, and every other beat is held until it is taken
+  assert property (@(posedge clk) disable iff (!rst_n) int'(meas_count) == settled)
+  else
+    $error("rpt input queue holds %0d beats, %0d arrived and were not taken", meas_count, settled);
+
+  assert property (@(posedge clk) disable iff (!rst_n) meas_pop |-> settled > 0)
+  else $error("rpt took a beat from an empty input queue");
+
+  // Count every lost beat in the cycle after it, and compare with the increments of stat_lost
+  logic          must_lose_reg;
+  logic          lost_event;
+  logic          clear_reg;
+  logic   [31:0] stat_lost_reg;
+  longint        events_reg;
+  longint        counted_reg;
+  longint        events_total;
+  longint        counted_total;
+
+  always_comb begin
+    lost_event = must_lose_reg || open_lost;
+    events_total = events_reg + longint'(lost_event);
+    counted_total = counted_reg + longint'(stat_lost);
+    if (!clear_reg) counted_total -= longint'(stat_lost_reg);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      must_lose_reg <= 1'b0;
+      clear_reg     <= 1'b0;
+      stat_lost_reg <= '0;
+      events_reg    <= 0;
+      counted_reg   <= 0;
+    end else begin
+      must_lose_reg <= must_lose;
+      clear_reg     <= stat_clear_lost;
+      stat_lost_reg <= stat_lost;
+      events_reg    <= events_total;
+      counted_reg   <= counted_total;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) counted_total <= events_total)
+  else $error("rpt stat_lost counts %0d beats, %0d were lost", counted_total, events_total);
+
+  // Allow a beat lost in cycle m to be counted as late as m + 2, because the monitor description
+  // does not give the cycle
+  assert property (@(posedge clk) disable iff (!rst_n) !lost_event |-> counted_total == events_total)
+  else $error("rpt stat_lost counts %0d beats, %0d were lost", counted_total, events_total);
 
   // A stall is remembered until the record queue has emptied
   logic stalled_reg;
@@ -223,7 +299,7 @@ bind bmcd_rpt bmcd_rpt_checker #(
     .clk               (clk),
     .rst_n             (rst_n),
     .s_meas_valid      (s_meas_valid),
-    .meas_full         (meas_full),
+    .meas_count        (meas_count),
     .state_reg         (state_reg),
     .work_bank_reg     (work_bank_reg),
     .drain_active_reg  (drain_active_reg),
@@ -250,5 +326,7 @@ bind bmcd_rpt bmcd_rpt_checker #(
     .work_terminal_reg (work_terminal_reg),
     .work_new_reg      (work_new_reg),
     .entry_valid_reg   (entry_valid_reg),
-    .entry_terminal_reg(entry_terminal_reg)
+    .entry_terminal_reg(entry_terminal_reg),
+    .stat_clear_lost   (stat_clear_lost),
+    .stat_lost         (stat_lost)
 );

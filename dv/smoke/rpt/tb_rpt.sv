@@ -4,6 +4,8 @@
 
 module tb_rpt;
 
+  import bmcd_mon_pkg::*;
+
   `include "bmcd_defs.vh"
 
   localparam int DRAIN_DELAY = 8192;
@@ -371,16 +373,30 @@ module tb_rpt;
   logic [127:0] record;
   bit second_beat = 0;
 
+  // Records on the port with their edges, for the tests run against the report model
+  bmcd_rpt_model model;
+  bmcd_report port_records[$];
+  int first_edge;
+
   always @(posedge clk) begin
     if (rst_n && stat_drop_event) drop_events++;
     if (rst_n && tvalid && tready) begin
       if (!second_beat) begin
         record[63:0] = tdata;
+        first_edge   = cycles;
         second_beat  = 1;
       end else begin
         record[127:64] = tdata;
         second_beat = 0;
-        if (record[1:0] == 2'd2) begin
+        if (model != null) begin
+          bmcd_report seen;
+          seen = new();
+          seen.beats = '{record[63:0], record[127:64]};
+          seen.first_edge = first_edge;
+          seen.arrival = cycles;
+          seen.decode();
+          port_records.push_back(seen);
+        end else if (record[1:0] == 2'd2) begin
           logic [127:0] expected;
           expected = expected_acquisitions.pop_front();
           while (!strict && record !== expected && expected_acquisitions.size() > 0) begin
@@ -452,6 +468,8 @@ module tb_rpt;
     frame_start <= 0;
     frame_start_cycle.push_back(cycles);
     frame_started(cycles);
+    if (model != null)
+      model.add_frame_start(cycles, FIRST_FRAME + frame_index, 0, clamp_frames(period_frames));
   endtask
 
   // Queue levels seen while the worst case runs
@@ -613,6 +631,190 @@ module tb_rpt;
     end
   endtask
 
+  function automatic int clamp_frames(int value);
+    return bmcd_rpt_model::clamp_frames(value);
+  endfunction
+
+  // Cycle of the last beat shown to the report model
+  int last_beat_cycle;
+
+  // One beat for the coming cycle, shown to the report model in that cycle
+  task automatic model_beat(int kind, int cause, int terminal, int frame);
+    bmcd_mon_meas meas = new();
+    int fraction = $urandom_range(0, 65535);
+    int frequency = $urandom_range(0, 2000) - 1000;
+    @(posedge clk);
+    present(kind, cause, terminal, (FIRST_FRAME + frame) % 256, fraction, frequency);
+    meas.kind = kind;
+    meas.cause = cause;
+    meas.terminal = terminal;
+    meas.frame = (FIRST_FRAME + frame) % 256;
+    meas.slot = terminal % 64;
+    meas.time_slot = terminal % 32;
+    meas.offset = kind == BMCD_TYPE_ACQ ? terminal % 17 - 8 : 0;
+    meas.fraction = kind == BMCD_TYPE_ACQ || cause == 0 ? fraction : 0;
+    meas.frequency = kind == BMCD_TYPE_ACQ || cause == 0 ? frequency : 0;
+    if (meas.fraction >= 32768) meas.fraction -= 65536;
+    model.add_beat(meas, 0, cycles + 1);
+    last_beat_cycle = cycles + 1;
+    @(posedge clk);
+    meas_valid <= 0;
+  endtask
+
+  // Beats of a frame, a given number of cycles apart, one in ten an acquisition beat
+  task automatic model_beats(int frame, int count, int spacing);
+    repeat (count) begin
+      int roll = $urandom_range(0, 9);
+      int cause = (roll == 1) ? BMCD_CAUSE_NO_SIGNAL : (roll == 2) ? BMCD_CAUSE_RELOCK : 0;
+      int terminal = 64 * $urandom_range(0, 63) + frame;
+      model_beat(roll == 0 ? BMCD_TYPE_ACQ : BMCD_TYPE_SYNC, cause, terminal, frame);
+      repeat (spacing - 2) @(posedge clk);
+    end
+  endtask
+
+  // First cycle in which stat_lost counts a beat
+  int lost_first_cycle = -1;
+
+  always @(posedge clk) begin
+    if (rst_n && stat_lost != 0 && lost_first_cycle < 0) lost_first_cycle = cycles;
+  end
+
+  // A period of one frame opens in a bank whose drain is still pending, and its beats fill the
+  // input queue while they wait
+  task automatic run_queue_full();
+    int start;
+    int drainers;
+    int flood;
+    int flood_end;
+    int drain_earliest;
+    int first_lost_cycle;
+    int stated_lost;
+    int exact;
+    int timing;
+    bmcd_report want[$];
+    if (!$value$plusargs("drainers=%d", drainers)) drainers = 1000;
+    if (!$value$plusargs("flood=%d", flood)) flood = 44;
+    model = new();
+    tready <= 1;
+
+    // Period 0 touches many terminals, so its drain is long
+    strobe_now();
+    start = frame_start_cycle[0];
+    for (int index = 0; index < drainers; index++) begin
+      model_beat(BMCD_TYPE_SYNC, index % 7 == 0 ? BMCD_CAUSE_NO_SIGNAL : 0, 2048 + index, 0);
+      pause(2);
+    end
+
+    // Period 1 in bank 1
+    wait_until(start + frame_cycles);
+    strobe_now();
+    model_beats(1, 10, 20);
+
+    // Period 2 opens in bank 0 before the drain of period 0 has started, so its first beat waits
+    // at the head. A sync beat of period 1 and two acquisition beats are among the flood.
+    wait_until(start + 2 * frame_cycles);
+    strobe_now();
+    wait_until(start + 2 * frame_cycles + 100);
+    $display("INFO flood of %0d beats from cycle %0d", flood, cycles);
+    for (int index = 0; index < flood; index++) begin
+      if (index == 20 || index == 40) model_beat(BMCD_TYPE_ACQ, 0, 3000 + index, 2);
+      else if (index == 36) model_beat(BMCD_TYPE_SYNC, 0, 3000 + index, 1);
+      else model_beat(BMCD_TYPE_SYNC, index % 5 == 3 ? BMCD_CAUSE_RELOCK : 0, 3000 + index, 2);
+      if (index == 32) first_lost_cycle = last_beat_cycle;
+      repeat (8) @(posedge clk);
+    end
+    flood_end = cycles;
+
+    // The drain of period 0 cannot end before it has read every terminal, two cycles each, so
+    // the first 32 beats are held and every later one is lost
+    drain_earliest = frame_start_cycle[1] + DRAIN_DELAY + 2 * drainers;
+    if (flood_end >= drain_earliest) $fatal(1, "bench: flood ends after the drain could end");
+    stated_lost = flood - 32;
+    $display("INFO flood sent by cycle %0d, input queue %0d, drain of period 0 ends after %0d",
+             flood_end, dut.meas_count, drain_earliest);
+
+    // Beats after the drain are taken again
+    wait_until(drain_earliest + 1000);
+    $display("INFO input queue %0d at cycle %0d", dut.meas_count, cycles);
+    model_beats(2, 12, 20);
+
+    // Periods on time from here
+    wait_until(start + 3 * frame_cycles);
+    strobe_now();
+    wait_until(start + 3 * frame_cycles + 3000);
+    model_beats(3, 12, 20);
+    wait_until(start + 4 * frame_cycles);
+    strobe_now();
+    model_beats(4, 12, 20);
+    wait_until(start + 5 * frame_cycles);
+    strobe_now();
+    wait_until(start + 5 * frame_cycles + DRAIN_DELAY + 2000);
+
+    // Every record against the report model, with its edges
+    model.run(cycles);
+    foreach (model.records[index])
+      if (!model.records[index].dropped) want.push_back(model.records[index]);
+    exact  = 0;
+    timing = 0;
+    foreach (port_records[index]) begin
+      if (index >= want.size()) begin
+        $display("ERROR record %s beyond the %0d of the model", port_records[index].show(),
+                 want.size());
+        failures++;
+        continue;
+      end
+      if (port_records[index].beats != want[index].beats) begin
+        $display("ERROR record %0d\n  seen %s\n  want %s", index, port_records[index].show(),
+                 want[index].show());
+        failures++;
+      end else if (port_records[index].first_edge == want[index].first_edge &&
+                   port_records[index].arrival == want[index].arrival) begin
+        exact++;
+      end
+      if (port_records[index].first_edge != want[index].first_edge ||
+          port_records[index].arrival != want[index].arrival) begin
+        if (timing < 10)
+          $display(
+              "ERROR record %0d at edges %0d and %0d, model %0d and %0d",
+              index,
+              port_records[index].first_edge,
+              port_records[index].arrival,
+              want[index].first_edge,
+              want[index].arrival
+          );
+        timing++;
+        failures++;
+      end
+    end
+    if (port_records.size() != want.size()) begin
+      $display("ERROR %0d records, model %0d", port_records.size(), want.size());
+      failures++;
+    end
+    $display("MEASURE input queue full: %0d of %0d records bit exact at the model's edges", exact,
+             want.size());
+    $display("MEASURE input queue full: lost %0d, stated %0d, model %0d, queue at most %0d of 32",
+             stat_lost, stated_lost, model.lost, input_level_max);
+    $display("MEASURE input queue full: first lost beat in cycle %0d, stat_lost from cycle %0d",
+             first_lost_cycle, lost_first_cycle);
+    $display("MEASURE input queue full: late %0d, model %0d, dropped %0d, model %0d", stat_late,
+             model.late_cycles.size(), stat_dropped, model.drop_cycles.size());
+    if (stat_lost != stated_lost || model.lost != stated_lost) begin
+      $display("ERROR %0d beats lost, model %0d, stated %0d", stat_lost, model.lost, stated_lost);
+      failures++;
+    end
+    if (stat_late != model.late_cycles.size() || stat_dropped != model.drop_cycles.size()) begin
+      $display("ERROR late or dropped counts differ from the model");
+      failures++;
+    end
+    if (input_level_max != 32) begin
+      $display("ERROR input queue reached %0d, not 32", input_level_max);
+      failures++;
+    end
+    if (failures != 0) $fatal(1, "%0d failures", failures);
+    $display("TEST PASSED");
+    $finish;
+  endtask
+
   initial begin
     repeat (WATCHDOG) @(posedge clk);
     $fatal(1, "watchdog expired");
@@ -646,7 +848,8 @@ module tb_rpt;
       forever begin
         @(posedge clk);
         if (test == "stall") tready <= (frame_index % period_frames == 1) ? 1'b0 : 1'b1;
-        else if (test == "burst" || test == "early_strobe") tready <= 1'b1;
+        else if (test == "burst" || test == "early_strobe" || test == "input_queue_full")
+          tready <= 1'b1;
         else tready <= ($urandom_range(0, 9) < 7);
       end
     join_none
@@ -654,6 +857,8 @@ module tb_rpt;
       run_burst();
     end else if (test == "early_strobe") begin
       run_early();
+    end else if (test == "input_queue_full") begin
+      run_queue_full();
     end else begin
       for (int period = 0; period < count; period++) begin
         for (int frame = 0; frame < period_frames; frame++) begin
