@@ -48,14 +48,10 @@ Limitations
      - Issue reads have no handshake and always win, so a registered grant would be decided before a clashing issue read is known. The path had 1.47 ns of slack before placement when it was last timed alone.
    * - Cover points ``acquisition_with_monitors_busy`` and ``sync_burst_missed_no_monitor`` are not hit at the top level.
      - They cannot be reached with a legal plan. The checker keeps the monitor windows of neighbouring time slots to eight, across the frame edge too, and a re-lock closes every context. ``unit/tmon`` ``contexts`` covers both, and ``scripts/coverage.sh`` counts them at unit level from ``dv/coverage/unit_level.txt`` when that test passes in the same run.
-   * - No test makes ``bmcd_rpt`` lose a measurement at a full input queue, which a period shorter than its drain can cause.
-     - ``bmcd_rpt_checker`` asserts that the input queue never overflows, which holds while periods keep the least length of the drain rule. ``smoke/rpt`` ``short_period`` and ``early_strobe`` never fill the queue (``early_strobe`` holds at most 20 beats).
    * - ``bmcd_pre`` of build A has no clock gates yet, although its lanes should follow occupancy like those of ``bmcd_vv``.
      - The gating of this release covered build S. Build A power has never been measured (``POWER_BUILD=a`` builds its bench).
    * - ``check_error`` of ``bmcd_csr`` is raised by every decoded read of the shadow bank with a double-bit error, scrubber reads included, as ``issue_error`` was before it was limited to issue reads.
      - Only the plan checker acts on it, and it rejects the commit either way. No test tells a scrubber read apart from a checker read here.
-   * - No test makes ``bmcd_tmon`` lose a miss at a full miss queue.
-     - ``bmcd_tmon_checker`` asserts that the miss queue loses nothing, which holds for every legal plan. A directed test of the loss would stop on that assertion.
 
 Model limits
 ------------

@@ -582,7 +582,7 @@ The job gate is held open for 20 cycles after the last job, which covers the two
 Verification
 ------------
 
-The designer smoke benches drive the units from behavioural code written from this page. Run them with ``scripts/run_tests.sh smoke/tmon smoke/rpt``. The checkers ``bmcd_tmon_checker`` and ``bmcd_rpt_checker`` are bound in both. They assert that the miss queue loses nothing and releases misses at most one in four cycles, that the report input queue never overflows, that a record is dropped only within six cycles of ``m_report_tready`` low, and that after a cycle with ``m_report_tready`` high a new record waits exactly while the queue lacks room for it and for the drain's records in flight. The checker counts those records itself, from the list reads of the drain to the records that reach the queue. It also asserts that a period ends only in a bank that holds no earlier period, that a beat of the open period is never taken for a bank that holds one, that a beat of the closed period is never taken after its drain has started, and that no bank is updated while it is drained. It keeps its own map of the entries that are not zero, asserts that an entry joins its list exactly when it stops being zero, and asserts that every drain leaves its bank all zero. The worst case of a re-lock is run on the monitor bench as ``unit/tmon`` ``relock_erase_all`` and on the report bench as ``smoke/rpt`` ``burst``, and the offsets around the window edge as ``unit/tmon`` ``acquisition_grid``.
+The designer smoke benches drive the units from behavioural code written from this page. Run them with ``scripts/run_tests.sh smoke/tmon smoke/rpt``. The checkers ``bmcd_tmon_checker`` and ``bmcd_rpt_checker`` are bound in both. They assert that a miss is lost exactly when it finds the miss queue full as `Measurement stream`_ states, lane 0 first, that ``stat_lost`` of ``bmcd_tmon`` counts it from cycle ``m + 2``, and that the queue releases its misses in order and at most one in four cycles. They assert that a report beat is lost only when it meets a full input queue, that every other beat stays in the queue until it is taken, and that ``stat_lost`` of ``bmcd_rpt`` counts a beat lost in cycle ``m`` by cycle ``m + 2`` and counts nothing else. A beat that meets a full input queue in the cycle in which the head is taken may be kept or lost, because this page does not order the two, and the checker accepts either. They also assert that a record is dropped only within six cycles of ``m_report_tready`` low, and that after a cycle with ``m_report_tready`` high a new record waits exactly while the queue lacks room for it and for the drain's records in flight. The checker counts those records itself, from the list reads of the drain to the records that reach the queue. It also asserts that a period ends only in a bank that holds no earlier period, that a beat of the open period is never taken for a bank that holds one, that a beat of the closed period is never taken after its drain has started, and that no bank is updated while it is drained. It keeps its own map of the entries that are not zero, asserts that an entry joins its list exactly when it stops being zero, and asserts that every drain leaves its bank all zero. The worst case of a re-lock is run on the monitor bench as ``unit/tmon`` ``relock_erase_all`` and on the report bench as ``smoke/rpt`` ``burst``, the offsets around the window edge as ``unit/tmon`` ``acquisition_grid``, and a full miss queue as ``unit/tmon`` ``miss_queue_full``.
 
 .. list-table::
    :header-rows: 1
@@ -626,6 +626,9 @@ The designer smoke benches drive the units from behavioural code written from th
    * - ``smoke/rpt/early_strobe``
      - Periods of one frame, a first period of 600 terminals, one frame start in the middle of its drain and one before the next drain starts, so two periods run on for a second frame while their beats wait, ``tready`` high
      - 656 of 656 reports and 7 acquisition records bit exact, both periods held as stated, input queue at most 20 of 32
+   * - ``smoke/rpt/input_queue_full``
+     - Periods of one frame of 6,080 cycles and a first period of 1,000 terminals. The third period opens in bank 0 before that drain, and 44 beats come 10 cycles apart while its first beat waits at the head, among them two acquisition beats and a beat of the closed period. Then 12 beats after the drain and three more periods, ``tready`` high. Every record and its edges are compared with the report model
+     - 1,075 of 1,075 records bit exact at the model's edges, the first 32 beats of the flood queued and the other 12 lost (an acquisition beat and the beat of the closed period among them), ``stat_lost`` 12 from the cycle after the first lost beat, input queue at most 32 of 32
 
 The time-out is run on the monitor bench as ``unit/tmon`` ``stopped_stream`` and ``stopped_acquisition``, where two contexts lose their streams after the opening marker, and ``paused_stream_1023`` and ``paused_stream_1024``, where a context receives a data marker and two samples of its slot after gaps of 1,000, 1,023 or 1,024, and 1,000 cycles and then closes on its last sample.
 

@@ -101,7 +101,7 @@ The report model follows the record timing of the monitor description to the cyc
 
 The monitor model gives each result beat the cycle 21 cycles after the last CORDIC job of its context, with the contexts that closed served in increasing context order and each issuing its jobs in consecutive cycles, and each miss the first cycle after its marker that is free of results and at least four cycles after the previous miss. The monitor description does not say how many register stages lie between a closing sample, an abort marker or ``frame_relock`` and the first job, or between a marker and the miss queue. The model reads the lane register and the sample evaluation of the contexts description as three cycles from a closing sample to the first job and two from a marker or ``frame_relock``, and runs the report model a second time with every beat two cycles later. An erasure marker of post's erasure queue has a window from the cycle after it was queued to 545 cycles after the later of its queue cycle and its hand-over, and it is taken at the start of the window in the first run and at its end in the second. This window opens 33 cycles earlier than the one of the demodulator schedule, because in ``strobe_monitors`` the relock misses of three acquisition bursts reached the report port 22 cycles before a window opening 34 cycles after the queue cycle allows. A record is judged only when both runs give it the same fate, and its beats must then leave between the cycles of the two runs. The order of a touched list in which an erasure marker brought a terminal is open, because the model does not fix the order of erasure markers against other beats. Such a drain sends its reports in the same cycles whatever their order, so the scoreboard compares the set of their output cycles and the number dropped with the model's, and matches the fields by terminal. Each test prints how many records it compared and dropped, and how many it did not judge, with the reason (``report_uncompared``).
 
-The monitor path passes each lane beat to the monitor model in the order of its cycle on the lane output, which the lane schedule of the post model gives. A marker counts from that cycle and a sample from the cycle after, in which its context evaluates it. ``frame_relock`` in cycle ``R`` goes in after every marker up to ``R - 1`` and every sample up to ``R - 2``, so a burst whose closing sample leaves in ``R - 2`` keeps its outcome, and one whose closing sample leaves in ``R - 1`` is missed with cause relock, as the monitor description states. A context that sees no beat of its slot for 1,024 cycles is closed with cause relock, as in the block. The outcomes still carry the time of their unit's hand-over plus 400 cycles as model time, for the monitor counters. A synchronization beat is late or in time by the period state in the cycle in which the report model takes it. Where the two runs disagree, its report is compared only for its totals. The checker ``bmcd_monitor_checker`` does not follow a period shorter than the drain rule allows, in which a period can run on and beats of the new period wait for the drain, so a test that re-locks must keep its periods long enough.
+The monitor path passes each lane beat to the monitor model in the order of its cycle on the lane output, which the lane schedule of the post model gives. A marker counts from that cycle and a sample from the cycle after, in which its context evaluates it. ``frame_relock`` in cycle ``R`` goes in after every marker up to ``R - 1`` and every sample up to ``R - 2``, so a burst whose closing sample leaves in ``R - 2`` keeps its outcome, and one whose closing sample leaves in ``R - 1`` is missed with cause relock, as the monitor description states. A context that sees no beat of its slot for 1,024 cycles is closed with cause relock, as in the block. The outcomes still carry the time of their unit's hand-over plus 400 cycles as model time, for the monitor counters. A synchronization beat is late or in time by the period state in the cycle in which the report model takes it. Where the two runs disagree, its report is compared only for its totals. The checker ``bmcd_monitor_checker`` does not follow a period shorter than the drain rule allows, in which a period can run on and beats of the new period wait for the drain, so a test that re-locks must keep its periods long enough. Whether a period runs on depends on the cycle in which the drain of its bank ends, and that cycle depends on the length of the touched list, the acquisition records taken during the drain and the hold rule. The checker sees only the descriptors, the measurement stream and the report port, so following the rule would take the cycle-exact report model, which the report scoreboard already runs in every top-level test. The beats that such a period makes late or loses would also leave its reports short of the planned bursts, which the checker's per-terminal count does not allow.
 
 The report model follows the run-on rule and the waiting beats of the record timing rules. At a ``frame_start`` that would end the open period, the period runs on while its bank still holds an earlier period, pending or being drained, whose drain ends in that cycle or later. A synchronization beat of the open period then waits at the head of the input queue, with every beat behind it, until the cycle after that drain ends, and a beat that finds the queue full meanwhile is lost. Each period keeps the start and end cycles of its drain as the model ran it, so they include the delays of beats, acquisition records and the hold rule. ``drain_edge`` reads them, and the first report beat of a period, from both runs of the model.
 
@@ -109,7 +109,7 @@ No top-level run reaches a marker that finds all eight contexts busy, and the co
 
 The checker ``bmcd_monitor_checker`` is bound into ``bmcd_top`` beside ``bmcd_top_checker``. It takes the descriptors that plan issues, the frame starts, the measurement stream of ``bmcd_tmon`` and the report port, and it follows ``RPT_PERIOD_FRAMES`` from the APB writes. It checks that a measurement beat names a monitor burst with a legal cause, that no more beats than planned bursts appear, that every timing report holds exactly the synchronization bursts planned for its terminal in its period, and that every acquisition burst gives exactly one record. At the end of the run an outcome still missing after 60,000 cycles (timing reports) or 120,000 cycles (acquisition records) is an error unless a report was dropped.
 
-Every unit checker of build S is bound in ``top_s`` as well. ``dv/top_s/bmcd_top_s_binds.sv`` binds the CSR and plan checkers, and ``dv/top_s/files.f`` adds the checkers of ``bmcd_in``, ``bmcd_pfb``, ``bmcd_fft``, ``bmcd_post``, ``bmcd_vv`` and its context memory, ``bmcd_soft``, ``bmcd_tmon`` and ``bmcd_rpt``, which carry their own bind statements, beside the top and monitor checkers. All 36 ``top_s`` tests pass with these checkers bound, and none of their assertions fires (``JOBS=2 PARALLEL=2 scripts/run_tests.sh top_s``, 2 hours 25 minutes of test time on the shared machine). ``top_loop`` builds from the same file list, and its closed loop has not been run with them.
+Every unit checker of build S is bound in ``top_s`` as well. ``dv/top_s/bmcd_top_s_binds.sv`` binds the CSR and plan checkers, and ``dv/top_s/files.f`` adds the checkers of ``bmcd_in``, ``bmcd_pfb``, ``bmcd_fft``, ``bmcd_post``, ``bmcd_vv`` and its context memory, ``bmcd_soft``, ``bmcd_tmon`` and ``bmcd_rpt``, which carry their own bind statements, beside the top and monitor checkers. All 36 ``top_s`` tests pass with these checkers bound, and none of their assertions fires (``JOBS=2 PARALLEL=2 scripts/run_tests.sh top_s``, 2 hours 25 minutes of test time on the shared machine). The full-queue assertions of ``bmcd_tmon_checker`` and ``bmcd_rpt_checker`` were changed after that run, from forbidding a loss to checking the loss that the monitor description specifies, and ``smoke/top``, ``top_s`` and ``top_a`` have not been run with them. ``top_loop`` builds from the same file list, and its closed loop has not been run with them.
 
 Monitor runs
 ^^^^^^^^^^^^
@@ -779,7 +779,7 @@ The monitor bench in ``dv/unit/tmon`` drives ``bmcd_tmon`` alone through its two
    * - ``bmcd_tmon_env``
      - Lane schedule, drive, scoreboard, counter checks and the figures of each test
 
-The bench sets ``timed``, and the model then follows the jobs and latency rules of the monitor description. A lane beat in cycle ``m`` is shown to the model in ``m``. A closing sample closes its context in ``m + 2``, an abort marker or a time-out in ``m + 1``, and ``frame_relock`` in ``R`` closes in ``R + 1`` every context loaded by then. In each cycle with no job, or with the last job of a context, the lowest-numbered context closed before that cycle and still waiting is picked, and it issues 27 jobs for an acquisition burst of at least 64 symbols, 6 for a synchronization burst and one empty job otherwise, from the next cycle on. Its result beat is 21 cycles after its last job, and the context is free in that cycle, so a marker in the cycle before can take it. A miss enters in ``m + 1``, lane 0 first, and leaves in the first cycle from ``m + 3`` on with no result beat and no miss in the three cycles before. It is lost when 64 misses that entered before it have not been on ``m_meas_*`` by ``m + 1``, a miss of lane 0 in the same cycle counting for lane 1. No test of the suite loses a miss. Before each cycle's beats the model is run up to the next cycle, so a marker sees the contexts freed and the misses sent in its own evaluation cycle. A close by a sample that left post in ``R - 1`` is taken over by ``frame_relock`` in ``R``, as the monitor description states. The top-level monitor path leaves ``timed`` clear and frees a context when it takes the result, as before.
+The bench sets ``timed``, and the model then follows the jobs and latency rules of the monitor description. A lane beat in cycle ``m`` is shown to the model in ``m``. A closing sample closes its context in ``m + 2``, an abort marker or a time-out in ``m + 1``, and ``frame_relock`` in ``R`` closes in ``R + 1`` every context loaded by then. In each cycle with no job, or with the last job of a context, the lowest-numbered context closed before that cycle and still waiting is picked, and it issues 27 jobs for an acquisition burst of at least 64 symbols, 6 for a synchronization burst and one empty job otherwise, from the next cycle on. Its result beat is 21 cycles after its last job, and the context is free in that cycle, so a marker in the cycle before can take it. A miss enters in ``m + 1``, lane 0 first, and leaves in the first cycle from ``m + 3`` on with no result beat and no miss in the three cycles before. It is lost when 64 misses that entered before it have not been on ``m_meas_*`` by ``m + 1``, a miss of lane 0 in the same cycle counting for lane 1, and ``stat_lost`` counts it from ``m + 2``. A lost miss that found no free context still counts in ``stat_no_monitor``. Only ``miss_queue_full`` loses misses. Before each cycle's beats the model is run up to the next cycle, so a marker sees the contexts freed and the misses sent in its own evaluation cycle. A close by a sample that left post in ``R - 1`` is taken over by ``frame_relock`` in ``R``, as the monitor description states. The top-level monitor path leaves ``timed`` clear and frees a context when it takes the result, as before.
 
 Samples
 ^^^^^^^
@@ -862,13 +862,16 @@ The suite takes about 85 s, build included.
    * - ``relock_edge``
      - Two synchronization bursts of 64 symbols, whose closing samples leave on lane 0 in ``R - 2`` and on lane 1 in ``R - 1`` of a ``frame_relock`` in ``R``
      - The first burst measured, bit exact, in ``R + 28``, the second missed with cause relock in ``R + 29``, after the six jobs of the first
+   * - ``miss_queue_full``
+     - Eight open contexts, then flagged markers on both lanes in each of 48 cycles with a plain marker on lane 0 in the first and the 41st, and 8 more flagged markers once the queue has room again
+     - The test states from the measurement stream rules which misses are lost and the cycle of every other one, and every beat, its cycle and ``stat_lost`` in every cycle must match both the statement and the model. 20 misses lost, the second plain marker among them, 2 no-monitor misses counted, the queue full at 64
 
-Every test also checks that ``stat_lost`` matches the model, zero in every test of the suite, and that no beat appears during reset or in the first cycle after it. The cycle of a stated beat is checked in the test as well as against the model, so ``context_reuse`` fails if a context is free only from the cycle after its result beat or already in the cycle before, and ``miss_spacing`` fails if the misses behind the collided one keep the 4-cycle grid. A test of the full miss queue cannot run in this bench, because ``bmcd_tmon_checker`` asserts that no miss is ever lost.
+Every test also checks ``stat_lost`` against the model in every cycle, and that no beat appears during reset or in the first cycle after it. The cycle of a stated beat is checked in the test as well as against the model, so ``context_reuse`` fails if a context is free only from the cycle after its result beat or already in the cycle before, and ``miss_spacing`` fails if the misses behind the collided one keep the 4-cycle grid. In ``miss_queue_full`` the bound checker also asserts the loss rule and the count on its own.
 
 Results
 ^^^^^^^
 
-All 23 runs pass, and every beat matches the model in its fields and its cycle. The per-burst bound of the monitor description is 0.63% at these conditions.
+All 24 runs pass, and every beat matches the model in its fields and its cycle. The per-burst bound of the monitor description is 0.63% at these conditions.
 
 .. list-table::
    :header-rows: 1
@@ -943,7 +946,7 @@ Over the 768 bursts the RMS is 0.679%. Without noise the RMS is 0.227%, with a m
      - 149 (8)
      - 1.21%
 
-In ``acquisition_grid`` (4 bursts per offset and sign) and ``acquisition_grid_long`` (8), every burst at ±7.5 and ±8 symbols had the right whole symbol, and every burst at ±8.5, ±9, ±10, ±10.5, ±12, ±16 and ±20 symbols was flagged. Outside the suite, ``acquisition_far`` at 240 bursts with seeds 205 to 210, ``acquisition_grid_long`` with seeds 211 to 213 and ``acquisition_outside`` with 40% outside and seeds 301 to 303 also passed, so every burst outside the window was flagged there. In ``relock_erase_all`` the miss queue reached 56 of its 64 entries, and the last of the 74 beats left 226 cycles after the last erased marker. In ``stopped_stream`` the markers came in cycle 11, both contexts closed in cycle 1036, 1,024 cycles after the markers were evaluated, and their relock beats left in cycles 1059 and 1060, the cycles the model gives for two empty jobs in context order. In ``paused_stream_1023`` and ``paused_stream_1024`` the data marker and the sample after 1,023 or 1,024 cycles kept the context open, and it closed on its last sample. In ``context_reuse`` the closing sample of context 0 left in cycle 725, its result beat came in cycle 776, the marker of cycle 775 took the context and the marker of cycle 774 was missed in cycle 777. In ``miss_spacing`` the eight misses left 3, 7, 12, 16, 20, 24, 28 and 32 cycles after the first erased marker.
+In ``acquisition_grid`` (4 bursts per offset and sign) and ``acquisition_grid_long`` (8), every burst at ±7.5 and ±8 symbols had the right whole symbol, and every burst at ±8.5, ±9, ±10, ±10.5, ±12, ±16 and ±20 symbols was flagged. Outside the suite, ``acquisition_far`` at 240 bursts with seeds 205 to 210, ``acquisition_grid_long`` with seeds 211 to 213 and ``acquisition_outside`` with 40% outside and seeds 301 to 303 also passed, so every burst outside the window was flagged there. In ``relock_erase_all`` the miss queue reached 56 of its 64 entries, and the last of the 74 beats left 226 cycles after the last erased marker. In ``stopped_stream`` the markers came in cycle 11, both contexts closed in cycle 1036, 1,024 cycles after the markers were evaluated, and their relock beats left in cycles 1059 and 1060, the cycles the model gives for two empty jobs in context order. In ``paused_stream_1023`` and ``paused_stream_1024`` the data marker and the sample after 1,023 or 1,024 cycles kept the context open, and it closed on its last sample. In ``context_reuse`` the closing sample of context 0 left in cycle 725, its result beat came in cycle 776, the marker of cycle 775 took the context and the marker of cycle 774 was missed in cycle 777. In ``miss_spacing`` the eight misses left 3, 7, 12, 16, 20, 24, 28 and 32 cycles after the first erased marker. In ``miss_queue_full`` the queue reached 64 entries, 20 of the 104 misses were lost as the test states, the second plain marker among them, and ``stat_lost`` counted each one from ``m + 2``. Both plain markers were counted in ``stat_no_monitor``.
 
 Known issues
 ^^^^^^^^^^^^
