@@ -389,9 +389,9 @@ Since these runs, the flop banks of ``bmcd_post`` and ``bmcd_soft`` that were cl
 Power of the gated units
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-``make power`` ran again on the RTL of commit ``9ade345``, which holds every clock gate of this release, for the units whose logic changed most: ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr`` and ``bmcd_rpt`` as one group, ``bmcd_soft`` alone and ``bmcd_vv`` alone (``POWER_GROUPS``), side by side with other work on the machine. The setup is the one described above, with seed 21, and every run compared every record with the model (98 records at full load and 22 at 25% occupancy). ``bmcd_post``, ``bmcd_pfb`` and ``bmcd_tmon`` were not rerun, because their bench builds take 40 to 150 minutes each, so no block sum of this RTL exists and the ratio of the block is not measured. Figures are dynamic power in mW.
+``make power`` ran again on the RTL of commit ``40d1b44``, which holds every clock gate of this release, for the units whose logic changed most: ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr`` and ``bmcd_rpt`` as one group, ``bmcd_soft`` alone and ``bmcd_vv`` alone (``POWER_GROUPS``), side by side with other work on the machine. The setup is the one described above, with seed 21, and every run compared every record with the model (98 records at full load and 22 at 25% occupancy). ``bmcd_post``, ``bmcd_pfb`` and ``bmcd_tmon`` were not rerun, because their bench builds take 40 to 150 minutes each, so no block sum of this RTL exists and the ratio of the block is not measured. Figures are dynamic power in mW.
 
-.. list-table:: Dynamic power of the rerun units, RTL of ``9ade345``
+.. list-table:: Dynamic power of the rerun units, RTL of ``40d1b44``
    :header-rows: 1
 
    * - Unit

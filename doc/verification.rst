@@ -1064,7 +1064,7 @@ The runs below were made one by one with the bench binary, on the commit given. 
      - ``f2efd74``
      - 10 empty slots, one saturated frame and ``m_soft_tready`` low for up to 168,960 cycles, then an empty plan until the output has drained. 1,920 records, all bit exact, with 297 no-signal and 219 saturation erasures, and ``SOFT_RECORDS`` equal to the 1,920 records received. 128 records dropped, equal to ``SOFT_DROPPED`` and to the planned bursts without a record
 
-With the beat times of ``bmcd_pre_timing`` (commit ``57e4b8a``) every demodulator beat of build A has its input cycle in soft, and the soft model decides overflow and drops as in build S. These runs were repeated on the same seeds, and each compares every record it receives with none left uncompared and none of its beats without a time: ``full_load`` 594 records, ``bad_input`` 1,920 with 128 records dropped as the model gives (equal to ``SOFT_DROPPED``), ``coef_error`` 1,368 with 192 flagged and 792 clean after the repair, ``forced_off`` 937, ``silence`` 384, ``force_relock`` 1,630 and ``plan_upset_stall`` 1,088. The other ``top_a`` tests gave ``preamble_ser`` 704, ``plan_rewrite`` 1,575, ``rate_edge`` 980, ``min_slot`` 576, ``reset_traffic`` 990 (16 beats without a time, cut by the reset), ``frequency_release`` 832, ``early_late`` 832, ``plan_upset_corrected`` 1,372 and ``plan_upset_erasure`` 1,881, also with none left uncompared. All sixteen pass. They were run one by one with the bench binary, because the machine was loaded and ``scripts/run_tests.sh`` stopped the first three at its 1,200-second limit.
+With the beat times of ``bmcd_pre_timing`` (commit ``773fee8``) every demodulator beat of build A has its input cycle in soft, and the soft model decides overflow and drops as in build S. These runs were repeated on the same seeds, and each compares every record it receives with none left uncompared and none of its beats without a time: ``full_load`` 594 records, ``bad_input`` 1,920 with 128 records dropped as the model gives (equal to ``SOFT_DROPPED``), ``coef_error`` 1,368 with 192 flagged and 792 clean after the repair, ``forced_off`` 937, ``silence`` 384, ``force_relock`` 1,630 and ``plan_upset_stall`` 1,088. The other ``top_a`` tests gave ``preamble_ser`` 704, ``plan_rewrite`` 1,575, ``rate_edge`` 980, ``min_slot`` 576, ``reset_traffic`` 990 (16 beats without a time, cut by the reset), ``frequency_release`` 832, ``early_late`` 832, ``plan_upset_corrected`` 1,372 and ``plan_upset_erasure`` 1,881, also with none left uncompared. All sixteen pass. They were run one by one with the bench binary, because the machine was loaded and ``scripts/run_tests.sh`` stopped the first three at its 1,200-second limit.
 
 .. list-table:: Loss at every rate (``preamble_ser``)
    :header-rows: 1
