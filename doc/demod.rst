@@ -76,6 +76,29 @@ The token is processed as ``max(L, 1)`` on-time samples of the slot that belong 
 
 In normal operation a slot with a pending or open burst receives a block in every unit, so a token only finds bursts to end when the slot's stream has stopped: after a re-lock flush, after the end of its enable interval, or when it is forced off. A slot that simply falls idle after its last burst gets one token, which changes nothing. The count runs on the time base alone, so every burst of a silent slot gets its record within 17 units (5,440 cycles) of the slot's last sample or marker, plus 64 cycles for every other token of the lane due at the same time.
 
+A token is dropped when the lane cannot take it from its due cycle until the next beat of its slot, by the entry rule in `Beat timing`_. This happens when the slot's stream resumes, or a marker of the slot arrives, while the lane is busy with the blocks of other slots. A dropped token has no effect at all. It adds no symbols to the slot's numbering, takes no work cycles and makes no beat, and the slot's next token is due 16 units after the slot's last beat. The bursts that it would have ended are left to the slot's later beats:
+
+.. list-table:: Bursts left by a dropped token
+   :header-rows: 1
+
+   * - Burst
+     - Ended by
+     - Record
+   * - Pending
+     - The next opening marker, or the first on-time sample after its start (see `Bursts that never start`_)
+     - The same erase beat, counted in ``stat_missed`` as before
+   * - Started, short of ``len`` symbols
+     - The first on-time sample after its last symbol, or the start of the pending burst (see `Bursts cut short`_)
+     - The same erase beat
+   * - Started, waiting only for its lag symbols
+     - The steps of the slot's next on-time samples (see `Fixed lag`_)
+     - The same decisions, close beat and Es/N0 code, because the window sums stop at the burst's last symbol
+   * - Any of these, when an abort marker that names it arrives first
+     - The abort
+     - One erase beat with the abort marker's descriptor, as for any abort. A burst that waited only for its lag symbols then gets a header-only record instead of its full record, and a pending burst is not counted in ``stat_missed``
+
+A slot whose later beats are only markers that are erased at once or ignored keeps its bursts until its next token. Note that a slot's stream after a silence starts with a marker, because post sends no sample of a slot that it has stopped until the slot's next opening marker. An opening marker therefore gives up the pending burst before the next samples cut or close the older burst, which is the opposite order to the token's. The beats that the token would have made are made in the work cycles of these later beats instead, and they leave by the rules of `Beat timing`_ from there.
+
 Polar conversion
 ----------------
 

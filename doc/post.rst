@@ -353,9 +353,42 @@ Descriptors that never switch
 
 A slot that gets no block, because it is forced off with ``SLOT_FORCE_OFF``, never switches, so its next descriptor stays pending. Post ends such a descriptor in one of two ways, replacement or expiry. Either way it enters the lane's erasure queue with ``ERASE`` added and leaves as a marker like any erasure, so its burst gets one record with cause plan error, or one missed report. The pending bit then no longer counts the descriptor, and the slot's current descriptor, rate, word and histories are left alone.
 
-A descriptor stored in cycle ``S`` for a slot whose pending bit is set in ``S`` replaces the pending descriptor. The one exception is a block of that slot whose decision cycle ``F_n + 2`` falls in ``S``, ``S + 1`` or ``S + 2`` and which switches to the pending descriptor or flushes it, because that block has already taken it. The replaced descriptor enters the erasure queue in ``S + 3``.
+In the rules below, every descriptor that reaches the end of the lookup pipeline in cycle ``S`` is said to reach its store in ``S``, whether it carries ``ERASE`` or not, and only a descriptor without ``ERASE`` is stored. A block of a slot takes the pending descriptor when it switches to it or flushes it (see `Reset and re-lock`_). Its read cycle ``F_n`` and decision cycle ``F_n + 2`` are those of `Lane schedule`_. A block read in ``F_n`` sees every descriptor stored in ``F_n - 1`` or earlier and none stored in ``F_n`` or later.
 
-A descriptor that is still pending when the unit holding its start arrives, in a slot that the unit does not list, expires. In every cycle ``U`` in which a unit arrives, post notes the slots whose pending bit is set and whose ``slot_enable`` bit is clear in ``U``. It leaves out a slot whose descriptor was already pending at a ``frame_relock`` and has not been taken since, because the slot's flush block sends it. From ``U + 1`` on post checks one noted slot per cycle, the lowest one of a lane that can take a check. No check is made in a cycle in which a unit arrives or a descriptor reaches its store. A lane cannot take a check while its erasure queue holds an entry, or when, in one of the three cycles before, a check of the lane was made or a descriptor of the lane reached its store with ``ERASE`` set or with the slot's pending bit set. A slot checked in cycle ``C`` expires when the tag ``(f_U, u)`` of the unit is not earlier than the unit holding the start ``(f, b)``, compared as for the switch. The descriptor then enters the erasure queue in ``C + 3``, and the pending bit is clear from ``C + 4`` on. The check is dropped if the pending bit is clear in ``C + 3``, if a descriptor for the slot is stored in ``C + 1`` to ``C + 3``, if the slot's lane reads the slot for a block in ``C + 1`` to ``C + 3``, if a ``frame_relock`` in ``C + 2`` or earlier has marked the pending descriptor, or if a new unit arrives in ``C + 1`` to ``C + 3``. A new unit replaces the noted slots with its own, so a dropped or unfinished check is made again in the next unit if the slot still qualifies.
+Replacement
+^^^^^^^^^^^
+
+A descriptor stored in cycle ``S`` for a slot whose pending bit is set in ``S`` replaces the pending descriptor. The outcome depends only on the blocks of the slot around ``S``.
+
+.. list-table:: Store in a slot with a pending descriptor
+   :header-rows: 1
+
+   * - Block of the slot
+     - Old descriptor
+     - New descriptor
+   * - None with its decision cycle in ``S`` to ``S + 2`` that takes the pending descriptor
+     - Enters the erasure queue in ``S + 3``
+     - Pending from ``S + 1``
+   * - One with its decision cycle in ``S``, ``S + 1`` or ``S + 2`` that takes the pending descriptor. It was read in ``S - 2`` to ``S``, so it took the old descriptor
+     - Current, or flushed, as that block decides. No erasure
+     - Stays pending, because the block's clear of the pending bit is dropped
+
+A block read in ``S + 1`` or later sees the new descriptor. A store in a slot whose pending bit is clear in ``S`` replaces nothing and makes no erasure, also when a block of the slot cleared the bit in ``S - 1``.
+
+Expiry
+^^^^^^
+
+A descriptor that is still pending when the unit holding its start arrives, in a slot that the unit does not list, expires. Post finds such descriptors with one expiry check per cycle, shared by both lanes, by these rules. ``U`` is a cycle in which a unit arrives and ``C`` the cycle of a check.
+
+#. In ``U`` post replaces its set of noted slots with the slots whose pending bit is set, whose ``slot_enable`` bit is clear and which owe no flush, all three taken in ``U``, and it keeps the unit tag ``(f_U, u)`` for the checks. The checks do not wait for a lane to take the unit, so a lane still busy with the previous unit does not delay them.
+#. A slot owes a flush from ``R + 1`` on when its pending bit is set in the ``frame_relock`` cycle ``R``. It stops owing in the cycle after a block of the slot takes a pending descriptor, and not before, so neither an expiry nor a replacement ends it. A block that takes the descriptor in ``R`` itself leaves the slot owing nothing.
+#. A lane can take a check in ``C`` unless its erasure queue holds an entry in ``C``, or one of these came in ``C - 3`` to ``C - 1``: a check of a slot of the lane, or a descriptor of a slot of the lane reaching its store with ``ERASE`` or while the slot's pending bit is set. The queue holds an entry from the cycle after the entry enters to the cycle before it leaves on ``m0_*`` or ``m1_*``.
+#. A check is made in ``C`` when no unit arrives in ``C``, no descriptor of either lane reaches its store in ``C``, and a noted slot lies in a lane that can take a check. It goes to the lowest such slot number (0 to 63), and the slot leaves the noted set whatever the outcome.
+#. The check compares ``(f_U, u)`` with the start ``(f, b)`` of the descriptor pending in ``C``, as for the switch. If the unit is not earlier than the unit holding the start, the descriptor expires. It enters the erasure queue with ``ERASE`` added in ``C + 3``, and the pending bit is clear from ``C + 4`` on.
+#. An expiry is dropped, with nothing queued, if any of these holds: the pending bit is clear in ``C + 3``, a descriptor for the slot is stored in ``C + 1`` to ``C + 3``, the slot's lane reads the slot for a block (``F_n``) in ``C + 1`` to ``C + 3``, a unit arrives in ``C + 1`` to ``C + 3``, or the slot owes a flush in ``C + 3``.
+#. A slot that is checked and does not expire, because its start lies in a later unit or its expiry was dropped, is not checked again before the next unit arrives. That unit notes it again by rule 1 if it still qualifies. A check dropped by a store leaves the descriptor to the replacement, one dropped by a block read leaves it to that block, and one dropped for a flush leaves it to the flush block.
+
+The drops keep every descriptor to one outcome. A store in ``C + 1`` to ``C + 3`` replaces the descriptor under test and erases it itself, a block read in ``C + 1`` to ``C + 3`` could still take it, and a flush sends it. Note that a ``frame_relock`` in ``C + 3`` does not drop the expiry, and the slot then owes a flush by rule 2 although its descriptor has left. Its flush block finds no pending descriptor and does not end the debt, so rule 1 leaves the slot out until one of its blocks next takes a pending descriptor. A descriptor stored meanwhile in a slot that stays forced off then never expires. It is replaced by the slot's next descriptor, or sent by the flush block of a later re-lock, or taken by the slot's first block when the slot is enabled again, after its start has passed.
 
 Plan enables a slot from the unit holding ``Q``, which lies at least one unit ahead of the unit holding the start, so in normal operation no descriptor is replaced and none expires. With a plan and a slot forced off, a descriptor is replaced when the slot has a burst in the next time slot as well, because plan issues that burst's descriptor in unit ``BMCD_ISSUE_OFFSET`` of the current time slot, before the unit holding the current start reaches post. Otherwise it expires when that unit arrives. Either way the erasure enters the queue during time-base unit ``BMCD_ISSUE_OFFSET`` of the burst's own time slot, unless the expiry checks wait for the erasure queue. A descriptor pending in a slot marked for a flush is sent by the flush block instead, as `Reset and re-lock`_ states.
 

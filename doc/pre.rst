@@ -110,6 +110,29 @@ The token ends every burst of the slot that is still open, first the one whose d
 
 In normal operation a slot with an open or pending burst receives a block in every unit until its last data symbol is interpolated, because its enable interval covers that symbol (see `Timing inside the unit`_). A token therefore only finds bursts to end when the slot's stream has stopped, after a re-lock flush or when the slot is forced off. Pair 0 of a burst arrives at most 5 units after its marker (4 symbols at 1.024 Msymbol/s and one block), so a burst that can still start is never given up this way. The count runs on the time base alone, so every burst of a silent slot gets its record within 17 units (5,440 cycles) of the slot's last sample or marker, plus 64 cycles for every other token of the lane due at the same time.
 
+A token is dropped when it has not entered by the cycle in which a beat of its slot is in the input register, by the entry rule in `Beat times`_. This happens when the slot's stream resumes, or a marker of the slot arrives, while the lane's input is busy with other slots. A dropped token has no effect at all. It takes no queue entry and no processing cycle and makes no beat, and the slot's next token is due 16 units after the slot's last beat. The bursts that it would have ended are left to the slot's later beats:
+
+.. list-table:: Bursts left by a dropped token
+   :header-rows: 1
+
+   * - Burst
+     - Ended by
+     - Record
+   * - Pending
+     - The next opening marker, or the first on-time sample after its start (see `Bursts that never start`_)
+     - The same erase beat, counted in ``stat_missed`` as before
+   * - Open, short of its span
+     - The first on-time sample after the last tick of its span, or the start of the pending burst (see `Bursts cut short`_)
+     - The same erase beat
+   * - Open, with every pair of its span taken
+     - Its own close. It is not cut, and its last data symbols are interpolated from the slot's next pairs
+     - Its full record, with those symbols decided from later samples, instead of the token's header-only record with cause relock. ``stat_erased`` does not count it
+   * - Any of these, when an abort marker that names it arrives first
+     - The abort
+     - One erase beat with the abort marker's descriptor, as for any abort, and a pending burst is not counted in ``stat_missed``
+
+A slot whose later beats are only markers that are erased at once or ignored keeps its bursts until its next token. Note that a slot's stream after a silence starts with a marker, because post sends no sample of a slot that it has stopped until the slot's next opening marker. An opening marker therefore gives up the pending burst before the next pairs cut or close the older bursts, which is the opposite order to the token's. The beats that the token would have made are made in the processing cycles of these later entries instead, and they leave by the rules of `Beat times`_ from there.
+
 Fractional timing
 -----------------
 
