@@ -21,6 +21,11 @@
 #define BMCD_PLAN(ts, slot) (BMCD_PLAN_BASE + 4u * (64u * (ts) + (slot)))
 #define BMCD_TERM(terminal) (BMCD_TERM_BASE + 4u * (terminal))
 
+/* Table words */
+#define BMCD_PHASE_WORD_MASK (0xFFFFu << 0)
+#define BMCD_COEF_WORD_MASK (0xFFFFu << 0)
+#define BMCD_TERM_WORD_MASK (0xFFFFu << 0)
+
 /* Block registers */
 #define BMCD_ID 0x000u
 #define BMCD_BUILD 0x004u
@@ -45,6 +50,8 @@
 #define BMCD_BUILD_A (1u << 0)
 #define BMCD_BUILD_VERSION_SHIFT 8
 #define BMCD_BUILD_VERSION_MASK (0xFFu << 8)
+#define BMCD_BUILD_S_VALUE 0x00000100u
+#define BMCD_BUILD_A_VALUE 0x00000101u
 
 /* FRAME_CFG and FRAME_ACTIVE */
 #define BMCD_FRAME_N_TS_SHIFT 0
@@ -103,13 +110,17 @@
 #define BMCD_ECC_FLIP_BIT0 (1u << 0)
 #define BMCD_ECC_FLIP_BIT1 (1u << 1)
 
-/* PLAN_UPSET_CHECK and PLAN_UPSET */
+/* Plan upset registers */
+#define BMCD_PLAN_UPSET_DATA_MASK 0xFFFFFFFFu
 #define BMCD_PLAN_UPSET_CHECK_MASK (0x7Fu << 0)
 #define BMCD_PLAN_UPSET_ENTRY_MASK (0x7FFu << 0)
 #define BMCD_PLAN_UPSET_FLIP (1u << 31)
 
-/* MEM_STATUS and capture registers */
+/* Scrubber, MEM_STATUS and capture registers */
+#define BMCD_SCRUB_PERIOD_MASK (0xFFFFu << 0)
+#define BMCD_SCRUB_PERIOD_RESET 0x00001000u
 #define BMCD_MEM_SWEEP (1u << 0)
+#define BMCD_MEM_STATUS_RESET 0x00000001u
 #define BMCD_COEF_ERROR_ROW_MASK (0x1Fu << 0)
 #define BMCD_COEF_ERROR_WORD_SHIFT 8
 #define BMCD_COEF_ERROR_WORD_MASK (0x3u << 8)
@@ -148,9 +159,17 @@
 #define BMCD_IN_DC_SHIFT_MASK (0x1Fu << 8)
 #define BMCD_IN_DC_SHIFT_MIN 18u
 #define BMCD_IN_DC_SHIFT_MAX 20u
+#define BMCD_IN_CFG_RESET 0x00001201u
+#define BMCD_IN_GAIN_MASK (0xFFFFu << 0)
 #define BMCD_IN_GAIN_UNITY 4096u
+#define BMCD_IN_GAIN_RESET 0x00001000u
+#define BMCD_IN_SAT_THRESHOLD_MASK (0x3Fu << 0)
+#define BMCD_IN_SAT_THRESHOLD_RESET 0x00000008u
 #define BMCD_IN_POWER_WINDOW_MASK (0x1Fu << 0)
 #define BMCD_IN_POWER_RESTART (1u << 8)
+#define BMCD_IN_POWER_RESET 0x00000010u
+#define BMCD_POWER_MASK (0x7FFFFFu << 0)
+#define BMCD_PEAK_MASK (0x7FFFFFu << 0)
 
 /* Demodulator and bmcd_soft */
 #define BMCD_DEMOD_CFG 0x300u
@@ -212,6 +231,12 @@
 #define BMCD_ENTRY_MOD_SHIFT 4
 #define BMCD_ENTRY_LENGTH_SHIFT 6
 #define BMCD_ENTRY_TERMINAL_SHIFT 14
+#define BMCD_ENTRY_TYPE_MASK (0x3u << 0)
+#define BMCD_ENTRY_RATE_MASK (0x3u << 2)
+#define BMCD_ENTRY_MOD_MASK (0x3u << 4)
+#define BMCD_ENTRY_LENGTH_MASK (0xFFu << 6)
+#define BMCD_ENTRY_TERMINAL_MASK (0xFFFu << 14)
+#define BMCD_ENTRY_RESERVED_MASK (0x3Fu << 26)
 
 #define BMCD_TYPE_EMPTY 0u
 #define BMCD_TYPE_DATA 1u
