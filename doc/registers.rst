@@ -30,7 +30,7 @@ Address bits 1:0 are ignored and PPROT is accepted but not used. A register acce
    * - A table read that fails SECDED decoding with an uncorrectable error
      - PSLVERR, read data is the raw data bits
 
-Register writes honour PSTRB byte by byte. The checks above are made on the merged value.
+Register writes honour PSTRB byte by byte. The checks above are made on the merged value. Bits outside the fields listed below read 0 and ignore writes. A register marked clear on write is not read-only, so a write to it is never refused, and it clears the register whatever its data and byte strobes. Register reads have no side effect. A table read that finds a SECDED error is counted, raises its interrupt and is captured like any other read of the memory (see `Event counters`_).
 
 Address map
 -----------
@@ -242,7 +242,7 @@ Bits 15:10 and 31:18 of ``INT_STATUS`` and ``INT_ENABLE`` read 0 and ignore writ
 Event counters
 --------------
 
-Every counter is 32 bits wide, counts each event once and stops at 0xFFFFFFFF. Any write clears it, and an event in the same cycle as the clearing write leaves it at 1.
+Every counter is 32 bits wide, resets to 0, counts each event once and stops at 0xFFFFFFFF. Access is clear on write. Any write clears it, and the events of the cycle of the clearing write are kept, so the counter then holds 1. ``CNT_PLAN_CORRECTED`` and ``CNT_PLAN_UNCORRECTABLE`` count reads of both plan banks and can hold 2.
 
 .. list-table::
    :header-rows: 1
@@ -325,17 +325,17 @@ bmcd_in registers
      - ``WINDOW`` in 4:0. Writing bit 8 as 1 restarts the power window and bit 8 reads 0
    * - 0x110
      - ``IN_SATURATED``
-     - RO, clear on write
+     - Clear on write
      - 0
      - Saturated input samples
    * - 0x114
      - ``OUT_SATURATED``
-     - RO, clear on write
+     - Clear on write
      - 0
      - Saturated output samples
    * - 0x118
      - ``BEAM_GAPS``
-     - RO, clear on write
+     - Clear on write
      - 0
      - Cycles without a beam sample
    * - 0x11C
@@ -386,52 +386,52 @@ These registers drive the demodulator (``bmcd_vv`` in build S, ``bmcd_pre`` in b
      - Marked symbols in 8:0 above which a burst gets cause saturation. 256 turns the test off
    * - 0x340
      - ``DEMOD_BURSTS``
-     - RO, clear on write
+     - Clear on write
      - 0
      - Data bursts started
    * - 0x344
      - ``DEMOD_ERASED``
-     - RO, clear on write
+     - Clear on write
      - 0
      - Erase beats sent to ``bmcd_soft``
    * - 0x348
      - ``DEMOD_MISSED``
-     - RO, clear on write
+     - Clear on write
      - 0
      - Pending data bursts replaced before their first symbol
    * - 0x34C
      - ``SOFT_RECORDS``
-     - RO, clear on write
+     - Clear on write
      - 0
      - Records queued
    * - 0x350
      - ``SOFT_OVERFLOW``
-     - RO, clear on write
+     - Clear on write
      - 0
      - Records queued with cause overflow
    * - 0x354
      - ``SOFT_NO_SIGNAL``
-     - RO, clear on write
+     - Clear on write
      - 0
      - Records queued with cause no signal
    * - 0x358
      - ``SOFT_SATURATION``
-     - RO, clear on write
+     - Clear on write
      - 0
      - Records queued with cause saturation
    * - 0x35C
      - ``SOFT_PLAN_ERROR``
-     - RO, clear on write
+     - Clear on write
      - 0
      - Records queued with cause plan error
    * - 0x360
      - ``SOFT_RELOCK``
-     - RO, clear on write
+     - Clear on write
      - 0
      - Records queued with cause relock
    * - 0x364
      - ``SOFT_DROPPED``
-     - RO, clear on write
+     - Clear on write
      - 0
      - Records dropped because the record queue was full
 
@@ -467,42 +467,42 @@ These registers drive ``bmcd_tmon`` and ``bmcd_rpt``, whose measurement and repo
      - Frames per correction period in 7:0. 0 acts as 1 and values above 128 as 128
    * - 0x440
      - ``TMON_MEASURED``
-     - RO, clear on write
+     - Clear on write
      - 0
      - Measurement beats with cause 0 that are not flagged outside the window
    * - 0x444
      - ``TMON_NO_MONITOR``
-     - RO, clear on write
+     - Clear on write
      - 0
      - Markers that found no free monitor context
    * - 0x448
      - ``TMON_NO_SIGNAL``
-     - RO, clear on write
+     - Clear on write
      - 0
      - Measurement beats with cause no signal
    * - 0x44C
      - ``TMON_OUTSIDE``
-     - RO, clear on write
+     - Clear on write
      - 0
      - Acquisition bursts flagged outside the window
    * - 0x450
      - ``TMON_LOST``
-     - RO, clear on write
+     - Clear on write
      - 0
      - Missed markers lost because the miss queue was full
    * - 0x454
      - ``RPT_DROPPED``
-     - RO, clear on write
+     - Clear on write
      - 0
      - Report records dropped because the report queue was full
    * - 0x458
      - ``RPT_LATE``
-     - RO, clear on write
+     - Clear on write
      - 0
      - Synchronization measurements that found no open or undrained period
    * - 0x45C
      - ``RPT_LOST``
-     - RO, clear on write
+     - Clear on write
      - 0
      - Measurements lost because the report input queue was full
 
