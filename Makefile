@@ -12,11 +12,11 @@ LINT_TOPS ?= bmcd_top
 # Testbenches run by make test, as folders under dv/
 TEST_BENCHES ?= unit/common model/check unit/in unit/pfb unit/fft unit/frontend unit/post unit/post/lead4 smoke/in smoke/pfb smoke/fft smoke/post smoke/vv smoke/soft smoke/pre smoke/plan smoke/plan/build_a smoke/csr smoke/tmon smoke/rpt unit/tmon smoke/top top_stim model/slot/check top_s top_a
 
-.PHONY: all lint lint-verilator lint-slang test elab fxp formal coverage synth synth-frontend gate power pnr mutants mutants-draw closed-loop clean
+.PHONY: all lint lint-verilator lint-slang lint-header test elab fxp formal coverage synth synth-frontend gate power pnr mutants mutants-draw closed-loop clean
 
 all: lint elab test
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-header
 
 lint-verilator:
 	@for build in s a; do \
@@ -34,6 +34,11 @@ lint-slang:
 	    slang -q --top $$top -Irtl/common -f rtl/bmcd_$$build.f -Wextra --error-limit=50 || exit 1; \
 	  done; \
 	done
+
+lint-header:
+	@echo "== register header, C99 and C++11"
+	@gcc -std=c99 -fsyntax-only -Wall -Wextra -pedantic -Werror -x c sw/bmcd_regs.h
+	@g++ -std=c++11 -fsyntax-only -Wall -Wextra -pedantic -Werror -x c++ sw/bmcd_regs.h
 
 # One instrumented build and run serves both when test and coverage are asked together
 SHARED_COVERAGE := $(if $(filter test,$(MAKECMDGOALS)),$(if $(filter coverage,$(MAKECMDGOALS)),1,0),0)
