@@ -76,7 +76,7 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, and Python 3 with NumP
 
 | Command | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on `bmcd_top` in builds S and A |
+| `make lint` | Verilator `-Wall` and slang on `bmcd_top` in builds S and A, and the register header compiled as C99 and C++11 |
 | `make elab` | Yosys elaboration, failing on any latch, combinational loop, undriven or multiply driven net |
 | `make test` | The fixed-point model figures and table checks, then every unit, smoke and top-level testbench |
 | `make formal` | SymbiYosys proofs in `dv/formal` |
