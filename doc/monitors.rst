@@ -306,7 +306,7 @@ A synchronization beat goes to the bank whose period holds its own frame: the op
    measured, count = 255:       no change
    missed:                      missed = min(missed + 1, 255), cause = the beat's cause
 
-An entry found with zero counts is new in the period, and its terminal is appended to the bank's touched list (4,096 words of 12 bits behind ``bmcd_ram_sp``). Beats wait in an input queue of 32, and beats for a bank that still holds an undrained period wait at its head. A synchronization beat takes three cycles and an acquisition beat one. ``bmcd_tmon`` sends misses no faster than one in four cycles, so on top of them the queue only has to hold the eight context results that can arrive back to back, and it never fills while the period and sweep rules below are kept. A beat that finds it full is lost and counted in ``stat_lost``.
+An entry found with zero counts is new in the period, and its terminal is appended to the bank's touched list (4,096 words of 12 bits behind ``bmcd_ram_sp``). Beats wait in an input queue of 32, and beats for a bank that still holds an undrained period wait at its head. A synchronization beat takes three cycles and an acquisition beat one. ``bmcd_tmon`` sends misses no faster than one in four cycles, so on top of them the queue only has to hold the eight context results that can arrive back to back, and it never fills while the period and sweep rules below are kept. A beat that finds it full is lost and counted in ``stat_lost``, by the rule of `Record timing`_.
 
 Drain
 -----
@@ -384,7 +384,7 @@ Reports of a period leave in the order of their terminals' first beats in it. Th
 Record timing
 -------------
 
-The cycle in which a record is offered to the record queue, and whether it is dropped, follow from the beats on ``s_meas_*``, the ``frame_start`` pulses and ``m_report_tready`` by the rules below. A beat on ``s_meas_*`` in cycle *m* is in the input queue from cycle *m* + 1.
+The cycle in which a record is offered to the record queue, and whether it is dropped, follow from the beats on ``s_meas_*``, the ``frame_start`` pulses and ``m_report_tready`` by the rules below. A beat on ``s_meas_*`` in cycle *m* is in the input queue from cycle *m* + 1 unless the queue holds 32 beats at the start of cycle *m*. In that case the beat is lost, also when the head is taken in cycle *m*, because the room is judged before the take. A lost beat changes no entry and gives no record, and ``stat_lost`` counts it from cycle *m* + 1.
 
 The head of the input queue is taken in cycle *c* when the reset sweep has ended, no synchronization beat was taken in cycle *c* - 1 or *c* - 2, and the condition of its kind holds:
 
@@ -582,7 +582,7 @@ The job gate is held open for 20 cycles after the last job, which covers the two
 Verification
 ------------
 
-The designer smoke benches drive the units from behavioural code written from this page. Run them with ``scripts/run_tests.sh smoke/tmon smoke/rpt``. The checkers ``bmcd_tmon_checker`` and ``bmcd_rpt_checker`` are bound in both. They assert that a miss is lost exactly when it finds the miss queue full as `Measurement stream`_ states, lane 0 first, that ``stat_lost`` of ``bmcd_tmon`` counts it from cycle ``m + 2``, and that the queue releases its misses in order and at most one in four cycles. They assert that a report beat is lost only when it meets a full input queue, that every other beat stays in the queue until it is taken, and that ``stat_lost`` of ``bmcd_rpt`` counts a beat lost in cycle ``m`` by cycle ``m + 2`` and counts nothing else. A beat that meets a full input queue in the cycle in which the head is taken may be kept or lost, because this page does not order the two, and the checker accepts either. They also assert that a record is dropped only within six cycles of ``m_report_tready`` low, and that after a cycle with ``m_report_tready`` high a new record waits exactly while the queue lacks room for it and for the drain's records in flight. The checker counts those records itself, from the list reads of the drain to the records that reach the queue. It also asserts that a period ends only in a bank that holds no earlier period, that a beat of the open period is never taken for a bank that holds one, that a beat of the closed period is never taken after its drain has started, and that no bank is updated while it is drained. It keeps its own map of the entries that are not zero, asserts that an entry joins its list exactly when it stops being zero, and asserts that every drain leaves its bank all zero. The worst case of a re-lock is run on the monitor bench as ``unit/tmon`` ``relock_erase_all`` and on the report bench as ``smoke/rpt`` ``burst``, the offsets around the window edge as ``unit/tmon`` ``acquisition_grid``, and a full miss queue as ``unit/tmon`` ``miss_queue_full``.
+The designer smoke benches drive the units from behavioural code written from this page. Run them with ``scripts/run_tests.sh smoke/tmon smoke/rpt``. The checkers ``bmcd_tmon_checker`` and ``bmcd_rpt_checker`` are bound in both. They assert that a miss is lost exactly when it finds the miss queue full as `Measurement stream`_ states, lane 0 first, that ``stat_lost`` of ``bmcd_tmon`` counts it from cycle ``m + 2``, and that the queue releases its misses in order and at most one in four cycles. They assert that a report beat is lost exactly when the input queue holds 32 beats at the start of its cycle, whether or not the head is taken in that cycle, that every other beat stays in the queue until it is taken, and that ``stat_lost`` of ``bmcd_rpt`` counts a beat lost in cycle ``m`` from cycle ``m + 1`` and counts nothing else. They also assert that a record is dropped only within six cycles of ``m_report_tready`` low, and that after a cycle with ``m_report_tready`` high a new record waits exactly while the queue lacks room for it and for the drain's records in flight. The checker counts those records itself, from the list reads of the drain to the records that reach the queue. It also asserts that a period ends only in a bank that holds no earlier period, that a beat of the open period is never taken for a bank that holds one, that a beat of the closed period is never taken after its drain has started, and that no bank is updated while it is drained. It keeps its own map of the entries that are not zero, asserts that an entry joins its list exactly when it stops being zero, and asserts that every drain leaves its bank all zero. The worst case of a re-lock is run on the monitor bench as ``unit/tmon`` ``relock_erase_all`` and on the report bench as ``smoke/rpt`` ``burst``, the offsets around the window edge as ``unit/tmon`` ``acquisition_grid``, a full miss queue as ``unit/tmon`` ``miss_queue_full``, and a full report input queue as ``smoke/rpt`` ``input_queue_full`` and ``input_queue_full_take``.
 
 .. list-table::
    :header-rows: 1
@@ -628,7 +628,10 @@ The designer smoke benches drive the units from behavioural code written from th
      - 656 of 656 reports and 7 acquisition records bit exact, both periods held as stated, input queue at most 20 of 32
    * - ``smoke/rpt/input_queue_full``
      - Periods of one frame of 6,080 cycles and a first period of 1,000 terminals. The third period opens in bank 0 before that drain, and 44 beats come 10 cycles apart while its first beat waits at the head, among them two acquisition beats and a beat of the closed period. Then 12 beats after the drain and three more periods, ``tready`` high. Every record and its edges are compared with the report model
-     - 1,075 of 1,075 records bit exact at the model's edges, the first 32 beats of the flood queued and the other 12 lost (an acquisition beat and the beat of the closed period among them), ``stat_lost`` 12 from the cycle after the first lost beat, input queue at most 32 of 32
+     - 1,075 of 1,075 records bit exact at the model's edges, the first 32 beats of the flood queued and the other 12 lost (an acquisition beat and the beat of the closed period among them), ``stat_lost`` equal to the model in every cycle and 12 from the cycle after the first lost beat, input queue at most 32 of 32
+   * - ``smoke/rpt/input_queue_full_take``
+     - The same, and 8 synchronization beats back to back from the cycle after that drain ends, in which the first beat is taken from the full queue. The queue is full at the start of every one of these cycles except the one after each take
+     - 1,077 of 1,077 records bit exact at the model's edges, the beat in the take cycle lost, 5 of the 8 lost as stated and 17 in all, ``stat_lost`` equal to the model in every cycle
 
 The time-out is run on the monitor bench as ``unit/tmon`` ``stopped_stream`` and ``stopped_acquisition``, where two contexts lose their streams after the opening marker, and ``paused_stream_1023`` and ``paused_stream_1024``, where a context receives a data marker and two samples of its slot after gaps of 1,000, 1,023 or 1,024, and 1,000 cycles and then closes on its last sample.
 

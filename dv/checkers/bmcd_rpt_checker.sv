@@ -154,81 +154,43 @@ module bmcd_rpt_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) sweep_reg |-> !meas_pop && !drain_active_reg)
   else $error("rpt used a bank during the reset sweep");
 
-  // Count the input queue. A beat that meets a full queue in a cycle in which the head is taken
-  // may be kept or lost, because the monitor description does not order the two, so its fate is
-  // read from meas_count in the next cycle.
+  // Count the input queue. A beat is lost when 32 beats are held at the start of its cycle, even
+  // if the head is taken in that cycle, because room is judged before the take.
   int   held;
-  logic open_reg;
-  int   settled;
-  logic open_lost;
-  logic must_lose;
-  logic may_lose;
+  logic lose;
 
-  always_comb begin
-    open_lost = open_reg && int'(meas_count) == held - 1;
-    settled   = held - int'(open_lost);
-    must_lose = s_meas_valid && settled >= INPUT_DEPTH && !meas_pop;
-    may_lose  = s_meas_valid && settled >= INPUT_DEPTH && meas_pop;
-  end
+  assign lose = s_meas_valid && held >= INPUT_DEPTH;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held     <= 0;
-      open_reg <= 1'b0;
+      held <= 0;
     end else begin
-      held     <= settled - int'(meas_pop) + int'(s_meas_valid && !must_lose);
-      open_reg <= may_lose;
+      held <= held - int'(meas_pop) + int'(s_meas_valid && !lose);
     end
   end
 
-  // A beat is lost only at a full queue, and every other beat is held until it is taken
-  assert property (@(posedge clk) disable iff (!rst_n) int'(meas_count) == settled)
-  else
-    $error("rpt input queue holds %0d beats, %0d arrived and were not taken", meas_count, settled);
+  // A beat is lost exactly at a full queue, and every other beat is held until it is taken
+  assert property (@(posedge clk) disable iff (!rst_n) int'(meas_count) == held)
+  else $error("rpt input queue holds %0d beats, %0d arrived and were not taken", meas_count, held);
 
-  assert property (@(posedge clk) disable iff (!rst_n) meas_pop |-> settled > 0)
+  assert property (@(posedge clk) disable iff (!rst_n) meas_pop |-> held > 0)
   else $error("rpt took a beat from an empty input queue");
 
-  // Count every lost beat in the cycle after it, and compare with the increments of stat_lost
-  logic          must_lose_reg;
-  logic          lost_event;
-  logic          clear_reg;
-  logic   [31:0] stat_lost_reg;
-  longint        events_reg;
-  longint        counted_reg;
-  longint        events_total;
-  longint        counted_total;
-
-  always_comb begin
-    lost_event = must_lose_reg || open_lost;
-    events_total = events_reg + longint'(lost_event);
-    counted_total = counted_reg + longint'(stat_lost);
-    if (!clear_reg) counted_total -= longint'(stat_lost_reg);
-  end
+  // Every lost beat is in stat_lost from the cycle after it
+  logic [31:0] lost_expected;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      must_lose_reg <= 1'b0;
-      clear_reg     <= 1'b0;
-      stat_lost_reg <= '0;
-      events_reg    <= 0;
-      counted_reg   <= 0;
-    end else begin
-      must_lose_reg <= must_lose;
-      clear_reg     <= stat_clear_lost;
-      stat_lost_reg <= stat_lost;
-      events_reg    <= events_total;
-      counted_reg   <= counted_total;
+      lost_expected <= '0;
+    end else if (stat_clear_lost) begin
+      lost_expected <= 32'(lose);
+    end else if (lose && lost_expected != 32'hFFFF_FFFF) begin
+      lost_expected <= lost_expected + 32'd1;
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) counted_total <= events_total)
-  else $error("rpt stat_lost counts %0d beats, %0d were lost", counted_total, events_total);
-
-  // Allow a beat lost in cycle m to be counted as late as m + 2, because the monitor description
-  // does not give the cycle
-  assert property (@(posedge clk) disable iff (!rst_n) !lost_event |-> counted_total == events_total)
-  else $error("rpt stat_lost counts %0d beats, %0d were lost", counted_total, events_total);
+  assert property (@(posedge clk) disable iff (!rst_n) stat_lost == lost_expected)
+  else $error("rpt stat_lost %0d, %0d beats lost", stat_lost, lost_expected);
 
   // A stall is remembered until the record queue has emptied
   logic stalled_reg;

@@ -201,11 +201,13 @@ class bmcd_rpt_model;
   longint now;
   int epoch;
 
-  // Input queue, with the last synchronization and acquisition takes
+  // Input queue, with the last synchronization, acquisition and any take
   bmcd_rpt_event queue[$];
   longint sync_taken;
   int sync_bank;
   longint acq_taken;
+  longint input_taken;
+  longint take_cycles[$];
 
   // Periods, and the drain that runs
   bmcd_rpt_period periods[$];
@@ -224,6 +226,7 @@ class bmcd_rpt_model;
   bmcd_report records[$];
   longint late_cycles[$];
   longint drop_cycles[$];
+  longint lost_cycles[$];
   longint lost;
   int longest_queue;
   // Cycles in which the hold rule stopped a drain with terminals left
@@ -240,6 +243,7 @@ class bmcd_rpt_model;
     sync_taken = -10;
     sync_bank = 0;
     acq_taken = -10;
+    input_taken = -10;
     open = null;
     closed = null;
     draining = null;
@@ -413,14 +417,23 @@ class bmcd_rpt_model;
   // frame_start in cycle f counts from f + 1
   function void take_events(longint cycle);
     bmcd_rpt_event item;
+    int held;
     while (next_event < events.size() && events[next_event].cycle < cycle) begin
       item = events[next_event];
       next_event++;
       if (item.kind == EVENT_RESET) clear(item.cycle, item.epoch);
       else if (item.epoch != epoch) continue;
       else if (item.kind == EVENT_FRAME) frame_start(item);
-      else if (queue.size() >= INPUT_QUEUE) lost++;
-      else queue.push_back(item);
+      else begin
+        // Judge room by the beats held at the start of the beat's cycle, a take in it included
+        held = queue.size() + int'(input_taken == item.cycle);
+        if (held >= INPUT_QUEUE) begin
+          lost++;
+          lost_cycles.push_back(item.cycle + 1);
+        end else begin
+          queue.push_back(item);
+        end
+      end
     end
   endfunction
 
@@ -437,6 +450,12 @@ class bmcd_rpt_model;
       if (meas.ready_late != meas.ready) period.order_open = 1;
     end
     entry.add(meas);
+  endfunction
+
+  // Head of the input queue taken in a cycle
+  function void taken(longint c);
+    input_taken = c;
+    take_cycles.push_back(c);
   endfunction
 
   // First cycle from a given one in which something can happen
@@ -481,6 +500,7 @@ class bmcd_rpt_model;
           offered   = bmcd_rpt_model::acquisition_record(queue.pop_front().meas, epoch);
           acq_taken = c;
           acq_now   = 1;
+          taken(c);
         end
       end else begin
         period = find(queue[0].meas.frame, wait_drain);
@@ -489,10 +509,12 @@ class bmcd_rpt_model;
           late_cycles.push_back(c + 1);
           sync_taken = c;
           sync_bank  = -1;
+          taken(c);
         end else if (!wait_drain) begin
           accumulate(period, queue.pop_front().meas);
           sync_taken = c;
           sync_bank  = period.bank;
+          taken(c);
         end
       end
     end

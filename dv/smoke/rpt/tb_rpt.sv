@@ -640,6 +640,13 @@ module tb_rpt;
 
   // One beat for the coming cycle, shown to the report model in that cycle
   task automatic model_beat(int kind, int cause, int terminal, int frame);
+    model_present(kind, cause, terminal, frame);
+    @(posedge clk);
+    meas_valid <= 0;
+  endtask
+
+  // Put a beat on the input for the coming cycle and show it to the report model
+  task automatic model_present(int kind, int cause, int terminal, int frame);
     bmcd_mon_meas meas = new();
     int fraction = $urandom_range(0, 65535);
     int frequency = $urandom_range(0, 2000) - 1000;
@@ -657,8 +664,6 @@ module tb_rpt;
     if (meas.fraction >= 32768) meas.fraction -= 65536;
     model.add_beat(meas, 0, cycles + 1);
     last_beat_cycle = cycles + 1;
-    @(posedge clk);
-    meas_valid <= 0;
   endtask
 
   // Beats of a frame, a given number of cycles apart, one in ten an acquisition beat
@@ -672,11 +677,19 @@ module tb_rpt;
     end
   endtask
 
-  // First cycle in which stat_lost counts a beat
-  int lost_first_cycle = -1;
+  // Cycles in which stat_lost has grown by one, as the model lists them
+  longint lost_seen_cycles[$];
+  logic [31:0] lost_seen = 0;
 
   always @(posedge clk) begin
-    if (rst_n && stat_lost != 0 && lost_first_cycle < 0) lost_first_cycle = cycles;
+    if (rst_n && stat_lost != lost_seen) begin
+      if (stat_lost != lost_seen + 1) begin
+        $display("ERROR stat_lost went from %0d to %0d in cycle %0d", lost_seen, stat_lost, cycles);
+        failures++;
+      end
+      lost_seen_cycles.push_back(cycles);
+      lost_seen = stat_lost;
+    end
   end
 
   // A period of one frame opens in a bank whose drain is still pending, and its beats fill the
@@ -691,9 +704,14 @@ module tb_rpt;
     int stated_lost;
     int exact;
     int timing;
+    int take_beats;
+    int take_cycle;
+    int take_lost;
+    int take_stated;
     bmcd_report want[$];
     if (!$value$plusargs("drainers=%d", drainers)) drainers = 1000;
     if (!$value$plusargs("flood=%d", flood)) flood = 44;
+    if (!$value$plusargs("take_beats=%d", take_beats)) take_beats = 0;
     model = new();
     tready <= 1;
 
@@ -733,6 +751,34 @@ module tb_rpt;
     $display("INFO flood sent by cycle %0d, input queue %0d, drain of period 0 ends after %0d",
              flood_end, dut.meas_count, drain_earliest);
 
+    // Beats back to back from the cycle in which the first beat is taken from the full queue,
+    // which is the cycle after the drain of period 0 ends. Sync heads are taken every third
+    // cycle, so the queue is full again at the start of every cycle but the one after a take,
+    // and only the beats in those cycles are kept.
+    take_cycle  = -1;
+    take_stated = 0;
+    if (take_beats > 0) begin
+      while (model.periods.size() == 0 || model.periods[0].drain_end < 0) begin
+        @(posedge clk);
+        model.run(cycles - 1);
+      end
+      take_cycle = int'(model.periods[0].drain_end) + 1;
+      if (cycles > take_cycle - 2) $fatal(1, "bench: drain end of period 0 known too late");
+      wait_until(take_cycle - 2);
+      for (int index = 0; index < take_beats; index++) begin
+        model_present(BMCD_TYPE_SYNC, 0, 3100 + index, 2);
+        if (index == 0 && last_beat_cycle != take_cycle)
+          $fatal(
+              1, "bench: beat in cycle %0d, not in the take cycle %0d", last_beat_cycle, take_cycle
+          );
+        if (index % 3 != 1) take_stated++;
+      end
+      @(posedge clk);
+      meas_valid <= 0;
+      $display("INFO %0d beats from cycle %0d, the first take from the full queue", take_beats,
+               take_cycle);
+    end
+
     // Beats after the drain are taken again
     wait_until(drain_earliest + 1000);
     $display("INFO input queue %0d at cycle %0d", dut.meas_count, cycles);
@@ -752,6 +798,29 @@ module tb_rpt;
 
     // Every record against the report model, with its edges
     model.run(cycles);
+    take_lost = 0;
+    foreach (model.lost_cycles[index])
+      if (take_cycle >= 0 && model.lost_cycles[index] > take_cycle &&
+        model.lost_cycles[index] <= take_cycle + take_beats)
+        take_lost++;
+    if (take_beats > 0) begin
+      bit head_taken = 0;
+      bit first_lost = 0;
+      foreach (model.take_cycles[index]) if (model.take_cycles[index] == take_cycle) head_taken = 1;
+      foreach (model.lost_cycles[index])
+      if (model.lost_cycles[index] == take_cycle + 1) first_lost = 1;
+      $display("MEASURE input queue full: head taken in cycle %0d %0d, beat lost there %0d",
+               take_cycle, head_taken, first_lost);
+      $display("MEASURE input queue full: %0d of %0d beats from the take lost, stated %0d",
+               take_lost, take_beats, take_stated);
+      if (!head_taken) $fatal(1, "bench: the model takes no beat in cycle %0d", take_cycle);
+      if (!first_lost || take_lost != take_stated) begin
+        $display("ERROR model loses %0d of the beats from the take, the first %0d, stated %0d",
+                 take_lost, first_lost, take_stated);
+        failures++;
+      end
+      stated_lost += take_stated;
+    end
     foreach (model.records[index])
       if (!model.records[index].dropped) want.push_back(model.records[index]);
     exact  = 0;
@@ -795,7 +864,18 @@ module tb_rpt;
     $display("MEASURE input queue full: lost %0d, stated %0d, model %0d, queue at most %0d of 32",
              stat_lost, stated_lost, model.lost, input_level_max);
     $display("MEASURE input queue full: first lost beat in cycle %0d, stat_lost from cycle %0d",
-             first_lost_cycle, lost_first_cycle);
+             first_lost_cycle, lost_seen_cycles.size() > 0 ? lost_seen_cycles[0] : -1);
+    if (lost_seen_cycles != model.lost_cycles) begin
+      $display("ERROR stat_lost grew in %0d cycles, the model loses %0d beats",
+               lost_seen_cycles.size(), model.lost_cycles.size());
+      foreach (lost_seen_cycles[index])
+      if (index < model.lost_cycles.size() && lost_seen_cycles[index] != model.lost_cycles[index]) begin
+        $display("ERROR stat_lost count %0d in cycle %0d, model %0d", index + 1,
+                 lost_seen_cycles[index], model.lost_cycles[index]);
+        break;
+      end
+      failures++;
+    end
     $display("MEASURE input queue full: late %0d, model %0d, dropped %0d, model %0d", stat_late,
              model.late_cycles.size(), stat_dropped, model.drop_cycles.size());
     if (stat_lost != stated_lost || model.lost != stated_lost) begin
