@@ -1509,3 +1509,7 @@ Row 48 took 2 to 3 minutes. Rows 2 and 12 took 17.5 minutes together, run side b
 Rows 57 to 62 cover the clock gates of ``bmcd_csr`` and the rule that only issue reads drive ``issue_error``. Each of rows 57 to 61 takes one term out of a gate's enable, so that the gate closes in a cycle in which its flops still have to change (the last cycle of a coefficient access or of an APB transfer, the decode stage of a table read, a counter clear or the end of a clear pulse). Row 62 lets every decoded read of a plan bank drive ``issue_error`` again. ``scripts/mutants.py run 57 58 59 60 61 62`` killed all six in ``smoke/csr``.
 
 Row 90, added by hand, does the same for ``check_error``. It lets every decoded read of the shadow bank drive the flag again, scrubber and APB reads included. ``scripts/mutants.py run 90`` reports it killed in ``smoke/csr`` ``check_error_scrub``.
+
+Rows 91 and 92, added by hand, break the two losses at a full queue. Row 91 leaves a beat out of ``stat_lost`` of ``bmcd_rpt`` when the head of the full input queue is taken in the beat's cycle, which is how the count would go if the take were judged before the room. It runs against ``smoke/rpt`` ``input_queue_full_take``, because ``input_queue_full`` never takes the head in the cycle of a lost beat. Row 92 lets a miss of lane 1 into the miss queue of ``bmcd_tmon`` when the queue has room only for the lane 0 miss of the same cycle, and runs against ``unit/tmon`` ``miss_queue_full``. ``scripts/mutants.py run 91`` and ``run 92`` report both killed. In a copy with row 91, the checker stops ``input_queue_full_take`` in the cycle after the first take with ``stat_lost`` at 12 against 13 lost beats, and with the stop lifted the count ends at 14 against 17. In a copy with row 92, the checker stops ``miss_queue_full`` on a miss queue overrun with 63 queued, and with the stop lifted the test also fails on ``stat_lost`` against the model and on a beat the model does not make.
+
+The whole other reading of the report input queue was run once on a copy of the RTL, in which the queue takes a beat while its head is taken (``do_push`` of ``bmcd_fifo`` set to ``push & (~full | pop)``) and ``stat_lost`` skips that beat as in row 91. ``input_queue_full`` passed there. ``input_queue_full_take`` failed, first on the checker in cycle 20485, the cycle after the take. With the stop lifted, the block kept terminals 3100, 3103 and 3106 where the model keeps 3101, 3104 and 3107, so three records differed, and ``stat_lost`` reached 13 in cycle 20486 instead of 20485.
