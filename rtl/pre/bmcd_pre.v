@@ -142,9 +142,21 @@ module bmcd_pre #(
       .erased      (erased1)
   );
 
+  // Clock the counters only for an event or a clear
+  wire counter_clk;
+  wire counter_enable = ~rst_n | stat_clear_bursts | stat_clear_erased | stat_clear_missed | started0
+      | started1 | erased0 | erased1 | missed0 | missed1;
+
+  bmcd_clock_gate counter_gate (
+      .clk        (clk),
+      .enable     (counter_enable),
+      .test_enable(1'b0),
+      .gated_clk  (counter_clk)
+  );
+
   // Counters
   bmcd_counter bursts_counter (
-      .clk      (clk),
+      .clk      (counter_clk),
       .rst_n    (rst_n),
       .clear    (stat_clear_bursts),
       .increment({1'b0, started0} + {1'b0, started1}),
@@ -152,7 +164,7 @@ module bmcd_pre #(
   );
 
   bmcd_counter erased_counter (
-      .clk      (clk),
+      .clk      (counter_clk),
       .rst_n    (rst_n),
       .clear    (stat_clear_erased),
       .increment({1'b0, erased0} + {1'b0, erased1}),
@@ -160,7 +172,7 @@ module bmcd_pre #(
   );
 
   bmcd_counter missed_counter (
-      .clk      (clk),
+      .clk      (counter_clk),
       .rst_n    (rst_n),
       .clear    (stat_clear_missed),
       .increment({1'b0, missed0} + {1'b0, missed1}),

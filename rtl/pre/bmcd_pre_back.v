@@ -1,4 +1,4 @@
-// Phase loop, decision and Es/N0
+// Angle, phase loop, decision and Es/N0
 
 module bmcd_pre_back #(
     parameter integer LANE_BIT = 5
@@ -13,8 +13,7 @@ module bmcd_pre_back #(
     input  wire        s_saturated,
     input  wire        s_coef_error,
     input  wire        s_erase,
-    input  wire [11:0] s_angle,
-    input  wire [14:0] s_magnitude,
+    input  wire [31:0] s_data,
     output wire [ 4:0] phase_index,
     output wire        phase_take,
     input  wire [15:0] start_phase,
@@ -39,6 +38,19 @@ module bmcd_pre_back #(
   localparam integer SV_W = 38;
   localparam integer SUMS_W = SU_W + SV_W + 9 + 9 + 1 + 32;
   localparam integer SIDE_W = 6 + 6;
+  localparam integer POLAR_STAGES = 15;
+
+  // Stage clocks, in pipeline order
+  localparam integer STAGE_COUNT = 9;
+  localparam integer CLK_POLAR = 0;
+  localparam integer CLK_TAKE = 1;
+  localparam integer CLK_DECIDE = 2;
+  localparam integer CLK_INDEX = 3;
+  localparam integer CLK_REBUILD = 4;
+  localparam integer CLK_ROTATE = 5;
+  localparam integer CLK_ERROR = 6;
+  localparam integer CLK_SUMS = 7;
+  localparam integer CLK_ESN0 = 8;
 
   // Side field positions
   localparam integer S_FIRST = 6;
@@ -61,6 +73,48 @@ module bmcd_pre_back #(
 
   `include "bmcd_lane_slot.vh"
 
+  // Stage clocks, gated at the end of the module
+  wire [STAGE_COUNT-1:0] stage_clk;
+
+  // Angle and magnitude of each symbol
+  wire                   polar_valid;
+  wire [           15:0] polar_angle;
+  wire [           16:0] polar_magnitude;
+  wire [     SIDE_W-1:0] polar_side;
+
+  bmcd_cordic #(
+      .IN_W  (16),
+      .SIDE_W(SIDE_W)
+  ) polar_cordic (
+      .clk        (stage_clk[CLK_POLAR]),
+      .rst_n      (rst_n),
+      .s_valid    (s_valid),
+      .s_x        (s_data[15:0]),
+      .s_y        (s_data[31:16]),
+      .s_side     ({s_erase, s_coef_error, s_saturated, s_eight, s_last, s_first, s_slot}),
+      .m_valid    (polar_valid),
+      .m_angle    (polar_angle),
+      .m_magnitude(polar_magnitude),
+      .m_side     (polar_side)
+  );
+
+  wire [15:0] angle_rounded = polar_angle + 16'd8;
+
+  // Count the CORDIC stages still holding a symbol
+  // The count covers every stage, so the last stage still sees the edge that
+  // clears its valid bit.
+  reg  [ 3:0] polar_count_reg;
+
+  always @(posedge stage_clk[CLK_POLAR]) begin
+    if (!rst_n) begin
+      polar_count_reg <= 4'd0;
+    end else if (s_valid) begin
+      polar_count_reg <= POLAR_STAGES[3:0];
+    end else begin
+      polar_count_reg <= polar_count_reg - 4'd1;
+    end
+  end
+
   // Stage 1, loop state of the slot
   wire [LOOP_W-1:0] loop_read;
   reg  [LOOP_W-1:0] loop_write;
@@ -74,15 +128,15 @@ module bmcd_pre_back #(
     if (!rst_n) begin
       valid1_reg <= 1'b0;
     end else begin
-      valid1_reg <= s_valid;
+      valid1_reg <= polar_valid;
     end
   end
 
-  always @(posedge clk) begin
-    if (s_valid) begin
-      side1_reg      <= {s_erase, s_coef_error, s_saturated, s_eight, s_last, s_first, s_slot};
-      angle1_reg     <= s_angle;
-      magnitude1_reg <= s_magnitude;
+  always @(posedge stage_clk[CLK_TAKE]) begin
+    if (polar_valid) begin
+      side1_reg      <= polar_side;
+      angle1_reg     <= angle_rounded[15:4];
+      magnitude1_reg <= polar_magnitude[16:2];
     end
   end
 
@@ -98,8 +152,8 @@ module bmcd_pre_back #(
   ) loop_ram (
       .clk          (clk),
       .rst_n        (rst_n),
-      .read_enable  (s_valid),
-      .read_address (slot_index(s_slot)),
+      .read_enable  (polar_valid),
+      .read_address (slot_index(polar_side[5:0])),
       .read_data    (loop_read),
       .write_enable (symbol1),
       .write_address(slot_index(slot1)),
@@ -173,7 +227,7 @@ module bmcd_pre_back #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[CLK_DECIDE]) begin
     if (valid1_reg) begin
       side2_reg      <= side1_reg;
       derotated2_reg <= derotated;
@@ -205,7 +259,7 @@ module bmcd_pre_back #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[CLK_INDEX]) begin
     if (valid2_reg) begin
       side3_reg      <= side2_reg;
       decision3_reg  <= decision2_reg;
@@ -226,7 +280,7 @@ module bmcd_pre_back #(
   bmcd_polar_rebuild #(
       .SIDE_W(REBUILD_W)
   ) rebuild (
-      .clk        (clk),
+      .clk        (stage_clk[CLK_REBUILD]),
       .rst_n      (rst_n),
       .s_valid    (valid3_reg),
       .s_index    (table3_reg),
@@ -271,7 +325,7 @@ module bmcd_pre_back #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[CLK_ROTATE]) begin
     if (valid5) begin
       side6_reg    <= side5;
       gray6_reg    <= gray5;
@@ -300,7 +354,7 @@ module bmcd_pre_back #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[CLK_ERROR]) begin
     if (valid6_reg) begin
       side7_reg      <= side6_reg;
       gray7_reg      <= gray6_reg;
@@ -371,7 +425,7 @@ module bmcd_pre_back #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[CLK_SUMS]) begin
     if (valid7_reg) begin
       side8_reg     <= side7_reg;
       gray8_reg     <= gray7_reg;
@@ -393,7 +447,7 @@ module bmcd_pre_back #(
   bmcd_esn0_code #(
       .SIDE_W(RESULT_W)
   ) esn0_code (
-      .clk         (clk),
+      .clk         (stage_clk[CLK_ESN0]),
       .rst_n       (rst_n),
       .s_valid     (valid8_reg),
       .s_signal_sum(sums8_reg[W_SU+:SU_W]),
@@ -417,5 +471,50 @@ module bmcd_pre_back #(
   assign m_erase      = result_side[S_ERASE];
 
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Follow the rebuild and Es/N0 stages, whose valid bits are inside them
+  reg valid4_reg;
+  reg valid9_reg;
+  reg valid10_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid4_reg  <= 1'b0;
+      valid9_reg  <= 1'b0;
+      valid10_reg <= 1'b0;
+    end else begin
+      valid4_reg  <= valid3_reg;
+      valid9_reg  <= valid8_reg;
+      valid10_reg <= valid9_reg;
+    end
+  end
+
+  // Clock each stage only when it loads
+  // A stage built from a shared block clocks while a symbol is inside it and
+  // for the cycle after, so its output valid bit is cleared. Reset is added
+  // to every enable to reach the valid bits inside those blocks.
+  wire [STAGE_COUNT-1:0] stage_enable;
+
+  assign stage_enable[CLK_POLAR] = s_valid | (polar_count_reg != 4'd0);
+  assign stage_enable[CLK_TAKE] = polar_valid;
+  assign stage_enable[CLK_DECIDE] = valid1_reg;
+  assign stage_enable[CLK_INDEX] = valid2_reg;
+  assign stage_enable[CLK_REBUILD] = valid3_reg | valid4_reg | valid5;
+  assign stage_enable[CLK_ROTATE] = valid5;
+  assign stage_enable[CLK_ERROR] = valid6_reg;
+  assign stage_enable[CLK_SUMS] = valid7_reg;
+  assign stage_enable[CLK_ESN0] = valid8_reg | valid9_reg | valid10_reg | m_valid;
+
+  genvar stage;
+  generate
+    for (stage = 0; stage < STAGE_COUNT; stage = stage + 1) begin : g_stage_gate
+      bmcd_clock_gate gate (
+          .clk        (clk),
+          .enable     (~rst_n | stage_enable[stage]),
+          .test_enable(1'b0),
+          .gated_clk  (stage_clk[stage])
+      );
+    end
+  endgenerate
 
 endmodule

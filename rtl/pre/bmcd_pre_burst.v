@@ -20,8 +20,33 @@ module bmcd_pre_burst #(
   localparam integer SUM_W = 22;
   localparam integer ANGLE_IN_W = 24;
   localparam integer SIDE_W = 8;
+  localparam integer JOB_CYCLES = 3 + 15;
 
   `include "bmcd_lane_slot.vh"
+
+  // Clock the unit only while a job is inside it or a phase is taken
+  // The count covers the three stages and every CORDIC stage, so the last
+  // stage still sees the edge that clears its valid bit and writes the result.
+  wire       angle_clk;
+  reg  [4:0] job_count_reg;
+  wire       angle_enable = ~rst_n | s_valid | (job_count_reg != 5'd0) | phase_take;
+
+  bmcd_clock_gate angle_gate (
+      .clk        (clk),
+      .enable     (angle_enable),
+      .test_enable(1'b0),
+      .gated_clk  (angle_clk)
+  );
+
+  always @(posedge angle_clk) begin
+    if (!rst_n) begin
+      job_count_reg <= 5'd0;
+    end else if (s_valid) begin
+      job_count_reg <= JOB_CYCLES[4:0];
+    end else if (job_count_reg != 5'd0) begin
+      job_count_reg <= job_count_reg - 5'd1;
+    end
+  end
 
   // Stage 0, scale the tone sums to 16 bits
   // The four sums are shifted by one common amount that leaves the largest part
@@ -57,7 +82,7 @@ module bmcd_pre_burst #(
   reg signed [SUM_W-1:0] part0_reg   [0:3];
   integer                index;
 
-  always @(posedge clk) begin
+  always @(posedge angle_clk) begin
     if (!rst_n) begin
       valid0_reg <= 1'b0;
     end else begin
@@ -66,7 +91,7 @@ module bmcd_pre_burst #(
   end
 
   // Unique-word sums pass unscaled
-  always @(posedge clk) begin
+  always @(posedge angle_clk) begin
     if (s_valid) begin
       unique0_reg <= s_unique;
       slot0_reg   <= s_slot;
@@ -94,7 +119,7 @@ module bmcd_pre_burst #(
   reg signed  [     31:0] qi1_reg;
   reg signed  [     31:0] iq1_reg;
 
-  always @(posedge clk) begin
+  always @(posedge angle_clk) begin
     if (!rst_n) begin
       valid1_reg <= 1'b0;
     end else begin
@@ -102,7 +127,7 @@ module bmcd_pre_burst #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge angle_clk) begin
     if (valid0_reg) begin
       unique1_reg <= unique0_reg;
       slot1_reg   <= slot0_reg;
@@ -129,7 +154,7 @@ module bmcd_pre_burst #(
   reg signed  [ANGLE_IN_W-1:0] x2_reg;
   reg signed  [ANGLE_IN_W-1:0] y2_reg;
 
-  always @(posedge clk) begin
+  always @(posedge angle_clk) begin
     if (!rst_n) begin
       valid2_reg <= 1'b0;
     end else begin
@@ -137,7 +162,7 @@ module bmcd_pre_burst #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge angle_clk) begin
     if (valid1_reg) begin
       if (unique1_reg) begin
         x2_reg <= ii1_reg[ANGLE_IN_W-1:0];
@@ -163,7 +188,7 @@ module bmcd_pre_burst #(
       .IN_W  (ANGLE_IN_W),
       .SIDE_W(SIDE_W)
   ) angle_cordic (
-      .clk        (clk),
+      .clk        (angle_clk),
       .rst_n      (rst_n),
       .s_valid    (valid2_reg),
       .s_x        (x2_reg),
@@ -185,7 +210,7 @@ module bmcd_pre_burst #(
   reg  [15:0] phase_reg                                     [0:31];
   reg  [31:0] fresh_reg;
 
-  always @(posedge clk) begin
+  always @(posedge angle_clk) begin
     if (angle_valid) begin
       if (angle_side[6]) begin
         phase_reg[result_index] <= angle_result;
@@ -196,7 +221,7 @@ module bmcd_pre_burst #(
   end
 
   // A phase read before it was written means the lag is too short
-  always @(posedge clk) begin
+  always @(posedge angle_clk) begin
     if (!rst_n) begin
       fresh_reg <= 32'd0;
     end else begin

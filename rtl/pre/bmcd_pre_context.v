@@ -50,7 +50,20 @@ module bmcd_pre_context #(
   reg        ram_write_reg;
   reg  [4:0] ram_address_reg;
 
-  always @(posedge clk) begin
+  // Clock the sequencer only while a head waits
+  // Every access is made for a waiting head, which cannot leave before its
+  // slot is loaded, so the head's valid bit covers the access to its end.
+  wire       sequence_clk;
+  wire       sequence_enable = ~rst_n | head_valid;
+
+  bmcd_clock_gate sequence_gate (
+      .clk        (clk),
+      .enable     (sequence_enable),
+      .test_enable(1'b0),
+      .gated_clk  (sequence_clk)
+  );
+
+  always @(posedge sequence_clk) begin
     if (!rst_n) begin
       ram_enable_reg <= 1'b0;
       ram_write_reg  <= 1'b0;
@@ -60,7 +73,7 @@ module bmcd_pre_context #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge sequence_clk) begin
     ram_address_reg <= context_address;
   end
 
@@ -79,7 +92,7 @@ module bmcd_pre_context #(
   );
 
   // Sequence the context
-  always @(posedge clk) begin
+  always @(posedge sequence_clk) begin
     if (!rst_n) begin
       state_reg         <= ST_RUN;
       active_reg        <= 1'b0;

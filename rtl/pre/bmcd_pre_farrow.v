@@ -14,10 +14,20 @@ module bmcd_pre_farrow #(
     output wire [SIDE_W-1:0] m_side
 );
 
+  // Stage clocks, gated at the end of the module
+  localparam integer STAGE_COUNT = 5;
+  localparam integer CLK_DIFFERENCES = 0;
+  localparam integer CLK_CUBIC = 1;
+  localparam integer CLK_SQUARE = 2;
+  localparam integer CLK_LINEAR = 3;
+  localparam integer CLK_SUM = 4;
+
+  wire [STAGE_COUNT-1:0] stage_clk;
+
   // Stage 1, differences of the four samples
-  reg              valid1_reg;
-  reg [SIDE_W-1:0] side1_reg;
-  reg [       7:0] mu1_reg;
+  reg                    valid1_reg;
+  reg  [     SIDE_W-1:0] side1_reg;
+  reg  [            7:0] mu1_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -27,7 +37,7 @@ module bmcd_pre_farrow #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[CLK_DIFFERENCES]) begin
     if (s_valid) begin
       side1_reg <= s_side;
       mu1_reg   <= s_mu;
@@ -54,7 +64,7 @@ module bmcd_pre_farrow #(
       reg signed  [20:0] linear1_reg;
       reg signed  [15:0] centre1_reg;
 
-      always @(posedge clk) begin
+      always @(posedge stage_clk[CLK_DIFFERENCES]) begin
         if (s_valid) begin
           cubic1_reg  <= -earlier_w + 3 * centre_w - 3 * after_w + beyond_w;
           square1_reg <= 3 * earlier_w - 6 * centre_w + 3 * after_w;
@@ -82,7 +92,7 @@ module bmcd_pre_farrow #(
         end
       end
 
-      always @(posedge clk) begin
+      always @(posedge stage_clk[CLK_CUBIC]) begin
         if (valid1_reg) begin
           cubic2_reg  <= cubic_product[28:8];
           square2_reg <= square1_reg;
@@ -109,7 +119,7 @@ module bmcd_pre_farrow #(
         end
       end
 
-      always @(posedge clk) begin
+      always @(posedge stage_clk[CLK_SQUARE]) begin
         if (valid2_reg) begin
           square3_reg <= square_product[29:8];
           linear3_reg <= linear2_reg;
@@ -133,7 +143,7 @@ module bmcd_pre_farrow #(
         end
       end
 
-      always @(posedge clk) begin
+      always @(posedge stage_clk[CLK_LINEAR]) begin
         if (valid3_reg) begin
           linear4_reg <= linear_product[30:8];
           centre4_reg <= centre3_reg;
@@ -156,7 +166,7 @@ module bmcd_pre_farrow #(
         end
       end
 
-      always @(posedge clk) begin
+      always @(posedge stage_clk[CLK_SUM]) begin
         if (valid4_reg) begin
           if (sum > 24'sd32767) begin
             value5_reg <= 16'sh7fff;
@@ -194,16 +204,25 @@ module bmcd_pre_farrow #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[CLK_CUBIC]) begin
     if (valid1_reg) begin
       side2_reg <= side1_reg;
     end
+  end
+
+  always @(posedge stage_clk[CLK_SQUARE]) begin
     if (side_valid_reg[0]) begin
       side3_reg <= side2_reg;
     end
+  end
+
+  always @(posedge stage_clk[CLK_LINEAR]) begin
     if (side_valid_reg[1]) begin
       side4_reg <= side3_reg;
     end
+  end
+
+  always @(posedge stage_clk[CLK_SUM]) begin
     if (side_valid_reg[2]) begin
       side5_reg <= side4_reg;
     end
@@ -215,5 +234,21 @@ module bmcd_pre_farrow #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_valid = ^{part_valid[1], side_valid_reg[3]};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Clock each stage only when it loads
+  // The valid bits stay on the free clock, and no gated flop is reset.
+  wire [STAGE_COUNT-1:0] stage_enable = {side_valid_reg[2:0], valid1_reg, s_valid};
+
+  genvar stage;
+  generate
+    for (stage = 0; stage < STAGE_COUNT; stage = stage + 1) begin : g_stage_gate
+      bmcd_clock_gate gate (
+          .clk        (clk),
+          .enable     (stage_enable[stage]),
+          .test_enable(1'b0),
+          .gated_clk  (stage_clk[stage])
+      );
+    end
+  endgenerate
 
 endmodule

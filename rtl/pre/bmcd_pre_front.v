@@ -156,6 +156,13 @@ module bmcd_pre_front #(
   assign s_pop = (marker_step & ~probe_end) | pair_step;
   assign fraction_index = slot_index(active_slot);
 
+  // Context clocks, gated at the end of the module
+  localparam integer BANK_COUNT = 2;
+  localparam integer CLK_ACTIVE = 0;
+  localparam integer CLK_SEARCH = 1;
+
+  wire [BANK_COUNT-1:0] bank_clk;
+
   // Context memory
   wire [CONTEXT_W-1:0] context_write = {
     history_reg,
@@ -388,7 +395,7 @@ module bmcd_pre_front #(
   assign overrun = pair_step & finish & emit_reg;
 
   // Load or step the control fields
-  always @(posedge clk) begin
+  always @(posedge bank_clk[CLK_ACTIVE]) begin
     if (!rst_n) begin
       pending_reg <= 1'b0;
       acquire_reg <= 1'b0;
@@ -430,21 +437,11 @@ module bmcd_pre_front #(
   end
 
   // Load or step the data fields
-  always @(posedge clk) begin
+  always @(posedge bank_clk[CLK_ACTIVE]) begin
     if (loading) begin
       if (load_valid) begin
         pending_desc_reg <= context_read[C_PENDING_DESC+:BMCD_DESC_W];
         acquire_desc_reg <= context_read[C_ACQUIRE_DESC+:BMCD_DESC_W];
-        count_reg        <= context_read[C_COUNT+:COUNT_W];
-        tone_reg[0]      <= context_read[C_TONE+:SUM_W];
-        tone_reg[1]      <= context_read[C_TONE+SUM_W+:SUM_W];
-        tone_reg[2]      <= context_read[C_TONE+2*SUM_W+:SUM_W];
-        tone_reg[3]      <= context_read[C_TONE+3*SUM_W+:SUM_W];
-        corr_reg         <= context_read[C_CORR+:CORR_W];
-        term1_reg        <= context_read[C_TERM1+:TERM_W];
-        term2_reg        <= context_read[C_TERM2+:TERM_W];
-        best_reg         <= context_read[C_BEST+:TERM_W];
-        best_index_reg   <= context_read[C_BEST_INDEX+:4];
         emit_wait_reg    <= context_read[C_EMIT_WAIT+:4];
         emit_left_reg    <= context_read[C_EMIT_LEFT+:BMCD_LEN_W];
         emit_first_reg   <= context_read[C_EMIT_FIRST];
@@ -455,16 +452,6 @@ module bmcd_pre_front #(
       end else begin
         pending_desc_reg <= {BMCD_DESC_W{1'b0}};
         acquire_desc_reg <= {BMCD_DESC_W{1'b0}};
-        count_reg        <= {COUNT_W{1'b0}};
-        tone_reg[0]      <= {SUM_W{1'b0}};
-        tone_reg[1]      <= {SUM_W{1'b0}};
-        tone_reg[2]      <= {SUM_W{1'b0}};
-        tone_reg[3]      <= {SUM_W{1'b0}};
-        corr_reg         <= {CORR_W{1'b0}};
-        term1_reg        <= {TERM_W{1'b0}};
-        term2_reg        <= {TERM_W{1'b0}};
-        best_reg         <= {TERM_W{1'b0}};
-        best_index_reg   <= 4'd0;
         emit_wait_reg    <= 4'd0;
         emit_left_reg    <= {BMCD_LEN_W{1'b0}};
         emit_first_reg   <= 1'b0;
@@ -495,22 +482,6 @@ module bmcd_pre_front #(
       end else if (incomplete) begin
         remaining_reg <= remaining_reg - 9'd1;
       end
-      if (acquiring) begin
-        count_reg   <= pair + 7'd1;
-        tone_reg[0] <= tone_next[0];
-        tone_reg[1] <= tone_next[1];
-        tone_reg[2] <= tone_next[2];
-        tone_reg[3] <= tone_next[3];
-        corr_reg    <= corr_next;
-      end
-      if (in_terms) begin
-        term1_reg <= term1_next;
-        term2_reg <= term2_next;
-      end
-      if (replace) begin
-        best_reg       <= candidate;
-        best_index_reg <= compare_index;
-      end
 
       // Hand the finished burst to the sender
       if (finish) begin
@@ -527,6 +498,52 @@ module bmcd_pre_front #(
     end
   end
 
+  // Load or step the search sums, which change only while a burst acquires
+  always @(posedge bank_clk[CLK_SEARCH]) begin
+    if (loading) begin
+      if (load_valid) begin
+        count_reg      <= context_read[C_COUNT+:COUNT_W];
+        tone_reg[0]    <= context_read[C_TONE+:SUM_W];
+        tone_reg[1]    <= context_read[C_TONE+SUM_W+:SUM_W];
+        tone_reg[2]    <= context_read[C_TONE+2*SUM_W+:SUM_W];
+        tone_reg[3]    <= context_read[C_TONE+3*SUM_W+:SUM_W];
+        corr_reg       <= context_read[C_CORR+:CORR_W];
+        term1_reg      <= context_read[C_TERM1+:TERM_W];
+        term2_reg      <= context_read[C_TERM2+:TERM_W];
+        best_reg       <= context_read[C_BEST+:TERM_W];
+        best_index_reg <= context_read[C_BEST_INDEX+:4];
+      end else begin
+        count_reg      <= {COUNT_W{1'b0}};
+        tone_reg[0]    <= {SUM_W{1'b0}};
+        tone_reg[1]    <= {SUM_W{1'b0}};
+        tone_reg[2]    <= {SUM_W{1'b0}};
+        tone_reg[3]    <= {SUM_W{1'b0}};
+        corr_reg       <= {CORR_W{1'b0}};
+        term1_reg      <= {TERM_W{1'b0}};
+        term2_reg      <= {TERM_W{1'b0}};
+        best_reg       <= {TERM_W{1'b0}};
+        best_index_reg <= 4'd0;
+      end
+    end else if (pair_step) begin
+      if (acquiring) begin
+        count_reg   <= pair + 7'd1;
+        tone_reg[0] <= tone_next[0];
+        tone_reg[1] <= tone_next[1];
+        tone_reg[2] <= tone_next[2];
+        tone_reg[3] <= tone_next[3];
+        corr_reg    <= corr_next;
+      end
+      if (in_terms) begin
+        term1_reg <= term1_next;
+        term2_reg <= term2_next;
+      end
+      if (replace) begin
+        best_reg       <= candidate;
+        best_index_reg <= compare_index;
+      end
+    end
+  end
+
   // Burst jobs for the angle unit
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -536,7 +553,7 @@ module bmcd_pre_front #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge bank_clk[CLK_ACTIVE]) begin
     if (pair_step) begin
       m_job_unique <= finish;
       m_job_slot   <= active_slot;
@@ -566,7 +583,7 @@ module bmcd_pre_front #(
   end
 
   // Ordered erase beats take the symbol path
-  always @(posedge clk) begin
+  always @(posedge bank_clk[CLK_ACTIVE]) begin
     if (erase_now) begin
       m_slot      <= active_slot;
       m_first     <= 1'b0;
@@ -585,5 +602,26 @@ module bmcd_pre_front #(
       m_open_desc <= emit_desc_reg;
     end
   end
+
+  // Clock the context only when it loads or takes the head
+  // Every step, marker, cut and give-up needs the head in the active slot, so
+  // the context and the job fields hold still in every other cycle. The
+  // search sums also hold while the slot has no burst acquiring.
+  wire [BANK_COUNT-1:0] bank_enable;
+
+  assign bank_enable[CLK_ACTIVE] = ~rst_n | loading | here;
+  assign bank_enable[CLK_SEARCH] = loading | (here & acquiring);
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANK_COUNT; bank = bank + 1) begin : g_bank_gate
+      bmcd_clock_gate gate (
+          .clk        (clk),
+          .enable     (bank_enable[bank]),
+          .test_enable(1'b0),
+          .gated_clk  (bank_clk[bank])
+      );
+    end
+  endgenerate
 
 endmodule

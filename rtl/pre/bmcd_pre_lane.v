@@ -54,15 +54,16 @@ module bmcd_pre_lane #(
   localparam integer SILENCE_UNITS = 16;
 
   // Register the post lane
-  reg                   valid_reg;
-  reg                   marker_reg;
-  reg [            5:0] slot_reg;
-  reg [ BMCD_TAG_W-1:0] tag_reg;
-  reg                   on_time_reg;
-  reg [           31:0] data_reg;
-  reg                   saturated_reg;
-  reg                   coef_reg;
-  reg [BMCD_DESC_W-1:0] desc_reg;
+  wire                   intake_clk;
+  reg                    valid_reg;
+  reg                    marker_reg;
+  reg  [            5:0] slot_reg;
+  reg  [ BMCD_TAG_W-1:0] tag_reg;
+  reg                    on_time_reg;
+  reg  [           31:0] data_reg;
+  reg                    saturated_reg;
+  reg                    coef_reg;
+  reg  [BMCD_DESC_W-1:0] desc_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -72,7 +73,7 @@ module bmcd_pre_lane #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge intake_clk) begin
     if (s_valid) begin
       marker_reg    <= s_marker;
       slot_reg      <= s_slot;
@@ -131,7 +132,7 @@ module bmcd_pre_lane #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge intake_clk) begin
     if (on_sample) begin
       held_slot_reg  <= slot_reg;
       held_tag_reg   <= tag_reg;
@@ -167,12 +168,24 @@ module bmcd_pre_lane #(
     end
   end
 
+  // Clock the input register, the pairing and the timers only for beats
+  // The cycle after a beat pairs it and arms its slot's timer, and unit
+  // starts age the armed timers.
+  wire intake_enable = ~rst_n | s_valid | valid_reg | probe | unit_start;
+
+  bmcd_clock_gate intake_gate (
+      .clk        (clk),
+      .enable     (intake_enable),
+      .test_enable(1'b0),
+      .gated_clk  (intake_clk)
+  );
+
   bmcd_give_up_timers #(
       .UNITS   (SILENCE_UNITS),
       .LANE_BIT(LANE_BIT),
       .LANE    (LANE)
   ) silence_timers (
-      .clk       (clk),
+      .clk       (intake_clk),
       .rst_n     (rst_n),
       .unit_start(unit_start),
       .arm       (valid_reg),
@@ -207,11 +220,22 @@ module bmcd_pre_lane #(
   wire [        4:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Clock the queue only for a push or a pop
+  wire               entry_clk;
+  wire               entry_enable = ~rst_n | entry_push | queue_pop;
+
+  bmcd_clock_gate entry_gate (
+      .clk        (clk),
+      .enable     (entry_enable),
+      .test_enable(1'b0),
+      .gated_clk  (entry_clk)
+  );
+
   bmcd_fifo #(
       .WIDTH(ENTRY_W),
       .DEPTH(16)
   ) queue (
-      .clk      (clk),
+      .clk      (entry_clk),
       .rst_n    (rst_n),
       .push     (entry_push),
       .push_data(entry),
@@ -314,31 +338,7 @@ module bmcd_pre_lane #(
       .m_side   (farrow_side)
   );
 
-  // Angle and magnitude of each symbol
-  wire                  polar_valid;
-  wire [          15:0] polar_angle;
-  wire [          16:0] polar_magnitude;
-  wire [JOB_SIDE_W-1:0] polar_side;
-
-  bmcd_cordic #(
-      .IN_W  (16),
-      .SIDE_W(JOB_SIDE_W)
-  ) polar_cordic (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .s_valid    (farrow_valid),
-      .s_x        (farrow_data[15:0]),
-      .s_y        (farrow_data[31:16]),
-      .s_side     (farrow_side),
-      .m_valid    (polar_valid),
-      .m_angle    (polar_angle),
-      .m_magnitude(polar_magnitude),
-      .m_side     (polar_side)
-  );
-
-  wire [15:0] angle_rounded = polar_angle + 16'd8;
-
-  // Phase loop, decisions and burst values
+  // Angle, phase loop, decisions and burst values
   wire        result_valid;
   wire [ 5:0] result_slot;
   wire        result_eight;
@@ -357,16 +357,15 @@ module bmcd_pre_lane #(
   ) back (
       .clk         (clk),
       .rst_n       (rst_n),
-      .s_valid     (polar_valid),
-      .s_slot      (polar_side[5:0]),
-      .s_first     (polar_side[6]),
-      .s_last      (polar_side[7]),
-      .s_eight     (polar_side[8]),
-      .s_saturated (polar_side[9]),
-      .s_coef_error(polar_side[10]),
-      .s_erase     (polar_side[11]),
-      .s_angle     (angle_rounded[15:4]),
-      .s_magnitude (polar_magnitude[16:2]),
+      .s_valid     (farrow_valid),
+      .s_data      (farrow_data),
+      .s_slot      (farrow_side[5:0]),
+      .s_first     (farrow_side[6]),
+      .s_last      (farrow_side[7]),
+      .s_eight     (farrow_side[8]),
+      .s_saturated (farrow_side[9]),
+      .s_coef_error(farrow_side[10]),
+      .s_erase     (farrow_side[11]),
       .phase_index (phase_index),
       .phase_take  (back_take),
       .start_phase (start_phase),
@@ -385,6 +384,7 @@ module bmcd_pre_lane #(
   );
 
   // Queues in front of the output
+  wire                   output_clk;
   wire [   BUNDLE_W-1:0] bundle;
   wire                   bundle_empty;
   wire                   bundle_full;
@@ -407,7 +407,7 @@ module bmcd_pre_lane #(
       .WIDTH(BUNDLE_W),
       .DEPTH(16)
   ) bundle_fifo (
-      .clk(clk),
+      .clk(output_clk),
       .rst_n(rst_n),
       .push(result_valid),
       .push_data({
@@ -434,7 +434,7 @@ module bmcd_pre_lane #(
       .WIDTH(BMCD_DESC_W),
       .DEPTH(8)
   ) open_fifo (
-      .clk      (clk),
+      .clk      (output_clk),
       .rst_n    (rst_n),
       .push     (open_valid),
       .push_data(open_desc),
@@ -449,7 +449,7 @@ module bmcd_pre_lane #(
       .WIDTH(ERASE_W),
       .DEPTH(4)
   ) erase_fifo (
-      .clk      (clk),
+      .clk      (output_clk),
       .rst_n    (rst_n),
       .push     (erase_marker),
       .push_data({desc_reg, slot_reg}),
@@ -514,6 +514,16 @@ module bmcd_pre_lane #(
 
   assign erased = beat & (beat_kind == KIND_ERASE);
 
+  // Clock the queues and the beat fields only when a beat or a push comes
+  wire output_enable = ~rst_n | result_valid | open_valid | erase_marker | beat;
+
+  bmcd_clock_gate output_gate (
+      .clk        (clk),
+      .enable     (output_enable),
+      .test_enable(1'b0),
+      .gated_clk  (output_clk)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
       closing_reg <= 1'b0;
@@ -528,7 +538,7 @@ module bmcd_pre_lane #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge output_clk) begin
     if (beat) begin
       m_kind       <= beat_kind;
       m_slot       <= erase_pop ? erase_head[5:0] : bundle_slot;
@@ -550,7 +560,7 @@ module bmcd_pre_lane #(
 
   // Bits the lane does not use
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_bits = ^{angle_rounded[3:0], polar_magnitude[1:0], overrun, open_empty};
+  wire unused_bits = ^{overrun, open_empty};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

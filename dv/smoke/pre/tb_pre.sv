@@ -995,7 +995,11 @@ module tb_pre;
 
     repeat (5) @(posedge clk);
     rst_n = 1;
-    @(posedge clk);
+
+    // Drive the lanes at the falling edge
+    // The unit's gated clocks rise after the processes woken by the rising
+    // edge, so inputs changed at that edge would reach the gated flops early.
+    @(negedge clk);
 
     // Send one block per slot every 320 cycles, markers 4 symbols ahead rounded up to a block
     for (int block = 0; block < blocks; block++) begin
@@ -1066,7 +1070,7 @@ module tb_pre;
             end
           end
         end
-        @(posedge clk);
+        @(negedge clk);
       end
     end
     for (int lane = 0; lane < LANES; lane++) s_valid[lane] = 0;
@@ -1173,8 +1177,9 @@ module tb_pre;
       $display("MEASURE open_bursts_ended_by_silence %0d max_latency_from_last_beat %0d cycles",
                walk_silenced, silence_latency);
       if (silence_latency > (SILENCE_UNITS + 1) * PERIOD)
-        $fatal(1, "a silent burst was erased %0d cycles after its slot's last beat",
-               silence_latency);
+        $fatal(
+            1, "a silent burst was erased %0d cycles after its slot's last beat", silence_latency
+        );
       if (!untimed && walk_silenced == 0) $fatal(1, "no open burst was ended by silence");
       if (!untimed && walk_timed == 0) $fatal(1, "no pending burst was given up by time");
       if (timed_latency > (SILENCE_UNITS + 1) * PERIOD)
