@@ -17,7 +17,7 @@ Targets not yet measured or not met
    * - Target
      - Status
    * - Use case 4, dynamic power at 25% occupancy at most 45% of full load (``make power``)
-     - Not measured for this release's RTL as a block. The last block figure is 55.3% (79.141 mW at full load, 43.747 mW at 25% occupancy, RTL of commit ``c95830f``), a miss. Since then every unit that must follow occupancy has its flop banks behind clock gates (``bmcd_vv``, ``bmcd_post``, ``bmcd_soft``, ``bmcd_plan``, ``bmcd_csr``, ``bmcd_rpt``), the coefficient memory reads one wide macro instead of seven, and slot enables one unit earlier let the corner turn of ``bmcd_post`` and the last stage of ``bmcd_fft`` skip idle slots. ``make power`` reran on this RTL for ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr``, ``bmcd_rpt``, ``bmcd_soft`` and ``bmcd_vv`` (implementation notes): ``bmcd_csr`` fell from 6.13 to 1.48 mW, ``bmcd_plan`` from 1.16 to 0.06 mW and ``bmcd_soft`` from 6.87 / 2.55 to 4.90 / 1.20 mW, and ``bmcd_vv`` from 24.25 / 11.63 to 21.08 / 5.27 mW. ``bmcd_post``, ``bmcd_pfb`` and ``bmcd_tmon`` were not rerun, because their bench builds take up to two and a half hours, so whether the block meets 45% is not known. A sum with their previous figures gives 30.005 mW against 68.048 mW, 44.1%, with the front end at 17.6% of full load, but it mixes two RTL versions and is not a measurement of the block.
+     - Not measured for this release's RTL as a block. The last block figure is 55.3% (79.141 mW at full load, 43.747 mW at 25% occupancy, RTL of commit ``c95830f``), a miss. Since then every unit that must follow occupancy has its flop banks behind clock gates (``bmcd_vv``, ``bmcd_post``, ``bmcd_soft``, ``bmcd_plan``, ``bmcd_csr``, ``bmcd_rpt``), the coefficient memory reads one wide macro instead of seven, and slot enables one unit earlier let the corner turn of ``bmcd_post`` and the last stage of ``bmcd_fft`` skip idle slots. ``make power`` reran on this RTL for ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr``, ``bmcd_rpt``, ``bmcd_soft`` and ``bmcd_vv`` (implementation notes): ``bmcd_csr`` fell from 6.13 to 1.48 mW, ``bmcd_plan`` from 1.16 to 0.06 mW and ``bmcd_soft`` from 6.87 / 2.55 to 4.90 / 1.20 mW, and ``bmcd_vv`` from 24.25 / 11.63 to 21.08 / 5.27 mW. ``bmcd_post``, ``bmcd_pfb`` and ``bmcd_tmon`` were not rerun, because their bench builds take up to two and a half hours, so whether the block meets 45% is not known. A sum with their previous figures gives 30.005 mW against 68.048 mW, 44.1%, with the front end at 17.6% of full load, but it mixes two RTL versions and is not a measurement of the block. The figures are for build S. ``bmcd_pre`` of build A now has its flop banks behind clock gates as ``bmcd_vv`` does (build A demodulator description, section Clock gating), but build A power has never been measured and ``bmcd_pre`` was not synthesized with its gates (``POWER_BUILD=a`` builds its bench, which was not run).
    * - Netlist checks (``make gate``)
      - The reset check passed on the whole netlists of builds S and A of the previous release's RTL (commit ``7c2e9cf``), and was not rerun on this release's clock gates. The traffic check runs unit by unit inside the RTL top level, through ``make power``. On this release's RTL ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr``, ``bmcd_rpt``, ``bmcd_soft`` and ``bmcd_vv`` passed it with every record compared, and the other units of build S passed it on the RTL of commit ``c95830f``. ``bmcd_pre`` of build A has not run as a netlist. ``POWER_BUILD=a`` now builds that bench, but it was not run. The whole netlist has never been simulated in one traffic run, because a Verilator build of it does not fit in memory (implementation notes).
    * - Whole-block timing (``make synth``)
@@ -48,8 +48,6 @@ Limitations
      - Issue reads have no handshake and always win, so a registered grant would be decided before a clashing issue read is known. The path had 1.47 ns of slack before placement when it was last timed alone.
    * - Cover points ``acquisition_with_monitors_busy`` and ``sync_burst_missed_no_monitor`` are not hit at the top level.
      - They cannot be reached with a legal plan. The checker keeps the monitor windows of neighbouring time slots to eight, across the frame edge too, and a re-lock closes every context. ``unit/tmon`` ``contexts`` covers both, and ``scripts/coverage.sh`` counts them at unit level from ``dv/coverage/unit_level.txt`` when that test passes in the same run.
-   * - ``bmcd_pre`` of build A has no clock gates yet, although its lanes should follow occupancy like those of ``bmcd_vv``.
-     - The gating of this release covered build S. Build A power has never been measured (``POWER_BUILD=a`` builds its bench).
 
 Model limits
 ------------

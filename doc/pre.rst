@@ -253,6 +253,68 @@ The design relies on the following, which the plan and post guarantee:
 - A burst's marker arrives before its pair 0. Post's lead of 4 symbols in build A is more than enough.
 - Bursts of one slot are planned at least ``56 + len + 8`` symbols apart, start to start.
 
+Clock gating
+------------
+
+Every register bank of the unit sits behind the clock-gate wrapper, and its clock runs only in the cycles in which the bank can load, so the gates change no beat, counter or beat time. A lane that receives nothing from post clocks only the 41 flops listed last, and its input bank once per unit start for the silence timers. The search sums clock only for the pairs of a burst's preamble and unique word, and each stage of the interpolator and the phase loop clocks only in the cycles in which it takes a symbol or an erase token, so the flop activity of a lane follows the number of symbols and not the number of slots. Every bank whose flops are reset has reset in its clock enable, so a reset reaches it in every cycle. The memories of the loop state and the burst sums clock a word only when it is written, and the context macro only when it is accessed, inside their wrappers. Flop counts are per lane unless the table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bank
+     - Flops
+     - Clock runs when
+   * - Statistics counters (once in the unit)
+     - 96
+     - a burst starts, is given up or erased, or a counter is cleared
+   * - Lane input register, pairing registers and silence timers
+     - 468
+     - a beat arrives from post, in the cycle after it, for a silence token and at a unit start
+   * - Pair queue (16 entries)
+     - 1,601
+     - an entry is pushed or popped
+   * - Context sequencer and the slot valid bits
+     - 49
+     - an entry waits at the head of the pair queue
+   * - Active context (descriptors, span, sender state, last 12 pairs) with the job and interpolation fields
+     - 1,350
+     - the context loads, or the head entry belongs to the active slot
+   * - Search sums (pair count, tone sums, correlator sums, magnitude terms, peak)
+     - 564
+     - the context loads, or the head entry belongs to the active slot while that slot has a burst between its pairs 0 and 62
+   * - Angle unit (scaling, product, CORDIC) and the fraction and phase of every slot
+     - 2,326
+     - a job enters, for the 18 cycles in which it passes, and when the phase loop takes a phase
+   * - Interpolator stages 1 to 5
+     - 178, 186, 146, 90, 44
+     - the stage takes a symbol
+   * - Polar CORDIC
+     - 1,044
+     - a symbol enters, and for the 15 cycles in which it passes
+   * - Loop input, loop update and table index (stages 1 to 3)
+     - 39, 92, 54
+     - the stage takes a symbol
+   * - Symbol rebuild (stages 4 and 5)
+     - 111
+     - a symbol is inside, and for the cycle after
+   * - Rotation, error power and burst sums (stages 6 to 8)
+     - 79, 95, 311
+     - the stage takes a symbol
+   * - Es/N0 code (stages 9 to 11)
+     - 325
+     - a symbol is inside, and for the cycle after
+   * - Loop state and burst sums read registers (in the RAM wrapper)
+     - 41, 113
+     - a read is made
+   * - Output queues (symbols, open descriptors, erasures) and the beat fields
+     - 2,563
+     - a queue is pushed or a beat leaves
+   * - Valid bits of the pipelines, pairing and closing flags, unit pulses and silence token spacing
+     - 41
+     - every cycle
+
+In this table a symbol includes an ordered erase token, which takes the same stages. The flop counts are the flip-flop bits of each gated clock in a Yosys read of ``bmcd_pre`` (``read_slang``, ``proc``, ``flatten``, ``memory_map``), which gives 33,772 for the unit, 9,856 of them in the words of the loop state and burst sums memories. The context macro is not counted.
+
 Reset
 -----
 
@@ -276,5 +338,7 @@ The testbench in ``dv/smoke/pre`` drives both lanes with three slots each, one p
      - Every other burst disturbed as a re-lock flush would: aborted or cut during its search or its data, aborted while pending, and given up by the next marker, by a late pair or by time. A burst whose slot stays quiet from its marker to the next marker is given up by time when that gap is longer than 16 units, which the bench checks within 17 units of the marker. An open burst whose slot stays quiet for more than 16 units is ended by time, which the bench checks within 17 units of the slot's last beat
    * - ``relock_untimed``
      - As ``relock`` without ``unit_start`` pulses, so such bursts are given up or cut by the next marker or pair
+   * - ``spaced``, ``relock_spaced``
+     - As ``quiet`` and ``relock`` with a free cycle after every beat, so that each beat is paired and queued in a cycle in which the lane's input carries nothing
 
 The bench pulses ``unit_start`` in cycle 100 of every block, when the lanes are idle. The relock run records what each slot was sent and walks it as the sections on markers, bursts that never start and bursts cut short describe. This gives the expected open, symbol, close and erase beats in order, and the three counters.

@@ -1477,7 +1477,7 @@ The prover has one clock and loads every register at every step. A clock gate in
 Results
 ^^^^^^^
 
-The table gives the rows proved by eqy, run with ``scripts/mutants.py run 48`` and ``run 2 12``. Rows 2 and 12 take a part-select wider than the target, and the extra bits are cut off by the assignment to ``out_i`` and by the ``unit`` argument of ``not_before``, so the mutated netlist selects the same bits. In row 48, ``ram_write_reg`` differs only in the first cycle after reset, and ``ram_enable_reg`` is low in that cycle.
+The table gives the rows proved by eqy, run with ``scripts/mutants.py run 48`` and ``run 2 12``. Rows 2 and 12 take a part-select wider than the target, and the extra bits are cut off by the assignment to ``out_i`` and by the ``unit`` argument of ``not_before``, so the mutated netlist selects the same bits. In row 48, ``ram_write_reg`` differs from reset until the first clock edge of the context sequencer, and ``ram_enable_reg`` is low until then. Both designs of row 48 read the pass-through clock gate of ``dv/formal``, so that edge comes one cycle after reset in the proof, and the proof covers the sequencer without its clock gate.
 
 .. list-table::
    :header-rows: 1
@@ -1499,13 +1499,73 @@ The table gives the rows proved by eqy, run with ``scripts/mutants.py run 48`` a
      - not equivalent
      - equivalent
    * - 48
-     - ``bmcd_pre_context`` line 56, ``ram_write_reg`` resets to ``1'b1``
-     - Line 59, ``ram_write_reg <= read_issue``
+     - ``bmcd_pre_context`` line 69, ``ram_write_reg`` resets to ``1'b1``
+     - Line 72, ``ram_write_reg <= read_issue``
      - not equivalent
      - equivalent
 
-Row 48 took 2 to 3 minutes. Rows 2 and 12 took 17.5 minutes together, run side by side on the shared machine, because each has more than 500 partitions and eqy runs every partition of the control as well. The other rows and ``make mutants`` as a whole were not run with this script.
+Row 48 took about 3 minutes. Rows 2 and 12 took 17.5 minutes together, run side by side on the shared machine, because each has more than 500 partitions and eqy runs every partition of the control as well. The other rows and ``make mutants`` as a whole were not run with this script.
 
 Rows 57 to 62 cover the clock gates of ``bmcd_csr`` and the rule that only issue reads drive ``issue_error``. Each of rows 57 to 61 takes one term out of a gate's enable, so that the gate closes in a cycle in which its flops still have to change (the last cycle of a coefficient access or of an APB transfer, the decode stage of a table read, a counter clear or the end of a clear pulse). Row 62 lets every decoded read of a plan bank drive ``issue_error`` again. ``scripts/mutants.py run 57 58 59 60 61 62`` killed all six in ``smoke/csr``.
 
 Row 90, added by hand, does the same for ``check_error``. It lets every decoded read of the shadow bank drive the flag again, scrubber and APB reads included. ``scripts/mutants.py run 90`` reports it killed in ``smoke/csr`` ``check_error_scrub``.
+
+Rows 81 to 89 cover the clock gates of ``bmcd_pre``, one row for each gate or generated array of gates. Each row closes its gate in a cycle in which the flops behind it still have to change, either by taking one term out of the enable or by ending a count one cycle early. ``MUTANT_JOBS=1 python3 scripts/mutants.py run 81 82 83 84 85 86 87 88 89`` reports all nine killed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Gate
+     - Fault
+     - Test
+     - Result
+   * - 81
+     - Statistics counters
+     - The starts of lane 1 leave the enable
+     - ``smoke/pre`` ``relock``
+     - killed
+   * - 82
+     - Lane input register, pairing and silence timers
+     - The cycle after a beat leaves the enable
+     - ``smoke/pre`` ``spaced``
+     - killed
+   * - 83
+     - Pair queue
+     - Pops leave the enable
+     - ``smoke/pre`` ``quiet``
+     - killed
+   * - 84
+     - Context sequencer
+     - The load cycles leave the enable
+     - ``smoke/pre`` ``quiet``
+     - killed
+   * - 85
+     - Active context and search sums (array of two)
+     - The first pair of a search leaves the search sums enable
+     - ``smoke/pre`` ``quiet``
+     - killed
+   * - 86
+     - Angle unit
+     - The job count is one cycle short
+     - ``smoke/pre`` ``quiet``
+     - killed
+   * - 87
+     - Interpolator stages (array of five)
+     - The last stage closes one cycle early
+     - ``smoke/pre`` ``quiet``
+     - killed
+   * - 88
+     - Polar CORDIC and the phase-loop stages (array of nine)
+     - The polar CORDIC count is one cycle short
+     - ``smoke/pre`` ``quiet``
+     - killed
+   * - 89
+     - Output queues and beat fields
+     - The close beat leaves the enable
+     - ``smoke/pre`` ``quiet``
+     - killed
+
+Row 82 needs a run of its own. In ``quiet`` every on-time sample of a slot is followed at once by the next sample, so the intake clock runs in the cycle after each beat anyway, and a copy with the fault passes ``quiet`` and ``relock``. ``spaced`` leaves a free cycle after every beat, and the same copy fails it with no burst started (``stat_bursts`` 0, 39 bursts given up and 39 erased, the first expected opening beat missing).
+
+Rows 85 and 88 each fault one gate of a generated array, so the gate of the active context and the eight phase-loop stage gates after the polar CORDIC have no row of their own. Their enables are checked only by the bit-exact beat comparison of ``smoke/pre`` and ``top_a``.

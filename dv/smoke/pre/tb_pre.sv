@@ -156,6 +156,7 @@ module tb_pre;
   int fate_count[FATES];
   bit relock;
   bit untimed;
+  bit spaced;
 
   burst_t bursts[64][$];
   int sample_i[64][$];
@@ -946,14 +947,18 @@ module tb_pre;
         -3.45
     };
     int offset_pick = 0;
+    string run_notes = "";
 
     if (!$value$plusargs("blocks=%d", blocks)) blocks = 200;
     if (!$value$plusargs("sigma=%d", sigma)) sigma = 400;
     if (!$value$plusargs("amplitude=%f", amplitude)) amplitude = 6000.0;
     relock  = $test$plusargs("relock");
     untimed = $test$plusargs("untimed");
+    spaced  = $test$plusargs("spaced");
+    if (relock) run_notes = {run_notes, ", relock flushes"};
+    if (spaced) run_notes = {run_notes, ", a free cycle after every beat"};
     $display("INFO %0d blocks, amplitude %0.0f, noise sigma %0d per rail%s", blocks, amplitude,
-             sigma, relock ? ", relock flushes" : "");
+             sigma, run_notes);
 
     // Slot k of each lane runs at rate code k
     for (int lane = 0; lane < LANES; lane++) begin
@@ -1002,17 +1007,21 @@ module tb_pre;
     @(negedge clk);
 
     // Send one block per slot every 320 cycles, markers 4 symbols ahead rounded up to a block
+    // Spaced runs leave every other cycle free, so that the lane pairs and
+    // queues each beat in a cycle without input.
     for (int block = 0; block < blocks; block++) begin
       if (block % 100 == 0) $display("INFO block %0d of %0d", block, blocks);
       for (int beat = 0; beat < PERIOD; beat++) begin
         unit_start = (beat == UNIT_BEAT) && !untimed;
         if (unit_start) unit_event();
         for (int lane = 0; lane < LANES; lane++) begin
-          automatic int k = beat / 10;
-          automatic int offset = beat % 10;
+          automatic int window = spaced ? 20 : 10;
+          automatic int k = beat / window;
+          automatic int offset = spaced ? (beat % window) / 2 : beat % window;
+          automatic bit free = spaced && (beat % 2 == 1);
           s_valid[lane]  = 0;
           s_marker[lane] = 0;
-          if (k < SLOTS_PER_LANE) begin
+          if (k < SLOTS_PER_LANE && !free) begin
             automatic int slot = lane_slots[lane][k];
             automatic int pairs = slot_pairs[slot];
             automatic int lead = (4 + pairs - 1) / pairs;

@@ -57,7 +57,7 @@ Targets are the requirements' figures. Each figure names the make target and the
 | RTL line and branch coverage, exclusions with reasons in `dv/coverage/exclusions.txt` | at least 90% each | 99.45% lines, 98.92% branches (commit `6914086`) | `make coverage` |
 | Test-plan cover points bound to the top level | every point | 30 of 32 hit at the top level; `acquisition_with_monitors_busy` and `sync_burst_missed_no_monitor` cannot be reached with a legal plan and are counted from `unit/tmon` `contexts` in the same run, with the reason in `dv/coverage/unit_level.txt`. `plan_error_on_issue` and `plan_error_erasure` are now hit through the plan upset injection | `make coverage` |
 | Formal proofs (FIFO order and loss, monitor ownership, plan swaps, soft output) | every proof closes | 6 of 6 by k-induction | `make formal` |
-| Mutants killed or proved equivalent | 30, at most two waived | 76 rows: the 44 of the previous release, one per new clock gate (each holds its enable low one cycle early or in one lane), the `issue_error` rule, the erasure queue at 32 entries and the `bmcd_rpt` period hold. Each new row was killed by its test when it was added; the CI run of commit `6914086` had killed or proved equivalent every row it had finished (48 of 76, all killed or proved equivalent but the two waived rows) when this was written. Rows 22 and 28 stay waived with reasons | `make mutants` |
+| Mutants killed or proved equivalent | 30, at most two waived | 86 rows: the 44 of the previous release, one per new clock gate (each holds its enable low one cycle early or in one lane, rows 81 to 89 for `bmcd_pre`), the `issue_error` and `check_error` rules, the erasure queue at 32 entries and the `bmcd_rpt` period hold. Each new row was killed by its test when it was added; the CI run of commit `6914086` had killed or proved equivalent every row it had finished (48 of 76, all killed or proved equivalent but the two waived rows) when this was written. Rows 22 and 28 stay waived with reasons | `make mutants` |
 | Worst setup slack at 3,051 ps, slow corner, data pins only, per unit in the whole-block runs, RTL of the previous release (commit `7c2e9cf`), before this release's clock gates; not rerun | at least 0 | build S: `bmcd_in` +792, `bmcd_pfb` +1,372, `bmcd_fft` +1,048, `bmcd_post` +1,194, `bmcd_vv` +1,125, `bmcd_tmon` +873, `bmcd_soft` +1,394, `bmcd_rpt` +845, `bmcd_plan` +1,638, `bmcd_csr` +1,450 ps. Build A: `bmcd_pre` +718, the other units within 10 ps of build S | `make synth` |
 | Worst setup slack of the whole block, same conditions and RTL | at least 0 | build S +792.1 ps, build A +717.6 ps, no failing endpoint in either | `make synth` |
 | Cells, area and macros of the whole block, same RTL | none set | build S 958,565 cells, 263,208 um2, 235 macros; build A 1,013,237 cells, 270,347 um2, 233 macros | `make synth` |
