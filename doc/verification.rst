@@ -1066,6 +1066,46 @@ The runs below were made one by one with the bench binary, on the commit given. 
 
 With the beat times of ``bmcd_pre_timing`` (commit ``57e4b8a``) every demodulator beat of build A has its input cycle in soft, and the soft model decides overflow and drops as in build S. These runs were repeated on the same seeds, and each compares every record it receives with none left uncompared and none of its beats without a time: ``full_load`` 594 records, ``bad_input`` 1,920 with 128 records dropped as the model gives (equal to ``SOFT_DROPPED``), ``coef_error`` 1,368 with 192 flagged and 792 clean after the repair, ``forced_off`` 937, ``silence`` 384, ``force_relock`` 1,630 and ``plan_upset_stall`` 1,088. The other ``top_a`` tests gave ``preamble_ser`` 704, ``plan_rewrite`` 1,575, ``rate_edge`` 980, ``min_slot`` 576, ``reset_traffic`` 990 (16 beats without a time, cut by the reset), ``frequency_release`` 832, ``early_late`` 832, ``plan_upset_corrected`` 1,372 and ``plan_upset_erasure`` 1,881, also with none left uncompared. All sixteen pass. They were run one by one with the bench binary, because the machine was loaded and ``scripts/run_tests.sh`` stopped the first three at its 1,200-second limit.
 
+After the clock gates of ``bmcd_pre`` (commit ``bcc6703``), seven of these tests were run again on the same seeds in one call, ``PARALLEL=1 JOBS=2 TEST_ONLY="full_load bad_input forced_off reset_traffic preamble_ser early_late plan_upset_stall" scripts/run_tests.sh top_a``. All seven pass with the record counts of the runs above, and every record is compared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Records compared
+     - Other results
+     - Time
+   * - ``preamble_ser``
+     - 704
+     - Loss 0.40 dB for DE-QPSK and 0.76 dB for DE-8PSK
+     - 551 s
+   * - ``full_load``
+     - 594
+     - 0 symbol errors in 33,125 symbols
+     - 251 s
+   * - ``reset_traffic``
+     - 990
+     - Reset at edge 301,987, and the ID read in the first cycle after it completed at edge 301,996
+     - 645 s
+   * - ``bad_input``
+     - 1,920
+     - 297 no-signal and 219 saturation erasures, 128 records dropped, equal to ``SOFT_DROPPED``
+     - 435 s
+   * - ``early_late``
+     - 832
+     - Least gap 8 symbols, 3 symbol errors in 112,112 symbols
+     - 191 s
+   * - ``forced_off``
+     - 937
+     - ``SOFT_DROPPED`` 0
+     - 251 s
+   * - ``plan_upset_stall``
+     - 1,088
+     - Stall of 53,120 cycles with 211 records queued behind it, none dropped
+     - 336 s
+
+``top_a`` has no ``soft_overflow``. ``bad_input`` and ``plan_upset_stall`` are the build A runs in which the decoder holds ``m_soft_tready`` low. The other ``top_a`` tests were not rerun with the gates.
+
 .. list-table:: Loss at every rate (``preamble_ser``)
    :header-rows: 1
 
