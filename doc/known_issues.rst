@@ -17,7 +17,7 @@ Targets not yet measured or not met
    * - Target
      - Status
    * - Use case 4, dynamic power at 25% occupancy at most 45% of full load (``make power``)
-     - Not measured for this release's RTL as a block. The last block figure is 55.3% (79.141 mW at full load, 43.747 mW at 25% occupancy, RTL of commit ``c95830f``), a miss. Since then every unit that must follow occupancy has its flop banks behind clock gates (``bmcd_vv``, ``bmcd_post``, ``bmcd_soft``, ``bmcd_plan``, ``bmcd_csr``, ``bmcd_rpt``), the coefficient memory reads one wide macro instead of seven, and slot enables one unit earlier let the corner turn of ``bmcd_post`` and the last stage of ``bmcd_fft`` skip idle slots. ``make power`` reran on this RTL for ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr``, ``bmcd_rpt``, ``bmcd_soft`` and ``bmcd_vv`` (implementation notes): ``bmcd_csr`` fell from 6.13 to 1.48 mW, ``bmcd_plan`` from 1.16 to 0.06 mW and ``bmcd_soft`` from 6.87 / 2.55 to 4.90 / 1.20 mW, and ``bmcd_vv`` from 24.25 / 11.63 to 21.08 / 5.27 mW. ``bmcd_post``, ``bmcd_pfb`` and ``bmcd_tmon`` were not rerun, because their bench builds take up to two and a half hours, so whether the block meets 45% is not known. A sum with their previous figures gives 30.005 mW against 68.048 mW, 44.1%, with the front end at 17.6% of full load, but it mixes two RTL versions and is not a measurement of the block.
+     - Not measured for this release's RTL as a block. The last block figure is 55.3% (79.141 mW at full load, 43.747 mW at 25% occupancy, RTL of commit ``c95830f``), a miss. Since then every unit that must follow occupancy has its flop banks behind clock gates (``bmcd_vv``, ``bmcd_post``, ``bmcd_soft``, ``bmcd_plan``, ``bmcd_csr``, ``bmcd_rpt``), the coefficient memory reads one wide macro instead of seven, and slot enables one unit earlier let the corner turn of ``bmcd_post`` and the last stage of ``bmcd_fft`` skip idle slots. ``make power`` reran on this RTL for ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr``, ``bmcd_rpt``, ``bmcd_soft`` and ``bmcd_vv`` (implementation notes): ``bmcd_csr`` fell from 6.13 to 1.48 mW, ``bmcd_plan`` from 1.16 to 0.06 mW and ``bmcd_soft`` from 6.87 / 2.55 to 4.90 / 1.20 mW, and ``bmcd_vv`` from 24.25 / 11.63 to 21.08 / 5.27 mW. ``bmcd_post``, ``bmcd_pfb`` and ``bmcd_tmon`` were not rerun, because their bench builds take up to two and a half hours, so whether the block meets 45% is not known. A sum with their previous figures gives 30.005 mW against 68.048 mW, 44.1%, with the front end at 17.6% of full load, but it mixes two RTL versions and is not a measurement of the block. The figures are for build S. ``bmcd_pre`` of build A now has its flop banks behind clock gates as ``bmcd_vv`` does (build A demodulator description, section Clock gating), but build A power has never been measured and ``bmcd_pre`` was not synthesized with its gates (``POWER_BUILD=a`` builds its bench, which was not run).
    * - Netlist checks (``make gate``)
      - The reset check passed on the whole netlists of builds S and A of the previous release's RTL (commit ``7c2e9cf``), and was not rerun on this release's clock gates. The traffic check runs unit by unit inside the RTL top level, through ``make power``. On this release's RTL ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr``, ``bmcd_rpt``, ``bmcd_soft`` and ``bmcd_vv`` passed it with every record compared, and the other units of build S passed it on the RTL of commit ``c95830f``. ``bmcd_pre`` of build A has not run as a netlist. ``POWER_BUILD=a`` now builds that bench, but it was not run. The whole netlist has never been simulated in one traffic run, because a Verilator build of it does not fit in memory (implementation notes).
    * - Whole-block timing (``make synth``)
@@ -52,8 +52,6 @@ Limitations
      - The flush debt is set from the pending bits in the re-lock cycle and cleared only when a lane takes a pending descriptor, while the expiry clears the pending bit one cycle later. No test makes the coincidence (slot processing description, section Expiry).
    * - Whether a silence token of ``bmcd_vv`` or ``bmcd_pre`` is dropped depends on the load of its lane, and a dropped token leaves its bursts to the slot's later beats. A re-lock abort can then turn a burst that waited only for its lag symbols into an erasure, and in build A a burst that had taken every pair of its span closes with its full record instead of a relock erasure.
      - The token waits for a free input cycle and is dropped by the next beat of its slot. Both outcomes need a slot that a force or a re-lock has cut off, and the first also needs the re-lock's abort marker to arrive while the token waits (demodulator descriptions, section Silent slots).
-   * - ``bmcd_pre`` of build A has no clock gates yet, although its lanes should follow occupancy like those of ``bmcd_vv``.
-     - The gating of this release covered build S. Build A power has never been measured (``POWER_BUILD=a`` builds its bench).
 
 Model limits
 ------------

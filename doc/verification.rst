@@ -1066,6 +1066,46 @@ The runs below were made one by one with the bench binary, on the commit given. 
 
 With the beat times of ``bmcd_pre_timing`` (commit ``773fee8``) every demodulator beat of build A has its input cycle in soft, and the soft model decides overflow and drops as in build S. These runs were repeated on the same seeds, and each compares every record it receives with none left uncompared and none of its beats without a time: ``full_load`` 594 records, ``bad_input`` 1,920 with 128 records dropped as the model gives (equal to ``SOFT_DROPPED``), ``coef_error`` 1,368 with 192 flagged and 792 clean after the repair, ``forced_off`` 937, ``silence`` 384, ``force_relock`` 1,630 and ``plan_upset_stall`` 1,088. The other ``top_a`` tests gave ``preamble_ser`` 704, ``plan_rewrite`` 1,575, ``rate_edge`` 980, ``min_slot`` 576, ``reset_traffic`` 990 (16 beats without a time, cut by the reset), ``frequency_release`` 832, ``early_late`` 832, ``plan_upset_corrected`` 1,372 and ``plan_upset_erasure`` 1,881, also with none left uncompared. All sixteen pass. They were run one by one with the bench binary, because the machine was loaded and ``scripts/run_tests.sh`` stopped the first three at its 1,200-second limit.
 
+After the clock gates of ``bmcd_pre`` (commit ``bcc6703``), seven of these tests were run again on the same seeds in one call, ``PARALLEL=1 JOBS=2 TEST_ONLY="full_load bad_input forced_off reset_traffic preamble_ser early_late plan_upset_stall" scripts/run_tests.sh top_a``. All seven pass with the record counts of the runs above, and every record is compared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Records compared
+     - Other results
+     - Time
+   * - ``preamble_ser``
+     - 704
+     - Loss 0.40 dB for DE-QPSK and 0.76 dB for DE-8PSK
+     - 551 s
+   * - ``full_load``
+     - 594
+     - 0 symbol errors in 33,125 symbols
+     - 251 s
+   * - ``reset_traffic``
+     - 990
+     - Reset at edge 301,987, and the ID read in the first cycle after it completed at edge 301,996
+     - 645 s
+   * - ``bad_input``
+     - 1,920
+     - 297 no-signal and 219 saturation erasures, 128 records dropped, equal to ``SOFT_DROPPED``
+     - 435 s
+   * - ``early_late``
+     - 832
+     - Least gap 8 symbols, 3 symbol errors in 112,112 symbols
+     - 191 s
+   * - ``forced_off``
+     - 937
+     - ``SOFT_DROPPED`` 0
+     - 251 s
+   * - ``plan_upset_stall``
+     - 1,088
+     - Stall of 53,120 cycles with 211 records queued behind it, none dropped
+     - 336 s
+
+``top_a`` has no ``soft_overflow``. ``bad_input`` and ``plan_upset_stall`` are the build A runs in which the decoder holds ``m_soft_tready`` low. The other ``top_a`` tests were not rerun with the gates.
+
 .. list-table:: Loss at every rate (``preamble_ser``)
    :header-rows: 1
 
@@ -1477,7 +1517,7 @@ The prover has one clock and loads every register at every step. A clock gate in
 Results
 ^^^^^^^
 
-The table gives the rows proved by eqy, run with ``scripts/mutants.py run 48`` and ``run 2 12``. Rows 2 and 12 take a part-select wider than the target, and the extra bits are cut off by the assignment to ``out_i`` and by the ``unit`` argument of ``not_before``, so the mutated netlist selects the same bits. In row 48, ``ram_write_reg`` differs only in the first cycle after reset, and ``ram_enable_reg`` is low in that cycle.
+The table gives the rows proved by eqy, run with ``scripts/mutants.py run 48`` and ``run 2 12``. Rows 2 and 12 take a part-select wider than the target, and the extra bits are cut off by the assignment to ``out_i`` and by the ``unit`` argument of ``not_before``, so the mutated netlist selects the same bits. In row 48, ``ram_write_reg`` differs from reset until the first clock edge of the context sequencer, and ``ram_enable_reg`` is low until then. Both designs of row 48 read the pass-through clock gate of ``dv/formal``, so that edge comes one cycle after reset in the proof, and the proof covers the sequencer without its clock gate.
 
 .. list-table::
    :header-rows: 1
@@ -1499,12 +1539,12 @@ The table gives the rows proved by eqy, run with ``scripts/mutants.py run 48`` a
      - not equivalent
      - equivalent
    * - 48
-     - ``bmcd_pre_context`` line 56, ``ram_write_reg`` resets to ``1'b1``
-     - Line 59, ``ram_write_reg <= read_issue``
+     - ``bmcd_pre_context`` line 69, ``ram_write_reg`` resets to ``1'b1``
+     - Line 72, ``ram_write_reg <= read_issue``
      - not equivalent
      - equivalent
 
-Row 48 took 2 to 3 minutes. Rows 2 and 12 took 17.5 minutes together, run side by side on the shared machine, because each has more than 500 partitions and eqy runs every partition of the control as well. The other rows and ``make mutants`` as a whole were not run with this script.
+Row 48 took about 3 minutes. Rows 2 and 12 took 17.5 minutes together, run side by side on the shared machine, because each has more than 500 partitions and eqy runs every partition of the control as well. The other rows and ``make mutants`` as a whole were not run with this script.
 
 Rows 57 to 62 cover the clock gates of ``bmcd_csr`` and the rule that only issue reads drive ``issue_error``. Each of rows 57 to 61 takes one term out of a gate's enable, so that the gate closes in a cycle in which its flops still have to change (the last cycle of a coefficient access or of an APB transfer, the decode stage of a table read, a counter clear or the end of a clear pulse). Row 62 lets every decoded read of a plan bank drive ``issue_error`` again. ``scripts/mutants.py run 57 58 59 60 61 62`` killed all six in ``smoke/csr``.
 
@@ -1513,3 +1553,63 @@ Row 90, added by hand, does the same for ``check_error``. It lets every decoded 
 Rows 91 and 92, added by hand, break the two losses at a full queue. Row 91 leaves a beat out of ``stat_lost`` of ``bmcd_rpt`` when the head of the full input queue is taken in the beat's cycle, which is how the count would go if the take were judged before the room. It runs against ``smoke/rpt`` ``input_queue_full_take``, because ``input_queue_full`` never takes the head in the cycle of a lost beat. Row 92 lets a miss of lane 1 into the miss queue of ``bmcd_tmon`` when the queue has room only for the lane 0 miss of the same cycle, and runs against ``unit/tmon`` ``miss_queue_full``. ``scripts/mutants.py run 91`` and ``run 92`` report both killed. In a copy with row 91, the checker stops ``input_queue_full_take`` in the cycle after the first take with ``stat_lost`` at 12 against 13 lost beats, and with the stop lifted the count ends at 14 against 17. In a copy with row 92, the checker stops ``miss_queue_full`` on a miss queue overrun with 63 queued, and with the stop lifted the test also fails on ``stat_lost`` against the model and on a beat the model does not make.
 
 The whole other reading of the report input queue was run once on a copy of the RTL, in which the queue takes a beat while its head is taken (``do_push`` of ``bmcd_fifo`` set to ``push & (~full | pop)``) and ``stat_lost`` skips that beat as in row 91. ``input_queue_full`` passed there. ``input_queue_full_take`` failed, first on the checker in cycle 20485, the cycle after the take. With the stop lifted, the block kept terminals 3100, 3103 and 3106 where the model keeps 3101, 3104 and 3107, so three records differed, and ``stat_lost`` reached 13 in cycle 20486 instead of 20485.
+
+Rows 81 to 89 cover the clock gates of ``bmcd_pre``, one row for each gate or generated array of gates. Each row closes its gate in a cycle in which the flops behind it still have to change, either by taking one term out of the enable or by ending a count one cycle early. ``MUTANT_JOBS=1 python3 scripts/mutants.py run 81 82 83 84 85 86 87 88 89`` reports all nine killed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Gate
+     - Fault
+     - Test
+     - Result
+   * - 81
+     - Statistics counters
+     - The starts of lane 1 leave the enable
+     - ``smoke/pre`` ``relock``
+     - killed
+   * - 82
+     - Lane input register, pairing and silence timers
+     - The cycle after a beat leaves the enable
+     - ``smoke/pre`` ``spaced``
+     - killed
+   * - 83
+     - Pair queue
+     - Pops leave the enable
+     - ``smoke/pre`` ``quiet``
+     - killed
+   * - 84
+     - Context sequencer
+     - The load cycles leave the enable
+     - ``smoke/pre`` ``quiet``
+     - killed
+   * - 85
+     - Active context and search sums (array of two)
+     - The first pair of a search leaves the search sums enable
+     - ``smoke/pre`` ``quiet``
+     - killed
+   * - 86
+     - Angle unit
+     - The job count is one cycle short
+     - ``smoke/pre`` ``quiet``
+     - killed
+   * - 87
+     - Interpolator stages (array of five)
+     - The last stage closes one cycle early
+     - ``smoke/pre`` ``quiet``
+     - killed
+   * - 88
+     - Polar CORDIC and the phase-loop stages (array of nine)
+     - The polar CORDIC count is one cycle short
+     - ``smoke/pre`` ``quiet``
+     - killed
+   * - 89
+     - Output queues and beat fields
+     - The close beat leaves the enable
+     - ``smoke/pre`` ``quiet``
+     - killed
+
+Row 82 needs a run of its own. In ``quiet`` every on-time sample of a slot is followed at once by the next sample, so the intake clock runs in the cycle after each beat anyway, and a copy with the fault passes ``quiet`` and ``relock``. ``spaced`` leaves a free cycle after every beat, and the same copy fails it with no burst started (``stat_bursts`` 0, 39 bursts given up and 39 erased, the first expected opening beat missing).
+
+Rows 85 and 88 each fault one gate of a generated array, so the gate of the active context and the eight phase-loop stage gates after the polar CORDIC have no row of their own. Their enables are checked only by the bit-exact beat comparison of ``smoke/pre`` and ``top_a``.
