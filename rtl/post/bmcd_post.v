@@ -74,6 +74,7 @@ module bmcd_post #(
   wire [63:0] next_pending;
   wire [1:0] next_clear;
   wire [9:0] next_clear_slot;
+  wire [1:0] flush_done;
   wire [1:0] phase_request;
   wire [9:0] lane_phase_slot;
   reg phase_turn_reg;
@@ -140,6 +141,7 @@ module bmcd_post #(
       .lane0_pending    (next_pending[31:0]),
       .lane0_clear      (next_clear[0]),
       .lane0_clear_slot (next_clear_slot[4:0]),
+      .lane0_flush_done (flush_done[0]),
       .lane1_read       (next_read[1]),
       .lane1_slot       (next_slot[9:5]),
       .lane1_data       (next_data[NEXT_W+:NEXT_W]),
@@ -147,6 +149,7 @@ module bmcd_post #(
       .lane1_pending    (next_pending[63:32]),
       .lane1_clear      (next_clear[1]),
       .lane1_clear_slot (next_clear_slot[9:5]),
+      .lane1_flush_done (flush_done[1]),
       .lane0_queue_empty(erase_idle[0]),
       .lane1_queue_empty(erase_idle[1]),
       .lane0_erase      (erase_push[0]),
@@ -197,6 +200,7 @@ module bmcd_post #(
       .next_pending   (next_pending[31:0]),
       .next_clear     (next_clear[0]),
       .next_clear_slot(next_clear_slot[4:0]),
+      .flush_done     (flush_done[0]),
       .phase_turn     (~phase_turn_reg),
       .phase_request  (phase_request[0]),
       .phase_slot     (lane_phase_slot[4:0]),
@@ -243,6 +247,7 @@ module bmcd_post #(
       .next_pending   (next_pending[63:32]),
       .next_clear     (next_clear[1]),
       .next_clear_slot(next_clear_slot[9:5]),
+      .flush_done     (flush_done[1]),
       .phase_turn     (phase_turn_reg),
       .phase_request  (phase_request[1]),
       .phase_slot     (lane_phase_slot[9:5]),

@@ -21,6 +21,8 @@ module bmcd_post_erasure (
     input  wire [ 4:0] lane0_clear_slot,
     input  wire        lane1_clear,
     input  wire [ 4:0] lane1_clear_slot,
+    input  wire        lane0_flush_done,
+    input  wire        lane1_flush_done,
     input  wire        lane0_queue_empty,
     input  wire        lane1_queue_empty,
     output wire        expire,
@@ -115,23 +117,34 @@ module bmcd_post_erasure (
   end
 
   // Slots that owe a flush since the last re-lock
+  // A flush block ends the debt even when it finds nothing pending, because an
+  // expiry queued in the re-lock cycle has already taken the descriptor.
   reg [BMCD_SLOTS-1:0] cleared;
+  reg [BMCD_SLOTS-1:0] flushed;
 
   always @(*) begin
     cleared = {BMCD_SLOTS{1'b0}};
+    flushed = {BMCD_SLOTS{1'b0}};
     if (lane0_clear) begin
       cleared[{1'b0, lane0_clear_slot}] = 1'b1;
     end
     if (lane1_clear) begin
       cleared[{1'b1, lane1_clear_slot}] = 1'b1;
     end
+    if (lane0_flush_done) begin
+      flushed[{1'b0, lane0_clear_slot}] = 1'b1;
+    end
+    if (lane1_flush_done) begin
+      flushed[{1'b1, lane1_clear_slot}] = 1'b1;
+    end
   end
 
+  wire owed_change = frame_relock | lane0_clear | lane1_clear | lane0_flush_done | lane1_flush_done;
   wire owed_clk;
 
   bmcd_clock_gate owed_gate (
       .clk        (clk),
-      .enable     (~rst_n | frame_relock | lane0_clear | lane1_clear),
+      .enable     (~rst_n | owed_change),
       .test_enable(1'b0),
       .gated_clk  (owed_clk)
   );
@@ -140,7 +153,7 @@ module bmcd_post_erasure (
     if (!rst_n) begin
       owed_reg <= {BMCD_SLOTS{1'b0}};
     end else begin
-      owed_reg <= (owed_reg | (pending & {BMCD_SLOTS{frame_relock}})) & ~cleared;
+      owed_reg <= (owed_reg | (pending & {BMCD_SLOTS{frame_relock}})) & ~cleared & ~flushed;
     end
   end
 

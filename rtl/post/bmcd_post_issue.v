@@ -23,6 +23,7 @@ module bmcd_post_issue (
     input  wire [ 31:0] next_pending,
     output wire         next_clear,
     output wire [  4:0] next_clear_slot,
+    output wire         flush_done,
     input  wire         phase_turn,
     output wire         phase_request,
     output wire [  4:0] phase_slot,
@@ -493,6 +494,7 @@ module bmcd_post_issue (
 
   assign next_clear = fetch2_reg & (switch_now | flush_next | flush_both);
   assign next_clear_slot = fetch2_slot_reg;
+  assign flush_done = fetch2_reg & flush2_reg;
 
   // Issue beats, one block after another
   assign emit_first = block_marker_reg & ~block_marker_done_reg & (tick_reg == block_marker_tick_reg);

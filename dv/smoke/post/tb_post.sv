@@ -311,6 +311,17 @@ module tb_post;
   int first_at;
   int second_at;
 
+  // Re-lock in the cycle in which the forced slot's first expiry enters the erasure queue.
+  // On an idle lane a unit arrives two cycles after the first bin pair of the next unit (P),
+  // the expiry check follows in P + 3, its entry enters the queue in P + 6 and leaves in P + 8.
+  localparam int RELOCK_PAIR = 6;
+  localparam int EXPIRY_LEAVE = 8;
+  bit expiry_relock;
+  int expiry_relock_unit = -1;
+  longint relock_cycle = -1;
+  longint unit_first_cycle[int];
+  longint expiry_leave_cycle[int];
+
   longint coef1[N1];
   longint coef2[N2];
   longint coef3[N3];
@@ -662,6 +673,19 @@ module tb_post;
     end
   endtask
 
+  // Note the cycles of unit starts, re-locks and forced-slot expiries
+  always @(posedge clk) begin
+    if (rst_n && s_valid && s_first && s_tag[2:0] == 3'd0)
+      unit_first_cycle[(int'(s_tag[25:18])*FRAME_TICKS+int'(s_tag[17:0]))/8] = cycle;
+    if (rst_n && frame_relock) relock_cycle = cycle;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (rst_n && m_valid[lane] && m_marker[lane] && int'(m_slot[lane]) == forced_slot &&
+          m_desc[lane][BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] &&
+          !m_desc[lane][BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK])
+        expiry_leave_cycle[(int'(m_tag[lane][25:18])*FRAME_TICKS+int'(m_tag[lane][17:0]))/8] = cycle;
+    end
+  end
+
   // Compare every output beat with the model
   for (genvar lane = 0; lane < 2; lane++) begin : g_monitor
     always @(posedge clk) begin
@@ -742,6 +766,9 @@ module tb_post;
     if (!$value$plusargs("first_at=%d", first_at)) first_at = 5;
     if (!$value$plusargs("second_at=%d", second_at)) second_at = 20;
     if (!$value$plusargs("relock_unit=%d", relock_unit)) relock_unit = -1;
+    expiry_relock = $test$plusargs("expiry_relock");
+    if (expiry_relock && (forced_slot < 0 || relock_unit >= 0))
+      $fatal(1, "expiry_relock needs a forced slot and no relock_unit");
     if (!$value$plusargs("intake_at_relock=%d", intake_count)) intake_count = 0;
     if (intake_count > BMCD_TERM_LATENCY + 1)
       $fatal(1, "only %0d descriptors can be in the intake at a re-lock", BMCD_TERM_LATENCY + 1);
@@ -762,7 +789,7 @@ module tb_post;
       term_bad[i]   = $urandom_range(99) < 10;
     end
     for (int s = 0; s < 64; s++) begin
-      plan_slot(s, unit_total);
+      if (!expiry_relock) plan_slot(s, unit_total);
       nco_phase[s] = 0;
       nco_freq[s] = 0;
       rate_now[s] = 0;
@@ -781,11 +808,16 @@ module tb_post;
     end
     for (int u = 0; u < unit_total; u++) begin
       logic [63:0] e;
-      for (int s = 0; s < 64; s++) e[s] = $urandom_range(99) < enable_percent;
+      for (int s = 0; s < 64; s++) e[s] = !expiry_relock && $urandom_range(99) < enable_percent;
       if (forced_slot >= 0) e[forced_slot] = 1'b0;
       unit_enable[u] = e;
     end
     if (forced_slot >= 0) plan_forced_slot(forced_slot);
+    if (expiry_relock) begin
+      expiry_relock_unit = bursts[forced_slot][0].start / 8 + 1;
+      $display("INFO re-lock with pair %0d of unit %0d, as the slot %0d expiry enters the queue",
+               RELOCK_PAIR, expiry_relock_unit, forced_slot);
+    end
     $display("INFO planned %0d bursts over %0d units", count_bursts(), unit_total);
 
     repeat (5) @(posedge clk);
@@ -881,10 +913,12 @@ module tb_post;
           s_tag <= tag_of(t);
           s_saturated <= unit_saturated[k];
           s_coef_error <= unit_coef_error[k];
+          frame_relock <= unit == expiry_relock_unit && k == 0 && i == RELOCK_PAIR;
           @(posedge clk);
         end
         s_valid <= 0;
         s_first <= 0;
+        frame_relock <= 0;
         while (int'(cycle) - start < 40 - 1) @(posedge clk);
       end
 
@@ -903,6 +937,13 @@ module tb_post;
               intake_erased
           );
         $display("INFO unit %0d: re-lock, %0d slots marked for a flush", unit, count_flush());
+      end
+
+      // Mark the model's flushes after the mid-unit re-lock
+      if (unit == expiry_relock_unit) begin
+        relock();
+        $display("INFO unit %0d: re-lock in cycle %0d, %0d slots marked for a flush", unit,
+                 relock_cycle, count_flush());
       end
 
       // The model follows the same unit
@@ -978,13 +1019,40 @@ module tb_post;
       $fatal(1, "too few erase markers were checked");
     for (int r = 0; r < 3; r++)
     $display("MEASURE samples_compared_rate%0d %0d", r, compared_by_rate[r]);
-    if (compared_samples < 1000 || compared_markers < 10 || compared_by_rate[0] == 0 || compared_by_rate[1] == 0 ||
-        compared_by_rate[2] == 0)
+    if (expiry_relock) check_expiry_relock();
+    else if (compared_samples < 1000 || compared_markers < 10 || compared_by_rate[0] == 0 ||
+             compared_by_rate[1] == 0 || compared_by_rate[2] == 0)
       $fatal(1, "too little traffic was compared");
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
     $display("TEST PASSED");
     $finish;
   end
+
+  // Both forced-slot descriptors expire at their cycle, the re-lock at the first one's entry
+  task automatic check_expiry_relock();
+    if (relock_cycle != unit_first_cycle[expiry_relock_unit] + RELOCK_PAIR) begin
+      $display("ERROR re-lock in cycle %0d, first pair of unit %0d in cycle %0d", relock_cycle,
+               expiry_relock_unit, unit_first_cycle[expiry_relock_unit]);
+      errors++;
+    end
+    foreach (bursts[forced_slot][j]) begin
+      automatic int start_unit = bursts[forced_slot][j].start / 8;
+      automatic longint due = unit_first_cycle[start_unit+1] + EXPIRY_LEAVE;
+      if (!expiry_leave_cycle.exists(start_unit)) begin
+        $display("ERROR slot %0d descriptor of start %0d never expired", forced_slot,
+                 bursts[forced_slot][j].start);
+        errors++;
+      end else if (expiry_leave_cycle[start_unit] != due) begin
+        $display("ERROR slot %0d descriptor of start %0d expired in cycle %0d, due in %0d",
+                 forced_slot, bursts[forced_slot][j].start, expiry_leave_cycle[start_unit], due);
+        errors++;
+      end else begin
+        $display("INFO slot %0d descriptor of start %0d left as an expiry in cycle %0d",
+                 forced_slot, bursts[forced_slot][j].start, due);
+      end
+    end
+    $display("MEASURE expiry_relock_markers %0d", expiry_leave_cycle.size());
+  endtask
 
   function automatic int count_flush();
     int total = 0;
