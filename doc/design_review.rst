@@ -116,7 +116,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - A slot forced off with ``SLOT_FORCE_OFF`` never switches, so a descriptor that replaced its pending one, or that stayed pending past its burst, was lost. The burst got no record and a synchronization burst no report.
      - high
      - A replaced or expired pending descriptor leaves through the lane's erasure queue with ``ERASE`` added, so its burst gets one header-only record with cause plan error, or one missed outcome.
-     - ``smoke/post`` ``forced_replace``, ``forced_expire``, ``forced_lane1``, ``top_s`` ``replace``, ``forced_off``, ``forced_off_half``, ``top_a`` ``forced_off``
+     - ``smoke/post`` ``forced_replace``, ``forced_expire``, ``forced_expire_relock``, ``forced_lane1``, ``top_s`` ``replace``, ``forced_off``, ``forced_off_half``, ``top_a`` ``forced_off``
    * - 22
      - With every entry of two neighbouring time slots uncorrectable, both lanes pushed erasure records in most cycles into an eight-entry staging queue in front of the soft record queue, which wrote one record per cycle. The staging queue wrapped, so eight erasures were lost and eight sent twice, with no drop counted.
      - high

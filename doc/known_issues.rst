@@ -48,8 +48,6 @@ Limitations
      - Issue reads have no handshake and always win, so a registered grant would be decided before a clashing issue read is known. The path had 1.47 ns of slack before placement when it was last timed alone.
    * - Cover points ``acquisition_with_monitors_busy`` and ``sync_burst_missed_no_monitor`` are not hit at the top level.
      - They cannot be reached with a legal plan. The checker keeps the monitor windows of neighbouring time slots to eight, across the frame edge too, and a re-lock closes every context. ``unit/tmon`` ``contexts`` covers both, and ``scripts/coverage.sh`` counts them at unit level from ``dv/coverage/unit_level.txt`` when that test passes in the same run.
-   * - A ``frame_relock`` in the very cycle in which an expired descriptor enters the erasure queue of ``bmcd_post`` leaves its slot owing a flush that no flush block ends. Until a block of the slot next takes a pending descriptor, the slot gets no expiry check, so a later descriptor of a slot that stays forced off is ended only by a replacement, a later re-lock, or a late switch once the slot is enabled again.
-     - The flush debt is set from the pending bits in the re-lock cycle and cleared only when a lane takes a pending descriptor, while the expiry clears the pending bit one cycle later. No test makes the coincidence (slot processing description, section Expiry).
    * - Whether a silence token of ``bmcd_vv`` or ``bmcd_pre`` is dropped depends on the load of its lane, and a dropped token leaves its bursts to the slot's later beats. A re-lock abort can then turn a burst that waited only for its lag symbols into an erasure, and in build A a burst that had taken every pair of its span closes with its full record instead of a relock erasure.
      - The token waits for a free input cycle and is dropped by the next beat of its slot. Both outcomes need a slot that a force or a re-lock has cut off, and the first also needs the re-lock's abort marker to arrive while the token waits (demodulator descriptions, section Silent slots).
    * - ``bmcd_pre`` of build A has no clock gates yet, although its lanes should follow occupancy like those of ``bmcd_vv``.

@@ -381,14 +381,14 @@ Expiry
 A descriptor that is still pending when the unit holding its start arrives, in a slot that the unit does not list, expires. Post finds such descriptors with one expiry check per cycle, shared by both lanes, by these rules. ``U`` is a cycle in which a unit arrives and ``C`` the cycle of a check.
 
 #. In ``U`` post replaces its set of noted slots with the slots whose pending bit is set, whose ``slot_enable`` bit is clear and which owe no flush, all three taken in ``U``, and it keeps the unit tag ``(f_U, u)`` for the checks. The checks do not wait for a lane to take the unit, so a lane still busy with the previous unit does not delay them.
-#. A slot owes a flush from ``R + 1`` on when its pending bit is set in the ``frame_relock`` cycle ``R``. It stops owing in the cycle after a block of the slot takes a pending descriptor, and not before, so neither an expiry nor a replacement ends it. A block that takes the descriptor in ``R`` itself leaves the slot owing nothing.
+#. A slot owes a flush from ``R + 1`` on when its pending bit is set in the ``frame_relock`` cycle ``R``. The debt ends at the first block of the slot with its decision cycle ``F_n + 2`` in ``R`` or later that is a flush block or takes a pending descriptor. The slot then owes nothing from ``F_n + 3`` on, or nothing at all when ``F_n + 2`` is ``R``. A flush block ends the debt whether or not it finds a pending descriptor, while neither an expiry nor a replacement ends it.
 #. A lane can take a check in ``C`` unless its erasure queue holds an entry in ``C``, or one of these came in ``C - 3`` to ``C - 1``: a check of a slot of the lane, or a descriptor of a slot of the lane reaching its store with ``ERASE`` or while the slot's pending bit is set. The queue holds an entry from the cycle after the entry enters to the cycle before it leaves on ``m0_*`` or ``m1_*``.
 #. A check is made in ``C`` when no unit arrives in ``C``, no descriptor of either lane reaches its store in ``C``, and a noted slot lies in a lane that can take a check. It goes to the lowest such slot number (0 to 63), and the slot leaves the noted set whatever the outcome.
 #. The check compares ``(f_U, u)`` with the start ``(f, b)`` of the descriptor pending in ``C``, as for the switch. If the unit is not earlier than the unit holding the start, the descriptor expires. It enters the erasure queue with ``ERASE`` added in ``C + 3``, and the pending bit is clear from ``C + 4`` on.
 #. An expiry is dropped, with nothing queued, if any of these holds: the pending bit is clear in ``C + 3``, a descriptor for the slot is stored in ``C + 1`` to ``C + 3``, the slot's lane reads the slot for a block (``F_n``) in ``C + 1`` to ``C + 3``, a unit arrives in ``C + 1`` to ``C + 3``, or the slot owes a flush in ``C + 3``.
 #. A slot that is checked and does not expire, because its start lies in a later unit or its expiry was dropped, is not checked again before the next unit arrives. That unit notes it again by rule 1 if it still qualifies. A check dropped by a store leaves the descriptor to the replacement, one dropped by a block read leaves it to that block, and one dropped for a flush leaves it to the flush block.
 
-The drops keep every descriptor to one outcome. A store in ``C + 1`` to ``C + 3`` replaces the descriptor under test and erases it itself, a block read in ``C + 1`` to ``C + 3`` could still take it, and a flush sends it. Note that a ``frame_relock`` in ``C + 3`` does not drop the expiry, and the slot then owes a flush by rule 2 although its descriptor has left. Its flush block finds no pending descriptor and does not end the debt, so rule 1 leaves the slot out until one of its blocks next takes a pending descriptor. A descriptor stored meanwhile in a slot that stays forced off then never expires. It is replaced by the slot's next descriptor, or sent by the flush block of a later re-lock, or taken by the slot's first block when the slot is enabled again, after its start has passed.
+The drops keep every descriptor to one outcome. A store in ``C + 1`` to ``C + 3`` replaces the descriptor under test and erases it itself, a block read in ``C + 1`` to ``C + 3`` could still take it, and a flush sends it. Note that a ``frame_relock`` in ``C + 3`` does not drop the expiry, and the slot then owes a flush by rule 2 although its descriptor has left. Its flush block finds no pending descriptor, sends nothing for it and ends the debt. Every unit that arrives after that block's decision cycle notes the slot again by rule 1, so a descriptor stored later in a slot that stays forced off expires like any other. The ``smoke/post`` test ``forced_expire_relock`` makes this coincidence and checks the cycle in which each expiry leaves.
 
 Plan enables a slot from the unit holding ``Q``, which lies at least one unit ahead of the unit holding the start, so in normal operation no descriptor is replaced and none expires. With a plan and a slot forced off, a descriptor is replaced when the slot has a burst in the next time slot as well, because plan issues that burst's descriptor in unit ``BMCD_ISSUE_OFFSET`` of the current time slot, before the unit holding the current start reaches post. Otherwise it expires when that unit arrives. Either way the erasure enters the queue during time-base unit ``BMCD_ISSUE_OFFSET`` of the burst's own time slot, unless the expiry checks wait for the erasure queue. A descriptor pending in a slot marked for a flush is sent by the flush block instead, as `Reset and re-lock`_ states.
 

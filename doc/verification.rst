@@ -1509,3 +1509,5 @@ Row 48 took 2 to 3 minutes. Rows 2 and 12 took 17.5 minutes together, run side b
 Rows 57 to 62 cover the clock gates of ``bmcd_csr`` and the rule that only issue reads drive ``issue_error``. Each of rows 57 to 61 takes one term out of a gate's enable, so that the gate closes in a cycle in which its flops still have to change (the last cycle of a coefficient access or of an APB transfer, the decode stage of a table read, a counter clear or the end of a clear pulse). Row 62 lets every decoded read of a plan bank drive ``issue_error`` again. ``scripts/mutants.py run 57 58 59 60 61 62`` killed all six in ``smoke/csr``.
 
 Row 90, added by hand, does the same for ``check_error``. It lets every decoded read of the shadow bank drive the flag again, scrubber and APB reads included. ``scripts/mutants.py run 90`` reports it killed in ``smoke/csr`` ``check_error_scrub``.
+
+Row 93, added by hand, takes the flush block out of the rule that ends a post slot's flush debt, so that only a block that takes a pending descriptor ends it. ``smoke/post`` ``forced_expire_relock`` keeps slot 1 forced off with every other slot idle and pulses ``frame_relock`` in the cycle in which the slot's first expiry enters the erasure queue. It then checks that both descriptors of the slot leave as expiry markers in the cycle that the expiry rules give, eight cycles after the first bin pair of the unit after the one holding the start. The bench has no post model with expiry cycles, so these cycles are written into the test from the slot processing description (section Expiry). The post checker assertion ``owed_while_marked`` also fails a run in which a slot owes a flush after its flush mark has gone. ``scripts/mutants.py run 93`` reports the row killed. The same test run on the RTL before the fix stops at that assertion after the flush block of slot 1, and with the assertion left out it fails because the second descriptor never expires.

@@ -88,6 +88,14 @@ module bmcd_post_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !(intake.store && flush_owed))
   else $error("descriptor stored for slot %0d before its re-lock flush", intake.write_slot);
 
+  // A slot owes a flush only while it is marked for one
+  logic [63:0] flush_marks;
+  assign flush_marks = {lane1.issue.flush_reg, lane0.issue.flush_reg};
+
+  owed_while_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) (intake.erasure.owed_reg & ~flush_marks) == '0)
+  else $error("slots %h owe a flush without a flush mark", intake.erasure.owed_reg & ~flush_marks);
+
   // Markers in flight through the filters fit their record queue
   int markers_in_flight[2];
 

@@ -942,8 +942,7 @@ module tb_post;
       // Mark the model's flushes after the mid-unit re-lock
       if (unit == expiry_relock_unit) begin
         relock();
-        $display("INFO unit %0d: re-lock in cycle %0d, %0d slots marked for a flush", unit,
-                 relock_cycle, count_flush());
+        $display("INFO unit %0d: re-lock in cycle %0d", unit, relock_cycle);
       end
 
       // The model follows the same unit
