@@ -335,7 +335,7 @@ Reset
 
 There is one reset, and it resets every unit together, so no port can see the logic behind another port in reset. It clears all control state, empties the active plan and starts the hardware sweep of the protected memories. Bursts in flight when reset is asserted produce no record.
 
-The block is in reset from the first rising edge of ``clk`` at which ``rst_n`` is low to the first rising edge at which it is high. One such edge is enough. No transfer is accepted at an edge at which ``rst_n`` is low. In the cycle in which ``rst_n`` first falls, the outputs still show their values from before, except ``m_soft_tvalid`` and ``m_soft_tlast``, which fall with ``rst_n``. A handshake seen in that cycle is not a transfer. The APB master, the decoder and the formatter share ``rst_n`` and must ignore it.
+The block is in reset from the first rising edge of ``clk`` at which ``rst_n`` is low to the first rising edge at which it is high. One such edge is enough. No transfer is accepted at an edge at which ``rst_n`` is low. In the cycle in which ``rst_n`` first falls, the outputs still show their values from before, except ``m_soft_tvalid``, ``m_soft_tlast`` and ``m_report_tvalid``, which fall with ``rst_n``. A handshake seen in that cycle is not a transfer. The APB master, the decoder and the formatter share ``rst_n`` and must ignore it.
 
 The first cycle after reset is the cycle at whose closing edge ``rst_n`` is first high again. Every input is taken at that edge.
 

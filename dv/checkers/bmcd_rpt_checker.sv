@@ -59,8 +59,8 @@ module bmcd_rpt_checker #(
   ))
   else $error("rpt output changed while stalled");
 
-  assert property (@(posedge clk) !rst_n |=> !m_report_tvalid)
-  else $error("rpt output valid after a reset cycle");
+  assert property (@(posedge clk) !rst_n |-> !m_report_tvalid)
+  else $error("rpt output valid during reset");
 
   // Records are two beats, the second with tlast
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -39,6 +39,10 @@ module bmcd_top_checker
 
   always @(posedge clk) edge_count <= edge_count + 1;
 
+  // Stream valids low whenever rst_n is low
+  assert property (@(posedge clk) !rst_n |-> !m_soft_tvalid && !m_report_tvalid)
+  else $error("top checker: stream valid while rst_n is low");
+
   // Outputs in reset after its first edge, and in the first cycle after it
   assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !m_soft_tvalid && !m_report_tvalid &&
       !irq)

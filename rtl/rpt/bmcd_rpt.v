@@ -613,7 +613,8 @@ module bmcd_rpt (
     end
   end
 
-  assign m_report_tvalid = !record_empty;
+  // No transfer is offered while in reset
+  assign m_report_tvalid = rst_n & !record_empty;
   assign m_report_tdata  = beat_reg ? record_head[BMCD_REPORT_W+:BMCD_REPORT_W] :
                                       record_head[BMCD_REPORT_W-1:0];
   assign m_report_tlast = beat_reg;
