@@ -402,7 +402,7 @@ Reset and re-lock
 
 Reset clears the corner-turn state, the lane schedules, every pending and open bit and every context valid bit, so every slot restarts with zero histories, a zero NCO and no descriptor. No output is valid during reset or in the first cycle after it. The first unit after reset is handed over at the first swap, with its unwritten tick positions processed as absent samples.
 
-At ``frame_relock`` in cycle ``R`` every slot whose context has been written since reset, by any block including a flush block, or whose next descriptor is pending, is marked for a flush. The marks do not depend on ``slot_enable``. A marked slot gets a flush block in place of its next block. The unit in progress is the last one a lane took in cycle ``R`` or earlier. A slot of its list with a read cycle ``F_n`` after ``R`` is flushed in that unit, and a slot read in cycle ``R`` or earlier keeps its block. Every marked slot that was not flushed in the unit in progress is listed in the next unit that the lane takes and flushed there, whatever ``slot_enable`` says. A mark is cleared when the slot's flush block is read.
+At ``frame_relock`` in cycle ``R`` every slot whose context has been written since reset, by any block including a flush block, or whose next descriptor is pending, is marked for a flush. The marks do not depend on ``slot_enable``. A marked slot gets a flush block in place of its next block. The unit in progress is the last one a lane took in cycle ``R`` or earlier. A slot of its list with a read cycle ``F_n`` after ``R`` is flushed in that unit, and a slot read in cycle ``R`` or earlier keeps its block. Every marked slot that was not flushed in the unit in progress is listed in the next unit that the lane takes and flushed there, whatever ``slot_enable`` says. A mark is cleared in the decision cycle ``F_n + 2`` of the slot's flush block, unless a ``frame_relock`` comes in that same cycle, which keeps it. A ``frame_relock`` in ``F_n`` or ``F_n + 1`` of a flush block therefore leaves no new mark. The block has then read everything that the slot holds and sends it, so nothing is lost.
 
 A forced-off slot is therefore flushed in the first unit that its lane takes after ``R``, if it is marked, and it sends its markers like any other slot. A forced-on slot is listed in every unit, so it is flushed in the unit in progress when it is read after ``R``, and otherwise in the next unit. A forced-on slot that was never processed and has no pending descriptor is not marked and gets an ordinary block, which sends nothing while the slot is closed. A lane that is still busy at the arrival of the next unit takes that unit as described in `Lane schedule`_, and its list then holds the marks present in its ``H``. A flush block reads the slot's context and next descriptor as usual but sends no sample and closes the slot. It sends the current descriptor as a marker with ``RELOCK`` set, and with ``ERASE`` as well if its opening marker was still pending. It then clears the current descriptor, the pending marker and any pending word. The rate, the NCO phase and word and the filter histories are kept. If a next descriptor is pending, the block then sends it with ``RELOCK`` and ``ERASE`` in its next beat and clears it. A slot that holds both therefore gets two markers in one flush block, the current descriptor's first. A marked slot without either sends nothing. The stream definitions give the meaning of these markers downstream.
 
