@@ -37,7 +37,7 @@ The classes are in ``dv/model/slot`` and are compiled through ``bmcd_slot_pkg.sv
    * - Class
      - Contents
    * - ``bmcd_post_model``
-     - Corner-turn scaling, rotator with the quarter-wave table, NCO, HB1, HB2 and RRC with their kept phases, corrected tags, ``on_time``, switch and marker times, opening markers and open slots, and the erasure of pending descriptors that are replaced or expire. Each lane takes a unit of 8 ticks with its own list of slots and its own hand-over cycle and returns its beats in order, each with its issue cycle in the lane. Where the bench gives each unit's arrival cycle and each descriptor's queue cycle, the model also gives every beat the cycle in which it leaves its lane. It then keeps the erasure markers in their lane's queue and places each one at its leave cycle from the erasure-queue rule of the slot processing description, and it makes the expiry checks one per cycle.
+     - Corner-turn scaling, rotator with the quarter-wave table, NCO, HB1, HB2 and RRC with their kept phases, corrected tags, ``on_time``, switch and marker times, opening markers and open slots, and the erasure of pending descriptors that are replaced or expire. Each lane takes a unit of 8 ticks with its own list of slots and its own hand-over cycle and returns its beats in order, each with its issue cycle in the lane. Where the bench gives each unit's arrival cycle, each descriptor's store cycle and each ``frame_relock`` cycle, the model runs cycle by cycle and gives every beat the cycle in which it leaves its lane. It then reads each slot for its block in the read cycle of the lane schedule, follows the replacement table and expiry rules 1 to 7 of the slot processing description, and places each erasure marker at its leave cycle by the erasure-queue rule.
    * - ``bmcd_vv_model``
      - Vectoring CORDIC, M-th power table, window sums truncated at the burst edges, unwrapping, decisions, differential decoding, rebuilt symbols and the Es/N0 code with its logarithm table. It returns the open, symbol, close and erase beats of each slot.
    * - ``bmcd_vv_timing``
@@ -65,7 +65,7 @@ The check bench of these models (``dv/model/slot/check``) joins them into one pa
    * - ``bmcd_bit_scoreboard``
      - Hard decisions of each record scored against the bits the terminal sent
 
-All three models are bit exact to their pages. The demodulator model decides a burst once its last symbol has arrived, and ``bmcd_vv_timing`` gives each of its beats the cycle in which it leaves, following the beat timing of the demodulator description. Every on-time sample and every opening or abort marker is a token of its lane with the work cycles that the model used for it, a silence token enters by the rules for due tokens, and each decision and ordered erase beat is made in its own work cycle. The lane then sends a close, an erase made at once or the oldest decision, in that order of preference. The schedule starts from the cycle in which each lane beat of post reaches the demodulator, 33 cycles after the lane issues it, and the post model gives every beat its issue cycle from its lane's hand-over and its place in its block. An erasure marker from post's erasure queue gets its leave cycle from the post model as well, by the erasure-queue rule, from the queue cycle of its descriptor or expiry check and the lane beats already placed (see the post unit bench). The chain gives each descriptor its queue cycle three cycles after its store and each lane its hand-over cycle, lets the model make the expiry checks up to the current cycle, and hands a marker to the demodulator model once no later unit, store or check can move it, which is 33 cycles before it leaves or later. So every input of the demodulator schedule has one cycle. The schedules still keep an early and a late variant of each lane for an input with a window of cycles, and with no such input the two variants agree. The demodulator model sees only the slots of each lane's list while they are open, as the block does. It still runs the filters of the other slots that are not forced off, and drops their samples. The soft model takes the demodulator beats in the order of their input cycle in soft, lane 0 first in a cycle, holding each beat back until no beat with an earlier cycle can still come, also from a burst whose decisions are placed but not yet made. It keeps the buffer words of every slot and the records of the record queue. Words are released at the LLR beats and records completed at the ``tlast`` beats that the soft monitor sees at the output, up to 7 cycles after each beat's input cycle as the soft-output description gives, so the model decides every overflow erasure and every record dropped at the full queue. A dropped record releases the words of its burst at its close or erase beat, and the scoreboard then expects no record for the burst. Only a beat whose input cycle is open could leave a decision open, and the post model now gives every beat its cycle. Where the cycles of such a window gave different answers, the record would be marked open to overflow or to a drop, the scoreboard would accept either outcome, and the run would count the record as not compared.
+All three models are bit exact to their pages. The demodulator model decides a burst once its last symbol has arrived, and ``bmcd_vv_timing`` gives each of its beats the cycle in which it leaves, following the beat timing of the demodulator description. Every on-time sample and every opening or abort marker is a token of its lane with the work cycles that the model used for it, a silence token enters by the rules for due tokens, and each decision and ordered erase beat is made in its own work cycle. The lane then sends a close, an erase made at once or the oldest decision, in that order of preference. The schedule starts from the cycle in which each lane beat of post reaches the demodulator, 33 cycles after the lane issues it, and the post model gives every beat its issue cycle from its lane's hand-over and its place in its block. An erasure marker from post's erasure queue gets its leave cycle from the post model as well, by the erasure-queue rule, from the queue cycle of its descriptor or expiry check and the lane beats already placed (see the post unit bench). The chain runs the post model up to the current cycle, which hands a marker to the demodulator model once no later unit, store or check can move it, from 38 to 2 cycles before it leaves. So every input of the demodulator schedule has one cycle. The schedules still keep an early and a late variant of each lane for an input with a window of cycles, and with no such input the two variants agree. The demodulator model sees only the slots of each lane's list while they are open, as the block does. It still runs the filters of the other slots that are not forced off, and drops their samples. The soft model takes the demodulator beats in the order of their input cycle in soft, lane 0 first in a cycle, holding each beat back until no beat with an earlier cycle can still come, also from a burst whose decisions are placed but not yet made. It keeps the buffer words of every slot and the records of the record queue. Words are released at the LLR beats and records completed at the ``tlast`` beats that the soft monitor sees at the output, up to 7 cycles after each beat's input cycle as the soft-output description gives, so the model decides every overflow erasure and every record dropped at the full queue. A dropped record releases the words of its burst at its close or erase beat, and the scoreboard then expects no record for the burst. Only a beat whose input cycle is open could leave a decision open, and the post model now gives every beat its cycle. Where the cycles of such a window gave different answers, the record would be marked open to overflow or to a drop, the scoreboard would accept either outcome, and the run would count the record as not compared.
 
 Every top-level run prints how many records it compared beat for beat (``records_compared``) and how many it did not, by reason: open to overflow, in a relax window of the test, or without a model record. Records that the model drops and that are missing are counted as ``drops_matched``.
 
@@ -272,7 +272,7 @@ The ``top_s`` tests below check the rule that every planned data burst yields ex
 Cause rules
 ^^^^^^^^^^^
 
-The scoreboard compares every record with the model, the records of bursts that a re-lock cuts or erases included, so the model alone decides which bursts a re-lock erases. The chain follows the plan and post descriptions to the cycle. The descriptor of entry ``s`` of an issue is presented in cycle ``p + 6 + s``, and one presented before ``frame_relock`` but stored after it is erased at its store. The erasure run starts with the first entry not yet presented, continues the reads of an issue that is running, reads at the pace of the plan description, and takes in every issue point that takes effect while its last read is unanswered. A re-lock during a run extends it. Each lane of the post model takes a unit when it arrives, or in the cycle after its last block ends when it is still busy, and a unit that arrives while another waits replaces it. Its list holds the slots enabled in the arrival cycle, with ``SLOT_FORCE_ON`` and ``SLOT_FORCE_OFF`` as written over APB, and the slots marked for a flush. A unit that a lane is working on at ``frame_relock`` is split by the lane timing of the post description. The slots whose context the lane reads up to the ``frame_relock`` cycle keep their block, the later slots of the lane's list get their flush block in that unit, and a marked slot outside the list is flushed in the next unit.
+The scoreboard compares every record with the model, the records of bursts that a re-lock cuts or erases included, so the model alone decides which bursts a re-lock erases. The chain follows the plan and post descriptions to the cycle. The descriptor of entry ``s`` of an issue is presented in cycle ``p + 6 + s``, and one presented before ``frame_relock`` but stored after it is erased at its store. The erasure run starts with the first entry not yet presented, continues the reads of an issue that is running, reads at the pace of the plan description, and takes in every issue point that takes effect while its last read is unanswered. A re-lock during a run extends it. Each lane of the post model takes a unit when it arrives, or in the cycle after its last block ends when it is still busy, and a unit that arrives while another waits replaces it. Its list holds the slots enabled in the arrival cycle, with ``SLOT_FORCE_ON`` and ``SLOT_FORCE_OFF`` as written over APB, and the slots marked for a flush. The post model runs cycle by cycle as in the post unit bench, and the chain gives it each descriptor once presented, each unit at its arrival and each ``frame_relock`` cycle. A slot that the lane reads up to the ``frame_relock`` cycle keeps its block, the later slots of the lane's list get their flush block in that unit, and a marked slot outside the list is flushed in the next unit.
 
 Besides this comparison, a judge gives every planned data burst one of three rules from the schedule of frame starts and strobes and checks the cause of its record at the end of the run. It counts every burst of a cut frame, including the time slots that the cut frame never reached. ``T`` is the symbol period in ticks, ``D_r`` the chain delay, ``L`` the half window and ``c`` the cycle of a strobe that re-locks.
 
@@ -293,7 +293,7 @@ In build A the burst's last on-time sample lies 56 symbols later, after the prea
 Forced-off slots
 ^^^^^^^^^^^^^^^^
 
-The chain keeps each word of ``SLOT_FORCE_ON`` and ``SLOT_FORCE_OFF`` as written over APB and merges them with the plan's enables as the register description gives. A write counts for a unit that reaches the lanes at least two cycles after the write's access ends, because ``slot_enable`` registers the merged vector once. A write that ends from four cycles before to two cycles after an arrival could be seen or not, so the chain reports it as an error, and the tests place their force writes clear of every unit arrival. No block at all is run for a slot that is forced off when its unit arrives. The post model erases a pending descriptor with ``ERASE`` added when the next descriptor of its slot is stored, and when a lane takes a unit in which the slot is forced off and which is not earlier than the unit holding the burst's start. The erasure marker then goes through the demodulator, soft and monitor models like any other, so the scoreboard leaves the plan-error cause to the model comparison, as it does for the relock and overflow causes. Besides the comparison, a plan-error record must carry ``PLAN_ERROR`` or ``ERASE`` in its flags, and a run that forces no slot fails if the model replaced or expired a descriptor, because in normal operation every descriptor switches before the next one arrives and before its start.
+The chain keeps each word of ``SLOT_FORCE_ON`` and ``SLOT_FORCE_OFF`` as written over APB and merges them with the plan's enables as the register description gives. A write counts for a unit that reaches the lanes at least two cycles after the write's access ends, because ``slot_enable`` registers the merged vector once. A write that ends from four cycles before to two cycles after an arrival could be seen or not, so the chain reports it as an error, and the tests place their force writes clear of every unit arrival. No block at all is run for a slot that is forced off when its unit arrives. The post model erases a pending descriptor with ``ERASE`` added when it is replaced or expires, to the cycle of the slot processing description. The erasure marker then goes through the demodulator, soft and monitor models like any other, so the scoreboard leaves the plan-error cause to the model comparison, as it does for the relock and overflow causes. Besides the comparison, a plan-error record must carry ``PLAN_ERROR`` or ``ERASE`` in its flags, and a run that forces no slot fails if the model replaced or expired a descriptor, because in normal operation every descriptor switches before the next one arrives and before its start.
 
 The tests that force slots also judge every burst of a forced slot from the plan and the force writes alone. A data burst whose slot stays forced off from before its switch unit to its start must give one header-only record with cause plan error, Es/N0 code 0, mark count 0, ``ERASE`` set and ``RELOCK`` and ``PLAN_ERROR`` clear, compared with the model. A synchronization or acquisition burst must give one model outcome with cause plan error, and an acquisition burst an acquisition record with that cause. The model must have replaced a descriptor wherever the slot's next time slot holds a burst and let it expire otherwise. Bursts of the same slots before and after the force must give their normal records and outcomes.
 
@@ -621,7 +621,9 @@ The test or run that covers each row of the design review is given in the last c
 Post unit bench
 ---------------
 
-The post unit bench in ``dv/unit/post`` drives ``bmcd_post`` alone and compares both lanes beat for beat with ``bmcd_post_model``. Every field of every beat is compared (marker, slot, tag, rate, ``on_time``, data, marks and descriptor), and every beat must leave its lane in the very cycle that the model gives it, so order and timing are both checked, erasure markers included. The bench takes the model's beats for a unit at the cycle in which it hands that unit to the DUT and gives the model the unit's arrival two cycles after the first pair of the next unit. It gives each descriptor its queue cycle ``BMCD_TERM_LATENCY + 4`` cycles after its ``desc_valid``. Each cycle it lets the model make the expiry checks up to the next cycle and place the erasure markers whose leave cycle no later unit, descriptor or expiry can still change, that is those queued up to 4 cycles ahead and leaving up to 40 cycles ahead.
+The post unit bench in ``dv/unit/post`` drives ``bmcd_post`` alone and compares both lanes beat for beat with ``bmcd_post_model``. Every field of every beat is compared (marker, slot, tag, rate, ``on_time``, data, marks and descriptor), and every beat must leave its lane in the very cycle that the model gives it, so order and timing are both checked, erasure markers included. The bench gives the model each unit with its arrival, two cycles after the first pair of the next unit, and each descriptor with its store cycle, ``BMCD_TERM_LATENCY + 1`` cycles after its ``desc_valid``. Each cycle it runs the model up to the next cycle and takes the beats that the model has placed by then.
+
+Within a cycle the model applies, in this order, the pending-bit and flush-debt changes due in that cycle, the slot reads of both lanes, a ``frame_relock``, a unit arrival, the stores, the expiries of the checks made three cycles before, a new expiry check, and the placement of erasure markers. A block that takes the pending descriptor keeps the pending bit set until three cycles after its read, and a store in those cycles drops the clear, as the replacement table gives. The flush debt of expiry rule 2 is kept in one function of the model (``debt_at_block``). A lane beat is known from its slot's read cycle on, at least 38 cycles before it leaves, so an erasure marker is placed once its leave cycle lies within 38 cycles.
 
 .. list-table::
    :header-rows: 1

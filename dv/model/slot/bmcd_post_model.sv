@@ -255,31 +255,46 @@ class bmcd_post_model;
   int markers_skipped;
   int replaced;
   int expired;
-  // Cycle in which the descriptors now written reach the erasure queue
+  // Cycle in which the descriptors now written reach the erasure queue, when the model is not
+  // run cycle by cycle
   longint queue_cycle;
-  // Erasure markers placed at their exact leave cycle. Each lane keeps its hand-over cycle, the
-  // end of its last block and the output cycles of the beats it sends, and an erasure leaves in
-  // the first free output cycle from two cycles after its queue entry and after the one before.
+  // Cycle-by-cycle run. Stores, unit arrivals and re-locks wait for their cycle, each lane reads
+  // its slots in the cycles of the lane schedule, and an erasure leaves in the first free output
+  // cycle from two cycles after its queue entry and after the one before.
   bit exact_erasures;
+  longint now_cycle;
+  longint store_cycle[$];
+  bit [BMCD_DESC_W-1:0] store_desc[$];
+  bmcd_post_unit arriving[$];
+  longint relock_cycle[$];
+  bmcd_post_unit lane_waiting[2];
+  int lane_waits;
+  int lane_skips;
   longint lane_handed[2];
   longint lane_end[2];
   bit lane_sent[2][longint];
   longint erasure_last[2];
-  // Expiry checks, one a cycle. Slots noted at a unit's arrival wait in staged until that cycle,
-  // each with its erasure marker or null when its start has not come. Stores and arrivals are
-  // kept by cycle, and placed erasures until they leave, for the cycles in which no check is made.
-  int staged_slot[$];
-  bmcd_post_beat staged_beat[$];
-  longint staged_arrival[$];
-  int noted_slot[$];
-  bmcd_post_beat noted_beat[$];
-  bit arrivals[longint];
-  bit stores[longint];
-  bit lane_stores[2][longint];
-  longint lane_checked[2];
   longint held_queued[2][$];
   longint held_leave[2][$];
-  longint checked_to;
+  // Pending bits and flush debts change in their own cycles. A block clears the pending bit three
+  // cycles after its read, and a store in between drops that clear.
+  longint clear_at[BMCD_SLOTS];
+  bit clear_by_block[BMCD_SLOTS];
+  longint debt_set_at[BMCD_SLOTS];
+  longint debt_end_at[BMCD_SLOTS];
+  bit owes_flush[BMCD_SLOTS];
+  longint read_at[BMCD_SLOTS];
+  longint stored_at[BMCD_SLOTS];
+  longint last_arrival;
+  // Expiry checks. The slots noted at the last arrival with its unit tag, the checks whose
+  // outcome is still open, and each lane's last check and last store that blocks one.
+  bit noted[BMCD_SLOTS];
+  bit [BMCD_TAG_W-1:0] noted_tag;
+  int check_slot[$];
+  longint check_cycle[$];
+  bit check_due[$];
+  longint lane_checked[2];
+  longint lane_blocked[2];
 
   function new(int frame_ticks, int marker_lead_data = 8, int header_symbols = 0);
     this.frame_ticks = frame_ticks;
@@ -289,6 +304,8 @@ class bmcd_post_model;
     markers_skipped = 0;
     replaced = 0;
     expired = 0;
+    lane_waits = 0;
+    lane_skips = 0;
     foreach (term_frequency[t]) begin
       term_frequency[t] = 0;
       term_error[t] = 0;
@@ -319,24 +336,37 @@ class bmcd_post_model;
     samples = 0;
     block_listed = 1;
     queue_cycle = -1;
+    now_cycle = -1;
+    store_cycle.delete();
+    store_desc.delete();
+    arriving.delete();
+    relock_cycle.delete();
+    lane_waiting = '{null, null};
     lane_handed = '{-1, -1};
     lane_end = '{-1, -1};
     foreach (lane_sent[l]) lane_sent[l].delete();
     erasure_last = '{-1, -1};
-    staged_slot.delete();
-    staged_beat.delete();
-    staged_arrival.delete();
-    noted_slot.delete();
-    noted_beat.delete();
-    arrivals.delete();
-    stores.delete();
-    foreach (lane_stores[l]) lane_stores[l].delete();
-    lane_checked = '{-10, -10};
     foreach (held_queued[l]) begin
       held_queued[l].delete();
       held_leave[l].delete();
     end
-    checked_to = -1;
+    foreach (clear_at[s]) begin
+      clear_at[s] = -1;
+      clear_by_block[s] = 0;
+      debt_set_at[s] = -1;
+      debt_end_at[s] = -1;
+      owes_flush[s] = 0;
+      read_at[s] = -10;
+      stored_at[s] = -10;
+      noted[s] = 0;
+    end
+    last_arrival = -10;
+    noted_tag = '0;
+    check_slot.delete();
+    check_cycle.delete();
+    check_due.delete();
+    lane_checked = '{-10, -10};
+    lane_blocked = '{-10, -10};
   endfunction
 
   // Chain delay in ticks, reserved rate 3 as rate 2
@@ -474,30 +504,26 @@ class bmcd_post_model;
         int'(b[BMCD_TAG_TICK_LSB+:BMCD_TICK_W]);
   endfunction
 
-  // Descriptor from plan, frequency word looked up at once
+  // Descriptor from plan, stored at once, for a model not run cycle by cycle
   function void write_descriptor(bit [BMCD_DESC_W-1:0] desc);
-    bmcd_post_slot state;
-    int terminal;
     int s;
     s = bmcd_desc_fields::slot(desc);
-    if (exact_erasures && queue_cycle >= 0) begin
-      stores[queue_cycle-3] = 1;
-      if (desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] || slots[s].next_pending)
-        lane_stores[s/32][queue_cycle-3] = 1;
-    end
-
-    // Erasure-only descriptors bypass the slot and wait in the lane queue
     if (desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE]) begin
       enqueue(s, desc, queue_cycle);
       return;
     end
-    state = slots[s];
-
-    // A pending descriptor that a new one replaces leaves through the erasure queue
-    if (state.next_pending) begin
+    if (slots[s].next_pending) begin
       erase_pending(s, queue_cycle);
       replaced++;
     end
+    set_pending(s, desc);
+  endfunction
+
+  // Next descriptor with its frequency word, looked up at its arrival
+  function void set_pending(int s, bit [BMCD_DESC_W-1:0] desc);
+    bmcd_post_slot state;
+    int terminal;
+    state = slots[s];
     terminal = bmcd_desc_fields::terminal(desc);
     state.next_desc = desc;
     state.next_pending = 1;
@@ -518,30 +544,194 @@ class bmcd_post_model;
     return desc;
   endfunction
 
-  // Pending descriptors of the lane's slots outside the unit whose start unit has come. Slots
-  // marked for a flush are left to their flush block. The first check comes a cycle after the
-  // unit arrives, so an erasure enters the queue four cycles after the arrival at the earliest.
+  // Pending descriptors of the lane's slots outside the unit whose start unit has come, for a
+  // model not run cycle by cycle. Slots marked for a flush are left to their flush block.
   function void expire(int l, bmcd_post_unit unit);
-    bit [BMCD_TAG_W-1:0] start;
     if (current_unit[l] == null) return;
     for (int s = 32 * l; s < 32 * (l + 1); s++) begin
       if (unit.slot_enable[s] || !slots[s].next_pending || slots[s].flushes > 0) continue;
-      start = tag_shift(bmcd_desc_fields::frame(slots[s].next_desc),
-                        bmcd_desc_fields::start(slots[s].next_desc), 0);
+      if (unit_compare(current_tag[l], pending_start(s)) < 0) continue;
+      erase_pending(s, -1);
+      expired++;
+    end
+  endfunction
 
-      // With exact erasures every noted slot takes a check cycle, and an expiry is queued then
-      if (exact_erasures && unit.arrival >= 0) begin
-        staged_slot.push_back(s);
-        staged_arrival.push_back(unit.arrival);
-        staged_beat.push_back(null);
-        if (unit_compare(current_tag[l], start) < 0) continue;
-        staged_beat[$] = marker_beat(s, pending_erasure(s));
-        slots[s].next_pending = 0;
-        expired++;
-        continue;
+  function bit [BMCD_TAG_W-1:0] pending_start(int s);
+    return tag_shift(bmcd_desc_fields::frame(slots[s].next_desc),
+                     bmcd_desc_fields::start(slots[s].next_desc), 0);
+  endfunction
+
+  // Descriptor reaching its store in a cycle
+  function void add_store(bit [BMCD_DESC_W-1:0] desc, longint cycle);
+    int place;
+    place = store_cycle.size();
+    while (place > 0 && store_cycle[place-1] > cycle) place--;
+    store_cycle.insert(place, cycle);
+    store_desc.insert(place, desc);
+  endfunction
+
+  // Unit reaching the lanes in its arrival cycle
+  function void add_unit(bmcd_post_unit unit);
+    int place;
+    place = arriving.size();
+    while (place > 0 && arriving[place-1].arrival > unit.arrival) place--;
+    arriving.insert(place, unit);
+  endfunction
+
+  function void add_relock(longint cycle);
+    relock_cycle.push_back(cycle);
+  endfunction
+
+  // Run every cycle up to a target. Within a cycle the scheduled bit changes come first, then
+  // the lane reads, a re-lock, a unit arrival, the stores, the expiries of the checks made three
+  // cycles before, a new check and the erasure markers whose leave cycle is settled.
+  function void advance(longint target, ref bmcd_post_beat beats[2][$]);
+    bit stored;
+    if (now_cycle < 0) now_cycle = target - 1;
+    for (longint c = now_cycle + 1; c <= target; c++) begin
+      apply_scheduled(c);
+
+      // Read slots for their blocks
+      for (int l = 0; l < 2; l++) begin
+        if (lane_waiting[l] != null && lane_done(l) && lane_end[l] < c)
+          take(l, lane_waiting[l], c, beats[l]);
+        if (current_unit[l] != null && lane_handed[l] >= 0)
+          run_lane(l, int'(c - lane_handed[l]), beats[l]);
       end
-      if (unit_compare(current_tag[l], start) < 0) continue;
-      erase_pending(s, (unit.arrival >= 0) ? unit.arrival + 4 : -1);
+
+      while (relock_cycle.size() > 0 && relock_cycle[0] <= c) begin
+        void'(relock_cycle.pop_front());
+        relock_now(c);
+      end
+      while (arriving.size() > 0 && arriving[0].arrival <= c) arrive(arriving.pop_front(), c, beats);
+
+      stored = 0;
+      while (store_cycle.size() > 0 && store_cycle[0] <= c) begin
+        void'(store_cycle.pop_front());
+        store(store_desc.pop_front(), c);
+        stored = 1;
+      end
+
+      resolve_checks(c);
+      if (!stored && last_arrival != c) make_check(c);
+      for (int l = 0; l < 2; l++) place_erasures(l, c, c + LANE_LATENCY + 5, beats[l]);
+    end
+    if (target > now_cycle) now_cycle = target;
+  endfunction
+
+  function void apply_scheduled(longint c);
+    foreach (clear_at[s]) begin
+      if (debt_set_at[s] == c) owes_flush[s] = 1;
+      if (debt_end_at[s] == c) owes_flush[s] = 0;
+      if (clear_at[s] == c) begin
+        slots[s].next_pending = 0;
+        clear_at[s] = -1;
+      end
+    end
+  endfunction
+
+  // Flush debt ends in the cycle after a block of the slot takes a pending descriptor. Change
+  // this function alone when the debt rule changes.
+  function void debt_at_block(int s, longint read, bit flush_block, bit took);
+    if (took) debt_end_at[s] = read + 3;
+  endfunction
+
+  // Flush debt set from the cycle after a re-lock for a slot with its pending bit set, unless a
+  // block took the descriptor in the re-lock cycle itself
+  function void debt_at_relock(int s, longint relock);
+    if (!slots[s].next_pending) return;
+    if (clear_by_block[s] && clear_at[s] == relock + 1) return;
+    debt_set_at[s] = relock + 1;
+  endfunction
+
+  // Unit arrival. The expiry checks note the slots at once, and each lane takes the unit now or
+  // keeps it until its last block ends.
+  function void arrive(bmcd_post_unit unit, longint c, ref bmcd_post_beat beats[2][$]);
+    bit found;
+    last_arrival = c;
+    found = 0;
+    for (int k = 0; k < BMCD_UNIT_TICKS; k++)
+      if (unit.written[k] && !found) begin
+        noted_tag = unit.tag[k];
+        found = 1;
+      end
+    foreach (noted[s])
+      noted[s] = found && slots[s].next_pending && !owes_flush[s] &&
+          !(unit.slot_enable[s] && unit.lane_enable[s]);
+
+    for (int l = 0; l < 2; l++) begin
+      if (lane_waiting[l] != null) lane_skips++;
+      lane_waiting[l] = null;
+      if (lane_done(l) && lane_end[l] < c) take(l, unit, c, beats[l]);
+      else begin
+        lane_waiting[l] = unit;
+        lane_waits++;
+      end
+    end
+  endfunction
+
+  function void take(int l, bmcd_post_unit unit, longint handed, ref bmcd_post_beat beats[$]);
+    lane_waiting[l] = null;
+    start_lane(l, unit, beats);
+    lane_handed[l] = handed;
+  endfunction
+
+  // Store of a descriptor. A pending one is replaced and erased, unless a block that decides in
+  // this cycle or the next two took it, whose clear of the pending bit is then dropped.
+  function void store(bit [BMCD_DESC_W-1:0] desc, longint c);
+    int s;
+    int l;
+    s = bmcd_desc_fields::slot(desc);
+    l = s / 32;
+    if (desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE]) begin
+      lane_blocked[l] = c;
+      enqueue(s, desc, c + 3);
+      return;
+    end
+    if (slots[s].next_pending) begin
+      lane_blocked[l] = c;
+      if (clear_by_block[s] && clear_at[s] > c && clear_at[s] <= c + 3) clear_at[s] = -1;
+      else begin
+        enqueue(s, pending_erasure(s), c + 3);
+        replaced++;
+      end
+    end
+    stored_at[s] = c;
+    set_pending(s, desc);
+  endfunction
+
+  // Expiry check in a cycle with no arrival and no store, to the lowest noted slot whose lane
+  // can take one
+  function void make_check(longint c);
+    int l;
+    foreach (noted[s]) begin
+      if (!noted[s]) continue;
+      l = s / 32;
+      if (queue_holds(l, c) || c - lane_checked[l] <= 3 || c - lane_blocked[l] <= 3) continue;
+      noted[s] = 0;
+      lane_checked[l] = c;
+      check_slot.push_back(s);
+      check_cycle.push_back(c);
+      check_due.push_back(slots[s].next_pending && unit_compare(noted_tag, pending_start(s)) >= 0);
+      return;
+    end
+  endfunction
+
+  // Expiry three cycles after its check, dropped by a store, a block read, an arrival or a
+  // flush debt in between
+  function void resolve_checks(longint c);
+    int s;
+    longint checked;
+    while (check_cycle.size() > 0 && check_cycle[0] + 3 <= c) begin
+      s = check_slot.pop_front();
+      checked = check_cycle.pop_front();
+      if (!check_due.pop_front()) continue;
+      if (!slots[s].next_pending || stored_at[s] > checked || read_at[s] > checked ||
+          last_arrival > checked || owes_flush[s])
+        continue;
+      enqueue(s, pending_erasure(s), c);
+      clear_at[s] = c + 1;
+      clear_by_block[s] = 0;
       expired++;
     end
   endfunction
@@ -556,71 +746,18 @@ class bmcd_post_model;
     return erasures[l].size() > 0 && erasures[l][0].queued >= 0 && erasures[l][0].queued < cycle;
   endfunction
 
-  function bit lane_can_check(int l, longint cycle);
-    if (queue_holds(l, cycle) || cycle - lane_checked[l] <= 3) return 0;
-    for (longint c = cycle - 3; c < cycle; c++) if (lane_stores[l].exists(c)) return 0;
-    return 1;
-  endfunction
-
-  // Expiry checks up to a cycle, up to which every arrival and, three cycles further, every store
-  // is known. A new unit replaces the noted slots, and an expiry still unchecked then is checked in
-  // that unit. The checks that a store, a block read or a re-lock drops are not followed.
-  function void run_checks(longint checked_by);
-    int pick;
-    int carried_slot[$];
-    bmcd_post_beat carried_beat[$];
-    longint key;
-    for (longint c = checked_to + 1; c <= checked_by; c++) begin
-      if (arrivals.exists(c)) begin
-        carried_slot.delete();
-        carried_beat.delete();
-        foreach (noted_slot[i])
-          if (noted_beat[i] != null) begin
-            carried_slot.push_back(noted_slot[i]);
-            carried_beat.push_back(noted_beat[i]);
-          end
-        noted_slot = carried_slot;
-        noted_beat = carried_beat;
-        while (staged_arrival.size() > 0 && staged_arrival[0] <= c) begin
-          pick = 0;
-          while (pick < noted_slot.size() && noted_slot[pick] < staged_slot[0]) pick++;
-          noted_slot.insert(pick, staged_slot.pop_front());
-          noted_beat.insert(pick, staged_beat.pop_front());
-          void'(staged_arrival.pop_front());
-        end
-        continue;
-      end
-      if (stores.exists(c)) continue;
-      pick = -1;
-      foreach (noted_slot[i])
-        if (pick < 0 && lane_can_check(noted_slot[i] / 32, c)) pick = i;
-      if (pick < 0) continue;
-      lane_checked[noted_slot[pick]/32] = c;
-      if (noted_beat[pick] != null) begin
-        noted_beat[pick].queued = c + 3;
-        insert_erasure(noted_slot[pick] / 32, noted_beat[pick]);
-      end
-      noted_slot.delete(pick);
-      noted_beat.delete(pick);
+  // Re-lock: flush marks and debts, and descriptors received but not yet stored are erased at
+  // their store
+  function void relock_now(longint c);
+    relock();
+    foreach (slots[s]) debt_at_relock(s, c);
+    foreach (store_desc[i]) begin
+      if (!store_desc[i][BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] &&
+          term_error[bmcd_desc_fields::terminal(store_desc[i])])
+        store_desc[i][BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] = 1'b1;
+      store_desc[i][BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
+      store_desc[i][BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
     end
-    checked_to = checked_by;
-
-    // Forget stores and arrivals that no check looks at any more
-    while (stores.first(key) && key < checked_to - 3) stores.delete(key);
-    while (arrivals.first(key) && key < checked_to) arrivals.delete(key);
-    foreach (lane_stores[l])
-      while (lane_stores[l].first(key) && key < checked_to - 3) lane_stores[l].delete(key);
-  endfunction
-
-  // Descriptor received before a re-lock and stored after it, erased at its store
-  function void erase_at_store(bit [BMCD_DESC_W-1:0] desc);
-    int s;
-    s = bmcd_desc_fields::slot(desc);
-    if (term_error[bmcd_desc_fields::terminal(desc)])
-      desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] = 1'b1;
-    desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] = 1'b1;
-    desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
-    enqueue(s, desc, queue_cycle);
   endfunction
 
   // Erasure marker into its lane's queue, kept in order of queue entry
@@ -759,9 +896,8 @@ class bmcd_post_model;
     for (int l = 0; l < 2; l++) run_lane(l, limit, lane[l]);
   endfunction
 
-  // One lane takes a unit at its hand-over, queued erasure markers first, then the expiries that
-  // the unit's arrival finds. Its list holds the slots enabled when the unit arrived and those
-  // marked for a flush now.
+  // One lane takes a unit at its hand-over. Its list holds the slots enabled when the unit
+  // arrived and those marked for a flush now.
   function void start_lane(int l, bmcd_post_unit unit, ref bmcd_post_beat beats[$]);
     bit found;
     found = 0;
@@ -771,16 +907,12 @@ class bmcd_post_model;
         found = 1;
       end
     current_unit[l] = found ? unit : null;
-    expire(l, unit);
     if (!exact_erasures) begin
+      expire(l, unit);
       foreach (erasures[l][i]) beats.push_back(erasures[l][i]);
       erasures[l].delete();
+      lane_handed[l] = -1;
     end
-
-    // A lane still busy at the arrival takes the unit in the cycle after its last block ends
-    if (exact_erasures && unit.arrival >= 0) arrivals[unit.arrival] = 1;
-    if (unit.arrival < 0) lane_handed[l] = -1;
-    else lane_handed[l] = (lane_end[l] < unit.arrival) ? unit.arrival : lane_end[l] + 1;
     for (int s = 32 * l; s < 32 * (l + 1); s++)
       listed[s] = (unit.slot_enable[s] && unit.lane_enable[s]) || slots[s].flushes > 0;
     lane_slot[l] = 32 * l;
@@ -801,6 +933,10 @@ class bmcd_post_model;
     int s;
     int first_beat;
     int cost;
+    bit was_pending;
+    bit flush_block;
+    bit took;
+    longint read;
     if (current_unit[l] == null) return;
     while (lane_slot[l] < 32 * (l + 1)) begin
       s = lane_slot[l];
@@ -820,7 +956,9 @@ class bmcd_post_model;
       if (lane_read[l] > limit) break;
       lane_slot[l]++;
       first_beat = beats.size();
-      if (slots[s].flushes > 0) begin
+      was_pending = slots[s].next_pending;
+      flush_block = slots[s].flushes > 0;
+      if (flush_block) begin
         flush(s, beats);
         cost = FLUSH_CYCLES;
         lane_finish[l] = lane_take[l] + 1 + beats.size() - first_beat;
@@ -839,6 +977,20 @@ class bmcd_post_model;
           end
         end
       if (lane_handed[l] >= 0) lane_end[l] = lane_handed[l] + lane_finish[l];
+
+      // Keep a taken descriptor pending until the block's decision, where a store can still
+      // drop the clear
+      if (exact_erasures && lane_handed[l] >= 0) begin
+        read = lane_handed[l] + lane_read[l];
+        read_at[s] = read;
+        took = was_pending && !slots[s].next_pending;
+        if (took) begin
+          slots[s].next_pending = 1;
+          clear_at[s] = read + 3;
+          clear_by_block[s] = 1;
+        end
+        debt_at_block(s, read, flush_block, took);
+      end
       lane_read[l] = lane_take[l] + 1;
       lane_take[l] += cost;
     end

@@ -21,11 +21,11 @@ endclass
 // Cycles from a unit's first tick_last at the beam port to post's hand-over of the unit before it
 localparam int HAND_OVER_LAG = 86;
 
-// Latest re-lock pulse after a hand-over that can meet a lane still working on the unit
-localparam int LANE_WINDOW = 400;
+// Cycles that the drain runs the post model past the last edge, beyond every lane and expiry
+localparam int DRAIN_CYCLES = 6000;
 
-// Cycles by which the demodulator schedule stays behind the model, because an erasure marker
-// reaches the model at the next hand-over although the block may send it up to a unit earlier
+// Cycles by which the demodulator schedule stays behind the model. An erasure marker of post can
+// reach the model as late as two cycles before it leaves, and its demodulator beats later still.
 localparam int SETTLE_LAG = 512;
 
 // Cycles around a hand-over in which a write of SLOT_FORCE_ON or SLOT_FORCE_OFF could be seen or
@@ -56,12 +56,6 @@ class bmcd_chain;
   bmcd_pre_model pre;
   bmcd_soft_model packer;
   bmcd_post_unit unit;
-  // Per lane: hand-over cycle of the unit it works on, cycle in which its last block ends, a unit
-  // waiting for it, and whether it stopped at a re-lock pulse inside its unit
-  longint lane_handed[2];
-  longint lane_end[2];
-  bmcd_post_unit lane_waiting[2];
-  bit lane_split[2];
   // SLOT_FORCE_ON and SLOT_FORCE_OFF writes by register word (on low, on high, off low, off high)
   // with the edge that ends each access, and the words in force at the last hand-over
   longint force_edge[$];
@@ -69,7 +63,8 @@ class bmcd_chain;
   bit [31:0] force_value[$];
   bit [31:0] forces[4];
   int errors;
-  // Units that a lane took after its arrival because it was busy, and units replaced unprocessed
+  // Units that a lane took after its arrival because it was busy, and units replaced unprocessed,
+  // as the post model counts them
   int lane_waits;
   int lane_skips;
   int last_position;
@@ -78,6 +73,7 @@ class bmcd_chain;
   bmcd_post_unit ready[$];
   longint ready_edge[$];
   longint ready_cycle[$];
+  longint last_arrival;
   longint last_tick_edge;
   // Last time slot whose issue began, normal or erased
   int issued_frame;
@@ -197,15 +193,12 @@ class bmcd_chain;
     unit = new();
     unit.slot_enable = '1;
     unit_open = 0;
-    lane_handed = '{0, 0};
-    lane_end = '{-1, -1};
-    lane_waiting = '{null, null};
-    lane_split = '{0, 0};
     forces = '{0, 0, 0, 0};
     last_position = -1;
     ready.delete();
     ready_edge.delete();
     ready_cycle.delete();
+    last_arrival = -1;
     last_tick_edge = -1;
     issued_frame = -1;
     issued_slot = -1;
@@ -288,20 +281,22 @@ class bmcd_chain;
 
   function void drain();
     bmcd_post_unit handed;
-    longint arrival;
     while (queue.size() > 0) step(queue.pop_front());
-    finish_split();
     while (ready.size() > 0) begin
-      arrival = ready_edge.pop_front();
       handed = ready.pop_front();
-      enable_unit(handed, ready_cycle.pop_front(), arrival);
-      for (int l = 0; l < 2; l++)
-        take(l, handed, (lane_end[l] < arrival) ? arrival : lane_end[l] + 1);
+      enable_unit(handed, ready_cycle.pop_front(), ready_edge.pop_front());
+      post.add_unit(handed);
+      last_arrival = handed.arrival;
     end
-    if (unit_open && last_position == BMCD_UNIT_TICKS - 1)
-      for (int l = 0; l < 2; l++) take(l, unit, (lane_end[l] < now) ? now : lane_end[l] + 1);
+    if (unit_open && last_position == BMCD_UNIT_TICKS - 1) begin
+      unit.arrival = (last_arrival >= now) ? last_arrival + 1 : now;
+      post.add_unit(unit);
+    end
     unit_open = 0;
-    release_erasures(now, 1);
+
+    // Run the lanes cycle by cycle, so that every beat goes out with its own hand-over
+    for (longint c = now + 1; c <= now + DRAIN_CYCLES; c++) run_post(c, 0);
+    run_post(now + DRAIN_CYCLES, 1);
     settle(longint'(1) << 60, 1);
     if (monitors != null) monitors.advance(longint'(1) << 60);
     if (post.markers_skipped != 0) begin
@@ -510,10 +505,10 @@ class bmcd_chain;
         read++;
         continue;
       end
-      post.queue_cycle = read + ISSUE_LEAD - ISSUE_FIRST_READ + BMCD_TERM_LATENCY + 4;
-      post.write_descriptor(entry_descriptor(word, plan, frame_number, t, s,
-                                             (int'(broken) << BMCD_FLAG_PLAN_ERROR) |
-                                                 (1 << BMCD_FLAG_RELOCK) | (1 << BMCD_FLAG_ERASE)));
+      post.add_store(entry_descriptor(word, plan, frame_number, t, s,
+                                      (int'(broken) << BMCD_FLAG_PLAN_ERROR) |
+                                          (1 << BMCD_FLAG_RELOCK) | (1 << BMCD_FLAG_ERASE)),
+                     read + ISSUE_LEAD - ISSUE_FIRST_READ + BMCD_TERM_LATENCY + 1);
       descriptors++;
       run_erasures++;
       run_keys[entry_key(epoch, frame_number, t, s)] = 1;
@@ -538,16 +533,11 @@ class bmcd_chain;
   // Re-lock pulse: flush marks in post, then the erasure run
   function void relock(bmcd_frame cut, longint edge_index);
     int first;
-    post.relock();
+    post.add_relock(edge_index);
     if (monitors != null) monitors.relock(edge_index);
 
-    // Descriptors presented but not yet stored are erased at their store, and the run takes
+    // Post erases the descriptors presented before the pulse at their store, and the run takes
     // over from the first entry not yet presented
-    foreach (store_desc[i])
-      if (present_cycle[i] < edge_index) begin
-        post.queue_cycle = store_cycle[i] + 3;
-        post.erase_at_store(store_desc[i]);
-      end
     store_cycle.delete();
     present_cycle.delete();
     store_desc.delete();
@@ -642,25 +632,20 @@ class bmcd_chain;
     handed.arrival = arrival;
   endfunction
 
-  // Erasure markers whose leave cycle is settled. Every unit still to come is taken from the next
-  // cycle on, and every descriptor still to come reaches its store from then on. A re-lock that
-  // splits a unit places the rest of its beats at least 39 cycles after the pulse.
-  function void release_erasures(longint edge_index, bit all);
-    bmcd_post_beat beats[$];
-    post.run_checks(all ? edge_index + 100000 : edge_index);
-    for (int l = 0; l < 2; l++) begin
-      beats.delete();
-      post.place_erasures(l, all ? longint'(1) << 60 : edge_index + 3,
-                          all ? longint'(1) << 60 : edge_index + 33, beats);
-      if (beats.size() > 0) consume(l, beats);
-    end
+  // Post model up to an edge, or with every erasure still queued, and its beats onwards
+  function void run_post(longint edge_index, bit all);
+    bmcd_post_beat beats[2][$];
+    post.advance(all ? edge_index + 100000 : edge_index, beats);
+    lane_waits = post.lane_waits;
+    lane_skips = post.lane_skips;
+    for (int l = 0; l < 2; l++) if (beats[l].size() > 0) consume(l, beats[l]);
   endfunction
 
   // Beats of one lane through the monitors, the demodulator and the packer
   function void consume(int l, ref bmcd_post_beat beats[$]);
     bmcd_vv_beat demod[$];
     longint handed;
-    handed = lane_handed[l];
+    handed = post.lane_handed[l];
     if (monitors != null) monitors.put_lane(l, beats, handed);
     foreach (beats[b]) begin
       // The demodulator never sees the samples of a slot that the lanes skip
@@ -681,68 +666,15 @@ class bmcd_chain;
     settle(now - SETTLE_LAG, 0);
   endfunction
 
-  // Re-lock pulse after a hand-over that can meet a lane still working on its unit, or -1
-  function longint relock_during(longint edge_index);
-    for (int i = (frame_index < 0) ? 0 : frame_index; i < schedule.frames.size(); i++) begin
-      if (schedule.frames[i].epoch != epoch) continue;
-      if (schedule.frames[i].start + 2 > edge_index + LANE_WINDOW) break;
-      if (schedule.frames[i].relock && schedule.frames[i].start + 2 > edge_index)
-        return schedule.frames[i].start + 2;
-    end
-    return -1;
-  endfunction
-
-  // A lane takes a unit. When a re-lock pulse comes while it works on the unit, the slots whose
-  // context it reads up to the pulse cycle keep their block and the rest wait for the marks.
-  function void take(int l, bmcd_post_unit handed, longint edge_index);
-    bmcd_post_beat beats[$];
-    longint pulse;
-    lane_waiting[l] = null;
-    lane_handed[l] = edge_index;
-    post.start_lane(l, handed, beats);
-    post.lane_handed[l] = edge_index;
-    pulse = relock_during(edge_index);
-    post.run_lane(l, (pulse < 0) ? bmcd_post_model::LANE_SPAN : int'(pulse - edge_index), beats);
-    lane_split[l] = !post.lane_done(l);
-    lane_end[l] = lane_split[l] ? longint'(1) << 60 : edge_index + post.lane_finish[l];
-    consume(l, beats);
-  endfunction
-
-  // Rest of the units that a re-lock pulse split, after the flush marks
-  function void finish_split();
-    bmcd_post_beat beats[$];
-    for (int l = 0; l < 2; l++) begin
-      if (!lane_split[l]) continue;
-      beats.delete();
-      lane_split[l] = 0;
-      post.run_lane(l, bmcd_post_model::LANE_SPAN, beats);
-      lane_end[l] = lane_handed[l] + post.lane_finish[l];
-      consume(l, beats);
-    end
-  endfunction
-
-  // Units arriving at the lanes at this edge, and waiting units whose lane has become free. A
-  // lane still busy keeps the newest unit and takes it in the cycle after its last block ends.
+  // Units arriving at the lanes at this edge. Post decides which lane takes each one and when.
   function void hand_over(longint edge_index);
     bmcd_post_unit handed;
-    longint arrival;
     while (ready.size() > 0 && ready_edge[0] <= edge_index) begin
-      arrival = ready_edge.pop_front();
       handed = ready.pop_front();
-      enable_unit(handed, ready_cycle.pop_front(), arrival);
-      for (int l = 0; l < 2; l++)
-        if (lane_end[l] < arrival) begin
-          if (lane_waiting[l] != null) lane_skips++;
-          take(l, handed, edge_index);
-        end else begin
-          if (lane_waiting[l] != null) lane_skips++;
-          lane_waiting[l] = handed;
-          lane_waits++;
-        end
+      enable_unit(handed, ready_cycle.pop_front(), ready_edge.pop_front());
+      post.add_unit(handed);
+      last_arrival = handed.arrival;
     end
-    for (int l = 0; l < 2; l++)
-      if (lane_waiting[l] != null && lane_end[l] + 1 <= edge_index)
-        take(l, lane_waiting[l], edge_index);
   endfunction
 
   function void step(bmcd_beam_cycle_t cycle);
@@ -779,19 +711,18 @@ class bmcd_chain;
     // Time base from the schedule's frames
     locate(cycle.edge_index);
 
-    // Re-lock pulse two cycles after the strobe, before any store or hand-over at this edge
-    if (frame != null && frame.relock && cycle.edge_index == frame.start + 2) begin
+    // Pass presented descriptors to post, which stores them later
+    while (present_cycle.size() > 0 && present_cycle[0] < cycle.edge_index) begin
+      void'(present_cycle.pop_front());
+      post.add_store(store_desc.pop_front(), store_cycle.pop_front());
+    end
+
+    // Re-lock pulse two cycles after the strobe
+    if (frame != null && frame.relock && cycle.edge_index == frame.start + 2)
       relock((frame_index > 0 && schedule.frames[frame_index-1].epoch == epoch) ?
                  schedule.frames[frame_index-1] : null, cycle.edge_index);
-      finish_split();
-    end
-    while (store_cycle.size() > 0 && store_cycle[0] <= cycle.edge_index) begin
-      void'(present_cycle.pop_front());
-      post.queue_cycle = store_cycle.pop_front() + 3;
-      post.write_descriptor(store_desc.pop_front());
-    end
     hand_over(cycle.edge_index);
-    release_erasures(cycle.edge_index, 0);
+    run_post(cycle.edge_index, 0);
     if (monitors != null) monitors.advance(cycle.edge_index);
 
     tick_last = 0;

@@ -68,8 +68,7 @@ class bmcd_post_env;
 
     // The unit reaches the lanes two cycles after the first pair of the next one
     unit.arrival = cycle + 2;
-    model.process_unit(unit, lane_beats);
-    scoreboard.add_expected(lane_beats);
+    model.add_unit(unit);
     units_done++;
     frame_units = cfg.n_ts * cfg.l_ts;
     if ((stream.started_unit - 1) % frame_units == 0)
@@ -90,10 +89,7 @@ class bmcd_post_env;
     if (stream.done_unit != null) hand_over(stream.done_unit);
     if (stream.unit_started) descriptors.unit_started(stream.started_unit, cycle);
     burst = descriptors.step(cycle);
-    if (burst != null) begin
-      model.queue_cycle = cycle + BMCD_TERM_LATENCY + 4;
-      model.write_descriptor(burst.desc);
-    end
+    if (burst != null) model.add_store(burst.desc, cycle + BMCD_TERM_LATENCY + 1);
     lookup.step(cycle, burst != null, (burst != null) ? burst.terminal : 0);
   endfunction
 
@@ -109,12 +105,10 @@ class bmcd_post_env;
     end
   endtask
 
-  // Erasure markers whose leave cycle is settled. Every unit still to come arrives from cycle + 2
-  // on and leaves its first beat from cycle + 41 on, every descriptor still to come reaches its
-  // store from cycle + 5 on, and every expiry not yet checked enters its queue from cycle + 5 on.
+  // Run the model one cycle ahead. Every unit still to come arrives from cycle + 2 on, and every
+  // descriptor still to come reaches its store from cycle + 5 on.
   function void place_erasures();
-    model.run_checks(cycle + 1);
-    for (int l = 0; l < 2; l++) model.place_erasures(l, cycle + 4, cycle + 40, lane_beats[l]);
+    model.advance(cycle + 1, lane_beats);
     scoreboard.add_expected(lane_beats);
   endfunction
 
