@@ -69,11 +69,9 @@ The reference model follows the specification to the cycle where the specificati
      - The specification allows this outcome. The report model now follows beats that wait at the head of the input queue, and a run of the time slot 0 case outside the suite gave ``RPT_LATE`` 4 within the model's range (4 at the earliest beat timing, 0 two cycles later). It still failed, because the scoreboard asks for a timing report for every planned synchronization burst of a period, also when its only beats are late, and the test's own checks expect reports of frame 1. The test keeps its bursts in time slot 1 until both allow late beats.
    * - The monitor description does not give the register stages between a closing sample, an abort marker or ``frame_relock`` and the first CORDIC job, or between a missed marker and the miss queue. The report model runs with the earliest reading and again with every beat on ``s_meas_*`` two cycles later.
      - A record whose fate differs between the two runs is not judged, and the beats of a judged record may leave anywhere between the cycles of the two runs. Each test prints the count as ``report_uncompared``.
-   * - The post model erases a replaced descriptor at its store and decides an expiry when its lane takes the unit that holds its start. In the post unit bench it makes the expiry checks one per cycle, with no check in a cycle of an arrival or a store, and none for a lane whose erasure queue holds an entry or that had a check or an erasing store in the three cycles before. It does not follow the checks that a store, a block read, a new unit or a re-lock drops, and an expiry still unchecked at the next arrival is checked in that unit whatever the slot's enable then is. It applies a store before or after all blocks of a unit, so a store in the decision window of a block that takes the pending descriptor is not modelled. The slot processing description gives these rules to the cycle (sections Replacement and Expiry), and the model does not yet follow them. The top-level chain uses the same checks, except that an expiry in a unit that a busy lane takes after its arrival waits for the next arrival to be checked.
-     - An erasure marker can then leave post at another cycle, or a unit later, than in the model. In the post unit bench a dropped check shows as a marker at another cycle, and no test makes one. In the top-level chain the record contents and causes are unchanged, and the scoreboard does not compare the order of soft records. Record contents and causes are unchanged, and the scoreboard does not compare the order of soft records. A force lifted while a check is still owed, or an expiry near a re-lock, could give another outcome, so the tests change the force registers only in units where the forced slots are idle (``top_s`` ``replace``, ``forced_off`` and ``forced_off_half``, ``top_a`` ``forced_off``). ``force_relock`` forces slots across re-locks, but every slot it forces off has a burst in every time slot, so its descriptors are replaced and none expires.
    * - Plan upsets of three or more bits are not modelled, and an issue that a re-lock interrupts counts the reads of its remaining entries twice in the expected ECC counters. The plan description does not say whether the reads that plan drops behind an erasure descriptor count.
      - No test makes such an upset or combines an upset with a re-lock.
-   * - The post model places every erasure marker at its leave cycle by the erasure-queue rule. The post unit bench compares it to the cycle (``unit/post`` ``erasure_idle_lane``, ``erasure_busy_lane``, ``erasure_queue_depth``), and the top-level chain gives it to the demodulator schedules of both builds as the marker's one input cycle. The chain takes the descriptor of an erasure-run entry as presented four cycles after its read, as for an issue, and the cycle is exact only as far as the expiry checks above are.
-     - The early and late variants of the demodulator schedules remain in the models but now see the same inputs, so no record is left open to overflow or to a drop by an erasure marker. With the markers placed this way, ``top_s`` ``strobe_faults``, ``plan_upset_stall``, ``plan_upset_dense``, ``replace``, ``forced_off``, ``force_relock``, ``relock_long`` and ``bad_input`` and ``top_a`` ``forced_off`` and ``reset_traffic`` pass with every record compared and none open.
+   * - The demodulator schedules (``bmcd_vv_timing``, ``bmcd_pre_timing``) still run an early and a late variant of each lane, made for inputs with a window of cycles. The post model now gives every lane beat and erasure marker its one leave cycle, so the two variants see the same inputs.
+     - The variants agree, so no record is left open to overflow or to a drop by an erasure marker, and they cost run time only. ``top_s`` ``strobe_faults``, ``plan_upset_stall``, ``plan_upset_dense``, ``replace``, ``forced_off``, ``forced_off_half``, ``force_relock``, ``relock_long``, ``bad_input``, ``silence`` and ``full_load`` and ``top_a`` ``forced_off``, ``reset_traffic`` and ``silence`` pass with every record compared and none open.
    * - A silence token that the model places can be dropped in the block, when the lane stays busy from the token's due cycle until the slot's next beat arrives. The model acts on the token at once. The demodulator descriptions give the drop to the cycle and what the later beats then do (section Silent slots of each), and the model does not yet follow them.
-     - The record is the same either way, because the later samples make the same decisions and cuts. The beats that the token made in the model get no leave cycle and are counted at the end of each run (``demod_beats_timed``, 38 of 65,123 beats in ``strobe_faults``), and their soft overflow is open.
+     - The record is the same either way, because the later samples make the same decisions and cuts. The beats that the token made in the model get no leave cycle, and their soft overflow is open. Each run counts them at its end (``demod_beats_timed``) and prints the reason. ``top_s`` ``strobe_faults`` has 38 of 65,123 beats untimed and ``force_relock`` 24 of 30,986, and ``top_a`` ``reset_traffic`` 16 of 62,781.

@@ -375,6 +375,8 @@ These results come from one run of each test with the seed in ``tests.txt``, aft
 
 After the model took over record drops and the order of soft input cycles, and the coefficient writes took the tick of the register description, the following ``top_s`` runs were repeated on the same seeds. Each compares every record it receives with the model, and none is left uncompared: ``coef_error`` 1,417 records, ``coef_error_monitors`` 1,350, ``bad_input`` 1,848 with 120 records dropped as the model gives (equal to ``SOFT_DROPPED``), ``soft_margin`` 384, ``soft_overflow`` 384 with 18 overflow erasures, ``full_load`` 2,085, ``strobe_faults`` 4,004 (38 beats without a leave cycle, from silence tokens that the block drops), ``replace`` 891 and ``plan_upset_stall`` 1,173. ``plan_upset_dense`` (1,429), ``relock_long`` (2,542) and ``force_relock`` (1,670, with 24 beats without a leave cycle) fill the record queue with erasures and were run as well. All of them pass.
 
+With the post model run cycle by cycle, so that descriptors are replaced and expire to the cycle of the slot processing description, ``unit/post`` (17 tests), ``unit/post/lead4`` (6) and ``smoke/post`` (8) pass, and these ``top_s`` runs were repeated on the same seeds with every record compared: ``full_load`` 2,085, ``bad_input`` 1,848, ``strobe_faults`` 4,004, ``relock_long`` 2,542, ``silence`` 384, ``replace`` 891 (one descriptor replaced), ``forced_off`` 1,309 (32 replaced, 16 expired), ``forced_off_half`` 1,188 (128 replaced, 64 expired), ``plan_upset_stall`` 1,173, ``plan_upset_dense`` 1,429 and ``force_relock`` 1,670 (40 replaced). ``top_a`` ``forced_off`` 937 (16 replaced, 16 expired), ``reset_traffic`` 990 and ``silence`` 384 pass as well. Demodulator beats without a leave cycle remain in ``top_s`` ``strobe_faults`` (38) and ``force_relock`` (24), from silence tokens that the lane schedule drops, and in ``top_a`` ``reset_traffic`` (16).
+
 Before the re-lock, flush, silent-slot and buffer changes, ``strobe_faults`` found bursts without a record, doubled relock and clean records and a ``SOFT_RELOCK`` count above the records delivered, ``relock_long`` lost 1,512 records to the full record queue, ``silence`` left a burst that waited for its lag symbols open until its slot was used again, and ``soft_margin`` gave 64 overflow erasures.
 
 Cover points

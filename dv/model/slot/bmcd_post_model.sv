@@ -603,7 +603,8 @@ class bmcd_post_model;
         void'(relock_cycle.pop_front());
         relock_now(c);
       end
-      while (arriving.size() > 0 && arriving[0].arrival <= c) arrive(arriving.pop_front(), c, beats);
+      while (arriving.size() > 0 && arriving[0].arrival <= c)
+        arrive(arriving.pop_front(), c, beats);
 
       stored = 0;
       while (store_cycle.size() > 0 && store_cycle[0] <= c) begin

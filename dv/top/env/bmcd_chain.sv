@@ -314,6 +314,14 @@ class bmcd_chain;
       $display("MEASURE demod_beats_timed %0d untimed %0d late_inputs %0d",
                pre.timing.delivered - pre.timing.untimed, pre.timing.untimed,
                pre.timing.late_inputs);
+
+    // The model acts on every silence token at once, so the beats of a token that the lane
+    // schedule drops get no leave cycle, nor do beats still in a lane at a reset
+    if ((vv.timing != null && vv.timing.untimed > 0) ||
+        (pre.timing != null && pre.timing.untimed > 0))
+      $display("INFO %0d demodulator beats not timed, %s",
+               (vv.timing != null) ? vv.timing.untimed : pre.timing.untimed,
+               "made by silence tokens that the lane schedule dropped or still in a lane at a reset");
   endfunction
 
   // Demodulator beats whose leave cycles the lane schedules have given, up to a cycle before
