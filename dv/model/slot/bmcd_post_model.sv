@@ -631,10 +631,10 @@ class bmcd_post_model;
     end
   endfunction
 
-  // Flush debt ends in the cycle after a block of the slot takes a pending descriptor. Change
-  // this function alone when the debt rule changes.
+  // Flush debt ends in the cycle after the decision of a flush block or of a block that takes a
+  // pending descriptor, also when the flush block finds nothing pending
   function void debt_at_block(int s, longint read, bit flush_block, bit took);
-    if (took) debt_end_at[s] = read + 3;
+    if (took || flush_block) debt_end_at[s] = read + 3;
   endfunction
 
   // Flush debt set from the cycle after a re-lock for a slot with its pending bit set, unless a
