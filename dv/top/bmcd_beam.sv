@@ -95,12 +95,12 @@ class bmcd_beam;
       sum_im += part_re * mixer_im[index] + part_im * mixer_re[index];
     end
 
-    // Drop bursts that have ended
+    // Drop bursts that have ended, with their voices
     for (int a = 0; a < active.size(); a++)
     if (active[a].last_cycle > now) begin
       active[keep] = active[a];
       keep++;
-    end
+    end else active[a].voice = null;
     while (active.size() > keep) void'(active.pop_back());
 
     // Add noise and quantize

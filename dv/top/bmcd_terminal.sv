@@ -44,6 +44,8 @@ class bmcd_burst;
   real step_im;
   real carrier_re;
   real carrier_im;
+  // Fixed-size copy for the beam sum, made at the first sample
+  bmcd_voice voice;
 
   function new();
     slot = 0;
@@ -181,7 +183,6 @@ class bmcd_burst;
     int index;
     real sum_re;
     real sum_im;
-    real tap;
     real next_re;
     relative = m - base;
     reach = pulse.span * period;
@@ -189,15 +190,9 @@ class bmcd_burst;
     first = (relative - reach <= 0) ? 0 : int'((relative - reach + period - 1) / period);
     last = (relative + reach) / period;
     if (last > header + length - 1) last = header + length - 1;
-    sum_re = 0.0;
-    sum_im = 0.0;
     index -= first * period;
-    for (int j = first; j <= last; j++) begin
-      tap = pulse.taps[index];
-      sum_re += tap * symbol_re[j];
-      sum_im += tap * symbol_im[j];
-      index -= period;
-    end
+    if (voice == null) voice = new(pulse, symbol_re, symbol_im);
+    voice.accumulate(index, first, last, period, sum_re, sum_im);
     out_re = sum_re * carrier_re - sum_im * carrier_im;
     out_im = sum_re * carrier_im + sum_im * carrier_re;
     next_re = carrier_re * step_re - carrier_im * step_im;
