@@ -138,6 +138,7 @@ list_tests() {
 
 # Check the benches, once each
 benches=()
+declare -A rank
 for bench in $(printf '%s\n' "$@" | awk '!seen[$0]++'); do
   for part in files.f top.txt tests.txt; do
     [ -f "$root/dv/$bench/$part" ] || { echo "no dv/$bench/$part"; exit 1; }
@@ -146,13 +147,26 @@ for bench in $(printf '%s\n' "$@" | awk '!seen[$0]++'); do
     echo "no test of dv/$bench is named in TEST_ONLY"
     exit 1
   fi
+  rank[$bench]=${#benches[@]}
   benches+=("$bench")
   rm -f "$out_root/$(bench_name "$bench")/build.status" "$out_root/$(bench_name "$bench")"/*.verdict
 done
 
-# Build and run, PARALLEL jobs at a time. The last benches build first,
-# because the top-level ones build and run longest, and a bench's runs start
-# as soon as it is built, ahead of further builds.
+# Queue the tests of a built bench ahead of those of benches listed before it
+queue_tests() {
+  local line queued=()
+  mapfile -t queued < <(
+    { printf '%s\n' "${pending_runs[@]}"; list_tests "$1"; } | grep -v '^$' |
+      while IFS= read -r line; do printf '%s\t%s\n' "${rank[${line%%$'\t'*}]}" "$line"; done |
+      sort -s -t $'\t' -k1,1nr | cut -f2-
+  )
+  pending_runs=("${queued[@]}")
+}
+
+# Build and run, PARALLEL jobs at a time. The last benches build and run
+# first, because the top-level ones build and run longest. A bench's runs
+# start as soon as it is built, ahead of further builds and of the runs of
+# shorter benches still waiting.
 pending_builds=()
 for ((index = ${#benches[@]} - 1; index >= 0; index--)); do pending_builds+=("${benches[index]}"); done
 pending_runs=()
@@ -169,7 +183,7 @@ while :; do
     status_file=$out_root/$(bench_name "$bench")/build.status
     if [ -f "$status_file" ]; then
       if [ "$(cat "$status_file")" = ok ]; then
-        mapfile -t -O "${#pending_runs[@]}" pending_runs < <(list_tests "$bench")
+        queue_tests "$bench"
       fi
     else
       still+=("$bench")
