@@ -15,7 +15,8 @@ run [UNIT|ID ...]                 apply each enabled row, or only those of
                                   instead proved equivalent by eqy, and its
                                   control change in dv/mutants/eqy/
                                   controls.tsv must then fail the same
-                                  proof; MUTANT_JOBS rows run at once (4)
+                                  proof; MUTANT_JOBS rows run at once (one
+                                  per core)
 follow                            move each row's line number, and each
                                   control's, to where its old text now
                                   stands in the file (nearest match), after
@@ -264,7 +265,7 @@ def run(names):
         selected.sort(key=lambda row: (not proved(row), int(row["id"])))
 
         # Run MUTANT_JOBS mutants at a time, reporting each as it ends
-        workers = int(os.environ.get("MUTANT_JOBS", "4"))
+        workers = int(os.environ.get("MUTANT_JOBS", str(os.cpu_count() or 4)))
         print("running %d mutants, %d at a time" % (len(selected), workers), flush=True)
         with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
             futures = {pool.submit(task, row): row for row in selected}
