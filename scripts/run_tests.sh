@@ -27,6 +27,7 @@ FIRST_FAIL=1  skip the remaining tests once one has failed
 TEST_TIMEOUT  seconds per test (3600), a guard against a hung process only,
               since every testbench ends on its own cycle watchdog
 TEST_ONLY     run only the tests of these names, separated by spaces
+OPT_FAST      C++ optimization of the benches that hold the whole block (-O2)
 EOF
   exit 2
 fi
@@ -57,19 +58,25 @@ flat_files() {
 
 # Build one bench, the status goes to a file
 build_bench() {
-  local bench=$1 out top extra=() start
+  local bench=$1 out top extra=() start whole=0
   out=$out_root/$(bench_name "$bench")
   top=$(cat "$root/dv/$bench/top.txt")
   mkdir -p "$out"
   rm -f "$out/build.status"
   start=$SECONDS
+  flat_files "$root/dv/$bench/files.f" | grep -qE 'rtl/bmcd_[sa]\.f|rtl/top/' && whole=1
+
+  # Compile the whole block at -O2 instead of the -Os that Verilator picks.
+  # Its tests then take about 40% less CPU time for about twice the compile
+  # time, while the short tests of the unit benches would lose by it.
+  if [ "$whole" = 1 ]; then
+    extra=(-MAKEFLAGS "OPT_FAST=${OPT_FAST:--O2}")
+  fi
   if [ "$coverage" = 1 ]; then
     # Split the evaluation functions, because gcc takes about twenty minutes on
     # the whole block's unsplit functions once they carry coverage counters.
-    extra=(--coverage-line --coverage-user dv/coverage/coverage.vlt --output-split-cfuncs 1000)
-    if flat_files "$root/dv/$bench/files.f" | grep -qE 'rtl/bmcd_[sa]\.f|rtl/top/'; then
-      extra+=(dv/coverage/bmcd_cover_points.sv)
-    fi
+    extra+=(--coverage-line --coverage-user dv/coverage/coverage.vlt --output-split-cfuncs 1000)
+    [ "$whole" = 1 ] && extra+=(dv/coverage/bmcd_cover_points.sv)
   fi
   # shellcheck disable=SC2086
   if (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
