@@ -484,3 +484,42 @@ Continuous integration
      - 48 of 76 rows done: 43 killed, 3 proved equivalent, rows 22 and 28 survived as waived
 
 The benches that the later commits touched (``top_s``, ``top_a``, ``unit/post``, ``unit/post/lead4``, ``unit/tmon``, ``model/check`` and ``model/slot/check``) were run again on the final commit without coverage, 108 passed and none failed. The test stage is dominated by the top-level tests of build A (``plan_rewrite`` and ``bad_input`` took 17 and 19 minutes under this load, against a time-out of 20 minutes per test) and by the coverage instrumentation, which every bench carries when test and coverage run together.
+
+Nearly all of the test stage is spent in the tests of ``top_s`` and ``top_a``. A ``perf record`` profile of ``top_s`` ``full_load`` on a build without coverage put about 38% of the run in the evaluation of the RTL and its checkers, 19% in the trigger evaluation of the Verilator scheduler and 15% to 20% in the beam model of the testbench, which took about a quarter of ``top_a`` ``full_load``. The reference model, the scoreboards and the drivers took a few percent together, spread over many functions, none above 0.4%. The beam model summed the pulses of every active burst in every cycle, reading the taps and symbols from dynamic arrays, which Verilator keeps in a deque, through a class handle that it copies at every access. Each burst now copies its taps and symbols into fixed arrays when it goes on the beam (``bmcd_voice``), and the sum runs over them with the same products in the same order, so every beam sample is unchanged.
+
+The table gives the CPU time (``perf stat``) of single tests. Both runs of a pair ran side by side on builds without coverage, while a ``make power`` run and other builds and tests shared the machine (load average 13 to 16 on 8 cores), so the figures are longer than on an idle machine. Each pair printed the same results, line for line apart from the simulator's time report, including record counts, compared records, erasure and symbol counts and every ``MEASURE`` line.
+
+.. list-table:: CPU time of single tests, each pair side by side
+   :header-rows: 1
+
+   * - Test
+     - Builds compared
+     - First
+     - Second
+     - Change
+   * - ``top_s`` ``full_load``
+     - Before and after the beam change
+     - 142.0 s
+     - 126.2 s
+     - -11%
+   * - ``top_s`` ``bad_input``
+     - Before and after the beam change
+     - 134.0 s
+     - 124.3 s
+     - -7%
+   * - ``top_a`` ``full_load``
+     - Before and after the beam change
+     - 166.7 s
+     - 138.2 s
+     - -17%
+   * - ``top_s`` ``full_load``
+     - After the beam change, C++ at ``-Os`` and at ``-O2``
+     - 138.8 s
+     - 78.1 s
+     - -44%
+
+The beam change also applies to ``top_stim`` and ``model/slot/check``. All 11 of their tests printed the same results before and after it, and their summed wall times fell from 89 to 51 s and from 111 to 46 s on the shared machine. ``top_a`` ``min_slot`` printed the same results before and after as well.
+
+Verilator compiles the model at ``-Os`` unless told otherwise. ``scripts/run_tests.sh`` now compiles the benches that hold the whole block (``top_s``, ``top_a``, ``smoke/top`` and ``top_loop``) at ``-O2`` (``OPT_FAST``), and the unit benches keep ``-Os``, because their tests are short. The ``top_s`` build without coverage took 406 s at ``-Os`` and 776 s at ``-O2`` (not side by side, load average 13 and 15).
+
+``scripts/run_tests.sh`` also queues the tests of a bench ahead of the waiting tests of every bench listed before it, so the tests of ``top_s`` and ``top_a`` no longer wait behind unit tests whose builds ended earlier. ``bad_input`` and ``plan_rewrite``, the longest tests of ``top_a`` in the run above, are listed first in its ``tests.txt``. ``make mutants`` runs one row per core unless ``MUTANT_JOBS`` is set. None of these changes alters a stimulus, a seed or a check, and none was timed as a whole stage. No ``.ci/run`` and no ``make test`` ran after them, so the time of the whole suite is not measured.
