@@ -67,8 +67,8 @@ build_bench() {
   flat_files "$root/dv/$bench/files.f" | grep -qE 'rtl/bmcd_[sa]\.f|rtl/top/' && whole=1
 
   # Compile the whole block at -O2 instead of the -Os that Verilator picks.
-  # Its tests then take about 40% less CPU time for about twice the compile
-  # time, while the short tests of the unit benches would lose by it.
+  # Its tests then take about 40% less CPU time, which outweighs the longer
+  # compile, while the short tests of the unit benches would lose by it.
   if [ "$whole" = 1 ]; then
     extra=(-MAKEFLAGS "OPT_FAST=${OPT_FAST:--O2}")
   fi
