@@ -487,7 +487,7 @@ The benches that the later commits touched (``top_s``, ``top_a``, ``unit/post``,
 
 Nearly all of the test stage is spent in the tests of ``top_s`` and ``top_a``. A ``perf record`` profile of ``top_s`` ``full_load`` on a build without coverage put about 38% of the run in the evaluation of the RTL and its checkers, 19% in the trigger evaluation of the Verilator scheduler and 15% to 20% in the beam model of the testbench, which took about a quarter of ``top_a`` ``full_load``. The reference model, the scoreboards and the drivers took a few percent together, spread over many functions, none above 0.4%. The beam model summed the pulses of every active burst in every cycle, reading the taps and symbols from dynamic arrays, which Verilator keeps in a deque, through a class handle that it copies at every access. Each burst now copies its taps and symbols into fixed arrays when it goes on the beam (``bmcd_voice``), and the sum runs over them with the same products in the same order, so every beam sample is unchanged.
 
-The table gives the CPU time (``perf stat``) of single tests. Both runs of a pair ran side by side, while a ``make power`` run and other builds and tests shared the machine (load average 13 to 16 on 8 cores), so the figures are longer than on an idle machine. Each pair printed the same results, line for line apart from the simulator's time report, including record counts, compared records, erasure and symbol counts and every ``MEASURE`` line.
+The table gives the CPU time (``perf stat``) of single tests. Both runs of a pair ran side by side, while a ``make power`` run and other builds and tests shared the machine (load average 9 to 16 on 8 cores), so the figures are longer than on an idle machine. Each pair printed the same results, line for line apart from the simulator's time report, including record counts, compared records, erasure and symbol counts and every ``MEASURE`` line.
 
 .. list-table:: CPU time of single tests, each pair side by side
    :header-rows: 1
@@ -522,9 +522,14 @@ The table gives the CPU time (``perf stat``) of single tests. Both runs of a pai
      - 158.4 s
      - 92.3 s
      - -42%
+   * - ``top_s`` ``strobe_faults``
+     - Before the beam change at ``-Os``, after it at ``-O2``
+     - 169.6 s
+     - 92.6 s
+     - -45%
 
 The beam change also applies to ``top_stim`` and ``model/slot/check``. All 11 of their tests printed the same results before and after it, and their summed wall times fell from 89 to 51 s and from 111 to 46 s on the shared machine. ``top_a`` ``min_slot`` printed the same results before and after as well.
 
-Verilator compiles the model at ``-Os`` unless told otherwise. ``scripts/run_tests.sh`` now compiles the benches that hold the whole block (``top_s``, ``top_a``, ``smoke/top`` and ``top_loop``) at ``-O2`` (``OPT_FAST``), and the unit benches keep ``-Os``, because their tests are short. The two coverage builds of ``top_s`` in the table are built as ``make test`` builds them for ``make coverage``, and their runs wrote the same coverage file, byte for byte. The ``top_s`` coverage build took 279 s at ``-Os`` and 391 s at ``-O2``, and the build without coverage 406 s and 776 s. These builds did not run side by side (load average 9 to 15), so the ratio of their times is rough. ``top_a`` ``full_load`` on a build at ``-O2`` without coverage printed the same results as before the change.
+Verilator compiles the model at ``-Os`` unless told otherwise. ``scripts/run_tests.sh`` now compiles the benches that hold the whole block (``top_s``, ``top_a``, ``smoke/top`` and ``top_loop``) at ``-O2`` (``OPT_FAST``), and the other benches keep ``-Os``, because their tests are shorter than their builds (``model/slot/check`` builds in 67 s and runs each test in 4 to 18 s). The two coverage builds of ``top_s`` in the table are built as ``make test`` builds them for ``make coverage``, and their runs wrote the same coverage file, byte for byte. The ``top_s`` coverage build took 279 s at ``-Os`` and 391 s at ``-O2``, and the build without coverage 406 s and 776 s. These builds did not run side by side (load average 9 to 15), so the ratio of their times is rough. ``top_a`` ``full_load`` on a build at ``-O2`` without coverage printed the same results as before the change.
 
 ``scripts/run_tests.sh`` also queues the tests of a bench ahead of the waiting tests of every bench listed before it, so the tests of ``top_s`` and ``top_a`` no longer wait behind unit tests whose builds ended earlier. ``bad_input`` and ``plan_rewrite``, the longest tests of ``top_a`` in the run above, are listed first in its ``tests.txt``. ``make mutants`` runs one row per core unless ``MUTANT_JOBS`` is set. None of these changes alters a stimulus, a seed or a check, and none was timed as a whole stage. No ``.ci/run`` and no ``make test`` ran after them, so the time of the whole suite is not measured.
