@@ -527,6 +527,11 @@ The table gives the CPU time (``perf stat``) of single tests. Both runs of a pai
      - 169.6 s
      - 92.6 s
      - -45%
+   * - ``top_a`` ``bad_input``
+     - Before the beam change at ``-Os``, after it at ``-O2``
+     - 453.3 s
+     - 272.9 s
+     - -40%
 
 The beam change also applies to ``top_stim`` and ``model/slot/check``. All 11 of their tests printed the same results before and after it, and their summed wall times fell from 89 to 51 s and from 111 to 46 s on the shared machine. ``top_a`` ``min_slot`` printed the same results before and after as well.
 
