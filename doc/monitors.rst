@@ -170,29 +170,55 @@ Exactly ±8 symbols lies inside the window and ±8.5 outside it. Within a few hu
 Jobs and latency
 ----------------
 
-A context closes when it sees a sample of its slot at or beyond its closing position. Each closed context issues its CORDIC jobs in consecutive cycles: the 21 candidates ``C[0]`` to ``C[20]`` for an acquisition burst, then ``P1``, ``Q1``, ``P2``, ``Q2``, ``P`` and ``Q``. A context closed by a re-lock, an abort marker or a time-out, or an acquisition burst shorter than 64 symbols, issues one empty job. The result beat appears on ``m_meas_*`` 21 cycles after the last job is issued. Eight acquisition bursts that close together are all written within 240 cycles, inside the 320 cycles of ``BMCD_MONITOR_TAIL``.
+A context closes when it sees a sample of its slot at or beyond its closing position. Each closed context issues its CORDIC jobs in consecutive cycles: the 21 candidates ``C[0]`` to ``C[20]`` for an acquisition burst, then ``P1``, ``Q1``, ``P2``, ``Q2``, ``P`` and ``Q``. An acquisition burst therefore issues 27 jobs and a synchronization burst 6. A context closed by a re-lock, an abort marker or a time-out, or an acquisition burst shorter than 64 symbols, issues one empty job. The result beat appears on ``m_meas_*`` 21 cycles after the last job is issued. Eight acquisition bursts that close together are all written within 240 cycles, inside the 320 cycles of ``BMCD_MONITOR_TAIL``.
 
-The cycles below count a lane beat in the cycle ``m`` in which it leaves post, which is the cycle in which it is on ``s0_*`` or ``s1_*``. A context that closes in cycle ``x`` counts as closed from ``x + 1``.
+``bmcd_tmon`` registers each lane beat and ``frame_relock`` once before it acts on them. The cycles below count a lane beat in the cycle ``m`` in which it is on ``s0_*`` or ``s1_*``, which is the cycle in which it leaves post, and ``frame_relock`` in the cycle ``R`` in which it is high. A marker is evaluated in ``m + 1``, where it takes a context or enters the miss queue. A sample is evaluated in ``m + 1``, where it restarts the time-out of the contexts of its slot, and its position is compared with the measured region and the closing position in ``m + 2``. A context that closes in cycle ``x`` counts as closed from ``x + 1``.
 
 .. list-table:: Monitor timing
    :header-rows: 1
 
    * - Event
-     - Cycle
-   * - An opening marker takes a context, or is found without one
-     - ``m + 1``
-   * - A sample is evaluated (region, time-out restart)
-     - ``m + 1``
-   * - A sample at or beyond the closing position closes its context
+     - Context closed in
+     - First job at the earliest
+     - Beat on ``m_meas_*`` at the earliest
+   * - Closing sample of a synchronization burst
      - ``m + 2``
-   * - An abort marker closes the context that holds its burst
+     - ``m + 4``
+     - ``m + 30``
+   * - Closing sample of an acquisition burst of 64 symbols or more
+     - ``m + 2``
+     - ``m + 4``
+     - ``m + 51``
+   * - Closing sample of an acquisition burst shorter than 64 symbols
+     - ``m + 2``
+     - ``m + 4``
+     - ``m + 25``
+   * - Abort marker naming the burst
      - ``m + 1``
-   * - ``frame_relock`` in cycle ``R`` closes the open contexts
+     - ``m + 3``
+     - ``m + 24``
+   * - ``frame_relock``
      - ``R + 1``
-   * - A time-out closes its context
-     - ``c + 1024`` as given in `Contexts`_, where ``c`` is the cycle in which the context evaluated the slot's last beat (``m + 1``)
+     - ``R + 3``
+     - ``R + 24``
+   * - Time-out, the slot's last beat evaluated in ``c``
+     - ``c + 1024``
+     - ``c + 1026``
+     - ``c + 1047``
+   * - Marker reported missed at once
+     - Takes none, enters the miss queue in ``m + 1``
+     - None
+     - ``m + 3``
 
-In every cycle in which no job is issued, or in which the job issued is the last one of its context, the scheduler picks the lowest-numbered context that counts as closed in that cycle and has not issued its jobs. That context issues its first job in the next cycle. A context that closes in cycle ``x`` therefore issues its first job in cycle ``x + 2`` at the earliest, and a synchronization burst whose closing sample leaves post in cycle ``m`` has its result beat on ``m_meas_*`` in cycle ``m + 30`` at the earliest. A context that closes while others issue their jobs waits, and a lower-numbered context that closes later can still go ahead of it.
+In every cycle in which no job is issued, or in which the job issued is the last one of its context, the scheduler picks the lowest-numbered context that counts as closed in that cycle and has not issued its jobs. That context issues its first job in the next cycle. A context that closes in cycle ``x`` therefore issues its first job in cycle ``x + 2`` when the scheduler is free in ``x + 1``, and a context that issues ``n`` jobs from cycle ``j`` on has its beat on ``m_meas_*`` in cycle ``j + n + 20``. A context that closes while others issue their jobs waits, and a lower-numbered context that closes later can still go ahead of it. The earliest cycles of the table hold when no other context is waiting or issuing jobs, and for a miss when the rules of `Measurement stream`_ let it leave at once.
+
+When two events meet in one cycle, the block decides as follows:
+
+- A context that ``frame_relock``, an abort marker or a time-out closes in the cycle in which its closing sample would close it is closed as by the re-lock. Its burst is reported missed with cause relock after one empty job. With ``frame_relock`` in ``R`` this applies to a closing sample that left post in ``R - 1``, and with an abort marker that leaves post in ``m`` to a closing sample of the same burst that left in ``m - 1``. A time-out never meets a closing sample, because the sample restarts the count.
+- A marker evaluated in ``R + 1``, the cycle in which ``frame_relock`` acts, loads its context, and the pulse leaves that context open. The pulse closes only the contexts loaded in ``R`` or earlier that have not closed.
+- ``frame_relock`` and abort markers leave alone the contexts that have already closed, the jobs they still have to issue and the misses in the queue.
+- Contexts that count as closed in the same cycle issue their jobs in increasing context order.
+- A context result and a miss that could both leave in one cycle do not meet on ``m_meas_*``. The result leaves and the miss waits, as `Measurement stream`_ describes.
 
 A context whose result beat is on ``m_meas_*`` in cycle ``t`` can take the marker of a burst that leaves post in cycle ``t - 1`` or later. Loading a context clears its tone sums and its 21 unique-word candidates and restarts its time-out count, and the new burst takes the samples of its slot that leave post after its marker. Nothing of the previous burst reaches the new one. That burst stopped adding to the sums and candidates when it closed, every one of its jobs was issued before its result beat, and the scheduler does not pick the context again until the new burst closes.
 
@@ -217,7 +243,7 @@ A marker is not given a context, and its burst is reported missed at once, in th
    * - No context free
      - no monitor (6)
 
-``frame_relock`` closes every open context, and its burst is reported missed with cause relock. ``bmcd_tmon`` registers each lane beat and ``frame_relock`` once, and a context evaluates a sample one cycle after that. With ``frame_relock`` in cycle ``R``, and the beats counted in the cycles in which they leave post, a burst near a re-lock ends as follows:
+``frame_relock`` closes every open context, and its burst is reported missed with cause relock. With ``frame_relock`` in cycle ``R``, and the beats counted in the cycles in which they leave post as in `Jobs and latency`_, a burst near a re-lock ends as follows:
 
 - A burst whose closing sample leaves post in cycle ``R - 2`` or earlier has closed before the pulse and gets its normal outcome (measured, no signal or outside).
 - A burst whose opening marker left post in cycle ``R - 1`` or earlier and whose closing sample leaves in cycle ``R - 1`` or later, or never, is closed by the pulse and reported missed with cause relock.
@@ -226,7 +252,7 @@ A marker is not given a context, and its burst is reported missed at once, in th
 
 The result beat of a context closed in any of these ways is served by the rules of `Jobs and latency`_. A context that sees no beat of its slot for 1,024 cycles is closed the same way, because its stream has stopped (a re-lock or a slot forced off). The ``COEF_ERROR`` flag and the sample marks do not change the measurement. Markers of data and empty bursts are ignored.
 
-The time-out count starts with the opening marker. Every valid beat of the slot restarts it, whether a sample or a marker of any type and flags, and whether or not the context takes it. If the last beat of the slot came in cycle ``c`` and none comes in cycles ``c + 1`` to ``c + 1024``, the context is closed in cycle ``c + 1024``, so a beat in that cycle keeps it open. The beat of a timed-out burst is the same as after ``frame_relock``. It carries cause relock and the fields of the descriptor, with the outside flag, offset, fraction and frequency zero, also for an acquisition burst shorter than 64 symbols. It is a context result, so it is served with the other closed contexts as described in `Jobs and latency`_, and it goes ahead of the misses waiting in the queue.
+The time-out count starts with the opening marker. Every valid beat of the slot restarts it, whether a sample or a marker of any type and flags, and whether or not the context takes it. If the context evaluates the slot's last beat in cycle ``c`` (the beat left post in ``c - 1``, and for the opening marker ``c`` is the cycle of the load) and evaluates none in cycles ``c + 1`` to ``c + 1024``, it is closed in cycle ``c + 1024``, so a beat evaluated in that cycle keeps it open. The beat of a timed-out burst is the same as after ``frame_relock``. It carries cause relock and the fields of the descriptor, with the outside flag, offset, fraction and frequency zero, also for an acquisition burst shorter than 64 symbols. It is a context result, so it is served with the other closed contexts as described in `Jobs and latency`_, and it goes ahead of the misses waiting in the queue.
 
 A marker with ``RELOCK`` alone is the abort marker of a re-lock flush. It takes no context and gives no beat of its own. If a context still measures the burst it names (same slot, frame and time slot), that context is closed and its burst is reported missed with cause relock. Otherwise the burst's beat has been sent or is on its way, and the marker is ignored. In this way a burst opened between ``frame_relock`` and the flush is closed as well, and a burst that was measured before the re-lock is not reported twice.
 
@@ -634,6 +660,8 @@ The designer smoke benches drive the units from behavioural code written from th
      - 1,077 of 1,077 records bit exact at the model's edges, the beat in the take cycle lost, 5 of the 8 lost as stated and 17 in all, ``stat_lost`` equal to the model in every cycle
 
 The time-out is run on the monitor bench as ``unit/tmon`` ``stopped_stream`` and ``stopped_acquisition``, where two contexts lose their streams after the opening marker, and ``paused_stream_1023`` and ``paused_stream_1024``, where a context receives a data marker and two samples of its slot after gaps of 1,000, 1,023 or 1,024, and 1,000 cycles and then closes on its last sample.
+
+The monitor bench compares the cycle of every beat on ``m_meas_*`` with the model, so every test of ``unit/tmon`` runs the rules of `Jobs and latency`_. ``context_reuse``, ``miss_spacing`` and ``relock_edge`` also state the cycles of the table in the test itself, for the closing sample of an acquisition burst, an abort marker among queued misses and closing samples in ``R - 2`` and ``R - 1``. ``stopped_stream`` runs a time-out against the model. No test makes an abort marker meet the closing sample of its own burst in one cycle.
 
 The per-burst figures come from samples built in the bench (the raised-cosine pattern at two samples per symbol with white noise), not from the channelizer.
 
