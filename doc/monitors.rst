@@ -661,7 +661,7 @@ The designer smoke benches drive the units from behavioural code written from th
 
 The time-out is run on the monitor bench as ``unit/tmon`` ``stopped_stream`` and ``stopped_acquisition``, where two contexts lose their streams after the opening marker, and ``paused_stream_1023`` and ``paused_stream_1024``, where a context receives a data marker and two samples of its slot after gaps of 1,000, 1,023 or 1,024, and 1,000 cycles and then closes on its last sample.
 
-The monitor bench compares the cycle of every beat on ``m_meas_*`` with the model, so every test of ``unit/tmon`` runs the rules of `Jobs and latency`_. ``context_reuse``, ``miss_spacing`` and ``relock_edge`` also state the cycles of the table in the test itself, for the closing sample of an acquisition burst, an abort marker among queued misses and closing samples in ``R - 2`` and ``R - 1``. ``stopped_stream`` runs a time-out against the model. No test makes an abort marker meet the closing sample of its own burst in one cycle.
+The monitor bench compares the cycle of every beat on ``m_meas_*`` with the model, so every test of ``unit/tmon`` runs the rules of `Jobs and latency`_. ``context_reuse``, ``miss_spacing`` and ``relock_edge`` also state the cycles of the table in the test itself, for the closing sample of an acquisition burst, an abort marker among queued misses and closing samples in ``R - 2`` and ``R - 1``. ``stopped_stream`` runs a time-out against the model. ``abort_edge`` sends the abort marker of a burst one cycle after its closing sample, so the marker takes the close over and the burst is missed with cause relock in ``m + 24``, and the abort marker of a second burst two cycles after its closing sample, which leaves the measurement alone.
 
 The per-burst figures come from samples built in the bench (the raised-cosine pattern at two samples per symbol with white noise), not from the channelizer.
 

@@ -80,7 +80,7 @@ The top-level bench also follows every synchronization and acquisition burst to 
    * - Class
      - Contents
    * - ``bmcd_monitor_path`` (``dv/top/env``)
-     - Feeds the lanes of each unit to ``bmcd_mon_model``, closes every open context at ``frame_relock``, follows the frame starts of the schedule and the writes of ``RPT_PERIOD_FRAMES``, gives each burst outcome its cycle on ``s_meas_*`` with ``bmcd_mon_timing``, and builds the report model from the outcomes, the frame starts and the resets
+     - Feeds the lanes of each unit to ``bmcd_mon_model`` in the cycles of the lane schedule, passes ``frame_relock`` to it, follows the frame starts of the schedule and the writes of ``RPT_PERIOD_FRAMES``, takes each burst outcome with its cycle on ``s_meas_*``, and builds the report model from the outcomes, the frame starts and the resets. ``bmcd_mon_timing`` places the misses again for the second run described below
    * - ``bmcd_rpt_model`` (``dv/model/mon``)
      - The report unit cycle by cycle: the input queue with the beats that wait at its head for a bank that still holds an earlier period, correction periods opened and closed at ``frame_start`` and run on while their bank still holds an earlier period, the bank or lateness of each beat, the accumulator entry of each terminal, drains under the hold rule with their start and end cycles, the averages with ``Rc(c)``, acquisition records, the record queue with its drops and its output on ``m_report_tready``, and the bits of both record formats
    * - ``bmcd_report_port``
@@ -99,11 +99,11 @@ The report model follows the record timing of the monitor description to the cyc
 - A record the model still holds at the end must not have arrived.
 - ``RPT_DROPPED`` must equal the model's drops, and ``RPT_LATE`` its late beats.
 
-The monitor model gives each result beat the cycle 21 cycles after the last CORDIC job of its context, with the contexts that closed served in increasing context order and each issuing its jobs in consecutive cycles, and each miss the first cycle after its marker that is free of results and at least four cycles after the previous miss. The monitor description does not say how many register stages lie between a closing sample, an abort marker or ``frame_relock`` and the first job, or between a marker and the miss queue. The model reads the lane register and the sample evaluation of the contexts description as three cycles from a closing sample to the first job and two from a marker or ``frame_relock``, and runs the report model a second time with every beat two cycles later. An erasure marker of post's erasure queue has a window from the cycle after it was queued to 545 cycles after the later of its queue cycle and its hand-over, and it is taken at the start of the window in the first run and at its end in the second. This window opens 33 cycles earlier than the one of the demodulator schedule, because in ``strobe_monitors`` the relock misses of three acquisition bursts reached the report port 22 cycles before a window opening 34 cycles after the queue cycle allows. A record is judged only when both runs give it the same fate, and its beats must then leave between the cycles of the two runs. The order of a touched list in which an erasure marker brought a terminal is open, because the model does not fix the order of erasure markers against other beats. Such a drain sends its reports in the same cycles whatever their order, so the scoreboard compares the set of their output cycles and the number dropped with the model's, and matches the fields by terminal. Each test prints how many records it compared and dropped, and how many it did not judge, with the reason (``report_uncompared``).
+The monitor model is the one of the monitor bench (see `Monitor bench`_). It runs the jobs and latency rules of the monitor description cycle by cycle and gives every beat on ``s_meas_*`` its cycle, and the report model runs once on these cycles. The one input of the monitor model that is not exact is the lane cycle of an erasure marker from post's erasure queue, which the post model places by the erasure-queue rule but which can leave at another cycle where the expiry checks of the model differ from the block (see the known issues). Such a marker takes no context and moves only misses, because context results go first. When a run has any, the scoreboard builds a second report model in which each of these markers leaves at the late end of a window that closes 545 cycles after the later of its queue cycle and its hand-over, with the misses placed again by the miss queue rules and the context results in their cycles. A record is judged to the cycle when both runs give it the same fate, fields and output cycles. Otherwise it is counted in ``report_uncompared`` with its reason. A record whose fate or fields differ is checked only for the totals of a timing report, and a record whose output cycles differ must leave between the cycles of the two runs. The order of a touched list in which an erasure marker brought a terminal is open as well. Such a drain sends its reports in the same cycles whatever their order, so the scoreboard compares the set of their output cycles and the number dropped with the model's, and matches the fields by terminal. A run without these markers builds one report model and judges every record. Each test prints how many records it compared and dropped, how many report model runs it built, and how many records it did not judge, with the reason (``report_uncompared``).
 
-The monitor path passes each lane beat to the monitor model in the order of its cycle on the lane output, which the lane schedule of the post model gives. A marker counts from that cycle and a sample from the cycle after, in which its context evaluates it. ``frame_relock`` in cycle ``R`` goes in after every marker up to ``R - 1`` and every sample up to ``R - 2``, so a burst whose closing sample leaves in ``R - 2`` keeps its outcome, and one whose closing sample leaves in ``R - 1`` is missed with cause relock, as the monitor description states. A context that sees no beat of its slot for 1,024 cycles is closed with cause relock, as in the block. The outcomes still carry the time of their unit's hand-over plus 400 cycles as model time, for the monitor counters. A synchronization beat is late or in time by the period state in the cycle in which the report model takes it. Where the two runs disagree, its report is compared only for its totals. The checker ``bmcd_monitor_checker`` does not follow a period shorter than the drain rule allows, in which a period can run on and beats of the new period wait for the drain, so a test that re-locks must keep its periods long enough. Whether a period runs on depends on the cycle in which the drain of its bank ends, and that cycle depends on the length of the touched list, the acquisition records taken during the drain and the hold rule. The checker sees only the descriptors, the measurement stream and the report port, so following the rule would take the cycle-exact report model, which the report scoreboard already runs in every top-level test. The beats that such a period makes late or loses would also leave its reports short of the planned bursts, which the checker's per-terminal count does not allow.
+The monitor path passes each lane beat to the monitor model in the order of its cycle on the lane output, which the lane schedule of the post model gives, lane 0 first within a cycle. ``frame_relock`` in cycle ``R`` goes in after every beat up to ``R - 1``, and the model closes the contexts by the re-lock rules of the monitor description, so a burst whose closing sample leaves in ``R - 2`` keeps its outcome and one whose closing sample leaves in ``R - 1`` is missed with cause relock. A context that sees no beat of its slot for 1,024 cycles is closed with cause relock, as in the block. A lane beat that reaches the path after the model has run past its cycle is an error. Each outcome carries the cycle of its beat, which the counter checks above use. A synchronization beat is late or in time by the period state in the cycle in which the report model takes it. The checker ``bmcd_monitor_checker`` does not follow a period shorter than the drain rule allows, in which a period can run on and beats of the new period wait for the drain, so a test that re-locks must keep its periods long enough.
 
-The report model follows the run-on rule and the waiting beats of the record timing rules. At a ``frame_start`` that would end the open period, the period runs on while its bank still holds an earlier period, pending or being drained, whose drain ends in that cycle or later. A synchronization beat of the open period then waits at the head of the input queue, with every beat behind it, until the cycle after that drain ends, and a beat that finds the queue full meanwhile is lost. The model judges the room of the queue by the beats held at the start of a beat's cycle, so a beat that arrives in the cycle in which the head is taken from a full queue is lost as well, and it gives every lost beat the cycle from which ``stat_lost`` counts it. Each period keeps the start and end cycles of its drain as the model ran it, so they include the delays of beats, acquisition records and the hold rule. ``drain_edge`` reads them, and the first report beat of a period, from both runs of the model.
+The report model follows the run-on rule and the waiting beats of the record timing rules. At a ``frame_start`` that would end the open period, the period runs on while its bank still holds an earlier period, pending or being drained, whose drain ends in that cycle or later. A synchronization beat of the open period then waits at the head of the input queue, with every beat behind it, until the cycle after that drain ends, and a beat that finds the queue full meanwhile is lost. The model judges the room of the queue by the beats held at the start of a beat's cycle, so a beat that arrives in the cycle in which the head is taken from a full queue is lost as well, and it gives every lost beat the cycle from which ``stat_lost`` counts it. Each period keeps the start and end cycles of its drain as the model ran it, so they include the delays of beats, acquisition records and the hold rule. ``drain_edge`` reads them, and the first report beat of a period, from the report model and from its second run when there is one.
 
 No top-level run reaches a marker that finds all eight contexts busy, and the cover point ``acquisition_with_monitors_busy`` stays unhit there. The plan checker counts every monitor window in each time slot it touches, its own and the one before, so the windows open at any moment belong to at most two neighbouring time slots and number at most eight (plan description, monitor demand). An early or late strobe does not change this, because ``frame_relock`` closes every open context, the erased markers of the new frame take none, and the only markers that can arrive before the closed contexts are free again belong to the time slot after the closed bursts, which the same count covers (monitor description, contexts). The behaviour is run at unit level by ``unit/tmon`` ``contexts`` and ``smoke/tmon`` ``rules``, and ``scripts/coverage.sh`` counts this point and ``sync_burst_missed_no_monitor`` as covered at unit level when ``contexts`` passes in the same coverage run (see `Coverage`_).
 
@@ -777,13 +777,13 @@ The monitor bench in ``dv/unit/tmon`` drives ``bmcd_tmon`` alone through its two
    * - ``bmcd_mon_context``
      - One burst: the half-symbol position of each tag across frame edges, the measured region and its halves, the tone sums, the 21 unique-word sums, the closing position and the result with the no-signal rule (flagged for acquisition bursts), the peak and neighbour rules, the window edge at ±8.25 symbols and the outside rule on the peak pair against the level of each half
    * - ``bmcd_mon_model``
-     - Eight contexts taken lowest first, flagged markers, abort markers, ``frame_relock``, the 1,024-cycle time-out, no-monitor misses, the expected beat of every burst and the counters. With ``timed`` set it also runs the job scheduler and the miss queue cycle by cycle and frees each context in the cycle of its result beat
+     - Eight contexts taken lowest first, flagged markers, abort markers, ``frame_relock``, the 1,024-cycle time-out, no-monitor misses, the expected beat of every burst and the counters, with the job scheduler and the miss queue run cycle by cycle and each context freed in the cycle of its result beat
    * - ``bmcd_tmon_burst``, ``bmcd_tmon_stream``
      - Planned bursts with their terminal signal, and the matched-filter samples of each slot
    * - ``bmcd_tmon_env``
      - Lane schedule, drive, scoreboard, counter checks and the figures of each test
 
-The bench sets ``timed``, and the model then follows the jobs and latency rules of the monitor description. A lane beat in cycle ``m`` is shown to the model in ``m``. A closing sample closes its context in ``m + 2``, an abort marker or a time-out in ``m + 1``, and ``frame_relock`` in ``R`` closes in ``R + 1`` every context loaded by then. In each cycle with no job, or with the last job of a context, the lowest-numbered context closed before that cycle and still waiting is picked, and it issues 27 jobs for an acquisition burst of at least 64 symbols, 6 for a synchronization burst and one empty job otherwise, from the next cycle on. Its result beat is 21 cycles after its last job, and the context is free in that cycle, so a marker in the cycle before can take it. A miss enters in ``m + 1``, lane 0 first, and leaves in the first cycle from ``m + 3`` on with no result beat and no miss in the three cycles before. It is lost when 64 misses that entered before it have not been on ``m_meas_*`` by ``m + 1``, a miss of lane 0 in the same cycle counting for lane 1, and ``stat_lost`` counts it from ``m + 2``. A lost miss that found no free context still counts in ``stat_no_monitor``. Only ``miss_queue_full`` loses misses. Before each cycle's beats the model is run up to the next cycle, so a marker sees the contexts freed and the misses sent in its own evaluation cycle. A close by a sample that left post in ``R - 1`` is taken over by ``frame_relock`` in ``R``, as the monitor description states. The top-level monitor path leaves ``timed`` clear and frees a context when it takes the result, as before.
+The model follows the jobs and latency rules of the monitor description. A lane beat in cycle ``m`` is shown to the model in ``m``. A closing sample closes its context in ``m + 2``, an abort marker in ``m + 1``, and ``frame_relock`` in ``R`` closes in ``R + 1`` every context loaded by then. A context whose slot was last evaluated in ``c`` times out in ``c + 1024``. In each cycle with no job, or with the last job of a context, the lowest-numbered context closed before that cycle and still waiting is picked, and it issues 27 jobs for an acquisition burst of at least 64 symbols, 6 for a synchronization burst and one empty job otherwise, from the next cycle on. Its result beat is 21 cycles after its last job, and the context is free in that cycle, so a marker in the cycle before can take it. A miss enters in ``m + 1``, lane 0 first, and leaves in the first cycle from ``m + 3`` on with no result beat and no miss in the three cycles before. It is lost when 64 misses that entered before it have not been on ``m_meas_*`` by ``m + 1``, a miss of lane 0 in the same cycle counting for lane 1, and ``stat_lost`` counts it from ``m + 2``. A lost miss that found no free context still counts in ``stat_no_monitor``. Only ``miss_queue_full`` loses misses. Before each cycle's beats the model is run up to the next cycle, so a marker sees the contexts freed and the misses sent in its own evaluation cycle. A close by a sample that left post in ``R - 1`` or ``R`` is taken over by ``frame_relock`` in ``R``, and a close by a sample that left one cycle before an abort marker of its own burst is taken over by that marker, as the monitor description states. The top-level monitor path runs the same model in the same way.
 
 Samples
 ^^^^^^^
@@ -869,6 +869,9 @@ The suite takes about 85 s, build included.
    * - ``miss_queue_full``
      - Eight open contexts, then flagged markers on both lanes in each of 48 cycles with a plain marker on lane 0 in the first and the 41st, and 8 more flagged markers once the queue has room again
      - The test states from the measurement stream rules which misses are lost and the cycle of every other one, and every beat, its cycle and ``stat_lost`` in every cycle must match both the statement and the model. 20 misses lost, the second plain marker among them, 2 no-monitor misses counted, the queue full at 64
+   * - ``abort_edge``
+     - Two synchronization bursts of 64 symbols whose closing samples leave on both lanes in ``m - 1``. The abort marker of the lane 0 burst follows in ``m`` and that of the lane 1 burst in ``m + 1``
+     - The lane 0 burst missed with cause relock in ``m + 24`` after one empty job in context 0, the lane 1 burst measured, bit exact, in ``m + 30``, after it
 
 Every test also checks ``stat_lost`` against the model in every cycle, and that no beat appears during reset or in the first cycle after it. The cycle of a stated beat is checked in the test as well as against the model, so ``context_reuse`` fails if a context is free only from the cycle after its result beat or already in the cycle before, and ``miss_spacing`` fails if the misses behind the collided one keep the 4-cycle grid. In ``miss_queue_full`` the bound checker also asserts the loss rule and the count on its own.
 
@@ -950,7 +953,7 @@ Over the 768 bursts the RMS is 0.679%. Without noise the RMS is 0.227%, with a m
      - 149 (8)
      - 1.21%
 
-In ``acquisition_grid`` (4 bursts per offset and sign) and ``acquisition_grid_long`` (8), every burst at ±7.5 and ±8 symbols had the right whole symbol, and every burst at ±8.5, ±9, ±10, ±10.5, ±12, ±16 and ±20 symbols was flagged. Outside the suite, ``acquisition_far`` at 240 bursts with seeds 205 to 210, ``acquisition_grid_long`` with seeds 211 to 213 and ``acquisition_outside`` with 40% outside and seeds 301 to 303 also passed, so every burst outside the window was flagged there. In ``relock_erase_all`` the miss queue reached 56 of its 64 entries, and the last of the 74 beats left 226 cycles after the last erased marker. In ``stopped_stream`` the markers came in cycle 11, both contexts closed in cycle 1036, 1,024 cycles after the markers were evaluated, and their relock beats left in cycles 1059 and 1060, the cycles the model gives for two empty jobs in context order. In ``paused_stream_1023`` and ``paused_stream_1024`` the data marker and the sample after 1,023 or 1,024 cycles kept the context open, and it closed on its last sample. In ``context_reuse`` the closing sample of context 0 left in cycle 725, its result beat came in cycle 776, the marker of cycle 775 took the context and the marker of cycle 774 was missed in cycle 777. In ``miss_spacing`` the eight misses left 3, 7, 12, 16, 20, 24, 28 and 32 cycles after the first erased marker. In ``miss_queue_full`` the queue reached 64 entries, 20 of the 104 misses were lost as the test states, the second plain marker among them, and ``stat_lost`` counted each one from ``m + 2``. Both plain markers were counted in ``stat_no_monitor``.
+In ``acquisition_grid`` (4 bursts per offset and sign) and ``acquisition_grid_long`` (8), every burst at ±7.5 and ±8 symbols had the right whole symbol, and every burst at ±8.5, ±9, ±10, ±10.5, ±12, ±16 and ±20 symbols was flagged. Outside the suite, ``acquisition_far`` at 240 bursts with seeds 205 to 210, ``acquisition_grid_long`` with seeds 211 to 213 and ``acquisition_outside`` with 40% outside and seeds 301 to 303 also passed, so every burst outside the window was flagged there. In ``relock_erase_all`` the miss queue reached 56 of its 64 entries, and the last of the 74 beats left 226 cycles after the last erased marker. In ``stopped_stream`` the markers came in cycle 11, both contexts closed in cycle 1036, 1,024 cycles after the markers were evaluated, and their relock beats left in cycles 1059 and 1060, the cycles the model gives for two empty jobs in context order. In ``paused_stream_1023`` and ``paused_stream_1024`` the data marker and the sample after 1,023 or 1,024 cycles kept the context open, and it closed on its last sample. In ``context_reuse`` the closing sample of context 0 left in cycle 725, its result beat came in cycle 776, the marker of cycle 775 took the context and the marker of cycle 774 was missed in cycle 777. In ``miss_spacing`` the eight misses left 3, 7, 12, 16, 20, 24, 28 and 32 cycles after the first erased marker. In ``miss_queue_full`` the queue reached 64 entries, 20 of the 104 misses were lost as the test states, the second plain marker among them, and ``stat_lost`` counted each one from ``m + 2``. Both plain markers were counted in ``stat_no_monitor``. In ``abort_edge`` the two beats left 24 and 30 cycles after the abort marker of the lane 0 burst, the first with cause relock and the second measured.
 
 Known issues
 ^^^^^^^^^^^^

@@ -21,14 +21,8 @@ class bmcd_mon_meas;
   longint cycle;
   bit held;
 
-  // Beat timing on m_meas_*: context and jobs of a result, the first cycle a job or a miss can
-  // go and the cycle the beat takes, each at the earliest and the latest reading
-  int context_index;
-  int jobs;
-  longint ready;
-  longint ready_late;
+  // Cycle of the beat on m_meas_*
   longint beat_cycle;
-  longint beat_late;
 
   function new();
     kind = 0;
@@ -48,12 +42,7 @@ class bmcd_mon_meas;
     level_second = 0;
     cycle = 0;
     held = 1'b0;
-    context_index = -1;
-    jobs = 0;
-    ready = -1;
-    ready_late = -1;
     beat_cycle = -1;
-    beat_late = -1;
   endfunction
 
   // Burst identity, unique while the burst is in flight

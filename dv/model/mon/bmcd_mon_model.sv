@@ -3,12 +3,9 @@
 class bmcd_mon_model;
   static int CONTEXTS = 8;
   static int TIME_OUT = 1024;
-
-  // Earliest job after a closing sample on the lane, and after an abort marker or frame_relock.
-  // Both go through the lane register once, and a sample is evaluated one cycle later. A miss
-  // may leave in the cycle its marker would start a job.
-  static int SAMPLE_LEAD = 3;
-  static int MARKER_LEAD = 2;
+  static int MISS_DEPTH = 64;
+  static int MISS_SPACING = 4;
+  static int RESULT_DELAY = 21;
   // CORDIC jobs of a measured synchronization or acquisition burst
   static int SYNC_JOBS = 6;
   static int ACQ_JOBS = 27;
@@ -32,11 +29,7 @@ class bmcd_mon_model;
   longint no_signal;
   longint outside;
 
-  // Cycle schedule of the measurement stream, kept only when timed is set
-  static int MISS_DEPTH = 64;
-  static int MISS_SPACING = 4;
-  static int RESULT_DELAY = 21;
-  bit timed;
+  // Job scheduler and measurement stream, run cycle by cycle up to now
   longint now;
   longint load_at[8];
   longint close_at[8];
@@ -56,7 +49,6 @@ class bmcd_mon_model;
     this.frame_ticks = frame_ticks;
     this.signal_level = signal_level;
     this.uw_threshold = uw_threshold;
-    timed = 1'b0;
     reset();
   endfunction
 
@@ -64,14 +56,12 @@ class bmcd_mon_model;
   function void reset();
     foreach (contexts[index]) begin
       contexts[index] = null;
-      closed[index]   = 1'b0;
+      closed[index] = 1'b0;
+      waiting[index] = 1'b0;
+      result_at[index] = -1;
     end
     expected.delete();
     expected_context.delete();
-    foreach (waiting[index]) begin
-      waiting[index]   = 1'b0;
-      result_at[index] = -1;
-    end
     now = -1;
     jobs_until = -1;
     miss_out = -100;
@@ -92,10 +82,8 @@ class bmcd_mon_model;
     return count;
   endfunction
 
-  // Opening marker, returns the context taken or -1. A marker whose lane cycle is known only
-  // within a window gives its first and last cycle.
-  function int marker(bit [BMCD_DESC_W-1:0] desc, longint cycle, longint earliest = -1,
-                      longint latest = -1);
+  // Opening marker in its lane cycle, returns the context taken or -1
+  function int marker(bit [BMCD_DESC_W-1:0] desc, longint cycle);
     bmcd_mon_meas meas;
     int kind;
     bit [BMCD_DESC_FLAGS_W-1:0] flags;
@@ -104,13 +92,11 @@ class bmcd_mon_model;
     if (kind != BMCD_TYPE_SYNC && kind != BMCD_TYPE_ACQ) return -1;
 
     // The marker is evaluated in the next cycle, after the results and misses of that cycle
-    if (timed) advance(cycle + 1);
+    advance(cycle + 1);
 
     // RELOCK alone aborts the named burst if a context still measures it, else it is ignored
-    if (earliest < 0) earliest = cycle;
-    if (latest < 0) latest = cycle;
     if (flags[BMCD_FLAG_RELOCK] && !flags[BMCD_FLAG_ERASE] && !flags[BMCD_FLAG_PLAN_ERROR]) begin
-      abort(desc, cycle, earliest, latest);
+      abort(desc, cycle);
       return -1;
     end
 
@@ -125,8 +111,6 @@ class bmcd_mon_model;
     if (flags[BMCD_FLAG_PLAN_ERROR]) meas.cause = BMCD_CAUSE_PLAN_ERROR;
     else if (flags[BMCD_FLAG_RELOCK]) meas.cause = BMCD_CAUSE_RELOCK;
     else if (flags[BMCD_FLAG_ERASE]) meas.cause = BMCD_CAUSE_PLAN_ERROR;
-    meas.ready = earliest + MARKER_LEAD;
-    meas.ready_late = latest + MARKER_LEAD;
     if (meas.cause != 0) begin
       add(meas, -1);
       return -1;
@@ -151,8 +135,8 @@ class bmcd_mon_model;
     return -1;
   endfunction
 
-  // Close a context without a measurement, with one empty job from ready on
-  function void close_relock(int index, longint cycle, longint ready, longint ready_late = -1);
+  // Close a context without a measurement in the cycle after a given one, with one empty job
+  function void close_relock(int index, longint cycle);
     bmcd_mon_meas meas;
     meas = new();
     meas.kind = contexts[index].kind;
@@ -162,32 +146,53 @@ class bmcd_mon_model;
     meas.time_slot = contexts[index].time_slot;
     meas.cause = BMCD_CAUSE_RELOCK;
     meas.cycle = cycle;
-    meas.jobs = 1;
-    meas.ready = ready;
-    meas.ready_late = (ready_late < 0) ? ready : ready_late;
     closed[index] = 1'b1;
     add(meas, index);
-    if (timed) hold(index, cycle + 1, 1, 1'b0);
+    hold(index, cycle + 1, 1, 1'b0);
   endfunction
 
-  function void abort(bit [BMCD_DESC_W-1:0] desc, longint cycle, longint earliest, longint latest);
+  // Withdraw the result of a close by a sample that a re-lock or an abort marker takes over
+  function void withdraw(int index);
+    bmcd_mon_meas meas;
+    meas = expected[context_key[index]];
+    expected.delete(context_key[index]);
+    expected_context.delete(context_key[index]);
+    if (meas.cause == BMCD_CAUSE_NONE && !meas.outside) measured--;
+    if (meas.cause == BMCD_CAUSE_NO_SIGNAL) no_signal--;
+    if (meas.outside) outside--;
+  endfunction
+
+  // A sample close in one of the given cycles that the scheduler has not reached yet
+  function bit sample_close_in(int index, longint first, longint last);
+    return closed[index] && waiting[index] && sample_close[index] && close_at[index] >= first &&
+        close_at[index] <= last;
+  endfunction
+
+  // An abort marker in cycle m closes its burst in m + 1, also when the closing sample left a
+  // cycle before it
+  function void abort(bit [BMCD_DESC_W-1:0] desc, longint cycle);
     foreach (contexts[index]) begin
-      if (contexts[index] != null && !closed[index] &&
-          contexts[index].slot == int'(desc[BMCD_DESC_SLOT_LSB+:BMCD_SLOT_W]) &&
-          contexts[index].frame == int'(desc[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W]) &&
-          contexts[index].time_slot == int'(desc[BMCD_DESC_TS_LSB+:BMCD_TS_W]))
-        close_relock(index, cycle, cycle + MARKER_LEAD);
+      if (contexts[index] == null ||
+          contexts[index].slot != int'(desc[BMCD_DESC_SLOT_LSB+:BMCD_SLOT_W]) ||
+          contexts[index].frame != int'(desc[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W]) ||
+          contexts[index].time_slot != int'(desc[BMCD_DESC_TS_LSB+:BMCD_TS_W]))
+        continue;
+      if (closed[index] && !sample_close_in(index, cycle + 1, cycle + 1)) continue;
+      if (closed[index]) withdraw(index);
+      close_relock(index, cycle);
     end
   endfunction
 
-  // A re-lock closes every open context
+  // frame_relock in cycle R closes, in R + 1, every context loaded by then and not yet closed,
+  // and takes over a close by a sample that left post in R - 1 or R
   function void relock(longint cycle);
-    if (timed) begin
-      relock_timed(cycle);
-      return;
+    advance(cycle + 1);
+    foreach (contexts[index]) begin
+      if (contexts[index] == null || load_at[index] > cycle) continue;
+      if (closed[index] && !sample_close_in(index, cycle + 1, cycle + 2)) continue;
+      if (closed[index]) withdraw(index);
+      close_relock(index, cycle);
     end
-    foreach (contexts[index])
-    if (contexts[index] != null && !closed[index]) close_relock(index, cycle, cycle + MARKER_LEAD);
   endfunction
 
   // Any beat of a slot, sample or marker, restarts the time-out of its open contexts
@@ -195,14 +200,6 @@ class bmcd_mon_model;
     foreach (contexts[index])
     if (contexts[index] != null && !closed[index] && contexts[index].slot == slot)
       last_beat[index] = cycle;
-  endfunction
-
-  // Close contexts whose slot has been silent for the time-out, after the beats of this cycle.
-  // The close belongs to the cycle the time-out names, however late this call comes.
-  function void expire(longint cycle);
-    foreach (contexts[index])
-    if (contexts[index] != null && !closed[index] && cycle - last_beat[index] >= TIME_OUT)
-      close_relock(index, last_beat[index] + TIME_OUT, last_beat[index] + TIME_OUT + 1);
   endfunction
 
   // One sample beat, feeds every open context of its slot
@@ -219,28 +216,23 @@ class bmcd_mon_model;
           closed[index] = 1'b1;
           meas = contexts[index].result(signal_level, uw_threshold);
           meas.cycle = cycle;
-          meas.ready = cycle + SAMPLE_LEAD;
-          meas.ready_late = meas.ready;
-          meas.jobs = (meas.kind == BMCD_TYPE_SYNC) ? SYNC_JOBS :
-              (contexts[index].length < 64) ? 1 : ACQ_JOBS;
           add(meas, index);
-          if (timed) hold(index, cycle + 2, job_count(contexts[index]), 1'b1);
+          hold(index, cycle + 2, job_count(contexts[index]), 1'b1);
         end
       end
     end
   endfunction
 
   function void add(bmcd_mon_meas meas, int index);
-    if (timed && index < 0 && misses.size() >= MISS_DEPTH) begin
+    if (index < 0 && misses.size() >= MISS_DEPTH) begin
       lost++;
       lost_cycles.push_back(meas.cycle + 2);
       return;
     end
-    if (timed && index < 0) misses.push_back(meas);
+    if (index < 0) misses.push_back(meas);
     if (expected.exists(meas.key()))
       $fatal(1, "mon model: two bursts in flight with key %0d (%s)", meas.key(), meas.show());
     meas.held = index >= 0;
-    meas.context_index = index;
     expected[meas.key()] = meas;
     expected_context[meas.key()] = index;
     if (meas.cause == BMCD_CAUSE_NONE && !meas.outside) measured++;
@@ -248,26 +240,20 @@ class bmcd_mon_model;
     if (meas.outside) outside++;
   endfunction
 
-  // The DUT beat of a burst has left, so its context is free in this cycle
+  // The DUT beat of a burst has left. Its context was freed in the cycle of the beat.
   function bmcd_mon_meas take_expected(int key);
     bmcd_mon_meas meas;
-    int index;
     if (!expected.exists(key)) return null;
-    meas  = expected[key];
-    index = expected_context[key];
+    meas = expected[key];
     expected.delete(key);
     expected_context.delete(key);
-    if (index >= 0 && !timed) begin
-      contexts[index] = null;
-      closed[index]   = 1'b0;
-    end
     return meas;
   endfunction
 
   // CORDIC jobs of a context closed by its last sample
   static function int job_count(bmcd_mon_context burst);
     if (burst.kind == BMCD_TYPE_ACQ && burst.length < 64) return 1;
-    return (burst.kind == BMCD_TYPE_ACQ) ? bmcd_mon_context::CANDIDATES + 6 : 6;
+    return (burst.kind == BMCD_TYPE_ACQ) ? ACQ_JOBS : SYNC_JOBS;
   endfunction
 
   // A closed context waits for the scheduler from the cycle after its close
@@ -279,26 +265,6 @@ class bmcd_mon_model;
     result_at[index] = -1;
   endfunction
 
-  // frame_relock in cycle R closes, in R + 1, every context loaded by then and not yet closed,
-  // and takes over a close by a sample that left post in R - 1
-  function void relock_timed(longint cycle);
-    bmcd_mon_meas meas;
-    foreach (contexts[index]) begin
-      if (contexts[index] == null || load_at[index] > cycle) continue;
-      if (closed[index] && !(waiting[index] && sample_close[index] && close_at[index] == cycle + 1))
-        continue;
-      if (closed[index]) begin
-        meas = expected[context_key[index]];
-        expected.delete(context_key[index]);
-        expected_context.delete(context_key[index]);
-        if (meas.cause == BMCD_CAUSE_NONE && !meas.outside) measured--;
-        if (meas.cause == BMCD_CAUSE_NO_SIGNAL) no_signal--;
-        if (meas.outside) outside--;
-      end
-      close_relock(index, cycle, cycle + MARKER_LEAD);
-    end
-  endfunction
-
   // Run the job scheduler and the measurement stream up to a cycle
   function void advance(longint limit);
     if (now < 0) now = limit - 1;
@@ -308,20 +274,32 @@ class bmcd_mon_model;
     end
   endfunction
 
-  // One cycle: pick a closed context when no job or the last job of a context is issued, then
-  // put a result beat, or else the head of the miss queue, on the stream
+  // One cycle: close contexts that timed out, pick a closed context when no job or the last job
+  // of a context is issued, then put a result beat, or else the head of the miss queue, on the
+  // stream
   function void step(longint cycle);
     bmcd_mon_meas meas;
+
+    // Time out a context whose slot was last evaluated 1,024 cycles before its close
+    foreach (contexts[index])
+    if (contexts[index] != null && !closed[index] && last_beat[index] + TIME_OUT + 1 <= cycle - 1)
+      close_relock(index, last_beat[index] + TIME_OUT);
+
+    // Pick the lowest closed context
     if (cycle >= jobs_until) begin
       foreach (contexts[index]) begin
         if (contexts[index] == null || !waiting[index] || close_at[index] > cycle - 1) continue;
         waiting[index] = 1'b0;
         jobs_until = cycle + jobs[index];
         result_at[index] = jobs_until + RESULT_DELAY;
-        due[result_at[index]] = expected[context_key[index]];
+        meas = expected.exists(context_key[index]) ? expected[context_key[index]] : null;
+        if (meas != null) meas.beat_cycle = result_at[index];
+        due[result_at[index]] = meas;
         break;
       end
     end
+
+    // Free the context of a result beat, or send a miss
     if (due.exists(cycle)) begin
       foreach (contexts[index])
       if (contexts[index] != null && result_at[index] == cycle) begin
@@ -333,6 +311,7 @@ class bmcd_mon_model;
     end
     if (misses.size() > 0 && misses[0].cycle + 3 <= cycle && miss_out + MISS_SPACING <= cycle) begin
       meas = misses.pop_front();
+      meas.beat_cycle = cycle;
       due[cycle] = meas;
       miss_out = cycle;
     end
@@ -346,6 +325,17 @@ class bmcd_mon_model;
     return count;
   endfunction
 
+  // Drop the bursts of contexts that have not closed, which give no beat
+  function void drop_open();
+    foreach (contexts[index]) if (contexts[index] != null && !closed[index]) contexts[index] = null;
+  endfunction
+
+  // Run until every closed context and queued miss has its beat and every open context has timed
+  // out
+  function void settle();
+    while (misses.size() > 0 || busy() > 0) advance(now + 1);
+  endfunction
+
   // Beat that the stream carries in a cycle, or null
   function bmcd_mon_meas due_at(longint cycle);
     bmcd_mon_meas meas;
@@ -355,7 +345,7 @@ class bmcd_mon_model;
     return meas;
   endfunction
 
-  // Keys of bursts still held by a context that has not closed
+  // Contexts that hold a burst and have not closed
   function int open_contexts();
     int count;
     count = 0;

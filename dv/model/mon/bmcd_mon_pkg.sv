@@ -8,7 +8,6 @@ package bmcd_mon_pkg;
   `include "bmcd_mon_meas.sv"
   `include "bmcd_mon_context.sv"
   `include "bmcd_mon_model.sv"
-  `include "bmcd_mon_timing.sv"
   `include "bmcd_rpt_model.sv"
 
 endpackage

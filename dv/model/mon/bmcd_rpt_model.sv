@@ -17,8 +17,6 @@ class bmcd_report;
   longint offer;
   bit dropped;
   bit cut;
-  // Period of a timing report whose touched list order the model does not fix, else empty
-  string group;
 
   function new();
     beats = '{64'd0, 64'd0};
@@ -34,7 +32,6 @@ class bmcd_report;
     offer = -1;
     dropped = 0;
     cut = 0;
-    group = "";
   endfunction
 
   // Fields of a received record
@@ -146,8 +143,6 @@ class bmcd_rpt_period;
   longint drain_end;
   bmcd_rpt_entry entries[int];
   int order[$];
-  // A terminal entered the touched list with a beat whose cycle is only known within a window
-  bit order_open;
 
   function new(int epoch, int bank, int first_number, int frames, longint open_edge);
     this.epoch = epoch;
@@ -160,7 +155,6 @@ class bmcd_rpt_period;
     close_edge = -1;
     drain_start = -1;
     drain_end = -1;
-    order_open = 0;
   endfunction
 
   function bit holds(int frame);
@@ -447,7 +441,6 @@ class bmcd_rpt_model;
     entry = period.entries[meas.terminal];
     if (entry.count == 0 && entry.missed == 0) begin
       period.order.push_back(meas.terminal);
-      if (meas.ready_late != meas.ready) period.order_open = 1;
     end
     entry.add(meas);
   endfunction
@@ -526,8 +519,6 @@ class bmcd_rpt_model;
           timing_record(
           draining.entries[draining.order[drain_next]], draining.first_frame, draining.epoch));
       reads[$].offer = c + READ_TO_OFFER;
-      if (draining.order_open)
-        reads[$].group = $sformatf("%0d:%0d", draining.epoch, draining.first_number);
       drain_next++;
       if (drain_next == draining.order.size()) draining.drain_end = c + 3;
     end

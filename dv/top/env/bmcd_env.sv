@@ -681,9 +681,8 @@ class bmcd_env;
     regs.read_counter(REG_TMON_LOST, value);
     compare("TMON_LOST", value, 0);
     regs.read_counter(REG_RPT_LATE, value);
-    report_scoreboard.run_models(read_edge);
-    compare_range("RPT_LATE", value, report_scoreboard.late_low(read_edge),
-                  report_scoreboard.late_high(read_edge));
+    report_scoreboard.run_model(read_edge);
+    compare("RPT_LATE", value, report_scoreboard.model.late_before(read_edge));
     regs.read_counter(REG_RPT_LOST, value);
     compare("RPT_LOST", value, 0);
     regs.read_counter(REG_RPT_DROPPED, dropped);

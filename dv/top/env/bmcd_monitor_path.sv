@@ -1,33 +1,19 @@
 // Monitor and report path
 
-// One burst outcome of the monitor model with its model time
+// One burst outcome of the monitor model with the cycle of its beat on m_meas_*
 class bmcd_monitor_outcome;
   int epoch;
   bmcd_mon_meas meas;
   longint time_stamp;
 endclass
 
-// A lane beat on its way to the monitors, with its cycle on the lane output, its place against
-// frame_relock and the model time of its results
+// A lane beat on its way to the monitors, with its cycle on the lane output
 class bmcd_monitor_beat;
   bmcd_post_beat beat;
   int lane;
   longint cycle;
-  longint order;
   longint handed;
-  longint time_stamp;
-  // Cycles on the lane output, a window for an erasure marker of post's erasure queue. Such a
-  // marker leaves in the first cycle after it was queued in which its lane has no other beat,
-  // so its window opens in the cycle after the queue cycle.
-  longint earliest;
-  longint latest;
 endclass
-
-// Cycles from a unit's hand-over to the middle of its beats and their results
-localparam int MONITOR_BEAT_DELAY = 400;
-// Latest lane cycle of an erasure marker after it was queued or handed over, as in the
-// demodulator schedule
-localparam int MONITOR_UNSCHEDULED_SPREAD = 512;
 
 class bmcd_monitor_path;
   bmcd_schedule schedule;
@@ -44,6 +30,9 @@ class bmcd_monitor_path;
   longint epoch_end[int];
   // Outcomes per burst key, for the one-outcome rule
   int outcome_count[string];
+  // Lane beats without a leave cycle, and beats that came after the model had passed their cycle
+  int untimed_inputs;
+  int late_inputs;
   int signal_level;
   int uw_threshold;
 
@@ -54,6 +43,8 @@ class bmcd_monitor_path;
     contexts = new(BMCD_UNIT_TICKS * 4 * 24, signal_level, uw_threshold);
     epoch = 0;
     frames_seen = 0;
+    untimed_inputs = 0;
+    late_inputs = 0;
     setting_edges.push_back(0);
     setting_values.push_back(4);
   endfunction
@@ -71,9 +62,13 @@ class bmcd_monitor_path;
     return value;
   endfunction
 
-  // Reset at an edge starts a new epoch with the register reset values
+  // Reset at an edge starts a new epoch with the register reset values. Contexts still open give
+  // no beat, and beats due from the reset on are never sent.
   function void reset(longint edge_index);
     advance(edge_index);
+    contexts.drop_open();
+    contexts.settle();
+    collect();
     pending.delete();
     epoch_end[epoch] = edge_index;
     epoch++;
@@ -94,28 +89,30 @@ class bmcd_monitor_path;
     end
   endfunction
 
-  // Take every result the model has made, which frees its context
-  function void collect(longint time_stamp);
-    int keys[$];
+  // Take every beat the model has placed on the stream, in cycle order
+  function void collect();
+    longint cycles[$];
     bmcd_mon_meas meas;
     bmcd_monitor_outcome outcome;
     string key;
-    foreach (contexts.expected[k]) keys.push_back(k);
-    foreach (keys[i]) begin
-      meas = contexts.take_expected(keys[i]);
+    foreach (contexts.due[cycle]) cycles.push_back(cycle);
+    foreach (cycles[i]) begin
+      meas = contexts.due_at(cycles[i]);
+      if (meas == null) continue;
+      void'(contexts.take_expected(meas.key()));
       outcome = new();
       outcome.epoch = epoch;
       outcome.meas = meas;
-      outcome.time_stamp = time_stamp;
+      outcome.time_stamp = meas.beat_cycle;
       outcomes.push_back(outcome);
       key = $sformatf("%0d:%0d/%0d/%0d", epoch, meas.frame, meas.time_slot, meas.slot);
       outcome_count[key] = outcome_count.exists(key) ? outcome_count[key] + 1 : 1;
     end
   endfunction
 
-  // Beats of a lane that took its unit at an edge. A marker counts from its cycle on the lane
-  // output and a sample from the cycle after, in which its context evaluates it, so a closing
-  // sample two cycles before frame_relock still closes its burst and one a cycle later does not.
+  // Beats of a lane that took its unit at an edge, placed by their cycles on the lane output. An
+  // erasure marker of post's erasure queue takes the leave cycle that the post model gives it,
+  // as in the demodulator schedules.
   function void put_lane(int l, ref bmcd_post_beat beats[$], input longint handed);
     bmcd_monitor_beat item;
     int at;
@@ -124,70 +121,64 @@ class bmcd_monitor_path;
       item = new();
       item.beat = beats[b];
       item.lane = l;
-      item.cycle = (beats[b].leave >= 0) ? beats[b].leave : handed;
-      item.order = item.cycle + (beats[b].marker ? 0 : 1);
-      item.earliest = item.cycle;
-      item.latest = item.cycle;
-      if (beats[b].lane_cycle < 0) begin
-        item.earliest = ((beats[b].queued >= 0) ? beats[b].queued : handed) + 1;
-        item.latest = ((beats[b].queued > handed) ? beats[b].queued : handed) +
-            MONITOR_UNSCHEDULED_SPREAD + bmcd_post_model::LANE_LATENCY;
-      end
+      item.cycle = beats[b].leave;
       item.handed = handed;
-      item.time_stamp = handed + MONITOR_BEAT_DELAY;
+      if (item.cycle < 0) begin
+        untimed_inputs++;
+        if (untimed_inputs <= 10)
+          $display("ERROR: monitor path: lane beat without a leave cycle: %s", beats[b].describe());
+        item.cycle = handed;
+      end
       at = pending.size();
-      while (at > 0 && (pending[at-1].order > item.order ||
-                        (pending[at-1].order == item.order && pending[at-1].lane > l)))
+      while (at > 0 && (pending[at-1].cycle > item.cycle ||
+                        (pending[at-1].cycle == item.cycle && pending[at-1].lane > l)))
       at--;
       pending.insert(at, item);
     end
   endfunction
 
-  // Beats placed before a cycle go into the model, and contexts whose slot fell silent close
-  function void advance(longint limit);
-    bmcd_monitor_beat item;
-    while (pending.size() > 0 && pending[0].order < limit) begin
-      item = pending.pop_front();
-      frame_starts(item.handed);
-      contexts.expire(item.cycle - 1);
-      collect(item.cycle + 30);
-      if (item.beat.marker)
-        void'(contexts.marker(item.beat.desc, item.cycle, item.earliest, item.latest));
-      else
-        contexts.sample(item.beat.slot, item.beat.tag, item.beat.on_time, {
-                        16'(item.beat.data_q), 16'(item.beat.data_i)}, item.cycle);
-      contexts.slot_beat(item.beat.slot, item.cycle);
-      collect(item.time_stamp);
+  // One lane beat into the model, which first runs up to the cycle that evaluates it
+  function void feed(bmcd_monitor_beat item);
+    if (item.cycle + 1 < contexts.now) begin
+      late_inputs++;
+      if (late_inputs <= 10)
+        $display(
+            "ERROR: monitor path: beat of cycle %0d after the model reached cycle %0d: %s",
+            item.cycle,
+            contexts.now,
+            item.beat.describe()
+        );
     end
-    if (limit < (longint'(1) << 59)) begin
-      contexts.expire(limit - 1);
-      collect(limit + 30);
-    end
+    contexts.advance(item.cycle + 1);
+    if (item.beat.marker) void'(contexts.marker(item.beat.desc, item.cycle));
+    else
+      contexts.sample(item.beat.slot, item.beat.tag, item.beat.on_time, {
+                      16'(item.beat.data_q), 16'(item.beat.data_i)}, item.cycle);
+    contexts.slot_beat(item.beat.slot, item.cycle);
   endfunction
 
-  // frame_relock closes every open context, after the beats placed before it
+  // Beats of earlier cycles go into the model. At the end of the run every closed context and
+  // queued miss gets its beat, and every open context times out.
+  function void advance(longint limit);
+    while (pending.size() > 0 && pending[0].cycle < limit) begin
+      frame_starts(pending[0].handed);
+      feed(pending.pop_front());
+    end
+    if (limit >= (longint'(1) << 59)) contexts.settle();
+    collect();
+  endfunction
+
+  // frame_relock closes the open contexts, after the beats of earlier cycles
   function void relock(longint edge_index);
     advance(edge_index);
     frame_starts(edge_index);
     contexts.relock(edge_index);
-    collect(edge_index + 30);
+    collect();
   endfunction
 
-  // Cycle of every outcome on m_meas_*, epoch by epoch. A beat due after the reset that ends
-  // its epoch is never sent.
-  function void time_outcomes();
-    bmcd_mon_meas beats[$];
-    for (int e = 0; e <= epoch; e++) begin
-      beats.delete();
-      foreach (outcomes[i]) if (outcomes[i].epoch == e) beats.push_back(outcomes[i].meas);
-      bmcd_mon_timing::schedule(beats, 0);
-      bmcd_mon_timing::schedule(beats, 1);
-    end
-  endfunction
-
-  // Report model fed with the outcomes at their earliest cycles, or at their latest shifted by
-  // some cycles, the frame_start pulses one cycle after each frame start, and the resets
-  function bmcd_rpt_model report_model(bit late, longint shift);
+  // Report model fed with the outcomes at their cycles, the frame_start pulses one cycle after
+  // each frame start, and the resets
+  function bmcd_rpt_model report_model();
     bmcd_rpt_model model;
     longint cycle;
     model = new();
@@ -196,7 +187,7 @@ class bmcd_monitor_path;
     model.add_frame_start(schedule.frames[i].start + 1, schedule.frames[i].number,
                           schedule.frames[i].epoch, period_setting(schedule.frames[i].start));
     foreach (outcomes[i]) begin
-      cycle = late ? outcomes[i].meas.beat_late + shift : outcomes[i].meas.beat_cycle;
+      cycle = outcomes[i].meas.beat_cycle;
       if (epoch_end.exists(outcomes[i].epoch) && cycle >= epoch_end[outcomes[i].epoch]) continue;
       model.add_beat(outcomes[i].meas, outcomes[i].epoch, cycle);
     end

@@ -33,8 +33,8 @@ class bmcd_test_drain_edge extends bmcd_test_monitor_base;
     return -1;
   endfunction
 
-  // Drains and first report of one report model run against the stated cycles
-  function void check_model(int run, longint stated_start, longint stated_edge);
+  // Drains and first report of the report model against the stated cycles
+  function void check_model(longint stated_start, longint stated_edge);
     bmcd_rpt_model model;
     longint empty_start;
     longint empty_finish;
@@ -43,33 +43,25 @@ class bmcd_test_drain_edge extends bmcd_test_monitor_base;
     longint model_edge;
     int empty_period;
     int period;
-    model = env.report_scoreboard.models[run];
-    if (model == null) begin
-      fail($sformatf("report model run %0d was not built", run));
-      return;
-    end
+    model = env.report_scoreboard.model;
     empty_period = period_index(model, 0);
     period = period_index(model, 1);
     if (empty_period < 0 || period < 0) begin
-      fail($sformatf("model run %0d has no period for frame 0 or frame 1", run));
+      fail("the report model has no period for frame 0 or frame 1");
       return;
     end
-    if (model.periods[empty_period].order.size() != 0)
-      fail($sformatf("model run %0d period of frame 0 is not empty", run));
-    if (model.periods[period].order.size() == 0)
-      fail($sformatf("model run %0d period of frame 1 is empty", run));
+    if (model.periods[empty_period].order.size() != 0) fail("period of frame 0 is not empty");
+    if (model.periods[period].order.size() == 0) fail("period of frame 1 is empty");
     model.drain_cycles(empty_period, empty_start, empty_finish);
     model.drain_cycles(period, start, finish);
     model_edge = model.first_report_edge(period);
-    $display(
-        "INFO model run %0d drains: bank 0 %0d to %0d, bank 1 %0d to %0d, first report at edge %0d",
-        run, empty_start, empty_finish, start, finish, model_edge);
+    $display("INFO model drains: bank 0 %0d to %0d, bank 1 %0d to %0d, first report at edge %0d",
+             empty_start, empty_finish, start, finish, model_edge);
     if (empty_start < 0 || empty_finish != empty_start + 1)
-      fail($sformatf("model run %0d empty drain does not end one cycle after its start", run));
+      fail("the empty drain does not end one cycle after its start");
     if (start != stated_start || model_edge != stated_edge)
       fail($sformatf(
-           "model run %0d drain of bank 1 from %0d, report at %0d, stated %0d and %0d",
-           run,
+           "model drain of bank 1 from %0d, report at %0d, stated %0d and %0d",
            start,
            model_edge,
            stated_start,
@@ -109,8 +101,7 @@ class bmcd_test_drain_edge extends bmcd_test_monitor_base;
     // ends a cycle after it starts, so bank 1 starts two cycles after bank 0
     stated_start = frame_1.start + 1 + bmcd_rpt_model::DRAIN_READY + 2;
     stated_edge  = stated_start + bmcd_rpt_model::REPORT_LATENCY;
-    check_model(0, stated_start, stated_edge);
-    check_model(1, stated_start, stated_edge);
+    check_model(stated_start, stated_edge);
 
     // First report beat of period 1 on the port
     seen_edge = -1;

@@ -19,8 +19,7 @@ class bmcd_test_report_stall extends bmcd_test_monitor_base;
     run_plan(plan, 3);
 
     // The run must reach both the hold rule and the drop rule
-    if (env.report_scoreboard.models[0].holds == 0 || env.report_scoreboard.models[1].holds == 0)
-      fail("the hold rule never stopped a drain");
+    if (env.report_scoreboard.model.holds == 0) fail("the hold rule never stopped a drain");
     if (env.report_scoreboard.drops_compared == 0) fail("no report was dropped");
     if (env.report_scoreboard.total_uncompared() != 0)
       fail($sformatf("%0d report records not judged", env.report_scoreboard.total_uncompared()));

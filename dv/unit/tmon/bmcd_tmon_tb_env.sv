@@ -79,7 +79,6 @@ class bmcd_tmon_env;
     this.n_ts = n_ts;
     frame_ticks = BMCD_UNIT_TICKS * n_ts * l_ts;
     model = new(frame_ticks);
-    model.timed = 1'b1;
   endfunction
 
   // Plan one burst in a time slot counted from the segment origin
@@ -227,7 +226,6 @@ class bmcd_tmon_env;
                      lane_beats[lane].data, cycle);
       end
     end
-    if (vif.rst_n) model.expire(cycle);
   endtask
 
   // Take the measurement beat of this cycle
@@ -468,6 +466,7 @@ class bmcd_tmon_env;
       "miss_spacing": test_miss_spacing();
       "relock_edge": test_relock_edge();
       "miss_queue_full": test_miss_queue_full();
+      "abort_edge": test_abort_edge();
       default: $fatal(1, "unknown test %s", test);
     endcase
     $display("MEASURE tmon_result_latency_max_cycles %0d", worst_latency);

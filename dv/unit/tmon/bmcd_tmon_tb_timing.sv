@@ -370,3 +370,56 @@ task automatic test_miss_queue_full();
                     model.no_monitor));
   if (depth_max != 64) error($sformatf("miss queue reached %0d, not 64", depth_max));
 endtask
+
+// Abort marker of a burst with the burst's own closing sample one cycle and two cycles before it
+function bmcd_tmon_beat_t abort_beat(bmcd_tmon_burst burst);
+  bmcd_tmon_beat_t beat;
+  bit [BMCD_DESC_FLAGS_W-1:0] flags;
+  flags = burst.flags;
+  burst.flags[BMCD_FLAG_RELOCK] = 1'b1;
+  beat = marker_beat(burst);
+  burst.flags = flags;
+  return beat;
+endfunction
+
+task automatic test_abort_edge();
+  bmcd_tmon_burst taken;
+  bmcd_tmon_burst kept;
+  bmcd_tmon_beat_t lane_beats[2];
+  longint abort_cycle;
+  gap_percent = 0;
+  $display("INFO abort markers one and two cycles after the closing samples of their bursts");
+  start(40, 8);
+  taken = plan(3, 0, BMCD_TYPE_SYNC, 64, 0, 0.1);
+  taken.expect_cause = BMCD_CAUSE_RELOCK;
+  kept = plan(32, 0, BMCD_TYPE_SYNC, 64, 0, -0.1);
+  kept.expect_cause = BMCD_CAUSE_NONE;
+  streams[3].build();
+  streams[32].build();
+  queue_beats(3, 0, close_index(streams[3], taken) - 1);
+  queue_beats(32, 0, close_index(streams[32], kept) - 1);
+  send_queued();
+  idle(3);
+  if (model.open_contexts() != 2) error("abort edge: two contexts not open");
+
+  // Both closing samples in m - 1, the abort of lane 0 in m and that of lane 1 in m + 1
+  lane_beats[0] = sample_beat(streams[3], close_index(streams[3], taken));
+  lane_beats[1] = sample_beat(streams[32], close_index(streams[32], kept));
+  tick(lane_beats);
+  lane_beats[0] = abort_beat(taken);
+  lane_beats[1] = idle_beat();
+  tick(lane_beats);
+  abort_cycle = cycle;
+  lane_beats[0] = idle_beat();
+  lane_beats[1] = abort_beat(kept);
+  tick(lane_beats);
+
+  // Context 0 closes by its abort in m + 1 and issues one empty job in m + 3. Context 1 closes
+  // by its sample in m + 1 as well and issues six jobs from m + 4.
+  taken.expect_cycle = abort_cycle + 24;
+  kept.expect_cycle  = abort_cycle + 30;
+  finish_timing();
+  $display("MEASURE tmon_abort_edge_beats %0d and %0d cycles after the abort marker",
+           (taken.seen != null) ? taken.seen.cycle - abort_cycle : -1,
+           (kept.seen != null) ? kept.seen.cycle - abort_cycle : -1);
+endtask
