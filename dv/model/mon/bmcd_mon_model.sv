@@ -46,7 +46,7 @@ class bmcd_mon_model;
   longint lost_cycles[$];
 
   function new(int frame_ticks, int signal_level = 64, int uw_threshold = 6);
-    this.frame_ticks = frame_ticks;
+    this.frame_ticks  = frame_ticks;
     this.signal_level = signal_level;
     this.uw_threshold = uw_threshold;
     reset();
@@ -279,6 +279,7 @@ class bmcd_mon_model;
   // stream
   function void step(longint cycle);
     bmcd_mon_meas meas;
+    bit result_beat;
 
     // Time out a context whose slot was last evaluated 1,024 cycles before its close
     foreach (contexts[index])
@@ -300,15 +301,15 @@ class bmcd_mon_model;
     end
 
     // Free the context of a result beat, or send a miss
-    if (due.exists(cycle)) begin
-      foreach (contexts[index])
-      if (contexts[index] != null && result_at[index] == cycle) begin
-        contexts[index] = null;
-        closed[index] = 1'b0;
-        result_at[index] = -1;
-      end
-      return;
+    result_beat = 1'b0;
+    foreach (contexts[index])
+    if (contexts[index] != null && result_at[index] == cycle) begin
+      contexts[index] = null;
+      closed[index] = 1'b0;
+      result_at[index] = -1;
+      result_beat = 1'b1;
     end
+    if (result_beat) return;
     if (misses.size() > 0 && misses[0].cycle + 3 <= cycle && miss_out + MISS_SPACING <= cycle) begin
       meas = misses.pop_front();
       meas.beat_cycle = cycle;

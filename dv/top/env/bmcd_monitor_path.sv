@@ -89,13 +89,15 @@ class bmcd_monitor_path;
     end
   endfunction
 
-  // Take every beat the model has placed on the stream, in cycle order
+  // Take every beat the model has put on the stream up to the cycle it has run to, in cycle
+  // order. A result is due from its pick on, but it leaves and frees its context only in its
+  // own cycle.
   function void collect();
     longint cycles[$];
     bmcd_mon_meas meas;
     bmcd_monitor_outcome outcome;
     string key;
-    foreach (contexts.due[cycle]) cycles.push_back(cycle);
+    foreach (contexts.due[cycle]) if (cycle <= contexts.now) cycles.push_back(cycle);
     foreach (cycles[i]) begin
       meas = contexts.due_at(cycles[i]);
       if (meas == null) continue;
