@@ -219,6 +219,7 @@ class bmcd_rpt_model;
   // Every record offered, and the counters with the cycles that count them
   bmcd_report records[$];
   longint late_cycles[$];
+  bmcd_rpt_event late_beats[$];
   longint drop_cycles[$];
   longint lost_cycles[$];
   longint lost;
@@ -317,6 +318,19 @@ class bmcd_rpt_model;
 
   function int late_before(longint limit);
     return count_before(late_cycles, limit);
+  endfunction
+
+  // Late beats of a terminal whose frame lies in a period
+  function int late_of(bmcd_rpt_period period, int terminal);
+    int total;
+    total = 0;
+    foreach (late_beats[i])
+    if (late_beats[i].epoch == period.epoch && late_beats[i].meas.terminal == terminal &&
+          period.holds(
+            late_beats[i].meas.frame
+        ))
+      total++;
+    return total;
   endfunction
 
   function int dropped_before(longint limit);
@@ -498,7 +512,7 @@ class bmcd_rpt_model;
       end else begin
         period = find(queue[0].meas.frame, wait_drain);
         if (period == null) begin
-          void'(queue.pop_front());
+          late_beats.push_back(queue.pop_front());
           late_cycles.push_back(c + 1);
           sync_taken = c;
           sync_bank  = -1;

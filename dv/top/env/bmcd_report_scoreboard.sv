@@ -111,7 +111,9 @@ class bmcd_report_scoreboard;
     return count;
   endfunction
 
-  // Every planned burst gives exactly one outcome at the report port
+  // Every planned burst gives exactly one outcome at the report port. A synchronization beat
+  // that the report model finds late is left out of its terminal's report, and a terminal whose
+  // beats of a period are all late gets none.
   function void check_outcomes(longint end_edge, int dropped);
     bmcd_rpt_period period;
     bmcd_frame frame;
@@ -120,8 +122,11 @@ class bmcd_report_scoreboard;
     int planned;
     int unmet;
     int terminal;
+    int late;
+    int late_total;
     longint finish;
     unmet = 0;
+    late_total = 0;
     foreach (model.periods[p]) begin
       period = model.periods[p];
       if (period.close_edge < 0 || period.drain_edge() > end_edge - REPORT_DRAIN_ALLOWANCE)
@@ -130,19 +135,24 @@ class bmcd_report_scoreboard;
       for (int i = 0; i < 4096; i++) begin
         planned = planned_sync(period, i);
         if (planned == 0) continue;
-        key = $sformatf("report %0d:%0d/t%0d", period.epoch, period.first_frame, i);
+        key  = $sformatf("report %0d:%0d/t%0d", period.epoch, period.first_frame, i);
+        late = model.late_of(period, i);
+        late_total += late;
         if (!received.exists(key)) begin
+          if (late == planned) continue;
           unmet++;
-          if (!drops_allowed) error($sformatf("no %s for %0d planned bursts", key, planned));
+          if (!drops_allowed)
+            error($sformatf("no %s for %0d planned bursts, %0d late", key, planned, late));
           continue;
         end
         record = received[key];
-        if (record.count() + record.missed() != planned)
+        if (record.count() + record.missed() != planned - late)
           error($sformatf(
-                "%s holds %0d bursts, %0d planned",
+                "%s holds %0d bursts, %0d planned and %0d late",
                 record.show(),
                 record.count() + record.missed(),
-                planned
+                planned,
+                late
                 ));
       end
     end
@@ -169,7 +179,8 @@ class bmcd_report_scoreboard;
         end
       end
     end
-    $display("MEASURE report_outcomes_short %0d dropped %0d", unmet, dropped);
+    $display("MEASURE report_outcomes_short %0d dropped %0d, late beats of checked periods %0d",
+             unmet, dropped, late_total);
     if (drops_allowed && unmet > dropped)
       error($sformatf("%0d planned outcomes without a record, only %0d dropped", unmet, dropped));
   endfunction
@@ -234,7 +245,8 @@ class bmcd_report_scoreboard;
 
     // Records the model does not make
     foreach (received[k])
-    if (!by_key.exists(k)) error($sformatf("record the model does not make: %s", received[k].show()));
+    if (!by_key.exists(k))
+      error($sformatf("record the model does not make: %s", received[k].show()));
 
     // Drops counted before the counter was read, which is shortly before the end
     if (dropped != model.dropped_before(end_edge))

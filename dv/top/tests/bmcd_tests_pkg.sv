@@ -55,6 +55,7 @@ package bmcd_tests_pkg;
     bmcd_test_acquisition acquisition;
     bmcd_test_monitor_count monitor_count;
     bmcd_test_drain_edge drain_edge;
+    bmcd_test_drain_edge_ts0 drain_edge_ts0;
     bmcd_test_report_stall report_stall;
     bmcd_test_closed_loop closed_loop;
     bmcd_test_preamble_ser preamble_ser;
@@ -164,6 +165,10 @@ package bmcd_tests_pkg;
       "drain_edge": begin
         drain_edge = new(env);
         return drain_edge;
+      end
+      "drain_edge_ts0": begin
+        drain_edge_ts0 = new(env);
+        return drain_edge_ts0;
       end
       "report_stall": begin
         report_stall = new(env);
