@@ -50,6 +50,8 @@ Limitations
      - They cannot be reached with a legal plan. The checker keeps the monitor windows of neighbouring time slots to eight, across the frame edge too, and a re-lock closes every context. ``unit/tmon`` ``contexts`` covers both, and ``scripts/coverage.sh`` counts them at unit level from ``dv/coverage/unit_level.txt`` when that test passes in the same run.
    * - Whether a silence token of ``bmcd_vv`` or ``bmcd_pre`` is dropped depends on the load of its lane, and a dropped token leaves its bursts to the slot's later beats. A re-lock abort can then turn a burst that waited only for its lag symbols into an erasure, and in build A a burst that had taken every pair of its span closes with its full record instead of a relock erasure.
      - The token waits for a free input cycle and is dropped by the next beat of its slot. Both outcomes need a slot that a force or a re-lock has cut off, and the first also needs the re-lock's abort marker to arrive while the token waits (demodulator descriptions, section Silent slots).
+   * - ``bmcd_monitor_checker`` expects every planned synchronization burst in its terminal's timing report and does not follow late beats.
+     - Late beats need a period shorter than the drain rule, which the checker does not follow either. The report scoreboard checks them against the report model and ``RPT_LATE``. ``top_s`` ``drain_edge_ts0``, whose four frame 1 beats are late, ends before the checker expects the reports of that period.
 
 Model limits
 ------------
@@ -61,10 +63,6 @@ The reference model follows the specification to the cycle where the specificati
 
    * - Limit
      - Effect
-   * - A first version of ``top_s`` ``drain_edge`` with its bursts in time slot 0 failed: the block counted four re-lock misses of frame 1 as late (``RPT_LATE`` 4, model 0). Erased misses of frame 2 reached ``bmcd_rpt`` first and waited for bank 0, and the misses of frame 1 behind them were late once bank 1's drain had started.
-     - The specification allows this outcome. The report model now follows beats that wait at the head of the input queue, and a run of the time slot 0 case outside the suite gave ``RPT_LATE`` 4 within the model's range (4 at the earliest beat timing, 0 two cycles later). It still failed, because the scoreboard asks for a timing report for every planned synchronization burst of a period, also when its only beats are late, and the test's own checks expect reports of frame 1. The test keeps its bursts in time slot 1 until both allow late beats.
-   * - The monitor description does not give the register stages between a closing sample, an abort marker or ``frame_relock`` and the first CORDIC job, or between a missed marker and the miss queue. The report model runs with the earliest reading and again with every beat on ``s_meas_*`` two cycles later.
-     - A record whose fate differs between the two runs is not judged, and the beats of a judged record may leave anywhere between the cycles of the two runs. Each test prints the count as ``report_uncompared``.
    * - Plan upsets of three or more bits are not modelled, and an issue that a re-lock interrupts counts the reads of its remaining entries twice in the expected ECC counters. The plan description does not say whether the reads that plan drops behind an erasure descriptor count.
      - No test makes such an upset or combines an upset with a re-lock.
    * - The demodulator schedules (``bmcd_vv_timing``, ``bmcd_pre_timing``) still run an early and a late variant of each lane, made for inputs with a window of cycles. The post model now gives every lane beat and erasure marker its one leave cycle, so the two variants see the same inputs.

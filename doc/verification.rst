@@ -80,7 +80,7 @@ The top-level bench also follows every synchronization and acquisition burst to 
    * - Class
      - Contents
    * - ``bmcd_monitor_path`` (``dv/top/env``)
-     - Feeds the lanes of each unit to ``bmcd_mon_model`` in the cycles of the lane schedule, passes ``frame_relock`` to it, follows the frame starts of the schedule and the writes of ``RPT_PERIOD_FRAMES``, takes each burst outcome with its cycle on ``s_meas_*``, and builds the report model from the outcomes, the frame starts and the resets. ``bmcd_mon_timing`` places the misses again for the second run described below
+     - Feeds the lanes of each unit to ``bmcd_mon_model`` in the cycles of the lane schedule, passes ``frame_relock`` to it, follows the frame starts of the schedule and the writes of ``RPT_PERIOD_FRAMES``, takes each burst outcome with its cycle on ``s_meas_*``, and builds the report model from the outcomes, the frame starts and the resets
    * - ``bmcd_rpt_model`` (``dv/model/mon``)
      - The report unit cycle by cycle: the input queue with the beats that wait at its head for a bank that still holds an earlier period, correction periods opened and closed at ``frame_start`` and run on while their bank still holds an earlier period, the bank or lateness of each beat, the accumulator entry of each terminal, drains under the hold rule with their start and end cycles, the averages with ``Rc(c)``, acquisition records, the record queue with its drops and its output on ``m_report_tready``, and the bits of both record formats
    * - ``bmcd_report_port``
@@ -90,7 +90,7 @@ The top-level bench also follows every synchronization and acquisition burst to 
    * - ``bmcd_monitor_plans``
      - Turns data bursts of a random plan into synchronization and acquisition bursts while the plan checker passes, and places a synchronization burst on a silent carrier
 
-Timing reports are matched by terminal and first frame of the period, and acquisition records by frame, time slot and slot. A timing report must carry as many measured and missed bursts as the plans of its period hold for the terminal, and every planned acquisition burst must give one record. At the end of a run the scoreboard reads ``TMON_MEASURED``, ``TMON_NO_MONITOR``, ``TMON_NO_SIGNAL`` and ``TMON_OUTSIDE`` and checks each against the model's outcomes, counting outcomes within 1,000 cycles of the read as either in or out. ``TMON_LOST``, ``RPT_LOST`` and ``RPT_LATE`` must match the model, and ``RPT_DROPPED`` must equal the model's drops and be 0 unless the test lets the formatter stall. The ``REPORT_DROPPED`` and ``RECORD_DROPPED`` bits of ``INT_STATUS`` must be set exactly when ``RPT_DROPPED`` and ``SOFT_DROPPED`` are above 0.
+Timing reports are matched by terminal and first frame of the period, and acquisition records by frame, time slot and slot. A timing report must carry as many measured and missed bursts as the plans of its period hold for the terminal, less the beats that the report model finds late, and a terminal whose beats of a period are all late must get no report. Every planned acquisition burst must give one record. At the end of a run the scoreboard reads ``TMON_MEASURED``, ``TMON_NO_MONITOR``, ``TMON_NO_SIGNAL`` and ``TMON_OUTSIDE`` and checks each against the model's outcomes, counting outcomes within 1,000 cycles of the read as either in or out. ``TMON_LOST``, ``RPT_LOST`` and ``RPT_LATE`` must equal the model's counts, and ``RPT_DROPPED`` must equal the model's drops and be 0 unless the test lets the formatter stall. The ``REPORT_DROPPED`` and ``RECORD_DROPPED`` bits of ``INT_STATUS`` must be set exactly when ``RPT_DROPPED`` and ``SOFT_DROPPED`` are above 0.
 
 The report model follows the record timing of the monitor description to the cycle. It takes the beats on ``s_meas_*`` in the cycles that the monitor model gives them, the ``frame_start`` pulse one cycle after each frame start of the schedule, and ``m_report_tready`` as the formatter model drove it. From these it takes each beat from the input queue, decides its bank or lateness, starts each drain, reads the touched list under the hold rule and offers every record in its own cycle. A record offered while 16 records are held is dropped. Every other record is queued, and its two beats leave in the first cycles with ``m_report_tready`` high from the cycle after. The scoreboard then checks each record against the port:
 
@@ -99,11 +99,11 @@ The report model follows the record timing of the monitor description to the cyc
 - A record the model still holds at the end must not have arrived.
 - ``RPT_DROPPED`` must equal the model's drops, and ``RPT_LATE`` its late beats.
 
-The monitor model is the one of the monitor bench (see `Monitor bench`_). It runs the jobs and latency rules of the monitor description cycle by cycle and gives every beat on ``s_meas_*`` its cycle, and the report model runs once on these cycles. The one input of the monitor model that is not exact is the lane cycle of an erasure marker from post's erasure queue, which the post model places by the erasure-queue rule but which can leave at another cycle where the expiry checks of the model differ from the block (see the known issues). Such a marker takes no context and moves only misses, because context results go first. When a run has any, the scoreboard builds a second report model in which each of these markers leaves at the late end of a window that closes 545 cycles after the later of its queue cycle and its hand-over, with the misses placed again by the miss queue rules and the context results in their cycles. A record is judged to the cycle when both runs give it the same fate, fields and output cycles. Otherwise it is counted in ``report_uncompared`` with its reason. A record whose fate or fields differ is checked only for the totals of a timing report, and a record whose output cycles differ must leave between the cycles of the two runs. The order of a touched list in which an erasure marker brought a terminal is open as well. Such a drain sends its reports in the same cycles whatever their order, so the scoreboard compares the set of their output cycles and the number dropped with the model's, and matches the fields by terminal. A run without these markers builds one report model and judges every record. Each test prints how many records it compared and dropped, how many report model runs it built, and how many records it did not judge, with the reason (``report_uncompared``).
+The monitor model is the one of the monitor bench (see `Monitor bench`_). It runs the jobs and latency rules of the monitor description cycle by cycle and gives every beat on ``s_meas_*`` its cycle, and the report model runs once on these cycles. An erasure marker from post's erasure queue enters the monitor model in the leave cycle that the post model gives it by the erasure-queue rule, which is the input cycle that the demodulator schedules use as well. That cycle is exact as far as the expiry checks of the post model are (see the known issues). Every record is therefore judged to the cycle: its fate, its fields and its first and ``tlast`` cycles must equal the model's. A lane beat without a leave cycle is an error. Only two kinds of record are not compared with a record on the port. A record that a reset cuts from the record queue is counted in ``report_uncompared`` with that reason, and a record that the model still holds at the end is counted in ``not_due``. Both must not have arrived. Each test prints how many records it compared and dropped and how many it did not judge, with the reason (``report_uncompared``).
 
-The monitor path passes each lane beat to the monitor model in the order of its cycle on the lane output, which the lane schedule of the post model gives, lane 0 first within a cycle. ``frame_relock`` in cycle ``R`` goes in after every beat up to ``R - 1``, and the model closes the contexts by the re-lock rules of the monitor description, so a burst whose closing sample leaves in ``R - 2`` keeps its outcome and one whose closing sample leaves in ``R - 1`` is missed with cause relock. A context that sees no beat of its slot for 1,024 cycles is closed with cause relock, as in the block. A lane beat that reaches the path after the model has run past its cycle is an error. Each outcome carries the cycle of its beat, which the counter checks above use. A synchronization beat is late or in time by the period state in the cycle in which the report model takes it. The checker ``bmcd_monitor_checker`` does not follow a period shorter than the drain rule allows, in which a period can run on and beats of the new period wait for the drain, so a test that re-locks must keep its periods long enough.
+The monitor path passes each lane beat to the monitor model in the order of its cycle on the lane output, which the lane schedule of the post model gives, lane 0 first within a cycle. ``frame_relock`` in cycle ``R`` goes in after every beat up to ``R - 1``, and the model closes the contexts by the re-lock rules of the monitor description, so a burst whose closing sample leaves in ``R - 2`` keeps its outcome and one whose closing sample leaves in ``R - 1`` is missed with cause relock. A context that sees no beat of its slot for 1,024 cycles is closed with cause relock, as in the block. A lane beat that reaches the path after the model has run past its cycle is an error. Each outcome carries the cycle of its beat, which the counter checks above use. A synchronization beat is late or in time by the period state in the cycle in which the report model takes it. The checker ``bmcd_monitor_checker`` does not follow a period shorter than the drain rule allows, in which a period can run on and beats of the new period wait for the drain, so a test that re-locks must keep its periods long enough. It does not follow late beats either. It expects every planned synchronization burst in its terminal's report, so a test with late beats must end less than 60,000 cycles after the period that loses them closes, as ``drain_edge_ts0`` does.
 
-The report model follows the run-on rule and the waiting beats of the record timing rules. At a ``frame_start`` that would end the open period, the period runs on while its bank still holds an earlier period, pending or being drained, whose drain ends in that cycle or later. A synchronization beat of the open period then waits at the head of the input queue, with every beat behind it, until the cycle after that drain ends, and a beat that finds the queue full meanwhile is lost. The model judges the room of the queue by the beats held at the start of a beat's cycle, so a beat that arrives in the cycle in which the head is taken from a full queue is lost as well, and it gives every lost beat the cycle from which ``stat_lost`` counts it. Each period keeps the start and end cycles of its drain as the model ran it, so they include the delays of beats, acquisition records and the hold rule. ``drain_edge`` reads them, and the first report beat of a period, from the report model and from its second run when there is one.
+The report model follows the run-on rule and the waiting beats of the record timing rules. At a ``frame_start`` that would end the open period, the period runs on while its bank still holds an earlier period, pending or being drained, whose drain ends in that cycle or later. A synchronization beat of the open period then waits at the head of the input queue, with every beat behind it, until the cycle after that drain ends, and a beat that finds the queue full meanwhile is lost. The model judges the room of the queue by the beats held at the start of a beat's cycle, so a beat that arrives in the cycle in which the head is taken from a full queue is lost as well, and it gives every lost beat the cycle from which ``stat_lost`` counts it. Each period keeps the start and end cycles of its drain as the model ran it, so they include the delays of beats, acquisition records and the hold rule. ``drain_edge`` and ``drain_edge_ts0`` read them, and the first report beat of a period, from the report model.
 
 No top-level run reaches a marker that finds all eight contexts busy, and the cover point ``acquisition_with_monitors_busy`` stays unhit there. The plan checker counts every monitor window in each time slot it touches, its own and the one before, so the windows open at any moment belong to at most two neighbouring time slots and number at most eight (plan description, monitor demand). An early or late strobe does not change this, because ``frame_relock`` closes every open context, the erased markers of the new frame take none, and the only markers that can arrive before the closed contexts are free again belong to the time slot after the closed bursts, which the same count covers (monitor description, contexts). The behaviour is run at unit level by ``unit/tmon`` ``contexts`` and ``smoke/tmon`` ``rules``, and ``scripts/coverage.sh`` counts this point and ``sync_burst_missed_no_monitor`` as covered at unit level when ``contexts`` passes in the same coverage run (see `Coverage`_).
 
@@ -142,13 +142,16 @@ The monitor tests are part of ``top_s`` (``BUILD_DIR=build JOBS=2 scripts/run_te
      - 76, 33 and 19 records bit exact
    * - ``strobe_monitors``
      - ``strobe`` (missing, early and late strobe) with 12 monitor bursts and periods of three frames, because the late strobe leaves a frame of 873 cycles and a one-frame period would break the period rule of the monitor description
-     - 47 of 47 records bit exact (15 timing reports, 32 acquisition records), no record open to a re-lock, every record's output cycles within those of the two report model runs
+     - 47 of 47 records bit exact (15 timing reports, 32 acquisition records), each in the first and ``tlast`` cycles of the report model, none left uncompared
    * - ``monitor_count``
      - Plans of ``L_TS`` 40 with synchronization bursts at rate code 0, each after a plan without monitors: nine and then eight bursts of 16 symbols at ``N_TS`` 1, nine (4 and 5) and then eight (4 and 4) bursts of 158 symbols that spill at ``N_TS`` 2, and the same in time slots 1 and 2 at ``N_TS`` 3. Each accepted plan runs for three or four frames, ``m_report_tready`` high 70% of the cycles.
      - Every nine rejected for monitor overload and every eight accepted, as the model gives. 104 of 104 timing reports bit exact, ``TMON_MEASURED`` 104 and ``TMON_NO_MONITOR`` 0
    * - ``drain_edge``
      - ``N_TS`` 2 and ``L_TS`` 40 with four synchronization bursts of 128 symbols in time slot 1, active from frame 1, so the period of frame 0 is empty. The strobe of frame 2 comes one cycle after that of frame 1, which erases the bursts of frame 1 and closes its period one cycle after the empty one. ``m_report_tready`` is always high
-     - The first report of frame 1's period must be on ``m_report_*`` 8,203 cycles after the strobe of frame 1, that is 7 cycles after its drain starts two cycles after the empty drain. A start one cycle earlier (an empty drain ending in its start cycle) or later (an empty drain taking the 3 cycles of a read) moves it, and both runs of the report model must give the same drain start and report cycle
+     - The first report of frame 1's period must be on ``m_report_*`` 8,203 cycles after the strobe of frame 1, that is 7 cycles after its drain starts two cycles after the empty drain. A start one cycle earlier (an empty drain ending in its start cycle) or later (an empty drain taking the 3 cycles of a read) moves it, and the report model must give the same drain start and report cycle
+   * - ``drain_edge_ts0``
+     - As ``drain_edge`` with the four bursts in time slot 0. The erasure misses of frame 2 can then reach ``bmcd_rpt`` ahead of the re-lock misses of frame 1 and wait at the head of the input queue for the empty drain of bank 0. The drain of bank 1 starts before the frame 1 misses behind them are taken, so these misses are late. The test fails unless at least one is
+     - The first frame 2 miss reached ``bmcd_rpt`` 86 cycles after the strobe of frame 2 and the four frame 1 misses 159 to 171 cycles after it, so all four are late. ``RPT_LATE`` 4 as the model gives, bank 1 left empty and drained from the cycle that ``drain_edge`` states to one cycle later, and no report of frame 1's period on ``m_report_*``
    * - ``report_stall``
      - 32 synchronization bursts of 128 symbols a frame at rate code 0, each from its own terminal, for three frames of one-frame periods, ``m_report_tready`` high 25% of the cycles. The test fails unless the hold rule stops a drain, a report is dropped and every record is judged
      - 96 timing reports, of which 71 sent and 25 dropped exactly as the report model gives, every sent report in its first and ``tlast`` cycles, the hold rule active in 22 cycles, none left open
