@@ -99,7 +99,7 @@ The report model follows the record timing of the monitor description to the cyc
 - A record the model still holds at the end must not have arrived.
 - ``RPT_DROPPED`` must equal the model's drops, and ``RPT_LATE`` its late beats.
 
-The monitor model is the one of the monitor bench (see `Monitor bench`_). It runs the jobs and latency rules of the monitor description cycle by cycle and gives every beat on ``s_meas_*`` its cycle, and the report model runs once on these cycles. An erasure marker from post's erasure queue enters the monitor model in the leave cycle that the post model gives it by the erasure-queue rule, which is the input cycle that the demodulator schedules use as well. That cycle is exact as far as the expiry checks of the post model are (see the known issues). Every record is therefore judged to the cycle: its fate, its fields and its first and ``tlast`` cycles must equal the model's. A lane beat without a leave cycle is an error. Only two kinds of record are not compared with a record on the port. A record that a reset cuts from the record queue is counted in ``report_uncompared`` with that reason, and a record that the model still holds at the end is counted in ``not_due``. Both must not have arrived. Each test prints how many records it compared and dropped and how many it did not judge, with the reason (``report_uncompared``). With this model ``top_s`` ``timing_sweep_rate0``, ``acquisition``, ``strobe_monitors``, ``monitor_count``, ``drain_edge``, ``drain_edge_ts0`` and ``report_stall`` and ``top_a`` ``forced_off`` and ``reset_traffic`` pass with ``report_uncompared`` 0 and every record they receive compared to the cycle. The other top-level tests have not been run with it.
+The monitor model is the one of the monitor bench (see `Monitor bench`_). It runs the jobs and latency rules of the monitor description cycle by cycle and gives every beat on ``s_meas_*`` its cycle, and the report model runs once on these cycles. Every lane beat enters the monitor model in the leave cycle that the post model gives it, an erasure marker from post's erasure queue included, which is the input cycle that the demodulator schedules use as well. Every record is therefore judged to the cycle: its fate, its fields and its first and ``tlast`` cycles must equal the model's. A lane beat without a leave cycle is an error. Only two kinds of record are not compared with a record on the port. A record that a reset cuts from the record queue is counted in ``report_uncompared`` with that reason, and a record that the model still holds at the end is counted in ``not_due``. Both must not have arrived. Each test prints how many records it compared and dropped and how many it did not judge, with the reason (``report_uncompared``). With this model ``top_s`` ``timing_sweep_rate0``, ``acquisition``, ``strobe_monitors``, ``monitor_count``, ``drain_edge``, ``drain_edge_ts0`` and ``report_stall`` and ``top_a`` ``forced_off`` and ``reset_traffic`` pass with ``report_uncompared`` 0 and every record they receive compared to the cycle. The other top-level tests have not been run with it.
 
 The monitor path passes each lane beat to the monitor model in the order of its cycle on the lane output, which the lane schedule of the post model gives, lane 0 first within a cycle. ``frame_relock`` in cycle ``R`` goes in after every beat up to ``R - 1``, and the model closes the contexts by the re-lock rules of the monitor description, so a burst whose closing sample leaves in ``R - 2`` keeps its outcome and one whose closing sample leaves in ``R - 1`` is missed with cause relock. A context that sees no beat of its slot for 1,024 cycles is closed with cause relock, as in the block. A lane beat that reaches the path after the model has run past its cycle is an error. Each outcome carries the cycle of its beat, which the counter checks above use. A synchronization beat is late or in time by the period state in the cycle in which the report model takes it. The checker ``bmcd_monitor_checker`` does not follow a period shorter than the drain rule allows, in which a period can run on and beats of the new period wait for the drain, so a test that re-locks must keep its periods long enough. It does not follow late beats either. It expects every planned synchronization burst in its terminal's report, so a test with late beats must end less than 60,000 cycles after the period that loses them closes, as ``drain_edge_ts0`` does.
 
