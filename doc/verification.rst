@@ -80,7 +80,7 @@ The top-level bench also follows every synchronization and acquisition burst to 
    * - Class
      - Contents
    * - ``bmcd_monitor_path`` (``dv/top/env``)
-     - Feeds the lanes of each unit to ``bmcd_mon_model``, closes every open context at ``frame_relock``, follows the frame starts of the schedule and the writes of ``RPT_PERIOD_FRAMES``, gives each burst outcome its cycle on ``s_meas_*`` with ``bmcd_mon_timing``, and builds the report model from the outcomes, the frame starts and the resets
+     - Feeds the lanes of each unit to ``bmcd_mon_model`` in the cycles of the lane schedule, passes ``frame_relock`` to it, follows the frame starts of the schedule and the writes of ``RPT_PERIOD_FRAMES``, takes each burst outcome with its cycle on ``s_meas_*``, and builds the report model from the outcomes, the frame starts and the resets
    * - ``bmcd_rpt_model`` (``dv/model/mon``)
      - The report unit cycle by cycle: the input queue with the beats that wait at its head for a bank that still holds an earlier period, correction periods opened and closed at ``frame_start`` and run on while their bank still holds an earlier period, the bank or lateness of each beat, the accumulator entry of each terminal, drains under the hold rule with their start and end cycles, the averages with ``Rc(c)``, acquisition records, the record queue with its drops and its output on ``m_report_tready``, and the bits of both record formats
    * - ``bmcd_report_port``
@@ -90,7 +90,7 @@ The top-level bench also follows every synchronization and acquisition burst to 
    * - ``bmcd_monitor_plans``
      - Turns data bursts of a random plan into synchronization and acquisition bursts while the plan checker passes, and places a synchronization burst on a silent carrier
 
-Timing reports are matched by terminal and first frame of the period, and acquisition records by frame, time slot and slot. A timing report must carry as many measured and missed bursts as the plans of its period hold for the terminal, and every planned acquisition burst must give one record. At the end of a run the scoreboard reads ``TMON_MEASURED``, ``TMON_NO_MONITOR``, ``TMON_NO_SIGNAL`` and ``TMON_OUTSIDE`` and checks each against the model's outcomes, counting outcomes within 1,000 cycles of the read as either in or out. ``TMON_LOST``, ``RPT_LOST`` and ``RPT_LATE`` must match the model, and ``RPT_DROPPED`` must equal the model's drops and be 0 unless the test lets the formatter stall. The ``REPORT_DROPPED`` and ``RECORD_DROPPED`` bits of ``INT_STATUS`` must be set exactly when ``RPT_DROPPED`` and ``SOFT_DROPPED`` are above 0.
+Timing reports are matched by terminal and first frame of the period, and acquisition records by frame, time slot and slot. A timing report must carry as many measured and missed bursts as the plans of its period hold for the terminal, less the beats that the report model finds late, and a terminal whose beats of a period are all late must get no report. Every planned acquisition burst must give one record. At the end of a run the scoreboard reads ``TMON_MEASURED``, ``TMON_NO_MONITOR``, ``TMON_NO_SIGNAL`` and ``TMON_OUTSIDE`` and checks each against the model's outcomes, counting outcomes within 1,000 cycles of the read as either in or out. ``TMON_LOST``, ``RPT_LOST`` and ``RPT_LATE`` must equal the model's counts, and ``RPT_DROPPED`` must equal the model's drops and be 0 unless the test lets the formatter stall. The ``REPORT_DROPPED`` and ``RECORD_DROPPED`` bits of ``INT_STATUS`` must be set exactly when ``RPT_DROPPED`` and ``SOFT_DROPPED`` are above 0.
 
 The report model follows the record timing of the monitor description to the cycle. It takes the beats on ``s_meas_*`` in the cycles that the monitor model gives them, the ``frame_start`` pulse one cycle after each frame start of the schedule, and ``m_report_tready`` as the formatter model drove it. From these it takes each beat from the input queue, decides its bank or lateness, starts each drain, reads the touched list under the hold rule and offers every record in its own cycle. A record offered while 16 records are held is dropped. Every other record is queued, and its two beats leave in the first cycles with ``m_report_tready`` high from the cycle after. The scoreboard then checks each record against the port:
 
@@ -99,11 +99,11 @@ The report model follows the record timing of the monitor description to the cyc
 - A record the model still holds at the end must not have arrived.
 - ``RPT_DROPPED`` must equal the model's drops, and ``RPT_LATE`` its late beats.
 
-The monitor model gives each result beat the cycle 21 cycles after the last CORDIC job of its context, with the contexts that closed served in increasing context order and each issuing its jobs in consecutive cycles, and each miss the first cycle after its marker that is free of results and at least four cycles after the previous miss. The monitor description does not say how many register stages lie between a closing sample, an abort marker or ``frame_relock`` and the first job, or between a marker and the miss queue. The model reads the lane register and the sample evaluation of the contexts description as three cycles from a closing sample to the first job and two from a marker or ``frame_relock``, and runs the report model a second time with every beat two cycles later. An erasure marker of post's erasure queue has a window from the cycle after it was queued to 545 cycles after the later of its queue cycle and its hand-over, and it is taken at the start of the window in the first run and at its end in the second. This window opens 33 cycles earlier than the one of the demodulator schedule, because in ``strobe_monitors`` the relock misses of three acquisition bursts reached the report port 22 cycles before a window opening 34 cycles after the queue cycle allows. A record is judged only when both runs give it the same fate, and its beats must then leave between the cycles of the two runs. The order of a touched list in which an erasure marker brought a terminal is open, because the model does not fix the order of erasure markers against other beats. Such a drain sends its reports in the same cycles whatever their order, so the scoreboard compares the set of their output cycles and the number dropped with the model's, and matches the fields by terminal. Each test prints how many records it compared and dropped, and how many it did not judge, with the reason (``report_uncompared``).
+The monitor model is the one of the monitor bench (see `Monitor bench`_). It runs the jobs and latency rules of the monitor description cycle by cycle and gives every beat on ``s_meas_*`` its cycle, and the report model runs once on these cycles. Every lane beat enters the monitor model in the leave cycle that the post model gives it, an erasure marker from post's erasure queue included, which is the input cycle that the demodulator schedules use as well. Every record is therefore judged to the cycle: its fate, its fields and its first and ``tlast`` cycles must equal the model's. A lane beat without a leave cycle is an error. Only two kinds of record are not compared with a record on the port. A record that a reset cuts from the record queue is counted in ``report_uncompared`` with that reason, and a record that the model still holds at the end is counted in ``not_due``. Both must not have arrived. Each test prints how many records it compared and dropped and how many it did not judge, with the reason (``report_uncompared``). With this model ``top_s`` ``timing_sweep_rate0``, ``acquisition``, ``strobe_monitors``, ``monitor_count``, ``drain_edge``, ``drain_edge_ts0`` and ``report_stall`` and ``top_a`` ``forced_off`` and ``reset_traffic`` pass with ``report_uncompared`` 0 and every record they receive compared to the cycle. The other top-level tests have not been run with it.
 
-The monitor path passes each lane beat to the monitor model in the order of its cycle on the lane output, which the lane schedule of the post model gives. A marker counts from that cycle and a sample from the cycle after, in which its context evaluates it. ``frame_relock`` in cycle ``R`` goes in after every marker up to ``R - 1`` and every sample up to ``R - 2``, so a burst whose closing sample leaves in ``R - 2`` keeps its outcome, and one whose closing sample leaves in ``R - 1`` is missed with cause relock, as the monitor description states. A context that sees no beat of its slot for 1,024 cycles is closed with cause relock, as in the block. The outcomes still carry the time of their unit's hand-over plus 400 cycles as model time, for the monitor counters. A synchronization beat is late or in time by the period state in the cycle in which the report model takes it. Where the two runs disagree, its report is compared only for its totals. The checker ``bmcd_monitor_checker`` does not follow a period shorter than the drain rule allows, in which a period can run on and beats of the new period wait for the drain, so a test that re-locks must keep its periods long enough. Whether a period runs on depends on the cycle in which the drain of its bank ends, and that cycle depends on the length of the touched list, the acquisition records taken during the drain and the hold rule. The checker sees only the descriptors, the measurement stream and the report port, so following the rule would take the cycle-exact report model, which the report scoreboard already runs in every top-level test. The beats that such a period makes late or loses would also leave its reports short of the planned bursts, which the checker's per-terminal count does not allow.
+The monitor path passes each lane beat to the monitor model in the order of its cycle on the lane output, which the lane schedule of the post model gives, lane 0 first within a cycle. ``frame_relock`` in cycle ``R`` goes in after every beat up to ``R - 1``, and the model closes the contexts by the re-lock rules of the monitor description, so a burst whose closing sample leaves in ``R - 2`` keeps its outcome and one whose closing sample leaves in ``R - 1`` is missed with cause relock. A context that sees no beat of its slot for 1,024 cycles is closed with cause relock, as in the block. A lane beat that reaches the path after the model has run past its cycle is an error. Each outcome carries the cycle of its beat, which the counter checks above use. A synchronization beat is late or in time by the period state in the cycle in which the report model takes it. The checker ``bmcd_monitor_checker`` does not follow a period shorter than the drain rule allows, in which a period can run on and beats of the new period wait for the drain, so a test that re-locks must keep its periods long enough. It does not follow late beats either. It expects every planned synchronization burst in its terminal's report, so a test with late beats must end less than 60,000 cycles after the period that loses them closes, as ``drain_edge_ts0`` does.
 
-The report model follows the run-on rule and the waiting beats of the record timing rules. At a ``frame_start`` that would end the open period, the period runs on while its bank still holds an earlier period, pending or being drained, whose drain ends in that cycle or later. A synchronization beat of the open period then waits at the head of the input queue, with every beat behind it, until the cycle after that drain ends, and a beat that finds the queue full meanwhile is lost. The model judges the room of the queue by the beats held at the start of a beat's cycle, so a beat that arrives in the cycle in which the head is taken from a full queue is lost as well, and it gives every lost beat the cycle from which ``stat_lost`` counts it. Each period keeps the start and end cycles of its drain as the model ran it, so they include the delays of beats, acquisition records and the hold rule. ``drain_edge`` reads them, and the first report beat of a period, from both runs of the model.
+The report model follows the run-on rule and the waiting beats of the record timing rules. At a ``frame_start`` that would end the open period, the period runs on while its bank still holds an earlier period, pending or being drained, whose drain ends in that cycle or later. A synchronization beat of the open period then waits at the head of the input queue, with every beat behind it, until the cycle after that drain ends, and a beat that finds the queue full meanwhile is lost. The model judges the room of the queue by the beats held at the start of a beat's cycle, so a beat that arrives in the cycle in which the head is taken from a full queue is lost as well, and it gives every lost beat the cycle from which ``stat_lost`` counts it. Each period keeps the start and end cycles of its drain as the model ran it, so they include the delays of beats, acquisition records and the hold rule. ``drain_edge`` and ``drain_edge_ts0`` read them, and the first report beat of a period, from the report model.
 
 No top-level run reaches a marker that finds all eight contexts busy, and the cover point ``acquisition_with_monitors_busy`` stays unhit there. The plan checker counts every monitor window in each time slot it touches, its own and the one before, so the windows open at any moment belong to at most two neighbouring time slots and number at most eight (plan description, monitor demand). An early or late strobe does not change this, because ``frame_relock`` closes every open context, the erased markers of the new frame take none, and the only markers that can arrive before the closed contexts are free again belong to the time slot after the closed bursts, which the same count covers (monitor description, contexts). The behaviour is run at unit level by ``unit/tmon`` ``contexts`` and ``smoke/tmon`` ``rules``, and ``scripts/coverage.sh`` counts this point and ``sync_burst_missed_no_monitor`` as covered at unit level when ``contexts`` passes in the same coverage run (see `Coverage`_).
 
@@ -142,13 +142,16 @@ The monitor tests are part of ``top_s`` (``BUILD_DIR=build JOBS=2 scripts/run_te
      - 76, 33 and 19 records bit exact
    * - ``strobe_monitors``
      - ``strobe`` (missing, early and late strobe) with 12 monitor bursts and periods of three frames, because the late strobe leaves a frame of 873 cycles and a one-frame period would break the period rule of the monitor description
-     - 47 of 47 records bit exact (15 timing reports, 32 acquisition records), no record open to a re-lock, every record's output cycles within those of the two report model runs
+     - 47 of 47 records bit exact (15 timing reports, 32 acquisition records), each in the first and ``tlast`` cycles of the report model, none left uncompared
    * - ``monitor_count``
      - Plans of ``L_TS`` 40 with synchronization bursts at rate code 0, each after a plan without monitors: nine and then eight bursts of 16 symbols at ``N_TS`` 1, nine (4 and 5) and then eight (4 and 4) bursts of 158 symbols that spill at ``N_TS`` 2, and the same in time slots 1 and 2 at ``N_TS`` 3. Each accepted plan runs for three or four frames, ``m_report_tready`` high 70% of the cycles.
      - Every nine rejected for monitor overload and every eight accepted, as the model gives. 104 of 104 timing reports bit exact, ``TMON_MEASURED`` 104 and ``TMON_NO_MONITOR`` 0
    * - ``drain_edge``
      - ``N_TS`` 2 and ``L_TS`` 40 with four synchronization bursts of 128 symbols in time slot 1, active from frame 1, so the period of frame 0 is empty. The strobe of frame 2 comes one cycle after that of frame 1, which erases the bursts of frame 1 and closes its period one cycle after the empty one. ``m_report_tready`` is always high
-     - The first report of frame 1's period must be on ``m_report_*`` 8,203 cycles after the strobe of frame 1, that is 7 cycles after its drain starts two cycles after the empty drain. A start one cycle earlier (an empty drain ending in its start cycle) or later (an empty drain taking the 3 cycles of a read) moves it, and both runs of the report model must give the same drain start and report cycle
+     - The first report of frame 1's period must be on ``m_report_*`` 8,203 cycles after the strobe of frame 1, that is 7 cycles after its drain starts two cycles after the empty drain. A start one cycle earlier (an empty drain ending in its start cycle) or later (an empty drain taking the 3 cycles of a read) moves it, and the report model must give the same drain start and report cycle
+   * - ``drain_edge_ts0``
+     - As ``drain_edge`` with the four bursts in time slot 0. The erasure misses of frame 2 can then reach ``bmcd_rpt`` ahead of the re-lock misses of frame 1 and wait at the head of the input queue for the empty drain of bank 0. The drain of bank 1 starts before the frame 1 misses behind them are taken, so these misses are late. The test fails unless at least one is
+     - The first frame 2 miss reached ``bmcd_rpt`` 86 cycles after the strobe of frame 2 and the four frame 1 misses 159 to 171 cycles after it, so all four are late. ``RPT_LATE`` 4 as the model gives, bank 1 left empty and drained from the cycle that ``drain_edge`` states to one cycle later, and no report of frame 1's period on ``m_report_*``
    * - ``report_stall``
      - 32 synchronization bursts of 128 symbols a frame at rate code 0, each from its own terminal, for three frames of one-frame periods, ``m_report_tready`` high 25% of the cycles. The test fails unless the hold rule stops a drain, a report is dropped and every record is judged
      - 96 timing reports, of which 71 sent and 25 dropped exactly as the report model gives, every sent report in its first and ``tlast`` cycles, the hold rule active in 22 cycles, none left open
@@ -777,13 +780,13 @@ The monitor bench in ``dv/unit/tmon`` drives ``bmcd_tmon`` alone through its two
    * - ``bmcd_mon_context``
      - One burst: the half-symbol position of each tag across frame edges, the measured region and its halves, the tone sums, the 21 unique-word sums, the closing position and the result with the no-signal rule (flagged for acquisition bursts), the peak and neighbour rules, the window edge at ±8.25 symbols and the outside rule on the peak pair against the level of each half
    * - ``bmcd_mon_model``
-     - Eight contexts taken lowest first, flagged markers, abort markers, ``frame_relock``, the 1,024-cycle time-out, no-monitor misses, the expected beat of every burst and the counters. With ``timed`` set it also runs the job scheduler and the miss queue cycle by cycle and frees each context in the cycle of its result beat
+     - Eight contexts taken lowest first, flagged markers, abort markers, ``frame_relock``, the 1,024-cycle time-out, no-monitor misses, the expected beat of every burst and the counters, with the job scheduler and the miss queue run cycle by cycle and each context freed in the cycle of its result beat
    * - ``bmcd_tmon_burst``, ``bmcd_tmon_stream``
      - Planned bursts with their terminal signal, and the matched-filter samples of each slot
    * - ``bmcd_tmon_env``
      - Lane schedule, drive, scoreboard, counter checks and the figures of each test
 
-The bench sets ``timed``, and the model then follows the jobs and latency rules of the monitor description. A lane beat in cycle ``m`` is shown to the model in ``m``. A closing sample closes its context in ``m + 2``, an abort marker or a time-out in ``m + 1``, and ``frame_relock`` in ``R`` closes in ``R + 1`` every context loaded by then. In each cycle with no job, or with the last job of a context, the lowest-numbered context closed before that cycle and still waiting is picked, and it issues 27 jobs for an acquisition burst of at least 64 symbols, 6 for a synchronization burst and one empty job otherwise, from the next cycle on. Its result beat is 21 cycles after its last job, and the context is free in that cycle, so a marker in the cycle before can take it. A miss enters in ``m + 1``, lane 0 first, and leaves in the first cycle from ``m + 3`` on with no result beat and no miss in the three cycles before. It is lost when 64 misses that entered before it have not been on ``m_meas_*`` by ``m + 1``, a miss of lane 0 in the same cycle counting for lane 1, and ``stat_lost`` counts it from ``m + 2``. A lost miss that found no free context still counts in ``stat_no_monitor``. Only ``miss_queue_full`` loses misses. Before each cycle's beats the model is run up to the next cycle, so a marker sees the contexts freed and the misses sent in its own evaluation cycle. A close by a sample that left post in ``R - 1`` is taken over by ``frame_relock`` in ``R``, as the monitor description states. The top-level monitor path leaves ``timed`` clear and frees a context when it takes the result, as before.
+The model follows the jobs and latency rules of the monitor description. A lane beat in cycle ``m`` is shown to the model in ``m``. A closing sample closes its context in ``m + 2``, an abort marker in ``m + 1``, and ``frame_relock`` in ``R`` closes in ``R + 1`` every context loaded by then. A context whose slot was last evaluated in ``c`` times out in ``c + 1024``. In each cycle with no job, or with the last job of a context, the lowest-numbered context closed before that cycle and still waiting is picked, and it issues 27 jobs for an acquisition burst of at least 64 symbols, 6 for a synchronization burst and one empty job otherwise, from the next cycle on. Its result beat is 21 cycles after its last job, and the context is free in that cycle, so a marker in the cycle before can take it. A miss enters in ``m + 1``, lane 0 first, and leaves in the first cycle from ``m + 3`` on with no result beat and no miss in the three cycles before. It is lost when 64 misses that entered before it have not been on ``m_meas_*`` by ``m + 1``, a miss of lane 0 in the same cycle counting for lane 1, and ``stat_lost`` counts it from ``m + 2``. A lost miss that found no free context still counts in ``stat_no_monitor``. Only ``miss_queue_full`` loses misses. Before each cycle's beats the model is run up to the next cycle, so a marker sees the contexts freed and the misses sent in its own evaluation cycle. A close by a sample that left post in ``R - 1`` or ``R`` is taken over by ``frame_relock`` in ``R``, and a close by a sample that left one cycle before an abort marker of its own burst is taken over by that marker, as the monitor description states. The top-level monitor path runs the same model in the same way.
 
 Samples
 ^^^^^^^
@@ -869,6 +872,9 @@ The suite takes about 85 s, build included.
    * - ``miss_queue_full``
      - Eight open contexts, then flagged markers on both lanes in each of 48 cycles with a plain marker on lane 0 in the first and the 41st, and 8 more flagged markers once the queue has room again
      - The test states from the measurement stream rules which misses are lost and the cycle of every other one, and every beat, its cycle and ``stat_lost`` in every cycle must match both the statement and the model. 20 misses lost, the second plain marker among them, 2 no-monitor misses counted, the queue full at 64
+   * - ``abort_edge``
+     - Two synchronization bursts of 64 symbols whose closing samples leave on both lanes in ``m - 1``. The abort marker of the lane 0 burst follows in ``m`` and that of the lane 1 burst in ``m + 1``
+     - The lane 0 burst missed with cause relock in ``m + 24`` after one empty job in context 0, the lane 1 burst measured, bit exact, in ``m + 30``, after it
 
 Every test also checks ``stat_lost`` against the model in every cycle, and that no beat appears during reset or in the first cycle after it. The cycle of a stated beat is checked in the test as well as against the model, so ``context_reuse`` fails if a context is free only from the cycle after its result beat or already in the cycle before, and ``miss_spacing`` fails if the misses behind the collided one keep the 4-cycle grid. In ``miss_queue_full`` the bound checker also asserts the loss rule and the count on its own.
 
@@ -950,7 +956,7 @@ Over the 768 bursts the RMS is 0.679%. Without noise the RMS is 0.227%, with a m
      - 149 (8)
      - 1.21%
 
-In ``acquisition_grid`` (4 bursts per offset and sign) and ``acquisition_grid_long`` (8), every burst at ±7.5 and ±8 symbols had the right whole symbol, and every burst at ±8.5, ±9, ±10, ±10.5, ±12, ±16 and ±20 symbols was flagged. Outside the suite, ``acquisition_far`` at 240 bursts with seeds 205 to 210, ``acquisition_grid_long`` with seeds 211 to 213 and ``acquisition_outside`` with 40% outside and seeds 301 to 303 also passed, so every burst outside the window was flagged there. In ``relock_erase_all`` the miss queue reached 56 of its 64 entries, and the last of the 74 beats left 226 cycles after the last erased marker. In ``stopped_stream`` the markers came in cycle 11, both contexts closed in cycle 1036, 1,024 cycles after the markers were evaluated, and their relock beats left in cycles 1059 and 1060, the cycles the model gives for two empty jobs in context order. In ``paused_stream_1023`` and ``paused_stream_1024`` the data marker and the sample after 1,023 or 1,024 cycles kept the context open, and it closed on its last sample. In ``context_reuse`` the closing sample of context 0 left in cycle 725, its result beat came in cycle 776, the marker of cycle 775 took the context and the marker of cycle 774 was missed in cycle 777. In ``miss_spacing`` the eight misses left 3, 7, 12, 16, 20, 24, 28 and 32 cycles after the first erased marker. In ``miss_queue_full`` the queue reached 64 entries, 20 of the 104 misses were lost as the test states, the second plain marker among them, and ``stat_lost`` counted each one from ``m + 2``. Both plain markers were counted in ``stat_no_monitor``.
+In ``acquisition_grid`` (4 bursts per offset and sign) and ``acquisition_grid_long`` (8), every burst at ±7.5 and ±8 symbols had the right whole symbol, and every burst at ±8.5, ±9, ±10, ±10.5, ±12, ±16 and ±20 symbols was flagged. Outside the suite, ``acquisition_far`` at 240 bursts with seeds 205 to 210, ``acquisition_grid_long`` with seeds 211 to 213 and ``acquisition_outside`` with 40% outside and seeds 301 to 303 also passed, so every burst outside the window was flagged there. In ``relock_erase_all`` the miss queue reached 56 of its 64 entries, and the last of the 74 beats left 226 cycles after the last erased marker. In ``stopped_stream`` the markers came in cycle 11, both contexts closed in cycle 1036, 1,024 cycles after the markers were evaluated, and their relock beats left in cycles 1059 and 1060, the cycles the model gives for two empty jobs in context order. In ``paused_stream_1023`` and ``paused_stream_1024`` the data marker and the sample after 1,023 or 1,024 cycles kept the context open, and it closed on its last sample. In ``context_reuse`` the closing sample of context 0 left in cycle 725, its result beat came in cycle 776, the marker of cycle 775 took the context and the marker of cycle 774 was missed in cycle 777. In ``miss_spacing`` the eight misses left 3, 7, 12, 16, 20, 24, 28 and 32 cycles after the first erased marker. In ``miss_queue_full`` the queue reached 64 entries, 20 of the 104 misses were lost as the test states, the second plain marker among them, and ``stat_lost`` counted each one from ``m + 2``. Both plain markers were counted in ``stat_no_monitor``. In ``abort_edge`` the two beats left 24 and 30 cycles after the abort marker of the lane 0 burst, the first with cause relock and the second measured.
 
 Known issues
 ^^^^^^^^^^^^
