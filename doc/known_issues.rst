@@ -68,4 +68,4 @@ The reference model follows the specification to the cycle where the specificati
    * - The demodulator schedules (``bmcd_vv_timing``, ``bmcd_pre_timing``) still run an early and a late variant of each lane, made for inputs with a window of cycles. The post model now gives every lane beat and erasure marker its one leave cycle, so the two variants see the same inputs.
      - The variants agree, so no record is left open to overflow or to a drop by an erasure marker, and they cost run time only. ``top_s`` ``strobe_faults``, ``plan_upset_stall``, ``plan_upset_dense``, ``replace``, ``forced_off``, ``forced_off_half``, ``force_relock``, ``relock_long``, ``bad_input``, ``silence`` and ``full_load`` and ``top_a`` ``forced_off``, ``reset_traffic`` and ``silence`` pass with every record compared and none open.
    * - A silence token that the model places can be dropped in the block, when the lane stays busy from the token's due cycle until the slot's next beat arrives. The model acts on the token at once. The demodulator descriptions give the drop to the cycle and what the later beats then do (section Silent slots of each), and the model does not yet follow them.
-     - The record is the same either way, because the later samples make the same decisions and cuts. The beats that the token made in the model get no leave cycle, and their soft overflow is open. Each run counts them at its end (``demod_beats_timed``) and prints the reason. ``top_s`` ``strobe_faults`` has 38 of 65,123 beats untimed and ``force_relock`` 24 of 30,986, and ``top_a`` ``reset_traffic`` 16 of 62,781.
+     - The record is the same either way, because the later samples make the same decisions and cuts, except where a re-lock abort reaches the burst while the token waits (see the limitation on silence tokens above). No test makes that case. The beats that the token made in the model get no leave cycle, and their soft overflow is open. Each run counts them at its end (``demod_beats_timed``) and prints the reason. ``top_s`` ``strobe_faults`` has 38 of 65,123 beats untimed and ``force_relock`` 24 of 30,986, and ``top_a`` ``reset_traffic`` 16 of 62,781.
