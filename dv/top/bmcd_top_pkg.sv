@@ -17,6 +17,7 @@ package bmcd_top_pkg;
   localparam int PREAMBLE_GAP = 8;
 
   `include "bmcd_pulse.sv"
+  `include "bmcd_voice.sv"
   `include "bmcd_terminal.sv"
   `include "bmcd_beam.sv"
 
