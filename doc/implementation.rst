@@ -250,12 +250,12 @@ Gate-level simulation
 
 The reset check of ``make gate`` passed on the build S netlist of the synthesis above (``RESET_ONLY=1 scripts/gate.sh``, 958,565 cells). Every control output was known and low at the end of reset and known in every later cycle, and ``ID`` read 0x424D4344 without PSLVERR. The Icarus compile and run took 4 minutes. The macro models warn at the first clock edge, before reset has reached their enables, that their contents are lost, which is expected from an unknown start. The same check passed on the build A netlist (``GATE_BUILD=a RESET_ONLY=1 scripts/gate.sh``, 1,013,237 cells), also in 4 minutes.
 
-The whole netlist has never been simulated in one traffic run. Verilator parses every module of the files it is given, so a build of the 112 MB netlist takes more than 6 GB before it elaborates the smallest unit, and a build of one unit with a netlist of 200,000 cells takes up to 6 GB and 40 to 130 minutes. The traffic check is therefore run unit by unit, by the runs of ``make power``: each unit of build S runs as its own netlist inside the RTL top level, at 64 and at 16 busy slots, and the bench compares every record received with the reference model. All ten units of build S have passed such a run (98 records compared at full load and 22 at 25% occupancy in each run), on the RTL given below. ``bmcd_pre`` of build A has not, because the power bench builds build S only.
+The whole netlist has never been simulated in one traffic run. Verilator parses every module of the files it is given, so a build of the 112 MB netlist takes more than 6 GB before it elaborates the smallest unit, and a build of one unit with a netlist of 200,000 cells takes up to 6 GB and 40 to 130 minutes. The traffic check is therefore run unit by unit, by the runs of ``make power``: each unit of build S runs as its own netlist inside the RTL top level, at 64 and at 16 busy slots, and the bench compares the records that are complete at the end of the activity window with the reference model. All ten units of build S have passed such a run on this release's RTL, in the runs of `Power of this release`_: ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_rpt``, ``bmcd_soft`` and ``bmcd_vv`` on commit ``40d1b44`` (98 records compared at full load and 22 at 25% occupancy), ``bmcd_csr``, ``bmcd_tmon``, ``bmcd_pfb`` and ``bmcd_post`` on commit ``aa6c0f0`` (62 and 15, with the bench of that commit). The changes after these commits in ``bmcd_rpt`` and ``bmcd_post`` have not run as netlists. ``bmcd_pre`` of build A has not run as a netlist either, because ``POWER_BUILD=a`` was not run.
 
 Power
 ^^^^^
 
-``make power`` ran on the RTL of commit ``c95830f``, before this release's clock gates and operand holds in ``bmcd_rpt``, ``bmcd_fft`` and ``bmcd_pfb``, the ``bmcd_vv`` context stage and the later fixes in ``bmcd_post``, ``bmcd_soft`` and ``bmcd_csr``. Each unit was synthesized alone, so the cell counts differ slightly from the table above. The groups ran in two waves of two or three side by side on this machine, with the report step of each rerun once the clock-gate transition fix above was in (``REPORT_ONLY=1``), which raised ``bmcd_pfb`` from 8.081 to 8.376 mW and ``bmcd_soft`` from 6.150 to 6.872 mW at full load. Figures are dynamic power (internal plus switching) in mW at full load and at 25% occupancy.
+The figures of this release are in `Power of this release`_ below. The table here is the earlier run, which led to the clock gates. ``make power`` ran on the RTL of commit ``c95830f``, before this release's clock gates and operand holds in ``bmcd_rpt``, ``bmcd_fft`` and ``bmcd_pfb``, the ``bmcd_vv`` context stage and the later fixes in ``bmcd_post``, ``bmcd_soft`` and ``bmcd_csr``. Each unit was synthesized alone, so the cell counts differ slightly from the table above. The groups ran in two waves of two or three side by side on this machine, with the report step of each rerun once the clock-gate transition fix above was in (``REPORT_ONLY=1``), which raised ``bmcd_pfb`` from 8.081 to 8.376 mW and ``bmcd_soft`` from 6.150 to 6.872 mW at full load. Figures are dynamic power (internal plus switching) in mW at full load and at 25% occupancy.
 
 .. list-table::
    :header-rows: 1
@@ -386,66 +386,116 @@ Since these runs, the flop banks of ``bmcd_post`` and ``bmcd_soft`` that were cl
      - 1,632 / 431
      - 0.26
 
-Power of the gated units
-^^^^^^^^^^^^^^^^^^^^^^^^
+Power of this release
+^^^^^^^^^^^^^^^^^^^^^
 
-``make power`` ran again on the RTL of commit ``40d1b44``, which holds every clock gate of this release, for the units whose logic changed most: ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr`` and ``bmcd_rpt`` as one group, ``bmcd_soft`` alone and ``bmcd_vv`` alone (``POWER_GROUPS``), side by side with other work on the machine. The setup is the one described above, with seed 21, and every run compared every record with the model (98 records at full load and 22 at 25% occupancy). ``bmcd_post``, ``bmcd_pfb`` and ``bmcd_tmon`` were not rerun, because their bench builds take 40 to 150 minutes each, so no block sum of this RTL exists and the ratio of the block is not measured. Figures are dynamic power in mW.
 
-.. list-table:: Dynamic power of the rerun units, RTL of ``40d1b44``
+The figures of this release come from two ``make power`` runs on RTL that differs only where the last column says. The first ran ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr`` and ``bmcd_rpt`` as one group, ``bmcd_soft`` alone and ``bmcd_vv`` alone on the RTL of commit ``40d1b44``, side by side with other work. The second ran ``bmcd_tmon`` and ``bmcd_csr`` as one group, then ``bmcd_pfb`` alone, on a copy of commit ``aa6c0f0``, and ``bmcd_post`` alone on a second copy beside it (``POWER_GROUPS``, separate ``BUILD_DIR``), with test runs of other work on the machine. The RTL of these units did not change between the two commits, except one line of ``bmcd_csr`` (``check_error`` for checker reads only), and ``bmcd_csr`` gave the same figures in both runs (1.485 / 1.454 mW). The setup is the one described above, with seed 21, and every run passed its top-level test with the unit as a netlist. The runs of the second set compared 62 records with the model at full load and 15 at 25% occupancy, and each stopped at the end of the activity window without a drain. Figures are dynamic power in mW.
+
+
+.. list-table:: Dynamic power per unit, ``make power``
    :header-rows: 1
+
 
    * - Unit
      - Full load
      - 25% occupancy
      - Ratio
      - 25%: sequential, combinational, clock, macro
-     - Previous full / 25% (``c95830f``)
+     - RTL of commit
+
    * - ``bmcd_in``
      - 0.537
      - 0.525
      - 0.98
      - 0.240, 0.285, 0.000, 0.000
-     - 0.537 / 0.525
+     - ``40d1b44``
+
+   * - ``bmcd_pfb``
+     - 8.261
+     - 8.235
+     - 1.00
+     - 1.780, 6.146, 0.310, 0.000
+     - ``aa6c0f0``
+
    * - ``bmcd_fft``
      - 3.046
      - 2.972
      - 0.98
      - 0.752, 2.129, 0.091, 0.000
-     - 3.030 / 3.015
-   * - ``bmcd_plan``
-     - 0.057
-     - 0.056
-     - 0.99
-     - 0.031, 0.004, 0.021, 0.000
-     - 1.156 / 1.169
-   * - ``bmcd_csr``
-     - 1.485
-     - 1.454
-     - 0.98
-     - 0.366, 0.337, 0.032, 0.720
-     - 6.128 / 6.100
-   * - ``bmcd_rpt``
-     - 0.022
-     - 0.015
-     - 0.67
-     - 0.010, 0.001, 0.004, 0.000
-     - 0.242 / 0.239
-   * - ``bmcd_soft``
-     - 4.896
-     - 1.197
-     - 0.24
-     - 0.154, 0.170, 0.039, 0.835
-     - 6.872 / 2.552
+     - ``40d1b44``
+
+   * - ``bmcd_post``
+     - 25.726
+     - 6.560
+     - 0.26
+     - 1.393, 0.876, 0.237, 4.056
+     - ``aa6c0f0``
+
    * - ``bmcd_vv``
      - 21.082
      - 5.270
      - 0.25
      - 1.115, 0.507, 0.208, 3.441
-     - 24.253 / 11.632
+     - ``40d1b44``
 
-The coefficient memory of ``bmcd_csr`` moved from seven narrow macros to one wide macro and the idle flop banks are gated, which took the unit from 6.13 to 1.48 mW, close to the Liberty estimate above. The gates of ``bmcd_plan`` and ``bmcd_rpt`` leave them below 0.06 mW. ``bmcd_soft`` now follows occupancy with a ratio of 0.24, and ``bmcd_vv`` with 0.25, below the 0.35 aimed at, because its flops fell from 7.66 to 1.11 mW at 25% occupancy. Its context macros are unchanged at 13.98 and 3.44 mW. The hold of idle bins in the last stage of ``bmcd_fft`` saves only 0.07 mW at 25% occupancy, because the stage is a small part of the unit and the other stages combine bins of several slots.
+   * - ``bmcd_soft``
+     - 4.896
+     - 1.197
+     - 0.24
+     - 0.154, 0.170, 0.039, 0.835
+     - ``40d1b44``
 
-Taken together with the previous figures of ``bmcd_post``, ``bmcd_pfb`` and ``bmcd_tmon`` (``c95830f``), which predate this release's gates in ``bmcd_post`` and ``bmcd_pfb``, the units would sum to 68.048 mW at full load and 30.005 mW at 25% occupancy, a ratio of 0.441. That sum mixes two RTL versions and is not a measurement of the block.
+   * - ``bmcd_tmon``
+     - 0.301
+     - 0.208
+     - 0.69
+     - 0.146, 0.056, 0.006, 0.000
+     - ``aa6c0f0``
+
+   * - ``bmcd_rpt``
+     - 0.022
+     - 0.015
+     - 0.67
+     - 0.010, 0.001, 0.004, 0.000
+     - ``40d1b44``
+
+   * - ``bmcd_plan``
+     - 0.057
+     - 0.056
+     - 0.99
+     - 0.031, 0.004, 0.021, 0.000
+     - ``40d1b44``
+
+   * - ``bmcd_csr``
+     - 1.485
+     - 1.454
+     - 0.98
+     - 0.366, 0.337, 0.032, 0.720
+     - ``aa6c0f0``
+
+   * - Block
+     - 65.413
+     - 26.493
+     - 0.405
+     -
+     -
+
+   * - Front end (``bmcd_in``, ``bmcd_pfb``, ``bmcd_fft``)
+     - 11.844
+     - 11.732
+     - 0.99
+     -
+     -
+
+
+The block draws 65.413 mW at full load and 26.493 mW at 25% occupancy, a ratio of 0.405, so use case 4 meets its target of 0.45. The sum is taken by hand from the table, because ``make power`` sums only the units of one build folder, and the two runs used three. The front end draws 11.844 mW, 18.1% of full load, within the architecture's budget of 27%, and does not follow occupancy. Against the previous block figure (commit ``c95830f``, 79.141 / 43.747 mW, 0.553) the block lost 13.7 mW at full load and 17.3 mW at 25% occupancy.
+
+
+Most of the saving at 25% occupancy comes from the clock gates. ``bmcd_post`` fell from 9.958 to 6.560 mW with its flops from 3.641 to 1.393 mW and its macros from 5.108 to 4.056 mW, since the corner turn now skips idle slots. ``bmcd_vv`` fell from 11.632 to 5.270 mW and ``bmcd_csr`` from 6.100 to 1.454 mW. The operand holds of ``bmcd_pfb`` saved 0.12 mW at both loads. The context macros of ``bmcd_post`` and ``bmcd_vv`` (4.06 and 3.44 mW at 25% occupancy) and the front end (11.73 mW) are now most of the 25% figure.
+
+
+Since these runs the RTL changed in three places. ``bmcd_rpt`` gates ``m_report_tvalid`` with ``rst_n`` (one AND gate), ``bmcd_post`` ends a slot's flush debt at its flush block (a few gates per lane and a 64-bit term in the debt register's enable), and ``bmcd_pre`` of build A has clock gates. None of the build S changes was measured again. ``bmcd_pre`` has never been measured, because ``POWER_BUILD=a`` was not run, so the block figure is for build S. The bench builds took 2 hours 8 minutes for ``bmcd_post``, 39 minutes for ``bmcd_tmon`` with ``bmcd_csr`` and 27 minutes for ``bmcd_pfb`` in Verilator, and each pair of runs 4 to 7 minutes.
 
 Continuous integration
 ^^^^^^^^^^^^^^^^^^^^^^

@@ -16,10 +16,8 @@ Targets not yet measured or not met
 
    * - Target
      - Status
-   * - Use case 4, dynamic power at 25% occupancy at most 45% of full load (``make power``)
-     - Not measured for this release's RTL as a block. The last block figure is 55.3% (79.141 mW at full load, 43.747 mW at 25% occupancy, RTL of commit ``c95830f``), a miss. Since then every unit that must follow occupancy has its flop banks behind clock gates (``bmcd_vv``, ``bmcd_post``, ``bmcd_soft``, ``bmcd_plan``, ``bmcd_csr``, ``bmcd_rpt``), the coefficient memory reads one wide macro instead of seven, and slot enables one unit earlier let the corner turn of ``bmcd_post`` and the last stage of ``bmcd_fft`` skip idle slots. ``make power`` reran on this RTL for ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr``, ``bmcd_rpt``, ``bmcd_soft`` and ``bmcd_vv`` (implementation notes): ``bmcd_csr`` fell from 6.13 to 1.48 mW, ``bmcd_plan`` from 1.16 to 0.06 mW and ``bmcd_soft`` from 6.87 / 2.55 to 4.90 / 1.20 mW, and ``bmcd_vv`` from 24.25 / 11.63 to 21.08 / 5.27 mW. ``bmcd_post``, ``bmcd_pfb`` and ``bmcd_tmon`` were not rerun, because their bench builds take up to two and a half hours, so whether the block meets 45% is not known. A sum with their previous figures gives 30.005 mW against 68.048 mW, 44.1%, with the front end at 17.6% of full load, but it mixes two RTL versions and is not a measurement of the block. The figures are for build S. ``bmcd_pre`` of build A now has its flop banks behind clock gates as ``bmcd_vv`` does (build A demodulator description, section Clock gating), but build A power has never been measured and ``bmcd_pre`` was not synthesized with its gates (``POWER_BUILD=a`` builds its bench, which was not run).
    * - Netlist checks (``make gate``)
-     - The reset check passed on the whole netlists of builds S and A of the previous release's RTL (commit ``7c2e9cf``), and was not rerun on this release's clock gates. The traffic check runs unit by unit inside the RTL top level, through ``make power``. On this release's RTL ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr``, ``bmcd_rpt``, ``bmcd_soft`` and ``bmcd_vv`` passed it with every record compared, and the other units of build S passed it on the RTL of commit ``c95830f``. ``bmcd_pre`` of build A has not run as a netlist. ``POWER_BUILD=a`` now builds that bench, but it was not run. The whole netlist has never been simulated in one traffic run, because a Verilator build of it does not fit in memory (implementation notes).
+     - The reset check passed on the whole netlists of builds S and A of the previous release's RTL (commit ``7c2e9cf``), and was not rerun on this release's clock gates. The traffic check runs unit by unit inside the RTL top level, through ``make power``. Every unit of build S passed it on this release's RTL: ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_rpt``, ``bmcd_soft`` and ``bmcd_vv`` on commit ``40d1b44``, ``bmcd_csr``, ``bmcd_tmon``, ``bmcd_pfb`` and ``bmcd_post`` on commit ``aa6c0f0``. The later changes of ``bmcd_rpt`` (``m_report_tvalid`` held low in reset) and ``bmcd_post`` (flush debt) have not run as netlists. ``bmcd_pre`` of build A has not run as a netlist (``POWER_BUILD=a`` was not run). The whole netlist has never been simulated in one traffic run, because a Verilator build of it does not fit in memory (implementation notes).
    * - Whole-block timing (``make synth``)
      - Builds S and A met 3,051 ps with +792.1 and +717.6 ps on the previous release's RTL (commit ``7c2e9cf``). This release added clock gates and their enables in most units, ``plan_slot_enable_early`` and ``slot_idle`` between ``bmcd_plan``, ``bmcd_csr``, ``bmcd_fft`` and ``bmcd_post``, and a new coefficient macro, and neither build has been synthesized whole since. Each unit of build S synthesized alone for ``make power`` meets the clock at the slow corner. Worst setup slack on the RTL of commit ``40d1b44``: ``bmcd_fft`` +1,047, ``bmcd_plan`` +1,357, ``bmcd_rpt`` +842, ``bmcd_soft`` +861, ``bmcd_vv`` +1,065 ps. On the RTL of commit ``aa6c0f0``: ``bmcd_in`` +816.3, ``bmcd_csr`` +1,431.0, ``bmcd_post`` +1,179.4, ``bmcd_pfb`` +1,347.4, ``bmcd_tmon`` +842.5 ps. ``bmcd_pre`` was not synthesized with its clock gates, and ``bmcd_post`` not with the flush-debt fix that came after ``aa6c0f0``.
    * - Unit layouts (``make pnr``)
@@ -52,6 +50,8 @@ Limitations
      - The token waits for a free input cycle and is dropped by the next beat of its slot. Both outcomes need a slot that a force or a re-lock has cut off, and the first also needs the re-lock's abort marker to arrive while the token waits (demodulator descriptions, section Silent slots).
    * - ``bmcd_monitor_checker`` expects every planned synchronization burst in its terminal's timing report and does not follow late beats.
      - Late beats need a period shorter than the drain rule, which the checker does not follow either. The report scoreboard checks them against the report model and ``RPT_LATE``. ``top_s`` ``drain_edge_ts0``, whose four frame 1 beats are late, ends before the checker expects the reports of that period.
+   * - The figure of use case 4 (40.5%, ``make power``) is the sum of two runs on RTL that differs in one line of ``bmcd_csr``, and it is for build S only. ``bmcd_rpt`` and ``bmcd_post`` changed slightly after the runs, and ``bmcd_pre`` of build A has never been measured.
+     - ``make power`` sums one build folder, and the bench builds of the three largest units take 30 minutes to over 2 hours each, so the units ran in two sets of runs. ``bmcd_csr`` gave the same figure in both. The later changes add a few gates (implementation notes, Power of this release). ``POWER_BUILD=a`` builds the bench of ``bmcd_pre``, which was not run.
 
 Model limits
 ------------

@@ -21,7 +21,7 @@ APB4 --> bmcd_csr (registers, counters, interrupts, plan, coefficient and termin
 | `bmcd_plan`, `bmcd_csr` | Built, designer benches and top-level tests | `dv/smoke/plan`, `dv/smoke/csr`, `dv/top_s`, `dv/top_a` |
 | `bmcd_top` | Builds S and A lint and elaborate clean and run their top-level tests in one class-based environment | `dv/smoke/top`, `dv/top_s`, `dv/top_a`, `dv/top_loop` |
 
-Everything that is not yet built, not yet measured or not yet meeting its figure is listed in [doc/known_issues.rst](doc/known_issues.rst). Whole-block timing, partial-load power and most of the unit layouts are among them.
+Everything that is not yet built, not yet measured or not yet meeting its figure is listed in [doc/known_issues.rst](doc/known_issues.rst). Whole-block timing and the netlist reset check on this release's RTL, and most of the unit layouts, are among them.
 
 ## Features
 
@@ -64,8 +64,8 @@ Targets are the requirements' figures. Each figure names the make target and the
 | Front-end dynamic power at full load, estimate with activity on ports and clock gates only | none set alone; the architecture budgets the front end at about 27% of the block | `bmcd_in` 5.0, `bmcd_pfb` 35.1, `bmcd_fft` 36.1, together 76.2 mW, against 117.3 mW before the previous release's front-end changes, and not rerun since. OpenSTA propagates the activity of every other net, so only the relative cut is meaningful. The gate-level figures below are far lower | `make synth-frontend` |
 | Unit layout, every net routed, no DRC, no negative slack at WC and BC | every unit | `bmcd_in` only (previous release): 9,291 cells, setup +1,482.5 / +2,104.5 ps and hold +32.2 / +20.2 ps at WC / BC, no violation. `bmcd_plan` stopped in detailed routing after 2 hours 20 minutes with about 1,900 violations left, other units not run | `make pnr` |
 | Netlist from unknown state in Icarus, whole block | every control output known and low at the end of reset, `ID` read back | builds S and A pass (958,565 and 1,013,237 cells, 4 minutes each) | `make gate` with `RESET_ONLY=1`, and `GATE_BUILD=a` |
-| One top-level test on the synthesized netlist | passes | each unit of build S as its own netlist inside the RTL top level, every record compared with the model, at 64 and 16 busy slots: `bmcd_in`, `bmcd_fft`, `bmcd_plan`, `bmcd_csr`, `bmcd_rpt`, `bmcd_soft` and `bmcd_vv` on this release's RTL (commit `40d1b44`), the other units on the RTL of commit `c95830f`; `bmcd_pre` not run; the whole netlist does not fit one Verilator build | `make power` |
-| Dynamic power at 25% slot occupancy against full load, activity from gate-level runs of each unit inside an RTL top level | at most 45% | Not measured as a block on this release's RTL. Rerun units, full / 25% in mW (RTL of commit `40d1b44`): `bmcd_in` 0.537 / 0.525, `bmcd_fft` 3.046 / 2.972, `bmcd_plan` 0.057 / 0.056, `bmcd_csr` 1.485 / 1.454, `bmcd_rpt` 0.022 / 0.015, `bmcd_soft` 4.896 / 1.197, `bmcd_vv` 21.082 / 5.270. `bmcd_post`, `bmcd_pfb` and `bmcd_tmon` were not rerun; their last figures (commit `c95830f`, before this release's gates in `bmcd_post` and `bmcd_pfb`) are 28.246 / 9.958, 8.376 / 8.350 and 0.301 / 0.208. Summed with those older figures the units give 30.005 / 68.048 mW, 44.1%, which mixes two RTL versions and is no block figure. The last block figure, 55.3% on commit `c95830f`, missed the target. Details in the implementation notes and known issues | `make power` |
+| One top-level test on the synthesized netlist | passes | each unit of build S as its own netlist inside the RTL top level, at 64 and 16 busy slots, with the records complete at the end of the activity window compared with the model: `bmcd_in`, `bmcd_fft`, `bmcd_plan`, `bmcd_rpt`, `bmcd_soft` and `bmcd_vv` on the RTL of commit `40d1b44`, `bmcd_csr`, `bmcd_tmon`, `bmcd_pfb` and `bmcd_post` on that of commit `aa6c0f0`; the later small changes of `bmcd_rpt` and `bmcd_post` and `bmcd_pre` of build A not run; the whole netlist does not fit one Verilator build | `make power` |
+| Dynamic power at 25% slot occupancy against full load, activity from gate-level runs of each unit inside an RTL top level | at most 45% | 40.5%: 65.413 mW at full load, 26.493 mW at 25% occupancy, build S, summed over two runs (`bmcd_in`, `bmcd_fft`, `bmcd_plan`, `bmcd_rpt`, `bmcd_soft`, `bmcd_vv` on commit `40d1b44`; `bmcd_csr`, `bmcd_tmon`, `bmcd_pfb`, `bmcd_post` on commit `aa6c0f0`). Front end 11.844 mW, 18.1% of full load. Per-unit table and the small RTL changes since in the implementation notes | `make power` |
 | CI time of `.ci/run` on 8 cores | about 30 minutes | not measured on an idle machine. On this machine, shared with a power run and a second test run, the test stage alone took 79 minutes (273 passed, 0 failed); the stages are listed in the implementation notes. The previous release took 38 minutes on the CI machine | `.ci/run` |
 
 Both `make synth` runs used the final RTL of this release. The `bmcd_in` layout ran on the previous release's RTL. The use cases and figures that are not yet measured or not yet met are listed in [doc/known_issues.rst](doc/known_issues.rst).
