@@ -1169,7 +1169,7 @@ On ``36c2b2c`` ``frequency_release`` failed: every record matched the model, but
 
 DE-8PSK at rate code 2 loses 1.59 dB, about 1 dB more than at rate code 0, with the same relative residual frequency. It is within its limit, and the cause has not been looked into.
 
-The test ``rate_edge`` stopped in its first build A run because its plan without the guard kept the build S time slot, which holds no preamble burst at rate code 1. The time slot is now widened like the others, and the test passes (980 records, all compared with the model, on commit ``57e4b8a``). The soft records are scored, and the timing reports of build A are not yet compared with a model.
+The test ``rate_edge`` stopped in its first build A run because its plan without the guard kept the build S time slot, which holds no preamble burst at rate code 1. The time slot is now widened like the others, and the test passes (980 records, all compared with the model, on commit ``773fee8``). The soft records are scored, and the timing reports of build A are not yet compared with a model.
 
 Formal
 ------
