@@ -500,40 +500,37 @@ Since these runs the RTL changed in three places. ``bmcd_rpt`` gates ``m_report_
 Continuous integration
 ^^^^^^^^^^^^^^^^^^^^^^
 
-``.ci/run`` installs its packages and a Python environment, then runs ``make lint elab test formal coverage mutants`` in one call. The stages below were timed on a clean clone of commit ``6914086`` with an empty ``HOME``, on this 8-core machine, while a ``make power`` run and a second test run of ``top_s`` and ``top_a`` shared it (load average 12 to 20), so they are longer than on an idle machine. The previous release's run took 38 minutes on the CI machine.
+``.ci/run`` installs its packages and a Python environment, then runs ``make lint elab test formal coverage mutants`` in one call. The stages below were timed on a clean clone of commit ``4b02604`` with an empty ``HOME`` and the default ``PARALLEL`` of 8, on this 8-core machine with no other job running. The whole run took 52 minutes, above the aim of about 30 minutes and below the limit of 60.
 
-.. list-table:: Stages of one ``.ci/run``, shared machine
+.. list-table:: Stages of one ``.ci/run``
    :header-rows: 1
 
    * - Stage
      - Time
      - Result
-   * - Packages and Python environment
-     - 42 s
-     - Installed
-   * - ``make lint`` (Verilator and slang, builds S and A)
-     - 47 s
+   * - Packages, Python environment and ``make lint`` (Verilator, slang and the register header)
+     - 64 s
      - Clean
    * - ``make elab`` (Yosys, builds S and A)
-     - 45 s
+     - 31 s
      - Clean
    * - Fixed-point model and table checks
-     - 12 s
+     - 9 s
      - Passed
    * - ``make test``, built with coverage for ``make coverage``
-     - 79 min
-     - 273 passed, 0 failed
+     - 22 min
+     - 285 passed, 0 failed
    * - ``make formal``
-     - 7 s
+     - 6 s
      - 6 of 6 proofs
    * - ``make coverage`` (merge and report)
-     - 8 s
-     - 99.45% lines, 98.92% branches, 30 of 32 cover points and 2 at unit level
-   * - ``make mutants`` (76 rows, 4 at a time)
-     - more than 33 min, not finished when this was written
-     - 48 of 76 rows done: 43 killed, 3 proved equivalent, rows 22 and 28 survived as waived
+     - 7 s
+     - 99.42% lines, 98.65% branches, 30 of 32 cover points and 2 at unit level
+   * - ``make mutants`` (89 rows, 8 at a time)
+     - 28 min
+     - 84 killed, 3 proved equivalent by eqy, rows 22 and 28 survived as waived
 
-The benches that the later commits touched (``top_s``, ``top_a``, ``unit/post``, ``unit/post/lead4``, ``unit/tmon``, ``model/check`` and ``model/slot/check``) were run again on the final commit without coverage, 108 passed and none failed. The test stage is dominated by the top-level tests of build A (``plan_rewrite`` and ``bad_input`` took 17 and 19 minutes under this load, against a time-out of 20 minutes per test) and by the coverage instrumentation, which every bench carries when test and coverage run together.
+``scripts/run_tests.sh`` stops a test after ``TEST_TIMEOUT`` seconds (3,600 by default). This limit only guards against a hung process, because every testbench ends on its own cycle watchdog, and it was raised from 1,200 s after ``top_a`` ``bad_input`` reached 1,200 s on a heavily loaded machine. In the run above the longest test took 324 s (``top_a`` ``bad_input``).
 
 Nearly all of the test stage is spent in the tests of ``top_s`` and ``top_a``. A ``perf record`` profile of ``top_s`` ``full_load`` on a build without coverage put about 38% of the run in the evaluation of the RTL and its checkers, 19% in the trigger evaluation of the Verilator scheduler and 15% to 20% in the beam model of the testbench, which took about a quarter of ``top_a`` ``full_load``. The reference model, the scoreboards and the drivers took a few percent together, spread over many functions, none above 0.4%. The beam model summed the pulses of every active burst in every cycle, reading the taps and symbols from dynamic arrays, which Verilator keeps in a deque, through a class handle that it copies at every access. Each burst now copies its taps and symbols into fixed arrays when it goes on the beam (``bmcd_voice``), and the sum runs over them with the same products in the same order, so every beam sample is unchanged.
 
@@ -587,4 +584,4 @@ The beam change also applies to ``top_stim`` and ``model/slot/check``. All 11 of
 
 Verilator compiles the model at ``-Os`` unless told otherwise. ``scripts/run_tests.sh`` now compiles the benches that hold the whole block (``top_s``, ``top_a``, ``smoke/top`` and ``top_loop``) at ``-O2`` (``OPT_FAST``), and the other benches keep ``-Os``, because their tests are shorter than their builds (``model/slot/check`` builds in 67 s and runs each test in 4 to 18 s). The two coverage builds of ``top_s`` in the table are built as ``make test`` builds them for ``make coverage``, and their runs wrote the same coverage file, byte for byte. The ``top_s`` coverage build took 279 s at ``-Os`` and 391 s at ``-O2``, and the build without coverage 406 s and 776 s. These builds did not run side by side (load average 9 to 15), so the ratio of their times is rough. ``top_a`` ``full_load`` on a build at ``-O2`` without coverage printed the same results as before the change.
 
-``scripts/run_tests.sh`` also queues the tests of a bench ahead of the waiting tests of every bench listed before it, so the tests of ``top_s`` and ``top_a`` no longer wait behind unit tests whose builds ended earlier. ``bad_input`` and ``plan_rewrite``, the longest tests of ``top_a`` in the run above, are listed first in its ``tests.txt``. ``make mutants`` runs one row per core unless ``MUTANT_JOBS`` is set. None of these changes alters a stimulus, a seed or a check, and none was timed as a whole stage. No ``.ci/run`` and no ``make test`` ran after them, so the time of the whole suite is not measured.
+``scripts/run_tests.sh`` also queues the tests of a bench ahead of the waiting tests of every bench listed before it, so the tests of ``top_s`` and ``top_a`` no longer wait behind unit tests whose builds ended earlier. ``bad_input`` and ``plan_rewrite``, the longest tests of ``top_a`` in an earlier run on a loaded machine, are listed first in its ``tests.txt``. ``make mutants`` runs one row per core unless ``MUTANT_JOBS`` is set. None of these changes alters a stimulus, a seed or a check. The stage times in the table above were measured with all of them in place.
