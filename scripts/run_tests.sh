@@ -27,6 +27,7 @@ FIRST_FAIL=1  skip the remaining tests once one has failed
 TEST_TIMEOUT  seconds per test (3600), a guard against a hung process only,
               since every testbench ends on its own cycle watchdog
 TEST_ONLY     run only the tests of these names, separated by spaces
+BUILD_LOCK    lock file that whole-block builds hold, so that checkouts take turns
 OPT_FAST      C++ optimization of the benches that hold the whole block (-O2)
 EOF
   exit 2
@@ -58,7 +59,7 @@ flat_files() {
 
 # Build one bench, the status goes to a file
 build_bench() {
-  local bench=$1 out top extra=() start whole=0
+  local bench=$1 out top extra=() lock=() start whole=0
   out=$out_root/$(bench_name "$bench")
   top=$(cat "$root/dv/$bench/top.txt")
   mkdir -p "$out"
@@ -71,6 +72,8 @@ build_bench() {
   # compile, while the short tests of the unit benches would lose by it.
   if [ "$whole" = 1 ]; then
     extra=(-MAKEFLAGS "OPT_FAST=${OPT_FAST:--O2}")
+    # Hold BUILD_LOCK, where set, so that whole-block builds of several checkouts queue
+    [ -n "${BUILD_LOCK:-}" ] && lock=(flock "$BUILD_LOCK")
   fi
   if [ "$coverage" = 1 ]; then
     # Split the evaluation functions, because gcc takes about twenty minutes on
@@ -79,7 +82,7 @@ build_bench() {
     [ "$whole" = 1 ] && extra+=(dv/coverage/bmcd_cover_points.sv)
   fi
   # shellcheck disable=SC2086
-  if (cd "$root" && verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  if (cd "$root" && "${lock[@]}" verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     -O2 --x-assign unique --x-initial unique -Irtl/common ${VERILATOR_EXTRA:-} "${extra[@]}" \
     --top-module "$top" -f "dv/$bench/files.f" \
     --Mdir "$out/obj" -o "V$top" --build-jobs "${JOBS:-4}" >"$out/build.log" 2>&1); then
