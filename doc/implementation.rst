@@ -92,7 +92,7 @@ The ``make power`` figures below were not rerun with this change.
 Results
 -------
 
-Synthesis of builds S and A (``make synth``, slow corner, 3,051 ps, data pins only) ran side by side on the final RTL of this release. Cells include the macros, and area includes the macro area. Each build took 36 minutes in Yosys and peaked at 2.6 GB.
+Synthesis of builds S and A (``make synth``, slow corner, 3,051 ps, data pins only) ran side by side on the final RTL of this release (commit ``c633830``), with nothing else heavy on the machine. Cells include the macros, and area includes the macro area. Yosys took 25 minutes for build S and 27 for build A, OpenSTA one minute each, and the largest process peaked at 3.1 GB.
 
 .. list-table::
    :header-rows: 2
@@ -117,105 +117,105 @@ Synthesis of builds S and A (``make synth``, slow corner, 3,051 ps, data pins on
      - Slack (ps)
    * - ``bmcd_in``
      - 8,224
-     - 993
+     - 992
      - 0
      - +792.1
      - 8,224
-     - 993
+     - 992
      - 0
      - +792.1
    * - ``bmcd_pfb``
-     - 202,717
-     - 28,100
+     - 206,380
+     - 28,395
      - 0
-     - +1,371.7
-     - 202,804
-     - 28,101
+     - +1,354.0
+     - 206,071
+     - 28,372
      - 0
-     - +1,371.7
+     - +1,354.0
    * - ``bmcd_fft``
-     - 42,003
-     - 5,463
+     - 44,115
+     - 5,662
      - 0
      - +1,047.5
-     - 42,003
-     - 5,463
+     - 44,115
+     - 5,662
      - 0
      - +1,047.5
    * - ``bmcd_post``
-     - 226,682
-     - 40,516
+     - 218,597
+     - 39,699
      - 104
-     - +1,193.8
-     - 226,858
-     - 40,521
+     - +1,203.6
+     - 218,475
+     - 39,713
      - 104
-     - +1,200.3
+     - +1,206.0
    * - ``bmcd_vv`` / ``bmcd_pre``
-     - 151,174
-     - 24,394
+     - 152,318
+     - 24,421
      - 72
-     - +1,124.6
-     - 206,733
-     - 31,566
+     - +1,150.8
+     - 207,539
+     - 31,582
      - 70
-     - +717.6
+     - +513.6
    * - ``bmcd_tmon``
-     - 163,620
-     - 18,772
+     - 164,086
+     - 18,725
      - 0
-     - +873.1
-     - 162,008
-     - 18,672
+     - +771.5
+     - 164,222
+     - 18,725
      - 0
-     - +873.1
+     - +771.5
    * - ``bmcd_soft``
-     - 74,250
-     - 65,714
+     - 65,471
+     - 64,848
      - 32
-     - +1,394.0
-     - 74,250
-     - 65,714
+     - +1,348.4
+     - 65,369
+     - 64,848
      - 32
-     - +1,384.9
+     - +1,336.6
    * - ``bmcd_rpt``
-     - 30,790
-     - 57,505
+     - 30,840
+     - 57,513
      - 16
      - +844.6
-     - 30,790
-     - 57,505
+     - 30,840
+     - 57,513
      - 16
      - +844.6
    * - ``bmcd_plan``
-     - 28,430
-     - 3,905
+     - 35,744
+     - 4,696
      - 0
-     - +1,637.5
-     - 28,892
-     - 3,954
+     - +1,621.0
+     - 35,758
+     - 4,707
      - 0
-     - +1,637.5
+     - +1,626.0
    * - ``bmcd_csr``
-     - 30,675
-     - 17,718
-     - 11
-     - +1,450.3
-     - 30,675
-     - 17,718
-     - 11
-     - +1,450.3
+     - 33,337
+     - 19,316
+     - 5
+     - +1,430.2
+     - 33,337
+     - 19,316
+     - 5
+     - +1,430.2
    * - Block
-     - 958,565
-     - 263,208
-     - 235
-     - +792.1
-     - 1,013,237
-     - 270,347
-     - 233
-     - +717.6
+     - 959,112
+     - 264,441
+     - 229
+     - +771.5
+     - 1,013,950
+     - 271,599
+     - 227
+     - +513.6
 
-No endpoint fails in either build. The worst path of build S lies inside ``bmcd_in`` (``in/_9522_`` to ``in/_9553_``), and that of build A in lane 1 of ``bmcd_pre``, from its beat queue into its front end. The window context RAM controls of ``bmcd_vv`` now come from flops, as those of ``bmcd_pre`` do, which took ``bmcd_vv`` from -236.9 ps in the previous release to +1,124.6 ps. The stage costs one cycle at each slot change, and the demodulator description gives the beat schedule that follows. The figures of ``bmcd_soft`` include its record queue of 384 places in two banks, and those of ``bmcd_post`` its erasure path for descriptors of slots forced off.
+No endpoint fails in either build, and the total negative slack is 0 in both. The worst path of build S lies inside ``bmcd_tmon``, from its job sequencer into the CORDIC (``tmon/jobs/_8476_`` to ``tmon/jobs/cordic/_17621_``), and that of build A in lane 1 of ``bmcd_pre``, from its beat queue into its front end. Against the previous release, the clock gates of ``bmcd_pre`` and their enables took its slack from +717.6 to +513.6 ps. The window context RAM controls of ``bmcd_vv`` come from flops, as those of ``bmcd_pre`` do, which took ``bmcd_vv`` from -236.9 ps before the stage to +1,150.8 ps. The stage costs one cycle at each slot change, and the demodulator description gives the beat schedule that follows. The figures of ``bmcd_soft`` include its record queue of 384 places in two banks, and those of ``bmcd_post`` its erasure path for descriptors of slots forced off.
 
 Layout results (``make pnr``) are given per unit. Runtime is wall time on a shared machine. No layout ran in this release.
 
@@ -248,7 +248,7 @@ The other units have not been laid out yet. The flow needs about 18 GB for 60,00
 Gate-level simulation
 ^^^^^^^^^^^^^^^^^^^^^
 
-The reset check of ``make gate`` passed on the build S netlist of the synthesis above (``RESET_ONLY=1 scripts/gate.sh``, 958,565 cells). Every control output was known and low at the end of reset and known in every later cycle, and ``ID`` read 0x424D4344 without PSLVERR. The Icarus compile and run took 4 minutes. The macro models warn at the first clock edge, before reset has reached their enables, that their contents are lost, which is expected from an unknown start. The same check passed on the build A netlist (``GATE_BUILD=a RESET_ONLY=1 scripts/gate.sh``, 1,013,237 cells), also in 4 minutes.
+The reset check of ``make gate`` passed on the build S netlist of the synthesis above (``RESET_ONLY=1 make gate``, 959,112 cells), with nothing else heavy on the machine. Every control output was known and low at the end of reset and known in every later cycle, and ``ID`` read 0x424D4344 without PSLVERR. The Icarus compile and run took 4 minutes 17 seconds and peaked at 10.2 GB. The macro models warn at the first clock edge, before reset has reached their enables, that their contents are lost, which is expected from an unknown start. The same check passed on the build A netlist (``GATE_BUILD=a RESET_ONLY=1 make gate``, 1,013,950 cells) in 4 minutes 49 seconds at 10.8 GB.
 
 The whole netlist has never been simulated in one traffic run. Verilator parses every module of the files it is given, so a build of the 112 MB netlist takes more than 6 GB before it elaborates the smallest unit, and a build of one unit with a netlist of 200,000 cells takes up to 6 GB and 40 to 130 minutes. The traffic check is therefore run unit by unit, by the runs of ``make power``: each unit of build S runs as its own netlist inside the RTL top level, at 64 and at 16 busy slots, and the bench compares the records that are complete at the end of the activity window with the reference model. All ten units of build S have passed such a run on this release's RTL, in the runs of `Power of this release`_: ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_rpt``, ``bmcd_soft`` and ``bmcd_vv`` on commit ``40d1b44`` (98 records compared at full load and 22 at 25% occupancy), ``bmcd_csr``, ``bmcd_tmon``, ``bmcd_pfb`` and ``bmcd_post`` on commit ``aa6c0f0`` (62 and 15, with the bench of that commit). The changes after these commits in ``bmcd_rpt`` and ``bmcd_post`` have not run as netlists. ``bmcd_pre`` of build A has not run as a netlist either, because ``POWER_BUILD=a`` was not run.
 

@@ -17,9 +17,7 @@ Targets not yet measured or not met
    * - Target
      - Status
    * - Netlist checks (``make gate``)
-     - The reset check passed on the whole netlists of builds S and A of the previous release's RTL (commit ``7c2e9cf``), and was not rerun on this release's clock gates. The traffic check runs unit by unit inside the RTL top level, through ``make power``. Every unit of build S passed it on this release's RTL: ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_rpt``, ``bmcd_soft`` and ``bmcd_vv`` on commit ``40d1b44``, ``bmcd_csr``, ``bmcd_tmon``, ``bmcd_pfb`` and ``bmcd_post`` on commit ``aa6c0f0``. The later changes of ``bmcd_rpt`` (``m_report_tvalid`` held low in reset) and ``bmcd_post`` (flush debt) have not run as netlists. ``bmcd_pre`` of build A has not run as a netlist (``POWER_BUILD=a`` was not run). The whole netlist has never been simulated in one traffic run, because a Verilator build of it does not fit in memory (implementation notes).
-   * - Whole-block timing (``make synth``)
-     - Builds S and A met 3,051 ps with +792.1 and +717.6 ps on the previous release's RTL (commit ``7c2e9cf``). This release added clock gates and their enables in most units, ``plan_slot_enable_early`` and ``slot_idle`` between ``bmcd_plan``, ``bmcd_csr``, ``bmcd_fft`` and ``bmcd_post``, and a new coefficient macro, and neither build has been synthesized whole since. Each unit of build S synthesized alone for ``make power`` meets the clock at the slow corner. Worst setup slack on the RTL of commit ``40d1b44``: ``bmcd_fft`` +1,047, ``bmcd_plan`` +1,357, ``bmcd_rpt`` +842, ``bmcd_soft`` +861, ``bmcd_vv`` +1,065 ps. On the RTL of commit ``aa6c0f0``: ``bmcd_in`` +816.3, ``bmcd_csr`` +1,431.0, ``bmcd_post`` +1,179.4, ``bmcd_pfb`` +1,347.4, ``bmcd_tmon`` +842.5 ps. ``bmcd_pre`` was not synthesized with its clock gates, and ``bmcd_post`` not with the flush-debt fix that came after ``aa6c0f0``.
+     - The reset check passed on the whole netlists of builds S and A of this release (``RESET_ONLY=1 make gate``, commit ``c633830``). The traffic check runs unit by unit inside the RTL top level, through ``make power``. Every unit of build S passed it on this release's RTL: ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_rpt``, ``bmcd_soft`` and ``bmcd_vv`` on commit ``40d1b44``, ``bmcd_csr``, ``bmcd_tmon``, ``bmcd_pfb`` and ``bmcd_post`` on commit ``aa6c0f0``. The later changes of ``bmcd_rpt`` (``m_report_tvalid`` held low in reset) and ``bmcd_post`` (flush debt) have not run as netlists. ``bmcd_pre`` of build A has not run as a netlist (``POWER_BUILD=a`` was not run), because its bench build is a heavy job of its own (that of ``bmcd_post``, of similar size, took 2 hours 8 minutes). The whole netlist has never been simulated in one traffic run, because a Verilator build of it does not fit in memory (implementation notes).
    * - Unit layouts (``make pnr``)
      - Only ``bmcd_in`` has been laid out, on an earlier release's RTL, and it passes. No layout ran in this release. ``bmcd_plan`` (28,430 cells), ``bmcd_csr`` (30,675), ``bmcd_rpt`` (30,790) and ``bmcd_fft`` (42,003) remain to be laid out. The earlier run of ``bmcd_plan`` stopped in detailed routing after 2 hours 20 minutes with about 1,900 violations left, and its congestion and DRC reports were not kept, so the cause of the slow convergence is not yet known. Six units are above 60,000 cells after synthesis and do not fit the machine's memory, because the flow needs about 18 GB for 60,000 cells on ASAP7: ``bmcd_post`` (218,716 on the RTL of commit ``aa6c0f0``), ``bmcd_pre`` (206,733), ``bmcd_pfb`` (205,345), ``bmcd_tmon`` (162,682), ``bmcd_vv`` (151,174) and ``bmcd_soft`` (74,250).
 

@@ -25,3 +25,10 @@ export ADDER_MAP_FILE =
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
+
+# The report drain's reciprocal table (256 constants of 17 bits) reaches the
+# flow's memory check as a 4,352-bit ROM. It holds no state, so the limit is
+# raised to its size for this unit alone.
+ifeq ($(DESIGN_NAME),bmcd_rpt)
+export SYNTH_MEMORY_MAX_BITS = 4352
+endif
