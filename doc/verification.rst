@@ -462,6 +462,53 @@ The same build also passed ``plan_rewrite``, ``bad_input`` and ``strobe_faults``
 
 In ``top_a`` (``L_TS`` 88 and 83) all three pass with the seeds of its ``tests.txt``. ``plan_upset_corrected`` (41) gives 11 corrected reads and 1,372 records all compared, ``plan_upset_erasure`` (42) 14 plan-error erasures among 1,881 records all compared with ``CNT_PLAN_UNCORRECTABLE`` 18, and ``plan_upset_stall`` (43) a stall of 53,120 cycles with all 48 erased entries read inside it, 211 records after it, none dropped and 1,088 records all compared. They take 2.5 to 3.5 min each.
 
+Request clashes
+---------------
+
+The interface description gives, for requests that meet on one register, memory or burst, the cycle on which the outcome changes. The ``top_s`` tests below drive each such clash from the ports on the last cycle that gives one outcome and on the first cycle that gives the other. Where the description leaves cycles between the two bounds free, they drive the cycle just outside each bound. The expected outcome comes from the description and the model, and every record is also compared with the model bit for bit. The tests are in ``dv/top/tests/bmcd_test_interface.sv``. Each uses one plan or a pair of plans with few time slots, places every transfer with its setup phase on a chosen edge, and fails when a transfer does not start or end on the edge that the rule needs. The two tests named ``known_*`` fail and are listed in the known issues.
+
+Model
+^^^^^
+
+For these tests the chain takes three kinds of APB write at the cycle ``C`` in which PREADY ended them:
+
+* A terminal word counts for a burst whose descriptor reaches its store in cycle ``S`` when ``C`` is at or before ``S - 3``. The store is ``p + 11 + s``, so this is the bound ``p + 8 + s`` of the interface description.
+* A slot phase word counts for a block whose first tick reached the beam port less than 1,280 cycles before ``C``. This meets both bounds of the interface description and takes the latest block that the free span allows. The tests keep every tick that a record uses outside the free span, so the choice inside it changes no record.
+* ``iface_force`` turns off the check that reports force writes near a unit arrival as errors (``exact_forces``). A write then counts for a unit that arrives two or more cycles after ``C``, which is ``start(k + 1) + 115`` for block ``k``.
+
+Tests
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Test
+     - Stimulus
+     - Checks beyond the scoreboard
+   * - ``iface_cutoff``
+     - ``N_TS`` 2, 3 and 2 with ``L_TS`` 57, 38 and 57, so that every frame has the same length. The second plan is committed with ``C + 64 N_TS`` on the cutoff ``K``, using its own ``N_TS`` of 3. The third is committed with ``C + 64 N_TS + 160 = K - 1``.
+     - ``TAKEN`` read 20 cycles after ``K``: clear with ``LOCKED`` and ``PENDING`` set for the first commit, set for the second. The first commit taken at the next cutoff. ``FRAME_ACTIVE`` in every frame
+   * - ``iface_swap``
+     - Two plans, ``N_TS`` 1 with ``L_TS`` 38 and ``N_TS`` 2 with ``L_TS`` 19, swapped at every frame start for nine frames by committing the shadow right after each swap. Each swap gets one set of probes.
+     - ``FRAME_ACTIVE`` old in ``F - 1`` and new in ``F + 1``. ``LOCKED`` and ``TAKEN`` set and ``ACTIVE_BANK`` old in ``F + 1``, all changed in ``F + 2``. ``COMMIT_DONE`` and ``CNT_COMMIT_DONE`` unchanged in ``F + 2`` and changed in ``F + 3``. Writes to the shadow bank, ``FRAME_CFG`` and ``PLAN_COMMIT`` set up in ``F + 1`` refused with no effect, and a shadow write set up in ``F + 2`` accepted into the new shadow bank
+   * - ``known_reject_lock_cycle``
+     - A shadow with reserved bits set in entry 0, committed six times in one frame away from issue and the cutoff, with the scrubber stopped
+     - The first setup cycle in which ``COMMIT_REJECTED`` is seen and the first in which ``LOCKED`` reads clear, each found from two commits polled on opposite cycles, must be the same cycle after the commit. ``PENDING``, ``REJECT_CAUSE`` and ``REJECT_ENTRY`` in that read. A shadow write set up one cycle earlier is refused and one set up in that cycle is accepted
+   * - ``iface_force``
+     - ``N_TS`` 2 and ``L_TS`` 19 with a 40-symbol burst at rate code 0 in slot 5 of time slot 0 and in slot 40 of time slot 1. Slot 5 is forced off with ``C`` at ``start(k + 1) + 115`` in one frame and ``+ 116`` in the next, where block ``k`` (13) holds the newest tick of its last on-time sample. Slot 40 is forced off from reset in the first frame and from unit 10 in the second, and released at the same two offsets after the start of block 19, which holds its burst's start.
+     - Slot 5: a header-only record with cause relock at ``+ 115`` and a clean record at ``+ 116``. Slot 40: a clean record at ``+ 115`` and a header-only record with cause plan error at ``+ 116``. Clean records in the frame after
+   * - ``iface_terminal``
+     - ``N_TS`` 2 and ``L_TS`` 19 with a 16-symbol burst at rate code 2 in slot 7 of time slot 0 and slot 45 of time slot 1, each of its own terminal. The terminal words change from 0 to about 39 kHz and -29 kHz. The slot 7 write ends on ``p + 8 + s``, and the slot 45 write is set up one cycle later than a write that would end there, so it ends after ``p + 8 + s`` (the lookup in ``p + 7 + s`` can hold it). The beam carries the word that the rule gives each burst, and the scrubber is stopped.
+     - The slot 7 burst of that frame is clean with the new word and the slot 45 burst with the old one. No burst has more than two symbol errors
+   * - ``iface_phase``
+     - ``N_TS`` 2 and ``L_TS`` 19 with a 40-symbol burst at rate code 0 in slot 9 of time slot 0 and slot 41 of time slot 1. The phase word of slot 41 is written with ``C`` one cycle before its switch tick reaches the beam port, and that of slot 9 with ``C`` 1,280 cycles after the newest raw tick that its record uses (``e + 16 T + D_0``)
+     - Both bursts of that frame clean, bit exact with the new word for slot 41 and the old word for slot 9
+   * - ``known_frame_length_change``
+     - ``iface_cutoff`` with ``L_TS`` 19 for all three plans, so the frame length changes at both swaps while bursts run across the frame edges
+     - As ``iface_cutoff``
+
+
 Test plan
 ---------
 

@@ -62,6 +62,15 @@ class bmcd_chain;
   int force_word[$];
   bit [31:0] force_value[$];
   bit [31:0] forces[4];
+  // Set by tests that place force writes on the hand-over boundary on purpose
+  bit exact_forces;
+  // Terminal and slot phase words written over APB, with the edge that ends each access
+  longint term_edge[$];
+  int term_number[$];
+  int term_word[$];
+  longint phase_edge[$];
+  int phase_slot[$];
+  int phase_word[$];
   int errors;
   // Units that a lane took after its arrival because it was busy, and units replaced unprocessed,
   // as the post model counts them
@@ -171,6 +180,7 @@ class bmcd_chain;
     run_erasures = 0;
     soft_behind = 0;
     errors = 0;
+    exact_forces = 0;
     lane_waits = 0;
     lane_skips = 0;
     reset_state();
@@ -616,7 +626,7 @@ class bmcd_chain;
   // access ends two cycles before, because slot_enable registers the merged vector once.
   function void update_forces(longint arrival);
     while (force_edge.size() > 0 && force_edge[0] <= arrival + FORCE_GUARD) begin
-      if (force_edge[0] >= arrival - 2 - FORCE_GUARD) begin
+      if (!exact_forces && force_edge[0] >= arrival - 2 - FORCE_GUARD) begin
         $display("ERROR: chain: force write at edge %0d too close to the unit arriving at %0d",
                  force_edge[0], arrival);
         errors++;
@@ -627,12 +637,45 @@ class bmcd_chain;
     end
   endfunction
 
+  // Terminal word written over APB. A burst whose descriptor reaches its store in cycle S uses
+  // the writes whose PREADY came by S - 3, which is p + 8 + s of the interface description.
+  function void write_terminal(int number, int word, longint completed);
+    term_edge.push_back(completed);
+    term_number.push_back(number);
+    term_word.push_back(word);
+  endfunction
+
+  function void apply_terminals(longint edge_index);
+    while (term_edge.size() > 0 && term_edge[0] + 3 <= edge_index) begin
+      void'(term_edge.pop_front());
+      post.term_frequency[term_number.pop_front()] = term_word.pop_front();
+    end
+  endfunction
+
+  // Slot phase word written over APB. A block takes the new word when its first tick reached the
+  // beam port less than 1,280 cycles before the write's PREADY, which meets both bounds of the
+  // interface description and picks the latest block the free span allows.
+  function void write_phase(int slot, int word, longint completed);
+    phase_edge.push_back(completed);
+    phase_slot.push_back(slot);
+    phase_word.push_back(word);
+  endfunction
+
+  function void apply_phases(longint first_cycle);
+    while (phase_edge.size() > 0 &&
+           first_cycle + BMCD_TICK_POINT > phase_edge[0] - 4 * BMCD_UNIT_CYCLES) begin
+      void'(phase_edge.pop_front());
+      post.slot_phase[phase_slot.pop_front()] = phase_word.pop_front();
+    end
+  endfunction
+
   // Slot enables of a unit as the lanes sample them when it arrives. The model keeps filtering
   // every slot that is not forced off and drops the beats of the slots the lanes skip.
   function void enable_unit(bmcd_post_unit handed, longint first_cycle, longint arrival);
     bit [BMCD_SLOTS-1:0] on;
     bit [BMCD_SLOTS-1:0] off;
     update_forces(arrival);
+    apply_phases(first_cycle);
     on = {forces[1], forces[0]};
     off = {forces[3], forces[2]};
     handed.lane_enable = (plan_enable(first_cycle) | on) & ~off;
@@ -643,6 +686,7 @@ class bmcd_chain;
   // Post model up to an edge, or with every erasure still queued, and its beats onwards
   function void run_post(longint edge_index, bit all);
     bmcd_post_beat beats[2][$];
+    apply_terminals(all ? edge_index + 100000 : edge_index);
     post.advance(all ? edge_index + 100000 : edge_index, beats);
     lane_waits = post.lane_waits;
     lane_skips = post.lane_skips;
@@ -705,6 +749,12 @@ class bmcd_chain;
           void'(force_word.pop_front());
           void'(force_value.pop_front());
         end
+        term_edge.delete();
+        term_number.delete();
+        term_word.delete();
+        phase_edge.delete();
+        phase_slot.delete();
+        phase_word.delete();
         epoch++;
         reset_state();
         if (monitors != null) monitors.reset(cycle.edge_index);

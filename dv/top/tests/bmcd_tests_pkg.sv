@@ -27,6 +27,7 @@ package bmcd_tests_pkg;
   `include "bmcd_test_preamble.sv"
   `include "bmcd_test_plan_upsets.sv"
   `include "bmcd_test_drain_edges.sv"
+  `include "bmcd_test_interface.sv"
 
   // Test by name
   function automatic bmcd_test create(string name, bmcd_env env);
@@ -65,6 +66,12 @@ package bmcd_tests_pkg;
     bmcd_test_plan_upset_erasure plan_upset_erasure;
     bmcd_test_plan_upset_stall plan_upset_stall;
     bmcd_test_plan_upset_dense plan_upset_dense;
+    bmcd_test_iface_cutoff iface_cutoff;
+    bmcd_test_iface_swap iface_swap;
+    bmcd_test_iface_reject iface_reject;
+    bmcd_test_iface_force iface_force;
+    bmcd_test_iface_terminal iface_terminal;
+    bmcd_test_iface_phase iface_phase;
     case (name)
       "full_load": begin
         full_load = new(env);
@@ -205,6 +212,30 @@ package bmcd_tests_pkg;
       "plan_upset_dense": begin
         plan_upset_dense = new(env);
         return plan_upset_dense;
+      end
+      "iface_cutoff": begin
+        iface_cutoff = new(env);
+        return iface_cutoff;
+      end
+      "iface_swap": begin
+        iface_swap = new(env);
+        return iface_swap;
+      end
+      "iface_reject": begin
+        iface_reject = new(env);
+        return iface_reject;
+      end
+      "iface_force": begin
+        iface_force = new(env);
+        return iface_force;
+      end
+      "iface_terminal": begin
+        iface_terminal = new(env);
+        return iface_terminal;
+      end
+      "iface_phase": begin
+        iface_phase = new(env);
+        return iface_phase;
       end
       default: $fatal(1, "tests: unknown test %s", name);
     endcase
