@@ -508,6 +508,34 @@ Tests
      - ``iface_cutoff`` with ``L_TS`` 19 for all three plans, so the frame length changes at both swaps while bursts run across the frame edges
      - As ``iface_cutoff``
 
+Results
+^^^^^^^
+
+These results come from one run of each test with the seed in ``tests.txt`` (``TEST_ONLY=... scripts/run_tests.sh top_s``). The times are run times on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test (seed)
+     - Result
+   * - ``iface_cutoff`` (41)
+     - Passes. The commit with ``C + 192 = K`` shows ``TAKEN`` clear and ``LOCKED`` and ``PENDING`` set after ``K``, and is taken at the next cutoff. The commit with ``C + 128 + 160 = K - 1`` is taken. ``FRAME_ACTIVE`` follows the plans, 212 records all compared. 27 s.
+   * - ``iface_swap`` (42)
+     - Passes. All nine sets of probes give the outcome of the interface description, among them ``ACTIVE_BANK`` old in ``F + 1`` and new in ``F + 2``, ``CNT_COMMIT_DONE`` without the swap in ``F + 2`` and with it in ``F + 3``, and the shadow entry unchanged after the refused write. ``CNT_COMMIT_DONE`` 11, 372 records all compared. 28 s.
+   * - ``known_reject_lock_cycle`` (43)
+     - Fails as listed. ``LOCKED`` reads clear from ``C + 74`` and ``COMMIT_REJECTED`` from ``C + 75``, each found the same in two commits. The read that first shows ``LOCKED`` clear also shows ``PENDING`` clear, cause malformed and entry 0. Shadow writes set up in ``C + 74`` and ``C + 75`` are both accepted. 10 s.
+   * - ``iface_force`` (44)
+     - Passes. Slot 5 gets a relock record with the write at ``start(14) + 115`` and a clean record at ``+ 116``. Slot 40 gets a clean record with the release at ``start(20) + 115`` and a plan-error record at ``+ 116``, which the model gives as an expiry. 11 records all compared. 10 s.
+   * - ``iface_terminal`` (45)
+     - Passes. A terminal write takes 2 wait states when idle. The write ending on ``p + 8 + s`` is used. The write set up one cycle later ends on ``p + 10 + s`` with 3 wait states, because the lookup holds it, and is not used. 10 records all compared, no symbol error in 150 symbols. 12 s.
+   * - ``iface_phase`` (46)
+     - Passes. Both phase writes end on the edges aimed at (2 wait states). 11 records all compared, no symbol error in 429 symbols. 11 s.
+   * - ``known_frame_length_change`` (41)
+     - Fails as listed. ``lane1_tag_range`` of ``bmcd_post_checker`` fails at the frame start that shortens the frame from 57 to 38 units. The cutoff checks before it pass. 7 s.
+
+``bmcd_top_checker`` compares every ``ACTIVE_BANK`` read with the swaps of the schedule. It counted every frame start up to the read's PREADY, so ``iface_swap`` first stopped at its read set up in ``F + 1``, which shows the old bank as the interface description gives. The checker now counts the frame starts up to three cycles before PREADY. With that change ``iface_swap`` passes, the other four passing tests above pass again when run directly on the bench binary, the two ``known_*`` tests fail as before, and ``plan_rewrite`` (94 s) and ``checker_rules`` (76 s) pass. ``top_a``, which binds the same checker, was not run.
+
 
 Test plan
 ---------
@@ -664,6 +692,11 @@ Invariants and corner cases
      - One plan-error erasure or one missed outcome per planned burst, normal records before and after
      - Records, outcomes
      - Passing (``top_s`` ``forced_off``, ``forced_off_half`` and ``replace``, ``top_a`` ``forced_off``)
+   * - Requests that meet on one register, memory or burst
+     - Commits around the cutoff, reads and writes around the swap, a rejected commit, force writes and terminal and phase table writes, each on the cycles next to the bounds of the interface description
+     - The outcome on each side of every bound, every record bit exact
+     - Registers, records
+     - Passing (``top_s`` ``iface_cutoff``, ``iface_swap``, ``iface_force``, ``iface_terminal``, ``iface_phase``). Failing (``known_reject_lock_cycle``, ``known_frame_length_change``)
 
 Design review rows
 ^^^^^^^^^^^^^^^^^^

@@ -29,6 +29,9 @@ module bmcd_top_checker
     input logic        irq
 );
 
+  // Cycles from a frame start to the first read setup that shows its bank swap, plus the access
+  localparam int BANK_SHOWN = 3;
+
   longint edge_count = 0;
   bit in_record = 0;
   int records_of[string];
@@ -99,7 +102,9 @@ module bmcd_top_checker
     end
   end
 
-  // The active bank changes only with a plan that became active at a frame start
+  // The active bank changes only with a plan that became active at a frame start. A read
+  // returns the bank of its setup cycle, which shows a swap at frame start F from F + 2, so a
+  // read ending on edge A sees the frame starts up to A - 3.
   always @(posedge clk) begin
     int swaps;
     // Reset makes bank 0 active
@@ -111,14 +116,14 @@ module bmcd_top_checker
         !s_apb_pslverr && s_apb_paddr[15:2] == 14'(REG_PLAN_STATUS >> 2)) begin
       if (bank_known) begin
         swaps = bmcd_top_expect::swaps_between(bmcd_top_expect::epoch(), bank_edge,
-                                               edge_count + 1);
+                                               edge_count + 1 - BANK_SHOWN);
         if (swaps >= 0 && (swaps % 2) != int'(s_apb_prdata[PLAN_ACTIVE_BANK] ^ bank))
           $error("top checker: active bank went %0d to %0d with %0d plan swaps at frame starts",
                  bank, s_apb_prdata[PLAN_ACTIVE_BANK], swaps);
       end
       bank_known <= 1;
       bank <= s_apb_prdata[PLAN_ACTIVE_BANK];
-      bank_edge <= edge_count + 1;
+      bank_edge <= edge_count + 1 - BANK_SHOWN;
     end
   end
 
