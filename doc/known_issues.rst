@@ -34,7 +34,7 @@ The tests below fail as listed. Each is named ``known_*``, so the suite reports 
    * - Test
      - Reason
    * - ``top_s`` ``known_reject_lock_cycle``
-     - The interface description has a rejected commit clear ``LOCKED`` in the cycle in which ``COMMIT_REJECTED`` is raised. With the commit's PREADY in cycle ``C``, a read of ``PLAN_STATUS`` set up in ``C + 74`` already shows ``LOCKED``, ``PENDING`` clear and the reject cause, while ``INT_STATUS`` shows ``COMMIT_REJECTED`` only from a read set up in ``C + 75``. A shadow write set up in ``C + 74`` is therefore accepted, one cycle before software can see the rejection. The shadow is never written while a check runs, so no plan is corrupted.
+     - The interface description has a rejected commit clear ``LOCKED`` in the cycle in which ``COMMIT_REJECTED`` is raised. With the commit's PREADY in cycle ``C``, a read of ``PLAN_STATUS`` set up in ``C + 74`` already shows ``LOCKED`` and ``PENDING`` clear and the reject cause, while ``INT_STATUS`` shows ``COMMIT_REJECTED`` only from a read set up in ``C + 75``. A shadow write set up in ``C + 74`` is therefore accepted, one cycle before software can see the rejection. The check has ended by then, so the early write corrupts no plan.
    * - ``top_s`` ``known_frame_length_change``
      - Plans whose ``N_TS`` and ``L_TS`` change the frame length are swapped in traffic (``L_TS`` 19 with ``N_TS`` 2, 3 and 2). At the frame start that shortens the frame, ``bmcd_post_checker`` ``lane1_tag_range`` fails, because an output of the longer frame leaves post after ``cfg_frame_ticks`` has taken the new length. The slot-processing description wraps corrected tags with ``cfg_frame_ticks`` alone and does not say which length applies to the outputs and switch times of bursts on either side of such a frame edge. The chain model does the same, so the records are not checked independently there either. Changes of ``N_TS`` that keep the frame length pass (``top_s`` ``iface_cutoff``, ``iface_swap``).
 

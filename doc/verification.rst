@@ -473,7 +473,7 @@ Model
 For these tests the chain takes three kinds of APB write at the cycle ``C`` in which PREADY ended them:
 
 * A terminal word counts for a burst whose descriptor reaches its store in cycle ``S`` when ``C`` is at or before ``S - 3``. The store is ``p + 11 + s``, so this is the bound ``p + 8 + s`` of the interface description.
-* A slot phase word counts for a block whose first tick reached the beam port less than 1,280 cycles before ``C``. This meets both bounds of the interface description and takes the latest block that the free span allows. The tests keep every tick that a record uses outside the free span, so the choice inside it changes no record.
+* A slot phase word counts for a block whose first tick reached the beam port less than 1,280 cycles before ``C``. This meets both bounds of the interface description and switches at the earliest block that the free span allows. The tests keep every tick that a record uses outside the free span, so the choice inside it changes no record.
 * ``iface_force`` turns off the check that reports force writes near a unit arrival as errors (``exact_forces``). A write then counts for a unit that arrives two or more cycles after ``C``, which is ``start(k + 1) + 115`` for block ``k``.
 
 Tests
@@ -535,7 +535,6 @@ These results come from one run of each test with the seed in ``tests.txt`` (``T
      - Fails as listed. ``lane1_tag_range`` of ``bmcd_post_checker`` fails at the frame start that shortens the frame from 57 to 38 units. The cutoff checks before it pass. 7 s.
 
 ``bmcd_top_checker`` compares every ``ACTIVE_BANK`` read with the swaps of the schedule. It counted every frame start up to the read's PREADY, so ``iface_swap`` first stopped at its read set up in ``F + 1``, which shows the old bank as the interface description gives. The checker now counts the frame starts up to three cycles before PREADY. With that change ``iface_swap`` passes, the other four passing tests above pass again when run directly on the bench binary, the two ``known_*`` tests fail as before, and ``plan_rewrite`` (94 s) and ``checker_rules`` (76 s) pass. ``top_a``, which binds the same checker, was not run.
-
 
 Test plan
 ---------

@@ -638,7 +638,7 @@ class bmcd_chain;
   endfunction
 
   // Terminal word written over APB. A burst whose descriptor reaches its store in cycle S uses
-  // the writes whose PREADY came by S - 3, which is p + 8 + s of the interface description.
+  // the writes whose PREADY came by S - 3, that is by p + 8 + s.
   function void write_terminal(int number, int word, longint completed);
     term_edge.push_back(completed);
     term_number.push_back(number);
@@ -652,9 +652,9 @@ class bmcd_chain;
     end
   endfunction
 
-  // Slot phase word written over APB. A block takes the new word when its first tick reached the
-  // beam port less than 1,280 cycles before the write's PREADY, which meets both bounds of the
-  // interface description and picks the latest block the free span allows.
+  // Slot phase word written over APB. A tick after PREADY must use the new word and one 1,280
+  // cycles or more before it the old word. In between the block is free, and the model switches
+  // at the first block whose first tick lies less than 1,280 cycles before PREADY.
   function void write_phase(int slot, int word, longint completed);
     phase_edge.push_back(completed);
     phase_slot.push_back(slot);

@@ -258,7 +258,7 @@ class bmcd_test_iface_cutoff extends bmcd_interface_test;
              2 * l_ts[2] * 320);
     start_traffic(first);
 
-    // C + 64 N_TS on the cutoff: not taken there, taken at the next one
+    // Commit with C + 64 N_TS on the cutoff, to be taken only at the next one
     second = env.generator.valid_plan(first, 3, l_ts[1], 30, 0, 1, 0);
     write_shadow(second);
     env.apb.write(REG_FRAME_CFG, bmcd_registers::frame_cfg(second.n_ts, second.l_ts));
@@ -271,7 +271,7 @@ class bmcd_test_iface_cutoff extends bmcd_interface_test;
     next_frame();
     check_active(second);
 
-    // C + 64 N_TS + 160 one cycle before the cutoff: taken there
+    // Commit with C + 64 N_TS + 160 one cycle before the cutoff, to be taken there
     third = env.generator.valid_plan(second, 2, l_ts[2], 30, 0, 1, 0);
     write_shadow(third);
     env.apb.write(REG_FRAME_CFG, bmcd_registers::frame_cfg(third.n_ts, third.l_ts));
@@ -283,7 +283,7 @@ class bmcd_test_iface_cutoff extends bmcd_interface_test;
     next_frame();
     env.check_counters();
 
-    // Time slots of 57 units outlast the drain, so the frame just started is left out
+    // Leave out the frame just started, because its time slots of 57 units outlast the drain
     env.finish(env.schedule.current.start - 1, 1);
   endtask
 
@@ -525,7 +525,7 @@ class bmcd_test_iface_reject extends bmcd_interface_test;
     if (refused) $fatal(1, "%s: shadow write refused", name);
     frame = env.schedule.current;
 
-    // Six identical commits, clear of issue and cutoff, each with its poll parity
+    // Poll four identical commits, clear of issue and cutoff, on odd and even cycles
     for (int i = 0; i < 4; i++) begin
       base = frame.start + 800 + 400 * i;
       commit_bad(bad, base);
@@ -538,7 +538,7 @@ class bmcd_test_iface_reject extends bmcd_interface_test;
     unlocked = event_edge("LOCKED clear", seen[2], seen[3]);
     expect_value("cycles from COMMIT_REJECTED to LOCKED clear", unlocked - rejected, 0);
 
-    // Shadow writes one cycle before and in the cycle in which the rejection shows
+    // Write the shadow one cycle before and in the cycle in which the rejection shows
     base = frame.start + 2400;
     commit_bad(bad, base);
     transfer_at(1, TABLE_PLAN, bad.entry[0][0], base + rejected - 1, result);
@@ -589,7 +589,7 @@ class bmcd_test_iface_force extends bmcd_interface_test;
     plan = probe_plan(2, FORCE_L_TS, '{FORCE_CUT_SLOT, FORCE_RELEASE_SLOT}, '{0, 1}, '{0, 0},
                       '{FORCE_LENGTH, FORCE_LENGTH}, '{100, 101}, "force probes");
 
-    // Block of the last symbol's on-time sample, and block of the second burst's start
+    // Find the block of the last on-time sample and the block of the second burst's start
     last_block = ((FORCE_LENGTH - 1) * bmcd_entry::symbol_ticks(0) +
                   bmcd_plan_checker::chain_delay(0)) / BMCD_UNIT_TICKS;
     start_block = plan.slot_ticks() / BMCD_UNIT_TICKS;
@@ -601,7 +601,7 @@ class bmcd_test_iface_force extends bmcd_interface_test;
     force_word(3, 1 << (FORCE_RELEASE_SLOT - 32), env.vif.cycle + 10, "released slot off");
     start_traffic(plan);
 
-    // One frame with the writes on start(k + 1) + 115, one with them a cycle later
+    // Write on start(k + 1) + 115 in one frame and one cycle later in the next
     for (int f = 0; f < 2; f++) begin
       frames[f] = env.schedule.current;
       offset = 115 + f;
@@ -620,7 +620,7 @@ class bmcd_test_iface_force extends bmcd_interface_test;
     env.check_counters();
     env.finish(env.schedule.current.start, 1);
 
-    // The first write of each pair reaches block k, the second does not
+    // Check that the first write of each pair reaches block k and the second does not
     expect_erased(frames[0], 0, FORCE_CUT_SLOT, BMCD_CAUSE_RELOCK, "cut before the last symbol");
     expect_clean(frames[0], 1, FORCE_RELEASE_SLOT, "released for its start block");
     expect_clean(frames[1], 0, FORCE_CUT_SLOT, "cut after the last symbol");
@@ -655,7 +655,7 @@ class bmcd_test_iface_terminal extends bmcd_interface_test;
     idle_waits(TABLE_TERM + 4 * TERM_EARLY_TERMINAL, 0, waits);
     frame = env.schedule.current;
 
-    // Beam of the next frame already at the new word for the early write
+    // Put the next frame's beam on the new word of the early write
     env.terminal_words[TERM_EARLY_TERMINAL] = TERM_EARLY_WORD;
     issue_point = frame.cutoff();
     table_write_ending_at(TABLE_TERM + 4 * TERM_EARLY_TERMINAL, 32'(TERM_EARLY_WORD) & 32'hFFFF,
@@ -663,8 +663,8 @@ class bmcd_test_iface_terminal extends bmcd_interface_test;
                           result);
     env.chain.write_terminal(TERM_EARLY_TERMINAL, TERM_EARLY_WORD, result.access_cycle);
 
-    // The late write reaches only the frame after. It is set up one cycle later than a write
-    // that ends on p + 8 + s, and the lookup in p + 7 + s can hold it for a cycle.
+    // Set up the late write one cycle after a write that ends on p + 8 + s. The lookup in
+    // p + 7 + s can hold it, and only the frame after uses it.
     await_next(frame);
     probed = env.schedule.current;
     issue_point = unit_start(probed, ISSUE_OFFSET);
@@ -708,7 +708,7 @@ class bmcd_test_iface_phase extends bmcd_interface_test;
     plan = probe_plan(2, 19, '{PHASE_OLD_SLOT, PHASE_NEW_SLOT}, '{0, 1}, '{0, 0},
                       '{PHASE_LENGTH, PHASE_LENGTH}, '{400, 401}, "phase probes");
 
-    // Last raw tick that the first burst's record uses, and switch tick of the second
+    // Find the last raw tick that the first record uses and the switch tick of the second
     symbol = bmcd_entry::symbol_ticks(0);
     last_tick = (PHASE_LENGTH - 1) * symbol + 16 * symbol + bmcd_plan_checker::chain_delay(0);
     switch_tick = plan.slot_ticks() - (8 * symbol + bmcd_plan_checker::chain_delay(0) - 24);
@@ -719,7 +719,7 @@ class bmcd_test_iface_phase extends bmcd_interface_test;
     next_frame();
     frame = env.schedule.current;
 
-    // New word from the switch tick on, old word up to the last used tick
+    // Write just inside the new-word bound of one slot and the old-word bound of the other
     table_write_ending_at(TABLE_PHASE + 4 * PHASE_NEW_SLOT, PHASE_NEW_WORD, waits,
                           tick_edge(frame, switch_tick) - 1,
                           "write one cycle before the switch tick", result);
