@@ -225,13 +225,13 @@ Plan and frame
      - Outcome
      - Rule
    * - ``PLAN_COMMIT`` and the cutoff of frame ``f``
-     - The commit is taken at that cutoff if ``PASSED`` is set in the cutoff cycle or the cycle after it, and the new plan runs from frame ``f + 1``. Otherwise it waits for the next cutoff. With ``K`` the cutoff cycle, a commit with ``C + 64 N_TS`` at or after ``K`` is not taken at ``K``, and one with ``C + 64 N_TS + 160`` before ``K`` is taken at ``K``. Every APB read of the shadow bank made during the check delays it by one cycle, and a check waits for the reset sweep of the shadow bank. Between the two bounds the outcome is free, and ``TAKEN`` in ``PLAN_STATUS`` shows it
+     - The commit is taken at that cutoff if ``PASSED`` is set in the cutoff cycle or the cycle after it, and the new plan runs from frame ``f + 1``. Otherwise it waits for the next cutoff. With ``K`` the cutoff cycle, a commit with ``C + 64 N_TS`` at or after ``K`` is not taken at ``K``, and one with ``C + 64 N_TS + 160`` before ``K`` is taken at ``K``. ``N_TS`` is the value in ``FRAME_CFG`` that the commit checks, not that of the active plan. Every APB read of the shadow bank made during the check delays it by one cycle, and a check waits for the reset sweep of the shadow bank. Between the two bounds the outcome is free, and ``TAKEN`` in ``PLAN_STATUS`` shows it
      - Plan description, section Commit and cutoff
    * - Cutoff during an erasure run
      - No commit is taken. A commit that has passed waits for the next cutoff
      - Plan description, section Re-lock
    * - Commit taken and the next frame start, on time, flywheel or re-lock
-     - The roles of the banks change from cycle ``F + 2``. From then ``ACTIVE_BANK`` shows the new bank and ``LOCKED`` and ``TAKEN`` are clear. ``COMMIT_DONE`` and ``CNT_COMMIT_DONE`` show the swap from cycle ``F + 3``. ``FRAME_ACTIVE`` shows the new settings from cycle ``F + 1`` at the latest
+     - The roles of the banks change from cycle ``F + 2``. From then ``ACTIVE_BANK`` shows the new bank and ``LOCKED`` and ``TAKEN`` are clear. ``COMMIT_DONE`` and ``CNT_COMMIT_DONE`` show the swap from cycle ``F + 3``. ``FRAME_ACTIVE`` shows the old settings up to cycle ``F - 1`` and the new settings from cycle ``F + 1`` at the latest. ``FRAME_CFG`` is not swapped with the banks and keeps its written value
      - Plan description, section Commit and cutoff
    * - Write to the shadow bank, ``FRAME_CFG`` or ``PLAN_COMMIT`` and the lock
      - Refused with PSLVERR when ``LOCKED`` is set in the setup cycle. ``LOCKED`` is set from cycle ``C + 1`` of the commit to cycle ``F + 1`` of the frame start that swaps, so a write whose setup cycle is ``F + 2`` or later is accepted. A rejected commit clears ``LOCKED`` in the cycle in which ``COMMIT_REJECTED`` is raised
@@ -265,7 +265,7 @@ Memories
      - Every tick uses the old or the new contents of the whole coefficient memory, never a mix. The first tick with the new contents follows from ``C``
      - Register description, section Coefficient writes in traffic
    * - APB terminal-table write and the lookup of a burst
-     - The burst in slot ``s`` of time slot ``t`` looks up its terminal's word in cycle ``p + 7 + s``, where ``p`` is the issue point of time slot ``t`` (the first cycle of unit 1 of the time slot before). A write with ``C`` at or before ``p + 8 + s`` is used by the burst, and a later write is not
+     - The burst in slot ``s`` of time slot ``t`` looks up its terminal's word in cycle ``p + 7 + s``, where ``p`` is the issue point of time slot ``t`` (the first cycle of unit 1 of the time slot before). A write with ``C`` at or before ``p + 8 + s`` is used by the burst. A write set up later is held by the lookup until ``p + 10 + s`` and is not used
      - Plan description, section Descriptor issue
    * - APB phase-table write and the blocks of a slot
      - A tick whose newest sample reaches the beam port after ``C`` is rotated with the new word, and a tick that reached it 1,280 cycles or more before ``C`` with the old word. In between, the word changes at a unit boundary that is free
