@@ -16,7 +16,8 @@ run [UNIT|ID ...]                 apply each enabled row, or only those of
                                   control change in dv/mutants/eqy/
                                   controls.tsv must then fail the same
                                   proof; MUTANT_JOBS rows run at once (one
-                                  per core)
+                                  per core), and their builds share one
+                                  compiler cache in BUILD_DIR/ccache
 follow                            move each row's line number, and each
                                   control's, to where its old text now
                                   stands in the file (nearest match), after
@@ -31,11 +32,14 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 ENABLED = os.path.join(ROOT, "dv", "mutants", "enabled.txt")
 CONTROLS = os.path.join(ROOT, "dv", "mutants", "eqy", "controls.tsv")
+BUILD = os.path.abspath(os.environ.get("BUILD_DIR", os.path.join(ROOT, "build")))
+CACHE = os.path.join(BUILD, "ccache")
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "bench", "test", "waiver"]
 
 # Fixed operator list, first match on the line wins
@@ -207,6 +211,20 @@ def prove_one(row, tree):
     return "equivalent" if outcome == "equivalent" else "survived"
 
 
+def timing(output, log):
+    """Build and test seconds of one row, with the C++ share of the build."""
+    build = sum(int(value) for value in re.findall(r"^== built \S+ \((\d+) s\)", output, re.M))
+    tests = [int(value)
+             for value in re.findall(r"^== (?:passed|failed) \S+ \((\d+) s\)", output, re.M)]
+    compile_time = "?"
+    if os.path.exists(log):
+        with open(log, errors="replace") as handle:
+            found = re.findall(r"bld=([\d.]+)", handle.read())
+        if found:
+            compile_time = "%.0f" % float(found[-1])
+    return "build %d s (C++ %s s), %d tests %d s" % (build, compile_time, len(tests), sum(tests))
+
+
 def run_one(row, work):
     tree = os.path.join(work, "tree%s" % row["id"])
     shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
@@ -227,10 +245,13 @@ def run_one(row, work):
     # Stop at the first failing test, which is all a kill needs
     env = dict(os.environ, BUILD_DIR=os.path.join(tree, "build"), JOBS="2", PARALLEL="1",
                FIRST_FAIL="1", COVERAGE="0")
+    env.setdefault("CCACHE_DIR", CACHE)
     result = subprocess.run(
         [os.path.join(tree, "scripts", "run_tests.sh"), row["bench"]],
         cwd=tree, env=env, capture_output=True, text=True,
     )
+    log = os.path.join(tree, "build", row["bench"].replace("/", "_"), "build.log")
+    print("mutant %s %s" % (row["id"], timing(result.stdout, log)), flush=True)
     if "build FAILED" in result.stdout:
         return "build error"
     # A wall-clock time-out is no kill, only the testbench's own watchdog is
@@ -239,6 +260,24 @@ def run_one(row, work):
     if result.returncode != 0:
         return "killed"
     return "survived"
+
+
+def source_files(path):
+    """Lines of a file list, nested lists expanded."""
+    lines = []
+    with open(os.path.join(ROOT, path)) as handle:
+        for line in handle:
+            line = line.strip()
+            if line.startswith("-f "):
+                lines += source_files(line[3:].strip())
+            elif line:
+                lines.append(line)
+    return lines
+
+
+def whole_block(bench):
+    return any(re.search(r"rtl/bmcd_[sa]\.f|rtl/top/", line)
+               for line in source_files(os.path.join("dv", bench, "files.f")))
 
 
 def run(names):
@@ -254,26 +293,40 @@ def run(names):
     problems = 0
     with tempfile.TemporaryDirectory(dir=os.environ.get("TMPDIR", "/tmp")) as work:
         def task(row):
+            start = time.monotonic()
             outcome = run_one(row, work)
             shutil.rmtree(os.path.join(work, "tree%s" % row["id"]), ignore_errors=True)
-            return outcome
+            return outcome, time.monotonic() - start
 
         # Start the eqy proofs first, because one of them runs longer than any test
         def proved(row):
             return os.path.exists(os.path.join(ROOT, "dv", "mutants", "eqy", "%s.eqy" % row["id"]))
 
-        selected.sort(key=lambda row: (not proved(row), int(row["id"])))
+        # Take the whole-block rows next, as the longest builds. Then take the
+        # rows bench by bench in turns, so that the first row of each bench
+        # fills the compiler cache before the others of that bench build.
+        turn = {}
+        seen = {}
+        for row in sorted(selected, key=lambda row: int(row["id"])):
+            turn[row["id"]] = seen.get(row["bench"], 0)
+            seen[row["bench"]] = turn[row["id"]] + 1
+        whole = {bench: whole_block(bench) for bench in seen}
+        selected.sort(key=lambda row: (
+            not proved(row), not whole[row["bench"]], turn[row["id"]], int(row["id"])))
 
         # Run MUTANT_JOBS mutants at a time, reporting each as it ends
         workers = int(os.environ.get("MUTANT_JOBS", str(os.cpu_count() or 4)))
         print("running %d mutants, %d at a time" % (len(selected), workers), flush=True)
+        if os.environ.get("OBJCACHE", shutil.which("ccache")):
+            print("compiler cache in %s" % os.environ.get("CCACHE_DIR", CACHE), flush=True)
         with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
             futures = {pool.submit(task, row): row for row in selected}
             outcomes = {}
             for future in concurrent.futures.as_completed(futures):
                 row = futures[future]
-                outcomes[row["id"]] = future.result()
-                print("done mutant %s: %s" % (row["id"], outcomes[row["id"]]), flush=True)
+                outcomes[row["id"]], seconds = future.result()
+                print("done mutant %s: %s (%.0f s)" % (row["id"], outcomes[row["id"]], seconds),
+                      flush=True)
         for row in sorted(selected, key=lambda row: int(row["id"])):
             outcome = outcomes[row["id"]]
             waived = outcome == "survived" and row["waiver"]

@@ -29,6 +29,9 @@ TEST_TIMEOUT  seconds per test (3600), a guard against a hung process only,
 TEST_ONLY     run only the tests of these names, separated by spaces
 BUILD_LOCK    lock file that whole-block builds hold, so that checkouts take turns
 OPT_FAST      C++ optimization of the benches that hold the whole block (-O2)
+OBJCACHE      compiler cache for the C++ of every build (ccache where it is
+              installed, set it empty for none), kept in CCACHE_DIR
+              (BUILD_DIR/ccache)
 EOF
   exit 2
 fi
@@ -43,6 +46,16 @@ fi
 stop_file=$out_root/.stop
 mkdir -p "$out_root"
 rm -f "$stop_file"
+
+# Cache the C++ objects of the builds. Every bench compiles the same Verilator
+# runtime, and a rebuild after a small change reuses every unchanged file.
+OBJCACHE=${OBJCACHE-$(command -v ccache)}
+if [ -n "$OBJCACHE" ]; then
+  export OBJCACHE
+  export CCACHE_DIR=${CCACHE_DIR:-$build/ccache}
+  export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
+  echo "== compiler cache $OBJCACHE in $CCACHE_DIR"
+fi
 
 bench_name() { echo "$1" | tr '/' '_'; }
 
@@ -100,11 +113,6 @@ run_test() {
   out=$out_root/$(bench_name "$bench")
   top=$(cat "$root/dv/$bench/top.txt")
   log=$out/$test.log
-  if [ "$first_fail" = 1 ] && [ -e "$stop_file" ]; then
-    echo "skipped" >"$out/$test.verdict"
-    echo "== skipped $bench/$test"
-    return
-  fi
   data=()
   if [ "$coverage" = 1 ]; then
     # Known issues run, but their coverage is not counted
@@ -206,6 +214,11 @@ while :; do
     if [ "${#pending_runs[@]}" -gt 0 ]; then
       IFS=$'\t' read -r bench test args <<<"${pending_runs[0]}"
       pending_runs=("${pending_runs[@]:1}")
+      if [ "$first_fail" = 1 ] && [ -e "$stop_file" ]; then
+        echo "skipped" >"$out_root/$(bench_name "$bench")/$test.verdict"
+        echo "== skipped $bench/$test"
+        continue
+      fi
       echo "== run $bench/$test"
       run_test "$bench" "$test" "$args" &
       running+=($!)
@@ -225,7 +238,7 @@ while :; do
     [ "${#pending_builds[@]}" -eq 0 ] && [ "${#building[@]}" -eq 0 ]; then
     break
   fi
-  sleep 1
+  sleep 0.2
 done
 wait
 
