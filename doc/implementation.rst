@@ -585,3 +585,172 @@ The beam change also applies to ``top_stim`` and ``model/slot/check``. All 11 of
 Verilator compiles the model at ``-Os`` unless told otherwise. ``scripts/run_tests.sh`` now compiles the benches that hold the whole block (``top_s``, ``top_a``, ``smoke/top`` and ``top_loop``) at ``-O2`` (``OPT_FAST``), and the other benches keep ``-Os``, because their tests are shorter than their builds (``model/slot/check`` builds in 67 s and runs each test in 4 to 18 s). The two coverage builds of ``top_s`` in the table are built as ``make test`` builds them for ``make coverage``, and their runs wrote the same coverage file, byte for byte. The ``top_s`` coverage build took 279 s at ``-Os`` and 391 s at ``-O2``, and the build without coverage 406 s and 776 s. These builds did not run side by side (load average 9 to 15), so the ratio of their times is rough. ``top_a`` ``full_load`` on a build at ``-O2`` without coverage printed the same results as before the change.
 
 ``scripts/run_tests.sh`` also queues the tests of a bench ahead of the waiting tests of every bench listed before it, so the tests of ``top_s`` and ``top_a`` no longer wait behind unit tests whose builds ended earlier. ``bad_input`` and ``plan_rewrite``, the longest tests of ``top_a`` in an earlier run on a loaded machine, are listed first in its ``tests.txt``. ``make mutants`` runs one row per core unless ``MUTANT_JOBS`` is set. None of these changes alters a stimulus, a seed or a check. The stage times in the table above were measured with all of them in place.
+
+Compiler cache and mutant order
+"""""""""""""""""""""""""""""""
+
+The scripts were changed after the run above to shorten the mutant stage. ``scripts/run_tests.sh`` compiles the C++ of every build through ccache where it is installed (``OBJCACHE``), with the cache in ``BUILD_DIR/ccache``, and ``.ci/run`` installs the ``ccache`` package. Verilator groups its C++ files by the source files that they come from, so a build after a one-line change recompiles only the files that the change reaches, and every bench after the first takes the Verilator runtime from the cache. The mutant rows share the cache of the main build folder. Each row still verilates and links its own mutated copy, and the cache returns only objects compiled from the same C++ with the same flags.
+
+The rows now start in this order: the eqy proofs, the whole-block rows (row 69 in ``top_s``), then one row of each bench in turn, so that the first row of a bench fills the cache before the others of that bench build. With ``FIRST_FAIL=1`` the tests left after a failure are marked skipped at once. Before, each of them waited for one turn of the script's one-second polling loop, which added about 24 s to row 25 in ``unit/tmon``. The loop now polls every 0.2 s.
+
+The table below is a sample, not a CI result. Each set of rows ran with ``MUTANT_JOBS=1 scripts/mutants.py run`` under ``nice -n 10``. The rows before the change ran from a copy of commit ``17b6570`` with the per-row timing of the new script and no cache, and the rows after it ran with a cache that started empty. A cold row is the first of its bench in the cache, and a warm row follows one of its bench. Synthesis, layout and the builds and tests of other checkouts shared the machine (load average 6 to 8 on 8 cores), so one build can vary by about 40% from run to run (rows 20 and 21 built ``smoke/csr`` in 52 and 73 s before the change). Every row gave the same outcome before and after. Row 28 survived, as waived, and the other 22 were killed. Row 2, run after the change only, was proved equivalent in 534 s.
+
+.. list-table:: Sample of mutant rows, seconds per row, one row at a time
+   :header-rows: 1
+
+   * - Row
+     - Bench
+     - Test
+     - Cache
+     - Before
+     - After
+   * - 1
+     - ``unit/in``
+     - Every test
+     - Cold
+     - 30
+     - 16
+   * - 6
+     - ``unit/fft``
+     - Every test
+     - Cold
+     - 38
+     - 22
+   * - 7
+     - ``unit/fft``
+     - Every test
+     - Warm
+     - 45
+     - 25
+   * - 3
+     - ``unit/pfb``
+     - Every test
+     - Cold
+     - 58
+     - 56
+   * - 4
+     - ``unit/pfb``
+     - Every test
+     - Warm
+     - 73
+     - 40
+   * - 10
+     - ``unit/post``
+     - Every test
+     - Cold
+     - 74
+     - 66
+   * - 11
+     - ``unit/post``
+     - Every test
+     - Warm
+     - 98
+     - 64
+   * - 43
+     - ``smoke/post``
+     - ``relock_intake``
+     - Cold
+     - 30
+     - 27
+   * - 47
+     - ``smoke/post``
+     - ``forced_lane1``
+     - Warm
+     - 45
+     - 20
+   * - 49
+     - ``smoke/vv``
+     - ``half8``
+     - Cold
+     - 29
+     - 27
+   * - 50
+     - ``smoke/vv``
+     - ``half8``
+     - Warm
+     - 40
+     - 40
+   * - 17
+     - ``smoke/soft``
+     - Every test
+     - Cold
+     - 62
+     - 38
+   * - 18
+     - ``smoke/soft``
+     - Every test
+     - Warm
+     - 58
+     - 18
+   * - 20
+     - ``smoke/csr``
+     - Every test
+     - Cold
+     - 64
+     - 60
+   * - 21
+     - ``smoke/csr``
+     - Every test
+     - Warm
+     - 86
+     - 20
+   * - 23
+     - ``smoke/rpt``
+     - Every test
+     - Cold
+     - 49
+     - 45
+   * - 24
+     - ``smoke/rpt``
+     - Every test
+     - Warm
+     - 53
+     - 23
+   * - 25
+     - ``unit/tmon``
+     - Every test
+     - Cold
+     - 59
+     - 33
+   * - 26
+     - ``unit/tmon``
+     - Every test
+     - Warm
+     - 91
+     - 48
+   * - 28
+     - ``smoke/plan``
+     - Every test
+     - Cold
+     - 159
+     - 144
+   * - 29
+     - ``smoke/plan``
+     - Every test
+     - Warm
+     - 166
+     - 28
+   * - 81
+     - ``smoke/pre``
+     - ``relock``
+     - Cold
+     - 32
+     - 31
+   * - 82
+     - ``smoke/pre``
+     - ``spaced``
+     - Warm
+     - 43
+     - 16
+   * - 23 rows
+     -
+     -
+     -
+     - 1,482
+     - 907
+
+Most of the gain comes from the warm rows (798 s to 342 s over 11 rows), because a warm build compiles only the files that hold the mutated module. In ``smoke/vv`` and ``unit/post`` that is the largest file of the bench, so their warm rows gain little. The cold rows gain 17%, mostly from the skipped tests.
+
+To project the stage on 8 idle cores, every row that builds a bench was given its sample time, or else the mean of the sample rows of its bench in the same cache state, where the first row of a bench in the start order is cold. Row 69 was set to 850 s before and after, from the 776 s ``top_s`` build at ``-O2`` without coverage and the 78 s of ``full_load`` above, because whole-block builds of other checkouts held the build lock during the sample. Rows 2 and 12 were set to the 534 s of row 2, and row 48 to 180 s. The 86 rows that build a bench then sum to 6,520 s before and 3,605 s after. Placed on 8 workers in their start order, all 89 rows end after 1,462 s before and after 850 s with the change, where row 69 sets the end. The new times in the old order would end after 1,221 s. The CI run took 1,680 s, 1.15 times the modelled 1,462 s, and the same factor gives about 16 minutes for the mutant stage. With the other stages as in the CI run, ``.ci/run`` would take about 40 minutes.
+
+The test stage gains little from these changes, because it is bound by the CPU time of the ``top_s`` and ``top_a`` tests. In a coverage build the cache saves the five runtime objects of every bench after the first, which took 21.8 s of CPU to compile for ``smoke/rpt``. Over the 26 benches of ``make test`` that is about 9 CPU minutes, or about 70 s of the stage on 8 cores. Whether ``top_a`` takes the testbench objects of ``top_s`` from the cache was not measured, because of the build lock. ``unit/tmon`` and ``smoke/rpt`` were run as ``make test`` builds them (``COVERAGE=1 PARALLEL=1 JOBS=2 scripts/run_tests.sh smoke/rpt unit/tmon``), before the change and after it with an empty cache. Both runs passed 35 of 35 tests in 212 and 209 s, printed the same ``MEASURE`` and ``INFO`` lines and wrote the same 35 coverage files, byte for byte. The second bench took 5 of its 30 objects from the cache.

@@ -1492,7 +1492,7 @@ The plan upset tests were then run in a coverage build of ``top_s`` on their own
 Mutants
 -------
 
-``make mutants`` runs ``scripts/mutants.py run`` over the units listed in ``dv/mutants/enabled.txt``. Each row of ``dv/mutants/mutants.tsv`` holds a one-line fault as old and new text and the test that should catch it. The script applies the fault to a copy of the tree and runs that test, and the row is killed when the test fails after a clean build. You can also run the rows of some units or single rows:
+``make mutants`` runs ``scripts/mutants.py run`` over the units listed in ``dv/mutants/enabled.txt``. Each row of ``dv/mutants/mutants.tsv`` holds a one-line fault as old and new text and the test that should catch it. The script applies the fault to a copy of the tree and runs that test, and the row is killed when the test fails after a clean build. A build error or a wall-clock time-out is never a kill. The builds of all rows share one compiler cache in ``BUILD_DIR/ccache``, so each row verilates its own copy and compiles only the C++ files that its change reaches. The eqy proofs start first, then the whole-block rows, then one row of each bench in turn. You can also run the rows of some units or single rows:
 
 .. code-block:: text
 
