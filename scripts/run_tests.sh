@@ -214,6 +214,7 @@ while :; do
     if [ "${#pending_runs[@]}" -gt 0 ]; then
       IFS=$'\t' read -r bench test args <<<"${pending_runs[0]}"
       pending_runs=("${pending_runs[@]:1}")
+      # Skip the rest after a first failure
       if [ "$first_fail" = 1 ] && [ -e "$stop_file" ]; then
         echo "skipped" >"$out_root/$(bench_name "$bench")/$test.verdict"
         echo "== skipped $bench/$test"
