@@ -212,17 +212,17 @@ def prove_one(row, tree):
 
 
 def timing(output, log):
-    """Build and test seconds of one row, with the C++ share of the build."""
+    """Build and test seconds of one row, with Verilator's own share of the build."""
     build = sum(int(value) for value in re.findall(r"^== built \S+ \((\d+) s\)", output, re.M))
     tests = [int(value)
              for value in re.findall(r"^== (?:passed|failed) \S+ \((\d+) s\)", output, re.M)]
-    compile_time = "?"
+    verilator = "?"
     if os.path.exists(log):
         with open(log, errors="replace") as handle:
-            found = re.findall(r"bld=([\d.]+)", handle.read())
+            found = re.findall(r"Walltime ([\d.]+) s \(.*bld=([\d.]+)\)", handle.read())
         if found:
-            compile_time = "%.0f" % float(found[-1])
-    return "build %d s (C++ %s s), %d tests %d s" % (build, compile_time, len(tests), sum(tests))
+            verilator = "%.0f s, C++ %.0f" % tuple(float(value) for value in found[-1])
+    return "build %d s (Verilator %s s), %d tests %d s" % (build, verilator, len(tests), sum(tests))
 
 
 def run_one(row, work):
