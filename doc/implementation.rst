@@ -589,168 +589,6 @@ Verilator compiles the model at ``-Os`` unless told otherwise. ``scripts/run_tes
 Compiler cache and mutant order
 """""""""""""""""""""""""""""""
 
-The scripts were changed after the run above to shorten the mutant stage. ``scripts/run_tests.sh`` compiles the C++ of every build through ccache where it is installed (``OBJCACHE``), with the cache in ``BUILD_DIR/ccache``, and ``.ci/run`` installs the ``ccache`` package. Verilator groups its C++ files by the source files that they come from, so a build after a one-line change recompiles only the files that the change reaches, and every bench after the first takes the Verilator runtime from the cache. The mutant rows share the cache of the main build folder. Each row still verilates and links its own mutated copy, and the cache returns only objects compiled from the same C++ with the same flags.
+``scripts/run_tests.sh`` compiles the C++ of every build through ccache where it is installed (``OBJCACHE``), with the cache in ``BUILD_DIR/ccache``, and ``.ci/run`` installs the ``ccache`` package. Verilator groups its C++ files by the source files they come from, so a build after a one-line change recompiles only the files that the change reaches. The mutant rows share the cache of the main build folder. Each row still verilates and links its own mutated copy, and the cache returns only objects compiled from the same C++ with the same flags. The rows start with the eqy proofs, then the whole-block row, then one row of each bench in turn, so that the first row of a bench fills the cache for the others. With ``FIRST_FAIL=1`` the tests left after a failure are skipped at once.
 
-The rows now start in this order: the eqy proofs, the whole-block rows (row 69 in ``top_s``), then one row of each bench in turn, so that the first row of a bench fills the cache before the others of that bench build. With ``FIRST_FAIL=1`` the tests left after a failure are marked skipped at once. Before, each of them waited for one turn of the script's one-second polling loop, which added about 24 s to row 25 in ``unit/tmon``. The loop now polls every 0.2 s.
-
-The table below is a sample, not a CI result. Each set of rows ran with ``MUTANT_JOBS=1 scripts/mutants.py run`` under ``nice -n 10``. The rows before the change ran from a copy of commit ``17b6570`` with the per-row timing of the new script and no cache, and the rows after it ran with a cache that started empty. A cold row is the first of its bench in the cache, and a warm row follows one of its bench. Synthesis, layout and the builds and tests of other checkouts shared the machine (load average 6 to 8 on 8 cores), so one build can vary by about 40% from run to run (rows 20 and 21 built ``smoke/csr`` in 52 and 73 s before the change). Every row gave the same outcome before and after. Row 28 survived, as waived, and the other 22 were killed. Two rows ran after the change only. Row 2 was proved equivalent in 534 s. Row 69 was killed by ``top_s`` ``full_load`` after 80 s, and its build took 284 s in Verilator (250 s of C++), after about 800 s spent waiting for the build lock behind whole-block builds of other checkouts.
-
-.. list-table:: Sample of mutant rows, seconds per row, one row at a time
-   :header-rows: 1
-
-   * - Row
-     - Bench
-     - Test
-     - Cache
-     - Before
-     - After
-   * - 1
-     - ``unit/in``
-     - Every test
-     - Cold
-     - 30
-     - 16
-   * - 6
-     - ``unit/fft``
-     - Every test
-     - Cold
-     - 38
-     - 22
-   * - 7
-     - ``unit/fft``
-     - Every test
-     - Warm
-     - 45
-     - 25
-   * - 3
-     - ``unit/pfb``
-     - Every test
-     - Cold
-     - 58
-     - 56
-   * - 4
-     - ``unit/pfb``
-     - Every test
-     - Warm
-     - 73
-     - 40
-   * - 10
-     - ``unit/post``
-     - Every test
-     - Cold
-     - 74
-     - 66
-   * - 11
-     - ``unit/post``
-     - Every test
-     - Warm
-     - 98
-     - 64
-   * - 43
-     - ``smoke/post``
-     - ``relock_intake``
-     - Cold
-     - 30
-     - 27
-   * - 47
-     - ``smoke/post``
-     - ``forced_lane1``
-     - Warm
-     - 45
-     - 20
-   * - 49
-     - ``smoke/vv``
-     - ``half8``
-     - Cold
-     - 29
-     - 27
-   * - 50
-     - ``smoke/vv``
-     - ``half8``
-     - Warm
-     - 40
-     - 40
-   * - 17
-     - ``smoke/soft``
-     - Every test
-     - Cold
-     - 62
-     - 38
-   * - 18
-     - ``smoke/soft``
-     - Every test
-     - Warm
-     - 58
-     - 18
-   * - 20
-     - ``smoke/csr``
-     - Every test
-     - Cold
-     - 64
-     - 60
-   * - 21
-     - ``smoke/csr``
-     - Every test
-     - Warm
-     - 86
-     - 20
-   * - 23
-     - ``smoke/rpt``
-     - Every test
-     - Cold
-     - 49
-     - 45
-   * - 24
-     - ``smoke/rpt``
-     - Every test
-     - Warm
-     - 53
-     - 23
-   * - 25
-     - ``unit/tmon``
-     - Every test
-     - Cold
-     - 59
-     - 33
-   * - 26
-     - ``unit/tmon``
-     - Every test
-     - Warm
-     - 91
-     - 48
-   * - 28
-     - ``smoke/plan``
-     - Every test
-     - Cold
-     - 159
-     - 144
-   * - 29
-     - ``smoke/plan``
-     - Every test
-     - Warm
-     - 166
-     - 28
-   * - 81
-     - ``smoke/pre``
-     - ``relock``
-     - Cold
-     - 32
-     - 31
-   * - 82
-     - ``smoke/pre``
-     - ``spaced``
-     - Warm
-     - 43
-     - 16
-   * - 23 rows
-     -
-     -
-     -
-     - 1,482
-     - 907
-
-Most of the gain comes from the warm rows (798 s to 342 s over 11 rows), because a warm build compiles only the files that hold the mutated module. In ``smoke/vv`` and ``unit/post`` that is the largest file of the bench, so their warm rows gain little. The cold rows gain 17%, mostly from the skipped tests. Splitting the generated functions as well (``VERILATOR_EXTRA="--output-split-cfuncs 1000"``, rows 10, 11, 25, 26, 28, 29, 49 and 50 with their own empty cache) ran the warm rows of ``unit/post`` and ``smoke/vv`` in 22 and 28 s instead of 64 and 40 s. It was not adopted, because the warm row of ``smoke/plan`` took 38 s instead of 28 s and the 14 tests of row 28 ran in 59 s instead of 46 s, so the net gain could not be told apart from the noise of the sample.
-
-To project the stage on 8 idle cores, every row that builds a bench was given its sample time, or else the mean of the sample rows of its bench in the same cache state, where the first row of a bench in the start order is cold. Row 69 was set to 370 s before and after, its time without the lock wait. Rows 2 and 12 were set to the 534 s of row 2, and row 48 to 180 s. The 86 rows that build a bench then sum to 6,040 s before and 3,125 s after. Placed on 8 workers in their start order, all 89 rows end after 982 s with the old times and order, where row 69 starts at 612 s and sets the end. With the new times and order they end after 568 s, on short warm rows, and the new times in the old order would end after 741 s. The CI run took 1,680 s, 1.71 times the modelled 982 s, a factor that takes in the contention of 8 rows at once and the other differences between the runs. The same factor gives about 16 minutes for the mutant stage. With the other stages as in the CI run, ``.ci/run`` would take about 40 minutes.
-
-The test stage gains little from these changes, because nearly all of it is spent running the tests of ``top_s`` and ``top_a``. In a coverage build the cache saves the five runtime objects of every bench after the first, which took 21.8 s of CPU to compile for ``smoke/rpt``. Over the 26 benches of ``make test`` that is about 9 CPU minutes, or about 70 s of the stage on 8 cores. Whether ``top_a`` takes the testbench objects of ``top_s`` from the cache was not measured, because of the build lock. ``unit/tmon`` and ``smoke/rpt`` were run as ``make test`` builds them (``COVERAGE=1 PARALLEL=1 JOBS=2 scripts/run_tests.sh smoke/rpt unit/tmon``), before the change and after it with an empty cache. Both runs passed 35 of 35 tests in 212 and 209 s, printed the same ``MEASURE`` and ``INFO`` lines and wrote the same 35 coverage files, byte for byte. The second bench took 5 of its 30 objects from the cache.
+On a sample of 23 rows run one at a time (``MUTANT_JOBS=1``) on a shared machine, the rows took 1,482 s before the change and 907 s after it, with the same outcome for every row. A row whose bench was already in the cache gained most (798 s to 342 s over 11 rows). Two benches run with ``COVERAGE=1`` wrote the same coverage files, byte for byte, with and without the cache. The CI time of the next run is in `Continuous integration`_ once measured.
