@@ -17,19 +17,30 @@ module bmcd_monitor_checker (
     input logic        desc_valid,
     input logic [67:0] desc,
     input logic        frame_start,
+    input logic [ 7:0] frame_number,
     input logic        meas_valid,
     input logic [ 1:0] meas_type,
     input logic [ 2:0] meas_cause,
     input logic        meas_outside,
-    input logic        stat_rpt_drop_event
+    input logic [11:0] meas_terminal,
+    input logic [ 7:0] meas_frame,
+    input logic        stat_rpt_drop_event,
+    input logic [31:0] stat_rpt_late
 );
 
   `include "bmcd_defs.vh"
 
   localparam int PERIOD_FRAMES_ADDRESS = 'h408;
+  localparam longint DRAIN_READY = 8193;
   // Edges after which a planned outcome must have reached the report port
   localparam longint ACQ_DUE = 120000;
   localparam longint REPORT_DUE = 60000;
+  // Allowances of this checker. The input queue of 32 beats empties within QUEUE_ALLOWANCE
+  // cycles unless its head waits for a drain, and acquisition records and the hold rule stretch
+  // a drain by less than DRAIN_ALLOWANCE. A value too small shows up as a false error.
+  localparam longint QUEUE_ALLOWANCE = 1000;
+  localparam longint DRAIN_ALLOWANCE = 2000;
+  localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
 
   wire [1:0] desc_type = desc[BMCD_DESC_TYPE_LSB+:BMCD_TYPE_W];
   wire [11:0] desc_terminal = desc[BMCD_DESC_TERMINAL_LSB+:BMCD_TERMINAL_W];
@@ -39,21 +50,31 @@ module bmcd_monitor_checker (
 
   longint edge_count = 0;
   int period_setting = 4;
-  int frames_started = 0;
-  // Correction periods since reset, by first frame number
+  // Correction periods since reset, in order, so period p lies in bank p mod 2
   int period_first[$];
   int period_run[$];
   int period_length[$];
   longint period_close[$];
+  longint period_first_beat[$];
+  int period_terminals[$];
+  bit period_terminal_seen[longint];
+  // Synchronization beats on their way to the report unit
+  longint beat_cycle[$];
+  int beat_terminal[$];
+  int beat_period[$];
+  longint beat_unblock[$];
+  longint unblock;
   // Synchronization bursts by frame and terminal, acquisition bursts by burst key
   int sync_planned[int];
   longint acq_pending[int];
-  bit reported[string];
+  int reported[string];
   longint sync_bursts = 0;
   longint acq_bursts = 0;
   longint sync_beats = 0;
   longint acq_beats = 0;
   int drops = 0;
+  int late_counted = 0;
+  logic [31:0] late_previous = 0;
   int timing_checked = 0;
   int acq_checked = 0;
   bit second_beat = 0;
@@ -83,16 +104,90 @@ module bmcd_monitor_checker (
     return value;
   endfunction
 
+  function automatic longint earliest(longint a, longint b);
+    return a < b ? a : b;
+  endfunction
+
+  function automatic bit holds(int p, int frame);
+    return (frame - period_first[p] + 256) % 256 < period_run[p];
+  endfunction
+
   // Planned synchronization bursts of a terminal over the frames of a period
-  function automatic int planned(int first, int run, int terminal);
+  function automatic int planned(int p, int terminal);
     int count;
     int key;
     count = 0;
-    for (int k = 0; k < run; k++) begin
-      key = ((first + k) % 256) * 4096 + terminal;
+    for (int k = 0; k < period_run[p]; k++) begin
+      key = ((period_first[p] + k) % 256) * 4096 + terminal;
       if (sync_planned.exists(key)) count += sync_planned[key];
     end
     return count;
+  endfunction
+
+  // First cycle from which a period's bank can be drained
+  function automatic longint ready(int p);
+    return period_close[p] < 0 ? NEVER : period_close[p] + DRAIN_READY;
+  endfunction
+
+  // A beat of a period is late from the cycle after the next period ends
+  function automatic longint next_close(int p);
+    if (p + 1 >= period_close.size() || period_close[p+1] < 0) return NEVER;
+    return period_close[p+1];
+  endfunction
+
+  // Surely taken before its period's drain starts and before the next period ends
+  function automatic bit in_time(int i);
+    int p;
+    longint latest;
+    p = beat_period[i];
+    if (p < 0) return 0;
+    latest = (beat_cycle[i] > beat_unblock[i] ? beat_cycle[i] : beat_unblock[i]) + 1 +
+        QUEUE_ALLOWANCE;
+    return latest <= earliest(ready(p), next_close(p));
+  endfunction
+
+  // Earliest end of a drain, two cycles per terminal surely in its bank
+  function automatic longint drain_end_least(int p);
+    bit seen[int];
+    foreach (beat_period[i]) if (beat_period[i] == p && in_time(i)) seen[beat_terminal[i]] = 1;
+    return ready(p) + (seen.size() == 0 ? 1 : 2 * seen.size() + 2);
+  endfunction
+
+  // Latest end of a drain, which waits for the drain of the period before. A period without
+  // beats drains in two cycles, since no beat can delay its start.
+  function automatic longint drain_end_most(int p);
+    longint start;
+    longint previous_end;
+    start = ready(p);
+    if (p > 0) begin
+      previous_end = drain_end_most(p - 1);
+      if (previous_end + 1 > start) start = previous_end + 1;
+    end
+    if (period_terminals[p] == 0) return start + 1;
+    return start + 2 * period_terminals[p] + 2 + DRAIN_ALLOWANCE;
+  endfunction
+
+  // A beat of the closed period that arrives behind a beat of the open one is taken after the
+  // drain of the period before has ended. If the closed bank is ready by then, its own drain has
+  // started and the beat is late.
+  function automatic bit late(int i, ref longint least_end[$]);
+    int p;
+    bit behind_open;
+    p = beat_period[i];
+    if (p < 0 || beat_cycle[i] >= next_close(p)) return 1;
+    if (p < 1 || p + 1 >= period_first_beat.size()) return 0;
+    behind_open = period_first_beat[p+1] >= 0 && period_first_beat[p+1] < beat_cycle[i];
+    return behind_open && ready(p) <= least_end[p-1] + 1;
+  endfunction
+
+  // A period that has run its frames runs on while its bank holds an undrained period
+  function automatic bit runs_on(int p, longint now);
+    if (p < 2) return 0;
+    if (drain_end_least(p - 2) >= now) return 1;
+    if (drain_end_most(p - 2) < now) return 0;
+    $error("monitor checker: cannot tell whether the period of frame %0d runs on at edge %0d",
+           period_first[p], now);
+    return 0;
   endfunction
 
   // One record off the report port
@@ -119,38 +214,37 @@ module bmcd_monitor_checker (
     end
     index = -1;
     for (int i = period_first.size() - 1; i >= 0 && index < 0; i--)
-    if (period_close[i] >= 0 && period_first[i] % 256 == frame) index = i;
+    if (period_close[i] >= 0 && period_first[i] == frame) index = i;
     if (index < 0) begin
       $error("monitor checker: timing report for frame %0d, no closed period starts there", frame);
       return;
     end
-    name = $sformatf("%0d/%0d", period_first[index], terminal);
+    name = $sformatf("%0d/%0d", index, terminal);
     if (reported.exists(name)) $error("monitor checker: second timing report %s", name);
-    reported[name] = 1;
-    if (int'(beat0[39:32]) + int'(beat0[47:40]) != planned(
-            period_first[index], period_run[index], terminal
-        ))
-      $error(
-          "monitor checker: terminal %0d reports %0d measured and %0d missed, %0d planned",
-          terminal,
-          beat0[39:32],
-          beat0[47:40],
-          planned(
-              period_first[index], period_run[index], terminal
-          )
-      );
+    reported[name] = int'(beat0[39:32]) + int'(beat0[47:40]);
     timing_checked++;
   endfunction
 
   always @(posedge clk) begin
     int key;
+    int last;
+    int p;
     if (!rst_n) begin
       period_setting = 4;
-      frames_started = 0;
       period_first.delete();
       period_run.delete();
       period_length.delete();
       period_close.delete();
+      period_first_beat.delete();
+      period_terminals.delete();
+      period_terminal_seen.delete();
+      beat_cycle.delete();
+      beat_terminal.delete();
+      beat_period.delete();
+      beat_unblock.delete();
+      unblock = 0;
+      late_counted = 0;
+      late_previous = 0;
       sync_planned.delete();
       acq_pending.delete();
       reported.delete();
@@ -165,18 +259,20 @@ module bmcd_monitor_checker (
           s_apb_paddr == 16'(PERIOD_FRAMES_ADDRESS))
         period_setting = int'(s_apb_pwdata[7:0]);
 
-      // Periods open and close at frame starts
+      // Open and close periods
       if (frame_start) begin
-        if (period_first.size() > 0 && period_close[$] < 0 && period_run[$] < period_length[$])
-          period_run[$]++;
+        last = period_first.size() - 1;
+        if (last >= 0 && (period_run[last] < period_length[last] || runs_on(last, edge_count)))
+          period_run[last]++;
         else begin
-          if (period_first.size() > 0) period_close[$] = edge_count + 1;
-          period_first.push_back(frames_started);
+          if (last >= 0) period_close[last] = edge_count;
+          period_first.push_back(int'(frame_number));
           period_run.push_back(1);
-          period_close.push_back(-1);
           period_length.push_back(clamp_frames(period_setting));
+          period_close.push_back(-1);
+          period_first_beat.push_back(-1);
+          period_terminals.push_back(0);
         end
-        frames_started++;
       end
 
       // Planned monitor bursts as plan issues them
@@ -210,6 +306,37 @@ module bmcd_monitor_checker (
             acq_bursts
         );
 
+      // Note synchronization beats by period
+      if (meas_valid && meas_type == BMCD_TYPE_SYNC) begin
+        p = period_first.size() - 1;
+        while (p >= 0 && !holds(p, int'(meas_frame))) p--;
+        if (p >= 0) begin
+          if (period_first_beat[p] < 0) period_first_beat[p] = edge_count;
+          if (!period_terminal_seen.exists(longint'(p) * 4096 + longint'(meas_terminal))) begin
+            period_terminal_seen[longint'(p)*4096+longint'(meas_terminal)] = 1;
+            period_terminals[p]++;
+          end
+        end
+
+        // A beat of the open period waits while its bank holds the period before the closed one
+        if (p >= 2 && p == period_first.size() - 1 && edge_count <= drain_end_most(
+                p - 2
+            ) && unblock <= drain_end_most(
+                p - 2
+            ))
+          unblock = drain_end_most(p - 2) + 1;
+
+        beat_cycle.push_back(edge_count);
+        beat_terminal.push_back(int'(meas_terminal));
+        beat_period.push_back(p);
+        beat_unblock.push_back(unblock);
+      end
+
+      // Count late beats and drops
+      if (stat_rpt_late != late_previous) begin
+        if (stat_rpt_late == late_previous + 1 || stat_rpt_late == 1) late_counted++;
+        late_previous = stat_rpt_late;
+      end
       if (stat_rpt_drop_event) drops++;
 
       if (m_report_tvalid && m_report_tready) begin
@@ -222,29 +349,84 @@ module bmcd_monitor_checker (
 
   // Outcomes that are due by the end of the run
   final begin
+    longint least_end[$];
+    int late_of[string];
+    int undecided_of[string];
     int overdue;
     int due;
+    int sure_late;
+    int undecided;
+    int bursts;
+    int late_bursts;
+    int undecided_bursts;
+    int most;
+    int least;
+    int expected_late;
+    string name;
+
+    // Judge every synchronization beat
+    foreach (period_first[p]) least_end.push_back(drain_end_least(p));
+    sure_late = 0;
+    undecided = 0;
+    expected_late = 0;
+    foreach (beat_cycle[i]) begin
+      name = $sformatf("%0d/%0d", beat_period[i], beat_terminal[i]);
+      if (late(i, least_end)) begin
+        late_of[name] = late_of.exists(name) ? late_of[name] + 1 : 1;
+        sure_late++;
+        if (beat_cycle[i] + 1 + QUEUE_ALLOWANCE < edge_count) expected_late++;
+      end else if (!in_time(i)) begin
+        undecided_of[name] = undecided_of.exists(name) ? undecided_of[name] + 1 : 1;
+        undecided++;
+      end
+    end
+
+    // Reports of the periods that are due
     overdue = 0;
     foreach (acq_pending[k]) if (acq_pending[k] < edge_count - ACQ_DUE) overdue++;
     due = 0;
-    foreach (period_first[i]) begin
-      if (period_close[i] < 0 || period_close[i] > edge_count - REPORT_DUE) continue;
-      for (int terminal = 0; terminal < 4096; terminal++)
-      if (planned(
-              period_first[i], period_run[i], terminal
-          ) > 0 && !reported.exists(
-              $sformatf("%0d/%0d", period_first[i], terminal)
-          ))
-        due++;
+    foreach (period_first[p]) begin
+      if (period_close[p] < 0 || period_close[p] > edge_count - REPORT_DUE) continue;
+      for (int terminal = 0; terminal < 4096; terminal++) begin
+        name = $sformatf("%0d/%0d", p, terminal);
+        bursts = planned(p, terminal);
+        late_bursts = late_of.exists(name) ? late_of[name] : 0;
+        undecided_bursts = undecided_of.exists(name) ? undecided_of[name] : 0;
+        most = bursts - late_bursts;
+        least = most - undecided_bursts;
+        if (!reported.exists(name)) begin
+          if (least > 0) due++;
+        end else if (reported[name] < least || reported[name] > most)
+          $error(
+              "monitor checker: terminal %0d reports %0d bursts of the period of frame %0d, %0d planned, %0d late, %0d undecided",
+              terminal,
+              reported[name],
+              period_first[p],
+              bursts,
+              late_bursts,
+              undecided_bursts
+          );
+      end
     end
+
     $display(
         "INFO monitor checker saw %0d timing reports and %0d acquisition records, %0d and %0d overdue, %0d dropped",
         timing_checked, acq_checked, due, overdue, drops);
+    $display(
+        "INFO monitor checker expects %0d late beats and leaves %0d undecided, RPT_LATE counted %0d",
+        sure_late, undecided, late_counted);
     if (due + overdue > drops)
       $error(
           "monitor checker: %0d planned outcomes never reached the report port, %0d dropped",
           due + overdue,
           drops
+      );
+    if (late_counted < expected_late || late_counted > sure_late + undecided)
+      $error(
+          "monitor checker: RPT_LATE counted %0d, %0d to %0d expected",
+          late_counted,
+          expected_late,
+          sure_late + undecided
       );
   end
 

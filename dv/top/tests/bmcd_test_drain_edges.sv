@@ -5,10 +5,12 @@
 class bmcd_test_drain_edge extends bmcd_test_monitor_base;
   static int SLOTS[4] = '{3, 11, 35, 43};
   int time_slot;
+  int more_frames;
 
-  function new(bmcd_env env, string name = "drain_edge", int time_slot = 1);
+  function new(bmcd_env env, string name = "drain_edge", int time_slot = 1, int more_frames = 0);
     super.new(env, name);
-    this.time_slot = time_slot;
+    this.time_slot   = time_slot;
+    this.more_frames = more_frames;
   endfunction
 
   // Synchronization bursts in one time slot
@@ -169,8 +171,8 @@ class bmcd_test_drain_edge extends bmcd_test_monitor_base;
       $fatal(1, "%s: frame 2 did not start one cycle after frame 1", name);
     $display("INFO frame 1 at edge %0d, frame 2 at edge %0d", frame_1.start, frame_2.start);
 
-    // Run past both drains, then let the environment check every record
-    env.wait_until(frame_1.start + bmcd_rpt_model::DRAIN_READY + 2000);
+    // Run past both drains and any further frames, then let the environment check every record
+    env.wait_until(frame_1.start + more_frames * frame_cycles + bmcd_rpt_model::DRAIN_READY + 2000);
     env.finish(env.schedule.current.start, 1);
 
     // Frame starts pulse a cycle late, bank 0 is ready 8,193 cycles later and its empty drain
@@ -186,11 +188,19 @@ endclass
 
 // The same drain edges with the bursts in time slot 0
 class bmcd_test_drain_edge_ts0 extends bmcd_test_drain_edge;
-  function new(bmcd_env env);
-    super.new(env, "drain_edge_ts0", 0);
+  function new(bmcd_env env, string name = "drain_edge_ts0", int more_frames = 0);
+    super.new(env, name, 0, more_frames);
   endfunction
 
   virtual function void check_late(int late);
     if (late == 0) fail("no frame 1 beat reaches the report unit behind a frame 2 beat");
+  endfunction
+endclass
+
+// The time slot 0 case run for three more frames, so that the reports of frame 1's period are due
+// long before the end and the checkers must account for its late beats
+class bmcd_test_drain_edge_late extends bmcd_test_drain_edge_ts0;
+  function new(bmcd_env env);
+    super.new(env, "drain_edge_late", 3);
   endfunction
 endclass

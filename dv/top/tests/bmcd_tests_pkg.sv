@@ -56,6 +56,7 @@ package bmcd_tests_pkg;
     bmcd_test_monitor_count monitor_count;
     bmcd_test_drain_edge drain_edge;
     bmcd_test_drain_edge_ts0 drain_edge_ts0;
+    bmcd_test_drain_edge_late drain_edge_late;
     bmcd_test_report_stall report_stall;
     bmcd_test_closed_loop closed_loop;
     bmcd_test_preamble_ser preamble_ser;
@@ -169,6 +170,10 @@ package bmcd_tests_pkg;
       "drain_edge_ts0": begin
         drain_edge_ts0 = new(env);
         return drain_edge_ts0;
+      end
+      "drain_edge_late": begin
+        drain_edge_late = new(env);
+        return drain_edge_late;
       end
       "report_stall": begin
         report_stall = new(env);
