@@ -381,7 +381,7 @@ module bmcd_monitor_checker (
       end
     end
 
-    // Reports of the periods that are due
+    // Check the reports of due periods
     overdue = 0;
     foreach (acq_pending[k]) if (acq_pending[k] < edge_count - ACQ_DUE) overdue++;
     due = 0;
