@@ -99,17 +99,66 @@ The report model follows the record timing of the monitor description to the cyc
 - A record the model still holds at the end must not have arrived.
 - ``RPT_DROPPED`` must equal the model's drops, and ``RPT_LATE`` its late beats.
 
-The monitor model is the one of the monitor bench (see `Monitor bench`_). It runs the jobs and latency rules of the monitor description cycle by cycle and gives every beat on ``s_meas_*`` its cycle, and the report model runs once on these cycles. Every lane beat enters the monitor model in the leave cycle that the post model gives it, an erasure marker from post's erasure queue included, which is the input cycle that the demodulator schedules use as well. Every record is therefore judged to the cycle: its fate, its fields and its first and ``tlast`` cycles must equal the model's. A lane beat without a leave cycle is an error. Only two kinds of record are not compared with a record on the port. A record that a reset cuts from the record queue is counted in ``report_uncompared`` with that reason, and a record that the model still holds at the end is counted in ``not_due``. Both must not have arrived. Each test prints how many records it compared and dropped and how many it did not judge, with the reason (``report_uncompared``). With this model ``top_s`` ``timing_sweep_rate0``, ``acquisition``, ``strobe_monitors``, ``monitor_count``, ``drain_edge``, ``drain_edge_ts0`` and ``report_stall`` and ``top_a`` ``forced_off`` and ``reset_traffic`` pass with ``report_uncompared`` 0 and every record they receive compared to the cycle. The other top-level tests have not been run with it.
+The monitor model is the one of the monitor bench (see `Monitor bench`_). It runs the jobs and latency rules of the monitor description cycle by cycle and gives every beat on ``s_meas_*`` its cycle, and the report model runs once on these cycles. Every lane beat enters the monitor model in the leave cycle that the post model gives it, an erasure marker from post's erasure queue included, which is the input cycle that the demodulator schedules use as well. Every record is therefore judged to the cycle: its fate, its fields and its first and ``tlast`` cycles must equal the model's. A lane beat without a leave cycle is an error. Only two kinds of record are not compared with a record on the port. A record that a reset cuts from the record queue is counted in ``report_uncompared`` with that reason, and a record that the model still holds at the end is counted in ``not_due``. Both must not have arrived. Each test prints how many records it compared and dropped and how many it did not judge, with the reason (``report_uncompared``). With this model ``top_s`` ``full_load``, ``timing_sweep_rate0``, ``acquisition``, ``strobe_monitors``, ``monitor_count``, ``drain_edge``, ``drain_edge_ts0``, ``drain_edge_late`` and ``report_stall`` and ``top_a`` ``forced_off`` and ``reset_traffic`` pass with ``report_uncompared`` 0 and every record they receive compared to the cycle. The other top-level tests have not been run with it.
 
-The monitor path passes each lane beat to the monitor model in the order of its cycle on the lane output, which the lane schedule of the post model gives, lane 0 first within a cycle. ``frame_relock`` in cycle ``R`` goes in after every beat up to ``R - 1``, and the model closes the contexts by the re-lock rules of the monitor description, so a burst whose closing sample leaves in ``R - 2`` keeps its outcome and one whose closing sample leaves in ``R - 1`` is missed with cause relock. A context that sees no beat of its slot for 1,024 cycles is closed with cause relock, as in the block. A lane beat that reaches the path after the model has run past its cycle is an error. Each outcome carries the cycle of its beat, which the counter checks above use. A synchronization beat is late or in time by the period state in the cycle in which the report model takes it. The checker ``bmcd_monitor_checker`` does not follow a period shorter than the drain rule allows, in which a period can run on and beats of the new period wait for the drain, so a test that re-locks must keep its periods long enough. It does not follow late beats either. It expects every planned synchronization burst in its terminal's report, so a test with late beats must end less than 60,000 cycles after the period that loses them closes, as ``drain_edge_ts0`` does.
+The monitor path passes each lane beat to the monitor model in the order of its cycle on the lane output, which the lane schedule of the post model gives, lane 0 first within a cycle. ``frame_relock`` in cycle ``R`` goes in after every beat up to ``R - 1``, and the model closes the contexts by the re-lock rules of the monitor description, so a burst whose closing sample leaves in ``R - 2`` keeps its outcome and one whose closing sample leaves in ``R - 1`` is missed with cause relock. A context that sees no beat of its slot for 1,024 cycles is closed with cause relock, as in the block. A lane beat that reaches the path after the model has run past its cycle is an error. Each outcome carries the cycle of its beat, which the counter checks above use. A synchronization beat is late or in time by the period state in the cycle in which the report model takes it.
 
-The report model follows the run-on rule and the waiting beats of the record timing rules. At a ``frame_start`` that would end the open period, the period runs on while its bank still holds an earlier period, pending or being drained, whose drain ends in that cycle or later. A synchronization beat of the open period then waits at the head of the input queue, with every beat behind it, until the cycle after that drain ends, and a beat that finds the queue full meanwhile is lost. The model judges the room of the queue by the beats held at the start of a beat's cycle, so a beat that arrives in the cycle in which the head is taken from a full queue is lost as well, and it gives every lost beat the cycle from which ``stat_lost`` counts it. Each period keeps the start and end cycles of its drain as the model ran it, so they include the delays of beats, acquisition records and the hold rule. ``drain_edge`` and ``drain_edge_ts0`` read them, and the first report beat of a period, from the report model.
+The report model follows the run-on rule and the waiting beats of the record timing rules. At a ``frame_start`` that would end the open period, the period runs on while its bank still holds an earlier period, pending or being drained, whose drain ends in that cycle or later. A synchronization beat of the open period then waits at the head of the input queue, with every beat behind it, until the cycle after that drain ends, and a beat that finds the queue full meanwhile is lost. The model judges the room of the queue by the beats held at the start of a beat's cycle, so a beat that arrives in the cycle in which the head is taken from a full queue is lost as well, and it gives every lost beat the cycle from which ``stat_lost`` counts it. Each period keeps the start and end cycles of its drain as the model ran it, so they include the delays of beats, acquisition records and the hold rule. ``drain_edge``, ``drain_edge_ts0`` and ``drain_edge_late`` read them, and the first report beat of a period, from the report model.
 
 No top-level run reaches a marker that finds all eight contexts busy, and the cover point ``acquisition_with_monitors_busy`` stays unhit there. The plan checker counts every monitor window in each time slot it touches, its own and the one before, so the windows open at any moment belong to at most two neighbouring time slots and number at most eight (plan description, monitor demand). An early or late strobe does not change this, because ``frame_relock`` closes every open context, the erased markers of the new frame take none, and the only markers that can arrive before the closed contexts are free again belong to the time slot after the closed bursts, which the same count covers (monitor description, contexts). The behaviour is run at unit level by ``unit/tmon`` ``contexts`` and ``smoke/tmon`` ``rules``, and ``scripts/coverage.sh`` counts this point and ``sync_burst_missed_no_monitor`` as covered at unit level when ``contexts`` passes in the same coverage run (see `Coverage`_).
 
-The checker ``bmcd_monitor_checker`` is bound into ``bmcd_top`` beside ``bmcd_top_checker``. It takes the descriptors that plan issues, the frame starts, the measurement stream of ``bmcd_tmon`` and the report port, and it follows ``RPT_PERIOD_FRAMES`` from the APB writes. It checks that a measurement beat names a monitor burst with a legal cause, that no more beats than planned bursts appear, that every timing report holds exactly the synchronization bursts planned for its terminal in its period, and that every acquisition burst gives exactly one record. At the end of the run an outcome still missing after 60,000 cycles (timing reports) or 120,000 cycles (acquisition records) is an error unless a report was dropped.
+The checker ``bmcd_monitor_checker`` is bound into ``bmcd_top`` beside ``bmcd_top_checker``. It takes the descriptors that plan issues, the frame starts with their frame numbers, the measurement stream of ``bmcd_tmon``, ``stat_late`` of ``bmcd_rpt`` and the report port, and it follows ``RPT_PERIOD_FRAMES`` from the APB writes. It checks that a measurement beat names a monitor burst with a legal cause, that no more beats than planned bursts appear, that every timing report holds the synchronization bursts planned for its terminal in its period less the late ones, and that every acquisition burst gives exactly one record. At the end of the run an outcome still missing after 60,000 cycles (timing reports) or 120,000 cycles (acquisition records) is an error unless a report was dropped.
 
-Every unit checker of build S is bound in ``top_s`` as well. ``dv/top_s/bmcd_top_s_binds.sv`` binds the CSR and plan checkers, and ``dv/top_s/files.f`` adds the checkers of ``bmcd_in``, ``bmcd_pfb``, ``bmcd_fft``, ``bmcd_post``, ``bmcd_vv`` and its context memory, ``bmcd_soft``, ``bmcd_tmon`` and ``bmcd_rpt``, which carry their own bind statements, beside the top and monitor checkers. All 36 ``top_s`` tests pass with these checkers bound, and none of their assertions fires (``JOBS=2 PARALLEL=2 scripts/run_tests.sh top_s``, 2 hours 25 minutes of test time on the shared machine). The full-queue assertions of ``bmcd_tmon_checker`` and ``bmcd_rpt_checker`` were changed after that run, from forbidding a loss to checking the loss that the monitor description specifies, and ``smoke/top``, ``top_s`` and ``top_a`` have not been run with them. ``top_loop`` builds from the same file list, and its closed loop has not been run with them.
+The checker follows the periods and drains of the report description from these ports alone, without a cycle model of the input queue, the drains or the hold rule. A period that has run its frames runs on at a frame start while its own bank still holds the period before the closed one, and every synchronization beat is placed in the period that holds its frame. Each beat is then judged as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Synchronization beat
+     - Judged
+   * - Reaches ``bmcd_rpt`` after the period that follows its own has ended
+     - Late
+   * - Belongs to the closed period and reaches ``bmcd_rpt`` behind a beat of the open period, and the closed bank is ready no later than one cycle after the earliest end of the drain before it
+     - Late, because the beat of the open period waits at the head of the input queue until that drain has ended, and by then the drain of the closed bank has started
+   * - Must be taken before its own bank is ready and before the next period ends, allowing 1,000 cycles after its arrival, or after the latest end of a drain that holds the input queue
+     - In time
+   * - Any other
+     - Undecided
+
+A timing report must hold the planned bursts less the late ones, and it may lack any of the undecided ones. ``stat_late`` must have counted every late beat that arrived more than 1,000 cycles before the end, and no more than the late and undecided beats together. The earliest end of a drain counts two cycles per terminal with a beat in time, or one cycle for an empty bank. The latest end allows 2,000 cycles for acquisition records and the hold rule, except in a bank without beats, and a drain waits for the latest end of the drain before it. A frame start at which the checker cannot tell whether the period runs on is an error. The allowances belong to the checker, and one that is too small gives a false error rather than a missed one. The report scoreboard still judges every beat to the cycle against the report model.
+
+The following ``top_s`` tests were run with this checker (``scripts/run_tests.sh top_s`` with ``TEST_ONLY``), and all pass. The other ``top_s`` tests and every ``top_a`` test have not been run with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Timing reports checked
+     - Late
+     - Undecided
+     - ``stat_late`` count
+   * - ``drain_edge_ts0``
+     - 0
+     - 4
+     - 0
+     - 4
+   * - ``drain_edge_late``
+     - 12
+     - 4
+     - 0
+     - 4
+   * - ``report_stall``
+     - 71, and 25 dropped
+     - 0
+     - 0
+     - 0
+   * - ``full_load``, ``timing_sweep_rate0``, ``acquisition``, ``monitor_count``, ``drain_edge``, ``min_slot``, ``plan_rewrite``, ``rate_edge``, ``reset_traffic``, ``coef_error_monitors``, ``strobe_monitors``, ``strobe_faults``, ``relock_long`` and ``force_relock``
+     - 24, 32, 0, 104, 4, 63, 38, 22, 4, 25, 15, 0, 0 and 0
+     - 0
+     - 0
+     - 0
+
+Every unit checker of build S is bound in ``top_s`` as well. ``dv/top_s/bmcd_top_s_binds.sv`` binds the CSR and plan checkers, and ``dv/top_s/files.f`` adds the checkers of ``bmcd_in``, ``bmcd_pfb``, ``bmcd_fft``, ``bmcd_post``, ``bmcd_vv`` and its context memory, ``bmcd_soft``, ``bmcd_tmon`` and ``bmcd_rpt``, which carry their own bind statements, beside the top and monitor checkers. All 36 ``top_s`` tests pass with these checkers bound, and none of their assertions fires (``JOBS=2 PARALLEL=2 scripts/run_tests.sh top_s``, 2 hours 25 minutes of test time on the shared machine). ``bmcd_monitor_checker`` has followed late beats and the run-on rule since that run, and only the ``top_s`` tests listed under `Monitor and report model`_ have run with it. The full-queue assertions of ``bmcd_tmon_checker`` and ``bmcd_rpt_checker`` were changed after that run, from forbidding a loss to checking the loss that the monitor description specifies, and ``smoke/top``, ``top_s`` and ``top_a`` have not been run with them. ``top_loop`` builds from the same file list, and its closed loop has not been run with them.
 
 Monitor runs
 ^^^^^^^^^^^^
@@ -152,6 +201,9 @@ The monitor tests are part of ``top_s`` (``BUILD_DIR=build JOBS=2 scripts/run_te
    * - ``drain_edge_ts0``
      - As ``drain_edge`` with the four bursts in time slot 0. The erasure misses of frame 2 can then reach ``bmcd_rpt`` ahead of the re-lock misses of frame 1 and wait at the head of the input queue for the empty drain of bank 0. The drain of bank 1 starts before the frame 1 misses behind them are taken, so these misses are late. The test fails unless at least one is
      - The first frame 2 miss reached ``bmcd_rpt`` 86 cycles after the strobe of frame 2 and the four frame 1 misses 159 to 171 cycles after it, so all four are late. ``RPT_LATE`` 4 as the model gives, bank 1 left empty and drained from the cycle that ``drain_edge`` states to one cycle later, and no report of frame 1's period on ``m_report_*``
+   * - ``drain_edge_late``
+     - As ``drain_edge_ts0``, run for three more frames, so that the reports of frame 1's period are due more than 60,000 cycles before the end. ``bmcd_monitor_checker`` must judge the four frame 1 misses late, because they reach ``bmcd_rpt`` behind a frame 2 miss while bank 1 is ready one cycle after the earliest end of the empty drain, and ``stat_late`` must count them
+     - The checker judges 4 beats late and leaves none undecided, ``RPT_LATE`` 4, and 12 timing reports of the periods of frames 2 to 4 are bit exact. With the checker of the previous release the test fails with 4 planned outcomes that never reached the report port
    * - ``report_stall``
      - 32 synchronization bursts of 128 symbols a frame at rate code 0, each from its own terminal, for three frames of one-frame periods, ``m_report_tready`` high 25% of the cycles. The test fails unless the hold rule stops a drain, a report is dropped and every record is judged
      - 96 timing reports, of which 71 sent and 25 dropped exactly as the report model gives, every sent report in its first and ``tlast`` cycles, the hold rule active in 22 cycles, none left open
@@ -564,7 +616,7 @@ Invariants and corner cases
      - Passing (``bmcd_plan_checker`` in every run, ``make formal`` plan proof)
    * - One burst per monitor context, every synchronization burst measured or reported missed
      - Synchronization and acquisition bursts mixed into ``full_load``, ``min_slot``, ``plan_rewrite``, ``rate_edge``, ``coef_error``, ``reset_traffic`` and ``bad_input``
-     - ``bmcd_monitor_checker`` and the report scoreboard: measured and missed counts of every timing report equal to the planned bursts, one record per acquisition burst
+     - ``bmcd_monitor_checker`` and the report scoreboard: measured and missed counts of every timing report equal to the planned bursts less the late ones, late beats counted in ``RPT_LATE``, one record per acquisition burst
      - Records
      - Passing
    * - Back-to-back bursts with per-terminal frequency words
