@@ -49,7 +49,7 @@ Limitations
    * - Whether a silence token of ``bmcd_vv`` or ``bmcd_pre`` is dropped depends on the load of its lane, and a dropped token leaves its bursts to the slot's later beats. A re-lock abort can then turn a burst that waited only for its lag symbols into an erasure, and in build A a burst that had taken every pair of its span closes with its full record instead of a relock erasure.
      - The token waits for a free input cycle and is dropped by the next beat of its slot. Both outcomes need a slot that a force or a re-lock has cut off, and the first also needs the re-lock's abort marker to arrive while the token waits (demodulator descriptions, section Silent slots).
    * - ``bmcd_monitor_checker`` leaves a synchronization beat undecided when its lateness depends on the cycles of the input queue or of a drain, and it fails a run at a frame start where it cannot tell whether the period runs on.
-     - The checker works from the ports of ``bmcd_top`` without a cycle model of ``bmcd_rpt``, with allowances of 1,000 cycles for the input queue and 2,000 cycles for a drain (verification description, section Monitor and report model). The report scoreboard judges every beat to the cycle against the report model and ``RPT_LATE``. No beat was left undecided in the 17 ``top_s`` tests run with the checker, and ``drain_edge_late`` has its four frame 1 misses judged late.
+     - The checker works from the ports of ``bmcd_top`` without a cycle model of ``bmcd_rpt``, with allowances of 1,000 cycles for the input queue and 2,000 cycles for a drain (verification description, section Monitor and report model). The report scoreboard judges every beat to the cycle against the report model and ``RPT_LATE``. No beat was left undecided in the 17 ``top_s`` and 2 ``top_a`` tests run with the checker, and ``drain_edge_late`` has its four frame 1 misses judged late.
    * - The figure of use case 4 (40.5%, ``make power``) is the sum of two runs on RTL that differs in one line of ``bmcd_csr``, and it is for build S only. ``bmcd_rpt`` and ``bmcd_post`` changed slightly after the runs, and ``bmcd_pre`` of build A has never been measured.
      - ``make power`` sums one build folder, and the bench builds of the three largest units take 30 minutes to over 2 hours each, so the units ran in two sets of runs. ``bmcd_csr`` gave the same figure in both. The later changes add a few gates (implementation notes, Power of this release). ``POWER_BUILD=a`` builds the bench of ``bmcd_pre``, which was not run.
 

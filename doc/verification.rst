@@ -127,7 +127,7 @@ The checker follows the periods and drains of the report description from these 
 
 A timing report must hold the planned bursts less the late ones, and it may lack any of the undecided ones. ``stat_late`` must have counted every late beat that arrived more than 1,000 cycles before the end, and no more than the late and undecided beats together. The earliest end of a drain counts two cycles per terminal with a beat in time, or one cycle for an empty bank. The latest end allows 2,000 cycles for acquisition records and the hold rule, except in a bank without beats, and a drain waits for the latest end of the drain before it. A frame start at which the checker cannot tell whether the period runs on is an error. The allowances belong to the checker, and one that is too small gives a false error rather than a missed one. The report scoreboard still judges every beat to the cycle against the report model.
 
-The following ``top_s`` tests were run with this checker (``scripts/run_tests.sh top_s`` with ``TEST_ONLY``), and all pass. The other ``top_s`` tests and every ``top_a`` test have not been run with it.
+The following tests were run with this checker (``scripts/run_tests.sh top_s`` and ``top_a`` with ``TEST_ONLY``), and all pass. The other ``top_s`` and ``top_a`` tests have not been run with it.
 
 .. list-table::
    :header-rows: 1
@@ -137,7 +137,7 @@ The following ``top_s`` tests were run with this checker (``scripts/run_tests.sh
      - Late
      - Undecided
      - ``stat_late`` count
-   * - ``drain_edge_ts0``
+   * - ``top_s`` ``drain_edge_ts0``
      - 0
      - 4
      - 0
@@ -157,8 +157,13 @@ The following ``top_s`` tests were run with this checker (``scripts/run_tests.sh
      - 0
      - 0
      - 0
+   * - ``top_a`` ``forced_off`` and ``reset_traffic``
+     - 25 and 0
+     - 0
+     - 0
+     - 0
 
-Every unit checker of build S is bound in ``top_s`` as well. ``dv/top_s/bmcd_top_s_binds.sv`` binds the CSR and plan checkers, and ``dv/top_s/files.f`` adds the checkers of ``bmcd_in``, ``bmcd_pfb``, ``bmcd_fft``, ``bmcd_post``, ``bmcd_vv`` and its context memory, ``bmcd_soft``, ``bmcd_tmon`` and ``bmcd_rpt``, which carry their own bind statements, beside the top and monitor checkers. All 36 ``top_s`` tests pass with these checkers bound, and none of their assertions fires (``JOBS=2 PARALLEL=2 scripts/run_tests.sh top_s``, 2 hours 25 minutes of test time on the shared machine). ``bmcd_monitor_checker`` has followed late beats and the run-on rule since that run, and only the ``top_s`` tests listed under `Monitor and report model`_ have run with it. The full-queue assertions of ``bmcd_tmon_checker`` and ``bmcd_rpt_checker`` were changed after that run, from forbidding a loss to checking the loss that the monitor description specifies, and ``smoke/top``, ``top_s`` and ``top_a`` have not been run with them. ``top_loop`` builds from the same file list, and its closed loop has not been run with them.
+Every unit checker of build S is bound in ``top_s`` as well. ``dv/top_s/bmcd_top_s_binds.sv`` binds the CSR and plan checkers, and ``dv/top_s/files.f`` adds the checkers of ``bmcd_in``, ``bmcd_pfb``, ``bmcd_fft``, ``bmcd_post``, ``bmcd_vv`` and its context memory, ``bmcd_soft``, ``bmcd_tmon`` and ``bmcd_rpt``, which carry their own bind statements, beside the top and monitor checkers. All 36 ``top_s`` tests pass with these checkers bound, and none of their assertions fires (``JOBS=2 PARALLEL=2 scripts/run_tests.sh top_s``, 2 hours 25 minutes of test time on the shared machine). ``bmcd_monitor_checker`` has followed late beats and the run-on rule since that run, and only the tests listed under `Monitor and report model`_ have run with it. The full-queue assertions of ``bmcd_tmon_checker`` and ``bmcd_rpt_checker`` were changed after that run, from forbidding a loss to checking the loss that the monitor description specifies, and ``smoke/top``, ``top_s`` and ``top_a`` have not been run with them. ``top_loop`` builds from the same file list, and its closed loop has not been run with them.
 
 Monitor runs
 ^^^^^^^^^^^^
