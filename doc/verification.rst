@@ -142,17 +142,17 @@ The following tests were run with this checker (``scripts/run_tests.sh top_s`` a
      - 4
      - 0
      - 4
-   * - ``drain_edge_late``
+   * - ``top_s`` ``drain_edge_late``
      - 12
      - 4
      - 0
      - 4
-   * - ``report_stall``
+   * - ``top_s`` ``report_stall``
      - 71, and 25 dropped
      - 0
      - 0
      - 0
-   * - ``full_load``, ``timing_sweep_rate0``, ``acquisition``, ``monitor_count``, ``drain_edge``, ``min_slot``, ``plan_rewrite``, ``rate_edge``, ``reset_traffic``, ``coef_error_monitors``, ``strobe_monitors``, ``strobe_faults``, ``relock_long`` and ``force_relock``
+   * - ``top_s`` ``full_load``, ``timing_sweep_rate0``, ``acquisition``, ``monitor_count``, ``drain_edge``, ``min_slot``, ``plan_rewrite``, ``rate_edge``, ``reset_traffic``, ``coef_error_monitors``, ``strobe_monitors``, ``strobe_faults``, ``relock_long`` and ``force_relock``
      - 24, 32, 0, 104, 4, 63, 38, 22, 4, 25, 15, 0, 0 and 0
      - 0
      - 0
