@@ -159,6 +159,96 @@ class bmcd_test_timing_sweep extends bmcd_test_monitor_base;
   endtask
 endclass
 
+// Averaged reports of terminals whose readings fall on both sides of the half-symbol wrap
+class bmcd_test_timing_wrap extends bmcd_test_monitor_base;
+  static real OFFSETS[8] = '{-0.5, 0.497, -0.497, 0.493, -0.493, 0.499, -0.499, 0.495};
+  int frames;
+
+  function new(bmcd_env env);
+    super.new(env, "timing_wrap");
+    if (!$value$plusargs("frames=%d", frames)) frames = 7;
+  endfunction
+
+  // Readings of the model that a report of a terminal and first frame averages
+  function void readings(int terminal, int first_frame, int period, output int count,
+                         output bit below, output bit above);
+    bmcd_mon_meas meas;
+    count = 0;
+    below = 0;
+    above = 0;
+    foreach (env.monitor_path.outcomes[i]) begin
+      meas = env.monitor_path.outcomes[i].meas;
+      if (meas.kind != BMCD_TYPE_SYNC || meas.cause != BMCD_CAUSE_NONE) continue;
+      if (meas.terminal != terminal || ((meas.frame - first_frame) & 255) >= period) continue;
+      count++;
+      if (meas.fraction < -16384) below = 1;
+      if (meas.fraction > 16384) above = 1;
+    end
+  endfunction
+
+  virtual task body();
+    bmcd_plan_bank plan;
+    real offsets[$];
+    real error;
+    real sum;
+    real worst;
+    int count;
+    int straddled;
+    int period;
+    int readings_count;
+    bit below;
+    bit above;
+    env.settings.noise_rms = 40.0;
+    env.settings.esn0_db = 10.0;
+    env.settings.max_frequency_ratio = 1e-3;
+    env.beam.noise_rms = env.settings.noise_rms;
+    period = env.report_period_frames;
+    if (period < 2) $fatal(1, "%s: a report must average several bursts, set +period_frames", name);
+
+    // Every terminal keeps its offset near the wrap for the whole run
+    plan = monitor_plan(4, 40, 0, BMCD_TYPE_SYNC, 128, 1, 2000);
+    foreach (OFFSETS[i]) offsets.push_back(OFFSETS[i]);
+    set_offsets(plan, offsets);
+    $display("INFO %s, %0d frames, periods of %0d frames", plan.describe(), frames, period);
+    run_plan(plan, frames);
+
+    // Compare each averaged report with its terminal's offset
+    sum = 0.0;
+    worst = 0.0;
+    count = 0;
+    straddled = 0;
+    foreach (env.report_scoreboard.received[k]) begin
+      bmcd_report record;
+      record = env.report_scoreboard.received[k];
+      if (record.kind != 1 || !truth.exists(record.terminal)) continue;
+      if (record.missed() != 0) fail($sformatf("%s has missed bursts", record.show()));
+      if (record.count() < 2) continue;
+      readings(record.terminal, record.frame, period, readings_count, below, above);
+      if (readings_count != record.count())
+        fail($sformatf(
+             "%s averages %0d readings, the model made %0d",
+             record.show(),
+             record.count(),
+             readings_count
+             ));
+      if (below && above) straddled++;
+      error = wrap_symbol(fraction_of(record) - truth[record.terminal]);
+      sum += error * error;
+      if (error > worst || -error > worst) worst = (error > 0) ? error : -error;
+      count++;
+    end
+    $display("MEASURE top_wrap_reports %0d averaged, %0d with readings on both sides of the wrap",
+             count, straddled);
+    if (count < 16) fail($sformatf("only %0d averaged reports", count));
+    if (straddled < 4) fail($sformatf("only %0d reports straddle the wrap", straddled));
+    if (count == 0) return;
+    $display("MEASURE top_wrap_rms_pct %0.3f over %0d reports, worst %0.3f, limit 1.0",
+             100.0 * $sqrt(sum / count), count, 100.0 * worst);
+    if (100.0 * $sqrt(sum / count) > 1.0)
+      fail($sformatf("averaged timing RMS %0.3f%% of a symbol", 100.0 * $sqrt(sum / count)));
+  endtask
+endclass
+
 // Eight and nine synchronization windows at N_TS of 1, 2 and 3, each plan after an empty one
 class bmcd_test_monitor_count extends bmcd_test_monitor_base;
   int terminal;

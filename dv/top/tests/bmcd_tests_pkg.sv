@@ -52,6 +52,7 @@ package bmcd_tests_pkg;
     bmcd_test_force_relock force_relock;
     bmcd_test_slot_zero slot_zero;
     bmcd_test_timing_sweep timing_sweep;
+    bmcd_test_timing_wrap timing_wrap;
     bmcd_test_acquisition acquisition;
     bmcd_test_monitor_count monitor_count;
     bmcd_test_drain_edge drain_edge;
@@ -153,6 +154,10 @@ package bmcd_tests_pkg;
       "timing_sweep": begin
         timing_sweep = new(env);
         return timing_sweep;
+      end
+      "timing_wrap": begin
+        timing_wrap = new(env);
+        return timing_wrap;
       end
       "acquisition": begin
         acquisition = new(env);
