@@ -16,17 +16,17 @@ The architecture was reviewed before design work by working concrete cases throu
      - Time slot 0 of frame f+1 is issued during the last time slot of frame f. A commit late in frame f ran time slot 0 from the old bank and the rest from the new one, so one burst had no record and another was labelled with the wrong frame.
      - high
      - The commit is decided at the cutoff, when issue of frame f+1 begins. Plan reads the new bank from then on, the shadow is locked from the cutoff to frame start, and software sees the swap at frame start.
-     - ``smoke/plan`` ``cutoff_commits`` (plan level), ``top_s`` ``plan_rewrite`` (commits at random points, around the cutoff included)
+     - ``smoke/plan`` ``cutoff_commits`` (requests one cycle before, in and one cycle after the cutoff cycle take effect from the frame that the cutoff rule gives, every descriptor against its own frame's plan), ``top_s`` ``plan_rewrite`` (commits at a random point, one cycle before, in and one cycle after the cutoff cycle and while the check runs at the cutoff, with a different burst in every slot's time slot 0, every record against the model)
    * - 2
      - The tags ignored the filter delays. A perfectly timed terminal was sampled 8.5 cycles off centre at 4.096 Msymbol/s, and 2.048 Msymbol/s samples a quarter symbol off.
      - high
      - Each rate's chain delay is a whole number of ticks plus a common -0.5 cycle. Post subtracts the whole ticks, each halfband keeps the phase set by its delay, and the tick point puts the symbol epoch half a cycle before the frame grid.
-     - ``top_stim`` ``grid_1``, ``grid_2`` (terminal model through the channelizer model, timing within 0.0002 symbol at every rate), ``unit/post`` rate runs (corrected tags and on-time flags against the model), ``smoke/top`` (zero-offset synchronization burst measured at 0.005 symbol through the RTL)
+     - ``top_stim`` ``grid_1``, ``grid_2`` (terminal model through the channelizer model, timing within 0.0002 symbol at every rate), ``unit/post`` ``rate0_full`` to ``rate2_full`` (corrected tags and on-time flags against the model), ``smoke/top`` ``lane0`` and ``lane1`` (zero-offset synchronization burst within 1% of a symbol through the RTL), ``top_s`` ``timing_sweep_rate0`` to ``timing_sweep_rate2`` (single-burst timing RMS at most 1% at each rate, which an epoch error of 8.5 cycles would exceed), ``top_s`` ``slot_zero_rate0`` to ``slot_zero_rate2`` and ``ser_1e2`` (loss against theory at each rate and modulation)
    * - 3
      - A slot changing rate switched at the new burst's first tick, so the old burst never closed and the new one was filtered over the old rate's history.
      - high
      - The old rate is held until the old burst's last output and decision, the new rate's filters fill first, and the checker rejects plans without the stated guard, across the frame edge too.
-     - ``unit/post`` ``rate_guard``, ``rate_no_guard``, ``smoke/plan`` ``self_edge_guard``, ``top_s`` ``rate_edge`` and ``rate_wrap`` (13 slots change rate at every frame edge, every record bit exact)
+     - ``unit/post`` ``rate_guard``, ``rate_no_guard``, ``smoke/plan`` ``smoke`` and ``self_edge_guard``, ``top_s`` ``rate_edge`` (commit without the guard rejected, guarded change bit exact), ``checker_rules`` (rate change against the active plan's last burst rejected) and ``rate_wrap`` (13 slots change rate at every frame edge, every record bit exact), ``top_a`` ``rate_edge``
    * - 4
      - A datapath soft reset in mid-traffic dropped descriptors, records and monitor contexts while the plan stayed in force.
      - high
@@ -36,27 +36,27 @@ The architecture was reviewed before design work by working concrete cases throu
      - rpt summed raw fractions that wrap, so a terminal near the wrap was reported far from its true offset.
      - high
      - Each correction period keeps its first reading and accumulates wrapped differences from it.
-     - ``smoke/rpt`` ``wrap``, ``unit/tmon`` sweeps across the ±0.5 symbol wrap, ``top_s`` ``timing_sweep_rate0`` to ``timing_sweep_rate2`` (every report compared with the report model)
+     - ``smoke/rpt`` ``wrap`` (six terminals near +0.5 symbol with readings on both sides of the wrap, every report against the accumulator model and within the spread of its readings), ``top_s`` ``timing_wrap`` (reports of three bursts of terminals within 0.007 symbol of the wrap, at least four with readings on both sides, every report against the report model and an RMS error of at most 1%). ``unit/tmon`` ``sweep_rate0`` to ``sweep_rate2`` measure single bursts across the wrap but do not reach ``bmcd_rpt``, and the ``top_s`` timing sweeps report one burst per period, which a raw sum would leave unchanged
    * - 6
      - The monitor check counted each bank alone. Acquisition windows spilling from the old plan's last time slot plus eight synchronization bursts in the new plan's time slot 0 passed, and all eight were missed.
      - high
      - Spill and reach-back are added across the frame edge at the cutoff, and tmon still reports a burst missed when no context is free.
-     - ``smoke/plan`` ``self_edge_monitor``, ``smoke`` and ``monitor_count``, ``top_s`` ``monitor_count`` (nine windows rejected and eight accepted at ``N_TS`` 1, 2 and 3, every report bit exact), ``unit/tmon`` ``contexts`` (ninth burst missed with cause no monitor). At the top level the case cannot be reached with a legal plan, because the checker keeps the windows of neighbouring time slots to eight and a re-lock closes every context, so the missed report is tested at the monitor level only
+     - ``smoke/plan`` ``reset_active_plan`` (five synchronization bursts in time slot 0 after four spilling windows of the active plan rejected, four accepted), ``smoke`` (cross-edge overload against the model), ``self_edge_monitor`` and ``monitor_count``, ``top_s`` ``checker_rules`` (eight acquisition windows spilling from the active plan, then eight synchronization bursts in the new time slot 0 rejected), ``top_s`` ``monitor_count`` (nine windows rejected and eight accepted at ``N_TS`` 1, 2 and 3, every report bit exact), ``unit/tmon`` ``contexts`` (ninth burst missed with cause no monitor). At the top level the missed case cannot be reached with a legal plan, because the checker keeps the windows of neighbouring time slots to eight and a re-lock closes every context, so the missed report is tested at the monitor level only
    * - 7
      - Descriptors for time slot t+1 could overwrite t's before post took it, and an acquisition burst 6 symbols early arrived before its monitor context existed.
      - high
      - Plan issues at a fixed offset after post has taken the current descriptor, post opens bursts 8 symbols ahead, and the minimum time-slot length is derived and enforced.
-     - ``unit/post`` ``min_time_slot_rate01`` and the minimum time-slot runs, ``top_s`` ``min_slot``, ``unit/tmon`` ``acquisition``
+     - ``unit/post`` ``min_time_slot_rate01``, ``min_time_slot_rate2`` and ``late_issue``, ``top_s`` ``min_slot`` (full-length bursts back to back in every slot at ``L_TS`` 19), ``top_s`` ``acquisition`` (bursts 8 symbols early and late through the whole block in the right whole symbol), ``unit/tmon`` ``acquisition``
    * - 8
      - With every slot's burst ending in one block, vv owed 1,280 decisions in 320 cycles.
      - high
      - vv decides at a fixed lag of L symbols across burst boundaries, so its output rate equals its input rate.
-     - ``smoke/vv`` (fixed-lag decisions), ``smoke/soft`` ``full_load`` (every slot ending a 256-symbol 8PSK burst in one block)
+     - ``top_s`` ``min_slot`` (full-length bursts in every slot and time slot at ``L_TS`` 19, so every slot ends a burst at the end of every time slot, the frame's last symbol included, every record bit exact against the model), ``top_s`` ``soft_margin``, ``smoke/soft`` ``full_load`` (every slot ending a 256-symbol 8PSK burst in one block), ``smoke/vv`` ``half0``, ``half8`` and ``half16_noisy`` (beats at the fixed lag against the model)
    * - 9
      - One accumulator per terminal served both the closing and the opening correction period.
      - high
      - Two accumulator banks alternate by period, chosen by the burst's own frame.
-     - ``smoke/rpt`` ``periods``, and every ``top_s`` run with monitor bursts, whose reports are compared with the report model period by period
+     - ``smoke/rpt`` ``periods``, ``period_two`` and ``period_three`` (beats of each period's last frame, misses among them, sent in the first frame of the next, every report against the accumulator model), and every ``top_s`` run with monitor bursts, whose reports are compared with the report model period by period
    * - 10
      - The LLR buffer needed 2.6 accesses per cycle from one-port macros.
      - high
@@ -66,7 +66,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - The front end cannot follow occupancy and was estimated at 35% to 50% of full-load power, which puts the 45% target at 25% occupancy out of reach.
      - high
      - The front end is built for low energy (shared coefficient reads, bank-gated sample buffer, least widths, idle hold), and slot enables cover only filter fill to last decision.
-     - ``make synth-frontend`` estimates the front end's power with activity on ports and clock gates only. ``make power`` compares full and 25% load with activity from gate-level runs of each unit inside an RTL top level. Every unit has now run: the front end draws 15.1% of full load, under the 27% budget, but the block draws 55.3% at 25% occupancy, so the target is still missed by other units (see the known issues)
+     - ``make synth-frontend`` estimates the front end's power with activity on ports and clock gates only. ``make power`` compares full and 25% load with activity from gate-level runs of each unit inside an RTL top level. The block draws 40.5% of full load at 25% occupancy, under the 45% target, and the front end 18.1% of full load, under the 27% budget (build S, two sets of unit runs, see the known issues)
    * - 12
      - With pairs of identical symbols the per-burst bound on the timing error is 1.26% of a symbol, so no single 128-symbol burst can meet 1%.
      - high
@@ -101,7 +101,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - In build A two neighbouring preamble bursts, each within its allowed ±4 symbols, could overlap on the air and in pre's single context when only 4 symbols separated them.
      - high
      - A build A burst counts its preamble and unique word (56 symbols). The plan requires 8 symbols of the slower rate between the end of one burst's data and the next planned start, and ``len + 60`` symbols in the time slot, and the checker rejects smaller gaps. The build A demodulator needs no finish time beyond that gap.
-     - ``smoke/plan/build_a`` ``build_a_gap``, ``build_a_enable``, ``smoke/pre`` (offsets -4 to +4), ``top_a`` ``early_late`` (bursts exactly 8 symbols apart at -4 and +4 through the whole block, every record bit exact) and ``full_load``
+     - ``smoke/plan/build_a`` ``build_a_gap``, ``build_a_enable``, ``smoke/pre`` ``quiet`` and the other runs of that bench (bursts 8 symbols apart with offsets up to ±4 symbols, every beat against the bench model), ``top_a`` ``early_late`` (bursts exactly 8 symbols apart at -4 and +4 through the whole block, every record bit exact) and ``full_load``
    * - 19
      - An uncorrectable plan entry is erased during the time slot before its own, so its record reaches the record queue ahead of the burst records of earlier time slots. At ``L_TS`` 19 with a decision lag of 16 symbols a slot then queues five records within a decoder stall of ``2 * L_TS * 320`` cycles, and 64 such slots overfill a queue of 256 records inside the stated stall.
      - medium
@@ -121,7 +121,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - With every entry of two neighbouring time slots uncorrectable, both lanes pushed erasure records in most cycles into an eight-entry staging queue in front of the soft record queue, which wrote one record per cycle. The staging queue wrapped, so eight erasures were lost and eight sent twice, with no drop counted.
      - high
      - The record queue is split into an even and an odd bank and takes a record from each lane in one cycle, so the staging queue is gone. The post erasure queue holds 33 entries per lane, the 32 descriptors of one issue and one expiry.
-     - ``top_s`` ``plan_upset_dense``, ``smoke/soft`` ``erase_both_lanes`` (fails on the earlier queue). No test fills the post erasure queue to its depth (see the known issues)
+     - ``top_s`` ``plan_upset_dense``, ``smoke/soft`` ``erase_both_lanes`` (fails on the earlier queue), ``unit/post`` ``erasure_queue_depth`` (the post erasure queue of lane 0 filled to its 33 entries, every erasure leaving once, mutant row 79 at 32 entries killed)
    * - 23
      - A correction period shorter than its drain, from ``RPT_PERIOD_FRAMES`` or from early strobes, reopened a bank that still held an undrained period. The drain reported the new period's first frame, and a period that ended before its bank was drained wrote into the bank during the drain, merged with the period before and left entries that were on no list.
      - high

@@ -125,6 +125,9 @@ The monitor tests are part of ``top_s`` (``BUILD_DIR=build JOBS=2 scripts/run_te
    * - ``timing_sweep_rate0``, ``timing_sweep_rate1``, ``timing_sweep_rate2``
      - 32 synchronization bursts of 128 symbols at Es/N0 10 dB and one rate code, each with its own terminal and offset on an even grid over one symbol, residual frequency up to 1e-3 of the symbol rate, ``m_report_tready`` high 70% of the cycles. Each terminal sends once a period, so every report holds one measurement.
      - RMS error 0.598%, 0.681% and 0.637% of a symbol (worst burst 1.23%, 1.92% and 1.05%), 32 of 32 reports bit exact in each
+   * - ``timing_wrap``
+     - 16 synchronization bursts of 128 symbols a frame at rate code 0 and Es/N0 10 dB, each terminal at a fixed offset of -0.5, ±0.499, ±0.497, ±0.495 or ±0.493 symbol, periods of three frames (``+period_frames=3``), ``m_report_tready`` high 70% of the cycles. The test fails unless at least 16 reports average two or more bursts and at least four of them hold readings on both sides of the wrap, because a report of single readings cannot show how the readings are summed.
+     - 32 averaged reports (seed 35), 17 with readings on both sides of the wrap, RMS error 0.460% of a symbol (worst report 1.015%), 32 of 32 reports bit exact. Summing the raw readings would put a straddling report tenths of a symbol off
    * - ``acquisition``
      - 32 acquisition bursts of 128 symbols a frame at rate code 0 and Es/N0 10 dB, each terminal 7.5, 8, 8.5, 9, 10, 10.5, 12, 16 or 20 symbols early or late
      - 12 of 12 bursts within ±8 symbols at the right timing (error at most 0.01 symbol), 28 of 28 from 8.5 symbols on flagged, 40 of 40 records bit exact
@@ -188,12 +191,12 @@ The timing offset is measured by evaluating the matched filter at fractional del
      - Per-terminal frequency words up to ±10,000 (±19.5 kHz), bursts with two empty time slots between them
    * - ``ser``
      - Full-length bursts at 9.0 dB (QPSK) and 14.3 dB (8PSK) with residual frequency
-   * - ``known_min_time_slot``
+   * - ``min_time_slot``
      - As ``clean_1`` with ``L_TS`` of 19
-   * - ``known_nco_back_to_back``
+   * - ``nco_back_to_back``
      - Frequency words with bursts in consecutive time slots
 
-The two runs marked ``known_`` fail as the post description stands. With ``L_TS`` below 23 the switch of a rate code 2 burst falls in the unit of the previous burst's marker, so that marker is never sent and the previous burst gets no record. A switch also restarts the NCO phase while the previous burst's last symbols are still in the filters, which gives symbol errors without noise even when both bursts come from the same terminal.
+``min_time_slot`` checks that a rate code 2 burst at the smallest time slot still lets the previous burst of its slot send its marker, and ``nco_back_to_back`` that a frequency word change between bursts leaves the previous burst's last symbols without error. In a run of the bench on commit ``c4b8e3d`` (``scripts/run_tests.sh model/slot/check``) each of them gave 704 records for 704 issued descriptors and no symbol error.
 
 Limits
 ------
@@ -513,7 +516,7 @@ Use cases
      - Beams at full and 25% slot occupancy for the gate-level activity run
      - Dynamic power at 25% at most 45% of full load
      - Power ratio
-     - ``make power``, gate-level runs of each unit inside the RTL top level with the ``dv/gate`` bench. Five of ten units measured so far, block ratio not yet measured
+     - Passing, 40.5% for build S (``make power``, outside CI, gate-level runs of each unit inside the RTL top level with the ``dv/gate`` bench, see the known issues)
    * - Build A preamble bursts
      - Preamble and unique-word bursts with offsets up to ±4 symbols (``top_a`` ``full_load``, ``preamble_ser``)
      - Every record bit exact against the model, use case 1 within a further 1 dB at every rate
@@ -622,6 +625,264 @@ Design review rows
 ^^^^^^^^^^^^^^^^^^
 
 The test or run that covers each row of the design review is given in the last column of its table in :doc:`design_review`.
+
+Test list
+---------
+
+``make test`` runs every test in the ``tests.txt`` file of each bench named in ``TEST_BENCHES`` of the Makefile. The table lists every one of those tests by bench, with what it checks, and tests in one row share their checks. The other sections of this page and :doc:`verification_frontend` give the stimulus and the results of the larger benches. ``top_loop`` (``make closed-loop``) and ``power/frontend`` (``make synth-frontend``) are outside ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Bench
+     - Tests
+     - Checks
+   * - ``unit/common``
+     - ``secded``
+     - SECDED encoder and decoder for 16-, 32- and 64-bit words against the column table of the specification, single-bit errors corrected and double-bit errors flagged
+   * - ``unit/common``
+     - ``round``
+     - Rounding and saturation of ``bmcd_round`` against a behavioural result, values near every boundary included
+   * - ``unit/common``
+     - ``clock_gate``
+     - Exactly one gated rising edge for every clock edge with the enable held, no glitch when the enable changes between edges
+   * - ``unit/common``
+     - ``ram``, ``ram_seed2``
+     - Read data of the one-port and the one-read-one-write RAM wrappers against a model, at their latency
+   * - ``model/check``
+     - ``seed1``, ``seed2``
+     - FFT model within 4 LSB of the DFT (RMS at most 1.2 LSB), tone leakage, and polyphase order against the direct sum
+   * - ``unit/in``
+     - ``random_1``, ``random_2``, ``gain_1``, ``gain_2``, ``dc_1``, ``dc_2``
+     - Every output sample, tick flag, tag and mark against the model, ``DC_SHIFT`` clamped outside 18 to 20
+   * - ``unit/in``
+     - ``gaps``
+     - Gaps enter as zero samples, and the gap counter
+   * - ``unit/in``
+     - ``ticks_1``, ``ticks_2``
+     - Tick saturation mark on both sides of ``SAT_THRESHOLD``
+   * - ``unit/in``
+     - ``counters_1``, ``counters_2``
+     - Counts after quiet spans, and a count of exactly 1 after a clear amid continuous events
+   * - ``unit/in``
+     - ``power_1``, ``power_2``
+     - Power and peak of every window, restarts of the window
+   * - ``unit/in``
+     - ``reset_1``, ``reset_2``
+     - DC estimate, counters and windows start again after resets in mid-traffic
+   * - ``unit/pfb``
+     - ``random_1``, ``random_2``, ``scaled_1``, ``scaled_2``, ``fullscale_1``, ``fullscale_2``, ``mixed``, ``gaps``
+     - Every branch output, tag and saturation mark against the model, constant latency, ``sat18`` reached in the full-scale runs, only valid cycles taken as samples
+   * - ``unit/pfb``
+     - ``restart_1``, ``restart_2``, ``close_restart``
+     - Outputs across a jump of the tick field to a new frame
+   * - ``unit/pfb``
+     - ``coef_error_1``, ``coef_error_2``
+     - ``m_coef_error`` on the ticks that read a faulty row, and their outputs with the zeroed taps
+   * - ``unit/pfb``
+     - ``close_drop_1``, ``close_drop_2``, ``close_drop_gaps_1``, ``close_drop_gaps_2``
+     - No output for a tick less than 32 cycles after the last tick taken, every other tick bit for bit
+   * - ``unit/pfb``
+     - ``reset_1``, ``reset_2``, ``directed_start``
+     - Samples before reset taken as zero, no output before the first tick
+   * - ``unit/fft``
+     - ``random_1``, ``random_2``, ``random_3``, ``gaps``, ``tones``, ``corners_1``, ``corners_2``
+     - All 64 bins once per tick against the model, tag and flags, constant latency
+   * - ``unit/fft``
+     - ``reset_1``, ``reset_2``, ``reset_tail_1``, ``reset_tail_2``, ``reset_tail_3``
+     - No output of a tick cut by reset, and the next ticks bit for bit at the same latency
+   * - ``unit/fft``
+     - ``idle_1``, ``idle_2``
+     - The hold flag of every bin from the slot idle inputs, and the bins of busy slots bit for bit
+   * - ``unit/frontend``
+     - ``random_1``, ``random_2``
+     - Every bin of ``bmcd_in``, ``bmcd_pfb`` and ``bmcd_fft`` in a chain against the chained model
+   * - ``unit/frontend``
+     - ``rejection_1``, ``rejection_2``
+     - As above, and adjacent-slot rejection of at least 50 dB
+   * - ``unit/post``, ``unit/post/lead4``
+     - Every test (see `Post unit bench`_)
+     - Every lane beat against ``bmcd_post_model`` in its field values and its cycle, one marker and all on-time samples per planned burst
+   * - ``smoke/in``
+     - ``random``, ``no_dc``, ``high_gain``, ``wide_window``, ``fast_dc``, ``clamp_low``, ``clamp_high``
+     - Output samples, ticks, power windows and counters of ``bmcd_in`` against the bench model, with DC removal off, the largest gain, a window of 12, a fast loop and ``DC_SHIFT`` clamped from below and above
+   * - ``smoke/pfb``
+     - ``full_scale``, ``unsaturated``, ``designed_prototype``
+     - Every FFT input point of ``bmcd_pfb`` against the bench model with 16-bit, 12-bit and designed coefficients, and no saturation with the designed prototype
+   * - ``smoke/pfb``
+     - ``relock``, ``coef_errors``, ``mid_reset``
+     - The same across re-locks, coefficient-error rows and a reset in mid-traffic
+   * - ``smoke/fft``
+     - ``random``, ``dense``, ``sparse``
+     - Every bin against a behavioural radix-2^2 model, which is itself compared with the DFT, at ticks back to back and spaced
+   * - ``smoke/fft``
+     - ``reset_mid``
+     - The same with a reset in mid-traffic
+   * - ``smoke/post``
+     - ``full_load``, ``partial_load``
+     - Every lane beat of ``bmcd_post`` against the bench expectation, one marker and all on-time samples per burst
+   * - ``smoke/post``
+     - ``relock_full``, ``erase_partial``, ``relock_intake``
+     - Flush blocks and erase markers after ``frame_relock``, descriptors in the intake at the re-lock
+   * - ``smoke/post``
+     - ``forced_replace``, ``forced_expire``, ``forced_lane1``, ``forced_expire_relock``
+     - A slot forced off gets its pending descriptor erased with ``ERASE`` when it is replaced or expires, in the cycle that the slot processing description gives
+   * - ``smoke/vv``
+     - ``half0``, ``half8``, ``half16_noisy``
+     - Every beat of ``bmcd_vv`` against the bench model at half windows of 0, 8 and 16 symbols, with decisions at the fixed lag
+   * - ``smoke/vv``
+     - ``aborts``, ``give_up``, ``relock_mix``, ``aborts_half0``
+     - The same with abort markers, bursts whose start is never on time, and side markers
+   * - ``smoke/vv``
+     - ``cuts``, ``cuts_mix``, ``cuts_half0``, ``tails``, ``tails_mix``, ``quiet``, ``quiet_mix``
+     - The same with slots cut off as by a flush, frame jumps, overlapping bursts, bursts whose lag symbols never come and silent slots
+   * - ``smoke/soft``
+     - ``steady``, ``random_ready``, ``slow_ready``, ``short_bursts``, ``dense_slots``
+     - Every record beat of ``bmcd_soft`` against the bench model, and the record and cause counters
+   * - ``smoke/soft``
+     - ``stall_overflow``, ``stall_drop``, ``reset``, ``aborts``, ``aborts_stall``
+     - The same with decoder stalls that cause overflow erasures and drops, a reset in a stall and aborted bursts
+   * - ``smoke/soft``
+     - ``full_load``, ``full_load_stall``, ``full_load_half_ready``, ``full_load_overstall``
+     - Every slot ending a 256-symbol 8PSK burst in one block: no overflow erasure with the decoder ready or stalled up to 27,000 cycles, overflow erasures beyond it
+   * - ``smoke/soft``
+     - ``stall_plan_error``, ``stall_reserve``, ``erase_both_lanes``
+     - Plan-error erasures in a stall of the stated length with none dropped, both limits of the record queue, and erasures from both lanes in one cycle
+   * - ``smoke/pre``
+     - ``quiet``, ``noisy``, ``low_level``, ``low_level_noisy``, ``spaced``
+     - Every beat of ``bmcd_pre`` against the bench model, the counters, symbol error rate and timing RMS within the limits of the run
+   * - ``smoke/pre``
+     - ``relock``, ``relock_untimed``, ``relock_spaced``
+     - The same with re-locks, bursts given up by time and bursts ended by silence
+   * - ``smoke/plan``
+     - ``smoke``
+     - Descriptors of every frame against its plan, commit after the cutoff, checker verdicts against the rule model (overload, malformed entry, rate guard, cross-edge overload), an early strobe
+   * - ``smoke/plan``
+     - ``self_edge_guard``, ``self_edge_monitor``, ``monitor_count``
+     - Checker verdicts on plans that break the rate guard or the monitor count only against themselves across the frame edge, and eight and nine monitor windows at ``N_TS`` 1, 2 and 3
+   * - ``smoke/plan``
+     - ``relock_early``, ``relock_late``, ``relock_long``
+     - One descriptor per planned burst across early and late strobes at points around the cutoff, and the pace of the erasure run
+   * - ``smoke/plan``
+     - ``acq_hold``, ``early_enable``
+     - Slot enables against the enable margins, held for an acquisition burst 7 symbols late, and at the shortest time slot, where bursts open in the unit of their own issue
+   * - ``smoke/plan``
+     - ``double_bit_recheck``, ``active_upset``
+     - Recheck of the whole shadow bank after a double-bit error, and plan-error descriptors for a planned and an empty upset entry of the active bank in exactly three frames
+   * - ``smoke/plan``
+     - ``cutoff_commits``
+     - Commits one cycle before, in and after the cutoff cycle take effect from the frame the cutoff rule gives, with every descriptor against its own frame's plan
+   * - ``smoke/plan``
+     - ``reset_events``, ``reset_active_plan``
+     - No strobe event or erasure after reset, a commit and a strobe in the first cycle after it, and a cross-edge check against the cleared active plan
+   * - ``smoke/plan/build_a``
+     - ``build_a_gap``, ``build_a_enable``
+     - The build A gap of 8 symbols and the enables of preamble bursts
+   * - ``smoke/csr``
+     - ``smoke``
+     - Reset values, refused transfers, plan and coefficient memories through APB and the unit ports, single-bit correction and counters
+   * - ``smoke/csr``
+     - ``scrub``, ``uncorrectable``, ``sweep_reads``, ``upset``, ``coef_repair``
+     - The scrubber visits every memory, uncorrectable words on the unit ports, unit reads after the reset sweep, plan upset injection and coefficient repair
+   * - ``smoke/csr``
+     - ``scrub_race``, ``issue_error_scrub``, ``check_error_scrub``
+     - No APB write lost to a scrubber write-back, and ``issue_error`` and ``check_error`` asserted only for their own reads
+   * - ``smoke/tmon``
+     - ``sweep``, ``sweep_rate1``
+     - Timing RMS of ``bmcd_tmon`` at most 1% of a symbol
+   * - ``smoke/tmon``
+     - ``acquisition``, ``acquisition_long``, ``acquisition_far``, ``acquisition_far_rate2``, ``acquisition_edge``, ``acquisition_edge_rate2``
+     - Right whole symbol inside the window and the outside flag beyond it, with the acquisition counters
+   * - ``smoke/tmon``
+     - ``rules``
+     - No-monitor miss of a ninth burst, erased markers, a re-lock in mid-burst, a stopped stream and noise alone
+   * - ``smoke/rpt``
+     - ``periods``, ``period_two``, ``period_three``, ``short_period``
+     - Every timing report against the bench's accumulator model, one report per terminal of every closed period, late beats counted
+   * - ``smoke/rpt``
+     - ``wrap``
+     - As ``periods`` with six terminals near +0.5 symbol and readings that cross the wrap, each average within the spread of its readings
+   * - ``smoke/rpt``
+     - ``stall``, ``burst``, ``early_strobe``
+     - Report drops in a formatter stall, a long drain that meets the beats of a re-lock, and frame starts that come while a bank still holds an undrained period
+   * - ``smoke/rpt``
+     - ``input_queue_full``, ``input_queue_full_take``
+     - The beats lost at a full input queue and ``stat_lost`` in every cycle
+   * - ``unit/tmon``
+     - Every test (see `Monitor bench`_)
+     - Every beat of ``bmcd_tmon`` against the monitor model in its fields and its cycle
+   * - ``smoke/top``
+     - ``lane1``, ``lane0``
+     - Through the whole block: one soft record per data burst with its hard decisions against the sent bits, a zero-offset synchronization burst measured within 1% of a symbol, and the counters
+   * - ``top_stim``
+     - ``grid_1``, ``grid_2``
+     - Terminal models through the channelizer model: timing within 1% of a symbol, EVM, carrier phase and residual frequency
+   * - ``top_stim``
+     - ``noise_15db``, ``noise_8db``, ``speed``
+     - MER within 0.5 dB of the set Es/N0, beam level and clipping of a loaded beam, generator speed
+   * - ``model/slot/check``
+     - ``clean_1``, ``clean_2``, ``nco_sparse``, ``ser``, ``min_time_slot``, ``nco_back_to_back``
+     - Records of the slot-path model against the sent bits, no symbol error without noise, loss at a symbol error rate near 1e-2
+   * - ``top_s``
+     - ``full_load``, ``min_slot``
+     - Every record against the model and one per planned burst, with monitor bursts mixed in, at ``L_TS`` 24 and at the minimum of 19 with full-length bursts
+   * - ``top_s``
+     - ``ser_1e2``, ``ser``
+     - Loss against theory at most 1.0 dB for DE-QPSK and 1.5 dB for DE-8PSK at 8.8 and 7.3 dB
+   * - ``top_s``
+     - ``slot_zero_rate0``, ``slot_zero_rate1``, ``slot_zero_rate2``
+     - The same loss limits for bursts in slot 0 alone at each rate
+   * - ``top_s``
+     - ``plan_rewrite``, ``checker_rules``
+     - A new plan every frame committed around the cutoff, every record under its own frame's plan, and every checker rule rejected as the rule model gives, with the refused APB transfers
+   * - ``top_s``
+     - ``rate_edge``, ``rate_wrap``
+     - Rate change across the frame edge rejected without the guard and bit exact with it
+   * - ``top_s``
+     - ``coef_error``, ``coef_error_monitors``
+     - Coefficient double-bit error during traffic: flag in the header of every burst in flight, ``COEF_ERROR_ROW``, interrupt and repair
+   * - ``top_s``
+     - ``reset_traffic``
+     - Reset in mid-traffic, an APB read in the first cycle after it, no record for the cleared plan
+   * - ``top_s``
+     - ``bad_input``
+     - Saturated input, empty carriers and a decoder stall give the erasure records, drops and counters of the model
+   * - ``top_s``
+     - ``strobe``, ``strobe_monitors``, ``strobe_faults``, ``relock_long``, ``silence``
+     - Missing, early and late strobes: one record per planned burst with the cause rules, relock erasures and strobe counters
+   * - ``top_s``
+     - ``ambiguity``
+     - Phase estimates within 0.5 degree of the ambiguity boundary, decisions against the model
+   * - ``top_s``
+     - ``soft_margin``, ``soft_overflow``
+     - No overflow erasure in decoder stalls up to the stated limit, overflow erasures beyond it
+   * - ``top_s``
+     - ``replace``, ``forced_off``, ``forced_off_half``, ``force_relock``
+     - Forced-off slots give one plan-error erasure or missed outcome per planned burst
+   * - ``top_s``
+     - ``timing_sweep_rate0``, ``timing_sweep_rate1``, ``timing_sweep_rate2``
+     - Single-burst timing RMS at most 1% of a symbol, read from the report port, at each rate
+   * - ``top_s``
+     - ``timing_wrap``
+     - Reports that average three bursts of terminals within 0.007 symbol of the ±0.5 symbol wrap, readings on both sides of the wrap in at least four reports, every report against the report model and their RMS error at most 1% of a symbol
+   * - ``top_s``
+     - ``acquisition``, ``monitor_count``
+     - Acquisition offsets inside ±8 symbols in the right whole symbol and outside flagged, and eight monitor windows accepted and nine rejected
+   * - ``top_s``
+     - ``drain_edge``, ``drain_edge_ts0``, ``report_stall``
+     - Drain start and report cycles at a short period, late beats, and report drops under the hold rule
+   * - ``top_s``
+     - ``plan_upset_corrected``, ``plan_upset_erasure``, ``plan_upset_stall``, ``plan_upset_dense``
+     - Plan single-bit and double-bit upsets in traffic: corrected reads, plan-error erasures, counters and no drop in a stall
+   * - ``top_a``
+     - ``full_load``, ``preamble_ser``, ``early_late``, ``frequency_release``
+     - Build A records against the model, symbol errors of clean bursts, and loss at most 2.0 and 2.5 dB (see `Build A at the top level`_)
+   * - ``top_a``
+     - ``plan_rewrite``, ``rate_edge``, ``min_slot``, ``coef_error``, ``reset_traffic``, ``bad_input``, ``silence``, ``forced_off``, ``force_relock``, ``plan_upset_corrected``, ``plan_upset_erasure``, ``plan_upset_stall``
+     - As the ``top_s`` tests of the same names, with build A bursts
+
+Every ``top_s`` and ``top_a`` test also compares every soft record and every timing report with the model, and runs with the bound checkers of every unit.
 
 Post unit bench
 ---------------
