@@ -249,6 +249,123 @@ class bmcd_test_timing_wrap extends bmcd_test_monitor_base;
   endtask
 endclass
 
+// Each terminal is measured in the last time slot of a period and missed in the first time
+// slot of the next, so the measurement reaches bmcd_rpt after the next period has opened and
+// the miss before the drain of the period before has ended
+class bmcd_test_period_edge extends bmcd_test_monitor_base;
+  static int MEASURED_SLOTS[4] = '{5, 22, 37, 54};
+  static int SILENT_SLOTS[4] = '{9, 26, 41, 58};
+  int frames;
+
+  function new(bmcd_env env);
+    super.new(env, "period_edge");
+    if (!$value$plusargs("frames=%d", frames)) frames = 5;
+  endfunction
+
+  function bmcd_plan_bank edge_plan();
+    bmcd_plan_bank plan;
+    bmcd_check_result result;
+    plan = new(4, 40);
+    foreach (MEASURED_SLOTS[k]) begin
+      plan.entry[3][MEASURED_SLOTS[k]] =
+          bmcd_entry::pack(BMCD_TYPE_SYNC, 0, BMCD_MOD_QPSK, 156, 3000 + k);
+      plan.entry[0][SILENT_SLOTS[k]] =
+          bmcd_entry::pack(BMCD_TYPE_SYNC, 0, BMCD_MOD_QPSK, 64, 3000 + k);
+    end
+    result = bmcd_plan_checker::check(plan, plan);
+    if (!result.passed() || result.doubtful) $fatal(1, "%s: plan rejected by the model", name);
+    return env.generator.finish(plan, "period edge");
+  endfunction
+
+  function longint frame_start(int number);
+    foreach (env.schedule.frames[i])
+    if (env.schedule.frames[i].epoch == env.monitor_path.epoch &&
+          env.schedule.frames[i].number == number)
+      return env.schedule.frames[i].start;
+    return -1;
+  endfunction
+
+  // Edge at which the report model ends the drain of the period that starts with a frame
+  function longint drain_end(int first_frame);
+    bmcd_rpt_model model;
+    model = env.report_scoreboard.model;
+    foreach (model.periods[i])
+    if (model.periods[i].epoch == env.monitor_path.epoch &&
+          model.periods[i].first_frame == first_frame % 256)
+      return model.periods[i].drain_end;
+    return -1;
+  endfunction
+
+  // Model beat of a terminal in one frame with the given cause, or null
+  function bmcd_mon_meas beat_of(int terminal, int frame, bit missed);
+    bmcd_mon_meas meas;
+    foreach (env.monitor_path.outcomes[i]) begin
+      meas = env.monitor_path.outcomes[i].meas;
+      if (env.monitor_path.outcomes[i].epoch != env.monitor_path.epoch) continue;
+      if (meas.kind != BMCD_TYPE_SYNC || meas.terminal != terminal || meas.frame != frame % 256)
+        continue;
+      if ((meas.cause != BMCD_CAUSE_NONE) == missed) return meas;
+    end
+    return null;
+  endfunction
+
+  virtual task body();
+    bmcd_plan_bank plan;
+    bmcd_mon_meas measured;
+    bmcd_mon_meas missed;
+    int crossings;
+    int reports;
+    env.settings.noise_rms = 10.0;
+    env.settings.esn0_db = 20.0;
+    env.beam.noise_rms = env.settings.noise_rms;
+    foreach (SILENT_SLOTS[k]) env.settings.empty_slot[SILENT_SLOTS[k]] = 1;
+    if (env.report_period_frames != 1) $fatal(1, "%s: needs periods of one frame", name);
+    plan = edge_plan();
+    $display("INFO %s, %0d frames", plan.describe(), frames);
+    run_plan(plan, frames);
+
+    // Both beats of a terminal cross the period edge
+    crossings = 0;
+    for (int f = 1; f < frames; f++)
+      for (int k = 0; k < 4; k++) begin
+        measured = beat_of(3000 + k, f, 0);
+        missed   = beat_of(3000 + k, f + 1, 1);
+        if (measured == null || missed == null) begin
+          fail($sformatf(
+               "terminal %0d has no measured beat in frame %0d or no miss in frame %0d",
+               3000 + k,
+               f,
+               f + 1
+               ));
+          continue;
+        end
+        $display("INFO terminal %0d measured in frame %0d at edge %0d, missed in the next at %0d",
+                 3000 + k, f, measured.beat_cycle, missed.beat_cycle);
+        $display("INFO frame %0d starts at edge %0d, the drain of frame %0d ends at %0d", f + 1,
+                 frame_start(f + 1), f, drain_end(f));
+        if (measured.beat_cycle > frame_start(f + 1) && missed.beat_cycle < drain_end(f))
+          crossings++;
+      end
+    $display("MEASURE period_edge_crossings %0d", crossings);
+    if (crossings < 4) fail($sformatf("only %0d terminals cross the period edge", crossings));
+
+    // One measured and one missed burst in every report of a whole period
+    reports = 0;
+    foreach (env.report_scoreboard.received[key]) begin
+      bmcd_report record;
+      record = env.report_scoreboard.received[key];
+      if (record.kind != 1 || record.terminal < 3000 || record.terminal > 3003) continue;
+      if (record.frame < 2 || record.frame > frames) continue;
+      if (record.count() != 1 || record.missed() != 1)
+        fail($sformatf("%s, expected one measured and one missed burst", record.show()));
+      reports++;
+    end
+    $display("MEASURE period_edge_reports %0d", reports);
+    if (reports < 4 * (frames - 1))
+      fail($sformatf("%0d reports of whole periods, expected %0d", reports, 4 * (frames - 1)));
+  endtask
+endclass
+
 // Eight and nine synchronization windows at N_TS of 1, 2 and 3, each plan after an empty one
 class bmcd_test_monitor_count extends bmcd_test_monitor_base;
   int terminal;

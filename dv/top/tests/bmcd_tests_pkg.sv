@@ -53,6 +53,7 @@ package bmcd_tests_pkg;
     bmcd_test_slot_zero slot_zero;
     bmcd_test_timing_sweep timing_sweep;
     bmcd_test_timing_wrap timing_wrap;
+    bmcd_test_period_edge period_edge;
     bmcd_test_acquisition acquisition;
     bmcd_test_monitor_count monitor_count;
     bmcd_test_drain_edge drain_edge;
@@ -158,6 +159,10 @@ package bmcd_tests_pkg;
       "timing_wrap": begin
         timing_wrap = new(env);
         return timing_wrap;
+      end
+      "period_edge": begin
+        period_edge = new(env);
+        return period_edge;
       end
       "acquisition": begin
         acquisition = new(env);
