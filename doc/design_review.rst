@@ -31,7 +31,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - A datapath soft reset in mid-traffic dropped descriptors, records and monitor contexts while the plan stayed in force.
      - high
      - There is no soft reset. The one reset also clears the plan.
-     - ``top_s`` ``reset_traffic``, ``smoke/plan`` ``reset_events`` and ``reset_active_plan``, and the ``reset`` runs of every unit bench
+     - ``top_s`` and ``top_a`` ``reset_traffic`` (reset at a random cycle of a loaded frame, an APB read completing in the first cycle after it, no record for the cleared plan, the next committed plan bit exact), ``smoke/plan`` ``reset_events`` and ``reset_active_plan``, and the mid-traffic resets of ``unit/in`` ``reset_1`` and ``reset_2``, ``unit/pfb`` ``reset_1`` and ``reset_2``, ``unit/fft`` ``reset_1``, ``reset_2`` and ``reset_tail_1`` to ``reset_tail_3``, ``unit/post`` ``reset``, ``unit/tmon`` ``reset``, ``smoke/soft`` ``reset``, ``smoke/pfb`` ``mid_reset`` and ``smoke/fft`` ``reset_mid``. The ``bmcd_vv``, ``bmcd_pre`` and ``bmcd_rpt`` benches have no mid-traffic reset, and those units are reset in traffic only at the top level
    * - 5
      - rpt summed raw fractions that wrap, so a terminal near the wrap was reported far from its true offset.
      - high
@@ -56,7 +56,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - One accumulator per terminal served both the closing and the opening correction period.
      - high
      - Two accumulator banks alternate by period, chosen by the burst's own frame.
-     - ``smoke/rpt`` ``periods``, ``period_two`` and ``period_three`` (beats of each period's last frame, misses among them, sent in the first frame of the next, every report against the accumulator model), and every ``top_s`` run with monitor bursts, whose reports are compared with the report model period by period
+     - ``smoke/rpt`` ``periods``, ``period_two`` and ``period_three`` (beats of each period's last frame, misses among them, sent in the first frame of the next, every report against the accumulator model), ``top_s`` ``period_edge`` (four terminals measured in the last time slot of every one-frame period and missed in time slot 0 of the next, each measurement reaching ``bmcd_rpt`` after the next period opens and each miss before the drain of the period before ends, every report with one measured and one missed burst), and every ``top_s`` run with monitor bursts, whose reports are compared with the report model period by period
    * - 10
      - The LLR buffer needed 2.6 accesses per cycle from one-port macros.
      - high

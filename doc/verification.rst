@@ -99,7 +99,7 @@ The report model follows the record timing of the monitor description to the cyc
 - A record the model still holds at the end must not have arrived.
 - ``RPT_DROPPED`` must equal the model's drops, and ``RPT_LATE`` its late beats.
 
-The monitor model is the one of the monitor bench (see `Monitor bench`_). It runs the jobs and latency rules of the monitor description cycle by cycle and gives every beat on ``s_meas_*`` its cycle, and the report model runs once on these cycles. Every lane beat enters the monitor model in the leave cycle that the post model gives it, an erasure marker from post's erasure queue included, which is the input cycle that the demodulator schedules use as well. Every record is therefore judged to the cycle: its fate, its fields and its first and ``tlast`` cycles must equal the model's. A lane beat without a leave cycle is an error. Only two kinds of record are not compared with a record on the port. A record that a reset cuts from the record queue is counted in ``report_uncompared`` with that reason, and a record that the model still holds at the end is counted in ``not_due``. Both must not have arrived. Each test prints how many records it compared and dropped and how many it did not judge, with the reason (``report_uncompared``). With this model ``top_s`` ``timing_sweep_rate0``, ``acquisition``, ``strobe_monitors``, ``monitor_count``, ``drain_edge``, ``drain_edge_ts0`` and ``report_stall`` and ``top_a`` ``forced_off`` and ``reset_traffic`` pass with ``report_uncompared`` 0 and every record they receive compared to the cycle. The other top-level tests have not been run with it.
+The monitor model is the one of the monitor bench (see `Monitor bench`_). It runs the jobs and latency rules of the monitor description cycle by cycle and gives every beat on ``s_meas_*`` its cycle, and the report model runs once on these cycles. Every lane beat enters the monitor model in the leave cycle that the post model gives it, an erasure marker from post's erasure queue included, which is the input cycle that the demodulator schedules use as well. Every record is therefore judged to the cycle: its fate, its fields and its first and ``tlast`` cycles must equal the model's. A lane beat without a leave cycle is an error. Only two kinds of record are not compared with a record on the port. A record that a reset cuts from the record queue is counted in ``report_uncompared`` with that reason, and a record that the model still holds at the end is counted in ``not_due``. Both must not have arrived. Each test prints how many records it compared and dropped and how many it did not judge, with the reason (``report_uncompared``). With this model ``top_s`` ``timing_sweep_rate0``, ``timing_wrap``, ``period_edge``, ``acquisition``, ``strobe_monitors``, ``monitor_count``, ``drain_edge``, ``drain_edge_ts0`` and ``report_stall`` and ``top_a`` ``forced_off`` and ``reset_traffic`` pass with ``report_uncompared`` 0 and every record they receive compared to the cycle. The other top-level tests have not been run with it.
 
 The monitor path passes each lane beat to the monitor model in the order of its cycle on the lane output, which the lane schedule of the post model gives, lane 0 first within a cycle. ``frame_relock`` in cycle ``R`` goes in after every beat up to ``R - 1``, and the model closes the contexts by the re-lock rules of the monitor description, so a burst whose closing sample leaves in ``R - 2`` keeps its outcome and one whose closing sample leaves in ``R - 1`` is missed with cause relock. A context that sees no beat of its slot for 1,024 cycles is closed with cause relock, as in the block. A lane beat that reaches the path after the model has run past its cycle is an error. Each outcome carries the cycle of its beat, which the counter checks above use. A synchronization beat is late or in time by the period state in the cycle in which the report model takes it. The checker ``bmcd_monitor_checker`` does not follow a period shorter than the drain rule allows, in which a period can run on and beats of the new period wait for the drain, so a test that re-locks must keep its periods long enough. It does not follow late beats either. It expects every planned synchronization burst in its terminal's report, so a test with late beats must end less than 60,000 cycles after the period that loses them closes, as ``drain_edge_ts0`` does.
 
@@ -128,6 +128,9 @@ The monitor tests are part of ``top_s`` (``BUILD_DIR=build JOBS=2 scripts/run_te
    * - ``timing_wrap``
      - 16 synchronization bursts of 128 symbols a frame at rate code 0 and Es/N0 10 dB, each terminal at a fixed offset of -0.5, ±0.499, ±0.497, ±0.495 or ±0.493 symbol, periods of three frames (``+period_frames=3``), ``m_report_tready`` high 70% of the cycles. The test fails unless at least 16 reports average two or more bursts and at least four of them hold readings on both sides of the wrap, because a report of single readings cannot show how the readings are summed.
      - 32 averaged reports (seed 35), 17 with readings on both sides of the wrap, RMS error 0.460% of a symbol (worst report 1.015%), 32 of 32 reports bit exact. Summing the raw readings would put a straddling report tenths of a symbol off
+   * - ``period_edge``
+     - ``N_TS`` 4 and ``L_TS`` 40 with one-frame periods. Four terminals each send a synchronization burst of 156 symbols at rate code 0 in time slot 3 and one of 64 symbols on an empty carrier in time slot 0 of every frame, at Es/N0 20 dB. The test fails unless the measurement of frame ``f`` leaves ``bmcd_tmon`` after frame ``f + 1`` starts and the miss of frame ``f + 1`` before the report model ends the drain of frame ``f``, for at least four terminal frames.
+     - 16 of 16 terminal frames cross the edge (seed 36), the measurement about 1,150 cycles after the frame start and the miss about 1,600 cycles before the drain ends. 16 reports of whole periods, each with one measured and one missed burst, 20 of 20 reports bit exact, ``TMON_NO_SIGNAL`` 24 as the model gives
    * - ``acquisition``
      - 32 acquisition bursts of 128 symbols a frame at rate code 0 and Es/N0 10 dB, each terminal 7.5, 8, 8.5, 9, 10, 10.5, 12, 16 or 20 symbols early or late
      - 12 of 12 bursts within ±8 symbols at the right timing (error at most 0.01 symbol), 28 of 28 from 8.5 symbols on flagged, 40 of 40 records bit exact
@@ -866,6 +869,9 @@ Test list
    * - ``top_s``
      - ``timing_wrap``
      - Reports that average three bursts of terminals within 0.007 symbol of the ±0.5 symbol wrap, readings on both sides of the wrap in at least four reports, every report against the report model and their RMS error at most 1% of a symbol
+   * - ``top_s``
+     - ``period_edge``
+     - A terminal measured at the end of every period and missed at the start of the next, every report with exactly one of each
    * - ``top_s``
      - ``acquisition``, ``monitor_count``
      - Acquisition offsets inside ±8 symbols in the right whole symbol and outside flagged, and eight monitor windows accepted and nine rejected
