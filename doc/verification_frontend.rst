@@ -40,7 +40,7 @@ Every bench has a generator, a driver, a monitor and a scoreboard as plain class
      - Random FFT inputs at ``2^16``, tones in all 64 bins, rounding corners, random polyphase history
      - FFT within 4 LSB of the DFT (RMS at most 1.2 LSB), tones leak at most 4 LSB, polyphase order equals the direct sum
      - ``fft_model_max_error_lsb``, ``fft_model_rms_error_lsb``
-   * - ``unit/in`` ``random``, ``gain``, ``dc``
+   * - ``unit/in`` ``random_1``, ``random_2``, ``gain_1``, ``gain_2``, ``dc_1`` and ``dc_2``
      - Random ADC samples with -512 and 511, random gain up to 65535, constant DC with noise, random configuration with ``DC_SHIFT`` from 0 to 31 (16 to 22 in ``dc``)
      - Every output sample, tick flag, tag and mark bit for bit, shifts outside 18 to 20 clamped
      - ``in_clamped_samples``
@@ -48,35 +48,35 @@ Every bench has a generator, a driver, a monitor and a scoreboard as plain class
      - One beam cycle in three without ``s_beam_tvalid``
      - Gaps enter as zero samples, gap counter
      -
-   * - ``unit/in`` ``ticks``
+   * - ``unit/in`` ``ticks_1`` and ``ticks_2``
      - Each 40-sample tick window holds ``SAT_THRESHOLD - 1``, ``SAT_THRESHOLD``, ``SAT_THRESHOLD + 1``, 0 or 40 saturated samples
      - Tick mark at both sides of the threshold
      - ``in_tick_marks``
-   * - ``unit/in`` ``counters``
+   * - ``unit/in`` ``counters_1`` and ``counters_2``
      - Sparse events with a clear in a quiet span, then an event in every cycle with clear pulses
      - Counts after quiet spans, and a count of exactly 1 after a clear amid continuous events
      - ``in_*_clear_drops``
-   * - ``unit/in`` ``power``
+   * - ``unit/in`` ``power_1`` and ``power_2``
      - Windows of ``W`` from 8 to 10, restarts with ``W`` from 0 to 10
      - Power and peak of every window, first window from the end of reset
      - ``in_power_windows_compared``
-   * - ``unit/in`` ``reset``
+   * - ``unit/in`` ``reset_1`` and ``reset_2``
      - Three resets in mid-traffic with a new configuration each time
      - DC estimate, counters and windows start again
      -
-   * - ``unit/pfb`` ``random``, ``scaled``
+   * - ``unit/pfb`` ``random_1``, ``random_2``, ``scaled_1`` and ``scaled_2``
      - Random 12-bit samples, random full-range or scaled coefficients, every shift state
      - Every ``u[r]`` bit for bit, tag and saturation mark, latency at most 80
      - ``pfb_latency_cycles``, ``pfb_saturated_points``
-   * - ``unit/pfb`` ``fullscale``, ``mixed``
+   * - ``unit/pfb`` ``fullscale_1``, ``fullscale_2`` and ``mixed``
      - Samples at -2048, -2047 and 2047, alone or in bursts
      - As above, with ``sat18`` reached
      - ``pfb_saturated_points``
-   * - ``unit/pfb`` ``restart``, ``close_restart``
+   * - ``unit/pfb`` ``restart_1``, ``restart_2`` and ``close_restart``
      - Tick field jumps to 0 with a new frame, 40 to 71 samples after the previous tick (32 to 71 in ``close_restart``)
      - As above across the jump
      - ``pfb_restarts``
-   * - ``unit/pfb`` ``coef_error``
+   * - ``unit/pfb`` ``coef_error_1`` and ``coef_error_2``
      - Spans of about 20 ticks in which one row reads back with 4 or 16 coefficients zeroed and ``coef_error`` set
      - ``m_coef_error`` with the ticks that used the row, and their outputs with the zeroed taps
      - ``pfb_faulty_ticks``
@@ -84,15 +84,15 @@ Every bench has a generator, a driver, a monitor and a scoreboard as plain class
      - Random samples with ``s_valid`` low in about 20% of cycles, in runs of 1 to 3 cycles and now and then 20 to 120
      - As ``random``, with only cycles with ``s_valid`` high taken as samples
      - ``pfb_gap_cycles``
-   * - ``unit/pfb`` ``close_drop``, ``close_drop_gaps``
+   * - ``unit/pfb`` ``close_drop_1``, ``close_drop_2``, ``close_drop_gaps_1`` and ``close_drop_gaps_2``
      - Ticks 1 to 31 samples after the last tick taken, ticks exactly 31 or 32 cycles after it, also after a dropped tick, and ticks 33 to 71 samples apart. The ``close_drop_gaps`` runs add ``s_valid`` gaps in 15% or 30% of cycles, and a gap now and then stretches a tick that is close in samples to 32 cycles or more
      - No output for a tick whose ``s_tick_last`` came less than 32 cycles after that of the last tick taken, every other tick bit for bit. A run fails if it drove no dropped tick or no tick kept at exactly 32 cycles, and a ``close_drop_gaps`` run also fails if no tick fewer than 32 samples after the last tick taken was kept
      - ``pfb_dropped_ticks``, ``pfb_min_spacing_ticks``, ``pfb_sample_close_kept_ticks``
-   * - ``unit/pfb`` ``reset``, ``directed_start``
+   * - ``unit/pfb`` ``reset_1``, ``reset_2`` and ``directed_start``
      - Three resets in mid-traffic, a late first ``s_valid`` and a directed first tick
      - Samples before reset taken as zero, no output before the first tick
      -
-   * - ``unit/fft`` ``random``, ``gaps``
+   * - ``unit/fft`` ``random_1``, ``random_2``, ``random_3`` and ``gaps``
      - Random 18-bit points, ticks 40 cycles apart or with random gaps
      - All 64 bins once per tick, bit for bit, tag and flags, constant latency
      - ``fft_latency_cycles``
@@ -100,23 +100,27 @@ Every bench has a generator, a driver, a monitor and a scoreboard as plain class
      - Full-scale tones of amplitude ``2^17`` and ``2^17 - 1`` in every bin, two phases
      - As above
      -
-   * - ``unit/fft`` ``corners``
+   * - ``unit/fft`` ``corners_1`` and ``corners_2``
      - -2^17 and 2^17 - 1 patterns that meet the -j rotation and the twiddles
      - As above
      -
-   * - ``unit/fft`` ``reset``
+   * - ``unit/fft`` ``reset_1`` and ``reset_2``
      - Reset in mid-tick
      - No output of the broken tick, next tick from the first cycle after reset
      -
-   * - ``unit/fft`` ``reset_tail``
+   * - ``unit/fft`` ``reset_tail_1``, ``reset_tail_2`` and ``reset_tail_3``
      - Reset of 1 to 6 cycles at a random pair of a tick. The rest of the tick follows with ``s_valid`` high and ``s_first`` low, either driven on through reset or held over it, and the next tick starts at its gap or in the cycle after the last tail beat
      - No output with the cut tick's tag or without ``m_first``, and the following ticks bit for bit at the same latency
      - ``fft_cut_ticks``, ``fft_tail_beats``
-   * - ``unit/frontend`` ``random``
+   * - ``unit/fft`` ``idle_1`` and ``idle_2``
+     - ``slot_idle`` changed at random, for whole vectors and for single slots inside a tick
+     - Every hold mark against the idle rule, every bin that is not held bit for bit
+     -
+   * - ``unit/frontend`` ``random_1`` and ``random_2``
      - Random beam through ``bmcd_in``, ``bmcd_pfb`` and ``bmcd_fft`` with the prototype file
      - Every bin of every tick bit for bit against the chained model
      -
-   * - ``unit/frontend`` ``rejection``
+   * - ``unit/frontend`` ``rejection_1`` and ``rejection_2``
      - RRC-shaped random QPSK at 4.096 Msymbol/s in slots 19, 20 and 21, then in slots 19 and 21 only after a reset
      - Both runs bit for bit, and slot 20 filtered by a floating-point RRC (roll-off 0.25, 2 samples per symbol)
      - ``adjacent_slot_rejection_db``, which must be at least 50
