@@ -36,7 +36,7 @@ The architecture was reviewed before design work by working concrete cases throu
      - rpt summed raw fractions that wrap, so a terminal near the wrap was reported far from its true offset.
      - high
      - Each correction period keeps its first reading and accumulates wrapped differences from it.
-     - ``smoke/rpt`` ``wrap`` (six terminals near +0.5 symbol with readings on both sides of the wrap, every report against the accumulator model and within the spread of its readings), ``top_s`` ``timing_wrap`` (reports of three bursts of terminals within 0.007 symbol of the wrap, at least four with readings on both sides, every report against the report model and an RMS error of at most 1%). ``unit/tmon`` ``sweep_rate0`` to ``sweep_rate2`` measure single bursts across the wrap but do not reach ``bmcd_rpt``, and the ``top_s`` timing sweeps report one burst per period, which a raw sum would leave unchanged
+     - ``smoke/rpt`` ``wrap`` (six terminals near +0.5 symbol with readings on both sides of the wrap, every report against the accumulator model and within the spread of its readings), ``top_s`` ``timing_wrap`` (reports of three bursts of terminals within 0.007 symbol of the wrap, every report against the report model and an RMS error of at most 1%, where plain means of the same readings give 29.9%). ``unit/tmon`` ``sweep_rate0`` to ``sweep_rate2`` measure single bursts across the wrap but do not reach ``bmcd_rpt``, and the ``top_s`` timing sweeps report one burst per period, which a raw sum would leave unchanged
    * - 6
      - The monitor check counted each bank alone. Acquisition windows spilling from the old plan's last time slot plus eight synchronization bursts in the new plan's time slot 0 passed, and all eight were missed.
      - high

@@ -126,8 +126,8 @@ The monitor tests are part of ``top_s`` (``BUILD_DIR=build JOBS=2 scripts/run_te
      - 32 synchronization bursts of 128 symbols at Es/N0 10 dB and one rate code, each with its own terminal and offset on an even grid over one symbol, residual frequency up to 1e-3 of the symbol rate, ``m_report_tready`` high 70% of the cycles. Each terminal sends once a period, so every report holds one measurement.
      - RMS error 0.598%, 0.681% and 0.637% of a symbol (worst burst 1.23%, 1.92% and 1.05%), 32 of 32 reports bit exact in each
    * - ``timing_wrap``
-     - 16 synchronization bursts of 128 symbols a frame at rate code 0 and Es/N0 10 dB, each terminal at a fixed offset of -0.5, ±0.499, ±0.497, ±0.495 or ±0.493 symbol, periods of three frames (``+period_frames=3``), ``m_report_tready`` high 70% of the cycles. The test fails unless at least 16 reports average two or more bursts and at least four of them hold readings on both sides of the wrap, because a report of single readings cannot show how the readings are summed.
-     - 32 averaged reports (seed 35), 17 with readings on both sides of the wrap, RMS error 0.460% of a symbol (worst report 1.015%), 32 of 32 reports bit exact. Summing the raw readings would put a straddling report tenths of a symbol off
+     - 16 synchronization bursts of 128 symbols a frame at rate code 0 and Es/N0 10 dB, each terminal at a fixed offset of -0.5, ±0.499, ±0.497, ±0.495 or ±0.493 symbol, periods of three frames (``+period_frames=3``), ``m_report_tready`` high 70% of the cycles. The test fails unless at least 16 reports average two or more bursts, at least four of them hold readings on both sides of the wrap, and the plain means of the model's readings miss the 1% limit, because a report of single readings cannot show how the readings are summed.
+     - 32 averaged reports (seed 35), 17 with readings on both sides of the wrap, RMS error 0.460% of a symbol (worst report 1.015%), 32 of 32 reports bit exact. The plain means of the same readings give 29.9%
    * - ``period_edge``
      - ``N_TS`` 4 and ``L_TS`` 40 with one-frame periods. Four terminals each send a synchronization burst of 156 symbols at rate code 0 in time slot 3 and one of 64 symbols on an empty carrier in time slot 0 of every frame, at Es/N0 20 dB. The test fails unless the measurement of frame ``f`` leaves ``bmcd_tmon`` after frame ``f + 1`` starts and the miss of frame ``f + 1`` before the report model ends the drain of frame ``f``, for at least four terminal frames.
      - 16 of 16 terminal frames cross the edge (seed 36), the measurement about 1,150 cycles after the frame start and the miss about 1,600 cycles before the drain ends. 16 reports of whole periods, each with one measured and one missed burst, 20 of 20 reports bit exact, ``TMON_NO_SIGNAL`` 24 as the model gives
@@ -868,7 +868,7 @@ Test list
      - Single-burst timing RMS at most 1% of a symbol, read from the report port, at each rate
    * - ``top_s``
      - ``timing_wrap``
-     - Reports that average three bursts of terminals within 0.007 symbol of the ±0.5 symbol wrap, readings on both sides of the wrap in at least four reports, every report against the report model and their RMS error at most 1% of a symbol
+     - Reports that average three bursts of terminals within 0.007 symbol of the ±0.5 symbol wrap, every report against the report model and their RMS error at most 1% of a symbol, while plain means of the same readings must miss that limit
    * - ``top_s``
      - ``period_edge``
      - A terminal measured at the end of every period and missed at the start of the next, every report with exactly one of each

@@ -169,21 +169,25 @@ class bmcd_test_timing_wrap extends bmcd_test_monitor_base;
     if (!$value$plusargs("frames=%d", frames)) frames = 7;
   endfunction
 
-  // Readings of the model that a report of a terminal and first frame averages
+  // Readings of the model that a report of a terminal and first frame averages, and their
+  // plain mean, which a report that summed the raw fractions would give
   function void readings(int terminal, int first_frame, int period, output int count,
-                         output bit below, output bit above);
+                         output bit below, output bit above, output real raw_mean);
     bmcd_mon_meas meas;
     count = 0;
     below = 0;
     above = 0;
+    raw_mean = 0.0;
     foreach (env.monitor_path.outcomes[i]) begin
       meas = env.monitor_path.outcomes[i].meas;
       if (meas.kind != BMCD_TYPE_SYNC || meas.cause != BMCD_CAUSE_NONE) continue;
       if (meas.terminal != terminal || ((meas.frame - first_frame) & 255) >= period) continue;
       count++;
+      raw_mean += real'(meas.fraction) / 65536.0;
       if (meas.fraction < -16384) below = 1;
       if (meas.fraction > 16384) above = 1;
     end
+    if (count > 0) raw_mean /= count;
   endfunction
 
   virtual task body();
@@ -191,6 +195,8 @@ class bmcd_test_timing_wrap extends bmcd_test_monitor_base;
     real offsets[$];
     real error;
     real sum;
+    real raw_sum;
+    real raw_mean;
     real worst;
     int count;
     int straddled;
@@ -214,6 +220,7 @@ class bmcd_test_timing_wrap extends bmcd_test_monitor_base;
 
     // Compare each averaged report with its terminal's offset
     sum = 0.0;
+    raw_sum = 0.0;
     worst = 0.0;
     count = 0;
     straddled = 0;
@@ -223,7 +230,7 @@ class bmcd_test_timing_wrap extends bmcd_test_monitor_base;
       if (record.kind != 1 || !truth.exists(record.terminal)) continue;
       if (record.missed() != 0) fail($sformatf("%s has missed bursts", record.show()));
       if (record.count() < 2) continue;
-      readings(record.terminal, record.frame, period, readings_count, below, above);
+      readings(record.terminal, record.frame, period, readings_count, below, above, raw_mean);
       if (readings_count != record.count())
         fail($sformatf(
              "%s averages %0d readings, the model made %0d",
@@ -232,6 +239,8 @@ class bmcd_test_timing_wrap extends bmcd_test_monitor_base;
              readings_count
              ));
       if (below && above) straddled++;
+      error = wrap_symbol(raw_mean - truth[record.terminal]);
+      raw_sum += error * error;
       error = wrap_symbol(fraction_of(record) - truth[record.terminal]);
       sum += error * error;
       if (error > worst || -error > worst) worst = (error > 0) ? error : -error;
@@ -244,6 +253,11 @@ class bmcd_test_timing_wrap extends bmcd_test_monitor_base;
     if (count == 0) return;
     $display("MEASURE top_wrap_rms_pct %0.3f over %0d reports, worst %0.3f, limit 1.0",
              100.0 * $sqrt(sum / count), count, 100.0 * worst);
+
+    // The run must be one that a sum of raw fractions would fail
+    $display("MEASURE top_wrap_raw_sum_rms_pct %0.3f", 100.0 * $sqrt(raw_sum / count));
+    if (100.0 * $sqrt(raw_sum / count) <= 1.0)
+      fail("a sum of raw fractions would also meet the limit in this run");
     if (100.0 * $sqrt(sum / count) > 1.0)
       fail($sformatf("averaged timing RMS %0.3f%% of a symbol", 100.0 * $sqrt(sum / count)));
   endtask
