@@ -50,8 +50,6 @@ endclass
 class bmcd_pre_slot;
   bit pending;
   bit [BMCD_DESC_W-1:0] pending_desc;
-  // Unit starts of the time base since the slot's last sample or marker
-  int quiet_units;
   // Held on-time sample waiting for its partner
   bit held;
   int held_i;
@@ -72,16 +70,14 @@ class bmcd_pre_model;
   };
   static int WORD_I[4] = '{1, -1, -1, 1};
   static int WORD_Q[4] = '{1, 1, -1, -1};
-  // Units after an opening marker at which its pending burst is given up
-  static int SILENCE_UNITS = 16;
 
   bmcd_pre_slot slots[BMCD_SLOTS];
-  // Lane schedules, or null when the beats need no times
+  // Slot of each lane whose on-time sample waits for its partner, or -1
+  int waiting_slot[2];
+  // Lane schedules, or null when the beats need no times and no silence token is placed
   bmcd_pre_timing timing;
-  // Input cycle of the beat now put, or its window, and the cycle of the unit_start pulse
+  // Input cycle of the beat or the entry cycle of the silence token now worked on
   longint input_first;
-  longint input_last;
-  longint pulse_cycle;
   // Input now taken, and the queue entry whose processing cycles make the beats
   bmcd_pre_input incoming;
   bmcd_pre_entry entry;
@@ -110,12 +106,11 @@ class bmcd_pre_model;
       slots[s].held = 0;
       slots[s].held_entry = null;
     end
+    waiting_slot = '{-1, -1};
     stat_bursts = 0;
     stat_erased = 0;
     stat_missed = 0;
     input_first = 0;
-    input_last = 0;
-    pulse_cycle = 0;
     incoming = null;
     entry = null;
     at_once_now = 0;
@@ -186,25 +181,62 @@ class bmcd_pre_model;
     end
   endfunction
 
-  // One post beat in, demodulator beats out in slot order, and the beat on its lane's input
+  // One post beat in. Without lane schedules it is worked on at once, and otherwise it waits in
+  // its lane until run reaches its leave cycle.
   function void put(bmcd_post_beat beat, ref bmcd_vv_beat out[$]);
-    if (timing != null) begin
-      incoming = new(beat.slot, PRE_INPUT_PLAIN);
-      incoming.first = input_first;
-      incoming.last = input_last;
-    end
-    take(beat, out);
-    if (timing != null) timing.add_input(incoming);
+    bmcd_pre_input waiting;
     incoming = null;
     entry = null;
+    if (timing == null) begin
+      take(beat, out);
+      return;
+    end
+    waiting = new(beat.slot, PRE_INPUT_PLAIN);
+    waiting.cycle = beat.leave;
+    waiting.beat = beat;
+    timing.add_input(waiting);
+  endfunction
+
+  // Work on the inputs and silence tokens of both lanes in cycle order up to a cycle before
+  // which every input is known, and place the beats whose cycles come before it
+  function void run(longint limit, ref bmcd_vv_beat out[$]);
+    bmcd_pre_lane_clock lane;
+    longint next;
+    longint cycle;
+    int slot;
+    if (timing == null) return;
+    foreach (timing.lanes[l]) begin
+      lane = timing.lanes[l];
+      forever begin
+        next = lane.next_cycle();
+        lane.place_markers(((next < limit) ? next : limit) - 1);
+        cycle = lane.token_entry(((next < limit - 1) ? next : limit - 1), slot);
+        if (cycle >= 0) begin
+          lane.enter_token(cycle, silence(32 * l + slot, cycle, out));
+          continue;
+        end
+        if (next >= limit) break;
+        incoming = lane.inputs.pop_front();
+        entry = null;
+        input_first = incoming.cycle;
+        take(incoming.beat, out);
+        lane.take(incoming);
+        incoming = null;
+        entry = null;
+      end
+      lane.place_markers(limit - 1);
+      lane.run_output(limit - 1);
+    end
+    if (limit > timing.reached) timing.reached = limit;
   endfunction
 
   function void take(bmcd_post_beat beat, ref bmcd_vv_beat out[$]);
     bmcd_pre_slot state;
+    int lane;
     int flags;
     int kind;
+    lane = beat.slot / 32;
     state = slots[beat.slot];
-    state.quiet_units = 0;
     if (beat.marker) begin
       flags = bmcd_desc_fields::flags(beat.desc);
       kind = bmcd_desc_fields::kind(beat.desc);
@@ -227,8 +259,8 @@ class bmcd_pre_model;
       end
       at_once_now = 0;
 
-      // Finish a held pair so the marker comes after it
-      if (state.held) take_pair(beat.slot, 0, 0, out);
+      // End the lane's wait so the marker comes after the pair
+      end_wait(lane, out);
       if (incoming != null) begin
         incoming.kind = PRE_INPUT_MARKER;
         incoming.entry = new(beat.slot);
@@ -244,9 +276,11 @@ class bmcd_pre_model;
       return;
     end
 
-    // Pair an on-time sample with the sample after it, or with zero
+    // Pair an on-time sample with the next off-time sample of its slot, or with zero when an
+    // on-time sample or an opening or abort marker of the lane comes first
     if (beat.on_time) begin
-      if (state.held) take_pair(beat.slot, 0, 0, out);
+      end_wait(lane, out);
+      waiting_slot[lane] = beat.slot;
       if (incoming != null) begin
         incoming.kind = PRE_INPUT_ON_TIME;
         incoming.entry = new(beat.slot);
@@ -261,36 +295,37 @@ class bmcd_pre_model;
       return;
     end
     if (incoming != null) incoming.kind = PRE_INPUT_OFF_TIME;
-    if (state.held) take_pair(beat.slot, bmcd_sext(beat.data_i, 16), bmcd_sext(beat.data_q, 16), out);
+    if (waiting_slot[lane] != beat.slot) return;
+    waiting_slot[lane] = -1;
+    take_pair(beat.slot, bmcd_sext(beat.data_i, 16), bmcd_sext(beat.data_q, 16), out);
   endfunction
 
-  // Unit start of the time base. After 16 without a beat of the slot its silence token ends
-  // every open burst, oldest first, and then gives up the pending burst. A held sample is paired
-  // with zero first, because the token never overtakes a pair of its slot.
-  function void unit_pulse(ref bmcd_vv_beat out[$]);
-    bmcd_pre_entry token;
-    input_first = pulse_cycle;
-    input_last = pulse_cycle;
-    if (timing != null) timing.pulse(pulse_cycle);
-    foreach (slots[s]) begin
-      if (slots[s].quiet_units >= SILENCE_UNITS) continue;
-      slots[s].quiet_units++;
-      if (slots[s].quiet_units < SILENCE_UNITS) continue;
-      if (slots[s].held) take_pair(s, 0, 0, out);
+  function void end_wait(int lane, ref bmcd_vv_beat out[$]);
+    if (waiting_slot[lane] < 0) return;
+    take_pair(waiting_slot[lane], 0, 0, out);
+    waiting_slot[lane] = -1;
+  endfunction
 
-      // The token takes one processing cycle more for every open burst it ends
-      token = null;
-      if (timing != null) token = new(s, 1);
-      entry = token;
-      foreach (slots[s].bursts[b]) begin
-        erase_relock(s, slots[s].bursts[b].desc, out);
-        if (token != null) token.again();
-      end
-      slots[s].bursts.delete();
-      if (slots[s].pending) give_up(s, out);
-      entry = null;
-      if (token != null) timing.request(token);
+  function void unit_pulse(longint cycle);
+    if (timing != null) timing.pulse(cycle);
+  endfunction
+
+  // Silence token entering its lane in a cycle. It ends every open burst, oldest first, with one
+  // processing cycle more for each, and then gives up the pending burst.
+  function bmcd_pre_entry silence(int slot, longint cycle, ref bmcd_vv_beat out[$]);
+    bmcd_pre_entry token;
+    token = new(slot, 1);
+    entry = token;
+    incoming = null;
+    input_first = cycle;
+    foreach (slots[slot].bursts[b]) begin
+      erase_relock(slot, slots[slot].bursts[b].desc, out);
+      token.again();
     end
+    slots[slot].bursts.delete();
+    if (slots[slot].pending) give_up(slot, out);
+    entry = null;
+    return token;
   endfunction
 
   function void give_up(int slot, ref bmcd_vv_beat out[$]);

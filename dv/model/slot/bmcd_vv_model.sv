@@ -195,19 +195,14 @@ class bmcd_vv_slot;
   bmcd_vv_burst burst;
   bmcd_vv_burst waiting[$];
   longint symbols;
-  // Unit start of the time base since the slot's last sample or marker
-  int quiet_units;
 endclass
 
 class bmcd_vv_model;
-  localparam int SILENCE_UNITS = 16;
   int half_window;
-  // Lane schedules, or null when the beats need no times
+  // Lane schedules, or null when the beats need no times and no silence token is placed
   bmcd_vv_timing timing;
-  // Input cycle of the beat now put, or its window, and the cycle of the unit_start pulse
+  // Input cycle of the beat or the entry cycle of the silence token now worked on
   longint input_first;
-  longint input_last;
-  longint pulse_cycle;
   // Input and token of the beat or silence now worked on
   bmcd_vv_input incoming;
   bmcd_vv_token token;
@@ -244,14 +239,11 @@ class bmcd_vv_model;
       slots[s].burst = null;
       slots[s].waiting.delete();
       slots[s].symbols = 0;
-      slots[s].quiet_units = 0;
     end
     stat_bursts = 0;
     stat_erased = 0;
     stat_missed = 0;
     input_first = 0;
-    input_last = 0;
-    pulse_cycle = 0;
     incoming = null;
     token = null;
     marker_token = 0;
@@ -400,15 +392,16 @@ class bmcd_vv_model;
         longint'(bmcd_desc_fields::length(desc) - 1) * (2 << bmcd_desc_fields::rate(desc));
   endfunction
 
-  // Silence token: cut, give up, then L symbols of no burst
-  function void silence(int slot, ref bmcd_vv_beat out[$]);
+  // Silence token entering its lane in a cycle: cut, give up, then L symbols of no burst
+  function bmcd_vv_token silence(int slot, longint cycle, ref bmcd_vv_beat out[$]);
     bmcd_vv_slot state;
+    bmcd_vv_token made;
     state = slots[slot];
-    token = null;
-    if (timing != null) token = new(slot);
+    made = new(slot);
+    token = made;
     marker_token = 0;
     incoming = null;
-    input_first = pulse_cycle;
+    input_first = cycle;
     if (state.burst != null) cut(slot, out);
     if (state.pending) give_up(slot, out);
     for (int n = 0; n < ((half_window > 0) ? half_window : 1); n++) begin
@@ -417,41 +410,65 @@ class bmcd_vv_model;
       while (state.waiting.size() > 0 && state.waiting[0].due <= state.symbols)
         finish(slot, state.waiting.pop_front(), out);
     end
-    if (token != null) timing.request(token);
     token = null;
+    return made;
   endfunction
 
-  // Unit start of the time base. A slot's count restarts at every beat of the slot, so a token
-  // due while the slot wakes is dropped, and the token of a silent slot acts at once.
-  function void unit_pulse(ref bmcd_vv_beat out[$]);
-    if (timing != null) timing.pulse(pulse_cycle);
-    foreach (slots[s]) begin
-      if (slots[s].quiet_units >= SILENCE_UNITS) continue;
-      slots[s].quiet_units++;
-      if (slots[s].quiet_units == SILENCE_UNITS) silence(s, out);
-    end
+  function void unit_pulse(longint cycle);
+    if (timing != null) timing.pulse(cycle);
   endfunction
 
-  // One post beat in, demodulator beats out in slot order, and the beat into the lane schedule
+  // One post beat in. Without lane schedules it is worked on at once, and otherwise it waits in
+  // its lane until run reaches its leave cycle.
   function void put(bmcd_post_beat beat, ref bmcd_vv_beat out[$]);
+    bmcd_vv_input waiting;
     token = null;
     marker_token = 0;
     incoming = null;
-    if (timing != null) begin
-      incoming = new();
-      incoming.slot = beat.slot;
-      incoming.first = input_first;
-      incoming.last = input_last;
-      incoming.token = null;
-      incoming.at_once = null;
+    if (timing == null) begin
+      take(beat, out);
+      return;
     end
-    take(beat, out);
-    if (timing != null) begin
-      incoming.token = token;
-      timing.add_input(incoming);
+    waiting = new();
+    waiting.slot = beat.slot;
+    waiting.cycle = beat.leave;
+    waiting.beat = beat;
+    waiting.token = null;
+    waiting.at_once = null;
+    timing.add_input(waiting);
+  endfunction
+
+  // Work on the inputs and silence tokens of both lanes in cycle order up to a cycle before
+  // which every input is known, and send the beats whose cycles come before it
+  function void run(longint limit, ref bmcd_vv_beat out[$]);
+    bmcd_vv_lane_clock lane;
+    longint next;
+    longint cycle;
+    int slot;
+    if (timing == null) return;
+    foreach (timing.lanes[l]) begin
+      lane = timing.lanes[l];
+      forever begin
+        next  = lane.next_cycle();
+        cycle = lane.entry(((next < limit - 1) ? next : limit - 1), slot);
+        if (cycle >= 0) begin
+          lane.enter(cycle, silence(32 * l + slot, cycle, out));
+          continue;
+        end
+        if (next >= limit) break;
+        incoming = lane.inputs.pop_front();
+        token = null;
+        marker_token = 0;
+        input_first = incoming.cycle;
+        take(incoming.beat, out);
+        incoming.token = token;
+        lane.take(incoming);
+        token = null;
+        incoming = null;
+      end
+      lane.run_output(limit);
     end
-    token = null;
-    incoming = null;
+    if (limit > timing.reached) timing.reached = limit;
   endfunction
 
   function void take(bmcd_post_beat beat, ref bmcd_vv_beat out[$]);
@@ -459,7 +476,6 @@ class bmcd_vv_model;
     int flags;
     int kind;
     state = slots[beat.slot];
-    state.quiet_units = 0;
     if (beat.marker) begin
       flags = bmcd_desc_fields::flags(beat.desc);
       kind = bmcd_desc_fields::kind(beat.desc);

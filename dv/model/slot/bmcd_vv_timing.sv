@@ -2,27 +2,22 @@
 
 typedef class bmcd_vv_beat;
 
-// A beat that the demodulator makes, with the leave cycles that the lane schedules give it
+// A decision or erase beat of the demodulator with the cycle in which its lane sends it
 class bmcd_vv_item;
   // A close beat follows this decision
   bit closes;
-  bit unknown;
-  int sent;
+  bit sent;
   longint time_first;
-  longint time_last;
 
   function new();
     closes = 0;
-    unknown = 0;
     sent = 0;
     time_first = longint'(1) << 60;
-    time_last = -1;
   endfunction
 
   function void note(longint cycle);
-    sent++;
-    if (cycle < time_first) time_first = cycle;
-    if (cycle > time_last) time_last = cycle;
+    sent = 1;
+    time_first = cycle;
   endfunction
 endclass
 
@@ -42,19 +37,13 @@ class bmcd_vv_token;
     made.push_back(item);
     offset.push_back(at);
   endfunction
-
-  // Every beat of a token that never ran gets no time
-  function void void_items();
-    foreach (made[i]) made[i].unknown = 1;
-  endfunction
 endclass
 
-// Beat at a lane's input. Post places it at cycle first after the hand-over's lane delay, or
-// somewhere from first to last when the lane schedule does not place it.
+// Post beat at a lane's input in its leave cycle, kept until the model takes it up
 class bmcd_vv_input;
   int slot;
-  longint first;
-  longint last;
+  longint cycle;
+  bmcd_post_beat beat;
   bmcd_vv_token token;
   bmcd_vv_item at_once;
 endclass
@@ -89,9 +78,8 @@ class bmcd_vv_pulses;
   endfunction
 endclass
 
-// One lane of the demodulator under one lane delay. The late variant places every beat that
-// post does not schedule at the end of its window and lets it hold back silence tokens, the
-// early one at the start of its window without holding anything back.
+// One lane of the demodulator. It holds the post beats that the model has not yet taken up and
+// decides in which cycle each due silence token enters, or that a beat of its slot drops it.
 class bmcd_vv_lane_clock;
   localparam int TOKEN_READY = 18;
   localparam int SILENCE_READY = 17;
@@ -100,14 +88,10 @@ class bmcd_vv_lane_clock;
   localparam int DECISION_LEAVE = 30;
   localparam int AT_ONCE_LEAVE = 3;
   localparam int TOKEN_SPACING = 64;
-  // Erase beats made at once that one such beat can wait behind
-  localparam int AT_ONCE_WAIT = 64;
   localparam longint NEVER = longint'(1) << 60;
 
-  int delay;
-  bit late;
   bmcd_vv_pulses pulses;
-  int cursor;
+  bmcd_vv_input inputs[$];
 
   // Symbol queue
   bit fresh;
@@ -116,18 +100,16 @@ class bmcd_vv_lane_clock;
   longint served_ready[$];
   longint served_end[$];
 
-  // Silence counts and tokens
+  // Silence counts
   bit seen[32];
   bit entered[32];
   longint last_beat[32];
-  bmcd_vv_token requests[32];
-  int pending;
   longint due_cache[32];
   longint due_total[32];
   longint last_entry;
   longint beat_cycles[$];
-  longint busy_first[$];
-  longint busy_last[$];
+  int tokens_entered;
+  int tokens_dropped;
 
   // Output
   longint out_time;
@@ -137,15 +119,15 @@ class bmcd_vv_lane_clock;
   bmcd_vv_item at_once[$];
   longint at_once_ready[$];
 
-  function new(int delay, bit late, bmcd_vv_pulses pulses);
-    this.delay  = delay;
-    this.late   = late;
+  function new(bmcd_vv_pulses pulses);
     this.pulses = pulses;
+    tokens_entered = 0;
+    tokens_dropped = 0;
     reset();
   endfunction
 
   function void reset();
-    cursor = 0;
+    inputs.delete();
     fresh = 1;
     loaded = -1;
     last_end = 0;
@@ -155,14 +137,10 @@ class bmcd_vv_lane_clock;
       seen[s] = 0;
       entered[s] = 0;
       last_beat[s] = 0;
-      requests[s] = null;
       due_total[s] = -1;
     end
-    pending = 0;
     last_entry = -NEVER;
     beat_cycles.delete();
-    busy_first.delete();
-    busy_last.delete();
     out_time = 0;
     close_at = -1;
     ordered.delete();
@@ -171,9 +149,16 @@ class bmcd_vv_lane_clock;
     at_once_ready.delete();
   endfunction
 
-  // Cycle in which the lane's queue takes up an input
-  function longint arrival(bmcd_vv_input incoming);
-    return incoming.first + delay;
+  function longint next_cycle();
+    return (inputs.size() > 0) ? inputs[0].cycle : NEVER;
+  endfunction
+
+  // Keep the inputs in cycle order
+  function void add(bmcd_vv_input incoming);
+    int at;
+    at = inputs.size();
+    while (at > 0 && inputs[at-1].cycle > incoming.cycle) at--;
+    inputs.insert(at, incoming);
   endfunction
 
   // Serve one token ready in cycle ready
@@ -201,55 +186,25 @@ class bmcd_vv_lane_clock;
     end
   endfunction
 
-  // Take up one input beat in its cycle
+  // Take up an input beat after the model has worked on it. The beat restarts the silence count
+  // of its slot, which drops a token that is due but has not entered.
   function void take(bmcd_vv_input incoming);
-    longint cycle;
-    longint restart;
+    longint due;
     int s;
     s = incoming.slot % 32;
-    cycle = arrival(incoming);
-    restart = late ? incoming.last + delay : cycle;
-
-    // A beat of a slot drops its silence token if the token has not entered yet
-    if (requests[s] != null) begin
-      requests[s].void_items();
-      requests[s] = null;
-      pending--;
-    end
+    due = due_of(s);
+    if (due >= 0 && due <= incoming.cycle) tokens_dropped++;
     seen[s] = 1;
     entered[s] = 0;
-    if (restart > last_beat[s]) last_beat[s] = restart;
+    if (incoming.cycle > last_beat[s]) last_beat[s] = incoming.cycle;
     due_total[s] = -1;
-
-    if (incoming.first == incoming.last) beat_cycles.push_back(cycle);
-    else if (late) begin
-      busy_first.push_back(cycle);
-      busy_last.push_back(incoming.last + delay);
-    end
+    beat_cycles.push_back(incoming.cycle);
     while (beat_cycles.size() > 1024) void'(beat_cycles.pop_front());
-    while (busy_first.size() > 256) begin
-      void'(busy_first.pop_front());
-      void'(busy_last.pop_front());
-    end
-
-    if (incoming.token != null) serve(cycle + TOKEN_READY, incoming.token);
+    if (incoming.token != null) serve(incoming.cycle + TOKEN_READY, incoming.token);
     if (incoming.at_once != null) begin
-      if (incoming.first == incoming.last) begin
-        at_once.push_back(incoming.at_once);
-        at_once_ready.push_back(cycle + AT_ONCE_LEAVE);
-      end else if (late)
-        incoming.at_once.note(incoming.last + delay + AT_ONCE_LEAVE + AT_ONCE_WAIT);
-      else incoming.at_once.note(cycle + AT_ONCE_LEAVE);
+      at_once.push_back(incoming.at_once);
+      at_once_ready.push_back(incoming.cycle + AT_ONCE_LEAVE);
     end
-  endfunction
-
-  // A silence token that the model placed for a slot
-  function void request(bmcd_vv_token token);
-    int s;
-    s = token.slot % 32;
-    if (requests[s] != null) requests[s].void_items();
-    else pending++;
-    requests[s] = token;
   endfunction
 
   function bit lane_beat(longint cycle);
@@ -257,7 +212,6 @@ class bmcd_vv_lane_clock;
       if (beat_cycles[i] == cycle) return 1;
       if (beat_cycles[i] < cycle) break;
     end
-    foreach (busy_first[i]) if (cycle >= busy_first[i] && cycle <= busy_last[i]) return 1;
     return 0;
   endfunction
 
@@ -288,19 +242,9 @@ class bmcd_vv_lane_clock;
     longint finish;
     slot = -1;
     earliest = NEVER;
-    if (pending == 0) return -1;
-    foreach (requests[s]) begin
-      due[s] = NEVER;
-      if (requests[s] == null) continue;
+    foreach (due[s]) begin
       due[s] = due_of(s);
-      if (due[s] < 0) begin
-        // No token can come for this slot
-        requests[s].void_items();
-        requests[s] = null;
-        pending--;
-        due[s] = NEVER;
-        continue;
-      end
+      if (due[s] < 0) due[s] = NEVER;
       if (due[s] < earliest) earliest = due[s];
     end
     if (earliest >= NEVER) return -1;
@@ -326,13 +270,11 @@ class bmcd_vv_lane_clock;
     return -1;
   endfunction
 
-  function void enter(longint cycle, int s);
-    bmcd_vv_token token;
-    token = requests[s];
-    requests[s] = null;
-    pending--;
-    entered[s] = 1;
+  // A silence token enters with the work the model did for it
+  function void enter(longint cycle, bmcd_vv_token token);
+    entered[token.slot%32] = 1;
     last_entry = cycle;
+    tokens_entered++;
     serve(cycle + SILENCE_READY, token);
   endfunction
 
@@ -367,69 +309,39 @@ class bmcd_vv_lane_clock;
       out_time = (next > out_time) ? next : out_time + 1;
     end
   endfunction
-
-  // Everything the lane does before a cycle, given every input before it
-  function void advance(ref bmcd_vv_input inputs[$], longint limit);
-    longint next;
-    longint cycle;
-    int slot;
-    forever begin
-      next  = (cursor < inputs.size()) ? arrival(inputs[cursor]) : NEVER;
-      cycle = entry(((next < limit - 1) ? next : limit - 1), slot);
-      if (cycle >= 0) begin
-        enter(cycle, slot);
-        continue;
-      end
-      if (next >= limit) break;
-      take(inputs[cursor]);
-      cursor++;
-    end
-    run_output(limit);
-  endfunction
 endclass
 
-// Lane schedules of the demodulator under every lane delay, and the beats waiting for their times
+// Lane schedules of the demodulator and the beats waiting for their leave cycles
 class bmcd_vv_timing;
-  localparam longint NEVER = longint'(1) << 60;
-  int min_delay;
-  int max_delay;
   bmcd_vv_pulses pulses;
-  bmcd_vv_input inputs[2][$];
-  bmcd_vv_lane_clock clocks[2][$];
+  bmcd_vv_lane_clock lanes[2];
   bmcd_vv_beat held[2][$];
-  // Windows of the erase beats made at once whose input post does not schedule
-  longint loose_first[2][$];
-  longint loose_last[2][$];
-  int untimed;
+  // Cycle up to which the lanes have run
+  longint reached;
   int delivered;
-  // Inputs that came in behind a cycle a schedule had passed, and were moved up to it
+  int untimed;
+  // Beats that a reset stopped before they left
+  int cut;
+  // Inputs that came in behind a cycle the lanes had passed
   int late_inputs;
 
-  function new(int min_delay, int max_delay);
-    this.min_delay = min_delay;
-    this.max_delay = max_delay;
+  function new();
     pulses = new();
-    foreach (clocks[l])
-      for (int late = 0; late < 2; late++)
-        for (int d = min_delay; d <= max_delay; d++) begin
-          bmcd_vv_lane_clock clock;
-          clock = new(d, late, pulses);
-          clocks[l].push_back(clock);
-        end
-    untimed = 0;
+    foreach (lanes[l]) lanes[l] = new(pulses);
+    reached = 0;
     delivered = 0;
+    untimed = 0;
+    cut = 0;
     late_inputs = 0;
   endfunction
 
   function void reset();
     pulses.cycles.delete();
     pulses.total = 0;
-    foreach (inputs[l]) begin
-      inputs[l].delete();
+    reached = 0;
+    foreach (lanes[l]) begin
+      lanes[l].reset();
       held[l].delete();
-      loose_first[l].delete();
-      loose_last[l].delete();
-      foreach (clocks[l][c]) clocks[l][c].reset();
     end
   endfunction
 
@@ -437,109 +349,55 @@ class bmcd_vv_timing;
     pulses.add(cycle);
   endfunction
 
-  // Inputs are kept in the order of their first cycle. An erasure marker can come in later than
-  // the beats after it, but never behind a cycle that a schedule has passed.
-  function void add_input(bmcd_vv_input incoming);
-    int l;
-    int at;
-    int lowest;
-    l = incoming.slot / 32;
-    at = inputs[l].size();
-    while (at > 0 && inputs[l][at-1].first > incoming.first) at--;
-    lowest = 0;
-    foreach (clocks[l][c]) if (clocks[l][c].cursor > lowest) lowest = clocks[l][c].cursor;
-    if (at < lowest) begin
-      late_inputs++;
-      at = lowest;
-      if (at > 0 && incoming.first < inputs[l][at-1].first) incoming.first = inputs[l][at-1].first;
-      if (incoming.last < incoming.first) incoming.last = incoming.first;
-    end
-    inputs[l].insert(at, incoming);
-    if (incoming.at_once != null && incoming.first != incoming.last) begin
-      loose_first[l].push_back(incoming.first + min_delay + bmcd_vv_lane_clock::AT_ONCE_LEAVE);
-      loose_last[l].push_back(incoming.last + max_delay + bmcd_vv_lane_clock::AT_ONCE_LEAVE +
-                              bmcd_vv_lane_clock::AT_ONCE_WAIT);
-    end
+  function int tokens_entered();
+    return lanes[0].tokens_entered + lanes[1].tokens_entered;
   endfunction
 
-  function void request(bmcd_vv_token token);
-    foreach (clocks[token.slot/32][c]) clocks[token.slot/32][c].request(token);
+  function int tokens_dropped();
+    return lanes[0].tokens_dropped + lanes[1].tokens_dropped;
+  endfunction
+
+  function void add_input(bmcd_vv_input incoming);
+    if (incoming.cycle < reached) late_inputs++;
+    lanes[incoming.slot/32].add(incoming);
   endfunction
 
   function void hold(bmcd_vv_beat beat);
     held[beat.slot/32].push_back(beat);
   endfunction
 
-  // Run every lane schedule up to a cycle before which all input is known
-  function void advance(longint limit);
-    int passed;
-    foreach (clocks[l]) begin
-      foreach (clocks[l][c]) clocks[l][c].advance(inputs[l], limit);
-
-      // Drop the inputs that every schedule has taken up
-      passed = inputs[l].size();
-      foreach (clocks[l][c]) if (clocks[l][c].cursor < passed) passed = clocks[l][c].cursor;
-      if (passed > 0) begin
-        inputs[l] = inputs[l][passed:$];
-        foreach (clocks[l][c]) clocks[l][c].cursor -= passed;
-      end
-      while (loose_last[l].size() > 0 && loose_last[l][0] < limit - 4096) begin
-        void'(loose_first[l].pop_front());
-        void'(loose_last[l].pop_front());
-      end
-    end
-  endfunction
-
   // Earliest leave cycle of a beat not yet handed out, which is at least the limit for a beat
-  // that no lane schedule has sent
+  // that its lane has not sent
   function longint floor(longint limit);
     longint earliest;
     earliest = limit;
     foreach (held[l])
-      foreach (held[l][i])
-        if (held[l][i].timing != null && held[l][i].timing.sent > 0 &&
-            held[l][i].timing.time_first + held[l][i].after < earliest)
-          earliest = held[l][i].timing.time_first + held[l][i].after;
+    foreach (held[l][i])
+    if (held[l][i].timing != null && held[l][i].timing.sent &&
+        held[l][i].timing.time_first + held[l][i].after < earliest)
+      earliest = held[l][i].timing.time_first + held[l][i].after;
     return earliest;
   endfunction
 
-  function bit timed(bmcd_vv_item item);
-    return item == null || item.unknown || item.sent >= clocks[0].size();
-  endfunction
-
-  // Erase beats made at once with unplaced inputs may each hold back one later beat of the lane
-  function longint widened(int l, longint first, longint last);
-    int count;
-    int previous;
-    count = 0;
-    do begin
-      previous = count;
-      count = 0;
-      foreach (loose_first[l][i])
-      if (loose_first[l][i] <= last + previous && loose_last[l][i] >= first - 512) count++;
-    end while (count != previous);
-    return last + count;
-  endfunction
-
-  // Beats whose times are known, in the order the model made them in each lane
-  function void timed_beats(ref bmcd_vv_beat out[$], input bit all);
+  // Beats whose leave cycles are known, in the order the model made them in each lane. At a
+  // reset the beats not sent before it are dropped.
+  function void timed_beats(ref bmcd_vv_beat out[$], input bit at_reset);
     bmcd_vv_beat beat;
     bmcd_vv_item item;
     foreach (held[l])
     while (held[l].size() > 0) begin
       beat = held[l][0];
       item = beat.timing;
-      if (!all && !timed(item)) break;
+      if (!at_reset && item != null && !item.sent) break;
       void'(held[l].pop_front());
-      if (item == null || item.unknown || item.sent < clocks[0].size()) begin
-        // No lane schedule placed the beat, so it may leave at any time from its making
-        beat.time_first = (item != null && item.sent > 0) ? item.time_first : beat.made;
-        beat.time_last  = NEVER;
-        if (beat.kind != BMCD_VV_ERASE) untimed++;
-      end else begin
-        beat.time_first = item.time_first + beat.after;
-        beat.time_last  = widened(l, item.time_first, item.time_last) + beat.after;
-      end
+      if (item == null) begin
+        untimed++;
+        beat.time_first = beat.made;
+      end else if (at_reset && (!item.sent || item.time_first + beat.after >= reached)) begin
+        cut++;
+        continue;
+      end else beat.time_first = item.time_first + beat.after;
+      beat.time_last = beat.time_first;
       delivered++;
       out.push_back(beat);
     end

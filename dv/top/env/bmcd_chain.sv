@@ -151,7 +151,7 @@ class bmcd_chain;
     post = new(BMCD_UNIT_TICKS, BUILD_A ? 4 : 8, BUILD_A ? PREAMBLE_HEADER : 0);
     post.exact_erasures = 1;
     vv = new(half_window);
-    if (!BUILD_A) vv.timing = new(0, 0);
+    if (!BUILD_A) vv.timing = new();
     pre = new();
     if (BUILD_A) pre.timing = new();
     packer = new(llr_scale, esn0_threshold, sat_threshold);
@@ -307,36 +307,51 @@ class bmcd_chain;
     $display("MEASURE lane_waits %0d lane_skips %0d", lane_waits, lane_skips);
     $display("MEASURE soft_beats_behind %0d soft_tests_unseen %0d soft_dropped %0d drops_undecided %0d",
              soft_behind, packer.unseen, packer.stat_dropped, packer.drops_undecided);
-    if (vv.timing != null)
-      $display("MEASURE demod_beats_timed %0d untimed %0d late_inputs %0d",
-               vv.timing.delivered - vv.timing.untimed, vv.timing.untimed, vv.timing.late_inputs);
-    if (pre.timing != null)
-      $display("MEASURE demod_beats_timed %0d untimed %0d late_inputs %0d",
-               pre.timing.delivered - pre.timing.untimed, pre.timing.untimed,
-               pre.timing.late_inputs);
-
-    // The model acts on every silence token at once, so the beats of a token that the lane
-    // schedule drops get no leave cycle, nor do beats still in a lane at a reset
-    if ((vv.timing != null && vv.timing.untimed > 0) ||
-        (pre.timing != null && pre.timing.untimed > 0))
-      $display("INFO %0d demodulator beats not timed, %s",
-               (vv.timing != null) ? vv.timing.untimed : pre.timing.untimed,
-               "made by silence tokens that the lane schedule dropped or still in a lane at a reset");
+    if (vv.timing != null) begin
+      $display("MEASURE silence_tokens_entered %0d dropped %0d", vv.timing.tokens_entered(),
+               vv.timing.tokens_dropped());
+      demod_counts(vv.timing.delivered, vv.timing.untimed, vv.timing.cut, vv.timing.late_inputs);
+    end
+    if (pre.timing != null) begin
+      $display("MEASURE silence_tokens_entered %0d dropped %0d", pre.timing.tokens_entered(),
+               pre.timing.tokens_dropped());
+      demod_counts(pre.timing.delivered, pre.timing.untimed, pre.timing.cut,
+                   pre.timing.late_inputs);
+    end
   endfunction
 
-  // Demodulator beats whose leave cycles the lane schedules have given, up to a cycle before
-  // which every lane input is known, or all of them
+  // Every demodulator beat must have its leave cycle, except those that a reset stopped
+  function void demod_counts(int delivered, int untimed, int cut, int late_inputs);
+    $display("MEASURE demod_beats_timed %0d untimed %0d cut_by_reset %0d late_inputs %0d",
+             delivered - untimed, untimed, cut, late_inputs);
+    if (untimed > 0) begin
+      $display("ERROR: chain: %0d demodulator beats without a leave cycle", untimed);
+      errors++;
+    end
+    if (late_inputs > 0) begin
+      $display("ERROR: chain: %0d post beats reached the demodulator model after their cycle",
+               late_inputs);
+      errors++;
+    end
+  endfunction
+
+  // Run the demodulator model up to a cycle before which every lane input is known, and pass
+  // on the beats whose leave cycles its lane schedules have given. At a reset, or at the end,
+  // the beats not sent before the limit are dropped.
   function void settle(longint limit, bit all);
+    bmcd_vv_beat made[$];
     bmcd_vv_beat timed[$];
     if (pre.timing != null) begin
-      pre.timing.advance(limit);
+      pre.run(limit, made);
+      hold(made);
       pre.timing.timed_beats(timed, all);
       deliver(timed);
       pass_soft(all ? longint'(1) << 60 : pre.timing.floor(limit));
       return;
     end
     if (vv.timing == null) return;
-    vv.timing.advance(limit);
+    vv.run(limit, made);
+    hold(made);
     vv.timing.timed_beats(timed, all);
     deliver(timed);
     if (all) pass_soft(longint'(1) << 60);
@@ -662,13 +677,8 @@ class bmcd_chain;
         $display("ERROR: chain: post beat without a leave cycle, %s", beats[b].describe());
         errors++;
       end
-      vv.input_first = beats[b].leave;
-      vv.input_last = beats[b].leave;
-      if (BUILD_A) begin
-        pre.input_first = vv.input_first;
-        pre.input_last = vv.input_last;
-        pre.put(beats[b], demod);
-      end else vv.put(beats[b], demod);
+      if (BUILD_A) pre.put(beats[b], demod);
+      else vv.put(beats[b], demod);
     end
     hold(demod);
     settle(now - SETTLE_LAG, 0);
@@ -686,7 +696,6 @@ class bmcd_chain;
   endfunction
 
   function void step(bmcd_beam_cycle_t cycle);
-    bmcd_vv_beat vv_tokens[$];
     bmcd_in_sample conditioned;
     longint index;
     bit tick_last;
@@ -746,23 +755,12 @@ class bmcd_chain;
       tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W] = 8'(frame.tag_frame());
       tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W] = 18'(tick);
 
-      // Silence count of the demodulator at every unit start of the time base
+      // Silence count of the demodulator, which sees unit_start one cycle after the unit start
       if (index % BMCD_UNIT_CYCLES == 0 &&
           index / BMCD_UNIT_CYCLES < longint'(frame.plan.n_ts) * frame.plan.l_ts) begin
-        vv_tokens.delete();
-        if (BUILD_A) begin
-          // The demodulator sees unit_start one cycle after the unit start
-          pre.pulse_cycle = cycle.edge_index + 1;
-          pre.unit_pulse(vv_tokens);
-          hold(vv_tokens);
-          settle(cycle.edge_index - SETTLE_LAG, 0);
-        end else begin
-          // The demodulator sees unit_start one cycle after the unit start
-          vv.pulse_cycle = cycle.edge_index + 1;
-          vv.unit_pulse(vv_tokens);
-          hold(vv_tokens);
-          settle(cycle.edge_index - SETTLE_LAG, 0);
-        end
+        if (BUILD_A) pre.unit_pulse(cycle.edge_index + 1);
+        else vv.unit_pulse(cycle.edge_index + 1);
+        settle(cycle.edge_index - SETTLE_LAG, 0);
       end
 
       // Issue of the next time slot one unit into each time slot
