@@ -20,6 +20,7 @@ package bmcd_tests_pkg;
   `include "bmcd_test_forced.sv"
   `include "bmcd_test_soft_margin.sv"
   `include "bmcd_test_force_relock.sv"
+  `include "bmcd_test_silence_abort.sv"
   `include "bmcd_test_slot_zero.sv"
   `include "bmcd_test_monitors.sv"
   `include "bmcd_test_report_stall.sv"
@@ -50,6 +51,7 @@ package bmcd_tests_pkg;
     bmcd_test_replace replace;
     bmcd_test_forced_off forced_off;
     bmcd_test_force_relock force_relock;
+    bmcd_test_silence_abort silence_abort;
     bmcd_test_slot_zero slot_zero;
     bmcd_test_timing_sweep timing_sweep;
     bmcd_test_acquisition acquisition;
@@ -121,6 +123,10 @@ package bmcd_tests_pkg;
       "silence": begin
         silence = new(env);
         return silence;
+      end
+      "silence_abort": begin
+        silence_abort = new(env);
+        return silence_abort;
       end
       "soft_margin": begin
         soft_margin = new(env);
