@@ -47,7 +47,7 @@ Limitations
    * - Cover points ``acquisition_with_monitors_busy`` and ``sync_burst_missed_no_monitor`` are not hit at the top level.
      - They cannot be reached with a legal plan. The checker keeps the monitor windows of neighbouring time slots to eight, across the frame edge too, and a re-lock closes every context. ``unit/tmon`` ``contexts`` covers both, and ``scripts/coverage.sh`` counts them at unit level from ``dv/coverage/unit_level.txt`` when that test passes in the same run.
    * - Whether a silence token of ``bmcd_vv`` or ``bmcd_pre`` is dropped depends on the load of its lane, and a dropped token leaves its bursts to the slot's later beats. A re-lock abort can then turn a burst that waited only for its lag symbols into an erasure, and in build A a burst that had taken every pair of its span closes with its full record instead of a relock erasure.
-     - The token waits for a free input cycle and is dropped by the next beat of its slot. Both outcomes need a slot that a force or a re-lock has cut off, and the first also needs the re-lock's abort marker to arrive while the token waits (demodulator descriptions, section Silent slots).
+     - The token waits for a free input cycle and is dropped by the next beat of its slot (demodulator descriptions, section Silent slots). Both outcomes need a slot that a force or a re-lock has cut off, and the first also needs the re-lock's abort marker to arrive while the token waits. The model follows both to the cycle. ``top_s`` and ``top_a`` ``silence_abort`` make the first case, and in ``top_s`` 166 of 256 stopped bursts lost their full record to the abort, each record as the model gives it. No test sets out to make the second case.
    * - ``bmcd_monitor_checker`` expects every planned synchronization burst in its terminal's timing report and does not follow late beats.
      - Late beats need a period shorter than the drain rule, which the checker does not follow either. The report scoreboard checks them against the report model and ``RPT_LATE``. ``top_s`` ``drain_edge_ts0``, whose four frame 1 beats are late, ends before the checker expects the reports of that period.
    * - The figure of use case 4 (40.5%, ``make power``) is the sum of two runs on RTL that differs in one line of ``bmcd_csr``, and it is for build S only. ``bmcd_rpt`` and ``bmcd_post`` changed slightly after the runs, and ``bmcd_pre`` of build A has never been measured.
@@ -65,7 +65,3 @@ The reference model follows the specification to the cycle where the specificati
      - Effect
    * - Plan upsets of three or more bits are not modelled, and an issue that a re-lock interrupts counts the reads of its remaining entries twice in the expected ECC counters. The plan description does not say whether the reads that plan drops behind an erasure descriptor count.
      - No test makes such an upset or combines an upset with a re-lock.
-   * - The demodulator schedules (``bmcd_vv_timing``, ``bmcd_pre_timing``) still run an early and a late variant of each lane, made for inputs with a window of cycles. The post model now gives every lane beat and erasure marker its one leave cycle, so the two variants see the same inputs.
-     - The variants agree, so no record is left open to overflow or to a drop by an erasure marker, and they cost run time only. ``top_s`` ``strobe_faults``, ``plan_upset_stall``, ``plan_upset_dense``, ``replace``, ``forced_off``, ``forced_off_half``, ``force_relock``, ``relock_long``, ``bad_input``, ``silence`` and ``full_load`` and ``top_a`` ``forced_off``, ``reset_traffic`` and ``silence`` pass with every record compared and none open.
-   * - A silence token that the model places can be dropped in the block, when the lane stays busy from the token's due cycle until the slot's next beat arrives. The model acts on the token at once. The demodulator descriptions give the drop to the cycle and what the later beats then do (section Silent slots of each), and the model does not yet follow them.
-     - The record is the same either way, because the later samples make the same decisions and cuts, except where a re-lock abort reaches the burst while the token waits (see the limitation on silence tokens above). No test makes that case. The beats that the token made in the model get no leave cycle, and their soft overflow is open. Each run counts them at its end (``demod_beats_timed``) and prints the reason. ``top_s`` ``strobe_faults`` has 38 of 65,123 beats untimed and ``force_relock`` 24 of 30,986, and ``top_a`` ``reset_traffic`` 16 of 62,781.

@@ -65,7 +65,9 @@ The check bench of these models (``dv/model/slot/check``) joins them into one pa
    * - ``bmcd_bit_scoreboard``
      - Hard decisions of each record scored against the bits the terminal sent
 
-All three models are bit exact to their pages. The demodulator model decides a burst once its last symbol has arrived, and ``bmcd_vv_timing`` gives each of its beats the cycle in which it leaves, following the beat timing of the demodulator description. Every on-time sample and every opening or abort marker is a token of its lane with the work cycles that the model used for it, a silence token enters by the rules for due tokens, and each decision and ordered erase beat is made in its own work cycle. The lane then sends a close, an erase made at once or the oldest decision, in that order of preference. The schedule starts from the cycle in which each lane beat of post reaches the demodulator, 33 cycles after the lane issues it, and the post model gives every beat its issue cycle from its lane's hand-over and its place in its block. An erasure marker from post's erasure queue gets its leave cycle from the post model as well, by the erasure-queue rule, from the queue cycle of its descriptor or expiry check and the lane beats already placed (see the post unit bench). The chain runs the post model up to the current cycle, which hands a marker to the demodulator model once no later unit, store or check can move it, from 38 to 2 cycles before it leaves. So every input of the demodulator schedule has one cycle. The schedules still keep an early and a late variant of each lane for an input with a window of cycles, and with no such input the two variants agree. The demodulator model sees only the slots of each lane's list while they are open, as the block does. It still runs the filters of the other slots that are not forced off, and drops their samples. The soft model takes the demodulator beats in the order of their input cycle in soft, lane 0 first in a cycle, holding each beat back until no beat with an earlier cycle can still come, also from a burst whose decisions are placed but not yet made. It keeps the buffer words of every slot and the records of the record queue. Words are released at the LLR beats and records completed at the ``tlast`` beats that the soft monitor sees at the output, up to 7 cycles after each beat's input cycle as the soft-output description gives, so the model decides every overflow erasure and every record dropped at the full queue. A dropped record releases the words of its burst at its close or erase beat, and the scoreboard then expects no record for the burst. Only a beat whose input cycle is open could leave a decision open, and the post model now gives every beat its cycle. Where the cycles of such a window gave different answers, the record would be marked open to overflow or to a drop, the scoreboard would accept either outcome, and the run would count the record as not compared.
+All three models are bit exact to their pages. The demodulator model decides a burst once its last symbol has arrived, and ``bmcd_vv_timing`` gives each of its beats the cycle in which it leaves, following the beat timing of the demodulator description. Every on-time sample and every opening or abort marker is a token of its lane with the work cycles that the model used for it, and each decision and ordered erase beat is made in its own work cycle. The lane then sends a close, an erase made at once or the oldest decision, in that order of preference. The model works on the beats of a lane in the order of their input cycles, and it works on a silence token only in the cycle in which the token enters by the rules for due tokens. A beat of the slot that comes before that cycle drops the token, so the model never works on it, and the slot's later beats end its bursts as the section Silent slots of the demodulator description gives. The schedule starts from the cycle in which each lane beat of post reaches the demodulator, 33 cycles after the lane issues it, and the post model gives every beat its issue cycle from its lane's hand-over and its place in its block. An erasure marker from post's erasure queue gets its leave cycle from the post model as well, by the erasure-queue rule, from the queue cycle of its descriptor or expiry check and the lane beats already placed (see the post unit bench). The chain runs the post model up to the current cycle, which hands a marker to the demodulator model once no later unit, store or check can move it, from 38 to 2 cycles before it leaves. So every input of the demodulator schedule has one cycle, and each lane has one schedule. The demodulator model sees only the slots of each lane's list while they are open, as the block does. It still runs the filters of the other slots that are not forced off, and drops their samples. The soft model takes the demodulator beats in the order of their input cycle in soft, lane 0 first in a cycle, holding each beat back until no beat with an earlier cycle can still come, also from a burst whose decisions are placed but not yet made. It keeps the buffer words of every slot and the records of the record queue. Words are released at the LLR beats and records completed at the ``tlast`` beats that the soft monitor sees at the output, up to 7 cycles after each beat's input cycle as the soft-output description gives, so the model decides every overflow erasure and every record dropped at the full queue. A dropped record releases the words of its burst at its close or erase beat, and the scoreboard then expects no record for the burst.
+
+At its end every top-level run prints ``demod_beats_timed`` with three more counts. A beat without a leave cycle (``untimed``) and a post beat that reached the demodulator model after the cycle that the model had run to (``late_inputs``) are errors. A beat that a reset stopped before it left (``cut_by_reset``) is dropped, because the output lanes are idle from the cycle in which reset is asserted. The run also prints how many silence tokens entered and how many a beat of their slot dropped (``silence_tokens_entered``).
 
 Every top-level run prints how many records it compared beat for beat (``records_compared``) and how many it did not, by reason: open to overflow, in a relax window of the test, or without a model record. Records that the model drops and that are missing are counted as ``drops_matched``.
 
@@ -265,7 +267,7 @@ These figures were measured with the runs listed in ``tests.txt`` of each bench.
 Re-locks and the soft buffer
 ----------------------------
 
-The ``top_s`` tests below check the rule that every planned data burst yields exactly one record, with the cause that the specification gives it, when strobes come early, late or not at all, when the decoder stalls and when slots are forced off. They share the environment of the other ``top_s`` tests and are in ``dv/top/tests/bmcd_test_strobe_faults.sv``, ``dv/top/tests/bmcd_test_soft_margin.sv`` and ``dv/top/tests/bmcd_test_forced.sv``. You run one of them on its own after a build of the bench:
+The ``top_s`` tests below check the rule that every planned data burst yields exactly one record, with the cause that the specification gives it, when strobes come early, late or not at all, when the decoder stalls and when slots are forced off. They share the environment of the other ``top_s`` tests and are in ``dv/top/tests/bmcd_test_strobe_faults.sv``, ``dv/top/tests/bmcd_test_soft_margin.sv``, ``dv/top/tests/bmcd_test_forced.sv``, ``dv/top/tests/bmcd_test_force_relock.sv`` and ``dv/top/tests/bmcd_test_silence_abort.sv``. You run one of them on its own after a build of the bench:
 
 .. code-block:: text
 
@@ -318,6 +320,9 @@ Tests
    * - ``silence``
      - Four rounds of ``N_TS`` 2 and ``L_TS`` 24. Every slot has a burst in time slot 1, odd slots also a full-length burst in time slot 0 at the same rate. The next frame is empty, and in rounds 2 to 4 an early strobe 640 to 5,640 cycles into time slot 1 starts it.
      - Cause rules, and a deadline for every record. Without a re-lock it is the burst's last on-time sample plus ``L`` symbols. When a re-lock comes before that, it is the re-lock plus 2 units for the flush, the 17 units after which the demodulator closes a silent slot and 64 cycles for each of the 32 slots of a lane. Both allow 8 more units for the pipeline and the record queue. ``top_a`` runs the same test at ``L_TS`` 80 (``+l_ts=80``), because a build A burst needs its 56 symbols of preamble and unique word and a gap of 8 symbols, and there the full-length bursts leave that gap
+   * - ``silence_abort``
+     - Four rounds of ``N_TS`` 2 with one burst at rate code 2 in time slot 0 of every slot, 24 symbols long at ``L_TS`` 53 in build S and 8 symbols long at ``L_TS`` 94 in build A. Every slot is forced off 250 cycles into the unit after which its blocks would carry its next symbol, so that a build S burst has received all its symbols and 5 of its 16 lag symbols, and a build A burst has received pairs 0 to ``len + 61``, which hold its whole span but not the pairs that decide its last data symbol, even when it arrives 4 symbols early. An early strobe follows, from 250 cycles before to about 1,360 cycles after the unit in which the silence tokens of the lanes fall due, so the abort markers of the flush blocks reach the lanes while later tokens of the lane still wait out the 64-cycle spacing. The forces end three units into the new frame. ``top_a`` runs the same test.
+     - Every record compared with the model and none left open to overflow, at least one silence token dropped in the model, every stopped burst with a full record or a relock erasure, both in build S and only relock erasures in build A, ``SOFT_RELOCK`` equal to the relock records, no drop
    * - ``soft_margin``
      - ``N_TS`` 2 and ``L_TS`` 64, every slot at rate code 0 with a 256-symbol 8PSK burst in both time slots, so every slot ends a burst in the same block and the next follows at once. For two frames ``m_soft_tready`` is low for 13,000 cycles in every time slot (``+stall``), from a random phase (``+stall_phase``), which is the limit that the soft-output description gives for this traffic with 256 buffer words per slot. A frame with the decoder ready follows.
      - No overflow erasure, no drop, ``SOFT_OVERFLOW`` equal to the overflow records, every record bit exact
@@ -353,6 +358,8 @@ These results come from one run of each test with the seed in ``tests.txt``, aft
      - Passes. ``CNT_RELOCK_ERASURES`` and the model's run both rise by 2,176 as the plan description gives, 2,542 records, all compared, of which 2,304 are relock erasures. None missing and none dropped. 0.4 min.
    * - ``silence`` (23)
      - Passes. 384 records, all compared, of which 222 are relock erasures. Every record leaves before its deadline, the closest with 1,739 cycles to spare. 0.6 min.
+   * - ``silence_abort`` (35)
+     - Passes. 256 records, all compared with the model. Of the 256 stopped bursts, 90 were closed by their silence token with a full record and 166 were aborted by the flush with a relock erasure, and the model dropped 142 silence tokens. ``SOFT_RELOCK`` 166, no drop. 1.3 min.
    * - ``strobe`` (10)
      - Passes. A missing, an early and a late strobe, 2,696 records, all compared, of which 483 are relock erasures. 1.5 min.
    * - ``top_a`` ``silence`` (31)
@@ -372,13 +379,79 @@ These results come from one run of each test with the seed in ``tests.txt``, aft
    * - ``top_a`` ``forced_off`` (32)
      - Passes. Eight slots forced off for two frames of ``N_TS`` 3, 18 data bursts erased and 14 monitor bursts missed with cause plan error, 16 descriptors replaced and 16 expired, 48 bursts normal before and after. 937 soft records and 52 report records bit exact, ``SOFT_PLAN_ERROR`` 18. 1.7 min.
    * - ``force_relock`` (28)
-     - Passes. 1,670 records, all compared with the model and none left open to overflow, of which 398 are relock erasures and 40 plan-error erasures of the descriptors replaced in forced-off slots. Both lanes took the cut unit after their last flush block, 24 demodulator beats got no leave cycle (silence tokens that the block dropped), and the strobe, relock, plan-error and drop counters match. 0.9 min.
+     - Passes. 1,670 records, all compared with the model and none left open to overflow, of which 398 are relock erasures and 40 plan-error erasures of the descriptors replaced in forced-off slots. Both lanes took the cut unit after their last flush block, each of the 30,986 demodulator beats has its leave cycle, and the strobe, relock, plan-error and drop counters match. 0.9 min.
    * - ``top_a`` ``force_relock`` (32)
      - Passes. 1,630 records, all compared with the model, of which 420 are relock erasures and 40 plan-error erasures of replaced descriptors, ``SOFT_PLAN_ERROR`` 40, both lanes busy at the cut unit. 3.1 min.
 
 After the model took over record drops and the order of soft input cycles, and the coefficient writes took the tick of the register description, the following ``top_s`` runs were repeated on the same seeds. Each compares every record it receives with the model, and none is left uncompared: ``coef_error`` 1,417 records, ``coef_error_monitors`` 1,350, ``bad_input`` 1,848 with 120 records dropped as the model gives (equal to ``SOFT_DROPPED``), ``soft_margin`` 384, ``soft_overflow`` 384 with 18 overflow erasures, ``full_load`` 2,085, ``strobe_faults`` 4,004 (38 beats without a leave cycle, from silence tokens that the block drops), ``replace`` 891 and ``plan_upset_stall`` 1,173. ``plan_upset_dense`` (1,429), ``relock_long`` (2,542) and ``force_relock`` (1,670, with 24 beats without a leave cycle) fill the record queue with erasures and were run as well. All of them pass.
 
-With the post model run cycle by cycle, so that descriptors are replaced and expire to the cycle of the slot processing description, ``unit/post`` (17 tests), ``unit/post/lead4`` (6) and ``smoke/post`` (8) pass, and these ``top_s`` runs were repeated on the same seeds with every record compared: ``full_load`` 2,085, ``bad_input`` 1,848, ``strobe_faults`` 4,004, ``relock_long`` 2,542, ``silence`` 384, ``replace`` 891 (one descriptor replaced), ``forced_off`` 1,309 (32 replaced, 16 expired), ``forced_off_half`` 1,188 (128 replaced, 64 expired), ``plan_upset_stall`` 1,173, ``plan_upset_dense`` 1,429 and ``force_relock`` 1,670 (40 replaced). ``top_a`` ``forced_off`` 937 (16 replaced, 16 expired), ``reset_traffic`` 990 and ``silence`` 384 pass as well. Demodulator beats without a leave cycle remain in ``top_s`` ``strobe_faults`` (38) and ``force_relock`` (24), from silence tokens that the lane schedule drops, and in ``top_a`` ``reset_traffic`` (16).
+With the post model run cycle by cycle, so that descriptors are replaced and expire to the cycle of the slot processing description, ``unit/post`` (17 tests), ``unit/post/lead4`` (6) and ``smoke/post`` (8) pass, and these ``top_s`` runs were repeated on the same seeds with every record compared: ``full_load`` 2,085, ``bad_input`` 1,848, ``strobe_faults`` 4,004, ``relock_long`` 2,542, ``silence`` 384, ``replace`` 891 (one descriptor replaced), ``forced_off`` 1,309 (32 replaced, 16 expired), ``forced_off_half`` 1,188 (128 replaced, 64 expired), ``plan_upset_stall`` 1,173, ``plan_upset_dense`` 1,429 and ``force_relock`` 1,670 (40 replaced). ``top_a`` ``forced_off`` 937 (16 replaced, 16 expired), ``reset_traffic`` 990 and ``silence`` 384 pass as well. Demodulator beats without a leave cycle were left in ``top_s`` ``strobe_faults`` (38) and ``force_relock`` (24), because the model then acted on every silence token at its due pulse, and in ``top_a`` ``reset_traffic`` (16), cut by the reset.
+
+With the demodulator models run in lane order, so that a silence token acts in the cycle in which it enters and a beat of its slot drops it before that, these ``top_s`` runs were repeated on the same seeds with the built bench binary. Each passes with every record compared, none left open to overflow, ``untimed`` 0 and ``late_inputs`` 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Records compared
+     - Demodulator beats timed
+     - Silence tokens entered, dropped
+   * - ``full_load``
+     - 2,085
+     - 54,675
+     - 34, 0
+   * - ``reset_traffic``
+     - 985
+     - 29,873
+     - 24, 0
+   * - ``bad_input``
+     - 1,848 (120 dropped as the model gives)
+     - 62,728
+     - 143, 16
+   * - ``soft_margin``
+     - 384
+     - 98,688
+     - 0, 0
+   * - ``soft_overflow``
+     - 384
+     - 98,688
+     - 0, 0
+   * - ``replace``
+     - 891
+     - 25,105
+     - 21, 0
+   * - ``forced_off``
+     - 1,309
+     - 33,789
+     - 108, 4
+   * - ``forced_off_half``
+     - 1,188
+     - 28,879
+     - 305, 7
+   * - ``plan_upset_stall``
+     - 1,173
+     - 46,659
+     - 30, 0
+   * - ``plan_upset_dense``
+     - 1,429
+     - 45,889
+     - 105, 0
+   * - ``strobe_faults``
+     - 4,004
+     - 65,123
+     - 256, 0
+   * - ``relock_long``
+     - 2,542
+     - 8,772
+     - 64, 0
+   * - ``silence``
+     - 384
+     - 6,663
+     - 256, 0
+   * - ``force_relock``
+     - 1,670
+     - 30,986
+     - 191, 0
 
 Before the re-lock, flush, silent-slot and buffer changes, ``strobe_faults`` found bursts without a record, doubled relock and clean records and a ``SOFT_RELOCK`` count above the records delivered, ``relock_long`` lost 1,512 records to the full record queue, ``silence`` left a burst that waited for its lag symbols open until its slot was used again, and ``soft_margin`` gave 64 overflow erasures.
 
@@ -993,9 +1066,7 @@ Preamble demodulator model
 
 ``bmcd_pre_model`` in ``dv/model/slot`` follows the build A demodulator page. It pairs the post samples of each slot, sorts the markers and applies the pending, abort, give-up and cut rules. For each started burst it keeps every sample from pair 0 on, measures the timing fraction from the tone sums of samples 12 to 31 once pair 15 has arrived, and correlates the unique word at the nine whole offsets once pair 60 has arrived. Data symbol ``k`` is interpolated, tracked and decided when pair ``k + 11`` arrives, so the beats of a slot come in the order of the page. The CORDIC, the rebuilt symbol tables and the Es/N0 code are those of ``bmcd_vv_model``, as the page prescribes.
 
-``bmcd_pre_model`` counts the units it is handed for the give-up token of a pending burst, which can differ from the time base by one unit. Pair 0 of a burst comes at most 5 units after its marker, so the difference matters only after a re-lock flush, where the scoreboard relaxes the records anyway.
-
-``bmcd_pre_timing`` places every beat of the model at the cycle in which it reaches ``bmcd_soft``, by the beat times of the build A demodulator page. The model gives each queue entry (a pair, an opening or abort marker, a silence token) the beats made in its processing cycles. A pair enters in the cycle after the lane beat that ends the wait of its on-time sample, a marker in the first free cycle after its beat, and a silence token by the due rule of the page. Each entry is processed when it reaches the head, 4 cycles later when it changes the active slot, and takes one more cycle for each cut, late give-up or ended burst. Decisions and ordered erase beats are ready 33 cycles after they are made and erase beats made at once 2 cycles after their marker, and the output sends a close, an erase made at once or the oldest ready beat, one a cycle. The demodulator sees only the beats of the slots that the lanes send, as in build S, so a skipped block restarts no silence count. As in build S, an erasure marker outside the lane schedule is placed at both ends of its window, and a silence token that a later beat of its slot cancels leaves its beats without a time.
+``bmcd_pre_timing`` places every beat of the model at the cycle in which it reaches ``bmcd_soft``, by the beat times of the build A demodulator page. The model gives each queue entry (a pair, an opening or abort marker, a silence token) the beats made in its processing cycles. A pair enters in the cycle after the lane beat that ends the wait of its on-time sample, a marker in the first free cycle after its beat, and a silence token by the due rule of the page. The model pairs the samples by the same wait, so an on-time sample is paired with zero when an on-time sample or an opening or abort marker of any slot of the lane comes before its partner. Each entry is processed when it reaches the head, 4 cycles later when it changes the active slot, and takes one more cycle for each cut, late give-up or ended burst. Decisions and ordered erase beats are ready 33 cycles after they are made and erase beats made at once 2 cycles after their marker, and the output sends a close, an erase made at once or the oldest ready beat, one a cycle. The demodulator sees only the beats of the slots that the lanes send, as in build S, so a skipped block restarts no silence count. As in build S, the model works on the lane beats in the order of their cycles and on a silence token in the cycle in which it enters, so a token that a beat of its slot cancels first has no effect.
 
 The comparison was tried once against a deliberate fault in a copy of the model. With the integral gain of the loop halved (``nu + 2 e``), ``full_load`` reported 488 errors over its 600 records. A change of the Farrow rounding constant from 16,384 to 16,383 went unnoticed in the same run, because it alters an interpolated value only when ``5461 H1 + 16384`` is a multiple of 32,768.
 
@@ -1113,6 +1184,8 @@ After the clock gates of ``bmcd_pre`` (commit ``bcc6703``), seven of these tests
      - 1,088
      - Stall of 53,120 cycles with 211 records queued behind it, none dropped
      - 336 s
+
+With the demodulator models run in lane order, so that a silence token acts in the cycle in which it enters, ``top_a`` ``reset_traffic``, ``silence``, ``forced_off`` and ``force_relock`` were run again on their seeds with the bench binary. Each passes with every record compared and no beat without a time: ``reset_traffic`` 990 records with 62,765 demodulator beats timed and 12 that the reset stopped before they reached soft, ``silence`` 384 with 21,054, ``forced_off`` 937 with 67,083 and ``force_relock`` 1,630 with 78,773.
 
 ``top_a`` has no ``soft_overflow``. ``bad_input`` and ``plan_upset_stall`` are the build A runs in which the decoder holds ``m_soft_tready`` low. The other ``top_a`` tests were not rerun with the gates.
 

@@ -24,8 +24,8 @@ localparam int HAND_OVER_LAG = 86;
 // Cycles that the drain runs the post model past the last edge, beyond every lane and expiry
 localparam int DRAIN_CYCLES = 6000;
 
-// Cycles by which the demodulator schedule stays behind the model. An erasure marker of post can
-// reach the model as late as two cycles before it leaves, and its demodulator beats later still.
+// Cycles by which the demodulator model and its lane schedules stay behind the current cycle. An
+// erasure marker of post can reach the chain as late as two cycles before it leaves.
 localparam int SETTLE_LAG = 512;
 
 // Cycles around a hand-over in which a write of SLOT_FORCE_ON or SLOT_FORCE_OFF could be seen or
