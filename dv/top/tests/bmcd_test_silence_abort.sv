@@ -27,7 +27,8 @@ class bmcd_test_silence_abort extends bmcd_relock_test;
     bmcd_plan_bank plan;
     plan = new(2, l_ts);
     for (int s = 0; s < BMCD_SLOTS; s++)
-      plan.entry[0][s] = bmcd_entry::pack(BMCD_TYPE_DATA, 2, $urandom % 2, length, $urandom % 4096);
+      plan.entry[0][s] = bmcd_entry::pack(BMCD_TYPE_DATA, 2, $urandom % 2, length,
+                                          $urandom % 4096);
     return env.generator.finish(plan, "abort");
   endfunction
 
@@ -116,7 +117,8 @@ class bmcd_test_silence_abort extends bmcd_relock_test;
       fail($sformatf("%0d records open to overflow with the decoder ready",
                      env.scoreboard.overflow_undecided));
     if (dropped == 0) fail("no silence token was dropped, so no abort met a waiting token");
-    if (other != 0) fail($sformatf("%0d stopped bursts ended with a cause other than relock", other));
+    if (other != 0)
+      fail($sformatf("%0d stopped bursts ended with a cause other than relock", other));
 
     // Build S closes a burst by its token and erases it by an abort that comes first, build A
     // erases it either way
