@@ -47,7 +47,7 @@ Limitations
    * - Cover points ``acquisition_with_monitors_busy`` and ``sync_burst_missed_no_monitor`` are not hit at the top level.
      - They cannot be reached with a legal plan. The checker keeps the monitor windows of neighbouring time slots to eight, across the frame edge too, and a re-lock closes every context. ``unit/tmon`` ``contexts`` covers both, and ``scripts/coverage.sh`` counts them at unit level from ``dv/coverage/unit_level.txt`` when that test passes in the same run.
    * - Whether a silence token of ``bmcd_vv`` or ``bmcd_pre`` is dropped depends on the load of its lane, and a dropped token leaves its bursts to the slot's later beats. A re-lock abort can then turn a burst that waited only for its lag symbols into an erasure, and in build A a burst that had taken every pair of its span closes with its full record instead of a relock erasure.
-     - The token waits for a free input cycle and is dropped by the next beat of its slot (demodulator descriptions, section Silent slots). Both outcomes need a slot that a force or a re-lock has cut off, and the first also needs the re-lock's abort marker to arrive while the token waits. The model follows both to the cycle. ``top_s`` and ``top_a`` ``silence_abort`` make the first case, and in ``top_s`` 166 of 256 stopped bursts lost their full record to the abort, with 142 silence tokens dropped, and in ``top_a`` 126 tokens were dropped. Every record is as the model gives it. No test sets out to make the second case.
+     - The token waits for a free input cycle and is dropped by the next beat of its slot (demodulator descriptions, section Silent slots). Both outcomes need a slot that a force or a re-lock has cut off, and the first also needs the re-lock's abort marker to arrive while the token waits. The model follows both to the cycle. ``top_s`` and ``top_a`` ``silence_abort`` make the first case. In ``top_s`` 142 silence tokens are dropped and 166 of the 256 stopped bursts lose their full record to the abort, in ``top_a`` 126 tokens are dropped, and every record is as the model gives it. No test sets out to make the second case.
    * - ``bmcd_monitor_checker`` expects every planned synchronization burst in its terminal's timing report and does not follow late beats.
      - Late beats need a period shorter than the drain rule, which the checker does not follow either. The report scoreboard checks them against the report model and ``RPT_LATE``. ``top_s`` ``drain_edge_ts0``, whose four frame 1 beats are late, ends before the checker expects the reports of that period.
    * - The figure of use case 4 (40.5%, ``make power``) is the sum of two runs on RTL that differs in one line of ``bmcd_csr``, and it is for build S only. ``bmcd_rpt`` and ``bmcd_post`` changed slightly after the runs, and ``bmcd_pre`` of build A has never been measured.

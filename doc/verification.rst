@@ -389,7 +389,7 @@ After the model took over record drops and the order of soft input cycles, and t
 
 With the post model run cycle by cycle, so that descriptors are replaced and expire to the cycle of the slot processing description, ``unit/post`` (17 tests), ``unit/post/lead4`` (6) and ``smoke/post`` (8) pass, and these ``top_s`` runs were repeated on the same seeds with every record compared: ``full_load`` 2,085, ``bad_input`` 1,848, ``strobe_faults`` 4,004, ``relock_long`` 2,542, ``silence`` 384, ``replace`` 891 (one descriptor replaced), ``forced_off`` 1,309 (32 replaced, 16 expired), ``forced_off_half`` 1,188 (128 replaced, 64 expired), ``plan_upset_stall`` 1,173, ``plan_upset_dense`` 1,429 and ``force_relock`` 1,670 (40 replaced). ``top_a`` ``forced_off`` 937 (16 replaced, 16 expired), ``reset_traffic`` 990 and ``silence`` 384 pass as well. Demodulator beats without a leave cycle were left in ``top_s`` ``strobe_faults`` (38) and ``force_relock`` (24), because the model then acted on every silence token at its due pulse, and in ``top_a`` ``reset_traffic`` (16), cut by the reset.
 
-With the demodulator models run in lane order, so that a silence token acts in the cycle in which it enters and a beat of its slot drops it before that, these ``top_s`` runs were repeated on the same seeds with the built bench binary. Each passes with every record compared, none left open to overflow, ``untimed`` 0 and ``late_inputs`` 0.
+With the demodulator models run in lane order, so that a silence token acts in the cycle in which it enters and a beat of its slot drops it before that, these ``top_s`` runs were repeated on the same seeds with the bench binary. Each passes with every record compared, none left open to overflow, ``untimed`` 0 and ``late_inputs`` 0.
 
 .. list-table::
    :header-rows: 1
