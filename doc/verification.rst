@@ -359,7 +359,7 @@ These results come from one run of each test with the seed in ``tests.txt``, aft
    * - ``silence`` (23)
      - Passes. 384 records, all compared, of which 222 are relock erasures. Every record leaves before its deadline, the closest with 1,739 cycles to spare. 0.6 min.
    * - ``silence_abort`` (35)
-     - Passes. 256 records, all compared with the model. Of the 256 stopped bursts, 90 were closed by their silence token with a full record and 166 were aborted by the flush with a relock erasure, and the model dropped 142 silence tokens. ``SOFT_RELOCK`` 166, no drop. 1.3 min.
+     - Passes. 256 records, all compared with the model. Of the 256 stopped bursts, 90 were closed by their silence token with a full record and 166 were aborted by the flush with a relock erasure, and the model dropped 142 silence tokens. ``SOFT_RELOCK`` 166, no drop. 1.3 min. The same test and seed run against the model of commit ``17b6570``, which acted on every silence token at its due pulse, fails with 154 errors, because that model gives a full record for each burst that the block aborts and leaves 1,848 beats without a leave cycle.
    * - ``top_a`` ``silence_abort`` (36)
      - Passes. 256 records, all compared with the model, and every one of the 256 stopped bursts ends with a relock erasure. The model dropped 126 silence tokens. ``SOFT_RELOCK`` 256, no drop. 2.2 min.
    * - ``strobe`` (10)
