@@ -171,7 +171,7 @@ Registers and memories
 
 The register map, the memories behind APB, the order in which requests that meet on one memory are served, the reset sweep and the scrubber are described in the register description. The same map is in the C header ``sw/bmcd_regs.h``, which is written by hand and must match the register description bit for bit.
 
-The plan upset injection (``PLAN_UPSET`` in the register description) is the only way for an uncorrectable plan entry to reach issue, and so to test the plan-error path from the ports. The APB write that sets ``FLIP`` holds PREADY low until the upset is stored. With two bits inverted, every issue of that entry from then on gives its slot and time slot a header-only erasure record with cause plan error on ``m_soft``, whatever the entry plans, even where it is empty. If the entry's type field after the upset reads synchronization or acquisition, the burst is also reported missed with cause plan error on ``m_report``. ``SOFT_PLAN_ERROR`` and ``CNT_PLAN_UNCORRECTABLE`` count, and ``irq`` rises if ``PLAN_UNCORRECTABLE`` is enabled. The entry is issued once per frame, so this repeats every frame until the entry is written again. With one bit inverted the records do not change, and only ``CNT_PLAN_CORRECTED`` and ``ECC_CORRECTED`` show the upset.
+The plan upset injection (``PLAN_UPSET`` in the register description) is the only way for an uncorrectable plan entry to reach issue, and so to test the plan-error path from the ports. The APB write that sets ``FLIP`` holds PREADY low until the upset is stored. With two bits inverted, every issue of that entry from then on gives its slot and time slot a header-only erasure record with cause plan error on ``m_soft``, whatever the entry plans, even where it is empty. If the entry's type field after the upset reads synchronization or acquisition, the burst is also reported missed with cause plan error on ``m_report``. ``SOFT_PLAN_ERROR`` and ``CNT_PLAN_UNCORRECTABLE`` count, and ``irq`` rises if ``PLAN_UNCORRECTABLE`` is enabled. The entry is issued once per frame, so this repeats every frame until the entry is written again. With one bit inverted the records do not change, and only ``CNT_PLAN_CORRECTED`` and ``ECC_CORRECTED`` show the upset. With three or more bits inverted the decoder decides as the register description gives, so a record can also carry an entry whose fields differ from those written.
 
 Records
 -------

@@ -222,6 +222,8 @@ A re-lock cuts the current frame and starts a new frame with the next frame numb
 
 When no issue is running, the run makes its first read in the ``frame_relock`` cycle. An issue that is running goes on reading without a break, and its entry presented in the ``frame_relock`` cycle, read four cycles before, is the first entry of the run. The run reads the next entry one cycle after an empty entry and 8 cycles after a planned one, because plan drops the reads already issued behind an erasure descriptor and reads the next entry again after the wait. Each read is answered three cycles after it is made, and a planned entry then presents its erasure descriptor. Erasure descriptors of a run therefore leave at least 8 cycles apart. A header-only record takes 7 cycles at the output of ``bmcd_soft`` with ``m_soft_tready`` high (two beats and five cycles of sequencing), so the run adds records to the record queue more slowly than they leave, and none of them is dropped while the decoder is ready. The monitors get the same spacing for the erasures of synchronization and acquisition bursts. A run of ``R`` entries of which ``E`` are planned takes ``R + 7 E`` cycles from its first read to the read that would follow its last entry.
 
+The reads that plan drops are memory reads like any other, so each of them is decoded and, where it finds an error, counts in ``CNT_PLAN_CORRECTED`` or ``CNT_PLAN_UNCORRECTABLE`` and writes ``PLAN_ERROR_ADDRESS`` as the register description gives. An entry of a run is therefore read once for its descriptor and once more for each of the up to three entries just before it in the run that the run erases, and no read is made past the run's last entry unless the run has been extended by then.
+
 The run is active up to and including the cycle in which its last read is answered. A normal issue point joins the run when it takes effect (one cycle after the cycle that the time base names) while the run is active, so that time slot is issued as erasures too. Its first read follows the run's last read at the pace above, and never comes before the cycle in which the issue point takes effect. After a re-lock early in the longest frame (32 time slots with every entry planned) the run erases 2,048 entries, and at the smallest ``L_TS`` of 19 the issue points of the new frame's time slots 1 to 3 fall inside it. The ``smoke/plan`` run ``relock_long`` measures this case at 2,240 erasures over 17,912 cycles. A re-lock while a run is active extends the run. The entries that the new re-lock adds (the rest of the cut frame and the newest frame's time slot 0) follow the run's remaining entries at the same pace, and the run does not start again. A cutoff during a run takes no commit.
 
 Reset

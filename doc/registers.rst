@@ -609,7 +609,7 @@ The next read of the entry decodes what the injection left, as below. An entry k
    * - 2, data or check bits
      - Uncorrectable. Every read that finds it counts once in ``CNT_PLAN_UNCORRECTABLE``, raises ``PLAN_UNCORRECTABLE`` and writes the entry address and the physical bank into ``PLAN_ERROR_ADDRESS``. An issue read gives a descriptor with ``PLAN_ERROR`` and ``ERASE``, so the slot and time slot of the entry get a header-only erasure record with cause plan error in every frame, even where the entry is empty. Only an issue read asserts ``issue_error``, in the cycle its data reaches the issue port. The scrubber counts the entry on every pass and leaves it, and neither its reads nor the checker's assert ``issue_error``
    * - 3 or more
-     - The Hsiao code decides, so the word can be read as correctable and be corrected to a wrong entry
+     - The decoder of the common description decides from the syndrome. A zero syndrome reads as a clean entry with the inverted data bits, which nothing counts. A syndrome equal to the column of a data bit or of a check bit is corrected and counted as in the row for one bit, and the data bits issued then differ from those stored (a miscorrection). Any other syndrome is uncorrectable as in the row for two bits. An even number of inverted bits therefore always reads as uncorrectable or as clean
 
 Note that after the next commit the entry lies in the shadow bank, which the checker reads in full. Write the entry again before you commit from that bank, or the commit is rejected with cause uncorrectable.
 

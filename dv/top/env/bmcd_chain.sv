@@ -98,6 +98,14 @@ class bmcd_chain;
   // Entries issued by an erasure run, keyed as the scoreboard keys records
   bit run_keys[string];
   int run_erasures;
+  // Place of the next entry in the run's read order, and the places and reads of the erasures
+  // whose answers make plan drop the reads behind them
+  int run_position;
+  int run_emit_positions[$];
+  longint run_emit_reads[$];
+  // Run reads that plan dropped, and those of them that found an upset
+  int dropped_reads;
+  int dropped_upset_reads;
   bmcd_frame frame;
   int frame_index;
   int epoch;
@@ -169,6 +177,8 @@ class bmcd_chain;
     monitors = null;
     now = 0;
     run_erasures = 0;
+    dropped_reads = 0;
+    dropped_upset_reads = 0;
     soft_behind = 0;
     errors = 0;
     lane_waits = 0;
@@ -212,6 +222,9 @@ class bmcd_chain;
     store_desc.delete();
     run_next_read = -1;
     run_end = -1;
+    run_position = 0;
+    run_emit_positions.delete();
+    run_emit_reads.delete();
     foreach (enable_first[s]) begin
       enable_first[s].delete();
       enable_last[s].delete();
@@ -396,16 +409,18 @@ class bmcd_chain;
     return 0;
   endfunction
 
-  // Issue read of an entry. With two inverted bits the raw data goes out with PLAN_ERROR.
-  function bit plan_error(bmcd_plan_bank plan, int frame_number, int t, int s, longint read,
-                          output bit [31:0] word);
+  // Issue read of an entry as the SECDED decoder leaves it. An uncorrectable read gives the raw
+  // data bits, and the scoreboard hears of every read whose word differs from the entry.
+  function bmcd_entry_read_e read_entry(bmcd_plan_bank plan, int frame_number, int t, int s,
+                                        longint read, output bit [31:0] word);
     bmcd_plan_error_notice notice;
+    bmcd_entry_read_e outcome;
     word = plan.entry[t][s];
-    if (upsets == null || !upsets.any(epoch)) return 0;
-    if (upsets.read(epoch, bank_of(frame_number), 64 * t + s, read, plan.entry[t][s], word) !=
-        ENTRY_UNCORRECTABLE)
-      return 0;
+    if (upsets == null || !upsets.any(epoch)) return ENTRY_CLEAN;
+    outcome = upsets.read(epoch, bank_of(frame_number), 64 * t + s, read, plan.entry[t][s], word);
+    if (outcome != ENTRY_UNCORRECTABLE && word == plan.entry[t][s]) return outcome;
     notice = new();
+    notice.uncorrectable = outcome == ENTRY_UNCORRECTABLE;
     notice.epoch = epoch;
     notice.frame_number = frame_number;
     notice.time_slot = t;
@@ -413,7 +428,17 @@ class bmcd_chain;
     notice.word = word;
     notice.read_edge = read;
     void'(plan_errors.try_put(notice));
-    return 1;
+    return outcome;
+  endfunction
+
+  // Run read whose answer plan drops. The memory still decodes it, so it counts and captures.
+  function void drop_read(bmcd_plan_bank plan, int frame_number, int t, int s, longint read);
+    bit [31:0] word;
+    dropped_reads++;
+    if (upsets == null || !upsets.any(epoch)) return;
+    if (upsets.read(epoch, bank_of(frame_number), 64 * t + s, read, plan.entry[t][s], word) !=
+        ENTRY_CLEAN)
+      dropped_upset_reads++;
   endfunction
 
   // Whether an entry was issued by an erasure run
@@ -470,11 +495,14 @@ class bmcd_chain;
                       longint slot_cycle);
     longint present;
     bit [31:0] word;
+    run_emit_positions.delete();
+    run_emit_reads.delete();
     for (int s = 0; s < BMCD_SLOTS; s++) begin
       present = point + ISSUE_LEAD + s;
 
       // An uncorrectable entry gives an erasure whatever its type, and no enable interval
-      if (plan_error(plan, frame_number, t, s, point + ISSUE_FIRST_READ + s, word)) begin
+      if (read_entry(plan, frame_number, t, s, point + ISSUE_FIRST_READ + s, word) ==
+          ENTRY_UNCORRECTABLE) begin
         present_cycle.push_back(present);
         store_cycle.push_back(present + BMCD_TERM_LATENCY + 1);
         store_desc.push_back(entry_descriptor(word, plan, frame_number, t, s,
@@ -482,11 +510,11 @@ class bmcd_chain;
         descriptors++;
         continue;
       end
-      if (bmcd_entry::kind(plan.entry[t][s]) == BMCD_TYPE_EMPTY) continue;
-      add_interval(plan.entry[t][s], s, slot_cycle);
+      if (bmcd_entry::kind(word) == BMCD_TYPE_EMPTY) continue;
+      add_interval(word, s, slot_cycle);
       present_cycle.push_back(present);
       store_cycle.push_back(present + BMCD_TERM_LATENCY + 1);
-      store_desc.push_back(descriptor(plan, frame_number, t, s, 0));
+      store_desc.push_back(entry_descriptor(word, plan, frame_number, t, s, 0));
       descriptors++;
     end
     issued_frame = frame_number;
@@ -499,17 +527,30 @@ class bmcd_chain;
   endfunction
 
   // Entries first to 63 of a time slot join the erasure run. The run reads one entry per
-  // cycle and waits RUN_SPACING cycles after every entry that it erases.
+  // cycle and waits RUN_SPACING cycles after every entry that it erases. Plan drops the reads
+  // of the three cycles after such an entry's read and makes them again after the wait. A
+  // dropped read still reaches the memory if its entry had joined the run by then.
   function void run_append(bmcd_plan_bank plan, int frame_number, int t, int first,
                            longint earliest);
     longint read;
+    longint dropped;
     bit [31:0] word;
     bit broken;
     read = (run_next_read > earliest) ? run_next_read : earliest;
     for (int s = first; s < BMCD_SLOTS; s++) begin
+      while (run_emit_positions.size() > 0 && run_emit_positions[0] < run_position - 3) begin
+        void'(run_emit_positions.pop_front());
+        void'(run_emit_reads.pop_front());
+      end
+      foreach (run_emit_positions[i]) begin
+        dropped = run_emit_reads[i] + (run_position - run_emit_positions[i]);
+        if (dropped >= earliest) drop_read(plan, frame_number, t, s, dropped);
+      end
+      run_position++;
+
       run_end = read + ISSUE_READ_LATENCY;
-      broken = plan_error(plan, frame_number, t, s, read, word);
-      if (!broken && bmcd_entry::kind(plan.entry[t][s]) == BMCD_TYPE_EMPTY) begin
+      broken = read_entry(plan, frame_number, t, s, read, word) == ENTRY_UNCORRECTABLE;
+      if (!broken && bmcd_entry::kind(word) == BMCD_TYPE_EMPTY) begin
         read++;
         continue;
       end
@@ -520,6 +561,8 @@ class bmcd_chain;
       descriptors++;
       run_erasures++;
       run_keys[entry_key(epoch, frame_number, t, s)] = 1;
+      run_emit_positions.push_back(run_position - 1);
+      run_emit_reads.push_back(read);
       read += RUN_SPACING;
     end
     run_next_read = read;
@@ -559,11 +602,18 @@ class bmcd_chain;
 
     // A re-lock during a run extends it. An issue in progress goes on reading without a break,
     // and its entries from the one presented in the pulse cycle on belong to the run.
-    if (edge_index > run_end) run_next_read = edge_index;
+    if (edge_index > run_end) begin
+      run_next_read = edge_index;
+      run_emit_positions.delete();
+      run_emit_reads.delete();
+    end
     if (last_plan != null && !last_erased) begin
       first = (edge_index - last_point - ISSUE_LEAD > BMCD_SLOTS) ? BMCD_SLOTS :
           (edge_index < last_point + ISSUE_LEAD) ? 0 : int'(edge_index - last_point - ISSUE_LEAD);
       if (first < BMCD_SLOTS) begin
+        // The run makes these reads again, in the same cycles as far as the issue got
+        if (upsets != null)
+          for (int s = first; s < BMCD_SLOTS; s++) upsets.forget(last_point + ISSUE_FIRST_READ + s);
         run_next_read = last_point + ISSUE_FIRST_READ + first;
         run_append(last_plan, last_number, last_slot, first, run_next_read);
       end

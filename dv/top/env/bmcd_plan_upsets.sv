@@ -6,6 +6,60 @@ typedef enum int {
   ENTRY_UNCORRECTABLE
 } bmcd_entry_read_e;
 
+// Hsiao code of a plan word, 32 data bits and 7 check bits
+class bmcd_plan_secded;
+  static bit [6:0] columns[32];
+  static bit ready = 0;
+
+  // Data bit i gets the i-th odd-weight check value with at least three bits set, taken by
+  // weight and then by value
+  static function void build();
+    int found;
+    found = 0;
+    for (int weight = 3; weight <= 7; weight += 2) begin
+      for (int value = 0; value < 128; value++) begin
+        if ($countones(value) == weight && found < 32) begin
+          columns[found] = 7'(value);
+          found++;
+        end
+      end
+    end
+    ready = 1;
+  endfunction
+
+  static function bit [6:0] check_bits(bit [31:0] data);
+    bit [6:0] check;
+    if (!ready) build();
+    check = '0;
+    for (int i = 0; i < 32; i++) if (data[i]) check ^= columns[i];
+    return check;
+  endfunction
+
+  // A zero syndrome reads clean, one check bit or one data column is corrected, and anything
+  // else is uncorrectable with the raw data bits
+  static function bmcd_entry_read_e decode(bit [31:0] data, bit [6:0] check,
+                                           output bit [31:0] word);
+    bit [6:0] syndrome;
+    syndrome = check ^ check_bits(data);
+    word = data;
+    if (syndrome == 0) return ENTRY_CLEAN;
+    if ($countones(syndrome) == 1) return ENTRY_CORRECTED;
+    for (int i = 0; i < 32; i++) begin
+      if (syndrome == columns[i]) begin
+        word = data ^ (32'h1 << i);
+        return ENTRY_CORRECTED;
+      end
+    end
+    return ENTRY_UNCORRECTABLE;
+  endfunction
+
+  // Read of a stored entry whose codeword has the masks inverted
+  static function bmcd_entry_read_e upset(bit [31:0] stored, bit [31:0] data_mask,
+                                          bit [6:0] check_mask, output bit [31:0] word);
+    return decode(stored ^ data_mask, check_bits(stored) ^ check_mask, word);
+  endfunction
+endclass
+
 // An upset made through PLAN_UPSET, or an APB write that stores the entry afresh
 class bmcd_upset_event;
   int epoch;
@@ -19,8 +73,10 @@ class bmcd_upset_event;
   longint last_edge;
 endclass
 
-// An entry that issue read with an uncorrectable error, as the scoreboard keys it
+// An entry that issue read with an uncorrectable error, or with data bits other than those
+// written, as the scoreboard keys it
 class bmcd_plan_error_notice;
+  bit uncorrectable;
   int epoch;
   int frame_number;
   int time_slot;
@@ -32,7 +88,7 @@ endclass
 // Stored codewords of both physical banks as the upsets leave them, read by the model's issue
 class bmcd_plan_upsets;
   bmcd_upset_event events[$];
-  // Issue reads that found one or two inverted bits, by edge
+  // Issue reads that decoded as corrected or uncorrectable, by edge
   longint corrected_reads[$];
   longint uncorrectable_reads[$];
   // PLAN_ERROR_ADDRESS value of every uncorrectable issue read
@@ -106,6 +162,7 @@ class bmcd_plan_upsets;
     bit [31:0] data_mask;
     bit [6:0] check_mask;
     int inverted;
+    bmcd_entry_read_e outcome;
     data_mask = '0;
     check_mask = '0;
     word = stored;
@@ -126,30 +183,45 @@ class bmcd_plan_upsets;
       end
     end
     inverted = $countones(data_mask) + $countones(check_mask);
-    case (inverted)
-      0: return ENTRY_CLEAN;
-      1: begin
+    if (inverted == 0) return ENTRY_CLEAN;
+    outcome = bmcd_plan_secded::upset(stored, data_mask, check_mask, word);
+    case (outcome)
+      ENTRY_CLEAN: return ENTRY_CLEAN;
+      ENTRY_CORRECTED: begin
         corrected_reads.push_back(edge_index);
         return ENTRY_CORRECTED;
       end
-      2: begin
+      default: begin
         uncorrectable_reads.push_back(edge_index);
         error_addresses.push_back((bank << PLAN_UPSET_ENTRY_W) | address);
-        word = stored ^ data_mask;
         return ENTRY_UNCORRECTABLE;
       end
-      default:
-      $fatal(1, "plan upsets: %0d inverted bits in entry %0d are not modelled", inverted, address);
     endcase
-    return ENTRY_CLEAN;
+  endfunction
+
+  // Take back the issue read of an edge, for a read that the model made ahead of the block
+  function void forget(longint edge_index);
+    int found[$];
+    found = corrected_reads.find_first_index(x) with (x == edge_index);
+    if (found.size() > 0) corrected_reads.delete(found[0]);
+    found = uncorrectable_reads.find_first_index(x) with (x == edge_index);
+    if (found.size() > 0) begin
+      uncorrectable_reads.delete(found[0]);
+      error_addresses.delete(found[0]);
+    end
   endfunction
 
   // PLAN_ERROR_ADDRESS as the issue reads before an edge leave it, -1 when none was uncorrectable
   function int error_address_before(longint edge_index);
     int value;
-    value = -1;
+    longint latest;
+    value  = -1;
+    latest = -1;
     foreach (uncorrectable_reads[i])
-    if (uncorrectable_reads[i] < edge_index) value = error_addresses[i];
+    if (uncorrectable_reads[i] < edge_index && uncorrectable_reads[i] > latest) begin
+      latest = uncorrectable_reads[i];
+      value  = error_addresses[i];
+    end
     return value;
   endfunction
 
@@ -158,5 +230,9 @@ class bmcd_plan_upsets;
     count = 0;
     foreach (edges[i]) if (edges[i] < edge_index) count++;
     return count;
+  endfunction
+
+  static function int count_between(longint edges[$], longint from_edge, longint to_edge);
+    return count_before(edges, to_edge) - count_before(edges, from_edge);
   endfunction
 endclass

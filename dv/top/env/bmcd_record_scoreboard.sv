@@ -13,6 +13,8 @@ class bmcd_expect;
   bit optional;
   // Issued with an uncorrectable error, so the entry holds the raw data bits
   bit plan_error;
+  // The header differs from the entry, which a misread found later by the model can explain
+  bit header_open;
   int count;
   bmcd_record record;
   bmcd_model_record model;
@@ -40,6 +42,8 @@ class bmcd_scoreboard;
   // Entries the model issued with a plan error, and plan-error records that came before it
   bmcd_plan_error_notice plan_errors[string];
   bit plan_error_tags[string];
+  // Entries the model's issue read with other data bits than those written
+  bmcd_plan_error_notice misreads[string];
   bmcd_record parked[$];
   bmcd_relax_window windows[$];
   int errors;
@@ -136,27 +140,52 @@ class bmcd_scoreboard;
 
     // Plan errors the model issued ahead of this frame's start
     for (int t = 0; t < plan.n_ts; t++)
-      for (int s = 0; s < BMCD_SLOTS; s++)
+      for (int s = 0; s < BMCD_SLOTS; s++) begin
         if (plan_errors.exists(key_of(frame.epoch, frame.number, t, s)))
           expect_plan_error(frame, plan_errors[key_of(frame.epoch, frame.number, t, s)]);
+        if (misreads.exists(key_of(frame.epoch, frame.number, t, s)))
+          expect_misread(frame, misreads[key_of(frame.epoch, frame.number, t, s)]);
+      end
     retry_parked();
   endfunction
 
-  // An entry that the model's issue read as uncorrectable
+  // An entry that the model's issue read as uncorrectable or with other data bits
   function void add_plan_error(bmcd_plan_error_notice notice);
     string key;
     string tag;
     bmcd_frame frame;
     key = key_of(notice.epoch, notice.frame_number, notice.time_slot, notice.slot);
     tag = key_of(notice.epoch, notice.frame_number % 256, notice.time_slot, notice.slot);
-    plan_errors[key] = notice;
-    plan_error_tags[tag] = 1;
     frame = null;
     foreach (schedule.frames[i])
       if (schedule.frames[i].epoch == notice.epoch && schedule.frames[i].number == notice.frame_number)
         frame = schedule.frames[i];
+    if (!notice.uncorrectable) begin
+      misreads[key] = notice;
+      if (frame != null) expect_misread(frame, notice);
+      return;
+    end
+    plan_errors[key] = notice;
+    plan_error_tags[tag] = 1;
     if (frame != null) expect_plan_error(frame, notice);
     retry_parked();
+  endfunction
+
+  // A miscorrected entry, or one whose upset leaves a valid codeword, is issued as it reads. The
+  // header is then judged against that word. Only data bursts that stay data bursts are followed.
+  function void expect_misread(bmcd_frame frame, bmcd_plan_error_notice notice);
+    bmcd_expect item;
+    string key;
+    key = key_of(frame.epoch, frame.number, notice.time_slot, notice.slot);
+    if (!expects.exists(key) || bmcd_entry::kind(notice.word) != BMCD_TYPE_DATA) begin
+      error($sformatf("entry %s reads as %08h, a misread the scoreboard does not follow", key,
+                      notice.word));
+      return;
+    end
+    item = expects[key];
+    if (item.plan_error || item.entry == notice.word) return;
+    item.entry = notice.word;
+    if (item.record != null) item.header_open = !header_matches(item);
   endfunction
 
   // The burst's record becomes a header-only erasure with the raw fields of the entry
@@ -275,7 +304,6 @@ class bmcd_scoreboard;
 
   // A record judged against its planned burst, or against none
   function void take_record(bmcd_record record, bmcd_expect item);
-    bmcd_plan_bank plan;
     bit [31:0] e;
     int bits;
     records++;
@@ -290,16 +318,11 @@ class bmcd_scoreboard;
       return;
     end
     item.record = record;
-    plan = item.frame.plan;
     e = item.entry;
     bits = (bmcd_entry::modulation(e) == BMCD_MOD_8PSK) ? 3 : 2;
 
-    // Header against the plan of the burst's own frame
-    if (record.rate != bmcd_entry::rate(e) || record.modulation != bmcd_entry::modulation(e) ||
-        record.length != bmcd_entry::length(e) || record.terminal != bmcd_entry::terminal(e) ||
-        record.start != plan.slot_ticks() * item.time_slot)
-      error($sformatf("header does not match plan %0d entry %08h: %s", plan.generation, e,
-                      record.describe()));
+    // Header against the plan of the burst's own frame, or against a misread of its entry
+    item.header_open = !header_matches(item);
     // The model alone decides which bursts a re-lock erases, which overflow and which a forced-off
     // slot erases
     if (!item.allows(record.cause) && !((record.cause == BMCD_CAUSE_RELOCK ||
@@ -322,6 +345,16 @@ class bmcd_scoreboard;
 
     if (record.cause == BMCD_CAUSE_NONE) count_symbols(item);
     try_compare(item);
+  endfunction
+
+  function bit header_matches(bmcd_expect item);
+    bit [31:0] e;
+    e = item.entry;
+    return item.record.rate == bmcd_entry::rate(e) &&
+        item.record.modulation == bmcd_entry::modulation(e) &&
+        item.record.length == bmcd_entry::length(e) &&
+        item.record.terminal == bmcd_entry::terminal(e) &&
+        item.record.start == item.frame.plan.slot_ticks() * item.time_slot;
   endfunction
 
   // A record from the reference chain
@@ -454,6 +487,10 @@ class bmcd_scoreboard;
     foreach (orphans[k])
       if (!next_frame_key(k)) error($sformatf("model plan error %s for no frame of the schedule", k));
     foreach (expects[k]) begin
+      if (expects[k].record != null && expects[k].header_open)
+        error($sformatf("header does not match plan %0d entry %08h: %s",
+                        expects[k].frame.plan.generation, expects[k].entry,
+                        expects[k].record.describe()));
       if (expects[k].frame.slot_start(expects[k].time_slot) > horizon) continue;
       if (expects[k].count == 0 && expects[k].model != null && expects[k].model.record.dropped)
         drops_matched++;
