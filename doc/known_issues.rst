@@ -63,8 +63,8 @@ The reference model follows the specification to the cycle where the specificati
 
    * - Limit
      - Effect
-   * - Plan upsets of three or more bits are not modelled, and an issue that a re-lock interrupts counts the reads of its remaining entries twice in the expected ECC counters. The plan description does not say whether the reads that plan drops behind an erasure descriptor count.
-     - No test makes such an upset or combines an upset with a re-lock.
+   * - The scoreboard follows a misread plan entry (a miscorrection, or an upset with a zero syndrome) only where the entry is a data burst and reads as one. The model issues whatever word it reads, but the scoreboard reports a misread into another type, or of an empty entry into a burst, as an error.
+     - No test can pass unchecked on such a misread. ``top_s`` ``plan_upset_triple`` and ``plan_upset_relock`` draw their misreads in the terminal field.
    * - The demodulator schedules (``bmcd_vv_timing``, ``bmcd_pre_timing``) still run an early and a late variant of each lane, made for inputs with a window of cycles. The post model now gives every lane beat and erasure marker its one leave cycle, so the two variants see the same inputs.
      - The variants agree, so no record is left open to overflow or to a drop by an erasure marker, and they cost run time only. ``top_s`` ``strobe_faults``, ``plan_upset_stall``, ``plan_upset_dense``, ``replace``, ``forced_off``, ``forced_off_half``, ``force_relock``, ``relock_long``, ``bad_input``, ``silence`` and ``full_load`` and ``top_a`` ``forced_off``, ``reset_traffic`` and ``silence`` pass with every record compared and none open.
    * - A silence token that the model places can be dropped in the block, when the lane stays busy from the token's due cycle until the slot's next beat arrives. The model acts on the token at once. The demodulator descriptions give the drop to the cycle and what the later beats then do (section Silent slots of each), and the model does not yet follow them.

@@ -390,28 +390,30 @@ Cover points
 Plan upsets
 -----------
 
-An uncorrectable plan entry reaches issue only through the upset injection of the register description (``PLAN_UPSET``), because the checker rejects a commit that holds one. The tests below use the injection to drive the plan-error path from the ports. ``top_s`` runs all four and ``top_a`` the first three, with time slots widened as in the other build A tests. They are in ``dv/top/tests/bmcd_test_plan_upsets.sv``, and each of them writes 0 to ``SCRUB_PERIOD`` first, so that only issue and checker reads meet an upset.
+An uncorrectable plan entry reaches issue only through the upset injection of the register description (``PLAN_UPSET``), because the checker rejects a commit that holds one. The tests below use the injection to drive the plan-error path from the ports. ``top_s`` runs all six and ``top_a`` the first three, with time slots widened as in the other build A tests. They are in ``dv/top/tests/bmcd_test_plan_upsets.sv``, and each of them writes 0 to ``SCRUB_PERIOD`` first, so that only issue and checker reads meet an upset.
 
 Model
 ^^^^^
 
 ``bmcd_plan_upsets`` in ``dv/top/env`` keeps every upset with the physical bank that ``ACTIVE_BANK`` showed, the two masks, and the setup and completing edges of the ``PLAN_UPSET`` transfer. A shadow write of the entry ends its upsets, and a reset ends all of them. The chain asks it about every issue read, which it places in cycle ``p + 2 + s`` of the plan description, on the bank of the frame that the read belongs to. An upset counts for a read after its transfer completes and not for one made before the transfer began. A read in between has no defined outcome, so the model reports it as an error of the test.
 
+Each read decodes the stored codeword with the masks applied, using the Hsiao code of the common description (``bmcd_plan_secded``, which builds the columns from the rule given there). The outcome does not depend on the number of inverted bits, only on the syndrome.
+
 .. list-table::
    :header-rows: 1
 
-   * - Inverted bits
+   * - Syndrome
      - Issue read in the model
-   * - 1
-     - The entry is issued as planned, and the read counts in the expected ``CNT_PLAN_CORRECTED``
-   * - 2
+   * - Zero
+     - The data bits as they read are issued. Nothing counts
+   * - One check bit or one data column
+     - The data bits with that data bit corrected are issued, and the read counts in the expected ``CNT_PLAN_CORRECTED``. With one inverted bit this is the entry as planned, with three or more it is a miscorrection
+   * - Any other
      - The raw data bits are issued with ``PLAN_ERROR`` and ``ERASE``, whatever the type field says, with no enable interval. The read counts in the expected ``CNT_PLAN_UNCORRECTABLE`` and sets the expected ``PLAN_ERROR_ADDRESS``
-   * - 3 or more
-     - Not modelled, the run stops
 
-An erasure run treats an uncorrectable entry as planned and adds ``PLAN_ERROR`` to its ``RELOCK`` and ``ERASE`` flags. No test combines an upset with a re-lock yet.
+An erasure run treats an uncorrectable entry as planned and adds ``PLAN_ERROR`` to its ``RELOCK`` and ``ERASE`` flags. The model places the run's reads as the plan description gives them, the reads that plan drops behind each erasure included, and counts every one. An issue that a re-lock interrupts keeps the reads it made up to the run's first entry and the three after it, and the run makes the rest. The expected ``PLAN_ERROR_ADDRESS`` at an edge is the address of the latest uncorrectable read before it.
 
-The scoreboard takes the plan errors that the model issues as the expected outcome of their slot and time slot, empty entries included, with the raw fields in the header. The erasure of time slot ``t`` is issued during time slot ``t - 1``, and that of time slot 0 before its own frame starts, so a plan-error record that arrives before the model has issued its entry waits until it has, and is then compared beat for beat. The bound top checker accepts a plan-error record for an entry that is not planned only where the test made a two-bit upset.
+The scoreboard takes the plan errors that the model issues as the expected outcome of their slot and time slot, empty entries included, with the raw fields in the header. The erasure of time slot ``t`` is issued during time slot ``t - 1``, and that of time slot 0 before its own frame starts, so a plan-error record that arrives before the model has issued its entry waits until it has, and is then compared beat for beat. A read whose data bits differ from the entry written without being uncorrectable (a miscorrection, or an upset with a zero syndrome) is passed to the scoreboard too, which then judges the header of that burst against the word read. A re-lock erasure of such an entry can arrive before the model has read it, so the header is settled when the model's read comes, and the final check fails on any header left unmatched. The scoreboard follows such a misread only for a data burst that stays a data burst and fails on any other. The bound top checker accepts a plan-error record for an entry that is not planned only where the test made an upset of two or more bits.
 
 Tests
 ^^^^^
@@ -435,6 +437,12 @@ Tests
    * - ``plan_upset_dense``
      - As ``plan_upset_stall`` without the stall, with the time slot 2 and 3 entries of all 64 slots inverted for three frames
      - As ``plan_upset_stall``
+   * - ``plan_upset_triple``
+     - ``N_TS`` 4 and ``L_TS`` 24 with every entry planned. In frame 1, from 1,000 cycles into time slot 0, six entries of time slots 2, 3 and 0 get upsets drawn at random for their outcome: 3 bits decoding as uncorrectable, 3 bits miscorrected through a data column, 3 bits miscorrected through a check bit, 4 bits uncorrectable, 4 bits with a zero syndrome, and 5 bits miscorrected through a data column. The uncorrectable masks cover the length and terminal fields and the check bits, and the others the terminal field and the check bits, with a misread that changes the terminal only. ``PLAN_ERROR_ADDRESS`` is read after each of the next three frame starts, then a commit of the same entries replaces the bank.
+     - Every frame of each upset entry with one compared record: a plan-error erasure with the raw length and terminal for the uncorrectable ones, and a clean record under the misread terminal, which differs from the one written, for the others. Clean records with the terminal written after the swap. ``CNT_PLAN_CORRECTED`` and ``CNT_PLAN_UNCORRECTABLE`` equal both to the model's reads and to one read per upset entry and frame counted from the outcomes, the ``PLAN_ERROR_ADDRESS`` reads against the model, ``ECC_CORRECTED`` and ``PLAN_UNCORRECTABLE`` raised
+   * - ``plan_upset_relock``
+     - ``N_TS`` 4 and ``L_TS`` 24, every entry planned except one entry of time slot 3 and four of time slot 0. An early strobe cuts frame 1 so that ``frame_relock`` comes while time slot 2 is issued, with entry 10 to 39 (drawn) as the run's first entry. Seven upsets are made before: one data bit of a time slot 2 entry read before the cut, two data bits of the run's first entry, a check bit of the entry after it, one data bit of a time slot 3 entry behind three planned entries, a data and a check bit of a time slot 3 entry behind an empty one and two planned ones, a 3-bit miscorrection of the new time slot 0 entry of slot 0, and two check bits of an empty time slot 0 entry behind three empty ones. The ECC counters and ``CNT_RELOCK_ERASURES`` are cleared before time slot 2 is issued and read 5,000 cycles into the new frame. Two more frames follow, then a commit replaces the bank.
+     - Over the window, ``CNT_PLAN_CORRECTED``, ``CNT_PLAN_UNCORRECTABLE`` and ``CNT_RELOCK_ERASURES`` equal to what the test works out from the plan description alone (one read per entry, one more for each of the three entries before it that the run erases, the new frame's issue points that join the run) and to the model's reads. ``PLAN_ERROR_ADDRESS`` at the last uncorrectable entry of the run. Over the whole test the ECC counters, ``SOFT_PLAN_ERROR`` and ``SOFT_RELOCK`` against the model, and at least one dropped read that met an upset. Each upset entry with one compared record per frame, plan error where it is uncorrectable, otherwise relock where the run erased it and clean after, with the misread terminal where there is one
 
 Because every slot closes one burst per time slot with this plan, the stall queues about 128 records with other causes besides the erasures. The test therefore shows that the erasures are kept within the stall limit, but it cannot fill the 256 places of the other causes.
 
@@ -602,6 +610,16 @@ Invariants and corner cases
      - Single-bit errors corrected and counted with normal records. For double-bit errors one plan-error erasure for the slot and time slot in every frame until a commit replaces the bank, every other record bit exact, counters, ``irq`` and ``PLAN_ERROR_ADDRESS``
      - Counters
      - Passing (``top_s`` and ``top_a`` ``plan_upset_corrected``, ``plan_upset_erasure``, and with every entry of two neighbouring time slots uncorrectable ``top_s`` ``plan_upset_dense``)
+   * - Plan upsets of three or more bits
+     - Three to five bits inverted, drawn for each decoder outcome (uncorrectable, miscorrected through a data column or a check bit, zero syndrome)
+     - Records under the word read, counters from the outcomes and from the model, ``PLAN_ERROR_ADDRESS``
+     - Counters
+     - See `Plan upsets`_ (``top_s`` ``plan_upset_triple``)
+   * - Plan upsets in an erasure run
+     - Upsets behind planned, uncorrectable and empty entries of the entries that a re-lock erases, from an interrupted issue to the new time slot 0
+     - ECC counters, ``CNT_RELOCK_ERASURES`` and ``PLAN_ERROR_ADDRESS`` over the run from the plan description and from the model, every record compared
+     - Counters
+     - See `Plan upsets`_ (``top_s`` ``plan_upset_relock``)
    * - Slots forced on and off during a re-lock
      - ``SLOT_FORCE_ON`` and ``SLOT_FORCE_OFF`` written while bursts are in flight, across an early and a late strobe, and across two descriptor issues (``top_s`` and ``top_a`` ``force_relock``, ``top_s`` ``replace``)
      - Every record bit exact against the model, one record for every replaced descriptor

@@ -8,6 +8,10 @@ class bmcd_upset_target;
   bit [6:0] check_mask;
   int first_frame;
   int last_frame;
+  // Entry as written, and how its reads decode after the upset
+  bit [31:0] stored;
+  bmcd_entry_read_e outcome;
+  bit [31:0] word;
 
   function new(int time_slot, int slot, bit [31:0] data_mask, bit [6:0] check_mask);
     this.time_slot = time_slot;
@@ -28,7 +32,32 @@ class bmcd_upset_target;
   function int address();
     return 64 * time_slot + slot;
   endfunction
+
+  function void predict(bit [31:0] entry);
+    stored  = entry;
+    outcome = bmcd_plan_secded::upset(entry, data_mask, check_mask, word);
+  endfunction
+
+  // Reads give a plan-error erasure, or a burst under other data bits than those written
+  function bit erased();
+    return outcome == ENTRY_UNCORRECTABLE;
+  endfunction
+
+  function bit misread();
+    return outcome != ENTRY_UNCORRECTABLE && word != stored;
+  endfunction
 endclass
+
+// Decoder outcomes that an upset of three or more bits is drawn for
+typedef enum int {
+  WIDE_UNCORRECTABLE,
+  WIDE_MISCORRECTED_DATA,
+  WIDE_MISCORRECTED_CHECK,
+  WIDE_UNDETECTED
+} bmcd_wide_upset_e;
+
+// Terminal field of a plan entry
+localparam bit [31:0] TERMINAL_BITS = ((32'h1 << BMCD_TERMINAL_W) - 1) << BMCD_PLAN_TERMINAL_LSB;
 
 class bmcd_test_plan_upset_base extends bmcd_test;
   bmcd_upset_target targets[$];
@@ -99,6 +128,7 @@ class bmcd_test_plan_upset_base extends bmcd_test;
   // Upset one target, with the flip set up on an edge
   task upset(bmcd_upset_target target, longint setup_edge);
     int count;
+    target.predict(env.schedule.current.plan.entry[target.time_slot][target.slot]);
     count = env.upsets.events.size();
     env.plan_upset(target.time_slot, target.slot, target.data_mask, target.check_mask, 0,
                    setup_edge);
@@ -111,6 +141,132 @@ class bmcd_test_plan_upset_base extends bmcd_test;
            setup_edge
            ));
     targets.push_back(target);
+  endtask
+
+  // Draw an upset of a given weight over data bits low to high and the check bits with the
+  // wanted outcome. A misread must change the terminal field alone, so the burst keeps its
+  // place and length and only its header and frequency word change.
+  static function void draw_wide(bit [31:0] entry, int weight, bmcd_wide_upset_e wanted, int low,
+                                 int high, output bit [31:0] data_mask,
+                                 output bit [6:0] check_mask);
+    bit [31:0] word;
+    bit [31:0] changed;
+    bmcd_entry_read_e outcome;
+    int position;
+    int span;
+    span = high - low + 1 + 7;
+    for (int attempt = 0; attempt < 100000; attempt++) begin
+      data_mask  = '0;
+      check_mask = '0;
+      for (int drawn = 0; drawn < weight;) begin
+        position = $urandom % span;
+        if (position < high - low + 1) begin
+          drawn += !data_mask[low+position];
+          data_mask[low+position] = 1'b1;
+        end else begin
+          drawn += !check_mask[position-(high-low+1)];
+          check_mask[position-(high-low+1)] = 1'b1;
+        end
+      end
+      outcome = bmcd_plan_secded::upset(entry, data_mask, check_mask, word);
+      changed = word ^ entry;
+      case (wanted)
+        WIDE_UNCORRECTABLE: if (outcome == ENTRY_UNCORRECTABLE) return;
+        WIDE_UNDETECTED:
+        if (outcome == ENTRY_CLEAN && changed != 0 && (changed & ~TERMINAL_BITS) == 0) return;
+        default:
+        if (outcome == ENTRY_CORRECTED && changed != 0 && (changed & ~TERMINAL_BITS) == 0 &&
+            (changed == data_mask) == (wanted == WIDE_MISCORRECTED_CHECK))
+          return;
+      endcase
+    end
+    $fatal(1, "plan upsets: no %0d-bit upset of %08h decodes as %s", weight, entry, wanted.name());
+  endfunction
+
+  // Upset of a planned entry drawn for an outcome, made at a setup edge
+  task upset_wide(int t, int s, int weight, bmcd_wide_upset_e wanted, bmcd_plan_bank plan,
+                  longint setup_edge);
+    bmcd_upset_target target;
+    bit [31:0] data_mask;
+    bit [6:0] check_mask;
+    int low;
+    low = (wanted == WIDE_UNCORRECTABLE) ? BMCD_PLAN_LEN_LSB : BMCD_PLAN_TERMINAL_LSB;
+    draw_wide(plan.entry[t][s], weight, wanted, low, BMCD_PLAN_TERMINAL_LSB + BMCD_TERMINAL_W - 1,
+              data_mask, check_mask);
+    target = bmcd_upset_target::create(t, s, data_mask, check_mask);
+    target.predict(plan.entry[t][s]);
+    $display("INFO entry %0d %08h with %0d bits inverted reads as %08h, %s", target.address(),
+             target.stored, weight, target.word, wanted.name());
+    upset(target, setup_edge);
+  endtask
+
+  // Record of each target in its frames against its outcome. With a cut frame given, its time
+  // slots from 2 on and the next frame's time slot 0 are erased by the re-lock.
+  task check_outcomes(int cut_frame = -1);
+    bmcd_upset_target target;
+    bmcd_expect item;
+    bit planned;
+    bit relock;
+    bit clean;
+    int cause;
+    int checked;
+    int written;
+    int misread;
+    int raw_terminal;
+    int raw_length;
+    checked = 0;
+    foreach (targets[i])
+      for (int f = targets[i].first_frame; f <= targets[i].last_frame + 1; f++) begin
+        target = targets[i];
+        item = record_of(f, target.time_slot, target.slot);
+        planned = bmcd_entry::kind(target.stored) == BMCD_TYPE_DATA;
+        relock = cut_frame >= 0 && ((f == cut_frame && target.time_slot >= 2) ||
+                                    (f == cut_frame + 1 && target.time_slot == 0));
+        written = bmcd_entry::terminal(target.stored);
+        misread = bmcd_entry::terminal(target.word);
+        raw_terminal = bmcd_entry::terminal(target.stored ^ target.data_mask);
+        raw_length = bmcd_entry::length(target.stored ^ target.data_mask);
+        checked++;
+
+        // After the swap the entry reads as written
+        if (f > target.last_frame) begin
+          if (!planned && item != null && item.count != 0)
+            fail($sformatf("empty entry %0d of frame %0d has records", target.address(), f));
+          clean = item != null && item.count == 1 && item.compared &&
+              item.record.cause == BMCD_CAUSE_NONE && item.record.terminal == written;
+          if (planned && !clean)
+            fail($sformatf("entry %0d of frame %0d has no clean record", target.address(), f));
+          continue;
+        end
+
+        cause = target.erased() ? BMCD_CAUSE_PLAN_ERROR :
+            relock ? BMCD_CAUSE_RELOCK : BMCD_CAUSE_NONE;
+        if (!planned && cause != BMCD_CAUSE_PLAN_ERROR) continue;
+        if (item == null || item.count != 1 || !item.compared || item.record.cause != cause) begin
+          fail($sformatf(
+               "entry %0d of frame %0d lacks its record of cause %0d", target.address(), f, cause));
+          continue;
+        end
+
+        // Raw data bits of an uncorrectable read, or the word of a misread, reach the header
+        if (target.erased() &&
+            (item.record.terminal != raw_terminal || item.record.length != raw_length))
+          fail($sformatf(
+               "entry %0d of frame %0d has no raw fields: %s",
+               target.address(),
+               f,
+               item.record.describe()
+               ));
+        if (target.misread() && (item.record.terminal != misread || misread == written))
+          fail($sformatf(
+               "entry %0d of frame %0d has terminal %0d, misread %0d",
+               target.address(),
+               f,
+               item.record.terminal,
+               misread
+               ));
+      end
+    $display("MEASURE upset_entry_frames_checked %0d", checked);
   endtask
 
   // Record of one entry in one frame, or null
@@ -545,5 +701,338 @@ class bmcd_test_plan_upset_dense extends bmcd_test_plan_upset_stall;
     if (!$value$plusargs("upset_slots=%d", upset_slots)) upset_slots = BMCD_SLOTS;
     stall_wanted = 0;
     frames_upset = 2;
+  endfunction
+endclass
+
+// Upsets of three to five bits in traffic, decoded as the Hsiao code decides
+class bmcd_test_plan_upset_triple extends bmcd_test_plan_upset_base;
+  longint address_edges[$];
+  int address_values[$];
+
+  function new(bmcd_env env);
+    super.new(env, "plan_upset_triple");
+  endfunction
+
+  task read_error_address();
+    bit [31:0] data;
+    env.apb.read(REG_PLAN_ERROR_ADDRESS, data);
+    address_edges.push_back(env.vif.cycle + 1);
+    address_values.push_back(int'(data[11:0]));
+  endtask
+
+  // Reads that one frame makes of each target, so the counters follow from the outcomes alone
+  function void expected_reads(output int corrected, output int uncorrectable);
+    corrected = 0;
+    uncorrectable = 0;
+    foreach (targets[i]) begin
+      if (targets[i].outcome == ENTRY_CORRECTED)
+        corrected += targets[i].last_frame - targets[i].first_frame + 1;
+      if (targets[i].outcome == ENTRY_UNCORRECTABLE)
+        uncorrectable += targets[i].last_frame - targets[i].first_frame + 1;
+    end
+  endfunction
+
+  virtual task body();
+    bmcd_plan_bank plan;
+    bmcd_frame frame;
+    bit [31:0] status;
+    int slots[$];
+    int corrected;
+    int uncorrectable;
+    int value;
+    prepare();
+    plan = env.generator.valid_plan(env.schedule.active, 4, slot_units(24), 100, 0, 0, 0);
+    $display("INFO %s", plan.describe());
+    start_traffic(plan);
+    frame = env.schedule.current;
+    env.regs.clear_interrupts();
+    pick_slots(6, slots);
+    targets.delete();
+
+    // Time slots 2 and 3 are read later in this frame, time slot 0 at its cutoff
+    upset_wide(2, slots[0], 3, WIDE_UNCORRECTABLE, plan, frame.slot_start(0) + 1000);
+    upset_wide(3, slots[1], 3, WIDE_MISCORRECTED_DATA, plan, frame.slot_start(0) + 1200);
+    upset_wide(2, slots[2], 3, WIDE_MISCORRECTED_CHECK, plan, frame.slot_start(0) + 1400);
+    upset_wide(3, slots[3], 4, WIDE_UNCORRECTABLE, plan, frame.slot_start(0) + 1600);
+    upset_wide(0, slots[4], 4, WIDE_UNDETECTED, plan, frame.slot_start(0) + 1800);
+    upset_wide(0, slots[5], 5, WIDE_MISCORRECTED_DATA, plan, frame.slot_start(0) + 2000);
+    if (targets.size() != 6) $fatal(1, "%s: an upset was refused", name);
+    foreach (targets[i]) begin
+      if (!plan.data_burst(targets[i].time_slot, targets[i].slot))
+        $fatal(1, "%s: entry %0d is not planned", name, targets[i].address());
+      targets[i].first_frame = frame.number + (targets[i].time_slot == 0);
+    end
+
+    // PLAN_ERROR_ADDRESS between frames, away from every issue read
+    repeat (3) begin
+      next_frame();
+      env.wait_until(env.schedule.current.start + 200);
+      read_error_address();
+    end
+
+    replace_plan(renewed(plan, "clean copy"));
+    foreach (targets[i]) targets[i].last_frame = env.schedule.current.number - 1;
+    next_frame();
+    env.check_counters();
+    env.finish(env.schedule.current.start, 1);
+
+    // Records, counters and the capture against the model and against the outcomes
+    check_outcomes();
+    check_plan_counters(0);
+    expected_reads(corrected, uncorrectable);
+    env.regs.read_counter(REG_CNT_PLAN_CORRECTED, value);
+    env.compare("CNT_PLAN_CORRECTED from the outcomes", value, corrected);
+    env.regs.read_counter(REG_CNT_PLAN_UNCORRECTABLE, value);
+    env.compare("CNT_PLAN_UNCORRECTABLE from the outcomes", value, uncorrectable);
+    foreach (address_edges[i])
+      env.compare($sformatf("PLAN_ERROR_ADDRESS at edge %0d", address_edges[i]), address_values[i],
+                  env.upsets.error_address_before(address_edges[i]));
+    env.apb.read(REG_PLAN_ERROR_ADDRESS, status);
+    env.compare("PLAN_ERROR_ADDRESS at the end", int'(status[11:0]),
+                env.upsets.error_address_before(env.vif.cycle));
+    env.apb.read(REG_INT_STATUS, status);
+    $display("MEASURE INT_STATUS %08h", status);
+    if (!status[INT_ECC_CORRECTED]) fail("ECC_CORRECTED not raised by the miscorrections");
+    if (!status[INT_PLAN_UNCORRECTABLE]) fail("PLAN_UNCORRECTABLE not raised");
+    $display("MEASURE misread_entry_frames %0d", env.scoreboard.misreads.size());
+    if (env.scoreboard.misreads.size() == 0) fail("the model read no entry with wrong data bits");
+    if (env.scoreboard.compared == 0) fail("no record was compared with the model");
+  endtask
+endclass
+
+// Upsets in the entries that a re-lock erases, where plan drops the reads behind each erasure
+class bmcd_test_plan_upset_relock extends bmcd_test_plan_upset_base;
+  bmcd_relock_test steps;
+  // Run order of the entries from the first one that the run erases
+  int run_ts[$];
+  int run_slot[$];
+  int run_frame[$];
+
+  function new(bmcd_env env);
+    super.new(env, "plan_upset_relock");
+    steps = new(env, "plan_upset_relock");
+  endfunction
+
+  function int target_of(int t, int s);
+    foreach (targets[i]) if (targets[i].time_slot == t && targets[i].slot == s) return i;
+    return -1;
+  endfunction
+
+  // Word that a read of an entry yields, and whether the run erases it
+  function bit emits(bmcd_plan_bank plan, int t, int s);
+    int i;
+    i = target_of(t, s);
+    if (i < 0) return bmcd_entry::kind(plan.entry[t][s]) != BMCD_TYPE_EMPTY;
+    return targets[i].erased() || bmcd_entry::kind(targets[i].word) != BMCD_TYPE_EMPTY;
+  endfunction
+
+  // Entries first to 63 of a time slot in run order, one read per cycle and 8 cycles for an
+  // entry that the run erases
+  function void run_slot_entries(bmcd_plan_bank plan, int t, int frame_number, int first,
+                                 ref longint read, ref longint finish, ref int erased);
+    for (int s = first; s < BMCD_SLOTS; s++) begin
+      run_ts.push_back(t);
+      run_slot.push_back(s);
+      run_frame.push_back(frame_number);
+      finish = read + ISSUE_READ_LATENCY;
+      if (emits(plan, t, s)) begin
+        erased++;
+        read += RUN_SPACING;
+      end else read++;
+    end
+  endfunction
+
+  // Run from the plan description: the rest of the cut frame from time slot 2, the new time
+  // slot 0, and the new frame's issue points that take effect while the run is active
+  function int run_order(bmcd_plan_bank plan, bmcd_frame cut, longint new_start, int first,
+                         longint first_read);
+    longint read;
+    longint finish;
+    longint point;
+    int erased;
+    read   = first_read;
+    finish = 0;
+    erased = 0;
+    for (int t = 2; t < plan.n_ts; t++) begin
+      run_slot_entries(plan, t, cut.number, (t == 2) ? first : 0, read, finish, erased);
+    end
+    run_slot_entries(plan, 0, cut.number + 1, 0, read, finish, erased);
+    for (int t = 1; t < plan.n_ts; t++) begin
+      point = new_start + longint'((t - 1) * plan.l_ts + ISSUE_OFFSET) * BMCD_UNIT_CYCLES;
+      if (point + 1 > finish) break;
+      if (read < point + 1) read = point + 1;
+      run_slot_entries(plan, t, cut.number + 1, 0, read, finish, erased);
+    end
+    return erased;
+  endfunction
+
+  // Reads of a target in the window: once, and once more for each of the three entries before
+  // it in the run that the run erases, because the run had already read it behind them
+  function int reads_of(bmcd_plan_bank plan, int i);
+    int place;
+    int count;
+    place = -1;
+    foreach (run_ts[k]) begin
+      if (place < 0 && run_ts[k] == targets[i].time_slot && run_slot[k] == targets[i].slot)
+        place = k;
+    end
+    if (place < 0) return 1;
+    count = 1;
+    for (int k = place - 3; k < place; k++) begin
+      if (k >= 0 && emits(plan, run_ts[k], run_slot[k])) count++;
+    end
+    return count;
+  endfunction
+
+  virtual task body();
+    bmcd_plan_bank plan;
+    bmcd_check_result result;
+    bmcd_frame frame;
+    bmcd_frame next;
+    bit [31:0] status;
+    longint issue_two;
+    longint cut_edge;
+    longint window_start;
+    longint window_end;
+    int first;
+    int a;
+    int d;
+    int e;
+    int g;
+    int erased;
+    int corrected;
+    int uncorrectable;
+    int value;
+    int last_error;
+    int run_erasures;
+    int target;
+    int model_corrected;
+    int model_uncorrectable;
+    longint origin;
+    prepare();
+
+    // Full plan with holes before two of the targets
+    first = 10 + $urandom % 30;
+    a = $urandom % (first - 4);
+    d = 3 + $urandom % 38;
+    e = d + 8 + $urandom % 10;
+    g = 10 + $urandom % 40;
+    forever begin
+      plan = env.generator.valid_plan(env.schedule.active, 4, slot_units(24), 100, 0, 0, 0);
+      plan.entry[3][e-1] = '0;
+      for (int s = g - 3; s <= g; s++) plan.entry[0][s] = '0;
+      result = bmcd_plan_checker::check(plan, env.schedule.active);
+      if (result.passed() && !result.doubtful) break;
+    end
+    plan = env.generator.finish(plan, "relock upsets");
+    $display("INFO %s, run from entry %0d of time slot 2", plan.describe(), first);
+    start_traffic(plan);
+    frame = env.schedule.current;
+    issue_two = issue_point(frame, 2);
+
+    // Cut so that the entry at first is the one presented in the frame_relock cycle
+    cut_edge = issue_two + ISSUE_LEAD + first - 2;
+    steps.clear_beam_from(cut_edge);
+    steps.place_slots(plan, frame.number + 1, cut_edge, 1, plan.n_ts - 1);
+    env.strobe.set(frame.number + 1, STROBE_EARLY, int'(frame.expected_end() - cut_edge));
+    $display("INFO frame %0d cut at edge %0d", frame.number, cut_edge);
+
+    // Read before the cut, first in the run, right behind it, behind three erasures, behind
+    // two erasures and a hole, first of the new time slot 0, and empty behind three holes
+    targets.delete();
+    origin = frame.slot_start(0);
+    upset(bmcd_upset_target::create(2, a, 32'h1 << (14 + $urandom % 12), 0), origin + 1000);
+    upset(bmcd_upset_target::create(2, first, two_bits(6, 25), 0), origin + 1200);
+    upset(bmcd_upset_target::create(2, first + 1, 0, 7'h1 << ($urandom % 7)), origin + 1400);
+    upset(bmcd_upset_target::create(3, d, 32'h1 << ($urandom % 32), 0), origin + 1600);
+    upset(bmcd_upset_target::create(3, e, 32'h1 << (14 + $urandom % 12), 7'h1 << ($urandom % 7)),
+          origin + 1800);
+    upset_wide(0, 0, 3, WIDE_MISCORRECTED_DATA, plan, origin + 2000);
+    upset(bmcd_upset_target::create(0, g, 0, 7'(two_bits(0, 6))), origin + 2200);
+    if (targets.size() != 7) $fatal(1, "%s: an upset was refused", name);
+    foreach (targets[i]) targets[i].first_frame = frame.number + (targets[i].time_slot == 0);
+
+    // Count from a clean start before time slot 2 is issued
+    env.wait_until(frame.slot_start(1) - 300);
+    run_erasures = env.chain.run_erasures;
+    env.apb.write(REG_CNT_PLAN_CORRECTED, 0);
+    env.apb.write(REG_CNT_PLAN_UNCORRECTABLE, 0);
+    env.apb.write(REG_CNT_RELOCK_ERASURES, 0);
+    window_start = env.vif.cycle + 1;
+    env.regs.clear_interrupts();
+    while (env.schedule.current == frame) @(posedge env.vif.clk);
+    next = env.schedule.current;
+    if (next.start != cut_edge)
+      $fatal(1, "%s: frame %0d started at edge %0d", name, next.number, next.start);
+
+    // The run is over long before time slot 2 of the new frame is issued
+    env.wait_until(next.start + 5000);
+    window_end = env.vif.cycle + 1;
+    erased = run_order(plan, frame, next.start, first, issue_two + ISSUE_FIRST_READ + first);
+    corrected = 0;
+    uncorrectable = 0;
+    last_error = -1;
+    foreach (targets[i]) begin
+      if (targets[i].outcome == ENTRY_CORRECTED) corrected += reads_of(plan, i);
+      if (targets[i].outcome == ENTRY_UNCORRECTABLE) uncorrectable += reads_of(plan, i);
+      $display("INFO entry %0d %s, %0d reads in the window", targets[i].address(),
+               targets[i].outcome.name(), reads_of(plan, i));
+    end
+    foreach (run_ts[k]) begin
+      target = target_of(run_ts[k], run_slot[k]);
+      if (target >= 0 && targets[target].erased())
+        last_error = (env.active_bank() << PLAN_UPSET_ENTRY_W) | targets[target].address();
+    end
+    $display("MEASURE run_entries %0d run_erasures %0d", run_ts.size(), erased);
+    env.regs.read_counter(REG_CNT_PLAN_CORRECTED, value);
+    env.compare("CNT_PLAN_CORRECTED over the run", value, corrected);
+    env.regs.read_counter(REG_CNT_PLAN_UNCORRECTABLE, value);
+    env.compare("CNT_PLAN_UNCORRECTABLE over the run", value, uncorrectable);
+    env.regs.read_counter(REG_CNT_RELOCK_ERASURES, value);
+    env.compare("CNT_RELOCK_ERASURES over the run", value, erased);
+    env.apb.read(REG_PLAN_ERROR_ADDRESS, status);
+    env.compare("PLAN_ERROR_ADDRESS after the run", int'(status[11:0]), last_error);
+
+    // Two more frames on the upset bank, then a clean copy
+    repeat (2) next_frame();
+    replace_plan(renewed(plan, "clean copy"));
+    foreach (targets[i]) targets[i].last_frame = env.schedule.current.number - 1;
+    next_frame();
+    env.check_counters();
+    env.finish(env.schedule.current.start, 1);
+
+    // The model over the window, and over the whole run from the clearing writes
+    model_corrected = upsets_between(1, window_start, window_end);
+    model_uncorrectable = upsets_between(0, window_start, window_end);
+    env.compare("model corrected reads over the run", model_corrected, corrected);
+    env.compare("model uncorrectable reads over the run", model_uncorrectable, uncorrectable);
+    env.compare("model PLAN_ERROR_ADDRESS after the run", env.upsets.error_address_before(window_end
+                ), last_error);
+    env.compare("model run erasures", env.chain.run_erasures - run_erasures, erased);
+    env.regs.read_counter(REG_CNT_PLAN_CORRECTED, value);
+    env.compare("CNT_PLAN_CORRECTED", value, upsets_between(1, window_start, env.vif.cycle));
+    env.regs.read_counter(REG_CNT_PLAN_UNCORRECTABLE, value);
+    env.compare("CNT_PLAN_UNCORRECTABLE", value, upsets_between(0, window_start, env.vif.cycle));
+    env.regs.read_counter(REG_SOFT_PLAN_ERROR, value);
+    env.compare("SOFT_PLAN_ERROR", value, env.scoreboard.plan_errors.size());
+    env.regs.read_counter(REG_SOFT_RELOCK, value);
+    env.compare("SOFT_RELOCK", value, env.scoreboard.erasures[BMCD_CAUSE_RELOCK]);
+    env.regs.read_counter(REG_SOFT_DROPPED, value);
+    env.compare("SOFT_DROPPED", value, 0);
+    $display("MEASURE dropped_run_reads %0d with_upset %0d", env.chain.dropped_reads,
+             env.chain.dropped_upset_reads);
+    if (env.chain.dropped_upset_reads == 0) fail("no dropped run read found an upset");
+    check_outcomes(frame.number);
+    env.apb.read(REG_INT_STATUS, status);
+    $display("MEASURE INT_STATUS %08h", status);
+    if (!status[INT_ECC_CORRECTED] || !status[INT_PLAN_UNCORRECTABLE])
+      fail("ECC_CORRECTED or PLAN_UNCORRECTABLE not raised");
+    if (env.scoreboard.compared == 0) fail("no record was compared with the model");
+  endtask
+
+  function int upsets_between(bit corrected, longint from_edge, longint to_edge);
+    if (corrected)
+      return bmcd_plan_upsets::count_between(env.upsets.corrected_reads, from_edge, to_edge);
+    return bmcd_plan_upsets::count_between(env.upsets.uncorrectable_reads, from_edge, to_edge);
   endfunction
 endclass

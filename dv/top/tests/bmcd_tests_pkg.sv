@@ -65,6 +65,8 @@ package bmcd_tests_pkg;
     bmcd_test_plan_upset_erasure plan_upset_erasure;
     bmcd_test_plan_upset_stall plan_upset_stall;
     bmcd_test_plan_upset_dense plan_upset_dense;
+    bmcd_test_plan_upset_triple plan_upset_triple;
+    bmcd_test_plan_upset_relock plan_upset_relock;
     case (name)
       "full_load": begin
         full_load = new(env);
@@ -205,6 +207,14 @@ package bmcd_tests_pkg;
       "plan_upset_dense": begin
         plan_upset_dense = new(env);
         return plan_upset_dense;
+      end
+      "plan_upset_triple": begin
+        plan_upset_triple = new(env);
+        return plan_upset_triple;
+      end
+      "plan_upset_relock": begin
+        plan_upset_relock = new(env);
+        return plan_upset_relock;
       end
       default: $fatal(1, "tests: unknown test %s", name);
     endcase
