@@ -411,7 +411,7 @@ Each read decodes the stored codeword with the masks applied, using the Hsiao co
    * - Any other
      - The raw data bits are issued with ``PLAN_ERROR`` and ``ERASE``, whatever the type field says, with no enable interval. The read counts in the expected ``CNT_PLAN_UNCORRECTABLE`` and sets the expected ``PLAN_ERROR_ADDRESS``
 
-An erasure run treats an uncorrectable entry as planned and adds ``PLAN_ERROR`` to its ``RELOCK`` and ``ERASE`` flags. The model places the run's reads as the plan description gives them, the reads that plan drops behind each erasure included, and counts every one. An issue that a re-lock interrupts keeps the reads it made up to the run's first entry and the three after it, and the run makes the rest. The expected ``PLAN_ERROR_ADDRESS`` at an edge is the address of the latest uncorrectable read before it.
+An erasure run treats an uncorrectable entry as planned and adds ``PLAN_ERROR`` to its ``RELOCK`` and ``ERASE`` flags. The model places the run's reads as the plan description gives them, the reads that plan drops behind each erasure included, and counts every one. The reads of an issue that a re-lock interrupts are counted once each, those that the run takes over included. The expected ``PLAN_ERROR_ADDRESS`` at an edge is the address of the latest uncorrectable read before it.
 
 The scoreboard takes the plan errors that the model issues as the expected outcome of their slot and time slot, empty entries included, with the raw fields in the header. The erasure of time slot ``t`` is issued during time slot ``t - 1``, and that of time slot 0 before its own frame starts, so a plan-error record that arrives before the model has issued its entry waits until it has, and is then compared beat for beat. A read whose data bits differ from the entry written without being uncorrectable (a miscorrection, or an upset with a zero syndrome) is passed to the scoreboard too, which then judges the header of that burst against the word read. A re-lock erasure of such an entry can arrive before the model has read it, so the header is settled when the model's read comes, and the final check fails on any header left unmatched. The scoreboard follows such a misread only for a data burst that stays a data burst and fails on any other. The bound top checker accepts a plan-error record for an entry that is not planned only where the test made an upset of two or more bits.
 
@@ -465,8 +465,14 @@ These results come from one run of each test with the seed in ``tests.txt``, on 
      - Passes. ``m_soft_tready`` low for 12,160 cycles with all 48 erased entries read inside the stall. 190 records left in the 2,536 cycles after it, none dropped, 1,173 records all compared, of which 96 are plan-error erasures. 0.6 min.
    * - ``plan_upset_dense`` (33)
      - Passes, on the RTL whose soft record queue takes a record from each lane in one cycle. 384 plan-error erasures over 640 entry frames checked, among 1,429 records all compared, ``CNT_PLAN_UNCORRECTABLE`` and ``SOFT_PLAN_ERROR`` 384 as the model gives, ``SOFT_DROPPED`` 0. Before that change both lanes sent their erasures in the same cycles, the eight-record staging FIFO in front of the queue overran and wrapped, and 48 erasures were lost while 48 others arrived twice. 0.8 min.
+   * - ``plan_upset_triple`` (35)
+     - Passes. The six upsets read as drawn, among them the misread terminals of entries 223 (3 bits, data column), 174 (3 bits, check bit), 37 (4 bits, zero syndrome) and 53 (5 bits). 8 plan-error erasures and 11 corrected reads over 28 entry frames checked, ``CNT_PLAN_CORRECTED`` 11 and ``CNT_PLAN_UNCORRECTABLE`` 8 as both the model and the outcomes give, ``PLAN_ERROR_ADDRESS`` 2263 (bank 1, entry 215) at all four reads, 1,415 records all compared. 0.9 min.
+   * - ``plan_upset_relock`` (36)
+     - Passes. The run starts at entry 16 of time slot 2 and reads 240 entries, of which it erases 236 (``CNT_RELOCK_ERASURES`` 236), swallowing the new time slot 1. The seven upset entries are read 1, 1, 2, 4, 3, 4 and 1 times in the window, so ``CNT_PLAN_CORRECTED`` is 11 and ``CNT_PLAN_UNCORRECTABLE`` 5, as the plan description and the model give, with ``PLAN_ERROR_ADDRESS`` 2064 (bank 1, entry 16 of time slot 0). The model drops 702 run reads, 9 of them on upset entries. Over the whole test ``CNT_PLAN_CORRECTED`` 22, ``CNT_PLAN_UNCORRECTABLE`` 13, ``SOFT_PLAN_ERROR`` 11 and ``SOFT_RELOCK`` 332 as the model gives, 1,386 records all compared. 0.7 min.
 
 The same build also passed ``plan_rewrite``, ``bad_input`` and ``strobe_faults``, whose path through the chain and the scoreboard the upset model touches.
+
+After the decode model and the run reads were added (commit ``f34feb0``), one call of ``PARALLEL=1 JOBS=2 TEST_ONLY="..." scripts/run_tests.sh top_s`` ran these tests on the seeds of ``tests.txt``, and all ten pass with every record compared: ``plan_upset_triple`` and ``plan_upset_relock`` with the figures above, ``plan_upset_corrected`` (1,425 records), ``plan_upset_erasure`` (1,924), ``plan_upset_stall`` (1,173) and ``plan_upset_dense`` (1,429) with the counters of the table, and ``plan_rewrite`` (2,026), ``strobe_faults`` (4,004), ``relock_long`` (2,542, 2,176 run erasures) and ``force_relock`` (1,670), whose issue and erasure runs pass through the changed model.
 
 In ``top_a`` (``L_TS`` 88 and 83) all three pass with the seeds of its ``tests.txt``. ``plan_upset_corrected`` (41) gives 11 corrected reads and 1,372 records all compared, ``plan_upset_erasure`` (42) 14 plan-error erasures among 1,881 records all compared with ``CNT_PLAN_UNCORRECTABLE`` 18, and ``plan_upset_stall`` (43) a stall of 53,120 cycles with all 48 erased entries read inside it, 211 records after it, none dropped and 1,088 records all compared. They take 2.5 to 3.5 min each.
 
@@ -614,12 +620,12 @@ Invariants and corner cases
      - Three to five bits inverted, drawn for each decoder outcome (uncorrectable, miscorrected through a data column or a check bit, zero syndrome)
      - Records under the word read, counters from the outcomes and from the model, ``PLAN_ERROR_ADDRESS``
      - Counters
-     - See `Plan upsets`_ (``top_s`` ``plan_upset_triple``)
+     - Passing (``top_s`` ``plan_upset_triple``)
    * - Plan upsets in an erasure run
      - Upsets behind planned, uncorrectable and empty entries of the entries that a re-lock erases, from an interrupted issue to the new time slot 0
      - ECC counters, ``CNT_RELOCK_ERASURES`` and ``PLAN_ERROR_ADDRESS`` over the run from the plan description and from the model, every record compared
      - Counters
-     - See `Plan upsets`_ (``top_s`` ``plan_upset_relock``)
+     - Passing (``top_s`` ``plan_upset_relock``)
    * - Slots forced on and off during a re-lock
      - ``SLOT_FORCE_ON`` and ``SLOT_FORCE_OFF`` written while bursts are in flight, across an early and a late strobe, and across two descriptor issues (``top_s`` and ``top_a`` ``force_relock``, ``top_s`` ``replace``)
      - Every record bit exact against the model, one record for every replaced descriptor
