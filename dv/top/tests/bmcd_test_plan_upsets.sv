@@ -806,7 +806,6 @@ class bmcd_test_plan_upset_relock extends bmcd_test_plan_upset_base;
   // Run order of the entries from the first one that the run erases
   int run_ts[$];
   int run_slot[$];
-  int run_frame[$];
 
   function new(bmcd_env env);
     super.new(env, "plan_upset_relock");
@@ -818,7 +817,7 @@ class bmcd_test_plan_upset_relock extends bmcd_test_plan_upset_base;
     return -1;
   endfunction
 
-  // Word that a read of an entry yields, and whether the run erases it
+  // Whether the run erases an entry, as its read decodes
   function bit emits(bmcd_plan_bank plan, int t, int s);
     int i;
     i = target_of(t, s);
@@ -828,12 +827,11 @@ class bmcd_test_plan_upset_relock extends bmcd_test_plan_upset_base;
 
   // Entries first to 63 of a time slot in run order, one read per cycle and 8 cycles for an
   // entry that the run erases
-  function void run_slot_entries(bmcd_plan_bank plan, int t, int frame_number, int first,
-                                 ref longint read, ref longint finish, ref int erased);
+  function void run_slot_entries(bmcd_plan_bank plan, int t, int first, ref longint read,
+                                 ref longint finish, ref int erased);
     for (int s = first; s < BMCD_SLOTS; s++) begin
       run_ts.push_back(t);
       run_slot.push_back(s);
-      run_frame.push_back(frame_number);
       finish = read + ISSUE_READ_LATENCY;
       if (emits(plan, t, s)) begin
         erased++;
@@ -844,8 +842,7 @@ class bmcd_test_plan_upset_relock extends bmcd_test_plan_upset_base;
 
   // Run from the plan description: the rest of the cut frame from time slot 2, the new time
   // slot 0, and the new frame's issue points that take effect while the run is active
-  function int run_order(bmcd_plan_bank plan, bmcd_frame cut, longint new_start, int first,
-                         longint first_read);
+  function int run_order(bmcd_plan_bank plan, longint new_start, int first, longint first_read);
     longint read;
     longint finish;
     longint point;
@@ -854,14 +851,14 @@ class bmcd_test_plan_upset_relock extends bmcd_test_plan_upset_base;
     finish = 0;
     erased = 0;
     for (int t = 2; t < plan.n_ts; t++) begin
-      run_slot_entries(plan, t, cut.number, (t == 2) ? first : 0, read, finish, erased);
+      run_slot_entries(plan, t, (t == 2) ? first : 0, read, finish, erased);
     end
-    run_slot_entries(plan, 0, cut.number + 1, 0, read, finish, erased);
+    run_slot_entries(plan, 0, 0, read, finish, erased);
     for (int t = 1; t < plan.n_ts; t++) begin
       point = new_start + longint'((t - 1) * plan.l_ts + ISSUE_OFFSET) * BMCD_UNIT_CYCLES;
       if (point + 1 > finish) break;
       if (read < point + 1) read = point + 1;
-      run_slot_entries(plan, t, cut.number + 1, 0, read, finish, erased);
+      run_slot_entries(plan, t, 0, read, finish, erased);
     end
     return erased;
   endfunction
@@ -968,7 +965,7 @@ class bmcd_test_plan_upset_relock extends bmcd_test_plan_upset_base;
     // The run is over long before time slot 2 of the new frame is issued
     env.wait_until(next.start + 5000);
     window_end = env.vif.cycle + 1;
-    erased = run_order(plan, frame, next.start, first, issue_two + ISSUE_FIRST_READ + first);
+    erased = run_order(plan, next.start, first, issue_two + ISSUE_FIRST_READ + first);
     corrected = 0;
     uncorrectable = 0;
     last_error = -1;
