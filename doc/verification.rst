@@ -474,7 +474,7 @@ The same build also passed ``plan_rewrite``, ``bad_input`` and ``strobe_faults``
 
 After the decode model and the run reads were added (commit ``f34feb0``), one call of ``PARALLEL=1 JOBS=2 TEST_ONLY="..." scripts/run_tests.sh top_s`` ran these tests on the seeds of ``tests.txt``, and all ten pass with every record compared: ``plan_upset_triple`` and ``plan_upset_relock`` with the figures above, ``plan_upset_corrected`` (1,425 records), ``plan_upset_erasure`` (1,924), ``plan_upset_stall`` (1,173) and ``plan_upset_dense`` (1,429) with the counters of the table, and ``plan_rewrite`` (2,026), ``strobe_faults`` (4,004), ``relock_long`` (2,542, 2,176 run erasures) and ``force_relock`` (1,670), whose issue and erasure runs pass through the changed model.
 
-In ``top_a`` (``L_TS`` 88 and 83) all three pass with the seeds of its ``tests.txt``. ``plan_upset_corrected`` (41) gives 11 corrected reads and 1,372 records all compared, ``plan_upset_erasure`` (42) 14 plan-error erasures among 1,881 records all compared with ``CNT_PLAN_UNCORRECTABLE`` 18, and ``plan_upset_stall`` (43) a stall of 53,120 cycles with all 48 erased entries read inside it, 211 records after it, none dropped and 1,088 records all compared. They take 2.5 to 3.5 min each.
+In ``top_a`` (``L_TS`` 88 and 83) all three pass with the seeds of its ``tests.txt``. ``plan_upset_corrected`` (41) gives 11 corrected reads and 1,372 records all compared, ``plan_upset_erasure`` (42) 14 plan-error erasures among 1,881 records all compared with ``CNT_PLAN_UNCORRECTABLE`` 18, and ``plan_upset_stall`` (43) a stall of 53,120 cycles with all 48 erased entries read inside it, 211 records after it, none dropped and 1,088 records all compared. They take 2.5 to 3.5 min each. The three were run again with the decode model and the run reads (commit ``f34feb0``, ``TEST_ONLY="plan_upset_corrected plan_upset_erasure plan_upset_stall" scripts/run_tests.sh top_a``) and pass with the same figures. ``plan_upset_triple`` and ``plan_upset_relock`` are not in ``top_a``.
 
 Test plan
 ---------
