@@ -71,7 +71,7 @@ The reference model follows the specification to the cycle where the specificati
 
    * - Limit
      - Effect
-   * - Plan upsets of three or more bits are not modelled, and an issue that a re-lock interrupts counts the reads of its remaining entries twice in the expected ECC counters. The plan description does not say whether the reads that plan drops behind an erasure descriptor count.
-     - No test makes such an upset or combines an upset with a re-lock.
+   * - The scoreboard follows a misread plan entry (a miscorrection, or an upset with a zero syndrome) only where the entry is a data burst and reads as one. The model issues whatever word it reads, but the scoreboard reports a misread into another type, or of an empty entry into a burst, as an error.
+     - No test can pass unchecked on such a misread. ``top_s`` ``plan_upset_triple`` and ``plan_upset_relock`` draw their misreads in the terminal field.
    * - The chain model filters every slot that is not forced off, also while it is idle, whereas post leaves the filter histories of an idle slot alone. A record depends on ticks before its switch only when its slot gets its first block after the switch tick, which only a force write can cause.
      - ``top_s`` ``iface_force`` releases a slot after its switch tick and keeps that slot forced off from reset, so that the block and the model both start it from zero histories. Without that its first record differed from the model in one LLR.

@@ -528,28 +528,30 @@ Cover points
 Plan upsets
 -----------
 
-An uncorrectable plan entry reaches issue only through the upset injection of the register description (``PLAN_UPSET``), because the checker rejects a commit that holds one. The tests below use the injection to drive the plan-error path from the ports. ``top_s`` runs all four and ``top_a`` the first three, with time slots widened as in the other build A tests. They are in ``dv/top/tests/bmcd_test_plan_upsets.sv``, and each of them writes 0 to ``SCRUB_PERIOD`` first, so that only issue and checker reads meet an upset.
+An uncorrectable plan entry reaches issue only through the upset injection of the register description (``PLAN_UPSET``), because the checker rejects a commit that holds one. The tests below use the injection to drive the plan-error path from the ports. ``top_s`` runs all six and ``top_a`` the first three, with time slots widened as in the other build A tests. They are in ``dv/top/tests/bmcd_test_plan_upsets.sv``, and each of them writes 0 to ``SCRUB_PERIOD`` first, so that only issue and checker reads meet an upset.
 
 Model
 ^^^^^
 
 ``bmcd_plan_upsets`` in ``dv/top/env`` keeps every upset with the physical bank that ``ACTIVE_BANK`` showed, the two masks, and the setup and completing edges of the ``PLAN_UPSET`` transfer. A shadow write of the entry ends its upsets, and a reset ends all of them. The chain asks it about every issue read, which it places in cycle ``p + 2 + s`` of the plan description, on the bank of the frame that the read belongs to. An upset counts for a read after its transfer completes and not for one made before the transfer began. A read in between has no defined outcome, so the model reports it as an error of the test.
 
+Each read decodes the stored codeword with the masks applied, using the Hsiao code of the common description (``bmcd_plan_secded``, which builds the columns from the rule given there). The outcome does not depend on the number of inverted bits, only on the syndrome.
+
 .. list-table::
    :header-rows: 1
 
-   * - Inverted bits
+   * - Syndrome
      - Issue read in the model
-   * - 1
-     - The entry is issued as planned, and the read counts in the expected ``CNT_PLAN_CORRECTED``
-   * - 2
+   * - Zero
+     - The data bits as they read are issued. Nothing counts
+   * - One check bit or one data column
+     - The data bits with that data bit corrected are issued, and the read counts in the expected ``CNT_PLAN_CORRECTED``. With one inverted bit this is the entry as planned, with three or more it is a miscorrection
+   * - Any other
      - The raw data bits are issued with ``PLAN_ERROR`` and ``ERASE``, whatever the type field says, with no enable interval. The read counts in the expected ``CNT_PLAN_UNCORRECTABLE`` and sets the expected ``PLAN_ERROR_ADDRESS``
-   * - 3 or more
-     - Not modelled, the run stops
 
-An erasure run treats an uncorrectable entry as planned and adds ``PLAN_ERROR`` to its ``RELOCK`` and ``ERASE`` flags. No test combines an upset with a re-lock yet.
+An erasure run treats an uncorrectable entry as planned and adds ``PLAN_ERROR`` to its ``RELOCK`` and ``ERASE`` flags. The model places the run's reads as the plan description gives them, the reads that plan drops behind each erasure included, and counts every one. The reads of an issue that a re-lock interrupts are counted once each, those that the run takes over included. The expected ``PLAN_ERROR_ADDRESS`` at an edge is the address of the latest uncorrectable read before it.
 
-The scoreboard takes the plan errors that the model issues as the expected outcome of their slot and time slot, empty entries included, with the raw fields in the header. The erasure of time slot ``t`` is issued during time slot ``t - 1``, and that of time slot 0 before its own frame starts, so a plan-error record that arrives before the model has issued its entry waits until it has, and is then compared beat for beat. The bound top checker accepts a plan-error record for an entry that is not planned only where the test made a two-bit upset.
+The scoreboard takes the plan errors that the model issues as the expected outcome of their slot and time slot, empty entries included, with the raw fields in the header. The erasure of time slot ``t`` is issued during time slot ``t - 1``, and that of time slot 0 before its own frame starts, so a plan-error record that arrives before the model has issued its entry waits until it has, and is then compared beat for beat. A read whose data bits differ from the entry written without being uncorrectable (a miscorrection, or an upset with a zero syndrome) is passed to the scoreboard too, which then judges the header of that burst against the word read. A re-lock erasure of such an entry can arrive before the model has read it, so the header is settled when the model's read comes, and the final check fails on any header left unmatched. The scoreboard follows such a misread only for a data burst that stays a data burst and fails on any other. The bound top checker accepts a plan-error record for an entry that is not planned only where the test made an upset of two or more bits.
 
 Tests
 ^^^^^
@@ -573,6 +575,12 @@ Tests
    * - ``plan_upset_dense``
      - As ``plan_upset_stall`` without the stall, with the time slot 2 and 3 entries of all 64 slots inverted for three frames
      - As ``plan_upset_stall``
+   * - ``plan_upset_triple``
+     - ``N_TS`` 4 and ``L_TS`` 24 with every entry planned. In frame 1, from 1,000 cycles into time slot 0, six entries of time slots 2, 3 and 0 get upsets drawn at random for their outcome: 3 bits decoding as uncorrectable, 3 bits miscorrected through a data column, 3 bits miscorrected through a check bit, 4 bits uncorrectable, 4 bits with a zero syndrome, and 5 bits miscorrected through a data column. The uncorrectable masks cover the length and terminal fields and the check bits, and the others the terminal field and the check bits, with a misread that changes the terminal only. ``PLAN_ERROR_ADDRESS`` is read after each of the next three frame starts, then a commit of the same entries replaces the bank.
+     - Every frame of each upset entry with one compared record: a plan-error erasure with the raw length and terminal for the uncorrectable ones, and a clean record under the misread terminal, which differs from the one written, for the others. Clean records with the terminal written after the swap. ``CNT_PLAN_CORRECTED`` and ``CNT_PLAN_UNCORRECTABLE`` equal both to the model's reads and to one read per upset entry and frame counted from the outcomes, the ``PLAN_ERROR_ADDRESS`` reads against the model, ``ECC_CORRECTED`` and ``PLAN_UNCORRECTABLE`` raised
+   * - ``plan_upset_relock``
+     - ``N_TS`` 4 and ``L_TS`` 24, every entry planned except one entry of time slot 3 and four of time slot 0. An early strobe cuts frame 1 so that ``frame_relock`` comes while time slot 2 is issued, with entry 10 to 39 (drawn) as the run's first entry. Seven upsets are made before: one data bit of a time slot 2 entry read before the cut, two data bits of the run's first entry, a check bit of the entry after it, one data bit of a time slot 3 entry behind three planned entries, a data and a check bit of a time slot 3 entry behind an empty one and two planned ones, a 3-bit miscorrection of the new time slot 0 entry of slot 0, and two check bits of an empty time slot 0 entry behind three empty ones. The ECC counters and ``CNT_RELOCK_ERASURES`` are cleared before time slot 2 is issued and read 5,000 cycles into the new frame. Two more frames follow, then a commit replaces the bank.
+     - Over the window, ``CNT_PLAN_CORRECTED``, ``CNT_PLAN_UNCORRECTABLE`` and ``CNT_RELOCK_ERASURES`` equal to what the test works out from the plan description alone (one read per entry, one more for each of the three entries before it that the run erases, the new frame's issue points that join the run) and to the model's reads. ``PLAN_ERROR_ADDRESS`` at the last uncorrectable entry of the run. Over the whole test the ECC counters, ``SOFT_PLAN_ERROR`` and ``SOFT_RELOCK`` against the model, and at least one dropped read that met an upset. Each upset entry with one compared record per frame, plan error where it is uncorrectable, otherwise relock where the run erased it and clean after, with the misread terminal where there is one
 
 Because every slot closes one burst per time slot with this plan, the stall queues about 128 records with other causes besides the erasures. The test therefore shows that the erasures are kept within the stall limit, but it cannot fill the 256 places of the other causes.
 
@@ -595,10 +603,16 @@ These results come from one run of each test with the seed in ``tests.txt``, on 
      - Passes. ``m_soft_tready`` low for 12,160 cycles with all 48 erased entries read inside the stall. 190 records left in the 2,536 cycles after it, none dropped, 1,173 records all compared, of which 96 are plan-error erasures. 0.6 min.
    * - ``plan_upset_dense`` (33)
      - Passes, on the RTL whose soft record queue takes a record from each lane in one cycle. 384 plan-error erasures over 640 entry frames checked, among 1,429 records all compared, ``CNT_PLAN_UNCORRECTABLE`` and ``SOFT_PLAN_ERROR`` 384 as the model gives, ``SOFT_DROPPED`` 0. Before that change both lanes sent their erasures in the same cycles, the eight-record staging FIFO in front of the queue overran and wrapped, and 48 erasures were lost while 48 others arrived twice. 0.8 min.
+   * - ``plan_upset_triple`` (35)
+     - Passes. The six upsets read as drawn, among them the misread terminals of entries 223 (3 bits, data column), 174 (3 bits, check bit), 37 (4 bits, zero syndrome) and 53 (5 bits). 8 plan-error erasures and 11 corrected reads over 28 entry frames checked, ``CNT_PLAN_CORRECTED`` 11 and ``CNT_PLAN_UNCORRECTABLE`` 8 as both the model and the outcomes give, ``PLAN_ERROR_ADDRESS`` 2263 (bank 1, entry 215) at all four reads, 1,415 records all compared. 0.9 min.
+   * - ``plan_upset_relock`` (36)
+     - Passes. The run starts at entry 16 of time slot 2 and reads 240 entries, of which it erases 236 (``CNT_RELOCK_ERASURES`` 236), swallowing the new time slot 1. The seven upset entries are read 1, 1, 2, 4, 3, 4 and 1 times in the window, so ``CNT_PLAN_CORRECTED`` is 11 and ``CNT_PLAN_UNCORRECTABLE`` 5, as the plan description and the model give, with ``PLAN_ERROR_ADDRESS`` 2064 (bank 1, entry 16 of time slot 0). The model drops 702 run reads, 9 of them on upset entries. Over the whole test ``CNT_PLAN_CORRECTED`` 22, ``CNT_PLAN_UNCORRECTABLE`` 13, ``SOFT_PLAN_ERROR`` 11 and ``SOFT_RELOCK`` 332 as the model gives, 1,386 records all compared. 0.7 min.
 
 The same build also passed ``plan_rewrite``, ``bad_input`` and ``strobe_faults``, whose path through the chain and the scoreboard the upset model touches.
 
-In ``top_a`` (``L_TS`` 88 and 83) all three pass with the seeds of its ``tests.txt``. ``plan_upset_corrected`` (41) gives 11 corrected reads and 1,372 records all compared, ``plan_upset_erasure`` (42) 14 plan-error erasures among 1,881 records all compared with ``CNT_PLAN_UNCORRECTABLE`` 18, and ``plan_upset_stall`` (43) a stall of 53,120 cycles with all 48 erased entries read inside it, 211 records after it, none dropped and 1,088 records all compared. They take 2.5 to 3.5 min each.
+After the decode model and the run reads were added (commit ``f34feb0``), one call of ``PARALLEL=1 JOBS=2 TEST_ONLY="..." scripts/run_tests.sh top_s`` ran these tests on the seeds of ``tests.txt``, and all ten pass with every record compared: ``plan_upset_triple`` and ``plan_upset_relock`` with the figures above, ``plan_upset_corrected`` (1,425 records), ``plan_upset_erasure`` (1,924), ``plan_upset_stall`` (1,173) and ``plan_upset_dense`` (1,429) with the counters of the table, and ``plan_rewrite`` (2,026), ``strobe_faults`` (4,004), ``relock_long`` (2,542, 2,176 run erasures) and ``force_relock`` (1,670), whose issue and erasure runs pass through the changed model.
+
+In ``top_a`` (``L_TS`` 88 and 83) all three pass with the seeds of its ``tests.txt``. ``plan_upset_corrected`` (41) gives 11 corrected reads and 1,372 records all compared, ``plan_upset_erasure`` (42) 14 plan-error erasures among 1,881 records all compared with ``CNT_PLAN_UNCORRECTABLE`` 18, and ``plan_upset_stall`` (43) a stall of 53,120 cycles with all 48 erased entries read inside it, 211 records after it, none dropped and 1,088 records all compared. They take 2.5 to 3.5 min each. The three were run again with the decode model and the run reads (commit ``f34feb0``, ``TEST_ONLY="plan_upset_corrected plan_upset_erasure plan_upset_stall" scripts/run_tests.sh top_a``) and pass with the same figures. ``plan_upset_triple`` and ``plan_upset_relock`` are not in ``top_a``.
 
 Request clashes
 ---------------
@@ -814,6 +828,16 @@ Invariants and corner cases
      - Single-bit errors corrected and counted with normal records. For double-bit errors one plan-error erasure for the slot and time slot in every frame until a commit replaces the bank, every other record bit exact, counters, ``irq`` and ``PLAN_ERROR_ADDRESS``
      - Counters
      - Passing (``top_s`` and ``top_a`` ``plan_upset_corrected``, ``plan_upset_erasure``, and with every entry of two neighbouring time slots uncorrectable ``top_s`` ``plan_upset_dense``)
+   * - Plan upsets of three or more bits
+     - Three to five bits inverted, drawn for each decoder outcome (uncorrectable, miscorrected through a data column or a check bit, zero syndrome)
+     - Records under the word read, counters from the outcomes and from the model, ``PLAN_ERROR_ADDRESS``
+     - Counters
+     - Passing (``top_s`` ``plan_upset_triple``)
+   * - Plan upsets in an erasure run
+     - Upsets behind planned, uncorrectable and empty entries of the entries that a re-lock erases, from an interrupted issue to the new time slot 0
+     - ECC counters, ``CNT_RELOCK_ERASURES`` and ``PLAN_ERROR_ADDRESS`` over the run from the plan description and from the model, every record compared
+     - Counters
+     - Passing (``top_s`` ``plan_upset_relock``)
    * - Slots forced on and off during a re-lock
      - ``SLOT_FORCE_ON`` and ``SLOT_FORCE_OFF`` written while bursts are in flight, across an early and a late strobe, and across two descriptor issues (``top_s`` and ``top_a`` ``force_relock``, ``top_s`` ``replace``)
      - Every record bit exact against the model, one record for every replaced descriptor

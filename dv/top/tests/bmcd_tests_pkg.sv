@@ -77,6 +77,8 @@ package bmcd_tests_pkg;
     bmcd_test_iface_force iface_force;
     bmcd_test_iface_terminal iface_terminal;
     bmcd_test_iface_phase iface_phase;
+    bmcd_test_plan_upset_triple plan_upset_triple;
+    bmcd_test_plan_upset_relock plan_upset_relock;
     case (name)
       "full_load": begin
         full_load = new(env);
@@ -257,6 +259,14 @@ package bmcd_tests_pkg;
       "iface_phase": begin
         iface_phase = new(env);
         return iface_phase;
+      end
+      "plan_upset_triple": begin
+        plan_upset_triple = new(env);
+        return plan_upset_triple;
+      end
+      "plan_upset_relock": begin
+        plan_upset_relock = new(env);
+        return plan_upset_relock;
       end
       default: $fatal(1, "tests: unknown test %s", name);
     endcase
