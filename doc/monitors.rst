@@ -425,7 +425,7 @@ The head of the input queue is taken in cycle *c* when the reset sweep has ended
      - Its record is offered in *c*
    * - Synchronization, late
      - Always
-     - Counted in ``stat_late``
+     - Counted in ``stat_late`` from *c* + 1
    * - Synchronization, in a period
      - Unless its period is the open one and the open bank holds a period whose drain ends in *c* or later
      - Its entry is read in *c* and written in *c* + 2
@@ -514,6 +514,8 @@ Ports
      - Beats lost because the input queue was full, only when a period is shorter than the drain rule
 
 Counters are 32 bits, stop at their maximum, and a clear pulse in the same cycle as an increment leaves the counter at 1.
+
+A beat on ``m_meas_*`` in cycle *t* is counted in ``stat_measured``, ``stat_no_signal`` and ``stat_outside`` from the same cycle *t*. A marker that leaves post in cycle ``m`` and finds no free context is counted in ``stat_no_monitor`` from cycle ``m + 2``, the cycle after its evaluation, whether its miss is then queued or lost. ``stat_lost`` of ``bmcd_tmon`` counts as `Measurement stream`_ states, and the counters of ``bmcd_rpt`` as `Record timing`_ states.
 
 .. list-table:: Configuration
    :header-rows: 1

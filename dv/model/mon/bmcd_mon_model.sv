@@ -44,6 +44,8 @@ class bmcd_mon_model;
   longint lost;
   // First cycle in which stat_lost counts each lost miss
   longint lost_cycles[$];
+  // First cycle in which stat_no_monitor counts each marker that found no context
+  longint no_monitor_cycles[$];
 
   function new(int frame_ticks, int signal_level = 64, int uw_threshold = 6);
     this.frame_ticks  = frame_ticks;
@@ -69,6 +71,7 @@ class bmcd_mon_model;
     due.delete();
     lost = 0;
     lost_cycles.delete();
+    no_monitor_cycles.delete();
     measured = 0;
     no_monitor = 0;
     no_signal = 0;
@@ -131,6 +134,7 @@ class bmcd_mon_model;
     end
     meas.cause = BMCD_CAUSE_NO_MONITOR;
     no_monitor++;
+    no_monitor_cycles.push_back(cycle + 2);
     add(meas, -1);
     return -1;
   endfunction

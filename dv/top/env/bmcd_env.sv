@@ -74,6 +74,16 @@ class bmcd_beam_settings;
   endfunction
 endclass
 
+// Unit counter read, with its setup cycle
+class bmcd_counter_sample;
+  string name;
+  int address;
+  int value;
+  longint setup_cycle;
+  int epoch;
+  int expected;
+endclass
+
 class bmcd_env;
   virtual bmcd_top_if vif;
   bmcd_apb_driver apb;
@@ -101,6 +111,9 @@ class bmcd_env;
   // ever forced
   bit [31:0] forced_words[4];
   bit forced_any;
+  // Monitor and report counter reads, scored once the models have run past them
+  bmcd_counter_sample counter_samples[$];
+  bit poll_counters;
 
   longint edge_index;
   longint reset_from;
@@ -160,6 +173,7 @@ class bmcd_env;
     crossing_bursts = 0;
     forced_words = '{0, 0, 0, 0};
     forced_any = 0;
+    if (!$value$plusargs("poll_counters=%d", poll_counters)) poll_counters = 0;
   endfunction
 
   // Prototype from the committed coefficient file
@@ -609,7 +623,8 @@ class bmcd_env;
 
   // Let the pipeline and the model empty, then score
   task finish(longint horizon, bit need_model);
-    wait_edges(chain.lag + 20000);
+    if (poll_counters) poll_monitor_counters(chain.lag + 20000);
+    else wait_edges(chain.lag + 20000);
     // A build A burst can outlast the fixed wait, so wait one more time slot
     if (BUILD_A) wait_edges(schedule.active.l_ts * BMCD_UNIT_CYCLES);
     chain.drain();
@@ -635,11 +650,149 @@ class bmcd_env;
     $display("INFO correction period of %0d frames", frames);
   endtask
 
-  // Monitor counters lie between the model's outcomes that are surely in and those that may be
-  function void compare_range(string name, int value, int low, int high);
-    $display("MEASURE %s %0d expected %0d to %0d", name, value, low, high);
-    if (value < low || value > high) begin
-      $display("ERROR: %s is %0d, model gives %0d to %0d", name, value, low, high);
+  static function string counter_name(int address);
+    case (address)
+      REG_TMON_MEASURED: return "TMON_MEASURED";
+      REG_TMON_NO_MONITOR: return "TMON_NO_MONITOR";
+      REG_TMON_NO_SIGNAL: return "TMON_NO_SIGNAL";
+      REG_TMON_OUTSIDE: return "TMON_OUTSIDE";
+      REG_TMON_LOST: return "TMON_LOST";
+      REG_RPT_DROPPED: return "RPT_DROPPED";
+      REG_RPT_LATE: return "RPT_LATE";
+      REG_RPT_LOST: return "RPT_LOST";
+      default: return $sformatf("counter %04h", address);
+    endcase
+  endfunction
+
+  // Read a unit counter and keep the read for scoring. The name is looked up here rather than
+  // passed in, because a string argument of this suspending task crashed the Verilator 5.052
+  // build with a bad free.
+  task sample_counter(int address, output int value);
+    bmcd_apb_result result;
+    bmcd_counter_sample sample;
+    apb.transfer(0, address, 0, 0, result);
+    sample = new();
+    sample.name = counter_name(address);
+    if (result.slverr) begin
+      $display("ERROR: apb read of %s refused", sample.name);
+      errors++;
+    end
+    sample.address = address;
+    sample.value = int'(result.data);
+    sample.setup_cycle = result.setup_cycle;
+    sample.epoch = monitor_path.epoch;
+    counter_samples.push_back(sample);
+    value = sample.value;
+  endtask
+
+  // Read the monitor counters back to back while the traffic runs for some edges.
+  // TMON_MEASURED takes every other read because it counts most beats.
+  task poll_monitor_counters(int edges);
+    int others[3] = '{REG_TMON_NO_SIGNAL, REG_TMON_OUTSIDE, REG_TMON_NO_MONITOR};
+    longint last_edge;
+    int value;
+    int reads;
+    last_edge = vif.cycle + 1 + edges;
+    reads = 0;
+    $display("INFO polling the monitor counters from edge %0d to %0d", vif.cycle + 1, last_edge);
+    while (vif.cycle + 1 < last_edge) begin
+      sample_counter((reads % 2 == 0) ? REG_TMON_MEASURED : others[(reads/2)%3], value);
+      reads++;
+    end
+    $display("INFO %0d counter reads polled", reads);
+  endtask
+
+  // Cycles from which a unit counter holds each of its events since the last reset, in order
+  function void counted_from(int address, output longint cycles[$]);
+    longint after;
+    bmcd_mon_meas meas;
+    cycles.delete();
+    after = monitor_path.epoch_end.exists(monitor_path.epoch - 1) ?
+        monitor_path.epoch_end[monitor_path.epoch-1] : -1;
+    case (address)
+      REG_TMON_NO_MONITOR: cycles = monitor_path.contexts.no_monitor_cycles;
+      REG_TMON_LOST: cycles = monitor_path.contexts.lost_cycles;
+      REG_RPT_LATE:
+      foreach (report_scoreboard.model.late_cycles[i])
+      if (report_scoreboard.model.late_cycles[i] > after)
+        cycles.push_back(report_scoreboard.model.late_cycles[i]);
+      REG_RPT_DROPPED:
+      foreach (report_scoreboard.model.drop_cycles[i])
+      if (report_scoreboard.model.drop_cycles[i] > after)
+        cycles.push_back(report_scoreboard.model.drop_cycles[i]);
+      REG_RPT_LOST:
+      foreach (report_scoreboard.model.lost_cycles[i])
+      if (report_scoreboard.model.lost_cycles[i] > after)
+        cycles.push_back(report_scoreboard.model.lost_cycles[i]);
+      default:
+      foreach (monitor_path.outcomes[i]) begin
+        if (monitor_path.outcomes[i].epoch != monitor_path.epoch) continue;
+        meas = monitor_path.outcomes[i].meas;
+
+        // A beat is counted from its own cycle on m_meas_*
+        if ((address == REG_TMON_MEASURED && meas.cause == BMCD_CAUSE_NONE && !meas.outside) ||
+            (address == REG_TMON_NO_SIGNAL && meas.cause == BMCD_CAUSE_NO_SIGNAL) ||
+            (address == REG_TMON_OUTSIDE && meas.outside))
+          cycles.push_back(monitor_path.outcomes[i].time_stamp);
+      end
+    endcase
+    cycles.sort();
+  endfunction
+
+  // Events held in a cycle, from an ordered list of their first cycles
+  static function int held_in(ref longint cycles[$], input longint cycle);
+    int low;
+    int high;
+    int middle;
+    low  = 0;
+    high = cycles.size();
+    while (low < high) begin
+      middle = (low + high) / 2;
+      if (cycles[middle] <= cycle) low = middle + 1;
+      else high = middle;
+    end
+    return low;
+  endfunction
+
+  // Every counter read against the model. A read returns the unit count of the cycle before its
+  // setup cycle, and it is decisive when the model count changes in the cycle before or after
+  // that one, so that a counter one cycle early or late would fail it.
+  function void score_counter_samples();
+    int addresses[int];
+    longint cycles[$];
+    longint at;
+    int expected;
+    int decisive;
+    int wrong;
+    decisive = 0;
+    wrong = 0;
+    foreach (counter_samples[i]) addresses[counter_samples[i].address] = 1;
+    foreach (addresses[address]) begin
+      counted_from(address, cycles);
+      foreach (counter_samples[i]) begin
+        if (counter_samples[i].address != address) continue;
+        if (counter_samples[i].epoch != monitor_path.epoch) begin
+          $display("ERROR: %s read at edge %0d before a reset cannot be scored",
+                   counter_samples[i].name, counter_samples[i].setup_cycle);
+          errors++;
+          continue;
+        end
+        at = counter_samples[i].setup_cycle - 1;
+        expected = held_in(cycles, at);
+        counter_samples[i].expected = expected;
+        if (held_in(cycles, at - 1) != expected || held_in(cycles, at + 1) != expected) decisive++;
+        if (counter_samples[i].value == expected) continue;
+        wrong++;
+        if (wrong <= 10)
+          $display("ERROR: %s is %0d in setup cycle %0d, model gives %0d", counter_samples[i].name,
+                   counter_samples[i].value, at + 1, expected);
+      end
+    end
+    $display("MEASURE counter_reads %0d decisive %0d wrong %0d", counter_samples.size(), decisive,
+             wrong);
+    errors += wrong;
+    if (poll_counters && decisive == 0) begin
+      $display("ERROR: no polled counter read fell next to a counted event");
       errors++;
     end
   endfunction
@@ -648,45 +801,29 @@ class bmcd_env;
     int value;
     int dropped;
     bit [31:0] status;
-    int low[4];
-    int high[4];
-    bit counted[4];
-    longint read_edge;
-    bmcd_mon_meas meas;
-    read_edge = vif.cycle + 1;
-    low = '{0, 0, 0, 0};
-    high = '{0, 0, 0, 0};
-    foreach (monitor_path.outcomes[i]) begin
-      if (monitor_path.outcomes[i].epoch != monitor_path.epoch) continue;
-      meas = monitor_path.outcomes[i].meas;
+    int addresses[8] = '{REG_TMON_MEASURED, REG_TMON_NO_MONITOR, REG_TMON_NO_SIGNAL,
+                         REG_TMON_OUTSIDE, REG_TMON_LOST, REG_RPT_LATE, REG_RPT_LOST,
+                         REG_RPT_DROPPED};
+    bmcd_counter_sample last[$];
 
-      // An acquisition burst without signal counts as no signal and as outside
-      counted = '{meas.cause == BMCD_CAUSE_NONE && !meas.outside,
-                  meas.cause == BMCD_CAUSE_NO_MONITOR, meas.cause == BMCD_CAUSE_NO_SIGNAL,
-                  meas.outside};
-      foreach (counted[index]) begin
-        if (!counted[index]) continue;
-        if (monitor_path.outcomes[i].time_stamp < read_edge - 1000) low[index]++;
-        if (monitor_path.outcomes[i].time_stamp < read_edge + 1000) high[index]++;
-      end
+    // Read the counters, then score them and every polled read
+    foreach (addresses[i]) begin
+      sample_counter(addresses[i], value);
+      last.push_back(counter_samples[$]);
     end
-    regs.read_counter(REG_TMON_MEASURED, value);
-    compare_range("TMON_MEASURED", value, low[0], high[0]);
-    regs.read_counter(REG_TMON_NO_MONITOR, value);
-    compare_range("TMON_NO_MONITOR", value, low[1], high[1]);
-    regs.read_counter(REG_TMON_NO_SIGNAL, value);
-    compare_range("TMON_NO_SIGNAL", value, low[2], high[2]);
-    regs.read_counter(REG_TMON_OUTSIDE, value);
-    compare_range("TMON_OUTSIDE", value, low[3], high[3]);
-    regs.read_counter(REG_TMON_LOST, value);
-    compare("TMON_LOST", value, 0);
-    regs.read_counter(REG_RPT_LATE, value);
-    report_scoreboard.run_model(read_edge);
-    compare("RPT_LATE", value, report_scoreboard.model.late_before(read_edge));
-    regs.read_counter(REG_RPT_LOST, value);
-    compare("RPT_LOST", value, 0);
-    regs.read_counter(REG_RPT_DROPPED, dropped);
-    $display("MEASURE RPT_DROPPED %0d", dropped);
+    dropped = last[$].value;
+    report_scoreboard.run_model(vif.cycle + 1);
+    score_counter_samples();
+    foreach (last[i])
+      $display("MEASURE %s %0d expected %0d", last[i].name, last[i].value, last[i].expected);
+
+    // Lost beats stay at zero under accepted plans and long periods
+    foreach (last[i])
+      if ((last[i].address == REG_TMON_LOST || last[i].address == REG_RPT_LOST) &&
+          last[i].value != 0) begin
+        $display("ERROR: %s is %0d", last[i].name, last[i].value);
+        errors++;
+      end
 
     // Drop interrupts follow the drop counters, both held since reset
     regs.read_counter(REG_SOFT_DROPPED, value);
