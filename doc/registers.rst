@@ -508,7 +508,7 @@ These registers drive ``bmcd_tmon`` and ``bmcd_rpt``, whose measurement and repo
 
 ``RPT_PERIOD_FRAMES`` is sampled when a period opens, so a write takes effect from the next period. A period shorter than 16,448 cycles makes measurements wait for the drain of the bank it opens in, and they can then be lost (``RPT_LOST``), as the monitor description states.
 
-The counters of the two sections above are kept in the units, like those of ``bmcd_in``. A write to one of them sends a one-cycle clear pulse in the cycle after the access, and the clear-versus-event rule of the event counters applies to that pulse. A read of a ``bmcd_tmon`` or ``bmcd_rpt`` counter returns the count that the unit held in the cycle before the setup cycle of the transfer. It therefore includes every event that the unit counts from that cycle or earlier, by the cycles that the monitor description gives.
+The counters of the two sections above are kept in the units, like those of ``bmcd_in``. A write to one of them sends a one-cycle clear pulse in the cycle after the access, and the clear-versus-event rule of the event counters applies to that pulse. A read returns the count that the unit holds in the setup cycle of the transfer, so it includes every event that the unit counts from that cycle or earlier. The monitor description gives the cycle from which ``bmcd_tmon`` and ``bmcd_rpt`` count each event.
 
 Slot enables
 ------------

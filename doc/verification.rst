@@ -90,9 +90,9 @@ The top-level bench also follows every synchronization and acquisition burst to 
    * - ``bmcd_monitor_plans``
      - Turns data bursts of a random plan into synchronization and acquisition bursts while the plan checker passes, and places a synchronization burst on a silent carrier
 
-Timing reports are matched by terminal and first frame of the period, and acquisition records by frame, time slot and slot. A timing report must carry as many measured and missed bursts as the plans of its period hold for the terminal, less the beats that the report model finds late, and a terminal whose beats of a period are all late must get no report. Every planned acquisition burst must give one record. At the end of a run the environment reads ``TMON_MEASURED``, ``TMON_NO_MONITOR``, ``TMON_NO_SIGNAL``, ``TMON_OUTSIDE``, ``TMON_LOST``, ``RPT_LATE``, ``RPT_LOST`` and ``RPT_DROPPED``. Each read must return the model's count in the cycle before its setup cycle, that is the events that the monitor description counts from that cycle or earlier since the last reset, as the register description states. The model gives every beat its cycle on ``m_meas_*``, every marker without a context and every lost miss its evaluation cycle, and every late beat, lost beat and dropped record of ``bmcd_rpt`` its cycle. ``TMON_LOST`` and ``RPT_LOST`` must also be 0, and ``RPT_DROPPED`` must be 0 unless the test lets the formatter stall. The ``REPORT_DROPPED`` and ``RECORD_DROPPED`` bits of ``INT_STATUS`` must be set exactly when ``RPT_DROPPED`` and ``SOFT_DROPPED`` are above 0.
+Timing reports are matched by terminal and first frame of the period, and acquisition records by frame, time slot and slot. A timing report must carry as many measured and missed bursts as the plans of its period hold for the terminal, less the beats that the report model finds late, and a terminal whose beats of a period are all late must get no report. Every planned acquisition burst must give one record. At the end of a run the environment reads ``TMON_MEASURED``, ``TMON_NO_MONITOR``, ``TMON_NO_SIGNAL``, ``TMON_OUTSIDE``, ``TMON_LOST``, ``RPT_LATE``, ``RPT_LOST`` and ``RPT_DROPPED``. Each read must return the model's count in its setup cycle, that is the events that the monitor description counts from that cycle or earlier since the last reset. The model gives every beat its cycle on ``m_meas_*``, every marker without a context and every lost miss its evaluation cycle, and every late beat, lost beat and dropped record of ``bmcd_rpt`` its cycle. ``TMON_LOST`` and ``RPT_LOST`` must also be 0, and ``RPT_DROPPED`` must be 0 unless the test lets the formatter stall. The ``REPORT_DROPPED`` and ``RECORD_DROPPED`` bits of ``INT_STATUS`` must be set exactly when ``RPT_DROPPED`` and ``SOFT_DROPPED`` are above 0.
 
-A test run with ``+poll_counters=1`` also reads the monitor counters back to back, ``TMON_MEASURED`` in every other read and ``TMON_NO_SIGNAL``, ``TMON_OUTSIDE`` and ``TMON_NO_MONITOR`` in turn between them, while the traffic runs on during the wait of about 20,000 cycles before the model is drained. Every read is scored in the same way once the model has run past it. A read is decisive when the model's count changes in the cycle before or after the one it returns, so that a counter one cycle early or late fails it, and a polling run with no decisive read fails. The run prints the reads, the decisive reads and the wrong reads as ``counter_reads``. ``timing_sweep_rate0``, ``acquisition`` and ``full_load`` poll.
+A test run with ``+poll_counters=1`` also polls the monitor counters while the traffic runs on, during the wait of about 20,000 cycles before the model is drained. The reads are back to back. ``TMON_MEASURED`` takes every other read, and ``TMON_NO_SIGNAL``, ``TMON_OUTSIDE`` and ``TMON_NO_MONITOR`` take the others in turn. A gap of one cycle after every seventh read moves the reads across every phase of the lane schedule. Every read is scored in the same way once the model has run past it. A read is decisive when the model's count changes in the cycle before or after its setup cycle, so that a counter one cycle early or late fails it, and a polling run with no decisive read fails. The run prints the reads, the decisive reads and the wrong reads as ``counter_reads``. ``timing_sweep_rate0``, ``acquisition`` and ``full_load`` poll.
 
 The soft-output description gives no cycle in which a record is counted. The tests therefore compare the ``SOFT_*`` counters with the records received only at points where no record of the counted cause can be on its way, and ``bad_input`` reads ``SOFT_RECORDS`` after the output has drained.
 
@@ -101,7 +101,7 @@ The report model follows the record timing of the monitor description to the cyc
 - A record the model sends must arrive with the model's fields, its first beat and its ``tlast`` beat in the model's cycles.
 - A record the model drops, or that a reset cuts from the queue, must never arrive.
 - A record the model still holds at the end must not have arrived.
-- ``RPT_DROPPED`` must equal the model's drops, and ``RPT_LATE`` its late beats, in the cycle that each read returns.
+- ``RPT_DROPPED`` must equal the model's drops, and ``RPT_LATE`` its late beats, in the setup cycle of each read.
 
 The monitor model is the one of the monitor bench (see `Monitor bench`_). It runs the jobs and latency rules of the monitor description cycle by cycle and gives every beat on ``s_meas_*`` its cycle, and the report model runs once on these cycles. Every lane beat enters the monitor model in the leave cycle that the post model gives it, an erasure marker from post's erasure queue included, which is the input cycle that the demodulator schedules use as well. Every record is therefore judged to the cycle: its fate, its fields and its first and ``tlast`` cycles must equal the model's. A lane beat without a leave cycle is an error. Only two kinds of record are not compared with a record on the port. A record that a reset cuts from the record queue is counted in ``report_uncompared`` with that reason, and a record that the model still holds at the end is counted in ``not_due``. Both must not have arrived. Each test prints how many records it compared and dropped and how many it did not judge, with the reason (``report_uncompared``). With this model ``top_s`` ``timing_sweep_rate0``, ``acquisition``, ``strobe_monitors``, ``monitor_count``, ``drain_edge``, ``drain_edge_ts0`` and ``report_stall`` and ``top_a`` ``forced_off`` and ``reset_traffic`` pass with ``report_uncompared`` 0 and every record they receive compared to the cycle. The other top-level tests have not been run with it.
 

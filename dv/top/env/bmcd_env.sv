@@ -686,7 +686,9 @@ class bmcd_env;
   endtask
 
   // Read the monitor counters back to back while the traffic runs for some edges.
-  // TMON_MEASURED takes every other read because it counts most beats.
+  // TMON_MEASURED takes every other read because it counts most beats. A gap of one cycle after
+  // every seventh read moves the reads across the cycles of the lane schedule, whose beats
+  // otherwise keep the same phase to the reads.
   task poll_monitor_counters(int edges);
     int others[3] = '{REG_TMON_NO_SIGNAL, REG_TMON_OUTSIDE, REG_TMON_NO_MONITOR};
     longint last_edge;
@@ -698,6 +700,7 @@ class bmcd_env;
     while (vif.cycle + 1 < last_edge) begin
       sample_counter((reads % 2 == 0) ? REG_TMON_MEASURED : others[(reads/2)%3], value);
       reads++;
+      if (reads % 7 == 0) wait_edges(1);
     end
     $display("INFO %0d counter reads polled", reads);
   endtask
@@ -754,9 +757,9 @@ class bmcd_env;
     return low;
   endfunction
 
-  // Every counter read against the model. A read returns the unit count of the cycle before its
-  // setup cycle, and it is decisive when the model count changes in the cycle before or after
-  // that one, so that a counter one cycle early or late would fail it.
+  // Every counter read against the model count of its setup cycle. A read is decisive when the
+  // model count changes in the cycle before or after, so that a counter one cycle early or late
+  // would fail it.
   function void score_counter_samples();
     int addresses[int];
     longint cycles[$];
@@ -777,7 +780,7 @@ class bmcd_env;
           errors++;
           continue;
         end
-        at = counter_samples[i].setup_cycle - 1;
+        at = counter_samples[i].setup_cycle;
         expected = held_in(cycles, at);
         counter_samples[i].expected = expected;
         if (held_in(cycles, at - 1) != expected || held_in(cycles, at + 1) != expected) decisive++;
@@ -785,7 +788,7 @@ class bmcd_env;
         wrong++;
         if (wrong <= 10)
           $display("ERROR: %s is %0d in setup cycle %0d, model gives %0d", counter_samples[i].name,
-                   counter_samples[i].value, at + 1, expected);
+                   counter_samples[i].value, at, expected);
       end
     end
     $display("MEASURE counter_reads %0d decisive %0d wrong %0d", counter_samples.size(), decisive,
