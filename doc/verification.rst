@@ -92,7 +92,7 @@ The top-level bench also follows every synchronization and acquisition burst to 
 
 Timing reports are matched by terminal and first frame of the period, and acquisition records by frame, time slot and slot. A timing report must carry as many measured and missed bursts as the plans of its period hold for the terminal, less the beats that the report model finds late, and a terminal whose beats of a period are all late must get no report. Every planned acquisition burst must give one record. At the end of a run the environment reads ``TMON_MEASURED``, ``TMON_NO_MONITOR``, ``TMON_NO_SIGNAL``, ``TMON_OUTSIDE``, ``TMON_LOST``, ``RPT_LATE``, ``RPT_LOST`` and ``RPT_DROPPED``. Each read must return the model's count in its setup cycle, that is the events that the monitor description counts from that cycle or earlier since the last reset. The model gives every beat its cycle on ``m_meas_*``, every marker without a context and every lost miss its evaluation cycle, and every late beat, lost beat and dropped record of ``bmcd_rpt`` its cycle. ``TMON_LOST`` and ``RPT_LOST`` must also be 0, and ``RPT_DROPPED`` must be 0 unless the test lets the formatter stall. The ``REPORT_DROPPED`` and ``RECORD_DROPPED`` bits of ``INT_STATUS`` must be set exactly when ``RPT_DROPPED`` and ``SOFT_DROPPED`` are above 0.
 
-A test run with ``+poll_counters=1`` also polls the monitor counters while the traffic runs on, during the wait of about 20,000 cycles before the model is drained. The reads are back to back. ``TMON_MEASURED`` takes every other read, and ``TMON_NO_SIGNAL``, ``TMON_OUTSIDE`` and ``TMON_NO_MONITOR`` take the others in turn. A gap of one cycle after every seventh read moves the reads across every phase of the lane schedule. Every read is scored in the same way once the model has run past it. A read is decisive when the model's count changes in the cycle before or after its setup cycle, so that a counter one cycle early or late fails it, and a polling run with no decisive read fails. The run prints the reads, the decisive reads and the wrong reads as ``counter_reads``. ``timing_sweep_rate0``, ``acquisition`` and ``full_load`` poll.
+A test run with ``+poll_counters=1`` also polls the monitor counters while the traffic runs on, during the wait of about 20,000 cycles before the model is drained. The reads are back to back. ``TMON_MEASURED`` takes every other read, and ``TMON_NO_SIGNAL``, ``TMON_OUTSIDE`` and ``TMON_NO_MONITOR`` take the others in turn. A gap of one cycle after every seventh read moves the reads across every phase of the lane schedule. Every read is scored in the same way once the model has run past it. A read is decisive when the model's count changes in the cycle before or after its setup cycle, so that a counter one cycle early or late fails it, and a polling run with no decisive read fails. The run prints the reads, the decisive reads and the wrong reads as ``counter_reads``. ``timing_sweep_rate0``, ``acquisition`` and ``full_load`` poll, and in their last runs 4, 3 and 2 of 10,275 reads were decisive and none was wrong. ``monitor_count`` and ``drain_edge_ts0`` pass with the eight end reads scored in the same way.
 
 The soft-output description gives no cycle in which a record is counted. The tests therefore compare the ``SOFT_*`` counters with the records received only at points where no record of the counted cause can be on its way, and ``bad_input`` reads ``SOFT_RECORDS`` after the output has drained.
 
@@ -1567,6 +1567,8 @@ Row 90, added by hand, does the same for ``check_error``. It lets every decoded 
 Rows 91 and 92, added by hand, break the two losses at a full queue. Row 91 leaves a beat out of ``stat_lost`` of ``bmcd_rpt`` when the head of the full input queue is taken in the beat's cycle, which is how the count would go if the take were judged before the room. It runs against ``smoke/rpt`` ``input_queue_full_take``, because ``input_queue_full`` never takes the head in the cycle of a lost beat. Row 92 lets a miss of lane 1 into the miss queue of ``bmcd_tmon`` when the queue has room only for the lane 0 miss of the same cycle, and runs against ``unit/tmon`` ``miss_queue_full``. ``scripts/mutants.py run 91`` and ``run 92`` report both killed. In a copy with row 91, the checker stops ``input_queue_full_take`` in the cycle after the first take with ``stat_lost`` at 12 against 13 lost beats, and with the stop lifted the count ends at 14 against 17. In a copy with row 92, the checker stops ``miss_queue_full`` on a miss queue overrun with 63 queued, and with the stop lifted the test also fails on ``stat_lost`` against the model and on a beat the model does not make.
 
 The whole other reading of the report input queue was run once on a copy of the RTL, in which the queue takes a beat while its head is taken (``do_push`` of ``bmcd_fifo`` set to ``push & (~full | pop)``) and ``stat_lost`` skips that beat as in row 91. ``input_queue_full`` passed there. ``input_queue_full_take`` failed, first on the checker in cycle 20485, the cycle after the take. With the stop lifted, the block kept terminals 3100, 3103 and 3106 where the model keeps 3101, 3104 and 3107, so three records differed, and ``stat_lost`` reached 13 in cycle 20486 instead of 20485.
+
+Row 94 was drawn with ``scripts/mutants.py draw tmon 1 control top_s timing_sweep_rate0 rtl/tmon/bmcd_tmon.v:436-436``, on the line that selects the result beats counted in ``stat_measured``. The fault makes the counter take the results with a cause instead, and ``top_s`` ``timing_sweep_rate0`` catches it because every one of its 40 bursts is measured. ``MUTANT_JOBS=1 python3 scripts/mutants.py run 94`` reports it killed. The operator list has no fault that moves a count by one cycle, so no row covers that case.
 
 Rows 81 to 89 cover the clock gates of ``bmcd_pre``, one row for each gate or generated array of gates. Each row closes its gate in a cycle in which the flops behind it still have to change, either by taking one term out of the enable or by ending a count one cycle early. ``MUTANT_JOBS=1 python3 scripts/mutants.py run 81 82 83 84 85 86 87 88 89`` reports all nine killed.
 
