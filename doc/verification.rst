@@ -92,7 +92,7 @@ The top-level bench also follows every synchronization and acquisition burst to 
 
 Timing reports are matched by terminal and first frame of the period, and acquisition records by frame, time slot and slot. A timing report must carry as many measured and missed bursts as the plans of its period hold for the terminal, less the beats that the report model finds late, and a terminal whose beats of a period are all late must get no report. Every planned acquisition burst must give one record. At the end of a run the environment reads ``TMON_MEASURED``, ``TMON_NO_MONITOR``, ``TMON_NO_SIGNAL``, ``TMON_OUTSIDE``, ``TMON_LOST``, ``RPT_LATE``, ``RPT_LOST`` and ``RPT_DROPPED``. Each read must return the model's count in its setup cycle, that is the events that the monitor description counts from that cycle or earlier since the last reset. The model gives every beat its cycle on ``m_meas_*``, every marker without a context and every lost miss its evaluation cycle, and every late beat, lost beat and dropped record of ``bmcd_rpt`` its cycle. ``TMON_LOST`` and ``RPT_LOST`` must also be 0, and ``RPT_DROPPED`` must be 0 unless the test lets the formatter stall. The ``REPORT_DROPPED`` and ``RECORD_DROPPED`` bits of ``INT_STATUS`` must be set exactly when ``RPT_DROPPED`` and ``SOFT_DROPPED`` are above 0.
 
-A test run with ``+poll_counters=1`` also polls the monitor counters while the traffic runs on, during the wait of about 20,000 cycles before the model is drained. The reads are back to back. ``TMON_MEASURED`` takes every other read, and ``TMON_NO_SIGNAL``, ``TMON_OUTSIDE`` and ``TMON_NO_MONITOR`` take the others in turn. A gap of one cycle after every seventh read moves the reads across every phase of the lane schedule. Every read is scored in the same way once the model has run past it. A read is decisive when the model's count changes in the cycle before or after its setup cycle, so that a counter one cycle early or late fails it, and a polling run with no decisive read fails. The run prints the reads, the decisive reads and the wrong reads as ``counter_reads``. ``timing_sweep_rate0``, ``acquisition`` and ``full_load`` poll, and in their last runs 4, 3 and 2 of 10,275 reads were decisive and none was wrong. ``monitor_count`` and ``drain_edge_ts0`` pass with the eight end reads scored in the same way.
+A test run with ``+poll_counters=1`` also polls the monitor counters while the traffic runs on, during the wait of about 20,000 cycles before the model is drained. The reads are back to back. ``TMON_MEASURED`` takes every other read, and ``TMON_NO_SIGNAL``, ``TMON_OUTSIDE`` and ``TMON_NO_MONITOR`` take the others in turn. A gap of one cycle after every seventh read moves the reads across every phase of the lane schedule. Every read is scored in the same way once the model has run past it. A read is decisive when the model's count changes in the cycle before or after its setup cycle, so that a counter one cycle early or late fails it, and a polling run with no decisive read fails. The run prints the reads, the decisive reads and the wrong reads as ``counter_reads``. ``timing_sweep_rate0``, ``acquisition`` and ``full_load`` poll, and in their last runs 4, 3 and 2 of 10,275 reads were decisive and none was wrong. ``monitor_count``, ``drain_edge_ts0``, ``report_stall`` (``RPT_DROPPED`` 25) and ``bad_input`` (``RPT_DROPPED`` 4, ``TMON_NO_SIGNAL`` 7) pass with the eight end reads scored in the same way. The other top-level tests have not been run with this check.
 
 The soft-output description gives no cycle in which a record is counted. The tests therefore compare the ``SOFT_*`` counters with the records received only at points where no record of the counted cause can be on its way, and ``bad_input`` reads ``SOFT_RECORDS`` after the output has drained.
 
