@@ -54,6 +54,8 @@ Layout
      - Every fakeram and fakeregfile LEF and Liberty file of the platform, halo of 2 um
    * - Utilization
      - 40% of the core, placement density 0.60
+   * - Memory check
+     - The flow's limit of 4,096 bits per inferred memory, raised to 4,352 bits for ``bmcd_rpt`` alone, whose drain holds a reciprocal table of 256 constants of 17 bits that the flow counts as a ROM
 
 After the flow, ``syn/pnr_report.tcl`` loads the final database and parasitics and prints cells and area without fillers, taps and decaps, routed and unrouted signal nets, and the worst setup and hold slack at each corner. ``scripts/pnr.sh`` then reads the router DRC report and the run time. A unit passes when every figure is present, no signal net is unrouted, the router reports no violation and no slack is negative. To read the reports of a finished run again, set ``REPORT_ONLY=1``.
 

@@ -58,6 +58,8 @@ Limitations
      - The token waits for a free input cycle and is dropped by the next beat of its slot (demodulator descriptions, section Silent slots). Both outcomes need a slot that a force or a re-lock has cut off, and the first also needs the re-lock's abort marker to arrive while the token waits. The model follows both to the cycle. ``top_s`` and ``top_a`` ``silence_abort`` make the first case. In ``top_s`` 142 silence tokens are dropped and 166 of the 256 stopped bursts lose their full record to the abort, in ``top_a`` 126 tokens are dropped, and every record is as the model gives it. No test sets out to make the second case.
    * - ``bmcd_monitor_checker`` leaves a synchronization beat undecided when its lateness depends on the cycles of the input queue or of a drain, and it fails a run at a frame start where it cannot tell whether the period runs on.
      - The checker works from the ports of ``bmcd_top`` without a cycle model of ``bmcd_rpt``, with allowances of 1,000 cycles for the input queue and 2,000 cycles for a drain (verification description, section Monitor and report model). The report scoreboard judges every beat to the cycle against the report model and ``RPT_LATE``. No beat was left undecided in the 17 ``top_s`` and 2 ``top_a`` tests run with the checker, and ``drain_edge_late`` has its four frame 1 misses judged late.
+   * - When a normal issue point joins an erasure run that has made its last read but still has reads in flight, and the run's last entry was empty, ``bmcd_plan`` may make the first read of the joining time slot one cycle later than the plan description allows.
+     - Found by reading ``bmcd_plan_issue`` while the upset model was written, and not shown by a test. It moves read cycles within the run and not record contents, and the model follows the plan description (section Re-lock).
    * - The figure of use case 4 (40.5%, ``make power``) is the sum of two runs on RTL that differs in one line of ``bmcd_csr``, and it is for build S only. ``bmcd_rpt`` and ``bmcd_post`` changed slightly after the runs, and ``bmcd_pre`` of build A has never been measured.
      - ``make power`` sums one build folder, and the bench builds of the three largest units take 30 minutes to over 2 hours each, so the units ran in two sets of runs. ``bmcd_csr`` gave the same figure in both. The later changes add a few gates (implementation notes, Power of this release). ``POWER_BUILD=a`` builds the bench of ``bmcd_pre``, which was not run.
 
