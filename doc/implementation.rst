@@ -502,7 +502,7 @@ Since these runs the RTL changed in three places. ``bmcd_rpt`` gates ``m_report_
 Continuous integration
 ^^^^^^^^^^^^^^^^^^^^^^
 
-``.ci/run`` installs its packages and a Python environment, then runs ``make lint elab test formal coverage mutants`` in one call. The stages below were timed on a clean clone of commit ``4b02604`` with an empty ``HOME`` and the default ``PARALLEL`` of 8, on this 8-core machine with no other job running. The whole run took 52 minutes, above the aim of about 30 minutes and below the limit of 60.
+``.ci/run`` installs its packages and a Python environment, then runs ``make lint elab test formal coverage mutants`` in one call. The stages below were timed on a clean clone of commit ``038bf3f`` with an empty ``HOME`` and the default ``PARALLEL`` of 8, on this 8-core machine with no other job running. The whole run took 44 minutes and passed. Stage times are read from the log and the times of the files each stage wrote, to about 30 s.
 
 .. list-table:: Stages of one ``.ci/run``
    :header-rows: 1
@@ -510,27 +510,20 @@ Continuous integration
    * - Stage
      - Time
      - Result
-   * - Packages, Python environment and ``make lint`` (Verilator, slang and the register header)
-     - 64 s
-     - Clean
-   * - ``make elab`` (Yosys, builds S and A)
-     - 31 s
-     - Clean
-   * - Fixed-point model and table checks
-     - 9 s
-     - Passed
+   * - Packages, Python environment, ``make lint``, ``make elab`` and the fixed-point model and table checks
+     - 1.5 min
+     - Clean, passed
    * - ``make test``, built with coverage for ``make coverage``
-     - 22 min
-     - 285 passed, 0 failed
-   * - ``make formal``
-     - 6 s
-     - 6 of 6 proofs
-   * - ``make coverage`` (merge and report)
-     - 7 s
-     - 99.42% lines, 98.65% branches, 30 of 32 cover points and 2 at unit level
-   * - ``make mutants`` (89 rows, 8 at a time)
-     - 28 min
-     - 84 killed, 3 proved equivalent by eqy, rows 22 and 28 survived as waived
+     - 23.5 min
+     - 297 passed, 0 failed, and the two ``known_*`` tests of the known issues failed as listed
+   * - ``make formal`` and ``make coverage`` (merge and report)
+     - under 1 min
+     - 6 of 6 proofs, 99.42% lines, 98.65% branches, 30 of 32 cover points and 2 at unit level
+   * - ``make mutants`` (90 rows, 8 at a time, with the compiler cache)
+     - 19 min
+     - 85 killed, 3 proved equivalent by eqy, rows 22 and 28 survived as waived
+
+The run before the compiler cache (commit ``4b02604``, 89 rows) took 52 minutes, of which 22 in the test stage and 28 in the mutant stage. The 30-minute aim is not yet met, and nearly all of the remaining time is the tests of ``top_s`` and ``top_a`` and the mutant rows that build a whole bench for the first time.
 
 ``scripts/run_tests.sh`` stops a test after ``TEST_TIMEOUT`` seconds (3,600 by default). This limit only guards against a hung process, because every testbench ends on its own cycle watchdog, and it was raised from 1,200 s after ``top_a`` ``bad_input`` reached 1,200 s on a heavily loaded machine. In the run above the longest test took 324 s (``top_a`` ``bad_input``).
 
@@ -593,4 +586,4 @@ Compiler cache and mutant order
 
 ``scripts/run_tests.sh`` compiles the C++ of every build through ccache where it is installed (``OBJCACHE``), with the cache in ``BUILD_DIR/ccache``, and ``.ci/run`` installs the ``ccache`` package. Verilator groups its C++ files by the source files they come from, so a build after a one-line change recompiles only the files that the change reaches. The mutant rows share the cache of the main build folder. Each row still verilates and links its own mutated copy, and the cache returns only objects compiled from the same C++ with the same flags. The rows start with the eqy proofs, then the whole-block row, then one row of each bench in turn, so that the first row of a bench fills the cache for the others. With ``FIRST_FAIL=1`` the tests left after a failure are skipped at once.
 
-On a sample of 23 rows run one at a time (``MUTANT_JOBS=1``) on a shared machine, the rows took 1,482 s before the change and 907 s after it, with the same outcome for every row. A row whose bench was already in the cache gained most (798 s to 342 s over 11 rows). Two benches run with ``COVERAGE=1`` wrote the same coverage files, byte for byte, with and without the cache. The CI time of the next run is in `Continuous integration`_ once measured.
+On a sample of 23 rows run one at a time (``MUTANT_JOBS=1``) on a shared machine, the rows took 1,482 s before the change and 907 s after it, with the same outcome for every row. A row whose bench was already in the cache gained most (798 s to 342 s over 11 rows). Two benches run with ``COVERAGE=1`` wrote the same coverage files, byte for byte, with and without the cache. The CI run above was the first with the cache.

@@ -20,6 +20,8 @@ Targets not yet measured or not met
      - The reset check passed on the whole netlists of builds S and A of this release (``RESET_ONLY=1 make gate``, commit ``c633830``). The traffic check runs unit by unit inside the RTL top level, through ``make power``. Every unit of build S passed it on this release's RTL: ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_rpt``, ``bmcd_soft`` and ``bmcd_vv`` on commit ``40d1b44``, ``bmcd_csr``, ``bmcd_tmon``, ``bmcd_pfb`` and ``bmcd_post`` on commit ``aa6c0f0``. The later changes of ``bmcd_rpt`` (``m_report_tvalid`` held low in reset) and ``bmcd_post`` (flush debt) have not run as netlists. ``bmcd_pre`` of build A has not run as a netlist (``POWER_BUILD=a`` was not run), because its bench build is a heavy job of its own (that of ``bmcd_post``, of similar size, took 2 hours 8 minutes). The whole netlist has never been simulated in one traffic run, because a Verilator build of it does not fit in memory (implementation notes).
    * - Unit layouts (``make pnr``)
      - Only ``bmcd_in`` has been laid out, on an earlier release's RTL, and it passes. No layout ran in this release. ``bmcd_plan`` (28,430 cells), ``bmcd_csr`` (30,675), ``bmcd_rpt`` (30,790) and ``bmcd_fft`` (42,003) remain to be laid out. The earlier run of ``bmcd_plan`` stopped in detailed routing after 2 hours 20 minutes with about 1,900 violations left, and its congestion and DRC reports were not kept, so the cause of the slow convergence is not yet known. Six units are above 60,000 cells after synthesis and do not fit the machine's memory, because the flow needs about 18 GB for 60,000 cells on ASAP7: ``bmcd_post`` (218,716 on the RTL of commit ``aa6c0f0``), ``bmcd_pre`` (206,733), ``bmcd_pfb`` (205,345), ``bmcd_tmon`` (162,682), ``bmcd_vv`` (151,174) and ``bmcd_soft`` (74,250).
+   * - CI time (``.ci/run``)
+     - The aim is about 30 minutes on 8 cores. The run of commit ``038bf3f`` took 44 minutes on this machine with nothing else running, 23.5 in the test stage and 19 in the mutant stage (implementation notes, Continuous integration). Most of the rest is the tests of ``top_s`` and ``top_a`` and the first build of each bench in the mutant stage.
 
 Failing tests
 -------------

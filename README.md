@@ -54,10 +54,10 @@ Targets are the requirements' figures. Each figure names the make target and the
 | Build A, preamble bursts at -4 to +4 symbols, symbol error rate near 1e-2 | DE-QPSK within 2.0 dB, DE-8PSK within 2.5 dB of theory | DE-QPSK 0.41, 0.38, 0.44 dB; DE-8PSK 0.64, 0.71, 0.98 dB at rate codes 0, 1, 2 | `make test`, `top_a` `preamble_ser` |
 | Build A full load, 200,000 cycles | every record bit exact, none missing | 594 records bit exact, none missing | `make test`, `top_a` `full_load` |
 | LLR buffer, every slot ending a 256-symbol 8PSK burst in one block | no overflow erasure with the decoder ready | peak 127 of 256 words; 255 words after a 27,000-cycle stall | `make test`, `smoke/soft` `full_load`, `full_load_stall` |
-| RTL line and branch coverage, exclusions with reasons in `dv/coverage/exclusions.txt` | at least 90% each | 99.42% lines, 98.65% branches (commit `4b02604`) | `make coverage` |
+| RTL line and branch coverage, exclusions with reasons in `dv/coverage/exclusions.txt` | at least 90% each | 99.42% lines, 98.65% branches (commit `038bf3f`) | `make coverage` |
 | Test-plan cover points bound to the top level | every point | 30 of 32 hit at the top level; `acquisition_with_monitors_busy` and `sync_burst_missed_no_monitor` cannot be reached with a legal plan and are counted from `unit/tmon` `contexts` in the same run, with the reason in `dv/coverage/unit_level.txt`. `plan_error_on_issue` and `plan_error_erasure` are now hit through the plan upset injection | `make coverage` |
 | Formal proofs (FIFO order and loss, monitor ownership, plan swaps, soft output) | every proof closes | 6 of 6 by k-induction | `make formal` |
-| Mutants killed or proved equivalent | 30, at most two waived | 88 rows: the 44 of the previous release, one per new clock gate (each holds its enable low one cycle early or in one lane, rows 81 to 89 for `bmcd_pre`), the `issue_error` and `check_error` rules, the erasure queue at 32 entries, the `bmcd_rpt` period hold, and the losses at the full `bmcd_rpt` input queue and `bmcd_tmon` miss queue. Each new row was killed by its test when it was added. Rows 22 and 28 stay waived with reasons. The CI run of commit `4b02604` killed 84 rows and proved 3 equivalent, with rows 22 and 28 surviving as waived | `make mutants` |
+| Mutants killed or proved equivalent | 30, at most two waived | 90 rows, among them one per clock gate of `bmcd_pre` (rows 81 to 89), the `issue_error` and `check_error` rules, the erasure queue at 32 entries, the `bmcd_rpt` period hold, the losses at the full `bmcd_rpt` input queue and `bmcd_tmon` miss queue, and a miscount of `stat_measured` caught by the exact counter reads (row 94). Each new row was killed by its test when it was added. The CI run of commit `038bf3f` killed 85 rows and proved 3 equivalent, with rows 22 and 28 surviving as waived with reasons | `make mutants` |
 | Worst setup slack at 3,051 ps, slow corner, data pins only, per unit in the whole-block runs, final RTL of this release (commit `c633830`) | at least 0 | build S: `bmcd_in` +792.1, `bmcd_pfb` +1,354.0, `bmcd_fft` +1,047.5, `bmcd_post` +1,203.6, `bmcd_vv` +1,150.8, `bmcd_tmon` +771.5, `bmcd_soft` +1,348.4, `bmcd_rpt` +844.6, `bmcd_plan` +1,621.0, `bmcd_csr` +1,430.2 ps. Build A: `bmcd_pre` +513.6, the other units within 12 ps of build S | `make synth` |
 | Worst setup slack of the whole block, same conditions and RTL | at least 0 | build S +771.5 ps, build A +513.6 ps, no failing endpoint and total negative slack 0 in either | `make synth` |
 | Cells, area and macros of the whole block, same RTL | none set | build S 959,112 cells, 264,441 um2, 229 macros; build A 1,013,950 cells, 271,599 um2, 227 macros | `make synth` |
@@ -66,7 +66,7 @@ Targets are the requirements' figures. Each figure names the make target and the
 | Netlist from unknown state in Icarus, whole block, netlists of the `make synth` runs above | every control output known and low at the end of reset, `ID` read back | builds S and A pass (959,112 and 1,013,950 cells, under 5 minutes and 11 GB each) | `make gate` with `RESET_ONLY=1`, and `GATE_BUILD=a` |
 | One top-level test on the synthesized netlist | passes | each unit of build S as its own netlist inside the RTL top level, at 64 and 16 busy slots, with the records complete at the end of the activity window compared with the model: `bmcd_in`, `bmcd_fft`, `bmcd_plan`, `bmcd_rpt`, `bmcd_soft` and `bmcd_vv` on the RTL of commit `40d1b44`, `bmcd_csr`, `bmcd_tmon`, `bmcd_pfb` and `bmcd_post` on that of commit `aa6c0f0`; the later small changes of `bmcd_rpt` and `bmcd_post` and `bmcd_pre` of build A not run; the whole netlist does not fit one Verilator build | `make power` |
 | Dynamic power at 25% slot occupancy against full load, activity from gate-level runs of each unit inside an RTL top level | at most 45% | 40.5%: 65.413 mW at full load, 26.493 mW at 25% occupancy, build S, summed over two runs (`bmcd_in`, `bmcd_fft`, `bmcd_plan`, `bmcd_rpt`, `bmcd_soft`, `bmcd_vv` on commit `40d1b44`; `bmcd_csr`, `bmcd_tmon`, `bmcd_pfb`, `bmcd_post` on commit `aa6c0f0`). Front end 11.844 mW, 18.1% of full load. Per-unit table and the small RTL changes since in the implementation notes | `make power` |
-| CI time of `.ci/run` on 8 cores | about 30 minutes | 52 minutes on this 8-core machine with nothing else running (commit `4b02604`): the test stage 22 minutes (285 passed, 0 failed), the mutants 28 minutes; the stages are listed in the implementation notes | `.ci/run` |
+| CI time of `.ci/run` on 8 cores | about 30 minutes | 44 minutes on this 8-core machine with nothing else running (commit `038bf3f`): the test stage 23.5 minutes (297 passed, 0 failed, 2 `known_*` tests failing as listed), the mutants 19 minutes with the compiler cache; the stages are listed in the implementation notes | `.ci/run` |
 
 Both `make synth` runs and both reset checks used the final RTL of this release. The `bmcd_in` layout ran on the previous release's RTL. The use cases and figures that are not yet measured or not yet met are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
