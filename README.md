@@ -62,7 +62,7 @@ Targets are the requirements' figures. Each figure names the make target and the
 | Worst setup slack of the whole block, same conditions and RTL | at least 0 | build S +771.5 ps, build A +513.6 ps, no failing endpoint and total negative slack 0 in either | `make synth` |
 | Cells, area and macros of the whole block, same RTL | none set | build S 959,112 cells, 264,441 um2, 229 macros; build A 1,013,950 cells, 271,599 um2, 227 macros | `make synth` |
 | Front-end dynamic power at full load, estimate with activity on ports and clock gates only | none set alone; the architecture budgets the front end at about 27% of the block | `bmcd_in` 5.0, `bmcd_pfb` 35.1, `bmcd_fft` 36.1, together 76.2 mW, against 117.3 mW before the previous release's front-end changes, and not rerun since. OpenSTA propagates the activity of every other net, so only the relative cut is meaningful. The gate-level figures below are far lower | `make synth-frontend` |
-| Unit layout, every net routed, no DRC, no negative slack at WC and BC | every unit | `bmcd_in` only (previous release): 9,291 cells, setup +1,482.5 / +2,104.5 ps and hold +32.2 / +20.2 ps at WC / BC, no violation. `bmcd_plan` stopped in detailed routing after 2 hours 20 minutes with about 1,900 violations left, other units not run | `make pnr` |
+| Unit layout, every net routed, no DRC, no negative slack at WC and BC | every unit | `bmcd_in` only (previous release): 9,291 cells, setup +1,482.5 / +2,104.5 ps and hold +32.2 / +20.2 ps at WC / BC, no violation. `bmcd_csr` on this release's RTL reached detailed routing with 2,823 violations left after two iterations and was stopped, with no routed figure. `bmcd_plan` stopped in detailed routing in an earlier release after 2 hours 20 minutes with about 1,900 violations left. `bmcd_rpt` and `bmcd_fft` not laid out | `make pnr` |
 | Netlist from unknown state in Icarus, whole block, netlists of the `make synth` runs above | every control output known and low at the end of reset, `ID` read back | builds S and A pass (959,112 and 1,013,950 cells, under 5 minutes and 11 GB each) | `make gate` with `RESET_ONLY=1`, and `GATE_BUILD=a` |
 | One top-level test on the synthesized netlist | passes | each unit of build S as its own netlist inside the RTL top level, at 64 and 16 busy slots, with the records complete at the end of the activity window compared with the model: `bmcd_in`, `bmcd_fft`, `bmcd_plan`, `bmcd_rpt`, `bmcd_soft` and `bmcd_vv` on the RTL of commit `40d1b44`, `bmcd_csr`, `bmcd_tmon`, `bmcd_pfb` and `bmcd_post` on that of commit `aa6c0f0`; the later small changes of `bmcd_rpt` and `bmcd_post` and `bmcd_pre` of build A not run; the whole netlist does not fit one Verilator build | `make power` |
 | Dynamic power at 25% slot occupancy against full load, activity from gate-level runs of each unit inside an RTL top level | at most 45% | 40.5%: 65.413 mW at full load, 26.493 mW at 25% occupancy, build S, summed over two runs (`bmcd_in`, `bmcd_fft`, `bmcd_plan`, `bmcd_rpt`, `bmcd_soft`, `bmcd_vv` on commit `40d1b44`; `bmcd_csr`, `bmcd_tmon`, `bmcd_pfb`, `bmcd_post` on commit `aa6c0f0`). Front end 11.844 mW, 18.1% of full load. Per-unit table and the small RTL changes since in the implementation notes | `make power` |
