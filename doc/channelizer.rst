@@ -17,7 +17,7 @@ Gain
   ``v = rnd(e, 20)`` keeps four fraction bits (16 bits signed). The gain ``g`` is 16 bits unsigned with 12 fraction bits, so 4096 is unity. The output is ``y = clamp(rnd(v * g, 14), -2047, 2047)``, a 12-bit sample. At unity gain an ADC sample ``x`` with no DC becomes ``4 x``.
 
 Saturation flags
-  An input sample is saturated when either rail is at -512 or 511. An output sample is saturated when either rail was clamped. Each kind is counted in a 32-bit counter that stops at its maximum. An input saturation or beam gap reaches its counter one cycle after the sample entered the beam port, and an output saturation five cycles after. A clear pulse in the same cycle as an event reaching the counter leaves the counter at 1.
+  An input sample is saturated when either rail is at -512 or 511. An output sample is saturated when either rail was clamped. Each kind is counted in a 32-bit counter that stops at its maximum. An input saturation or beam gap reaches its counter one cycle after the sample entered the beam port, and an output saturation five cycles after. A clear pulse in the same cycle as an event reaching the counter leaves the counter at 1. A read set up in cycle ``t + 2`` or later includes an input saturation or beam gap of a sample that entered the beam port in cycle ``t``, and one set up in ``t + 6`` or later includes its output saturation.
 
 Tick mark
   A tick is marked saturated when more than ``SAT_THRESHOLD`` of the 40 beam samples with indices ``m_n - 39`` to ``m_n`` were saturated at the input. The mark travels with the tick's tag.
