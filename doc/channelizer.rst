@@ -23,7 +23,7 @@ Tick mark
   A tick is marked saturated when more than ``SAT_THRESHOLD`` of the 40 beam samples with indices ``m_n - 39`` to ``m_n`` were saturated at the input. The mark travels with the tick's tag.
 
 Power and peak
-  Over a window of ``2^W`` output samples (``W`` from 8 to 20) the unit sums ``y_i^2 + y_q^2`` in a 44-bit accumulator and keeps the largest single ``y_i^2 + y_q^2``. At the end of each window the power register receives ``sum >> W`` and the peak register the largest value, and both start again. Windows run back to back from the first valid sample after reset. A restart pulse (written with ``W``) discards the running sums, and the new window opens with the output sample present on ``m_data`` in the pulse's cycle, or the next valid one. That sample entered the beam port five cycles before the pulse.
+  Over a window of ``2^W`` output samples (``W`` from 8 to 20) the unit sums ``y_i^2 + y_q^2`` in a 44-bit accumulator and keeps the largest single ``y_i^2 + y_q^2``. At the end of each window the power register receives ``sum >> W`` and the peak register the largest value, and both start again. Windows run back to back from the first valid sample after reset. A restart pulse (written with ``W``) discards the running sums, and the new window opens with the output sample present on ``m_data`` in the pulse's cycle, or the next valid one. That sample entered the beam port five cycles before the pulse. The restart pulse is in cycle ``C + 1`` of a write to ``IN_POWER`` whose access cycle is ``C``, so the new window opens with the sample that entered the beam port in ``C - 4``.
 
 The configuration inputs may change in any cycle. A new value applies to the samples that reach the stage using it from the next cycle on, so a change in traffic gives a short transient. Software changes the gain and DC settings while the beam is idle or accepts that transient.
 
