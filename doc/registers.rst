@@ -322,7 +322,7 @@ bmcd_in registers
      - ``IN_POWER``
      - RW
      - 0x00000010
-     - ``WINDOW`` in 4:0. Writing bit 8 as 1 restarts the power window and bit 8 reads 0
+     - ``WINDOW`` in 4:0. Values below 8 act as 8 and values above 20 as 20. Writing bit 8 as 1 restarts the power window and bit 8 reads 0
    * - 0x110
      - ``IN_SATURATED``
      - Clear on write
