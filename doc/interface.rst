@@ -27,7 +27,7 @@ Inputs are sampled at the rising edge of ``clk``. The reset column gives the val
      - in
      - 1
      -
-     - Sampled. Also gates ``m_soft_tvalid`` and ``m_soft_tlast`` directly
+     - Sampled. Also gates ``m_soft_tvalid``, ``m_soft_tlast`` and ``m_report_tvalid`` directly
      - Synchronous reset, active low. It is also PRESETn of the APB port and ARESETn of both stream ports
    * - ``s_beam_tvalid``
      - in
@@ -75,7 +75,7 @@ Inputs are sampled at the rising edge of ``clk``. The reset column gives the val
      - out
      - 1
      - 0
-     - Registers
+     - Registers, gated by ``rst_n``
      - A timing-report beat is offered
    * - ``m_report_tready``
      - in
@@ -162,7 +162,7 @@ Inputs are sampled at the rising edge of ``clk``. The reset column gives the val
      - Registers through an AND-OR
      - Level interrupt, high while any cause is set in both ``INT_STATUS`` and ``INT_ENABLE``
 
-The implementation constraints leave 600 ps of every clock period outside the block on each input and each output, with a minimum of 30 ps for hold. The path from ``rst_n`` to ``m_soft_tvalid`` and ``m_soft_tlast`` is the only one from an input to an output, and it is timed under the same constraints.
+The implementation constraints leave 600 ps of every clock period outside the block on each input and each output, with a minimum of 30 ps for hold. The paths from ``rst_n`` to ``m_soft_tvalid``, ``m_soft_tlast`` and ``m_report_tvalid`` are the only ones from an input to an output, and they are timed under the same constraints.
 
 The beam has no backpressure, and the block never stalls it. The two outputs follow the AXI4-Stream rules: once ``tvalid`` is high, ``tdata`` and ``tlast`` hold until the cycle in which ``tready`` is high. A stalled output never stalls the datapath. What happens to records that cannot be held is stated with each record format.
 
