@@ -271,7 +271,7 @@ Memories
      - A tick whose newest sample reaches the beam port after ``C`` is rotated with the new word, and a tick that reached it 1,280 cycles or more before ``C`` with the old word. In between, the word changes at a unit boundary that is free
      - Slot-processing description, section Rotator
    * - Table writes, upset injection and the scrubber
-     - A scrubber write-back is dropped when any other write reached the word after the scrubber read it. The word keeps the other write
+     - A scrubber write-back is dropped when any other write reached the same memory after the scrubber read it. The word keeps the other write
      - Register description, sections Access order and Plan upset injection
    * - Upset injection and issue reads, cutoffs and frame starts
      - Issue reads made after ``C`` see the upset, and none made before the setup cycle does. The write with ``FLIP`` set is refused while ``LOCKED`` is set
