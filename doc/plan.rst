@@ -220,7 +220,7 @@ A re-lock cuts the current frame and starts a new frame with the next frame numb
 
 ``frame_relock`` pulses two cycles after the strobe that re-locks. Descriptors presented before that cycle belong to bursts in flight, and the downstream units give those an erasure record when they see ``frame_relock``. Every descriptor of the cut frame or of the new frame's time slot 0 presented from that cycle on is an erasure. So an issue that the re-lock interrupts presents its entries up to the one due in the cycle before ``frame_relock``, and the run starts with the next one. If the re-lock falls after the cutoff, the new frame's time slot 0 was already issued under the new frame number, and those descriptors are treated as bursts in flight in the same way.
 
-When no issue is running, the run makes its first read in the ``frame_relock`` cycle. An issue that is running goes on reading without a break, and its entry presented in the ``frame_relock`` cycle, read four cycles before, is the first entry of the run. The run reads the next entry one cycle after an empty entry and 8 cycles after a planned one, because plan drops the reads already issued behind an erasure descriptor and reads the next entry again after the wait. Each read is answered three cycles after it is made, and a planned entry then presents its erasure descriptor. Erasure descriptors of a run therefore leave at least 8 cycles apart. A header-only record takes 7 cycles at the output of ``bmcd_soft`` with ``m_soft_tready`` high (two beats and five cycles of sequencing), so the run adds records to the record queue more slowly than they leave, and none of them is dropped while the decoder is ready. The monitors get the same spacing for the erasures of synchronization and acquisition bursts. A run of ``R`` entries of which ``E`` are planned takes ``R + 7 E`` cycles from its first read to the read that would follow its last entry.
+When no issue is running, the run makes its first read in the ``frame_relock`` cycle. An issue that is running goes on reading without a break, and its entry presented in the ``frame_relock`` cycle, read four cycles before, is the first entry of the run. The run reads the next entry one cycle after an empty entry and 8 cycles after a planned one, because plan drops the reads already issued behind an erasure descriptor and reads the next entry again after the wait. Each read is answered three cycles after it is made, and a planned entry then presents its erasure descriptor. Erasure descriptors of a run therefore leave at least 8 cycles apart. A header-only record takes 2 cycles at the output of ``bmcd_soft`` with ``m_soft_tready`` high, so the run adds records to the record queue more slowly than they leave, and none of them is dropped while the decoder is ready. The monitors get the same spacing for the erasures of synchronization and acquisition bursts. A run of ``R`` entries of which ``E`` are planned takes ``R + 7 E`` cycles from its first read to the read that would follow its last entry.
 
 The reads that plan drops are memory reads like any other, so each of them is decoded and, where it finds an error, counts in ``CNT_PLAN_CORRECTED`` or ``CNT_PLAN_UNCORRECTABLE`` and writes ``PLAN_ERROR_ADDRESS`` as the register description gives. An entry of a run is therefore read once for its descriptor and once more for each of the up to three entries just before it in the run that the run erases, and no read is made past the run's last entry unless the run has been extended by then.
 
