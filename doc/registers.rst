@@ -13,7 +13,7 @@ Address bits 1:0 are ignored and PPROT is accepted but not used. A register acce
 
    * - Transfer
      - Outcome
-   * - Any access to an address not listed in the map
+   * - Any access to an address with no register or table word in the map, including offsets between the registers of a range
      - PSLVERR, read data 0
    * - A write to a read-only register
      - PSLVERR
