@@ -180,7 +180,7 @@ Block registers
      - The shadow bank, ``FRAME_CFG`` and ``PLAN_COMMIT`` refuse writes
    * - 3
      - ``TAKEN``
-     - A commit was taken at the cutoff and the swap waits for the frame start
+     - A commit was taken at the cutoff and the swap waits for the frame start. Set at the cutoff that takes the commit, when ``PENDING`` and ``PASSED`` clear
    * - 4
      - ``ACTIVE_BANK``
      - Physical bank active as software sees it
