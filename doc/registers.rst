@@ -192,7 +192,7 @@ Block registers
      - Causes of the last rejected commit, bit order as in the plan description
    * - 26:16
      - ``REJECT_ENTRY``
-     - Entry address of the first entry at fault in the last rejected commit
+     - Entry address of the first entry at fault in the last rejected commit. For a rate-guard or build A gap fault it names the later burst of the pair, or the slot's entry in the last time slot for a pair across the frame edge. A monitor overload alone sets it to 0
 
 .. list-table:: Interrupt causes
    :header-rows: 1
