@@ -105,7 +105,7 @@ The checker reads the whole shadow bank on every commit, one entry per cycle, sl
      - Rule
    * - 0
      - malformed
-     - Reserved bits set in any entry. For a non-empty entry also rate code 3, a reserved modulation, or a burst longer than its time slot (``n << (r + 1)`` above ``8 L_TS``). In build A a data burst is too long when ``(n + 60) << (r + 1)`` is above ``8 L_TS``, which leaves room for 4 symbols of lateness
+     - Reserved bits set in any entry. For a non-empty entry also rate code 3, a reserved modulation, or a burst longer than its time slot (``n << (r + 1)`` above ``8 L_TS``). In build A a data burst is too long when ``(n + 60) << (r + 1)`` is above ``8 L_TS``, which leaves room for 4 symbols of lateness. The entry counts as empty for the other rules
    * - 1
      - uncorrectable
      - An entry read with an uncorrectable SECDED error. The entry counts as empty for the other rules
