@@ -113,10 +113,14 @@ build_bench() {
 }
 
 # Run one load with the same seed and dump the netlists over the window
+# Give build A time slots long enough for a preamble burst at rate code 2
+run_args=()
+[ "$power_build" = s ] || run_args=(+l_ts=100)
+
 run_load() {
   local dir=$1 load=$2 slots=$3
   (cd "$root" && timeout 7200 "$dir/obj/Vtb_bmcd_gate_top" +verilator+rand+reset+2 +slots="$slots" \
-    +seed=$seed +saif="$dir/$load.saif") >"$dir/$load.log" 2>&1
+    +seed=$seed "${run_args[@]}" +saif="$dir/$load.saif") >"$dir/$load.log" 2>&1
   echo $? >"$dir/$load.rc"
 }
 
