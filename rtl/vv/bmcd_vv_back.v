@@ -153,9 +153,10 @@ module bmcd_vv_back #(
   // Stage clocks, gated at the end of the module
   wire [STAGE_COUNT-1:0] stage_clk;
 
+  // Take angle 0 for a zero sum, the only input with a zero magnitude
   always @(posedge stage_clk[CLK_WAIT0]) begin
     if (arg_valid) begin
-      arg0_reg  <= arg_angle;
+      arg0_reg  <= (arg_magnitude == 18'd0) ? 16'd0 : arg_angle;
       side0_reg <= arg_side;
     end
   end

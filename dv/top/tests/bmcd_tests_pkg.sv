@@ -29,6 +29,7 @@ package bmcd_tests_pkg;
   `include "bmcd_test_plan_upsets.sv"
   `include "bmcd_test_drain_edges.sv"
   `include "bmcd_test_interface.sv"
+  `include "bmcd_test_zero_sum.sv"
 
   // Test by name
   function automatic bmcd_test create(string name, bmcd_env env);
@@ -79,6 +80,7 @@ package bmcd_tests_pkg;
     bmcd_test_iface_phase iface_phase;
     bmcd_test_plan_upset_triple plan_upset_triple;
     bmcd_test_plan_upset_relock plan_upset_relock;
+    bmcd_test_zero_sum zero_sum;
     case (name)
       "full_load": begin
         full_load = new(env);
@@ -267,6 +269,10 @@ package bmcd_tests_pkg;
       "plan_upset_relock": begin
         plan_upset_relock = new(env);
         return plan_upset_relock;
+      end
+      "zero_sum": begin
+        zero_sum = new(env);
+        return zero_sum;
       end
       default: $fatal(1, "tests: unknown test %s", name);
     endcase
