@@ -48,7 +48,7 @@ module bmcd_plan #(
     output wire        event_early,
     output wire        event_late,
     output reg         event_commit_done,
-    output reg         event_commit_rejected,
+    output wire        event_commit_rejected,
     output wire        event_descriptor,
     output wire        event_erasure
 );
@@ -208,6 +208,11 @@ module bmcd_plan #(
   assign check_start = commit_request & ~pending_reg & ~taken_reg & ~check_busy;
   assign take = cutoff & pending_reg & passed_reg & ~run_active;
 
+  // Pass the rejection on in the checker's result cycle
+  // bmcd_csr registers it into INT_STATUS at the edge that clears PENDING and
+  // LOCKED, so software never finds the shadow open before it sees why.
+  assign event_commit_rejected = check_done & ~check_pass;
+
   // Commit, cutoff and swap
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -221,10 +226,8 @@ module bmcd_plan #(
       status_reject_cause <= 5'd0;
       status_reject_entry <= 11'd0;
       event_commit_done <= 1'b0;
-      event_commit_rejected <= 1'b0;
     end else begin
       event_commit_done <= frame_begin & taken_reg;
-      event_commit_rejected <= check_done & ~check_pass;
       if (check_start) begin
         pending_reg <= 1'b1;
         passed_reg  <= 1'b0;

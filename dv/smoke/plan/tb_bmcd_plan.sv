@@ -849,10 +849,12 @@ module tb_bmcd_plan #(
   // Verdict of the running check, with the first cycle PASSED reads 1
   task automatic await_verdict(output bit passed, output logic [4:0] cause, output int entry_at,
                                output longint passed_cycle);
+    bit event_before;
     passed = 0;
     cause = 5'd0;
     entry_at = -1;
     passed_cycle = -1;
+    event_before = 0;
     forever begin
       @(negedge clk);
       if (status_passed) begin
@@ -860,18 +862,22 @@ module tb_bmcd_plan #(
         passed_cycle = cycle;
         return;
       end
+
+      // The csr registers the event at the edge that clears PENDING and LOCKED
       if (!status_pending) begin
         cause = status_reject_cause;
         entry_at = int'(status_reject_entry);
-        if (!event_commit_rejected || status_locked || cause == 0)
+        if (!event_before || event_commit_rejected || status_locked || cause == 0)
           error($sformatf(
-                "rejection shows event %b locked %b cause %b",
+                "rejection shows event %b then %b, locked %b, cause %b",
+                event_before,
                 event_commit_rejected,
                 status_locked,
                 cause
                 ));
         return;
       end
+      event_before = event_commit_rejected;
     end
   endtask
 
