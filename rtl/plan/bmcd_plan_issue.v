@@ -65,6 +65,7 @@ module bmcd_plan_issue #(
   reg     [BMCD_FRAME_W-1:0] stop_frame_next;
   reg     [   BMCD_TS_W-1:0] stop_ts_next;
   reg     [            12:0] target_unit_next;
+  reg     [             2:0] pace_next;
 
   wire                       seq_next_frame;
   wire    [             5:0] seq_n_ts;
@@ -77,6 +78,7 @@ module bmcd_plan_issue #(
   wire                       run_pending;
   wire                       pipe_busy;
   wire                       run_tail;
+  wire                       join_tail;
   wire                       reading;
   wire                       run_emit;
   wire                       pace_running;
@@ -109,7 +111,10 @@ module bmcd_plan_issue #(
   assign run_tail = ~active_reg & erase_reg & pipe_busy;
 
   // Read request, held while an erasure run is paced
-  assign reading = active_reg & (pace_reg == 3'd0);
+  // An issue point that joins a run after its last read makes its first read
+  // in the cycle it takes effect, as the run would have read it then.
+  assign join_tail = event_issue & run_tail;
+  assign reading = (active_reg | join_tail) & (pace_reg == 3'd0);
   assign issue_req = reading;
   assign issue_address = {seq_ts_reg, seq_slot_reg};
   assign run_active = erase_reg & (active_reg | pipe_busy);
@@ -135,6 +140,7 @@ module bmcd_plan_issue #(
     stop_frame_next  = stop_frame_reg;
     stop_ts_next     = stop_ts_reg;
     target_unit_next = target_unit_reg;
+    pace_next        = pace_running ? pace_reg - 3'd1 : 3'd0;
 
     // Advance on every read
     if (reading) begin
@@ -158,6 +164,7 @@ module bmcd_plan_issue #(
         seq_frame_next = out_last_ts ? out_frame + 1'b1 : out_frame;
       end
       active_next = ~out_at_stop;
+      pace_next   = RUN_WAIT;
     end
 
     // Extend the run, join it, or start an issue
@@ -182,6 +189,8 @@ module bmcd_plan_issue #(
         stop_frame_next = target_frame;
         stop_ts_next = target_ts;
         target_unit_next = event_abs_unit + {3'b000, l_ts} - ISSUE_UNITS;
+        // A new issue owes the ended run no wait
+        pace_next = 3'd0;
       end
     end
   end
@@ -218,11 +227,7 @@ module bmcd_plan_issue #(
       stop_frame_reg <= stop_frame_next;
       stop_ts_reg <= stop_ts_next;
       target_unit_reg <= target_unit_next;
-      if (run_emit) begin
-        pace_reg <= RUN_WAIT;
-      end else if (pace_reg != 3'd0) begin
-        pace_reg <= pace_reg - 3'd1;
-      end
+      pace_reg <= pace_next;
     end
   end
 

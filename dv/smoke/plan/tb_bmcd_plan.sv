@@ -1184,6 +1184,216 @@ module tb_bmcd_plan #(
       error($sformatf("run of %0d cycles is too short for 2,048 erasures", run_last - run_first));
   endtask
 
+  // Issue trace around a re-lock, by cycle
+  bit            trace_on = 0;
+  logic   [10:0] read_log        [longint];
+  logic   [67:0] desc_log        [longint];
+  bit            erasure_log     [longint];
+  bit            erasing_log     [longint];
+
+  always @(negedge clk) begin
+    if (trace_on) begin
+      if (issue_req) read_log[cycle] = issue_address;
+      if (desc_valid) desc_log[cycle] = desc;
+      erasure_log[cycle] = event_erasure;
+      erasing_log[cycle] = status_erasing;
+    end
+  end
+
+  // Reads that the plan description gives, one per entry
+  typedef struct {
+    int ts;
+    int slot;
+    longint read;
+    bit erased;
+  } expected_read_t;
+
+  expected_read_t expected_reads[$];
+  longint         expected_run_end;
+  longint         expected_effect;
+  longint         expected_last_run_read;
+
+  function automatic bit planned(bmcd_plan_image p, int ts, int slot);
+    return p.entry[ts*64+slot][1:0] != 2'd0;
+  endfunction
+
+  // Read cycles from the first entry of a run to the end of the time slot that the new frame's
+  // first issue point names. That issue point joins the run when it takes effect no later than
+  // the answer to the run's last read, and otherwise reads from p + 2.
+  function automatic void relock_schedule(bmcd_plan_image p, int first_ts, int first_slot,
+                                          longint first_read, longint strobe);
+    longint read;
+    longint last;
+    expected_read_t entry_read;
+    expected_reads.delete();
+    read = first_read;
+    last = first_read;
+
+    // Rest of the cut frame, then time slot 0 of the new frame
+    for (int t = first_ts; t <= p.n_ts; t++)
+    for (int s = (t == first_ts) ? first_slot : 0; s < 64; s++) begin
+      entry_read = '{t % p.n_ts, s, read, 1'b1};
+      expected_reads.push_back(entry_read);
+      last = read;
+      read += planned(p, t % p.n_ts, s) ? RUN_SPACING : 1;
+    end
+    expected_last_run_read = last;
+
+    // Time slot 1 of the new frame
+    expected_effect = strobe + 320 * BMCD_ISSUE_OFFSET + 1;
+    if (expected_effect <= last + 3) begin
+      if (read < expected_effect) read = expected_effect;
+      for (int s = 0; s < 64; s++) begin
+        entry_read = '{1, s, read, 1'b1};
+        expected_reads.push_back(entry_read);
+        last = read;
+        read += planned(p, 1, s) ? RUN_SPACING : 1;
+      end
+    end else begin
+      for (int s = 0; s < 64; s++) begin
+        entry_read = '{1, s, expected_effect + 1 + s, 1'b0};
+        expected_reads.push_back(entry_read);
+      end
+    end
+    expected_run_end = last + 3;
+  endfunction
+
+  // Trace against the schedule: reads, descriptors, erasure events and ERASING
+  function automatic void check_schedule(bmcd_plan_image p, longint from_cycle, longint end_cycle);
+    int wrong_reads;
+    int wrong_desc;
+    int erasures;
+    int expected_erasures;
+    bit expected_desc[longint];
+    wrong_reads = 0;
+    wrong_desc = 0;
+    erasures = 0;
+    expected_erasures = 0;
+    foreach (expected_reads[i]) begin
+      expected_read_t e;
+      longint present;
+      logic [67:0] d;
+      e = expected_reads[i];
+      if (!read_log.exists(e.read) || read_log[e.read] != 11'(e.ts * 64 + e.slot)) begin
+        wrong_reads++;
+        error($sformatf("ts %0d slot %0d not read in cycle %0d (%s)", e.ts, e.slot, e.read,
+                        read_log.exists(e.read) ? $sformatf("read %h", read_log[e.read]) :
+                                                  "no read"));
+      end
+      if (!planned(p, e.ts, e.slot)) continue;
+      present = e.read + 4;
+      expected_desc[present] = 1;
+      if (e.erased) expected_erasures++;
+      if (!desc_log.exists(present)) begin
+        wrong_desc++;
+        error($sformatf("ts %0d slot %0d no descriptor in cycle %0d", e.ts, e.slot, present));
+        continue;
+      end
+      d = desc_log[present];
+      if (d[BMCD_DESC_TS_LSB+:5] != 5'(e.ts) || d[BMCD_DESC_SLOT_LSB+:6] != 6'(e.slot) ||
+          d[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] != e.erased ||
+          erasure_log[present] != e.erased) begin
+        wrong_desc++;
+        error($sformatf("ts %0d slot %0d descriptor %h erasure event %b in cycle %0d", e.ts, e.slot,
+                        d, erasure_log[present], present));
+      end
+    end
+
+    // Nothing else leaves, and each erasure event has its descriptor
+    foreach (desc_log[c])
+    if (c >= from_cycle && c < end_cycle && !expected_desc.exists(c)) begin
+      wrong_desc++;
+      error($sformatf("descriptor %h in cycle %0d, none expected", desc_log[c], c));
+    end
+    foreach (erasure_log[c]) if (c >= from_cycle && c < end_cycle && erasure_log[c]) erasures++;
+    if (erasures != expected_erasures)
+      error($sformatf("%0d erasure events, expected %0d", erasures, expected_erasures));
+
+    // ERASING holds until the last read of the run is answered
+    for (longint c = from_cycle; c < expected_run_end + 16; c++)
+    if (erasing_log[c] != (c <= expected_run_end)) begin
+      error($sformatf("ERASING %b in cycle %0d, the run ends in cycle %0d", erasing_log[c], c,
+                      expected_run_end));
+      break;
+    end
+    for (longint c = from_cycle; c < end_cycle; c++)
+    if (!erasing_log[c]) begin
+      $display("MEASURE erasing_fall cycle %0d expected %0d", c, expected_run_end + 1);
+      break;
+    end
+    $display("MEASURE schedule_reads %0d wrong_reads %0d wrong_descriptors %0d erasures %0d",
+             expected_reads.size(), wrong_reads, wrong_desc, erasures);
+  endfunction
+
+  // Run the trace over a strobe at a later index of the running frame, from a negative edge
+  task automatic traced_strobe(bmcd_plan_image p, int index, int first_ts, int first_slot,
+                               longint first_read_offset);
+    longint strobe;
+    strobe = cycle - current_index + index;
+    relock_schedule(p, first_ts, first_slot, strobe + first_read_offset, strobe);
+    $display("INFO: strobe at index %0d of frame %0d, run of %0d entries", index, model_number,
+             expected_reads.size() - 64);
+    $display("INFO: last run read in cycle %0d, issue point effective in cycle %0d (%0d later)",
+             expected_last_run_read, expected_effect, expected_effect - expected_last_run_read);
+    read_log.delete();
+    desc_log.delete();
+    erasure_log.delete();
+    erasing_log.delete();
+    trace_on = 1;
+    strobe_at(index);
+    repeat (3000) @(negedge clk);
+    trace_on = 0;
+    check_schedule(p, strobe + 2, strobe + 3000);
+  endtask
+
+  // Issue point joining a run after the run's last read, of an empty entry
+  // Time slot 3 and entries 0 to 62 of time slot 0 hold 27 planned entries,
+  // so the last read comes 3 cycles before the issue point takes effect.
+  task automatic test_relock_join();
+    bmcd_plan_image p;
+    p = new(4, 19);
+    for (int s = 0; s < 14; s++) p.set(3, s, entry(1, 0, 0, 20, s));
+    for (int s = 0; s < 13; s++) p.set(0, 3 * s, entry(1, 0, 0, 20, 3 * s));
+    for (int s = 0; s < 64; s++) if (s % 3 != 1) p.set(1, s, entry(1, 0, 0, 20, 100 + s));
+    for (int s = 0; s < 8; s++) p.set(2, 4 * s, entry(1, 0, 0, 20, 200 + s));
+    start_with(p);
+    wait_frames(1);
+
+    // No issue runs at the strobe, so the run reads from frame_relock on
+    traced_strobe(p, 19 * 320 + 1000, 3, 0, 2);
+    if (expected_effect - expected_last_run_read != 3)
+      error("the schedule does not join 3 cycles after the last read");
+    wait_frames(2);
+  endtask
+
+  // Issue point 4 cycles after a run's last read, of a planned entry
+  // The strobe interrupts the issue of time slot 2, whose entry presented in
+  // the frame_relock cycle starts the run.
+  task automatic test_relock_after_run();
+    bmcd_plan_image p;
+    int issue_read;
+    int found;
+    p = new(4, 19);
+    for (int s = 0; s < 10; s++) p.set(3, 2 * s, entry(1, 0, 0, 20, 2 * s));
+    for (int s = 0; s < 10; s++) p.set(0, 5 * s, entry(1, 0, 0, 20, 5 * s));
+    p.set(0, 63, entry(1, 0, 0, 20, 63));
+    for (int s = 0; s < 64; s++) if (s % 4 != 2) p.set(1, s, entry(1, 0, 0, 20, 100 + s));
+    start_with(p);
+    wait_frames(1);
+
+    // Entry s of time slot 2 is read at p + 2 + s and presented at p + 6 + s
+    issue_read = 19 * 320 + 320 + 2;
+    found = -1;
+    for (int index = issue_read + 2; index < issue_read + 66 && found < 0; index++) begin
+      relock_schedule(p, 2, index + 2 - (issue_read + 4), cycle - current_index + index - 2,
+                      cycle - current_index + index);
+      if (expected_effect - expected_last_run_read == 4) found = index;
+    end
+    if (found < 0) $fatal(1, "no strobe puts the issue point 4 cycles after the run");
+    traced_strobe(p, found, 2, found + 2 - (issue_read + 4), -2);
+    wait_frames(2);
+  endtask
+
   // Enable margins of the plan description, in ticks
   localparam int EARLY_FINAL = 70;
   int open_margin [3];
@@ -1793,6 +2003,8 @@ module tb_bmcd_plan #(
       "relock_early": relock_points(0);
       "relock_late": relock_points(1);
       "relock_long": test_relock_long();
+      "relock_join": test_relock_join();
+      "relock_after_run": test_relock_after_run();
       "acq_hold": test_acq_hold();
       "early_enable": test_early_enable();
       "double_bit_recheck": test_double_bit_recheck();
