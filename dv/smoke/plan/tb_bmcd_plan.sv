@@ -1200,7 +1200,7 @@ module tb_bmcd_plan #(
     end
   end
 
-  // Reads that the plan description gives, one per entry
+  // Expected read of each entry
   typedef struct {
     int ts;
     int slot;
