@@ -296,7 +296,7 @@ Slots and settings
      - Every slot with a burst in flight is flushed, forced on or off, and its bursts get their records. A forced-off slot is flushed in the first unit after the re-lock
      - Slot-processing description, sections Lane schedule and Reset and re-lock
    * - ``SLOT_FORCE_OFF`` and planned bursts
-     - A burst whose slot is forced off from its switch to its start gets a header-only record with cause plan error, or a missed report, when the slot's next descriptor arrives or when the unit holding the burst's start reaches post, whichever comes first
+     - A burst gets a header-only record with cause plan error, or a missed report, in place of its own when the slot's next descriptor arrives while the burst's own is still pending, or when its slot is forced off in a unit from the one holding its start to the one holding its opening marker. Post sends the erasure then, or in the first such unit. If the force ends before the burst starts, and the slot's next descriptor has not replaced the burst's own, the burst gets its full record, filtered over histories that missed the skipped blocks, so its LLRs and Es/N0 code are not specified
      - Slot-processing description, section Descriptors that never switch
    * - ``IN_CFG``, ``IN_GAIN``, ``IN_SAT_THRESHOLD`` or ``IN_POWER`` write and the beam
      - A new value applies to the samples that reach the stage using it from cycle ``C + 1`` on

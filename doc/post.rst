@@ -74,7 +74,7 @@ A new unit starts at the first pair of a tick whose ``n mod 8`` is 0 or is not g
 Lane schedule
 -------------
 
-At a unit hand-over each lane processes the slots of its list (see below) in increasing slot order. Each enabled slot takes one block of 8 beats, one per tick position ``k`` from 0 to 7, plus one beat for an opening marker when the block holds one. Idle slots take no beat, no context access and no datapath clock. A lane therefore needs at most 288 beats plus a few cycles of start-up per 320-cycle unit, and the next unit's hand-over never finds a lane busy in normal operation. Within a block, a filter stage clocks its pre-adders, multipliers and adder tree only for beats whose output it keeps as a sample, so bypassed rates, dropped halfband phases and marker beats cost no multiplier activity.
+At a unit hand-over each lane processes the slots of its list (see below) in increasing slot order. Each enabled slot takes one block of 8 beats, one per tick position ``k`` from 0 to 7, plus one beat for an opening marker when the block holds one. The other slots of the list get a flush block (see `Reset and re-lock`_) or an erase block (see `Descriptors that never switch`_), neither of which carries a sample. Slots outside the list take no beat, no context access and no datapath clock. A lane therefore needs at most 288 beats plus a few cycles of start-up per 320-cycle unit, and the next unit's hand-over never finds a lane busy in normal operation. Within a block, a filter stage clocks its pre-adders, multipliers and adder tree only for beats whose output it keeps as a sample, so bypassed rates, dropped halfband phases and marker beats cost no multiplier activity.
 
 The lane reads one slot ahead of the block it issues. Let ``H`` be the hand-over cycle, in which the lane takes the unit, and number the slots that the lane processes in the unit from 0 in processing order (flush blocks included). Slot ``n`` is read in cycle ``F_n``: its control and frequency-word contexts, its next descriptor, its pending bit and its flush mark are taken then. Its switch, marker and flush decisions are made in cycle ``F_n + 2``, and its block issues its first beat in cycle ``T_n + 1``.
 
@@ -94,9 +94,9 @@ The lane reads one slot ahead of the block it issues. Let ``H`` be the hand-over
      - ``H + 5``
      - ``T_(n-1) + c_(n-1)``
 
-Here ``c`` is 8 for a block, 9 for a block with a marker beat and 5 for a flush block. A block taken in cycle ``T`` issues its beats in consecutive cycles from ``T + 1``: the 8 tick positions in order with the marker beat, if any, in its place among them, or for a flush block its markers in ``T + 1`` and ``T + 2``. A beat issued in cycle ``x`` leaves the lane on ``m0_*`` or ``m1_*`` in cycle ``x + 33`` if it is a marker or a sample that the lane sends. A sample is sent when its tick position was written, every halfband of its rate keeps it (see `Filters`_) and its slot is open (see `Tags and outputs`_). Every other beat leaves its cycle free on the lane output, and the erasure markers of `Bursts`_ use these free cycles. A block ends with its last beat, in cycle ``T + 8`` or ``T + 9``, and a flush block in cycle ``T + 1``, ``T + 2`` or ``T + 3`` with no, one or two markers.
+Here ``c`` is 8 for a block, 9 for a block with a marker beat and 5 for a flush or erase block. A block taken in cycle ``T`` issues its beats in consecutive cycles from ``T + 1``: the 8 tick positions in order with the marker beat, if any, in its place among them, or for a flush or erase block its markers in ``T + 1`` and ``T + 2``. A beat issued in cycle ``x`` leaves the lane on ``m0_*`` or ``m1_*`` in cycle ``x + 33`` if it is a marker or a sample that the lane sends. A sample is sent when its tick position was written, every halfband of its rate keeps it (see `Filters`_) and its slot is open (see `Tags and outputs`_). Every other beat leaves its cycle free on the lane output, and the erasure markers of `Bursts`_ use these free cycles. A block ends with its last beat, in cycle ``T + 8`` or ``T + 9``, and a flush or erase block in cycle ``T + 1``, ``T + 2`` or ``T + 3`` with no, one or two markers.
 
-A unit arrives at the lanes in cycle ``U``, two cycles after post receives the first bin pair of the following unit, and each lane samples its 32 bits of ``slot_enable`` in that cycle. The lane's list for the unit holds the slots whose bit was set in ``U`` and every slot marked for a flush (see `Reset and re-lock`_) in the cycle ``H`` in which the lane takes the unit. ``slot_enable`` already carries ``SLOT_FORCE_ON`` and ``SLOT_FORCE_OFF``, so a forced-on slot is listed in every unit and a forced-off slot only when it is marked. A slot whose bit is clear in ``U`` is closed in ``H``, so its samples stop until a new marker. A lane whose last block ended before ``U`` takes the unit in ``U``, so ``H = U``. A lane that is still busy keeps the unit, with the bits sampled in ``U``, and takes it in the cycle after its last block ends, which is then ``H``. A unit that arrives while another one waits replaces it, and the unit replaced is not processed. A unit that arrives in the very cycle after the lane's last block ends is taken at once, and a waiting unit is then not processed either.
+A unit arrives at the lanes in cycle ``U``, two cycles after post receives the first bin pair of the following unit, and each lane samples its 32 bits of ``slot_enable`` in that cycle. The lane's list for the unit holds the slots whose bit was set in ``U``, and every slot that is marked for a flush (see `Reset and re-lock`_) or owes an opening marker (see `Descriptors that never switch`_) in the cycle ``H`` in which the lane takes the unit. A listed slot that is marked when it is read gets a flush block, one whose bit was set in ``U`` an ordinary block, and any other an erase block. ``slot_enable`` already carries ``SLOT_FORCE_ON`` and ``SLOT_FORCE_OFF``, so a forced-on slot is listed in every unit and a forced-off slot only when it is marked or owes a marker. A slot whose bit is clear in ``U`` is closed in ``H``, so its samples stop until a new marker. A lane whose last block ended before ``U`` takes the unit in ``U``, so ``H = U``. A lane that is still busy keeps the unit, with the bits sampled in ``U``, and takes it in the cycle after its last block ends, which is then ``H``. A unit that arrives while another one waits replaces it, and the unit replaced is not processed. A unit that arrives in the very cycle after the lane's last block ends is taken at once, and a waiting unit is then not processed either.
 
 Every stage keeps its part of the slot context in its own RAM, and reads it once and writes it back once per block. Stages not used at the block's rate leave their context untouched. A context word whose slot has not been written since reset reads as zero.
 
@@ -351,7 +351,25 @@ A marker or word still owed when the enable ends is taken in the slot's next ena
 Descriptors that never switch
 -----------------------------
 
-A slot that gets no block, because it is forced off with ``SLOT_FORCE_OFF``, never switches, so its next descriptor stays pending. Post ends such a descriptor in one of two ways, replacement or expiry. Either way it enters the lane's erasure queue with ``ERASE`` added and leaves as a marker like any erasure, so its burst gets one record with cause plan error, or one missed report. The pending bit then no longer counts the descriptor, and the slot's current descriptor, rate, word and histories are left alone.
+A slot that is forced off with ``SLOT_FORCE_OFF`` gets no ordinary block, so nothing would end a burst that it holds. If the force comes before the switch, the burst's descriptor stays pending, because only an ordinary block switches. If it comes after the switch, the burst owes its opening marker, because only an ordinary block sends that. Post ends both kinds of burst without an ordinary block. A pending descriptor ends by replacement or expiry and leaves through the lane's erasure queue. A burst that owes its marker ends in an erase block of its slot. Each way the descriptor leaves as a marker with ``ERASE`` added, so the burst gets exactly one record, a header-only erasure with cause plan error, or one missed report, in place of its own.
+
+.. list-table:: Bursts of a forced-off slot
+   :header-rows: 1
+
+   * - Burst
+     - Outcome
+   * - Still pending when the slot's next descriptor is stored
+     - Replaced, see `Replacement`_
+   * - Still pending when a unit that does not enable the slot arrives, and that unit is not earlier than the unit holding the start
+     - Expired, see `Expiry`_
+   * - Switched, and owes its marker in a unit that does not enable the slot and is not earlier than the unit holding the start
+     - Erased in that unit, see `Erase blocks`_
+   * - Any other
+     - Switches in an ordinary block and sends its own marker
+
+A burst whose descriptor was not replaced and whose slot is enabled in every unit from the one holding its start to the one holding its marker tick ``R`` keeps its record. If the force ends before the burst starts, and the slot's next descriptor has not replaced the burst's own, the burst gets its full record, filtered over histories that missed the skipped blocks, so its LLRs and Es/N0 code are not specified.
+
+A replacement or an expiry leaves the slot's current descriptor, rate, word and histories alone, and the pending bit then no longer counts the erased descriptor.
 
 In the rules below, every descriptor that reaches the end of the lookup pipeline in cycle ``S`` is said to reach its store in ``S``, whether it carries ``ERASE`` or not, and only a descriptor without ``ERASE`` is stored. A block of a slot takes the pending descriptor when it switches to it or flushes it (see `Reset and re-lock`_). Its read cycle ``F_n`` and decision cycle ``F_n + 2`` are those of `Lane schedule`_. A block read in ``F_n`` sees every descriptor stored in ``F_n - 1`` or earlier and none stored in ``F_n`` or later.
 
@@ -378,7 +396,7 @@ A block read in ``S + 1`` or later sees the new descriptor. A store in a slot wh
 Expiry
 ^^^^^^
 
-A descriptor that is still pending when the unit holding its start arrives, in a slot that the unit does not list, expires. Post finds such descriptors with one expiry check per cycle, shared by both lanes, by these rules. ``U`` is a cycle in which a unit arrives and ``C`` the cycle of a check.
+A descriptor that is still pending when the unit holding its start arrives, in a slot that the unit does not enable, expires. Post finds such descriptors with one expiry check per cycle, shared by both lanes, by these rules. ``U`` is a cycle in which a unit arrives and ``C`` the cycle of a check.
 
 #. In ``U`` post replaces its set of noted slots with the slots whose pending bit is set, whose ``slot_enable`` bit is clear and which owe no flush, all three taken in ``U``, and it keeps the unit tag ``(f_U, u)`` for the checks. The checks do not wait for a lane to take the unit, so a lane still busy with the previous unit does not delay them.
 #. A slot owes a flush from ``R + 1`` on when its pending bit is set in the ``frame_relock`` cycle ``R``. The debt ends at the first block of the slot with its decision cycle ``F_n + 2`` in ``R`` or later that is a flush block or takes a pending descriptor. The slot then owes nothing from ``F_n + 3`` on, or nothing at all when ``F_n + 2`` is ``R``. A flush block ends the debt whether or not it finds a pending descriptor, while neither an expiry nor a replacement ends it.
@@ -390,7 +408,16 @@ A descriptor that is still pending when the unit holding its start arrives, in a
 
 The drops keep every descriptor to one outcome. A store in ``C + 1`` to ``C + 3`` replaces the descriptor under test and erases it itself, a block read in ``C + 1`` to ``C + 3`` could still take it, and a flush sends it. Note that a ``frame_relock`` in ``C + 3`` does not drop the expiry, and the slot then owes a flush by rule 2 although its descriptor has left. Its flush block finds no pending descriptor, sends nothing for it and ends the debt. Every unit that arrives after that block's decision cycle notes the slot again by rule 1, so a descriptor stored later in a slot that stays forced off expires like any other. The ``smoke/post`` test ``forced_expire_relock`` makes this coincidence and checks the cycle in which each expiry leaves.
 
-Plan enables a slot from the unit holding ``Q``, which lies at least one unit ahead of the unit holding the start, so in normal operation no descriptor is replaced and none expires. With a plan and a slot forced off, a descriptor is replaced when the slot has a burst in the next time slot as well, because plan issues that burst's descriptor in unit ``BMCD_ISSUE_OFFSET`` of the current time slot, before the unit holding the current start reaches post. Otherwise it expires when that unit arrives. Either way the erasure enters the queue during time-base unit ``BMCD_ISSUE_OFFSET`` of the burst's own time slot, unless the expiry checks wait for the erasure queue. A descriptor pending in a slot marked for a flush is sent by the flush block instead, as `Reset and re-lock`_ states.
+Erase blocks
+^^^^^^^^^^^^
+
+A slot owes an opening marker from the decision cycle of the block that switches to a burst to the decision cycle of the block that sends, flushes or erases the burst's marker. The lane lists such a slot in every unit, and a unit that does not enable it (its bit clear in ``U``) gives it an erase block, unless the slot is marked for a flush when it is read.
+
+An erase block reads and writes back the slot's contexts like any block. It reads neither the next descriptor nor the pending bit, so the replacement and expiry rules do not count it as a block read, and it never switches. It sends no sample, takes no frequency word and leaves the slot closed. In ``F_n + 2`` it compares the unit tag ``(f_U, u)`` with the start ``(f, b)`` of the current descriptor, as for the switch. If the unit is not earlier than the unit holding the start, the block issues the current descriptor as a marker with ``ERASE`` added in cycle ``T + 1``. It then clears the current descriptor, the pending marker and any pending word, and keeps the rate, the NCO phase and word and the filter histories, as a flush block does. Otherwise it issues nothing and changes nothing.
+
+The marker leaves on ``m0_*`` or ``m1_*`` 33 cycles after it is issued, like any lane beat, and does not enter the erasure queue. Downstream it means what an expiry marker means. A burst whose slot is not enabled in the unit holding its start is thus erased in that unit, and one whose slot is enabled there but not in a later unit up to the one holding ``R``, in the first such unit. Without a re-lock, which flushes the slot instead, every burst that has switched therefore sends its marker or its erasure in the unit holding ``R`` at the latest. The slot's next descriptor switches in an ordinary block as usual, and because the current descriptor was cleared, that block takes the new word from beat 0. The ``unit/post`` test ``forced_switched`` forces slots off between the switch and the marker of a data and a synchronization burst and checks the unit in which each erasure leaves.
+
+Plan enables a slot from the unit holding ``Q``, which lies at least one unit ahead of the unit holding the start, so in normal operation no descriptor is replaced or expires, and no slot gets an erase block. With a plan and a slot forced off, a descriptor is replaced when the slot has a burst in the next time slot as well, because plan issues that burst's descriptor in unit ``BMCD_ISSUE_OFFSET`` of the current time slot, before the unit holding the current start reaches post. Otherwise it expires when that unit arrives. Either way the erasure enters the queue during time-base unit ``BMCD_ISSUE_OFFSET`` of the burst's own time slot, unless the expiry checks wait for the erasure queue. A descriptor pending in a slot marked for a flush is sent by the flush block instead, as `Reset and re-lock`_ states.
 
 Lookups
 -------
