@@ -57,7 +57,9 @@ module bmcd_post_issue (
   reg [BMCD_FRAME_W-1:0] held_frame_reg;
   reg [POST_UNIT_W-1:0] held_index_reg;
   reg [POST_LANE_SLOTS-1:0] held_enable_reg;
+  reg [POST_LANE_SLOTS-1:0] enable_reg;
   reg [POST_LANE_SLOTS-1:0] flush_reg;
+  reg [POST_LANE_SLOTS-1:0] owed_reg;
 
   // Prefetch state
   reg fetch1_reg;
@@ -70,6 +72,8 @@ module bmcd_post_issue (
   reg control_valid2_reg;
   reg flush1_reg;
   reg flush2_reg;
+  reg erase1_reg;
+  reg erase2_reg;
   reg [POST_LANE_SLOTS-1:0] control_valid_reg;
   reg phase_need_reg;
   reg phase_wait_reg;
@@ -87,7 +91,7 @@ module bmcd_post_issue (
   reg [WORD_W-1:0] prep_word_reg;
   reg [15:0] prep_phase_reg;
   reg prep_marker_reg;
-  reg prep_flush_reg;
+  reg prep_markers_only_reg;
   reg [2:0] prep_marker_tick_reg;
   reg [MARKER_W-1:0] prep_marker_record_reg;
   reg prep_second_reg;
@@ -103,7 +107,7 @@ module bmcd_post_issue (
   reg [BMCD_FREQ_W-1:0] block_freq_reg;
   reg [15:0] block_phase_reg;
   reg block_marker_reg;
-  reg block_flush_reg;
+  reg block_markers_only_reg;
   reg [2:0] block_marker_tick_reg;
   reg [MARKER_W-1:0] block_marker_record_reg;
   reg block_second_reg;
@@ -155,20 +159,23 @@ module bmcd_post_issue (
       held_frame_reg  <= {BMCD_FRAME_W{1'b0}};
       held_index_reg  <= {POST_UNIT_W{1'b0}};
       held_enable_reg <= {POST_LANE_SLOTS{1'b0}};
+      enable_reg      <= {POST_LANE_SLOTS{1'b0}};
     end else begin
       if (take_new) begin
         active_reg    <= 1'b1;
         buffer_reg    <= unit_buffer;
         frame_reg     <= unit_frame;
         index_reg     <= unit_index;
-        remaining_reg <= unit_enable | flush_reg;
+        remaining_reg <= unit_enable | flush_reg | owed_reg;
+        enable_reg    <= unit_enable;
         held_reg      <= 1'b0;
       end else if (take_held) begin
         active_reg    <= 1'b1;
         buffer_reg    <= held_buffer_reg;
         frame_reg     <= held_frame_reg;
         index_reg     <= held_index_reg;
-        remaining_reg <= held_enable_reg | flush_reg;
+        remaining_reg <= held_enable_reg | flush_reg | owed_reg;
+        enable_reg    <= held_enable_reg;
         held_reg      <= 1'b0;
       end else begin
         if (finished) begin
@@ -193,7 +200,10 @@ module bmcd_post_issue (
   assign fetch_start = active_reg & (remaining_reg != {POST_LANE_SLOTS{1'b0}}) & ~fetch1_reg & ~fetch2_reg &
       ~prep_valid_reg & ~prep_write_reg;
 
-  assign next_read = fetch_start;
+  // An erase block reads no next descriptor, so the expiry checks never count it as a read
+  wire erase_fetch = ~enable_reg[fetch_slot] & ~flush_reg[fetch_slot];
+
+  assign next_read = fetch_start & ~erase_fetch;
   assign next_slot = fetch_slot;
 
   wire fetch_clk;
@@ -217,6 +227,8 @@ module bmcd_post_issue (
       control_valid2_reg <= 1'b0;
       flush1_reg         <= 1'b0;
       flush2_reg         <= 1'b0;
+      erase1_reg         <= 1'b0;
+      erase2_reg         <= 1'b0;
     end else begin
       fetch1_reg         <= fetch_start;
       fetch2_reg         <= fetch1_reg;
@@ -228,6 +240,8 @@ module bmcd_post_issue (
       control_valid2_reg <= control_valid1_reg;
       flush1_reg         <= flush_reg[fetch_slot];
       flush2_reg         <= flush1_reg;
+      erase1_reg         <= erase_fetch;
+      erase2_reg         <= erase1_reg;
     end
   end
 
@@ -306,8 +320,10 @@ module bmcd_post_issue (
   always @(posedge control_valid_clk) begin
     if (!rst_n) begin
       control_valid_reg <= {POST_LANE_SLOTS{1'b0}};
+      owed_reg          <= {POST_LANE_SLOTS{1'b0}};
     end else if (prep_write_reg) begin
       control_valid_reg[prep_slot_reg] <= 1'b1;
+      owed_reg[prep_slot_reg]          <= prep_control_reg[CONTROL_PENDING];
     end
   end
 
@@ -323,7 +339,7 @@ module bmcd_post_issue (
       next_data[NEXT_SWITCH_FRAME_LSB+:BMCD_FRAME_W],
       next_data[NEXT_SWITCH_UNIT_LSB+:POST_UNIT_W]
   );
-  wire switch_now = switch_due & ~flush2_reg;
+  wire switch_now = switch_due & ~flush2_reg & ~erase2_reg;
 
   // Flush after a re-lock, the current descriptor first and then the next one
   // Both leave in the same flush block. A second pass would come a unit later,
@@ -350,6 +366,20 @@ module bmcd_post_issue (
 
   wire [BMCD_RATE_W-1:0] flush_rate = flush_current ? control[CONTROL_RATE_LSB+:BMCD_RATE_W] :
       next_data[NEXT_RATE_LSB+:BMCD_RATE_W];
+
+  // Erase an unopened burst once its slot is left out at or after its start
+  wire erase_now = erase2_reg & control[CONTROL_PENDING] & not_before(
+      frame_reg,
+      index_reg,
+      control_desc[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W],
+      control_desc[BMCD_DESC_START_LSB+3+:POST_UNIT_W]
+  );
+  reg [BMCD_DESC_W-1:0] unopened_desc;
+
+  always @(*) begin
+    unopened_desc = control_desc;
+    unopened_desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
+  end
 
   wire [BMCD_DESC_W-1:0] current_desc = switch_now ? next_data[NEXT_DESC_LSB+:BMCD_DESC_W] :
       control[CONTROL_DESC_LSB+:BMCD_DESC_W];
@@ -391,7 +421,7 @@ module bmcd_post_issue (
 
   always @(*) begin
     word_update = word_context;
-    if (flush2_reg) begin
+    if (flush2_reg | erase_now) begin
       word_update[WORD_PENDING] = 1'b0;
       word_update[WORD_RELEASE_TICK_LSB+:BMCD_TICK_W] = {BMCD_TICK_W{1'b0}};
       word_update[WORD_RELEASE_FRAME_LSB+:BMCD_FRAME_W] = {BMCD_FRAME_W{1'b0}};
@@ -402,7 +432,7 @@ module bmcd_post_issue (
       word_update[WORD_FRAME_LSB+:BMCD_FRAME_W] = release_first ? release_frame : boundary_frame;
       word_update[WORD_RELEASE_TICK_LSB+:BMCD_TICK_W] = next_times[TIMES_RELEASE_TICK_LSB+:BMCD_TICK_W];
       word_update[WORD_RELEASE_FRAME_LSB+:BMCD_FRAME_W] = next_times[TIMES_RELEASE_FRAME_LSB+:BMCD_FRAME_W];
-    end else if (word_due) begin
+    end else if (word_due & ~erase2_reg) begin
       word_update[WORD_PENDING] = 1'b0;
     end
   end
@@ -442,16 +472,16 @@ module bmcd_post_issue (
   end
 
   always @(posedge prep_clk) begin
-    prep_rate_reg  <= current_rate;
-    prep_word_reg  <= word_update;
+    prep_rate_reg <= current_rate;
+    prep_word_reg <= word_update;
     prep_close_reg <= switch_now & rate_change;
-    prep_flush_reg <= flush2_reg;
+    prep_markers_only_reg <= flush2_reg | erase2_reg;
     if (switch_now) begin
       prep_word_take_reg <= word_at_once;
       prep_word_tick_reg <= 3'd0;
       prep_freq_reg <= next_freq;
     end else begin
-      prep_word_take_reg <= word_due & ~flush2_reg;
+      prep_word_take_reg <= word_due & ~flush2_reg & ~erase2_reg;
       prep_word_tick_reg <= word_here ? word_tick[2:0] : 3'd0;
       prep_freq_reg <= word_context[WORD_FREQ_LSB+:BMCD_FREQ_W];
     end
@@ -462,6 +492,12 @@ module bmcd_post_issue (
       prep_marker_tick_reg <= 3'd0;
       prep_marker_record_reg <= {flush_rate, flush_desc};
       prep_control_reg <= {marker_frame, marker_tick, 1'b0, current_rate, {BMCD_DESC_W{1'b0}}};
+    end else if (erase2_reg) begin
+      prep_marker_reg <= erase_now;
+      prep_marker_tick_reg <= 3'd0;
+      prep_marker_record_reg <= {current_rate, unopened_desc};
+      prep_control_reg <= erase_now ?
+          {marker_frame, marker_tick, 1'b0, current_rate, {BMCD_DESC_W{1'b0}}} : control;
     end else begin
       prep_marker_reg <= marker_now;
       prep_marker_tick_reg <= marker_here ? marker_tick[2:0] : 3'd0;
@@ -500,7 +536,7 @@ module bmcd_post_issue (
   assign emit_first = block_marker_reg & ~block_marker_done_reg & (tick_reg == block_marker_tick_reg);
   assign emit_second = block_second_reg & block_marker_done_reg & ~block_second_done_reg;
   assign emit_marker = block_valid_reg & (emit_first | emit_second);
-  assign block_end = block_valid_reg & ~emit_marker & ((tick_reg == 3'd7) | block_flush_reg);
+  assign block_end = block_valid_reg & ~emit_marker & ((tick_reg == 3'd7) | block_markers_only_reg);
   assign block_take = prep_valid_reg & ~prep_write_reg & phase_ready_reg & (~block_valid_reg | block_end);
 
   // Clock the block registers only while a block is taken or issued
@@ -551,9 +587,9 @@ module bmcd_post_issue (
         open_reg <= open_reg & unit_enable;
       end else if (take_held) begin
         open_reg <= open_reg & held_enable_reg;
-      end else if (block_take & (prep_flush_reg | prep_close_reg)) begin
+      end else if (block_take & (prep_markers_only_reg | prep_close_reg)) begin
         open_reg[prep_slot_reg] <= 1'b0;
-      end else if (emit_marker & ~block_flush_reg) begin
+      end else if (emit_marker & ~block_markers_only_reg) begin
         open_reg[block_slot_reg] <= 1'b1;
       end
     end
@@ -567,12 +603,12 @@ module bmcd_post_issue (
     block_freq_reg          <= prep_freq_reg;
     block_phase_reg         <= prep_phase_reg;
     block_marker_reg        <= prep_marker_reg;
-    block_flush_reg         <= prep_flush_reg;
+    block_markers_only_reg  <= prep_markers_only_reg;
     block_marker_tick_reg   <= prep_marker_tick_reg;
     block_marker_record_reg <= prep_marker_record_reg;
     block_second_reg        <= prep_second_reg;
     block_second_record_reg <= prep_second_record_reg;
-    block_open_reg          <= open_reg[prep_slot_reg] & ~prep_flush_reg & ~prep_close_reg;
+    block_open_reg          <= open_reg[prep_slot_reg] & ~prep_markers_only_reg & ~prep_close_reg;
   end
 
   // Beat information, two cycles behind the corner-turn read
@@ -583,11 +619,11 @@ module bmcd_post_issue (
     beat = {INFO_W{1'b0}};
     if (block_valid_reg) begin
       beat[INFO_BEAT] = 1'b1;
-      beat[INFO_SAMPLE] = ~emit_marker & ~block_flush_reg & tick_written[tick_slot];
+      beat[INFO_SAMPLE] = ~emit_marker & ~block_markers_only_reg & tick_written[tick_slot];
       beat[INFO_FIRST] = ~block_started_reg;
       beat[INFO_LAST] = block_end;
       beat[INFO_MARKER] = emit_marker;
-      beat[INFO_SEND] = ~block_flush_reg & (block_open_reg | block_marker_done_reg);
+      beat[INFO_SEND] = ~block_markers_only_reg & (block_open_reg | block_marker_done_reg);
       beat[INFO_SATURATED] = tick_saturated[tick_slot];
       beat[INFO_COEF_ERROR] = tick_coef_error[tick_slot];
       beat[INFO_RATE_LSB+:BMCD_RATE_W] = block_rate_reg;
@@ -626,7 +662,7 @@ module bmcd_post_issue (
     settings2_reg <= settings1_reg;
   end
 
-  assign ct_read = block_valid_reg & ~emit_marker & ~block_flush_reg & tick_written[tick_slot];
+  assign ct_read = block_valid_reg & ~emit_marker & ~block_markers_only_reg & tick_written[tick_slot];
   assign ct_buffer = buffer_reg;
   assign ct_address = {tick_reg, block_slot_reg};
   assign beat_info = beat2_reg;
