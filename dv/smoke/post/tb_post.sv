@@ -305,6 +305,7 @@ module tb_post;
   int intake_erased = 0;
   int replaced = 0;
   int expired = 0;
+  int erased_current = 0;
 
   // Directed slot kept forced off, with its descriptors sent at fixed units
   int forced_slot;
@@ -434,6 +435,23 @@ module tb_post;
     next_index[s] = -1;
   endfunction
 
+  // Erase block of a burst that still owes its marker, the descriptor with ERASE added
+  function automatic void erase_current(int s);
+    erase_t e;
+    e.slot = s;
+    e.tag = tag_of(current[s].start);
+    e.rate = 2'(rate_now[s]);
+    e.desc = current[s].desc;
+    e.desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
+    erase_expected.push_back(e);
+    marked[s][current_index[s]] = 1;
+    erased_current++;
+    have_current[s]   = 0;
+    marker_pending[s] = 0;
+    word_pending[s]   = 0;
+    release_time[s]   = 0;
+  endfunction
+
   // Two data bursts at rate code 0 starting at ticks 200 and 600
   function automatic void plan_forced_slot(int s);
     int starts[2] = '{200, 600};
@@ -487,8 +505,14 @@ module tb_post;
         continue;
       end
 
-      // A pending descriptor of a slot left out at or after its start unit expires
+      // A burst owing its marker, or a pending descriptor, of a slot left out at or after its
+      // start unit is erased
       if (!enable[s]) begin
+        if (marker_pending[s] && unit >= current[s].start / 8) begin
+          $display("INFO unit %0d: slot %0d burst of start %0d erased before its marker", unit, s,
+                   current[s].start);
+          erase_current(s);
+        end
         if (next_index[s] >= 0 && unit >= bursts[s][next_index[s]].start / 8) begin
           $display("INFO unit %0d: slot %0d descriptor of start %0d expires", unit, s,
                    bursts[s][next_index[s]].start);
@@ -812,6 +836,16 @@ module tb_post;
       if (forced_slot >= 0) e[forced_slot] = 1'b0;
       unit_enable[u] = e;
     end
+
+    // Enable four bursts of five from the unit of their start to six units past that of their
+    // marker, since a slot left out before the marker erases the burst and one left out after it
+    // closes the burst's samples
+    for (int s = 0; s < 64; s++)
+    if (s != forced_slot)
+      foreach (bursts[s][j])
+      if ($urandom_range(4) != 0)
+        for (int u = bursts[s][j].start / 8; u <= bursts[s][j].marker_tick / 8 + 6; u++)
+        if (u < unit_total) unit_enable[u][s] = 1'b1;
     if (forced_slot >= 0) plan_forced_slot(forced_slot);
     if (expiry_relock) begin
       expiry_relock_unit = bursts[forced_slot][0].start / 8 + 1;
@@ -1002,7 +1036,8 @@ module tb_post;
     $display("MEASURE relock_flush_markers %0d", flush_markers);
     $display("MEASURE erase_markers %0d of %0d, %0d in idle slots", erase_markers, erase_sent,
              erase_in_idle);
-    $display("MEASURE replaced %0d expired %0d", replaced, expired);
+    $display("MEASURE replaced %0d expired %0d erased_before_marker %0d", replaced, expired,
+             erased_current);
     if (forced_slot >= 0 && replaced + expired == 0)
       $fatal(1, "the forced-off slot had no descriptor replaced or expired");
     if (relock_unit >= 0 && flush_markers == 0) $fatal(1, "the re-lock flushed no burst");
