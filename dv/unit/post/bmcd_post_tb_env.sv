@@ -19,6 +19,8 @@ class bmcd_post_env;
   bit reset_low_last;
   int units_done;
   int restarts;
+  // Cycle in which each unit of the stream reaches the lanes
+  longint arrivals[longint];
 
   function new(virtual bmcd_post_tb_if vif, int marker_lead_data, int header_symbols);
     this.vif = vif;
@@ -68,6 +70,7 @@ class bmcd_post_env;
 
     // The unit reaches the lanes two cycles after the first pair of the next one
     unit.arrival = cycle + 2;
+    arrivals[stream.started_unit-1] = unit.arrival;
     model.add_unit(unit);
     units_done++;
     frame_units = cfg.n_ts * cfg.l_ts;
@@ -308,6 +311,73 @@ class bmcd_post_env;
     $display("MEASURE erasures_after_own_beats %0d of %0d", waited, gen.erased_list.size());
   endfunction
 
+  // Each burst forced off between its switch and its marker leaves once as an erasure, in the block
+  // of the unit that the plan and the enables give, so between 39 cycles after that unit reaches
+  // the lanes and 39 cycles after the next one does. A burst forced off only before its start gets
+  // its own marker and no erasure.
+  function void check_forced();
+    longint unit;
+    longint seen;
+    longint earliest;
+    longint latest;
+    int lane;
+    int count;
+    foreach (gen.forced_list[i]) begin
+      unit  = gen.forced_units[i];
+      lane  = gen.forced_list[i].slot / (BMCD_SLOTS / 2);
+      count = 0;
+      seen  = -1;
+      foreach (scoreboard.erasures_seen[j])
+      if (is_erasure_of(
+              gen.forced_list[i], scoreboard.erasures_seen[j], scoreboard.erasure_lanes[j]
+          )) begin
+        count++;
+        seen = scoreboard.erasure_cycles[j];
+      end
+      if (count != 1 || !arrivals.exists(unit) || !arrivals.exists(unit + 1)) begin
+        scoreboard.fail($sformatf(
+                        "%s left %0d erasures, expected one in unit %0d",
+                        gen.forced_list[i].describe(),
+                        count,
+                        unit
+                        ));
+        continue;
+      end
+      earliest = arrivals[unit] + 39;
+      latest   = arrivals[unit+1] + 38;
+      $display(
+          "MEASURE forced slot %0d start unit %0d erased in cycle %0d, unit %0d spans %0d to %0d",
+          gen.forced_list[i].slot, gen.start_unit(gen.forced_list[i]), seen, unit, earliest,
+          latest);
+      if (seen < earliest || seen > latest)
+        scoreboard.fail($sformatf(
+                        "%s erased in cycle %0d, outside unit %0d (%0d to %0d)",
+                        gen.forced_list[i].describe(),
+                        seen,
+                        unit,
+                        earliest,
+                        latest
+                        ));
+    end
+    foreach (gen.released_list[i]) begin
+      count = 0;
+      foreach (scoreboard.erasures_seen[j])
+      if (is_erasure_of(
+              gen.released_list[i], scoreboard.erasures_seen[j], scoreboard.erasure_lanes[j]
+          ))
+        count++;
+      if (count != 0 || gen.released_list[i].markers != 1)
+        scoreboard.fail($sformatf(
+                        "%s released before its start has %0d markers and %0d erasures",
+                        gen.released_list[i].describe(),
+                        gen.released_list[i].markers,
+                        count
+                        ));
+    end
+    $display("MEASURE forced_erasures %0d not placed by the model %0d", gen.forced_list.size(),
+             scoreboard.unplaced_forced);
+  endfunction
+
   function void report();
     int marked;
     int complete;
@@ -352,6 +422,7 @@ class bmcd_post_env;
              monitor.erase_peak[1]);
     if (cfg.mode == "equeue") check_erasure_queue();
     if (cfg.mode == "eidle" || cfg.mode == "ebusy") check_erasure_cycles();
+    if (cfg.mode == "forced") check_forced();
     if (scoreboard.compared[0] + scoreboard.compared[1] == 0)
       scoreboard.fail("no beat was compared");
     if (cfg.inject > 0) begin

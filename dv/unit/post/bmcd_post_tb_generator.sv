@@ -78,6 +78,11 @@ class bmcd_post_generator;
   int erasure_offsets[$];
   bmcd_post_burst hold_list[$];
   bmcd_post_burst erased_list[$];
+  // Forced-off test: bursts left out between their switch and their marker, with the unit in
+  // which each must be erased, and bursts left out only before their start
+  bmcd_post_burst forced_list[$];
+  longint forced_units[$];
+  bmcd_post_burst released_list[$];
 
   function new(bmcd_post_config cfg, bmcd_post_random rng);
     this.cfg = cfg;
@@ -361,6 +366,68 @@ class bmcd_post_generator;
     erasure_unit = longint'(cfg.l_ts) * time_slot + cfg.l_ts / 2;
   endfunction
 
+  // Units of a burst's switch, start and marker
+  function longint switch_unit(bmcd_post_burst burst);
+    return (burst.start - open_ticks(burst.kind, burst.effective_rate())) / BMCD_UNIT_TICKS;
+  endfunction
+
+  function longint start_unit(bmcd_post_burst burst);
+    return burst.start / BMCD_UNIT_TICKS;
+  endfunction
+
+  function longint marker_unit(bmcd_post_burst burst);
+    return (burst.start + chain_delay(burst.effective_rate()) -
+            marker_lead(burst.kind) * burst.symbol_ticks()) / BMCD_UNIT_TICKS;
+  endfunction
+
+  // Burst outside the plan's accounting, enabled for a span of units only
+  function bmcd_post_burst add_forced(int slot, int time_slot, int kind, int rate, longint first,
+                                      longint last, longint erase_unit);
+    bmcd_post_burst burst;
+    burst = make_burst(slot, time_slot, kind, rate, capacity(rate));
+    issue_list[time_slot].push_back(burst);
+    for (longint unit = first; unit <= last; unit++) begin
+      if (!enables.exists(unit)) enables[unit] = '0;
+      enables[unit][slot] = 1'b1;
+    end
+    forced_list.push_back(burst);
+    forced_units.push_back(erase_unit);
+    return burst;
+  endfunction
+
+  // Random traffic in the other slots. Slot 31 gets a data burst forced off from the unit after its
+  // switch, and slot 63 a synchronization burst forced off from the unit after its start, before
+  // its marker. Being last in their lanes, their erase blocks delay no other block. Slot 30 gets a
+  // data burst forced off from the unit after its switch to the one before its start, with no
+  // later block of the lane in those units.
+  function void plan_forced();
+    bmcd_post_burst burst;
+    longint first;
+    longint last;
+    forced_list.delete();
+    forced_units.delete();
+    released_list.delete();
+    for (int s = 0; s < BMCD_SLOTS; s++)
+    if (s < POST_LANE_SLOTS - 2 || (s >= POST_LANE_SLOTS && s != BMCD_SLOTS - 1))
+      plan_slot(s, cfg.empty_pct, -1, first_ts + 1);
+
+    burst = make_burst(POST_LANE_SLOTS - 1, first_ts + 1, BMCD_TYPE_DATA, 0, 1);
+    first = switch_unit(burst);
+    void'(add_forced(
+        POST_LANE_SLOTS - 1, first_ts + 1, BMCD_TYPE_DATA, 0, first, first, start_unit(burst)
+    ));
+
+    burst = make_burst(BMCD_SLOTS - 1, first_ts + 1, BMCD_TYPE_SYNC, 2, 1);
+    first = switch_unit(burst);
+    last  = start_unit(burst);
+    void'(add_forced(BMCD_SLOTS - 1, first_ts + 1, BMCD_TYPE_SYNC, 2, first, last, last + 1));
+
+    burst = add_burst(POST_LANE_SLOTS - 2, first_ts + 3, BMCD_TYPE_DATA, 0, capacity(0));
+    for (longint unit = switch_unit(burst) + 1; unit < start_unit(burst); unit++)
+    enables[unit][POST_LANE_SLOTS-2] = 1'b0;
+    released_list.push_back(burst);
+  endfunction
+
   function bit is_pair_slot(int slot);
     foreach (pairs[i]) if (pairs[i].old_burst.slot == slot) return 1;
     return 0;
@@ -405,6 +472,7 @@ class bmcd_post_generator;
       "equeue": plan_erasure_queue(HOLD_COUNT);
       "eidle": plan_erasure_idle();
       "ebusy": plan_erasure_busy();
+      "forced": plan_forced();
       default: for (int s = 0; s < BMCD_SLOTS; s++) plan_slot(s, cfg.empty_pct, -1, first_ts + 1);
     endcase
 

@@ -21,6 +21,8 @@ class bmcd_post_scoreboard;
   int erasure_lanes[$];
   longint erasure_cycles[$];
   bit lane_busy[2][longint];
+  // Erasures of forced-off bursts that the model placed in no cycle, judged from the plan instead
+  int unplaced_forced;
 
   function new(bmcd_post_generator gen);
     this.gen = gen;
@@ -35,6 +37,22 @@ class bmcd_post_scoreboard;
     order_steps_back = 0;
     dropped_by_reset = 0;
     max_errors = 10;
+    unplaced_forced = 0;
+  endfunction
+
+  // An erasure marker of a burst that the forced-off test expects to be erased before its marker
+  function bit is_forced_erasure(bmcd_post_beat beat);
+    bit [BMCD_DESC_W-1:0] mask;
+    mask = '1;
+    mask[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b0;
+    mask[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_COEF_ERROR] = 1'b0;
+    if (!is_erasure(beat)) return 0;
+    foreach (gen.forced_list[i])
+    if (beat.slot == gen.forced_list[i].slot && beat.tag == gen.tag_of(
+            gen.forced_list[i].start
+        ) && (beat.desc & mask) == (gen.forced_list[i].desc & mask))
+      return 1;
+    return 0;
   endfunction
 
   static function bit is_erasure(bmcd_post_beat beat);
@@ -99,6 +117,12 @@ class bmcd_post_scoreboard;
       erasure_cycles.push_back(cycle);
     end
     if (!due[lane].exists(cycle)) begin
+      if (is_forced_erasure(beat)) begin
+        $display("INFO cycle %0d lane %0d: the model places no %s, judged from the plan", cycle,
+                 lane, beat.describe());
+        unplaced_forced++;
+        return;
+      end
       fail($sformatf("cycle %0d lane %0d: unexpected %s", cycle, lane, beat.describe()));
       return;
     end
