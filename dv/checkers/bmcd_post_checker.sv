@@ -216,4 +216,95 @@ module bmcd_post_checker (
     end
   end
 
+  // A burst that owes its opening marker is erased in the first unit, at or after the unit
+  // holding its start, that leaves its slot out, so no lane carries such a debt past that unit
+  logic [1:0] lane_write;
+  logic [4:0] lane_write_slot[2];
+  localparam int MARKER_OWED_BIT = BMCD_DESC_W + BMCD_RATE_W;
+  logic [MARKER_OWED_BIT:0] lane_control[2];
+  logic [1:0] lane_take;
+  logic [31:0] lane_enable[2];
+  logic [7:0] lane_frame[2];
+  logic [14:0] lane_unit[2];
+  logic [31:0] lane_owed[2];
+  logic [31:0] lane_due[2];
+  logic [7:0] start_frame[2][32];
+  logic [14:0] start_unit[2][32];
+  logic [31:0] due_reg[2];
+  logic [1:0] taken_reg;
+  logic [1:0] due_valid_reg;
+
+  assign lane_write = {lane1.issue.prep_write_reg, lane0.issue.prep_write_reg};
+  assign lane_write_slot[0] = lane0.issue.prep_slot_reg;
+  assign lane_write_slot[1] = lane1.issue.prep_slot_reg;
+  assign lane_control[0] = lane0.issue.prep_control_reg[MARKER_OWED_BIT:0];
+  assign lane_control[1] = lane1.issue.prep_control_reg[MARKER_OWED_BIT:0];
+  assign lane_take = {
+    lane1.issue.take_new || lane1.issue.take_held, lane0.issue.take_new || lane0.issue.take_held
+  };
+  assign lane_enable[0] = lane0.issue.enable_reg;
+  assign lane_enable[1] = lane1.issue.enable_reg;
+  assign lane_frame[0] = lane0.issue.frame_reg;
+  assign lane_frame[1] = lane1.issue.frame_reg;
+  assign lane_unit[0] = lane0.issue.index_reg;
+  assign lane_unit[1] = lane1.issue.index_reg;
+
+  function automatic bit unit_reached(logic [7:0] frame, logic [14:0] unit, logic [7:0] limit_frame,
+                                      logic [14:0] limit_unit);
+    logic [7:0] difference;
+    difference = frame - limit_frame;
+    return (difference == 8'd0) ? unit >= limit_unit : !difference[7];
+  endfunction
+
+  always_comb
+    for (int l = 0; l < 2; l++)
+      for (int s = 0; s < 32; s++)
+        lane_due[l][s] = lane_owed[l][s] && !lane_enable[l][s] &&
+            unit_reached(lane_frame[l], lane_unit[l], start_frame[l][s], start_unit[l][s]);
+
+  // Follow the marker debt and start of each slot from the lane's context writes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane_owed[0] <= '0;
+      lane_owed[1] <= '0;
+      taken_reg <= '0;
+      due_valid_reg <= '0;
+    end else begin
+      taken_reg <= lane_take;
+      for (int l = 0; l < 2; l++) begin
+        if (lane_write[l]) begin
+          lane_owed[l][lane_write_slot[l]]   <= lane_control[l][MARKER_OWED_BIT];
+          start_frame[l][lane_write_slot[l]] <= lane_control[l][BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W];
+          start_unit[l][lane_write_slot[l]]  <= lane_control[l][BMCD_DESC_START_LSB+3+:15];
+        end
+        if (taken_reg[l]) begin
+          due_reg[l] <= lane_due[l];
+          due_valid_reg[l] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  erased_before_next_unit_lane0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taken_reg[0] && due_valid_reg[0] |-> (due_reg[0] & lane_owed[0]) == '0)
+  else
+    $error(
+        "lane 0 slots %h still owe the marker of a burst left out after its start",
+        due_reg[0] & lane_owed[0]
+    );
+
+  erased_before_next_unit_lane1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taken_reg[1] && due_valid_reg[1] |-> (due_reg[1] & lane_owed[1]) == '0)
+  else
+    $error(
+        "lane 1 slots %h still owe the marker of a burst left out after its start",
+        due_reg[1] & lane_owed[1]
+    );
+
+  burst_erased_before_marker :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      taken_reg != 2'b00 && (lane_due[0] | lane_due[1]) != '0);
+
 endmodule
