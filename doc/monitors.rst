@@ -15,13 +15,16 @@ The bound on the RMS timing error of one burst of ``m`` pattern symbols at ``Es/
 Measurement
 -----------
 
-A context takes the samples of its slot and numbers them by their position ``n`` in half symbols from the burst's first on-time sample. For a sample with tag ``(f, t)``, a burst that starts at ``(f_b, b)`` with rate code ``r``, and the frame length ``F`` (``cfg_frame_ticks``):
+A context takes the samples of its slot and numbers them by their position ``n`` in half symbols from the burst's first on-time sample. For a sample with tag ``(f, t)`` and a burst that starts at ``(f_b, b)`` with rate code ``r``, the distance ``d`` in ticks uses the frame lengths ``F_g`` of the time base description:
 
 .. code-block:: text
 
-   w = 0 if f = f_b,  -1 if f = (f_b - 1) mod 256,  +1 if f = (f_b + 1) mod 256
-   n = (t - b + w F) >> r
+   d = t - b                    if f = f_b
+   d = t - b - F_(f_b - 1)      if f = (f_b - 1) mod 256
+   d = t - b + F_(f_b)          if f = (f_b + 1) mod 256
+   n = d >> r
 
+A context takes both lengths when its burst's opening marker loads it.
 A sample whose frame is none of the three is ignored. The measured region of a burst of ``len`` symbols starts at symbol ``s0`` and holds ``m`` symbols. It is split into halves of ``h = m >> 1`` and ``m - h`` symbols.
 
 .. list-table:: Measured region
@@ -458,7 +461,7 @@ Ports
      input                    s0_coef_error, s1_coef_error
      input  [BMCD_DESC_W-1:0] s0_desc, s1_desc
      input                    frame_relock                from bmcd_plan
-     input  [17:0]            cfg_frame_ticks             F = 8 N_TS L_TS
+     input  [71:0]            frame_lengths               from bmcd_plan, F_g in bits 18 (g mod 4) + 17 : 18 (g mod 4)
      input  [15:0]            cfg_signal_level
      input  [5:0]             cfg_uw_threshold
      output                   m_meas_valid                to bmcd_rpt

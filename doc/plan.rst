@@ -42,7 +42,9 @@ The time base keeps, for the sample at the beam port, the cycle within the tick 
 
 ``frame_start`` pulses for one cycle one cycle after every frame start, whether the frame was started by an on-time strobe, by the flywheel after a missing strobe, by a re-lock or by the first strobe after reset. ``frame_number`` holds the number of the frame that starts while ``frame_start`` is high, and it keeps the current frame number between pulses.
 
-The frame settings ``N_TS`` and ``L_TS`` are double-buffered together with the plan. You write them in ``FRAME_CFG`` alongside the shadow bank, they are checked with it, and they take effect at the frame start at which the plan becomes active. After reset the active settings are the reset values of ``FRAME_CFG``.
+The frame settings ``N_TS`` and ``L_TS`` are double-buffered together with the plan. You write them in ``FRAME_CFG`` alongside the shadow bank, they are checked with it, and they take effect at the frame start at which the plan becomes active. A frame therefore keeps one length ``F_f`` from its start to its end, and post and the monitors wrap every tag with the length of the frame it belongs to, as the time base description states. After reset the active settings are the reset values of ``FRAME_CFG``.
+
+Plan drives the lengths of the frames in flight on ``frame_lengths``. Entry ``i`` (bits ``18 i + 17`` to ``18 i``) holds ``F_g`` of the frame ``g`` with ``g mod 4 = i``, for the frame in progress ``f``, the two frames before it and frame ``f + 1``. The entry of frame ``f + 1`` holds the length that the next frame start will load, which is that of the committed settings once a commit has been taken and that of the active settings otherwise. A commit is taken at the cutoff, where the issue of the next frame's time slot 0 begins, so the length of a frame is known before any of its descriptors is issued. With the frame start in cycle ``s`` as the time base names it, the entries of frames ``f`` and ``f + 1`` take their values in cycle ``s + 2``. With the cutoff in cycle ``K`` and a commit taken there, the entry of frame ``f + 1`` takes the new length in cycle ``K + 3``, three cycles before the first descriptor of that issue. Before the first strobe after reset every entry reads zero, and no tag refers to a frame before frame 0.
 
 Until the first strobe after reset the time base is unlocked. No tick is taken, no descriptor is issued and every slot enable is low. The first strobe starts frame 0. If a commit has passed its check by then, frame 0 already runs at that commit's ``N_TS`` and ``L_TS``, and the plan itself follows at frame 1. Otherwise frame 0 runs at the reset values of ``FRAME_CFG``. Commit your first plan and wait for ``PASSED`` before you start the strobe, because a frame longer than the strobe period is cut by every strobe before its cutoff and no commit is ever taken. The strobe rules of the time base description then apply, and each missing, early and late strobe is counted and raises its interrupt. A missing strobe starts the next frame on time (flywheel), so the issue schedule does not change.
 
@@ -289,10 +291,10 @@ Ports
      - 1
      - out
      - One-cycle pulse one cycle after every unit start of the time base, to the demodulator
-   * - ``frame_ticks``
-     - 18
+   * - ``frame_lengths``
+     - 72
      - out
-     - ``8 N_TS L_TS`` of the active settings, registered, to post
+     - Lengths of frames ``f - 2`` to ``f + 1`` by frame number modulo 4, to post and ``bmcd_tmon``
    * - ``plan_slot_enable``
      - 64
      - out
@@ -350,6 +352,8 @@ Plan clocks each group of registers through ``bmcd_clock_gate`` only in the cycl
      - At issue points and re-locks, while reads are made or in flight, while an erasure run is paced, and in the cycle after a descriptor or ``frame_relock``
    * - Time base above the cycle within the tick, frame settings, event positions
      - In the last cycle of every tick, in the cycle after it and in every strobe cycle
+   * - Frame lengths
+     - In the cycle after every frame start and when a commit is taken or its swap ends
    * - Enable state of one slot
      - At unit starts, at re-locks and when a descriptor of that slot is written
 

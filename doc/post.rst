@@ -3,7 +3,7 @@ Slot processing
 
 ``bmcd_post`` turns the FFT output into one matched-filtered stream per slot. It writes every tick into a corner-turn buffer by bin, and two lanes then process the slots in blocks of 8 ticks. Lane 0 serves slots 0 to 31 and lane 1 serves slots 32 to 63. Within a lane a sample passes the phase rotator, halfband 1 (HB1), halfband 2 (HB2) and the root-raised-cosine matched filter (RRC). A slot at rate code 0 uses the RRC only, rate code 1 adds HB1 and rate code 2 adds both halfbands. Every output carries a corrected tag, so downstream units never infer time from arrival order.
 
-In this page ``rnd(a, s)`` and ``satN(a)`` are as defined for the channelizer. I and Q are processed alike unless stated. A tick is named by its raw tag ``(f, n)`` from the FFT stream, frame ``f`` and tick ``n`` within the frame, and ``F`` is the frame length in ticks (``cfg_frame_ticks``).
+In this page ``rnd(a, s)`` and ``satN(a)`` are as defined for the channelizer. I and Q are processed alike unless stated. A tick is named by its raw tag ``(f, n)`` from the FFT stream, frame ``f`` and tick ``n`` within the frame. ``F_f`` is the length of frame ``f`` in ticks, and tags cross a frame edge as the time base description states in Frame length.
 
 Ports
 -----
@@ -39,10 +39,10 @@ Ports
      - 64
      - in
      - Slots to process in the coming unit
-   * - ``cfg_frame_ticks``
-     - 18
+   * - ``frame_lengths``
+     - 72
      - in
-     - ``F = 8 * N_TS * L_TS``
+     - ``F_g`` in bits ``18 (g mod 4) + 17`` to ``18 (g mod 4)``, from ``bmcd_plan``
    * - ``term_req``, ``term_index``, ``term_freq``, ``term_error``
      - 1, 12, 16, 1
      - out, out, in, in
@@ -234,7 +234,7 @@ An RRC output computed when the newest input came from raw tick ``(f, n)`` gets 
    D_1 = 12 + (2 K1 - 1) + 4 S
    D_2 = 12 + (2 K1 - 1) + 2 (2 K2 - 1) + 8 S
 
-If ``n < D_r`` the tick becomes ``n - D_r + F`` and the frame ``(f - 1) mod 256``. The output's ``on_time`` is set when the corrected tick is a multiple of 2, 4 or 8 for rate code 0, 1 or 2. Its ``saturated`` and ``coef_error`` are the marks of raw tick ``(f, n)``, and ``rate`` is the block's rate. ``desc`` is zero on samples.
+If ``n < D_r`` the tick becomes ``n - D_r + F_(f-1)`` and the frame ``(f - 1) mod 256``, so an output keeps the length of the frame it falls in when the frame after it is longer or shorter. The output's ``on_time`` is set when the corrected tick is a multiple of 2, 4 or 8 for rate code 0, 1 or 2. Its ``saturated`` and ``coef_error`` are the marks of raw tick ``(f, n)``, and ``rate`` is the block's rate. ``desc`` is zero on samples.
 
 Within a lane, beats leave in the order of their blocks, and within a block in tick order, with the block's marker (if any) just before the first sample it precedes. A slot is open from its marker until the first unit in which ``slot_enable`` for it is clear, or until a switch that changes its rate. Samples of a slot that is not open are dropped, so a slot's stream starts with a marker. Because the new rate's chain delay differs, closing the slot at a rate change keeps every slot's samples in strictly increasing tag order. The first sample after the new marker has the tag ``(f, b) - M T_r``, which is later than any old-rate sample sent before the switch.
 
@@ -252,7 +252,7 @@ For a burst with start ``(f, b)``, rate ``r``, symbol length ``T_r`` of 2, 4 or 
    switch tick  Q = (f, b) - (M T_r + F_r - 12)
    marker tick  R = (f, b) + (D_r - M T_r)
 
-Both borrow from or carry into the frame number with ``F`` as above. At the start of every block the lane compares the unit tag ``(f_U, u)`` with these times, where a frame difference is taken modulo 256 as a signed number.
+``Q`` borrows from frame ``f - 1`` with ``F_(f-1)``, and ``R`` carries into frame ``f + 1`` with ``F_f``. Post takes both lengths when the descriptor arrives, and plan has fixed them by then, also for a descriptor of the next frame's time slot 0 that is issued before that frame starts. At the start of every block the lane compares the unit tag ``(f_U, u)`` with these times, where a frame difference is taken modulo 256 as a signed number.
 
 1. If the slot's next descriptor is pending, the unit is not earlier than the unit holding ``Q``, and the slot owes neither a marker nor a frequency word from an earlier block, the next descriptor becomes current. The slot's rate becomes ``r`` (the slot closes if that changes the rate), the marker becomes pending and the word is scheduled as below.
 2. Otherwise, if a word is pending and the unit is not earlier than the unit holding ``W``, the block takes the word from tick position ``W mod 8`` when ``W`` lies in this unit, and from beat 0 when ``W`` has already passed. Rule 2 never applies in the block in which rule 1 switched, so when ``W`` lies in the switch unit itself the switch block keeps the old word throughout, and the slot's next block takes the new word from beat 0.
@@ -266,6 +266,8 @@ Two more times are derived for every burst, the boundary ``B`` half a symbol ahe
 
    boundary  B = (f, b) + 12 - T_r / 2
    release   E = (f, b) + (H + len - 1) T_r + T_r / 2 + D_r
+
+Both carry into frame ``f + 1`` with ``F_f``, as ``R`` does.
 
 The descriptor's length counts data symbols only. A data burst in build A sends its 56-symbol preamble and unique word ahead of them, so ``H`` is 56 for data bursts when ``BUILD_A`` is 1, and 0 for every other burst. The last symbol on the air is then ``e = (f, b) + (H + len - 1) T_r``, so the word of a preamble burst is held until its last data symbol has been filtered, or until the next burst's boundary if that comes first.
 
@@ -313,7 +315,7 @@ Note that acquisition monitors and build A take samples up to 8 or 4 symbols bey
 
 The marker's ``tag`` is ``(f, b)``, its ``rate`` is ``r`` (after the reserved code is mapped) and its ``desc`` is the descriptor. Its ``data``, ``on_time``, ``saturated`` and ``coef_error`` are zero. The sample after a marker placed by tick position has the corrected tag ``(f, b) - M T_r``, so the marker leads the first on-time sample by ``M`` symbols, and every output from that sample on is filtered entirely at rate ``r``.
 
-A descriptor must reach post at least 8 cycles before post receives the first bin pair of the unit after the one holding its ``Q``. The frame must be long enough that each time lies at most one frame away, which holds when ``F`` exceeds ``M T_r + F_r - 12`` and ``D_r`` at every rate. With the current filters (``D_2 = 99``) that is 140 ticks at rate code 2, so ``N_TS * L_TS`` must be at least 18. The release tick ``b + (H + len - 1) T_r + T_r / 2 + D_r`` must also be less than ``2 F``, which holds for every burst that fits its time slot.
+A descriptor must reach post at least 8 cycles before post receives the first bin pair of the unit after the one holding its ``Q``. Every frame must be long enough that each time lies at most one frame edge away, which holds when every frame length exceeds ``M T_r + F_r - 12`` and ``D_r`` at every rate. With the current filters (``D_2 = 99``) that is 140 ticks at rate code 2, so ``N_TS * L_TS`` must be at least 18. The release tick ``b + (H + len - 1) T_r + T_r / 2 + D_r`` must also be less than ``F_f + F_(f+1)``, which holds for every burst that fits its time slot.
 
 Rate changes
 ------------

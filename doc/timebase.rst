@@ -39,6 +39,27 @@ Ticks and tags
 
 Tick ``n`` of a frame (``n`` counted from 0 at frame start) is taken when the beam sample with index ``m_n = 40 n + 31`` has arrived. That sample is the newest one in the tick's filter window. Each tick carries a tag of 26 bits, the frame number modulo 256 in bits 25 to 18 and ``n`` in bits 17 to 0, together with the saturation mark of `Beam input`. The frame number increments at every frame start, including a start caused by a re-lock.
 
+Frame length
+------------
+
+The length of frame ``f`` in ticks is ``F_f = 8 * N_TS * L_TS`` with the settings that the frame runs with. It is fixed when the frame starts, and a frame cut short by a re-lock keeps the length of its settings. Frames can differ in length only where a commit changes ``N_TS`` or ``L_TS`` (see the plan description, Time base).
+
+Every unit that moves a tag by a number of ticks, or measures the distance between two tags, crosses a frame edge with the length of the frame before that edge. Moving tick ``n`` of frame ``f`` by ``d`` ticks gives:
+
+.. list-table:: Tag arithmetic across a frame edge
+   :header-rows: 1
+
+   * - Condition
+     - Result
+   * - ``0 <= n + d < F_f``
+     - Tick ``n + d`` of frame ``f``
+   * - ``n + d < 0``
+     - Tick ``n + d + F_(f-1)`` of frame ``(f - 1) mod 256``
+   * - ``n + d >= F_f``
+     - Tick ``n + d - F_f`` of frame ``(f + 1) mod 256``
+
+Every tag and time in the block lies at most one frame edge away from the tag it is derived from. The distance from tick ``b`` of frame ``f`` to tick ``t`` of frame ``f + 1`` is therefore ``t - b + F_f``, and to tick ``t`` of frame ``f - 1`` it is ``t - b - F_(f-1)``. So a tag keeps the length of the frame it belongs to, also when the frame after it is longer or shorter, and a commit that changes the frame length moves no tag or time of the frames before the change.
+
 Chain delay and symbol epoch
 ----------------------------
 
