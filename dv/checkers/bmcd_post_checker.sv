@@ -15,7 +15,7 @@ module bmcd_post_checker (
     input logic        m0_marker,
     input logic [ 5:0] m0_slot,
     input logic [25:0] m0_tag,
-    input logic [17:0] cfg_frame_ticks,
+    input logic [71:0] frame_lengths,
     input logic        m1_valid,
     input logic        m1_marker,
     input logic [ 5:0] m1_slot,
@@ -41,12 +41,38 @@ module bmcd_post_checker (
   quiet_in_reset :
   assert property (@(posedge clk) !rst_n |=> !m0_valid && !m1_valid && !term_req && !phase_req);
 
-  // Output tags stay inside the frame
+  // Output tags stay inside the length of their own frame
+  function automatic logic [17:0] length_of(logic [25:0] tag);
+    return frame_lengths[tag[19:18]*18+:18];
+  endfunction
+
   lane0_tag_range :
-  assert property (@(posedge clk) disable iff (!rst_n) m0_valid && !m0_marker |-> m0_tag[17:0] < cfg_frame_ticks);
+  assert property (@(posedge clk) disable iff (!rst_n) m0_valid && !m0_marker |-> m0_tag[17:0] < length_of(
+      m0_tag
+  ))
+  else
+    $error(
+        "slot %0d sample tag %h lies beyond its frame length %0d",
+        m0_slot,
+        m0_tag,
+        length_of(
+            m0_tag
+        )
+    );
 
   lane1_tag_range :
-  assert property (@(posedge clk) disable iff (!rst_n) m1_valid && !m1_marker |-> m1_tag[17:0] < cfg_frame_ticks);
+  assert property (@(posedge clk) disable iff (!rst_n) m1_valid && !m1_marker |-> m1_tag[17:0] < length_of(
+      m1_tag
+  ))
+  else
+    $error(
+        "slot %0d sample tag %h lies beyond its frame length %0d",
+        m1_slot,
+        m1_tag,
+        length_of(
+            m1_tag
+        )
+    );
 
   // Lookups are always addressed
   phase_known :
@@ -176,20 +202,16 @@ module bmcd_post_checker (
   cover property (@(posedge clk) disable iff (!rst_n) intake.expire);
 
   // Samples of a slot leave in tag order, except around a re-lock
-  longint last_tag[64];
+  // Tags are ordered by frame first, so frames of different lengths compare alike.
+  logic [25:0] last_tag[64];
   bit have_last[64];
   int relock_quiet;
 
-  function automatic longint tag_value(logic [25:0] tag);
-    return longint'(tag[25:18]) * cfg_frame_ticks + tag[17:0];
-  endfunction
-
-  function automatic bit steps_back(longint value, longint last);
-    longint period;
-    longint difference;
-    period = 256 * longint'(cfg_frame_ticks);
-    difference = ((value - last) % period + period) % period;
-    return difference == 0 || difference >= period / 2;
+  function automatic bit steps_back(logic [25:0] tag, logic [25:0] last);
+    logic [7:0] frames;
+    frames = tag[25:18] - last[25:18];
+    if (frames == 8'd0) return tag[17:0] <= last[17:0];
+    return frames[7];
   endfunction
 
   always_ff @(posedge clk) begin
@@ -200,18 +222,18 @@ module bmcd_post_checker (
       if (m0_valid && !m0_marker) begin
         if (have_last[m0_slot])
           samples_in_order_lane0 :
-          assert (!steps_back(tag_value(m0_tag), last_tag[m0_slot]))
+          assert (!steps_back(m0_tag, last_tag[m0_slot]))
           else $error("slot %0d sample tag %h is not after the previous one", m0_slot, m0_tag);
         have_last[m0_slot] <= 1'b1;
-        last_tag[m0_slot]  <= tag_value(m0_tag);
+        last_tag[m0_slot]  <= m0_tag;
       end
       if (m1_valid && !m1_marker) begin
         if (have_last[m1_slot])
           samples_in_order_lane1 :
-          assert (!steps_back(tag_value(m1_tag), last_tag[m1_slot]))
+          assert (!steps_back(m1_tag, last_tag[m1_slot]))
           else $error("slot %0d sample tag %h is not after the previous one", m1_slot, m1_tag);
         have_last[m1_slot] <= 1'b1;
-        last_tag[m1_slot]  <= tag_value(m1_tag);
+        last_tag[m1_slot]  <= m1_tag;
       end
     end
   end

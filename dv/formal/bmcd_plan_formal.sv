@@ -30,7 +30,7 @@ module bmcd_plan_formal (
       .frame_start          (),
       .frame_number         (),
       .unit_start           (),
-      .frame_ticks          (),
+      .frame_lengths        (),
       .plan_slot_enable     (),
       .cfg_n_ts             (cfg_n_ts),
       .cfg_l_ts             (cfg_l_ts),

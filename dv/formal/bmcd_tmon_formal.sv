@@ -52,7 +52,7 @@ module bmcd_tmon_formal (
       .s1_coef_error        (1'b0),
       .s1_desc              (s1_desc),
       .frame_relock         (frame_relock),
-      .cfg_frame_ticks      (cfg_frame_ticks),
+      .frame_lengths        ({4{cfg_frame_ticks}}),
       .cfg_signal_level     (cfg_signal_level),
       .cfg_uw_threshold     (cfg_uw_threshold),
       .m_meas_valid         (),

@@ -14,7 +14,7 @@ module bmcd_plan #(
     output wire        frame_start,
     output wire [ 7:0] frame_number,
     output wire        unit_start,
-    output reg  [17:0] frame_ticks,
+    output wire [71:0] frame_lengths,
     output wire [63:0] plan_slot_enable,
     output wire [63:0] plan_slot_enable_early,
     input  wire [ 5:0] cfg_n_ts,
@@ -125,7 +125,8 @@ module bmcd_plan #(
       .event_cutoff_reg     (cutoff),
       .event_frame_reg      (event_frame),
       .event_ts_reg         (event_ts),
-      .event_abs_unit_reg   (event_abs_unit)
+      .event_abs_unit_reg   (event_abs_unit),
+      .frame_lengths        (frame_lengths)
   );
 
   // Descriptor issue
@@ -248,17 +249,6 @@ module bmcd_plan #(
         taken_reg   <= 1'b0;
         shadow_bank <= ~shadow_bank;
       end
-    end
-  end
-
-  // Frame length of the active settings
-  wire [14:0] frame_units = n_ts * l_ts;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      frame_ticks <= {BMCD_TICK_W{1'b0}};
-    end else begin
-      frame_ticks <= {frame_units, 3'b000};
     end
   end
 

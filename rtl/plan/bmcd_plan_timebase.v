@@ -31,7 +31,8 @@ module bmcd_plan_timebase #(
     output reg         event_cutoff_reg,
     output reg  [ 7:0] event_frame_reg,
     output reg  [ 4:0] event_ts_reg,
-    output reg  [12:0] event_abs_unit_reg
+    output reg  [12:0] event_abs_unit_reg,
+    output wire [71:0] frame_lengths
 );
 
   `include "bmcd_defs.vh"
@@ -226,6 +227,56 @@ module bmcd_plan_timebase #(
           ({1'b0, ts} == n_ts_reg - 1'b1);
     end
   end
+
+  // Lengths of the frames in flight, by frame number modulo 4
+  // The entry after the frame in progress follows a taken commit at once,
+  // because the descriptors of that frame's time slot 0 leave before it starts.
+  localparam integer LENGTH_INDEX_W = 2;
+  wire [BMCD_TICK_W-4:0] active_units = n_ts_reg * l_ts_reg;
+  wire [BMCD_TICK_W-4:0] swap_units = swap_n_ts * swap_l_ts;
+  wire [BMCD_TICK_W-1:0] active_length = {active_units, 3'b000};
+  wire [BMCD_TICK_W-1:0] next_length = settings_swap ? {swap_units, 3'b000} : active_length;
+  wire [LENGTH_INDEX_W-1:0] this_entry = frame_reg[LENGTH_INDEX_W-1:0];
+  wire [LENGTH_INDEX_W-1:0] next_entry = this_entry + 1'b1;
+  reg [BMCD_TICK_W-1:0] length_reg[0:BMCD_LENGTH_FRAMES-1];
+  reg swap_seen_reg;
+  wire length_clk;
+  integer entry;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      swap_seen_reg <= 1'b0;
+    end else begin
+      swap_seen_reg <= settings_swap;
+    end
+  end
+
+  bmcd_clock_gate length_gate (
+      .clk        (clk),
+      .enable     (~rst_n | event_frame_start_reg | (settings_swap ^ swap_seen_reg)),
+      .test_enable(1'b0),
+      .gated_clk  (length_clk)
+  );
+
+  always @(posedge length_clk) begin
+    if (!rst_n) begin
+      for (entry = 0; entry < BMCD_LENGTH_FRAMES; entry = entry + 1) begin
+        length_reg[entry] <= {BMCD_TICK_W{1'b0}};
+      end
+    end else begin
+      length_reg[this_entry] <= active_length;
+      length_reg[next_entry] <= next_length;
+    end
+  end
+
+  genvar frame_entry;
+  generate
+    for (
+        frame_entry = 0; frame_entry < BMCD_LENGTH_FRAMES; frame_entry = frame_entry + 1
+    ) begin : lengths
+      assign frame_lengths[frame_entry*BMCD_TICK_W+:BMCD_TICK_W] = length_reg[frame_entry];
+    end
+  endgenerate
 
   // Position of the events
   always @(posedge count_clk) begin

@@ -21,7 +21,7 @@ module bmcd_post #(
     input  wire [67:0] desc,
     input  wire        frame_relock,
     input  wire [63:0] slot_enable,
-    input  wire [17:0] cfg_frame_ticks,
+    input  wire [71:0] frame_lengths,
     output wire        term_req,
     output wire [11:0] term_index,
     input  wire [15:0] term_freq,
@@ -122,7 +122,7 @@ module bmcd_post #(
   ) intake (
       .clk              (clk),
       .rst_n            (rst_n),
-      .cfg_frame_ticks  (cfg_frame_ticks),
+      .frame_lengths    (frame_lengths),
       .desc_valid       (desc_valid),
       .desc             (desc),
       .frame_relock     (frame_relock),
@@ -175,7 +175,7 @@ module bmcd_post #(
   ) lane0 (
       .clk            (clk),
       .rst_n          (rst_n),
-      .cfg_frame_ticks(cfg_frame_ticks),
+      .frame_lengths  (frame_lengths),
       .unit_start     (unit_start),
       .unit_buffer    (unit_buffer),
       .unit_frame     (unit_frame),
@@ -222,7 +222,7 @@ module bmcd_post #(
   ) lane1 (
       .clk            (clk),
       .rst_n          (rst_n),
-      .cfg_frame_ticks(cfg_frame_ticks),
+      .frame_lengths  (frame_lengths),
       .unit_start     (unit_start),
       .unit_buffer    (unit_buffer),
       .unit_frame     (unit_frame),

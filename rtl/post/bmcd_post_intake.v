@@ -6,7 +6,7 @@ module bmcd_post_intake #(
 ) (
     input  wire         clk,
     input  wire         rst_n,
-    input  wire [ 17:0] cfg_frame_ticks,
+    input  wire [ 71:0] frame_lengths,
     input  wire         desc_valid,
     input  wire [ 67:0] desc,
     input  wire         frame_relock,
@@ -84,20 +84,25 @@ module bmcd_post_intake #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Move a time into the frame it falls in
+  // A borrow adds the length of the previous frame, a carry removes the
+  // length of the burst's own frame.
   /* verilator lint_off UNUSEDSIGNAL */
   function [BMCD_FRAME_W+BMCD_TICK_W-1:0] wrap;
     input [BMCD_FRAME_W-1:0] base_frame;
     input signed [TIME_W-1:0] tick;
-    input [BMCD_TICK_W-1:0] frame_ticks;
-    reg signed [TIME_W-1:0] length;
+    input [BMCD_TICK_W-1:0] previous_ticks;
+    input [BMCD_TICK_W-1:0] own_ticks;
+    reg signed [TIME_W-1:0] previous;
+    reg signed [TIME_W-1:0] own;
     reg signed [TIME_W-1:0] moved;
     begin
-      length = $signed({2'b00, frame_ticks});
+      previous = $signed({2'b00, previous_ticks});
+      own = $signed({2'b00, own_ticks});
       if (tick < 0) begin
-        moved = tick + length;
+        moved = tick + previous;
         wrap  = {base_frame - 1'b1, moved[BMCD_TICK_W-1:0]};
-      end else if (tick >= length) begin
-        moved = tick - length;
+      end else if (tick >= own) begin
+        moved = tick - own;
         wrap  = {base_frame + 1'b1, moved[BMCD_TICK_W-1:0]};
       end else begin
         wrap = {base_frame, tick[BMCD_TICK_W-1:0]};
@@ -197,10 +202,19 @@ module bmcd_post_intake #(
     endcase
   end
 
+  // Look up the lengths of the burst's frame and the one before
+  localparam integer LENGTH_INDEX_W = 2;
+  wire [LENGTH_INDEX_W-1:0] own_entry = frame[LENGTH_INDEX_W-1:0];
+  wire [LENGTH_INDEX_W-1:0] previous_entry = own_entry - 1'b1;
+  wire [BMCD_TICK_W-1:0] own_length = frame_lengths[own_entry*BMCD_TICK_W+:BMCD_TICK_W];
+  wire [BMCD_TICK_W-1:0] previous_length = frame_lengths[previous_entry*BMCD_TICK_W+:BMCD_TICK_W];
+
   wire signed [TIME_W-1:0] start_wide = $signed({2'b00, start});
-  wire [BMCD_FRAME_W+BMCD_TICK_W-1:0] switch_time = wrap(frame, start_wide - back, cfg_frame_ticks);
+  wire [BMCD_FRAME_W+BMCD_TICK_W-1:0] switch_time = wrap(
+      frame, start_wide - back, previous_length, own_length
+  );
   wire [BMCD_FRAME_W+BMCD_TICK_W-1:0] marker_time = wrap(
-      frame, start_wide + ahead, cfg_frame_ticks
+      frame, start_wide + ahead, previous_length, own_length
   );
 
   // The switch is kept as a unit
@@ -268,7 +282,9 @@ module bmcd_post_intake #(
     endcase
   end
 
-  wire [TIME_PAIR_W-1:0] boundary_time = wrap(frame, start_wide + boundary_offset, cfg_frame_ticks);
+  wire [TIME_PAIR_W-1:0] boundary_time = wrap(
+      frame, start_wide + boundary_offset, previous_length, own_length
+  );
   reg [OFFSET_W-1:0] release_offset1_reg;
   reg [TIMES_W-1:0] times_pipe_reg[2:LATENCY];
   reg [TIME_PAIR_W-1:0] boundary1_reg;
@@ -281,7 +297,11 @@ module bmcd_post_intake #(
   ) + $signed(
       {{(TIME_W - OFFSET_W) {1'b0}}, release_offset1_reg}
   );
-  wire [TIME_PAIR_W-1:0] release_time = wrap(frame_stage1, release_wide, cfg_frame_ticks);
+  wire [LENGTH_INDEX_W-1:0] stage1_entry = frame_stage1[LENGTH_INDEX_W-1:0];
+  wire [BMCD_TICK_W-1:0] stage1_length = frame_lengths[stage1_entry*BMCD_TICK_W+:BMCD_TICK_W];
+  wire [TIME_PAIR_W-1:0] release_time = wrap(
+      frame_stage1, release_wide, stage1_length, stage1_length
+  );
   integer time_stage;
 
   always @(posedge stage_clk) begin

@@ -5,7 +5,7 @@ module bmcd_post_lane #(
 ) (
     input  wire         clk,
     input  wire         rst_n,
-    input  wire [ 17:0] cfg_frame_ticks,
+    input  wire [ 71:0] frame_lengths,
     input  wire         unit_start,
     input  wire         unit_buffer,
     input  wire [  7:0] unit_frame,
@@ -164,26 +164,26 @@ module bmcd_post_lane #(
   bmcd_post_output #(
       .LANE(LANE)
   ) output_stage (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg_frame_ticks(cfg_frame_ticks),
-      .in_info        (rrc_info),
-      .in_data        (rrc_data),
-      .marker_push    (marker_push),
-      .marker_record  (marker_record),
-      .erase_push     (erase_push),
-      .erase_record   (erase_record),
-      .erase_idle     (erase_idle),
-      .m_valid        (m_valid),
-      .m_marker       (m_marker),
-      .m_slot         (m_slot),
-      .m_tag          (m_tag),
-      .m_rate         (m_rate),
-      .m_on_time      (m_on_time),
-      .m_data         (m_data),
-      .m_saturated    (m_saturated),
-      .m_coef_error   (m_coef_error),
-      .m_desc         (m_desc)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .frame_lengths(frame_lengths),
+      .in_info      (rrc_info),
+      .in_data      (rrc_data),
+      .marker_push  (marker_push),
+      .marker_record(marker_record),
+      .erase_push   (erase_push),
+      .erase_record (erase_record),
+      .erase_idle   (erase_idle),
+      .m_valid      (m_valid),
+      .m_marker     (m_marker),
+      .m_slot       (m_slot),
+      .m_tag        (m_tag),
+      .m_rate       (m_rate),
+      .m_on_time    (m_on_time),
+      .m_data       (m_data),
+      .m_saturated  (m_saturated),
+      .m_coef_error (m_coef_error),
+      .m_desc       (m_desc)
   );
 
 endmodule

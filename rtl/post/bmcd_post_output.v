@@ -5,7 +5,7 @@ module bmcd_post_output #(
 ) (
     input  wire        clk,
     input  wire        rst_n,
-    input  wire [17:0] cfg_frame_ticks,
+    input  wire [71:0] frame_lengths,
     input  wire [40:0] in_info,
     input  wire [31:0] in_data,
     input  wire        marker_push,
@@ -136,9 +136,13 @@ module bmcd_post_output #(
     endcase
   end
 
+  // A borrow takes the length of the frame before the raw tick's frame
+  localparam integer LENGTH_INDEX_W = 2;
+  wire [LENGTH_INDEX_W-1:0] previous_entry = raw_frame[LENGTH_INDEX_W-1:0] - 1'b1;
+  wire [BMCD_TICK_W-1:0] previous_length = frame_lengths[previous_entry*BMCD_TICK_W+:BMCD_TICK_W];
   wire [BMCD_TICK_W:0] difference = {1'b0, raw_tick} - {1'b0, delay};
   wire borrow = difference[BMCD_TICK_W];
-  wire [BMCD_TICK_W-1:0] wrapped = difference[BMCD_TICK_W-1:0] + cfg_frame_ticks;
+  wire [BMCD_TICK_W-1:0] wrapped = difference[BMCD_TICK_W-1:0] + previous_length;
 
   always @(posedge data_clk) begin
     if (!rst_n) begin

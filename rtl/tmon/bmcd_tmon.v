@@ -26,7 +26,7 @@ module bmcd_tmon #(
     s1_coef_error,
     s1_desc,
     frame_relock,
-    cfg_frame_ticks,
+    frame_lengths,
     cfg_signal_level,
     cfg_uw_threshold,
     m_meas_valid,
@@ -77,7 +77,7 @@ module bmcd_tmon #(
   input wire s1_coef_error;
   input wire [DESC_W-1:0] s1_desc;
   input wire frame_relock;
-  input wire [BMCD_TICK_W-1:0] cfg_frame_ticks;
+  input wire [BMCD_LENGTHS_W-1:0] frame_lengths;
   input wire [BMCD_SIGNAL_LEVEL_W-1:0] cfg_signal_level;
   input wire [BMCD_UW_THRESHOLD_W-1:0] cfg_uw_threshold;
   output reg m_meas_valid;
@@ -307,7 +307,7 @@ module bmcd_tmon #(
       ) monitor (
           .clk(clk),
           .rst_n(rst_n),
-          .cfg_frame_ticks(cfg_frame_ticks),
+          .frame_lengths(frame_lengths),
           .load(load[context_index]),
           .load_tag(beat_tag[from_lane1*BMCD_TAG_W+:BMCD_TAG_W]),
           .load_rate(beat_rate[from_lane1*BMCD_RATE_W+:BMCD_RATE_W]),

@@ -6,7 +6,7 @@ module bmcd_tmon_context #(
 ) (
     clk,
     rst_n,
-    cfg_frame_ticks,
+    frame_lengths,
     load,
     load_tag,
     load_rate,
@@ -46,7 +46,7 @@ module bmcd_tmon_context #(
 
   input wire clk;
   input wire rst_n;
-  input wire [BMCD_TICK_W-1:0] cfg_frame_ticks;
+  input wire [BMCD_LENGTHS_W-1:0] frame_lengths;
   input wire load;
   input wire [BMCD_TAG_W-1:0] load_tag;
   input wire [BMCD_RATE_W-1:0] load_rate;
@@ -144,8 +144,15 @@ module bmcd_tmon_context #(
   wire frame_before = (in_frame == frame_reg - 1'b1);
   wire frame_after = (in_frame == frame_reg + 1'b1);
   wire [POS_W-1:0] tick_delta = {1'b0, in_tick} - {1'b0, start_reg};
-  wire [POS_W-1:0]       frame_shift = frame_before ? -{1'b0, cfg_frame_ticks} :
-                                       frame_after ? {1'b0, cfg_frame_ticks} : {POS_W{1'b0}};
+
+  // Cross the frame edge with the length of the frame before it
+  localparam integer LENGTH_INDEX_W = 2;
+  wire [LENGTH_INDEX_W-1:0] own_entry = frame_reg[LENGTH_INDEX_W-1:0];
+  wire [LENGTH_INDEX_W-1:0] previous_entry = own_entry - 1'b1;
+  wire [BMCD_TICK_W-1:0] own_length = frame_lengths[own_entry*BMCD_TICK_W+:BMCD_TICK_W];
+  wire [BMCD_TICK_W-1:0] previous_length = frame_lengths[previous_entry*BMCD_TICK_W+:BMCD_TICK_W];
+  wire [POS_W-1:0]       frame_shift = frame_before ? -{1'b0, previous_length} :
+                                       frame_after ? {1'b0, own_length} : {POS_W{1'b0}};
 
   // Clock the burst fields, stage B and the tone sums only on a load, a beat of the slot and
   // the stage after it

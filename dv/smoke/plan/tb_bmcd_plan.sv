@@ -309,7 +309,7 @@ module tb_bmcd_plan #(
   logic        frame_relock;
   logic        frame_start;
   logic [ 7:0] frame_number;
-  logic [17:0] frame_ticks;
+  logic [71:0] frame_lengths;
   logic [63:0] plan_slot_enable;
   logic [63:0] plan_slot_enable_early;
   logic [ 5:0] cfg_n_ts = 6'd16;
@@ -363,7 +363,7 @@ module tb_bmcd_plan #(
       .frame_start          (frame_start),
       .frame_number         (frame_number),
       .unit_start           (),
-      .frame_ticks          (frame_ticks),
+      .frame_lengths        (frame_lengths),
       .plan_slot_enable     (plan_slot_enable),
       .plan_slot_enable_early(plan_slot_enable_early),
       .cfg_n_ts             (cfg_n_ts),

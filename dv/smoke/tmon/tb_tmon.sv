@@ -72,7 +72,7 @@ module tb_tmon;
       .s1_coef_error        (1'b0),
       .s1_desc              (s_desc[1]),
       .frame_relock         (relock),
-      .cfg_frame_ticks      (18'(FRAME_TICKS)),
+      .frame_lengths        ({4{18'(FRAME_TICKS)}}),
       .cfg_signal_level     (signal_level),
       .cfg_uw_threshold     (uw_threshold),
       .m_meas_valid         (m_valid),

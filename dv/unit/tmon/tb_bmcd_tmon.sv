@@ -33,7 +33,7 @@ module tb_bmcd_tmon;
       .s1_coef_error        (tmon_if.s_coef_error[1]),
       .s1_desc              (tmon_if.s_desc[1]),
       .frame_relock         (tmon_if.frame_relock),
-      .cfg_frame_ticks      (tmon_if.cfg_frame_ticks),
+      .frame_lengths        ({4{tmon_if.cfg_frame_ticks}}),
       .cfg_signal_level     (tmon_if.cfg_signal_level),
       .cfg_uw_threshold     (tmon_if.cfg_uw_threshold),
       .m_meas_valid         (tmon_if.m_meas_valid),
