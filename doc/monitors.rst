@@ -24,7 +24,6 @@ A context takes the samples of its slot and numbers them by their position ``n``
    d = t - b + F_(f_b)          if f = (f_b + 1) mod 256
    n = d >> r
 
-A context takes both lengths when its burst's opening marker loads it.
 A sample whose frame is none of the three is ignored. The measured region of a burst of ``len`` symbols starts at symbol ``s0`` and holds ``m`` symbols. It is split into halves of ``h = m >> 1`` and ``m - h`` symbols.
 
 .. list-table:: Measured region

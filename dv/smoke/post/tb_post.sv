@@ -46,60 +46,89 @@ module tb_post;
   logic [5:0] phase_slot;
   logic [15:0] phase_word;
   logic m_valid[2], m_marker[2], m_on_time[2], m_saturated[2], m_coef_error[2];
-  logic [ 5:0] m_slot[2];
-  logic [25:0] m_tag [2];
-  logic [ 1:0] m_rate[2];
+  logic [5:0] m_slot[2];
+  logic [25:0] m_tag[2];
+  logic [1:0] m_rate[2];
   logic [31:0] m_data[2];
   logic [67:0] m_desc[2];
+
+  // Frame lengths, FRAME_TICKS up to change_frame and second_length from there on
+  int change_frame = -1;
+  int second_length = FRAME_TICKS;
+
+  function automatic int frame_length(int frame);
+    return (change_frame >= 0 && frame >= change_frame) ? second_length : FRAME_TICKS;
+  endfunction
+
+  function automatic int frame_origin(int frame);
+    if (change_frame < 0 || frame <= change_frame) return frame * FRAME_TICKS;
+    return change_frame * FRAME_TICKS + (frame - change_frame) * second_length;
+  endfunction
+
+  function automatic int frame_of(int absolute);
+    int frame = 0;
+    while (frame_origin(frame + 1) <= absolute) frame++;
+    return frame;
+  endfunction
+
+  // Lengths of the frames around the input frame, as plan drives them
+  logic [71:0] frame_lengths;
+
+  always @(posedge clk) begin
+    for (int offset = -2; offset <= 1; offset++) begin
+      automatic int frame = int'(s_tag[25:18]) + offset;
+      frame_lengths[((frame+4)%4)*18+:18] <= 18'(frame_length(frame < 0 ? 0 : frame));
+    end
+  end
 
   bmcd_post #(
       .MARKER_LEAD_DATA(LEAD_DATA)
   ) dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_valid        (s_valid),
-      .s_first        (s_first),
-      .s_bin_a        (s_bin_a),
-      .s_data_a       (s_data_a),
-      .s_bin_b        (s_bin_b),
-      .s_data_b       (s_data_b),
-      .s_tag          (s_tag),
-      .s_saturated    (s_saturated),
-      .s_coef_error   (s_coef_error),
-      .s_hold_a       (1'b0),
-      .s_hold_b       (1'b0),
-      .desc_valid     (desc_valid),
-      .desc           (desc),
-      .frame_relock   (frame_relock),
-      .slot_enable    (slot_enable),
-      .cfg_frame_ticks(18'(FRAME_TICKS)),
-      .term_req       (term_req),
-      .term_index     (term_index),
-      .term_freq      (term_freq),
-      .term_error     (term_error),
-      .phase_req      (phase_req),
-      .phase_slot     (phase_slot),
-      .phase_word     (phase_word),
-      .m0_valid       (m_valid[0]),
-      .m0_marker      (m_marker[0]),
-      .m0_slot        (m_slot[0]),
-      .m0_tag         (m_tag[0]),
-      .m0_rate        (m_rate[0]),
-      .m0_on_time     (m_on_time[0]),
-      .m0_data        (m_data[0]),
-      .m0_saturated   (m_saturated[0]),
-      .m0_coef_error  (m_coef_error[0]),
-      .m0_desc        (m_desc[0]),
-      .m1_valid       (m_valid[1]),
-      .m1_marker      (m_marker[1]),
-      .m1_slot        (m_slot[1]),
-      .m1_tag         (m_tag[1]),
-      .m1_rate        (m_rate[1]),
-      .m1_on_time     (m_on_time[1]),
-      .m1_data        (m_data[1]),
-      .m1_saturated   (m_saturated[1]),
-      .m1_coef_error  (m_coef_error[1]),
-      .m1_desc        (m_desc[1])
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_valid      (s_valid),
+      .s_first      (s_first),
+      .s_bin_a      (s_bin_a),
+      .s_data_a     (s_data_a),
+      .s_bin_b      (s_bin_b),
+      .s_data_b     (s_data_b),
+      .s_tag        (s_tag),
+      .s_saturated  (s_saturated),
+      .s_coef_error (s_coef_error),
+      .s_hold_a     (1'b0),
+      .s_hold_b     (1'b0),
+      .desc_valid   (desc_valid),
+      .desc         (desc),
+      .frame_relock (frame_relock),
+      .slot_enable  (slot_enable),
+      .frame_lengths(frame_lengths),
+      .term_req     (term_req),
+      .term_index   (term_index),
+      .term_freq    (term_freq),
+      .term_error   (term_error),
+      .phase_req    (phase_req),
+      .phase_slot   (phase_slot),
+      .phase_word   (phase_word),
+      .m0_valid     (m_valid[0]),
+      .m0_marker    (m_marker[0]),
+      .m0_slot      (m_slot[0]),
+      .m0_tag       (m_tag[0]),
+      .m0_rate      (m_rate[0]),
+      .m0_on_time   (m_on_time[0]),
+      .m0_data      (m_data[0]),
+      .m0_saturated (m_saturated[0]),
+      .m0_coef_error(m_coef_error[0]),
+      .m0_desc      (m_desc[0]),
+      .m1_valid     (m_valid[1]),
+      .m1_marker    (m_marker[1]),
+      .m1_slot      (m_slot[1]),
+      .m1_tag       (m_tag[1]),
+      .m1_rate      (m_rate[1]),
+      .m1_on_time   (m_on_time[1]),
+      .m1_data      (m_data[1]),
+      .m1_saturated (m_saturated[1]),
+      .m1_coef_error(m_coef_error[1]),
+      .m1_desc      (m_desc[1])
   );
 
   bind bmcd_post bmcd_post_checker post_checker (.*);
@@ -203,17 +232,17 @@ module tb_post;
     d[BMCD_DESC_LEN_LSB+:BMCD_LEN_W] = 9'(b.length);
     d[BMCD_DESC_TERMINAL_LSB+:BMCD_TERMINAL_W] = 12'(b.terminal);
     d[BMCD_DESC_SLOT_LSB+:BMCD_SLOT_W] = 6'(slot);
-    d[BMCD_DESC_TS_LSB+:BMCD_TS_W] = 5'((b.start % FRAME_TICKS) / 128);
-    d[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W] = 8'(b.start / FRAME_TICKS);
-    d[BMCD_DESC_START_LSB+:BMCD_TICK_W] = 18'(b.start % FRAME_TICKS);
+    d[BMCD_DESC_TS_LSB+:BMCD_TS_W] = 5'((b.start - frame_origin(frame_of(b.start))) / 128);
+    d[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W] = 8'(frame_of(b.start));
+    d[BMCD_DESC_START_LSB+:BMCD_TICK_W] = 18'(b.start - frame_origin(frame_of(b.start)));
     return d;
   endfunction
 
-  // Release tick counted from the start of the burst's own frame
-  function automatic int release_in_frame(burst_t b);
+  // Release tick on the time line of the run
+  function automatic int release_of(burst_t b);
     int rate = b.rate == 3 ? 2 : b.rate;
     int symbol = ticks_per_symbol(rate);
-    return b.start % FRAME_TICKS + (b.length - 1) * symbol + symbol / 2 + 12 + filter_delay(rate);
+    return b.start + (b.length - 1) * symbol + symbol / 2 + 12 + filter_delay(rate);
   endfunction
 
   // Plan bursts at least a minimum time slot apart, with the guard between rates
@@ -257,7 +286,7 @@ module tb_post;
       if (b.marker_tick / 8 + 8 >= unit_count) break;
 
       // Keep the release within the frame after the start's, as a burst that fits its time slot does
-      while (b.length > 1 && release_in_frame(b) >= 2 * FRAME_TICKS) b.length--;
+      while (b.length > 1 && release_of(b) >= frame_origin(frame_of(b.start) + 2)) b.length--;
       b.desc = pack_desc(b, slot);
       bursts[slot].push_back(b);
       marked[slot].push_back(0);
@@ -358,7 +387,8 @@ module tb_post;
   endfunction
 
   function automatic logic [25:0] tag_of(int absolute);
-    return {8'(absolute / FRAME_TICKS), 18'(absolute % FRAME_TICKS)};
+    automatic int frame = frame_of(absolute);
+    return {8'(frame), 18'(absolute - frame_origin(frame))};
   endfunction
 
   // Samples and flags per tick of the unit being modelled
@@ -676,13 +706,15 @@ module tb_post;
   // Note the cycles of unit starts, re-locks and forced-slot expiries
   always @(posedge clk) begin
     if (rst_n && s_valid && s_first && s_tag[2:0] == 3'd0)
-      unit_first_cycle[(int'(s_tag[25:18])*FRAME_TICKS+int'(s_tag[17:0]))/8] = cycle;
+      unit_first_cycle[(frame_origin(int'(s_tag[25:18]))+int'(s_tag[17:0]))/8] = cycle;
     if (rst_n && frame_relock) relock_cycle = cycle;
     for (int lane = 0; lane < 2; lane++) begin
       if (rst_n && m_valid[lane] && m_marker[lane] && int'(m_slot[lane]) == forced_slot &&
           m_desc[lane][BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] &&
           !m_desc[lane][BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK])
-        expiry_leave_cycle[(int'(m_tag[lane][25:18])*FRAME_TICKS+int'(m_tag[lane][17:0]))/8] = cycle;
+        expiry_leave_cycle[(frame_origin(
+          int'(m_tag[lane][25:18])
+        )+int'(m_tag[lane][17:0]))/8] = cycle;
     end
   end
 
@@ -775,6 +807,15 @@ module tb_post;
     if (!$value$plusargs("erase_pct=%d", erase_pct)) erase_pct = 0;
     if (!$value$plusargs("enable_pct=%d", enable_percent)) enable_percent = 100;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("change_frame=%d", change_frame));
+    void'($value$plusargs("second_length=%d", second_length));
+    if (change_frame >= 0)
+      $display(
+          "INFO frames of %0d ticks, from frame %0d on of %0d ticks",
+          FRAME_TICKS,
+          change_frame,
+          second_length
+      );
     void'($urandom(seed));
     limit = longint'(unit_total + 4) * 400 + 1000;
 
@@ -839,8 +880,14 @@ module tb_post;
           marked[s][send_index[s]] = 1;
           send_index[s]++;
         end
+        // As plan does, send no descriptor before the frame ahead of its own reaches post
         if (send_index[s] < bursts[s].size() && next_index[s] < 0 && !flush_flag[s] &&
-            unit >= switched_unit[s] + 2 && (relock_unit < 0 || unit < relock_unit || unit > relock_unit + 2)) begin
+            unit >= switched_unit[s] + 2 && (relock_unit < 0 || unit < relock_unit || unit > relock_unit + 2) &&
+            (change_frame < 0 || frame_of(
+                bursts[s][send_index[s]].start
+            ) <= frame_of(
+                8 * unit - 1
+            ) + 1)) begin
           automatic int j = send_index[s];
           if ($test$plusargs("verbose"))
             $display(
