@@ -19,34 +19,48 @@ module tb_tmon;
   always #1 clk = ~clk;
 
   // Lanes
-  logic              s_valid         [2];
-  logic              s_marker        [2];
-  logic [       5:0] s_slot          [2];
-  logic [      25:0] s_tag           [2];
-  logic [       1:0] s_rate          [2];
-  logic              s_on_time       [2];
-  logic [      31:0] s_data          [2];
-  logic [DESC_W-1:0] s_desc          [2];
-  logic              relock;
-  logic [      15:0] signal_level;
-  logic [       5:0] uw_threshold;
+  logic                      s_valid         [2];
+  logic                      s_marker        [2];
+  logic [               5:0] s_slot          [2];
+  logic [              25:0] s_tag           [2];
+  logic [               1:0] s_rate          [2];
+  logic                      s_on_time       [2];
+  logic [              31:0] s_data          [2];
+  logic [        DESC_W-1:0] s_desc          [2];
+  logic                      relock;
+  logic [              15:0] signal_level;
+  logic [               5:0] uw_threshold;
 
-  wire               m_valid;
-  wire  [       1:0] m_type;
-  wire  [       2:0] m_cause;
-  wire               m_outside;
-  wire  [      11:0] m_terminal;
-  wire  [       7:0] m_frame;
-  wire  [       5:0] m_slot;
-  wire  [       4:0] m_time_slot;
-  wire  [       4:0] m_offset;
-  wire  [      15:0] m_fraction;
-  wire  [      15:0] m_frequency;
-  wire  [      31:0] stat_measured;
-  wire  [      31:0] stat_no_monitor;
-  wire  [      31:0] stat_no_signal;
-  wire  [      31:0] stat_outside;
-  wire  [      31:0] stat_lost;
+  wire                       m_valid;
+  wire  [               1:0] m_type;
+  wire  [               2:0] m_cause;
+  wire                       m_outside;
+  wire  [              11:0] m_terminal;
+  wire  [               7:0] m_frame;
+  wire  [               5:0] m_slot;
+  wire  [               4:0] m_time_slot;
+  wire  [               4:0] m_offset;
+  wire  [              15:0] m_fraction;
+  wire  [              15:0] m_frequency;
+  wire  [              31:0] stat_measured;
+  wire  [              31:0] stat_no_monitor;
+  wire  [              31:0] stat_no_signal;
+  wire  [              31:0] stat_outside;
+  wire  [              31:0] stat_lost;
+
+  // Frame lengths, odd frames of odd_length ticks when it is set
+  int                        odd_length = 0;
+  logic [BMCD_LENGTHS_W-1:0] frame_lengths;
+
+  function automatic int frame_length(int frame);
+    return (odd_length != 0 && frame % 2 == 1) ? odd_length : FRAME_TICKS;
+  endfunction
+
+  always @(posedge clk) begin
+    for (int entry = 0; entry < BMCD_LENGTH_FRAMES; entry++) begin
+      frame_lengths[entry*BMCD_TICK_W+:BMCD_TICK_W] <= BMCD_TICK_W'(frame_length(entry));
+    end
+  end
 
   bmcd_tmon dut (
       .clk                  (clk),
@@ -72,7 +86,7 @@ module tb_tmon;
       .s1_coef_error        (1'b0),
       .s1_desc              (s_desc[1]),
       .frame_relock         (relock),
-      .frame_lengths        ({4{18'(FRAME_TICKS)}}),
+      .frame_lengths        (frame_lengths),
       .cfg_signal_level     (signal_level),
       .cfg_uw_threshold     (uw_threshold),
       .m_meas_valid         (m_valid),
@@ -218,10 +232,10 @@ module tb_tmon;
     int tick = burst.start + n * (1 << burst.rate);
     int frame = burst.frame;
     if (tick < 0) begin
-      tick += FRAME_TICKS;
+      tick += frame_length(frame - 1);
       frame -= 1;
-    end else if (tick >= FRAME_TICKS) begin
-      tick -= FRAME_TICKS;
+    end else if (tick >= frame_length(frame)) begin
+      tick -= frame_length(frame);
       frame += 1;
     end
     return {frame[7:0], tick[17:0]};
@@ -493,6 +507,12 @@ module tb_tmon;
     burst.slot = lane * 32 + (burst.id % 32);
     burst.frame = 10 + burst.id / 8;
     burst.start = ((burst.id % 3) == 0) ? 0 : 8 * ($urandom_range(2, 300));
+
+    // With frames of two lengths, end every third burst on its frame's last symbols
+    if (odd_length != 0 && (burst.id % 3 == 1 || burst.start + len * (2 << rate) > frame_length(
+            burst.frame
+        )))
+      burst.start = (frame_length(burst.frame) - len * (2 << rate)) / 8 * 8;
     burst.terminal = $urandom_range(0, 4095);
     burst.time_slot = burst.id % 32;
     burst.flags = 0;
@@ -816,6 +836,9 @@ module tb_tmon;
     if (!$value$plusargs("bursts=%d", count)) count = 32;
     if (!$value$plusargs("rate=%d", rate)) rate = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("odd_length=%d", odd_length));
+    if (odd_length != 0)
+      $display("INFO frames of %0d ticks, odd frames of %0d ticks", FRAME_TICKS, odd_length);
     void'($urandom(seed));
     signal_level = 16'd2000;
     uw_threshold = 6'd6;
