@@ -15,6 +15,7 @@ localparam integer BMCD_FRAME_W = 8;
 localparam integer BMCD_TICK_W = 18;
 localparam integer BMCD_TAG_W = BMCD_FRAME_W + BMCD_TICK_W;
 localparam integer BMCD_LENGTH_FRAMES = 4;
+localparam integer BMCD_LENGTH_INDEX_W = 2;
 localparam integer BMCD_LENGTHS_W = BMCD_LENGTH_FRAMES * BMCD_TICK_W;
 localparam integer BMCD_TS_W = 5;
 localparam integer BMCD_LTS_W = 10;

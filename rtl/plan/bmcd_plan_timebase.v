@@ -231,13 +231,12 @@ module bmcd_plan_timebase #(
   // Lengths of the frames in flight, by frame number modulo 4
   // The entry after the frame in progress follows a taken commit at once,
   // because the descriptors of that frame's time slot 0 leave before it starts.
-  localparam integer LENGTH_INDEX_W = 2;
   wire [BMCD_TICK_W-4:0] active_units = n_ts_reg * l_ts_reg;
   wire [BMCD_TICK_W-4:0] swap_units = swap_n_ts * swap_l_ts;
   wire [BMCD_TICK_W-1:0] active_length = {active_units, 3'b000};
   wire [BMCD_TICK_W-1:0] next_length = settings_swap ? {swap_units, 3'b000} : active_length;
-  wire [LENGTH_INDEX_W-1:0] this_entry = frame_reg[LENGTH_INDEX_W-1:0];
-  wire [LENGTH_INDEX_W-1:0] next_entry = this_entry + 1'b1;
+  wire [BMCD_LENGTH_INDEX_W-1:0] this_entry = frame_reg[BMCD_LENGTH_INDEX_W-1:0];
+  wire [BMCD_LENGTH_INDEX_W-1:0] next_entry = this_entry + 1'b1;
   reg [BMCD_TICK_W-1:0] length_reg[0:BMCD_LENGTH_FRAMES-1];
   reg swap_seen_reg;
   wire length_clk;

@@ -203,9 +203,8 @@ module bmcd_post_intake #(
   end
 
   // Look up the lengths of the burst's frame and the one before
-  localparam integer LENGTH_INDEX_W = 2;
-  wire [LENGTH_INDEX_W-1:0] own_entry = frame[LENGTH_INDEX_W-1:0];
-  wire [LENGTH_INDEX_W-1:0] previous_entry = own_entry - 1'b1;
+  wire [BMCD_LENGTH_INDEX_W-1:0] own_entry = frame[BMCD_LENGTH_INDEX_W-1:0];
+  wire [BMCD_LENGTH_INDEX_W-1:0] previous_entry = own_entry - 1'b1;
   wire [BMCD_TICK_W-1:0] own_length = frame_lengths[own_entry*BMCD_TICK_W+:BMCD_TICK_W];
   wire [BMCD_TICK_W-1:0] previous_length = frame_lengths[previous_entry*BMCD_TICK_W+:BMCD_TICK_W];
 
@@ -297,7 +296,7 @@ module bmcd_post_intake #(
   ) + $signed(
       {{(TIME_W - OFFSET_W) {1'b0}}, release_offset1_reg}
   );
-  wire [LENGTH_INDEX_W-1:0] stage1_entry = frame_stage1[LENGTH_INDEX_W-1:0];
+  wire [BMCD_LENGTH_INDEX_W-1:0] stage1_entry = frame_stage1[BMCD_LENGTH_INDEX_W-1:0];
   wire [BMCD_TICK_W-1:0] stage1_length = frame_lengths[stage1_entry*BMCD_TICK_W+:BMCD_TICK_W];
   wire [TIME_PAIR_W-1:0] release_time = wrap(
       frame_stage1, release_wide, stage1_length, stage1_length

@@ -137,8 +137,7 @@ module bmcd_post_output #(
   end
 
   // A borrow takes the length of the frame before the raw tick's frame
-  localparam integer LENGTH_INDEX_W = 2;
-  wire [LENGTH_INDEX_W-1:0] previous_entry = raw_frame[LENGTH_INDEX_W-1:0] - 1'b1;
+  wire [BMCD_LENGTH_INDEX_W-1:0] previous_entry = raw_frame[BMCD_LENGTH_INDEX_W-1:0] - 1'b1;
   wire [BMCD_TICK_W-1:0] previous_length = frame_lengths[previous_entry*BMCD_TICK_W+:BMCD_TICK_W];
   wire [BMCD_TICK_W:0] difference = {1'b0, raw_tick} - {1'b0, delay};
   wire borrow = difference[BMCD_TICK_W];

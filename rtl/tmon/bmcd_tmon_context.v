@@ -146,9 +146,8 @@ module bmcd_tmon_context #(
   wire [POS_W-1:0] tick_delta = {1'b0, in_tick} - {1'b0, start_reg};
 
   // Cross the frame edge with the length of the frame before it
-  localparam integer LENGTH_INDEX_W = 2;
-  wire [LENGTH_INDEX_W-1:0] own_entry = frame_reg[LENGTH_INDEX_W-1:0];
-  wire [LENGTH_INDEX_W-1:0] previous_entry = own_entry - 1'b1;
+  wire [BMCD_LENGTH_INDEX_W-1:0] own_entry = frame_reg[BMCD_LENGTH_INDEX_W-1:0];
+  wire [BMCD_LENGTH_INDEX_W-1:0] previous_entry = own_entry - 1'b1;
   wire [BMCD_TICK_W-1:0] own_length = frame_lengths[own_entry*BMCD_TICK_W+:BMCD_TICK_W];
   wire [BMCD_TICK_W-1:0] previous_length = frame_lengths[previous_entry*BMCD_TICK_W+:BMCD_TICK_W];
   wire [POS_W-1:0]       frame_shift = frame_before ? -{1'b0, previous_length} :
