@@ -317,6 +317,8 @@ The marker's ``tag`` is ``(f, b)``, its ``rate`` is ``r`` (after the reserved co
 
 A descriptor must reach post at least 8 cycles before post receives the first bin pair of the unit after the one holding its ``Q``. Every frame must be long enough that each time lies at most one frame edge away, which holds when every frame length exceeds ``M T_r + F_r - 12`` and ``D_r`` at every rate. With the current filters (``D_2 = 99``) that is 140 ticks at rate code 2, so ``N_TS * L_TS`` must be at least 18. The release tick ``b + (H + len - 1) T_r + T_r / 2 + D_r`` must also be less than ``F_f + F_(f+1)``, which holds for every burst that fits its time slot.
 
+A commit that changes the frame length moves no output or time of the bursts on either side of the frame edge, because each keeps the length of its own frame. Post looks up ``F_(f-1)`` and ``F_f`` when a descriptor of frame ``f`` arrives, so the descriptor must not reach post before the cutoff of frame ``f - 1``, where plan fixes ``F_f``. The ``smoke/post`` tests ``frame_shorter`` and ``frame_longer`` change the length from 256 ticks to 160 and 384 ticks in traffic and compare every output with the bench's model, which keeps its times on one line across the frames.
+
 Rate changes
 ------------
 
