@@ -252,7 +252,7 @@ For a burst with start ``(f, b)``, rate ``r``, symbol length ``T_r`` of 2, 4 or 
    switch tick  Q = (f, b) - (M T_r + F_r - 12)
    marker tick  R = (f, b) + (D_r - M T_r)
 
-``Q`` borrows from frame ``f - 1`` with ``F_(f-1)``, and ``R`` carries into frame ``f + 1`` with ``F_f``. Post takes both lengths when the descriptor arrives, and plan has fixed them by then, also for a descriptor of the next frame's time slot 0 that is issued before that frame starts. At the start of every block the lane compares the unit tag ``(f_U, u)`` with these times, where a frame difference is taken modulo 256 as a signed number.
+``Q`` borrows from frame ``f - 1`` with ``F_(f-1)``, and ``R`` carries into frame ``f + 1`` with ``F_f``. At the start of every block the lane compares the unit tag ``(f_U, u)`` with these times, where a frame difference is taken modulo 256 as a signed number.
 
 1. If the slot's next descriptor is pending, the unit is not earlier than the unit holding ``Q``, and the slot owes neither a marker nor a frequency word from an earlier block, the next descriptor becomes current. The slot's rate becomes ``r`` (the slot closes if that changes the rate), the marker becomes pending and the word is scheduled as below.
 2. Otherwise, if a word is pending and the unit is not earlier than the unit holding ``W``, the block takes the word from tick position ``W mod 8`` when ``W`` lies in this unit, and from beat 0 when ``W`` has already passed. Rule 2 never applies in the block in which rule 1 switched, so when ``W`` lies in the switch unit itself the switch block keeps the old word throughout, and the slot's next block takes the new word from beat 0.
@@ -317,7 +317,7 @@ The marker's ``tag`` is ``(f, b)``, its ``rate`` is ``r`` (after the reserved co
 
 A descriptor must reach post at least 8 cycles before post receives the first bin pair of the unit after the one holding its ``Q``. Every frame must be long enough that each time lies at most one frame edge away, which holds when every frame length exceeds ``M T_r + F_r - 12`` and ``D_r`` at every rate. With the current filters (``D_2 = 99``) that is 140 ticks at rate code 2, so ``N_TS * L_TS`` must be at least 18. The release tick ``b + (H + len - 1) T_r + T_r / 2 + D_r`` must also be less than ``F_f + F_(f+1)``, which holds for every burst that fits its time slot.
 
-A commit that changes the frame length moves no output or time of the bursts on either side of the frame edge, because each keeps the length of its own frame. Post looks up ``F_(f-1)`` and ``F_f`` when a descriptor of frame ``f`` arrives, so the descriptor must not reach post before the cutoff of frame ``f - 1``, where plan fixes ``F_f``. The ``smoke/post`` tests ``frame_shorter`` and ``frame_longer`` change the length from 256 ticks to 160 and 384 ticks in traffic and compare every output with the bench's model, which keeps its times on one line across the frames.
+A commit that changes the frame length moves no output or time of the bursts on either side of the frame edge, because each keeps the length of its own frame. Post looks up ``F_(f-1)`` and ``F_f`` when a descriptor of frame ``f`` arrives, so the descriptor must not reach post before the cutoff of frame ``f - 1``, where plan fixes ``F_f``. Plan issues the descriptors of the next frame's time slot 0 from that cutoff on, before the frame starts, so they already see its new length. The ``smoke/post`` tests ``frame_shorter`` and ``frame_longer`` change the length from 256 ticks to 160 and 384 ticks in traffic and compare every output with the bench's model, which keeps its times on one line across the frames.
 
 Rate changes
 ------------
