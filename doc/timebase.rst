@@ -58,7 +58,7 @@ Every unit that moves a tag by a number of ticks, or measures the distance betwe
    * - ``n + d >= F_f``
      - Tick ``n + d - F_f`` of frame ``(f + 1) mod 256``
 
-Every tag and time in the block lies at most one frame edge away from the tag it is derived from. The distance from tick ``b`` of frame ``f`` to tick ``t`` of frame ``f + 1`` is therefore ``t - b + F_f``, and to tick ``t`` of frame ``f - 1`` it is ``t - b - F_(f-1)``. So a tag keeps the length of the frame it belongs to, also when the frame after it is longer or shorter, and a commit that changes the frame length moves no tag or time of the frames before the change.
+Every tag and time in the block lies at most one frame edge away from the tag it is derived from. The distance from tick ``b`` of frame ``f`` to tick ``t`` of frame ``f + 1`` is therefore ``t - b + F_f``, and to tick ``t`` of frame ``f - 1`` it is ``t - b - F_(f-1)``. So a tag keeps the length of the frame it belongs to, also when the frame after it is longer or shorter.
 
 Chain delay and symbol epoch
 ----------------------------
