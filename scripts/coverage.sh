@@ -124,9 +124,9 @@ figures = {"line_coverage_percent": percent(total[1], total[0]),
            "branch_coverage_percent": percent(total[3], total[2])}
 for name, value in figures.items():
     print(f"MEASURE {name} {value:.2f}")
-for name, value in figures.items():
-    if value < target:
-        print(f"COVERAGE TARGET MISSED {name} {value:.2f} below {target:g}")
+target_missed = [name for name, value in figures.items() if value < target]
+for name in target_missed:
+    print(f"COVERAGE TARGET MISSED {name} {figures[name]:.2f} below {target:g}")
 
 # Uncovered runs of lines, largest first
 runs = []
@@ -162,7 +162,7 @@ def unit_test_passed(bench, test):
 # Test plan cover points. A missed point fails unless its unit test passed in this run.
 if not covers:
     print("COVER none: no bench that builds the whole block ran, so no cover point was counted")
-    sys.exit(0)
+    sys.exit(1 if target_missed else 0)
 hit = 0
 unit = 0
 missed = []
@@ -189,6 +189,8 @@ print(f"MEASURE cover_points_hit {hit} of {len(covers)}")
 print(f"MEASURE cover_points_unit_level {unit}")
 if missed:
     print(f"COVERAGE FAILED: cover points missed: {' '.join(missed)}")
+    sys.exit(1)
+if target_missed:
     sys.exit(1)
 EOF
 
