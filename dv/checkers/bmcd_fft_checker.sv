@@ -95,9 +95,16 @@ module bmcd_fft_checker #(
   a_hold_valid :
   assert property (@(posedge clk) disable iff (!rst_n) m_hold_a || m_hold_b |-> m_valid);
 
-  // Tick marks stay fixed over a tick
+  // Tick marks stay fixed over a tick, checked once $stable looks back past reset
+  logic settled_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) settled_reg <= 1'b0;
+    else settled_reg <= 1'b1;
+  end
+
   a_marks_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_first |-> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) settled_reg && m_valid && !m_first |-> $stable(
       {m_tag, m_saturated, m_coef_error}
   ));
 

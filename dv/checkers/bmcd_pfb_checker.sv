@@ -28,6 +28,13 @@ module bmcd_pfb_checker #(
   logic [31:0] rows_requested;
   logic [31:0] sample_count;
   logic [31:0] accept_count[2];
+  int since_reset;
+
+  // Count cycles since reset, up to the deepest $past below
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_reset <= 0;
+    else if (since_reset < LATENCY) since_reset <= since_reset + 1;
+  end
 
   // Count the cycles left in the current output tick
   always_ff @(posedge clk) begin
@@ -75,7 +82,8 @@ module bmcd_pfb_checker #(
   else $error("pfb: output cycle outside a tick");
 
   output_marks_constant :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_first |-> m_tag == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset >= 1 && m_valid && !m_first |-> m_tag == $past(
       m_tag
   ) && m_saturated == $past(
       m_saturated
@@ -86,7 +94,10 @@ module bmcd_pfb_checker #(
 
   // Every row request returns into the read stage
   row_returns_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) read_valid == $past(coef_req, LATENCY))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset >= LATENCY |-> read_valid == $past(
+      coef_req, LATENCY
+  ))
   else $error("pfb: returned row not aligned with its request");
 
   rows_requested_once :

@@ -162,14 +162,22 @@ module bmcd_tmon_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) int'(miss_count) == miss_expected.size())
   else $error("tmon miss queue holds %0d, expected %0d", miss_count, miss_expected.size());
 
+  // Mark the first cycle whose $past lies after reset
+  logic settled_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) settled_reg <= 1'b0;
+    else settled_reg <= 1'b1;
+  end
+
   // A marker is evaluated in the cycle after it leaves post, and a miss popped there is on
   // m_meas_* one cycle later
-  assert property (@(posedge clk) disable iff (!rst_n) monitor_marker[0] |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) settled_reg && monitor_marker[0] |-> $past(
       s0_valid && s0_marker
   ))
   else $error("tmon evaluated a lane 0 marker that did not arrive in the cycle before");
 
-  assert property (@(posedge clk) disable iff (!rst_n) monitor_marker[1] |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) settled_reg && monitor_marker[1] |-> $past(
       s1_valid && s1_marker
   ))
   else $error("tmon evaluated a lane 1 marker that did not arrive in the cycle before");

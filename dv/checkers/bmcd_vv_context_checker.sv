@@ -16,8 +16,18 @@ module bmcd_vv_context_checker #(
     input logic             sequence_enable
 );
 
+  // Mark the first cycle whose $stable lies after reset
+  logic settled_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) settled_reg <= 1'b0;
+    else settled_reg <= 1'b1;
+  end
+
   // The macro write lands one cycle after its decision, on unchanged data
-  assert property (@(posedge clk) disable iff (!rst_n) ram_write |-> $stable(write_data))
+  assert property (@(posedge clk) disable iff (!rst_n) settled_reg && ram_write |-> $stable(
+      write_data
+  ))
   else $error("vv context word changed between its write-back and the macro write");
 
   // Every load takes the head slot's word, read two cycles before
