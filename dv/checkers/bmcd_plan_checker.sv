@@ -16,33 +16,45 @@ module bmcd_plan_checker (
   `include "bmcd_defs.vh"
 
   logic seen_reg;
+  logic settled_reg;
   logic [18:0] last_key_reg;
+  int starts_reg;
 
   wire [7:0] frame = desc[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W];
   wire [10:0] position = {desc[BMCD_DESC_TS_LSB+:BMCD_TS_W], desc[BMCD_DESC_SLOT_LSB+:BMCD_SLOT_W]};
   wire [7:0] frame_step = frame - last_key_reg[18:11];
   wire [3:0] flags = desc[BMCD_DESC_FLAGS_LSB+:BMCD_DESC_FLAGS_W];
 
-  // Track the last issued entry
+  // Mark the first cycle whose $past lies after reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) settled_reg <= 1'b0;
+    else settled_reg <= 1'b1;
+  end
+
+  // Track the last issued entry and the frame starts since it
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seen_reg <= 1'b0;
       last_key_reg <= '0;
+      starts_reg <= 0;
     end else if (desc_valid) begin
       seen_reg <= 1'b1;
       last_key_reg <= {frame, position};
+      starts_reg <= int'(frame_start);
+    end else if (frame_start) begin
+      starts_reg <= starts_reg + 1;
     end
   end
 
   // Swaps only at frame start and cutoff
-  assert property (@(posedge clk) disable iff (!rst_n) (shadow_bank != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) settled_reg && (shadow_bank != $past(
       shadow_bank
   )) |-> $past(
       frame_start
   ))
   else $error("shadow bank changed outside a frame start");
 
-  assert property (@(posedge clk) disable iff (!rst_n) (issue_bank != $past(
+  assert property (@(posedge clk) disable iff (!rst_n) settled_reg && (issue_bank != $past(
       issue_bank
   )) |-> $past(
       cutoff
@@ -61,9 +73,17 @@ module bmcd_plan_checker (
   assert property (@(posedge clk) disable iff (!rst_n) taken |-> (shadow_bank == issue_bank))
   else $error("commit taken without its issue bank swap");
 
-  // Entries leave in issue order, so none is issued twice
+  // Entries leave in issue order, so none is issued twice. An empty plan may stay active for any
+  // number of frames, so the wrapping frame field is unwrapped around the count of frame starts
+  // since the last descriptor. This is exact while descriptors stay within 127 frames of the
+  // time base.
+  wire [7:0] frame_offset = frame_step - starts_reg[7:0];
+  longint frame_distance;
+
+  always_comb frame_distance = longint'(starts_reg) + longint'($signed(frame_offset));
+
   assert property (@(posedge clk) disable iff (!rst_n) (desc_valid && seen_reg) |->
-      ((frame_step == 8'd0) ? (position > last_key_reg[10:0]) : (frame_step < 8'd4)))
+      (frame_distance > 0 || (frame_distance == 0 && position > last_key_reg[10:0])))
   else
     $error(
         "descriptor for frame %0d entry %0d is not after frame %0d entry %0d",
