@@ -42,16 +42,22 @@ module bmcd_top_checker
 
   always @(posedge clk) edge_count <= edge_count + 1;
 
+  // Track the cycles already spent in reset. The register starts clear, because $past(rst_n) at
+  // the first edge returns the random initial value.
+  bit in_reset_reg = 1'b0;
+
+  always @(posedge clk) in_reset_reg <= !rst_n;
+
   // Stream valids low whenever rst_n is low
   assert property (@(posedge clk) !rst_n |-> !m_soft_tvalid && !m_report_tvalid)
   else $error("top checker: stream valid while rst_n is low");
 
   // Outputs in reset after its first edge, and in the first cycle after it
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !m_soft_tvalid && !m_report_tvalid &&
+  assert property (@(posedge clk) !rst_n && in_reset_reg |-> !m_soft_tvalid && !m_report_tvalid &&
       !irq)
   else $error("top checker: output valid or irq during reset");
 
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !s_apb_pready && !s_apb_pslverr &&
+  assert property (@(posedge clk) !rst_n && in_reset_reg |-> !s_apb_pready && !s_apb_pslverr &&
       s_apb_prdata == 0)
   else $error("top checker: APB response during reset");
 
@@ -79,13 +85,21 @@ module bmcd_top_checker
     string key;
     int planned;
     int epoch;
+    int number;
+    bmcd_frame frame;
     if (!rst_n) begin
       in_record <= 0;
     end else if (m_soft_tvalid && m_soft_tready) begin
       if (!in_record) begin
         epoch = bmcd_top_expect::epoch();
-        key = $sformatf("%0d:%0d/%0d/%0d", epoch, m_soft_tdata[31:24], m_soft_tdata[23:19],
-                        m_soft_tdata[5:0]);
+
+        // Key by the newest frame of the tag, because the 8-bit tag repeats every 256 frames
+        number = int'(m_soft_tdata[31:24]);
+        if (bmcd_top_expect::schedule != null) begin
+          frame = bmcd_top_expect::schedule.find(epoch, number, edge_count + 1);
+          if (frame != null) number = frame.number;
+        end
+        key = $sformatf("%0d:%0d/%0d/%0d", epoch, number, m_soft_tdata[23:19], m_soft_tdata[5:0]);
         planned = bmcd_top_expect::planned(epoch, int'(m_soft_tdata[31:24]),
                                            int'(m_soft_tdata[23:19]), int'(m_soft_tdata[5:0]),
                                            edge_count + 1);
