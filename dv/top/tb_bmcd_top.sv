@@ -54,6 +54,7 @@ module tb_bmcd_top;
     int esn0_threshold;
     int sat_threshold;
     longint watchdog;
+    int reset_edges;
     if (!$value$plusargs("test=%s", name)) name = "full_load";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("coef_file=%s", coef_file))
@@ -65,6 +66,8 @@ module tb_bmcd_top;
     if (!$value$plusargs("esn0_threshold=%d", esn0_threshold)) esn0_threshold = 0;
     if (!$value$plusargs("sat_threshold=%d", sat_threshold)) sat_threshold = 256;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 1500000;
+    if (!$value$plusargs("reset_edges=%d", reset_edges)) reset_edges = 20;
+    if (reset_edges < 1) $fatal(1, "top bench: reset_edges must be at least 1");
     void'($urandom(seed));
     $display("INFO top bench, test %s, seed %0d", name, seed);
 
@@ -72,6 +75,7 @@ module tb_bmcd_top;
     env.watchdog = watchdog;
     env.read_prototype(coef_file);
     test = create(name, env);
+    test.reset_edges = reset_edges;
     test.run();
     $display("TEST PASSED");
     $finish;

@@ -10,6 +10,7 @@ class bmcd_test;
   bmcd_plan_bank shadow_image;
   longint traffic_start;
   int errors;
+  int reset_edges;
 
   function new(bmcd_env env, string name);
     this.env = env;
@@ -17,6 +18,7 @@ class bmcd_test;
     shadow_image = new();
     traffic_start = 0;
     errors = 0;
+    reset_edges = 20;
   endfunction
 
   virtual task body();
@@ -53,7 +55,14 @@ class bmcd_test;
 
   // Reset from the first edges, then identity, sweep and coefficients
   task power_up();
-    env.reset(1, 20);
+    if (reset_edges > 1) begin
+      env.reset(1, reset_edges);
+    end else begin
+      // Set the window by hand, because wait_until cannot be asked for edge 1 before it passes
+      env.reset_from = 1;
+      env.reset_to = 2;
+      @(posedge env.vif.clk);
+    end
     env.bring_up();
   endtask
 

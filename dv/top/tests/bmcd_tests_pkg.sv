@@ -29,6 +29,8 @@ package bmcd_tests_pkg;
   `include "bmcd_test_plan_upsets.sv"
   `include "bmcd_test_drain_edges.sv"
   `include "bmcd_test_interface.sv"
+  `include "bmcd_test_reset_edges.sv"
+  `include "bmcd_test_idle_frames.sv"
 
   // Test by name
   function automatic bmcd_test create(string name, bmcd_env env);
@@ -79,6 +81,8 @@ package bmcd_tests_pkg;
     bmcd_test_iface_phase iface_phase;
     bmcd_test_plan_upset_triple plan_upset_triple;
     bmcd_test_plan_upset_relock plan_upset_relock;
+    bmcd_test_reset_edges reset_edges;
+    bmcd_test_idle_frames idle_frames;
     case (name)
       "full_load": begin
         full_load = new(env);
@@ -267,6 +271,14 @@ package bmcd_tests_pkg;
       "plan_upset_relock": begin
         plan_upset_relock = new(env);
         return plan_upset_relock;
+      end
+      "reset_edges": begin
+        reset_edges = new(env);
+        return reset_edges;
+      end
+      "idle_frames": begin
+        idle_frames = new(env);
+        return idle_frames;
       end
       default: $fatal(1, "tests: unknown test %s", name);
     endcase
