@@ -1,6 +1,6 @@
 // Idle frame tests
 
-// One burst in slot 3, then empty plans for 3 to 8 frames, for long_frames whole frames and for
+// One burst in slot 3 of a one-time-slot frame, then empty plans for 3 to 8 frames, for long_frames whole frames and for
 // a long run of frames cut short by early strobes, before the burst comes back
 class bmcd_test_idle_frames extends bmcd_test;
   int cut_frames;
@@ -18,14 +18,14 @@ class bmcd_test_idle_frames extends bmcd_test;
   function void make_plans();
     bmcd_check_result result;
     int length;
-    burst_plan = new(1, 19);
+    burst_plan = new(1, slot_units(19));
     length = burst_plan.data_capacity(0);
     if (length > 38) length = 38;
     burst_plan.entry[0][3] = bmcd_entry::pack(BMCD_TYPE_DATA, 0, BMCD_MOD_QPSK, length, 3);
     burst_plan = env.generator.finish(burst_plan, "one burst");
     result = bmcd_plan_checker::check(burst_plan, env.schedule.active);
     if (!result.passed() || result.doubtful) $fatal(1, "%s: one-burst plan rejected by the model", name);
-    empty_plan = new(1, 19);
+    empty_plan = new(1, slot_units(19));
     empty_plan = env.generator.finish(empty_plan, "empty");
   endfunction
 
