@@ -15,7 +15,9 @@ class bmcd_mon_context;
   int time_slot;
   int frame;
   int start;
+  // Lengths of the burst's own frame and of the frame before it
   int frame_ticks;
+  int previous_ticks;
 
   // Measured region
   int first_symbol;
@@ -29,7 +31,7 @@ class bmcd_mon_context;
   longint word_sum[21][2];
   int samples;
 
-  function new(bit [BMCD_DESC_W-1:0] desc, int frame_ticks);
+  function new(bit [BMCD_DESC_W-1:0] desc, int frame_ticks, int previous_ticks);
     kind = int'(desc[BMCD_DESC_TYPE_LSB+:BMCD_TYPE_W]);
     rate = int'(desc[BMCD_DESC_RATE_LSB+:BMCD_RATE_W]);
     length = int'(desc[BMCD_DESC_LEN_LSB+:BMCD_LEN_W]);
@@ -39,6 +41,7 @@ class bmcd_mon_context;
     frame = int'(desc[BMCD_DESC_FRAME_LSB+:BMCD_FRAME_W]);
     start = int'(desc[BMCD_DESC_START_LSB+:BMCD_TICK_W]);
     this.frame_ticks = frame_ticks;
+    this.previous_ticks = previous_ticks;
     if (kind == BMCD_TYPE_ACQ) begin
       first_symbol = 8;
       symbols = length - 48;
@@ -72,6 +75,7 @@ class bmcd_mon_context;
       found = 1'b0;
       return 0;
     end
+    if (frame_step < 0) return (tick - start - previous_ticks) >>> rate;
     return (tick - start + frame_step * frame_ticks) >>> rate;
   endfunction
 

@@ -10,7 +10,10 @@ class bmcd_mon_model;
   static int SYNC_JOBS = 6;
   static int ACQ_JOBS = 27;
 
+  // Frame length in ticks by frame number, and the length used for a frame not yet entered
   int frame_ticks;
+  int frame_length[256];
+  bit frame_length_known[256];
   int signal_level;
   int uw_threshold;
 
@@ -51,7 +54,20 @@ class bmcd_mon_model;
     this.frame_ticks  = frame_ticks;
     this.signal_level = signal_level;
     this.uw_threshold = uw_threshold;
+    foreach (frame_length_known[f]) frame_length_known[f] = 0;
     reset();
+  endfunction
+
+  // Length of a frame as it was configured, for the positions of samples that belong to it
+  function void set_frame_length(int frame, int ticks);
+    frame_length[frame%256] = ticks;
+    frame_length_known[frame%256] = 1;
+    frame_ticks = ticks;
+  endfunction
+
+  function int length_of(int frame);
+    frame = ((frame % 256) + 256) % 256;
+    return frame_length_known[frame] ? frame_length[frame] : frame_ticks;
   endfunction
 
   // Drop every open burst and queued miss
@@ -122,7 +138,7 @@ class bmcd_mon_model;
     // Lowest free context
     foreach (contexts[index]) begin
       if (contexts[index] == null) begin
-        contexts[index] = new(desc, frame_ticks);
+        contexts[index] = new(desc, length_of(meas.frame), length_of(meas.frame - 1));
         closed[index] = 1'b0;
         last_beat[index] = cycle;
         context_key[index] = meas.key();

@@ -225,7 +225,10 @@ class bmcd_post_model;
   localparam int LANE_SPAN = 1000;
   // Cycles from the issue of a beat in a lane to its cycle on the lane output
   localparam int LANE_LATENCY = 33;
+  // Frame length in ticks by frame number, and the length used for a frame not yet entered
   int frame_ticks;
+  int frame_length[256];
+  bit frame_length_known[256];
   int marker_lead_data;
   int header_symbols;
   int term_frequency[1 << BMCD_TERMINAL_W];
@@ -323,6 +326,7 @@ class bmcd_post_model;
   endfunction
 
   function void reset();
+    foreach (frame_length_known[f]) frame_length_known[f] = 0;
     foreach (slots[s]) slots[s] = new(hb1, hb2, rrc);
     foreach (erasures[l]) erasures[l].delete();
     current_unit = '{null, null};
@@ -382,20 +386,35 @@ class bmcd_post_model;
     return (rate > 2) ? 2 : rate;
   endfunction
 
-  // Tag arithmetic with the frame length, tags as frame * F + tick
-  function longint tag_value(bit [BMCD_TAG_W-1:0] tag);
-    return longint'(tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W]) * frame_ticks +
-        tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W];
+  // Length of a frame as it was configured, for tags that belong to it
+  function void set_frame_length(int frame, int ticks);
+    frame_length[frame%256] = ticks;
+    frame_length_known[frame%256] = 1;
+    frame_ticks = ticks;
   endfunction
 
+  function int length_of(int frame);
+    frame = ((frame % 256) + 256) % 256;
+    return frame_length_known[frame] ? frame_length[frame] : frame_ticks;
+  endfunction
+
+  // Tag moved by a number of ticks. A borrow takes the length of the frame it enters and a carry
+  // the length of the frame it leaves.
   function bit [BMCD_TAG_W-1:0] tag_shift(int frame, int tick, int delta);
-    longint period;
     longint value;
     bit [BMCD_TAG_W-1:0] tag;
-    period = longint'(256) * frame_ticks;
-    value = ((longint'(frame) * frame_ticks + tick + delta) % period + period) % period;
-    tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W] = BMCD_FRAME_W'(value / frame_ticks);
-    tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W] = BMCD_TICK_W'(value % frame_ticks);
+    value = longint'(tick) + delta;
+    frame = frame % 256;
+    while (value < 0) begin
+      frame = (frame + 255) % 256;
+      value += length_of(frame);
+    end
+    while (value >= length_of(frame)) begin
+      value -= length_of(frame);
+      frame = (frame + 1) % 256;
+    end
+    tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W] = BMCD_FRAME_W'(frame);
+    tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W] = BMCD_TICK_W'(value);
     return tag;
   endfunction
 
@@ -494,14 +513,19 @@ class bmcd_post_model;
                          chain_delay(rate));
   endfunction
 
-  // Signed tick distance from b to a, frame difference taken modulo 256
+  // Signed tick distance from b to a, frame difference taken modulo 256, over the lengths of the
+  // frames in between
   function longint tick_compare(bit [BMCD_TAG_W-1:0] a, bit [BMCD_TAG_W-1:0] b);
     int frames;
+    int frame;
+    longint distance;
     frames = int'(a[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W]) - int'(b[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W]);
     frames = ((frames % 256) + 256) % 256;
-    if (frames >= 128) frames -= 256;
-    return longint'(frames) * frame_ticks + int'(a[BMCD_TAG_TICK_LSB+:BMCD_TICK_W]) -
-        int'(b[BMCD_TAG_TICK_LSB+:BMCD_TICK_W]);
+    if (frames > 128) return -tick_compare(b, a);
+    distance = longint'(a[BMCD_TAG_TICK_LSB+:BMCD_TICK_W]) - b[BMCD_TAG_TICK_LSB+:BMCD_TICK_W];
+    frame = int'(b[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W]);
+    for (int i = 0; i < frames; i++) distance += length_of(frame + i);
+    return distance;
   endfunction
 
   // Descriptor from plan, stored at once, for a model not run cycle by cycle

@@ -908,6 +908,6 @@ class bmcd_chain;
     unit.coef_error[position] = coef_error_mark;
     unit_open = 1;
     last_position = position;
-    post.frame_ticks = frame.plan.frame_ticks();
+    post.set_frame_length(frame.tag_frame(), frame.plan.frame_ticks());
   endfunction
 endclass

@@ -85,7 +85,7 @@ class bmcd_monitor_path;
       frame = schedule.frames[frames_seen];
       frames_seen++;
       if (frame.epoch != epoch) continue;
-      contexts.frame_ticks = frame.plan.frame_ticks();
+      contexts.set_frame_length(frame.tag_frame(), frame.plan.frame_ticks());
     end
   endfunction
 
