@@ -258,6 +258,8 @@ class bmcd_post_model;
   int markers_skipped;
   int replaced;
   int expired;
+  // Bursts that owed their marker and were erased by an erase block, counted across resets
+  int erased_owed;
   // Cycle in which the descriptors now written reach the erasure queue, when the model is not
   // run cycle by cycle
   longint queue_cycle;
@@ -307,6 +309,7 @@ class bmcd_post_model;
     markers_skipped = 0;
     replaced = 0;
     expired = 0;
+    erased_owed = 0;
     lane_waits = 0;
     lane_skips = 0;
     foreach (term_frequency[t]) begin
@@ -939,11 +942,42 @@ class bmcd_post_model;
       lane_handed[l] = -1;
     end
     for (int s = 32 * l; s < 32 * (l + 1); s++)
-      listed[s] = (unit.slot_enable[s] && unit.lane_enable[s]) || slots[s].flushes > 0;
+      listed[s] = (unit.slot_enable[s] && unit.lane_enable[s]) || slots[s].flushes > 0 ||
+          owes_marker(s);
     lane_slot[l] = 32 * l;
     lane_read[l] = LANE_FIRST_READ;
     lane_take[l] = LANE_FIRST_TAKE;
     lane_finish[l] = -1;
+  endfunction
+
+  // Slot that has switched to a burst whose opening marker is still owed
+  function bit owes_marker(int s);
+    return slots[s].current_valid && slots[s].marker_pending;
+  endfunction
+
+  // Erase block of a slot that owes its marker in a unit that does not enable it. Once the unit
+  // holding the burst's start has come, the current descriptor leaves as a marker with ERASE.
+  function void erase_block(int s, bit [BMCD_TAG_W-1:0] unit_tag, ref bmcd_post_beat beats[$]);
+    bmcd_post_slot state;
+    bit [BMCD_DESC_W-1:0] desc;
+    state = slots[s];
+    state.written = 1;
+    state.open = 0;
+    state.sent_open = 0;
+    if (!owes_marker(s)) return;
+    desc = state.current_desc;
+    if (unit_compare(unit_tag, tag_shift(bmcd_desc_fields::frame(desc),
+                                         bmcd_desc_fields::start(desc), 0)) < 0)
+      return;
+    desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
+    beats.push_back(marker_beat(s, desc));
+    beats[$].position = 0;
+    erased_owed++;
+
+    // Rate, NCO and filter histories stay, as in a flush block
+    state.current_valid = 0;
+    state.marker_pending = 0;
+    state.word_pending = 0;
   endfunction
 
   // Whether the lane has gone through every slot of its unit
@@ -960,6 +994,7 @@ class bmcd_post_model;
     int cost;
     bit was_pending;
     bit flush_block;
+    bit erasing;
     bit took;
     longint read;
     if (current_unit[l] == null) return;
@@ -983,8 +1018,14 @@ class bmcd_post_model;
       first_beat = beats.size();
       was_pending = slots[s].next_pending;
       flush_block = slots[s].flushes > 0;
+      erasing = !flush_block &&
+          !(current_unit[l].slot_enable[s] && current_unit[l].lane_enable[s]);
       if (flush_block) begin
         flush(s, beats);
+        cost = FLUSH_CYCLES;
+        lane_finish[l] = lane_take[l] + 1 + beats.size() - first_beat;
+      end else if (erasing) begin
+        erase_block(s, current_tag[l], beats);
         cost = FLUSH_CYCLES;
         lane_finish[l] = lane_take[l] + 1 + beats.size() - first_beat;
       end else begin
@@ -1005,7 +1046,7 @@ class bmcd_post_model;
 
       // Keep a taken descriptor pending until the block's decision, where a store can still
       // drop the clear
-      if (exact_erasures && lane_handed[l] >= 0) begin
+      if (exact_erasures && lane_handed[l] >= 0 && !erasing) begin
         read = lane_handed[l] + lane_read[l];
         read_at[s] = read;
         took = was_pending && !slots[s].next_pending;
