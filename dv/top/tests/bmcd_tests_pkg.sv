@@ -29,6 +29,8 @@ package bmcd_tests_pkg;
   `include "bmcd_test_plan_upsets.sv"
   `include "bmcd_test_drain_edges.sv"
   `include "bmcd_test_interface.sv"
+  `include "bmcd_test_force_marker.sv"
+  `include "bmcd_test_frame_length.sv"
 
   // Test by name
   function automatic bmcd_test create(string name, bmcd_env env);
@@ -78,6 +80,8 @@ package bmcd_tests_pkg;
     bmcd_test_iface_terminal iface_terminal;
     bmcd_test_iface_phase iface_phase;
     bmcd_test_plan_upset_triple plan_upset_triple;
+    bmcd_test_force_marker force_marker;
+    bmcd_test_frame_length frame_length;
     bmcd_test_plan_upset_relock plan_upset_relock;
     case (name)
       "full_load": begin
@@ -267,6 +271,14 @@ package bmcd_tests_pkg;
       "plan_upset_relock": begin
         plan_upset_relock = new(env);
         return plan_upset_relock;
+      end
+      "force_marker": begin
+        force_marker = new(env);
+        return force_marker;
+      end
+      "frame_length": begin
+        frame_length = new(env);
+        return frame_length;
       end
       default: $fatal(1, "tests: unknown test %s", name);
     endcase
