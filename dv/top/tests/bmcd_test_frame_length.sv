@@ -155,8 +155,15 @@ class bmcd_test_frame_length extends bmcd_interface_test;
   // No monitor burst of a checked frame missed, since no re-lock happens
   function void check_outcomes();
     bmcd_mon_meas meas;
+    bit listed;
     foreach (env.monitor_path.outcomes[i]) begin
       meas = env.monitor_path.outcomes[i].meas;
+      listed = 0;
+      foreach (checked[f])
+        if (checked[f].epoch == env.monitor_path.outcomes[i].epoch &&
+            checked[f].number % 256 == meas.frame)
+          listed = 1;
+      if (!listed) continue;
       $display("INFO outcome frame %0d time slot %0d slot %0d cause %0d", meas.frame,
                meas.time_slot, meas.slot, meas.cause);
       if (meas.cause != BMCD_CAUSE_NONE)
