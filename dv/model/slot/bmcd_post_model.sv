@@ -225,7 +225,10 @@ class bmcd_post_model;
   localparam int LANE_SPAN = 1000;
   // Cycles from the issue of a beat in a lane to its cycle on the lane output
   localparam int LANE_LATENCY = 33;
+  // Frame length in ticks by frame number, and the length used for a frame not yet entered
   int frame_ticks;
+  int frame_length[256];
+  bit frame_length_known[256];
   int marker_lead_data;
   int header_symbols;
   int term_frequency[1 << BMCD_TERMINAL_W];
@@ -255,6 +258,8 @@ class bmcd_post_model;
   int markers_skipped;
   int replaced;
   int expired;
+  // Bursts that owed their marker and were erased by an erase block, counted across resets
+  int erased_owed;
   // Cycle in which the descriptors now written reach the erasure queue, when the model is not
   // run cycle by cycle
   longint queue_cycle;
@@ -304,6 +309,7 @@ class bmcd_post_model;
     markers_skipped = 0;
     replaced = 0;
     expired = 0;
+    erased_owed = 0;
     lane_waits = 0;
     lane_skips = 0;
     foreach (term_frequency[t]) begin
@@ -323,6 +329,7 @@ class bmcd_post_model;
   endfunction
 
   function void reset();
+    foreach (frame_length_known[f]) frame_length_known[f] = 0;
     foreach (slots[s]) slots[s] = new(hb1, hb2, rrc);
     foreach (erasures[l]) erasures[l].delete();
     current_unit = '{null, null};
@@ -382,20 +389,35 @@ class bmcd_post_model;
     return (rate > 2) ? 2 : rate;
   endfunction
 
-  // Tag arithmetic with the frame length, tags as frame * F + tick
-  function longint tag_value(bit [BMCD_TAG_W-1:0] tag);
-    return longint'(tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W]) * frame_ticks +
-        tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W];
+  // Length of a frame as it was configured, for tags that belong to it
+  function void set_frame_length(int frame, int ticks);
+    frame_length[frame%256] = ticks;
+    frame_length_known[frame%256] = 1;
+    frame_ticks = ticks;
   endfunction
 
+  function int length_of(int frame);
+    frame = ((frame % 256) + 256) % 256;
+    return frame_length_known[frame] ? frame_length[frame] : frame_ticks;
+  endfunction
+
+  // Tag moved by a number of ticks. A borrow takes the length of the frame it enters and a carry
+  // the length of the frame it leaves.
   function bit [BMCD_TAG_W-1:0] tag_shift(int frame, int tick, int delta);
-    longint period;
     longint value;
     bit [BMCD_TAG_W-1:0] tag;
-    period = longint'(256) * frame_ticks;
-    value = ((longint'(frame) * frame_ticks + tick + delta) % period + period) % period;
-    tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W] = BMCD_FRAME_W'(value / frame_ticks);
-    tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W] = BMCD_TICK_W'(value % frame_ticks);
+    value = longint'(tick) + delta;
+    frame = frame % 256;
+    while (value < 0) begin
+      frame = (frame + 255) % 256;
+      value += length_of(frame);
+    end
+    while (value >= length_of(frame)) begin
+      value -= length_of(frame);
+      frame = (frame + 1) % 256;
+    end
+    tag[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W] = BMCD_FRAME_W'(frame);
+    tag[BMCD_TAG_TICK_LSB+:BMCD_TICK_W] = BMCD_TICK_W'(value);
     return tag;
   endfunction
 
@@ -494,14 +516,19 @@ class bmcd_post_model;
                          chain_delay(rate));
   endfunction
 
-  // Signed tick distance from b to a, frame difference taken modulo 256
+  // Signed tick distance from b to a, frame difference taken modulo 256, over the lengths of the
+  // frames in between
   function longint tick_compare(bit [BMCD_TAG_W-1:0] a, bit [BMCD_TAG_W-1:0] b);
     int frames;
+    int frame;
+    longint distance;
     frames = int'(a[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W]) - int'(b[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W]);
     frames = ((frames % 256) + 256) % 256;
-    if (frames >= 128) frames -= 256;
-    return longint'(frames) * frame_ticks + int'(a[BMCD_TAG_TICK_LSB+:BMCD_TICK_W]) -
-        int'(b[BMCD_TAG_TICK_LSB+:BMCD_TICK_W]);
+    if (frames > 128) return -tick_compare(b, a);
+    distance = longint'(a[BMCD_TAG_TICK_LSB+:BMCD_TICK_W]) - b[BMCD_TAG_TICK_LSB+:BMCD_TICK_W];
+    frame = int'(b[BMCD_TAG_FRAME_LSB+:BMCD_FRAME_W]);
+    for (int i = 0; i < frames; i++) distance += length_of(frame + i);
+    return distance;
   endfunction
 
   // Descriptor from plan, stored at once, for a model not run cycle by cycle
@@ -915,11 +942,42 @@ class bmcd_post_model;
       lane_handed[l] = -1;
     end
     for (int s = 32 * l; s < 32 * (l + 1); s++)
-      listed[s] = (unit.slot_enable[s] && unit.lane_enable[s]) || slots[s].flushes > 0;
+      listed[s] = (unit.slot_enable[s] && unit.lane_enable[s]) || slots[s].flushes > 0 ||
+          owes_marker(s);
     lane_slot[l] = 32 * l;
     lane_read[l] = LANE_FIRST_READ;
     lane_take[l] = LANE_FIRST_TAKE;
     lane_finish[l] = -1;
+  endfunction
+
+  // Slot that has switched to a burst whose opening marker is still owed
+  function bit owes_marker(int s);
+    return slots[s].current_valid && slots[s].marker_pending;
+  endfunction
+
+  // Erase block of a slot that owes its marker in a unit that does not enable it. Once the unit
+  // holding the burst's start has come, the current descriptor leaves as a marker with ERASE.
+  function void erase_block(int s, bit [BMCD_TAG_W-1:0] unit_tag, ref bmcd_post_beat beats[$]);
+    bmcd_post_slot state;
+    bit [BMCD_DESC_W-1:0] desc;
+    state = slots[s];
+    state.written = 1;
+    state.open = 0;
+    state.sent_open = 0;
+    if (!owes_marker(s)) return;
+    desc = state.current_desc;
+    if (unit_compare(unit_tag, tag_shift(bmcd_desc_fields::frame(desc),
+                                         bmcd_desc_fields::start(desc), 0)) < 0)
+      return;
+    desc[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_ERASE] = 1'b1;
+    beats.push_back(marker_beat(s, desc));
+    beats[$].position = 0;
+    erased_owed++;
+
+    // Rate, NCO and filter histories stay, as in a flush block
+    state.current_valid = 0;
+    state.marker_pending = 0;
+    state.word_pending = 0;
   endfunction
 
   // Whether the lane has gone through every slot of its unit
@@ -936,6 +994,7 @@ class bmcd_post_model;
     int cost;
     bit was_pending;
     bit flush_block;
+    bit erasing;
     bit took;
     longint read;
     if (current_unit[l] == null) return;
@@ -959,8 +1018,14 @@ class bmcd_post_model;
       first_beat = beats.size();
       was_pending = slots[s].next_pending;
       flush_block = slots[s].flushes > 0;
+      erasing = !flush_block &&
+          !(current_unit[l].slot_enable[s] && current_unit[l].lane_enable[s]);
       if (flush_block) begin
         flush(s, beats);
+        cost = FLUSH_CYCLES;
+        lane_finish[l] = lane_take[l] + 1 + beats.size() - first_beat;
+      end else if (erasing) begin
+        erase_block(s, current_tag[l], beats);
         cost = FLUSH_CYCLES;
         lane_finish[l] = lane_take[l] + 1 + beats.size() - first_beat;
       end else begin
@@ -981,7 +1046,7 @@ class bmcd_post_model;
 
       // Keep a taken descriptor pending until the block's decision, where a store can still
       // drop the clear
-      if (exact_erasures && lane_handed[l] >= 0) begin
+      if (exact_erasures && lane_handed[l] >= 0 && !erasing) begin
         read = lane_handed[l] + lane_read[l];
         read_at[s] = read;
         took = was_pending && !slots[s].next_pending;

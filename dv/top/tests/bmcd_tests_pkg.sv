@@ -32,6 +32,8 @@ package bmcd_tests_pkg;
   `include "bmcd_test_zero_sum.sv"
   `include "bmcd_test_reset_edges.sv"
   `include "bmcd_test_idle_frames.sv"
+  `include "bmcd_test_force_marker.sv"
+  `include "bmcd_test_frame_length.sv"
 
   // Test by name
   function automatic bmcd_test create(string name, bmcd_env env);
@@ -81,6 +83,8 @@ package bmcd_tests_pkg;
     bmcd_test_iface_terminal iface_terminal;
     bmcd_test_iface_phase iface_phase;
     bmcd_test_plan_upset_triple plan_upset_triple;
+    bmcd_test_force_marker force_marker;
+    bmcd_test_frame_length frame_length;
     bmcd_test_plan_upset_relock plan_upset_relock;
     bmcd_test_zero_sum zero_sum;
     bmcd_test_reset_edges reset_edges;
@@ -277,6 +281,7 @@ package bmcd_tests_pkg;
       "zero_sum": begin
         zero_sum = new(env);
         return zero_sum;
+      end
       "reset_edges": begin
         reset_edges = new(env);
         return reset_edges;
@@ -284,6 +289,14 @@ package bmcd_tests_pkg;
       "idle_frames": begin
         idle_frames = new(env);
         return idle_frames;
+      end
+      "force_marker": begin
+        force_marker = new(env);
+        return force_marker;
+      end
+      "frame_length": begin
+        frame_length = new(env);
+        return frame_length;
       end
       default: $fatal(1, "tests: unknown test %s", name);
     endcase
