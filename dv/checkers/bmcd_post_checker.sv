@@ -4,6 +4,7 @@ module bmcd_post_checker (
     input logic        clk,
     input logic        rst_n,
     input logic        s_valid,
+    input logic [25:0] s_tag,
     input logic [ 5:0] s_bin_a,
     input logic [ 5:0] s_bin_b,
     input logic        desc_valid,
@@ -203,9 +204,28 @@ module bmcd_post_checker (
 
   // Samples of a slot leave in tag order, except around a re-lock
   // Tags are ordered by frame first, so frames of different lengths compare alike.
+  // A slot idle for more than 128 frames would wrap the 8-bit frame field, so
+  // its last sample is forgotten once the input has moved on by 64 frames.
   logic [25:0] last_tag[64];
   bit have_last[64];
   int relock_quiet;
+  int input_frames;
+  int last_frames[64];
+  logic [7:0] input_frame;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      input_frames <= 0;
+      input_frame  <= 8'd0;
+    end else if (s_valid && s_tag[25:18] != input_frame) begin
+      input_frames <= input_frames + 1;
+      input_frame  <= s_tag[25:18];
+    end
+  end
+
+  function automatic bit recent(logic [5:0] slot);
+    return have_last[slot] && input_frames - last_frames[slot] < 64;
+  endfunction
 
   function automatic bit steps_back(logic [25:0] tag, logic [25:0] last);
     logic [7:0] frames;
@@ -220,20 +240,22 @@ module bmcd_post_checker (
       relock_quiet <= frame_relock ? 1024 : (rst_n && relock_quiet > 0) ? relock_quiet - 1 : 0;
     end else begin
       if (m0_valid && !m0_marker) begin
-        if (have_last[m0_slot])
+        if (recent(m0_slot))
           samples_in_order_lane0 :
           assert (!steps_back(m0_tag, last_tag[m0_slot]))
           else $error("slot %0d sample tag %h is not after the previous one", m0_slot, m0_tag);
         have_last[m0_slot] <= 1'b1;
         last_tag[m0_slot]  <= m0_tag;
+        last_frames[m0_slot] <= input_frames;
       end
       if (m1_valid && !m1_marker) begin
-        if (have_last[m1_slot])
+        if (recent(m1_slot))
           samples_in_order_lane1 :
           assert (!steps_back(m1_tag, last_tag[m1_slot]))
           else $error("slot %0d sample tag %h is not after the previous one", m1_slot, m1_tag);
         have_last[m1_slot] <= 1'b1;
         last_tag[m1_slot]  <= m1_tag;
+        last_frames[m1_slot] <= input_frames;
       end
     end
   end
