@@ -303,7 +303,7 @@ A miss enters the queue in the cycle ``m + 1`` in which its marker is evaluated 
 Reports
 -------
 
-``bmcd_rpt`` keeps two banks of 4,096 accumulator entries, one entry per terminal, each behind ``bmcd_ram_sp``. The banks alternate by correction period. The first ``frame_start`` after reset opens a period in bank 0. A period holds ``cfg_period_frames`` frames (0 reads as 1 and values above 128 as 128, sampled when the period opens), and the ``frame_start`` after its last frame opens the next period in the other bank. Only a period whose own bank has not yet been drained of the period before runs longer, as `Drain`_ describes.
+``bmcd_rpt`` keeps two banks of 4,096 accumulator entries, one entry per terminal, each behind ``bmcd_ram_sp``. The banks alternate by correction period. The first ``frame_start`` after reset opens a period in bank 0. A period holds ``cfg_period_frames`` frames (0 reads as 1 and values above 128 as 128, sampled when the period opens), and the ``frame_start`` after its last frame closes it and opens the next period in the other bank. A closed period stays in its bank until the bank has been drained. The open period runs on into more frames only while the other bank still holds a period that has not been drained, as `Drain`_ describes. A period therefore always opens in an empty bank, and at most one bank holds a closed period.
 
 .. list-table:: Accumulator entry
    :header-rows: 1
@@ -323,7 +323,11 @@ Reports
    * - 82:80
      - Cause of the last miss
 
-A synchronization beat goes to the bank whose period holds its own frame: the open period when ``(frame - first) mod 256`` does not exceed the frames it has run, else the closed period under the same rule, as long as its drain has not started. Any other beat is late. It is dropped and counted in ``stat_late``. Each beat costs one read-modify-write of its terminal's entry:
+The frame in progress is the frame of the latest ``frame_start``. The open period has run the frames from its first frame up to and including the frame in progress, and a closed period the frames from its first frame up to its last. A synchronization beat of frame ``n`` goes to the bank of the period that has run that frame. It is placed in the open period when ``(n - first) mod 256 <= (p - first) mod 256``, with ``first`` the open period's first frame and ``p`` the frame in progress. Otherwise it is placed in the closed period under the same rule with that period's first and last frames, as long as its drain has not started.
+
+A synchronization beat of the frame after the frame in progress (``(n - p) mod 256 = 1``) is not placed on arrival. It waits at the head of the input queue, and every beat behind it waits as well, until the next ``frame_start`` has counted. It is then placed by the rule above, with the new frame in progress counted. It therefore goes to the open period when the new frame is one more frame of it, and to the period that the new frame opens otherwise. Plan issues time slot 0 of a frame during the last time slot of the frame before, so the misses of those bursts that are reported at once arrive ahead of their frame. Acquisition beats never wait for a frame.
+
+Any other synchronization beat is late, and so is every synchronization beat before the first ``frame_start`` after reset. A late beat is dropped and counted in ``stat_late``. Each placed beat costs one read-modify-write of its terminal's entry:
 
 .. code-block:: text
 
@@ -332,21 +336,21 @@ A synchronization beat goes to the bank whose period holds its own frame: the op
    measured, count = 255:       no change
    missed:                      missed = min(missed + 1, 255), cause = the beat's cause
 
-An entry found with zero counts is new in the period, and its terminal is appended to the bank's touched list (4,096 words of 12 bits behind ``bmcd_ram_sp``). Beats wait in an input queue of 32, and beats for a bank that still holds an undrained period wait at its head. A synchronization beat takes three cycles and an acquisition beat one. ``bmcd_tmon`` sends misses no faster than one in four cycles, so on top of them the queue only has to hold the eight context results that can arrive back to back, and it never fills while the period and sweep rules below are kept. A beat that finds it full is lost and counted in ``stat_lost``, by the rule of `Record timing`_.
+An entry found with zero counts is new in the period, and its terminal is appended to the bank's touched list (4,096 words of 12 bits behind ``bmcd_ram_sp``). Beats wait in an input queue of 32. A synchronization beat takes three cycles and an acquisition beat one. ``bmcd_tmon`` sends misses no faster than one in four cycles, so on top of them the queue has to hold the eight context results that can arrive back to back and the beats that arrive while a beat of the next frame waits at its head. These come from the last time slot of a frame and time slot 0 of the next, which the monitor check of the plan limits to eight bursts, so the queue does not fill under an accepted plan. A beat that finds it full is lost and counted in ``stat_lost``, by the rule of `Record timing`_.
 
 Drain
 -----
 
-The closed bank is drained from the 8,193rd cycle after the ``frame_start`` that closed its period (see `Record timing`_), so every synchronization measurement must reach ``bmcd_rpt`` within 8,192 cycles after its period ends. The drain reads the touched list in order, two cycles per terminal, and each acquisition record taken while it runs delays it by two more cycles. For each terminal it reads the entry, writes it back as zero and forms the averages with a reciprocal table ``Rc(c) = round(65536 / c)`` for ``c`` from 1 to 255:
+The closed bank is drained from the 8,193rd cycle after the later of the ``frame_start`` that closed its period and the last cycle of an erasure run of ``bmcd_plan`` (``plan_erasing``, see `Record timing`_). Every synchronization beat must therefore reach the head of the input queue within 8,192 cycles after the later of the two. The erasure run that follows a re-lock sends its misses one per 8 cycles of planned entries and can last far longer than that. The drain reads the touched list in order, two cycles per terminal, and each acquisition record taken while it runs delays it by two more cycles. For each terminal it reads the entry, writes it back as zero and forms the averages with a reciprocal table ``Rc(c) = round(65536 / c)`` for ``c`` from 1 to 255:
 
 .. code-block:: text
 
    fraction  = wrap16(first + ((sum_d * Rc(count) + 32768) >> 16))
    frequency = sat16((sum_f * Rc(count) + 32768) >> 16)
 
-A terminal with only misses is reported with count 0, fraction 0 and frequency 0. The drain then empties the list, and the bank is ready for its next period. A period that lasts at least 16,448 cycles, plus two cycles for every acquisition record taken during the drain, never waits for a drain (three frames of the shortest length are enough).
+A terminal with only misses is reported with count 0, fraction 0 and frequency 0. The drain then empties the list, and the bank is ready for its next period.
 
-A shorter period opens on time in a bank that still holds the period before the closed one, pending or being drained. That bank takes no beat until its drain has ended. The synchronization beats of the new period wait at the head of the input queue, and every beat behind them waits as well. A beat that finds the queue full meanwhile is lost and counted in ``stat_lost``. Each report still carries the first frame of its own period, and a beat of the older period is late once the new period has opened. If a period has run its frames while its own bank is still pending or being drained, which only early strobes can cause, it does not end. It takes the following frames until the first ``frame_start`` after that drain has ended, so a bank never holds two ended periods. `Record timing`_ gives the cycles.
+A period that has run its frames ends only when the other bank has been drained. Otherwise it runs on and takes the following frames as well, up to the first ``frame_start`` after that drain has ended. No beat ever waits for a drain, and each report carries the first frame of its own period. The drain of a full bank of 4,096 terminals ends 8,194 cycles after its start at the earliest, which is 16,387 cycles after the later of the ``frame_start`` that closed its period and the last cycle of an erasure run before the start. A period therefore never runs on when its closing ``frame_start`` comes at least 16,388 cycles after the later of its opening ``frame_start`` and the last cycle of an erasure run before the drain of the other bank starts. Add two cycles for every acquisition record taken during that drain, the cycles in which the hold rule stops it, and up to three cycles for each beat of the closed period that meets its start. Without a re-lock three frames of the shortest length (18,240 cycles) are enough. Early strobes and long erasure runs make periods run on, and `Record timing`_ gives the cycles.
 
 After reset ``bmcd_rpt`` writes zero to every entry of both banks, which takes 4,096 cycles. Beats wait in the input queue until the sweep has ended. The plan is empty after reset, so no burst can be measured that early.
 
@@ -423,18 +427,21 @@ The head of the input queue is taken in cycle *c* when the reset sweep has ended
    * - Acquisition
      - No timing report is offered in *c*, no acquisition beat was taken in *c* - 1, and the hold rule below does not apply in *c*
      - Its record is offered in *c*
+   * - Synchronization, of the next frame
+     - Never
+     - Waits at the head
    * - Synchronization, late
      - Always
      - Counted in ``stat_late`` from *c* + 1
    * - Synchronization, in a period
-     - Unless its period is the open one and the open bank holds a period whose drain ends in *c* or later
+     - Always
      - Its entry is read in *c* and written in *c* + 2
 
-The bank and the lateness of a beat are decided from the period state at the start of cycle *c*. A ``frame_start`` or a drain start in cycle *c* counts from cycle *c* + 1.
+The bank, the lateness and the wait of a beat are decided from the period state at the start of cycle *c*. A ``frame_start`` or a drain start in cycle *c* counts from cycle *c* + 1. A beat of the next frame at the head therefore waits up to and including the cycle *f* of the next ``frame_start``, and is placed or counted late from cycle *f* + 1 on.
 
-The ``frame_start`` in cycle *f* ends the open period when the period has run at least its ``cfg_period_frames`` frames and its bank holds no earlier period whose drain ends in *f* or later. Otherwise the frame that starts in *f* is one more frame of the open period. A bank holds its period from the ``frame_start`` that ends it until the end cycle *e* of its drain. When a period opens in cycle *f* in a bank that holds an earlier period, its first beat at the head waits from cycle *f* + 1, or from the cycle in which it reaches the head, and can be taken from *e* + 1 on.
+The ``frame_start`` in cycle *f* ends the open period when the period has run at least its ``cfg_period_frames`` frames and the other bank holds no period whose drain ends in *f* or later. Otherwise the frame that starts in *f* is one more frame of the open period. A bank holds its period from the ``frame_start`` that ends it until the end cycle *e* of its drain.
 
-The ``frame_start`` in cycle *f* that ends a period makes its bank ready for the drain from cycle *f* + 8,193. The drain starts in the first cycle *s* from then on in which no other drain runs, no synchronization beat taken in *s* - 2 or *s* - 1 is written to that bank and none is taken for it in *s*. Bank 0 goes first when both banks are ready. The touched list is read only in cycles *s* + 1, *s* + 3, *s* + 5 and so on. The next terminal is read in the first of these cycles in which no acquisition beat is taken, none was taken in the cycle before, and the hold rule does not apply. The terminal read in cycle *i* gives a timing report offered in cycle *i* + 5. A drain runs from its start cycle *s* to its end cycle *e*, both included, and ends 3 cycles after its last read. A period in which no beat reached its bank leaves an empty list, and its drain reads nothing, offers no record and ends in *s* + 1. From *e* + 1 on the bank's list is empty, its drain counts as ended, and the other bank's drain can start. The least period length of `Drain`_ makes every drain end before the ``frame_start`` that opens the next period in its bank, so that no beat waits for a drain.
+The closed bank is ready for its drain in cycle *c* when *c* is *f* + 8,193 or later, with *f* the ``frame_start`` that ended its period, and ``plan_erasing`` was low in each cycle from *c* - 8,192 to *c* - 1. A bank is thus ready from cycle *r* + 8,193, where *r* is the later of *f* and the last cycle before the drain starts in which ``plan_erasing`` is high. The drain starts in the first cycle *s* in which the bank is ready, no synchronization beat taken in *s* - 2 or *s* - 1 is written to that bank and none is taken for it in *s*. ``plan_erasing`` high in *s* or later does not affect a drain that has started. The touched list is read only in cycles *s* + 1, *s* + 3, *s* + 5 and so on. The next terminal is read in the first of these cycles in which no acquisition beat is taken, none was taken in the cycle before, and the hold rule does not apply. The terminal read in cycle *i* gives a timing report offered in cycle *i* + 5. A drain runs from its start cycle *s* to its end cycle *e*, both included, and ends 3 cycles after its last read. A period in which no beat reached its bank leaves an empty list, and its drain reads nothing, offers no record and ends in *s* + 1. From *e* + 1 on the bank's list is empty, its drain counts as ended, and a ``frame_start`` can end the open period. The least period length of `Drain`_ makes every drain end before the ``frame_start`` that would end the next period, so that no period runs on.
 
 Hold rule. In cycle *c*, if ``m_report_tready`` was high in cycle *c* - 1 and the records held in the queue at the start of *c*, plus the timing reports read before *c* and not yet offered, number 16 or more, no terminal is read and no acquisition beat is taken in *c*.
 
@@ -483,6 +490,7 @@ Ports
      input                    frame_start                 one-cycle pulse at every frame start, re-locks included
      input  [7:0]             frame_number                number of the frame that starts, with frame_start
      input  [7:0]             cfg_period_frames
+     input                    plan_erasing                status_erasing of bmcd_plan, high while an erasure run is active
      output                   m_report_tvalid
      input                    m_report_tready
      output [63:0]            m_report_tdata
@@ -511,7 +519,7 @@ Ports
    * - ``stat_late``
      - Synchronization beats that found no open or undrained period
    * - ``stat_lost`` (rpt)
-     - Beats lost because the input queue was full, only when a period is shorter than the drain rule
+     - Beats lost because the input queue was full, never under an accepted plan
 
 Counters are 32 bits, stop at their maximum, and a clear pulse in the same cycle as an increment leaves the counter at 1.
 
