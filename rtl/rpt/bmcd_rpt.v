@@ -17,6 +17,7 @@ module bmcd_rpt (
     frame_start,
     frame_number,
     cfg_period_frames,
+    plan_erasing,
     m_report_tvalid,
     m_report_tready,
     m_report_tdata,
@@ -48,6 +49,7 @@ module bmcd_rpt (
   input wire frame_start;
   input wire [BMCD_FRAME_W-1:0] frame_number;
   input wire [BMCD_PERIOD_W-1:0] cfg_period_frames;
+  input wire plan_erasing;
   output wire m_report_tvalid;
   input wire m_report_tready;
   output wire [BMCD_REPORT_W-1:0] m_report_tdata;
@@ -132,35 +134,33 @@ module bmcd_rpt (
   reg [BMCD_PERIOD_W-1:0] period_frames_reg;
   reg [BMCD_FRAME_W-1:0] first_frame_reg[0:1];
   reg [BMCD_FRAME_W-1:0] last_frame_reg[0:1];
-  reg [BMCD_FRAME_W-1:0] drain_first_reg[0:1];
-  reg [1:0] closed_reg;
-  reg [1:0] pending_reg;
-  reg [DELAY_W-1:0] delay_reg[0:1];
+  reg closed_reg;
+  reg pending_reg;
+  reg [DELAY_W-1:0] delay_reg;
 
   localparam [BMCD_PERIOD_W-1:0] PERIOD_MAX = 128;
   localparam [BMCD_PERIOD_W-1:0] PERIOD_ONE = 1;
   localparam [BMCD_PERIOD_W-1:0] FRAMES_MAX = {BMCD_PERIOD_W{1'b1}};
+  localparam [BMCD_FRAME_W-1:0] FRAME_NEXT = 1;
 
   wire [BMCD_PERIOD_W-1:0] period_frames = (cfg_period_frames == {BMCD_PERIOD_W{1'b0}}) ? PERIOD_ONE :
                                            (cfg_period_frames > PERIOD_MAX) ? PERIOD_MAX :
                                            cfg_period_frames;
 
-  // A period runs on while its bank still holds the period before, so a bank never takes two
-  wire period_end = started_reg && frame_start && (frames_reg >= period_frames_reg) &&
-                    !pending_reg[fill_bank_reg];
+  // A period runs on while the other bank is undrained, so a period always opens in an empty bank
+  wire period_end = started_reg && frame_start && (frames_reg >= period_frames_reg) && !pending_reg;
   wire open_bank = fill_bank_reg;
   wire closed_bank = ~fill_bank_reg;
 
   // Drain control, driven further down
   reg drain_active_reg;
-  reg drain_bank_reg;
   wire drain_start;
   wire drain_finish;
-  wire start_bank;
 
   // Clock the period registers only at frame starts and drain edges
   wire period_clk;
-  wire delay_running = (delay_reg[0] != {DELAY_W{1'b0}}) || (delay_reg[1] != {DELAY_W{1'b0}});
+  wire delay_reload = period_end || (plan_erasing && closed_reg);
+  wire delay_running = delay_reg != {DELAY_W{1'b0}};
   wire delay_clk;
 
   bmcd_clock_gate period_gate (
@@ -172,7 +172,7 @@ module bmcd_rpt (
 
   bmcd_clock_gate delay_gate (
       .clk        (clk),
-      .enable     (~rst_n | period_end | delay_running),
+      .enable     (~rst_n | delay_reload | delay_running),
       .test_enable(1'b0),
       .gated_clk  (delay_clk)
   );
@@ -183,14 +183,12 @@ module bmcd_rpt (
       fill_bank_reg      <= 1'b0;
       frames_reg         <= {BMCD_PERIOD_W{1'b0}};
       period_frames_reg  <= PERIOD_ONE;
-      closed_reg         <= 2'b00;
-      pending_reg        <= 2'b00;
+      closed_reg         <= 1'b0;
+      pending_reg        <= 1'b0;
       first_frame_reg[0] <= {BMCD_FRAME_W{1'b0}};
       first_frame_reg[1] <= {BMCD_FRAME_W{1'b0}};
       last_frame_reg[0]  <= {BMCD_FRAME_W{1'b0}};
       last_frame_reg[1]  <= {BMCD_FRAME_W{1'b0}};
-      drain_first_reg[0] <= {BMCD_FRAME_W{1'b0}};
-      drain_first_reg[1] <= {BMCD_FRAME_W{1'b0}};
     end else begin
       if (frame_start && !started_reg) begin
         started_reg <= 1'b1;
@@ -205,43 +203,45 @@ module bmcd_rpt (
         period_frames_reg <= period_frames;
         first_frame_reg[closed_bank] <= frame_number;
         last_frame_reg[closed_bank] <= frame_number;
-        closed_reg[open_bank] <= 1'b1;
-        closed_reg[closed_bank] <= 1'b0;
-        pending_reg[open_bank] <= 1'b1;
-        drain_first_reg[open_bank] <= first_frame_reg[open_bank];
+        closed_reg <= 1'b1;
+        pending_reg <= 1'b1;
       end else if (frame_start) begin
         if (frames_reg != FRAMES_MAX) begin
           frames_reg <= frames_reg + 8'd1;
         end
         last_frame_reg[open_bank] <= frame_number;
       end
-      if (drain_start) closed_reg[start_bank] <= 1'b0;
-      if (drain_finish) pending_reg[drain_bank_reg] <= 1'b0;
+      if (drain_start) closed_reg <= 1'b0;
+      if (drain_finish) pending_reg <= 1'b0;
     end
   end
 
-  // Hold back each drain after its period ends
+  // Restart the drain delay at the period end and in every cycle of an erasure run, because
+  // the run's misses of the closed period can arrive long after the period has ended
   always @(posedge delay_clk) begin
     if (!rst_n) begin
-      delay_reg[0] <= {DELAY_W{1'b0}};
-      delay_reg[1] <= {DELAY_W{1'b0}};
-    end else begin
-      if (period_end) delay_reg[open_bank] <= DRAIN_DELAY;
-      if (delay_reg[0] != {DELAY_W{1'b0}}) delay_reg[0] <= delay_reg[0] - 1'b1;
-      if (delay_reg[1] != {DELAY_W{1'b0}}) delay_reg[1] <= delay_reg[1] - 1'b1;
+      delay_reg <= {DELAY_W{1'b0}};
+    end else if (delay_reload) begin
+      delay_reg <= DRAIN_DELAY;
+    end else if (delay_running) begin
+      delay_reg <= delay_reg - 1'b1;
     end
   end
 
   // Bank of the head beat
+  wire [BMCD_FRAME_W-1:0] current_frame = last_frame_reg[open_bank];
+  wire [BMCD_FRAME_W-1:0] coming_age = head_frame - current_frame;
   wire [BMCD_FRAME_W-1:0] open_age = head_frame - first_frame_reg[open_bank];
-  wire [BMCD_FRAME_W-1:0] open_span = last_frame_reg[open_bank] - first_frame_reg[open_bank];
+  wire [BMCD_FRAME_W-1:0] open_span = current_frame - first_frame_reg[open_bank];
   wire [BMCD_FRAME_W-1:0] closed_age = head_frame - first_frame_reg[closed_bank];
   wire [BMCD_FRAME_W-1:0] closed_span = last_frame_reg[closed_bank] - first_frame_reg[closed_bank];
   wire in_open = started_reg && (open_age <= open_span);
-  wire in_closed = closed_reg[closed_bank] && (closed_age <= closed_span);
+  wire in_closed = closed_reg && (closed_age <= closed_span);
   wire target_bank = in_open ? open_bank : closed_bank;
-  wire head_late = !in_open && !in_closed;
-  wire head_blocked = in_open && pending_reg[open_bank];
+
+  // Hold a beat of the coming frame at the head until its frame_start has counted
+  wire head_coming = started_reg && (coming_age == FRAME_NEXT);
+  wire head_late = !in_open && !in_closed && !head_coming;
 
   // Reset sweep of both banks
   reg sweep_reg;
@@ -309,7 +309,7 @@ module bmcd_rpt (
   wire take_acquisition = engine_ready && head_acquisition && !drain_record_valid &&
                           !acquisition_taken_reg && !hold_records;
   wire take_late = engine_ready && !head_acquisition && head_late;
-  wire take_sync = engine_ready && !head_acquisition && !head_late && !head_blocked;
+  wire take_sync = engine_ready && !head_acquisition && !head_late && !head_coming;
 
   assign meas_pop = take_acquisition || take_late || take_sync;
 
@@ -363,7 +363,7 @@ module bmcd_rpt (
           if (work_new_reg) list_count_reg[work_bank_reg] <= list_count_reg[work_bank_reg] + 1'b1;
         end
       endcase
-      if (drain_finish) list_count_reg[drain_bank_reg] <= {LIST_W{1'b0}};
+      if (drain_finish) list_count_reg[closed_bank] <= {LIST_W{1'b0}};
     end
   end
 
@@ -399,24 +399,19 @@ module bmcd_rpt (
   reg drain_phase_reg;
   reg [LIST_W-1:0] drain_index_reg;
   reg [LIST_W-1:0] drain_count_reg;
-  reg [BMCD_FRAME_W-1:0] drain_frame_reg;
   reg list_valid_reg;
   reg entry_valid_reg;
   reg [BMCD_TERMINAL_W-1:0] entry_terminal_reg;
 
-  wire drain_ready_0 = pending_reg[0] && delay_reg[0] == {DELAY_W{1'b0}};
-  wire drain_ready_1 = pending_reg[1] && delay_reg[1] == {DELAY_W{1'b0}};
-  wire engine_on_0 = (state_reg != STATE_IDLE) && !work_bank_reg;
-  wire engine_on_1 = (state_reg != STATE_IDLE) && work_bank_reg;
-  wire start_0 = drain_ready_0 && !engine_on_0 && !(take_sync && !target_bank);
-  wire start_1 = drain_ready_1 && !engine_on_1 && !(take_sync && target_bank);
+  wire drain_ready = closed_reg && !delay_running;
+  wire engine_on_closed = (state_reg != STATE_IDLE) && (work_bank_reg == closed_bank);
+  wire take_closed = take_sync && (target_bank == closed_bank);
   wire record_slot_free = !take_acquisition && !acquisition_taken_reg;
   wire list_issue = drain_active_reg && !drain_phase_reg && (drain_index_reg < drain_count_reg) &&
                     record_slot_free && !hold_records;
   wire [BMCD_TERMINAL_W-1:0] list_read_data[0:1];
 
-  assign start_bank = !start_0;
-  assign drain_start = !drain_active_reg && (start_0 || start_1);
+  assign drain_start = drain_ready && !engine_on_closed && !take_closed;
   assign drain_finish = drain_active_reg && (drain_index_reg >= drain_count_reg) && !list_valid_reg &&
                         !entry_valid_reg;
 
@@ -435,7 +430,6 @@ module bmcd_rpt (
   always @(posedge drain_clk) begin
     if (!rst_n) begin
       drain_active_reg <= 1'b0;
-      drain_bank_reg   <= 1'b0;
       drain_phase_reg  <= 1'b0;
       drain_index_reg  <= {LIST_W{1'b0}};
       drain_count_reg  <= {LIST_W{1'b0}};
@@ -444,10 +438,9 @@ module bmcd_rpt (
     end else begin
       if (drain_start) begin
         drain_active_reg <= 1'b1;
-        drain_bank_reg   <= start_bank;
         drain_phase_reg  <= 1'b0;
         drain_index_reg  <= {LIST_W{1'b0}};
-        drain_count_reg  <= list_count_reg[start_bank];
+        drain_count_reg  <= list_count_reg[closed_bank];
       end else if (drain_finish) begin
         drain_active_reg <= 1'b0;
       end else if (drain_active_reg) begin
@@ -460,15 +453,14 @@ module bmcd_rpt (
   end
 
   always @(posedge drain_clk) begin
-    if (drain_start) drain_frame_reg <= drain_first_reg[start_bank];
-    if (list_valid_reg) entry_terminal_reg <= list_read_data[drain_bank_reg];
+    if (list_valid_reg) entry_terminal_reg <= list_read_data[closed_bank];
   end
 
   // Bank ports
   genvar bank;
   generate
     for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
-      wire drain_here = drain_active_reg && drain_bank_reg == bank;
+      wire drain_here = drain_active_reg && closed_bank == bank;
       wire engine_read = take_sync && target_bank == bank;
       wire engine_write = state_reg == STATE_WRITE && work_bank_reg == bank;
       wire entry_enable = sweep_reg || (drain_here && (list_valid_reg || entry_valid_reg)) ||
@@ -520,8 +512,8 @@ module bmcd_rpt (
       .rst_n     (rst_n),
       .s_valid   (entry_valid_reg),
       .s_terminal(entry_terminal_reg),
-      .s_frame   (drain_frame_reg),
-      .s_entry   (entry_read_data[drain_bank_reg]),
+      .s_frame   (first_frame_reg[closed_bank]),
+      .s_entry   (entry_read_data[closed_bank]),
       .m_valid   (drain_record_valid),
       .m_record  (drain_record)
   );

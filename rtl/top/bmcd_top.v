@@ -810,6 +810,7 @@ module bmcd_top (
       .frame_start       (frame_start),
       .frame_number      (frame_number),
       .cfg_period_frames (cfg_period_frames),
+      .plan_erasing      (status_erasing),
       .m_report_tvalid   (m_report_tvalid),
       .m_report_tready   (m_report_tready),
       .m_report_tdata    (m_report_tdata),
