@@ -12,7 +12,6 @@ module bmcd_rpt_checker #(
     input logic [               1:0] state_reg,
     input logic                      work_bank_reg,
     input logic                      drain_active_reg,
-    input logic                      drain_bank_reg,
     input logic                      sweep_reg,
     input logic                      meas_pop,
     input logic                      m_report_tvalid,
@@ -30,8 +29,14 @@ module bmcd_rpt_checker #(
     input logic                      take_sync,
     input logic                      target_bank,
     input logic                      drain_start,
-    input logic                      start_bank,
     input logic                      drain_finish,
+    input logic                      take_late,
+    input logic [               1:0] head_type,
+    input logic [               7:0] head_frame,
+    input logic                      frame_start,
+    input logic [               7:0] frame_number,
+    input logic [               7:0] cfg_period_frames,
+    input logic                      plan_erasing,
     input logic [              11:0] work_terminal_reg,
     input logic                      work_new_reg,
     input logic                      entry_valid_reg,
@@ -71,43 +76,131 @@ module bmcd_rpt_checker #(
                    m_report_tvalid && !m_report_tlast |-> m_report_tdata[1:0] inside {2'd1, 2'd2})
   else $error("rpt record kind %0d", m_report_tdata[1:0]);
 
-  // A bank is never drained and updated at once
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !(drain_active_reg && state_reg != 2'd0 && work_bank_reg == drain_bank_reg))
-  else $error("rpt updated bank %0d while draining it", drain_bank_reg);
+  // Follow the periods from the frame starts
+  localparam int DRAIN_DELAY = 8192;
 
-  // Track banks that hold an ended period, and their drain starts
-  logic [1:0] holding;
-  logic [1:0] drain_begun;
+  logic       started;
+  logic       open_bank;
+  logic [7:0] open_first;
+  logic [7:0] current;
+  logic [7:0] closed_first;
+  logic [7:0] closed_last;
+  int         frames_run;
+  int         frames_due;
+  logic       holding;
+  logic       drain_begun;
+  int         quiet;
+
+  wire        closed_bank = !open_bank;
+  wire        run_done = frames_run >= frames_due;
+  wire        ends_now = started && frame_start && run_done && !holding;
+  wire        reload = ends_now || (plan_erasing && holding && !drain_begun);
+
+  function automatic int clamp_frames(logic [7:0] value);
+    return value == 0 ? 1 : value > 128 ? 128 : int'(value);
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      holding     <= 2'b00;
-      drain_begun <= 2'b00;
+      started     <= 1'b0;
+      open_bank   <= 1'b0;
+      frames_run  <= 0;
+      frames_due  <= 1;
+      holding     <= 1'b0;
+      drain_begun <= 1'b0;
+      quiet       <= 0;
     end else begin
-      if (period_end) begin
-        holding[fill_bank_reg]     <= 1'b1;
-        drain_begun[fill_bank_reg] <= 1'b0;
+      if (frame_start && !started) begin
+        started    <= 1'b1;
+        open_first <= frame_number;
+        current    <= frame_number;
+        frames_run <= 1;
+        frames_due <= clamp_frames(cfg_period_frames);
+      end else if (ends_now) begin
+        open_bank    <= closed_bank;
+        closed_first <= open_first;
+        closed_last  <= current;
+        open_first   <= frame_number;
+        current      <= frame_number;
+        frames_run   <= 1;
+        frames_due   <= clamp_frames(cfg_period_frames);
+        holding      <= 1'b1;
+        drain_begun  <= 1'b0;
+      end else if (frame_start) begin
+        current    <= frame_number;
+        frames_run <= frames_run + 1;
       end
-      if (drain_start) drain_begun[start_bank] <= 1'b1;
-      if (drain_finish) holding[drain_bank_reg] <= 1'b0;
+      if (drain_start) drain_begun <= 1'b1;
+      if (drain_finish) holding <= 1'b0;
+      quiet <= reload ? 0 : quiet + 1;
     end
   end
 
-  // A bank holds one ended period at most
-  assert property (@(posedge clk) disable iff (!rst_n) period_end |-> !holding[fill_bank_reg])
-  else $error("rpt closed a period in bank %0d before its previous drain ended", fill_bank_reg);
+  // A period ends exactly when it has run its frames and the other bank has been drained
+  assert property (@(posedge clk) disable iff (!rst_n) period_end == ends_now)
+  else
+    $error(
+        "rpt period end %0d after %0d of %0d frames with the other bank held %0d",
+        period_end,
+        frames_run,
+        frames_due,
+        holding
+    );
 
-  // Beats of the open period wait until its bank is drained of the period before
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   take_sync && target_bank == fill_bank_reg |-> !holding[target_bank])
-  else $error("rpt took a beat for bank %0d while it was pending or draining", target_bank);
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> fill_bank_reg == open_bank)
+  else $error("rpt fills bank %0d, the open period is in bank %0d", fill_bank_reg, open_bank);
 
-  // Beats of the closed period only reach it before its drain begins
+  // A bank is never drained and updated at once
   assert property (@(posedge clk) disable iff (!rst_n)
-                   take_sync && target_bank != fill_bank_reg |->
-                   holding[target_bank] && !drain_begun[target_bank])
-  else $error("rpt took a beat for closed bank %0d after its drain began", target_bank);
+                   !(drain_active_reg && state_reg != 2'd0 && work_bank_reg == closed_bank))
+  else $error("rpt updated bank %0d while draining it", closed_bank);
+
+  // A drain starts once per closed period, exactly when its bank is ready and not in use
+  wire ready = holding && !drain_begun && quiet >= DRAIN_DELAY;
+  wire closed_busy = (state_reg != 2'd0 && work_bank_reg == closed_bank) ||
+      (take_sync && target_bank == closed_bank);
+
+  assert property (@(posedge clk) disable iff (!rst_n) drain_start == (ready && !closed_busy))
+  else
+    $error(
+        "rpt drain start %0d, bank held %0d begun %0d, %0d quiet cycles, in use %0d",
+        drain_start,
+        holding,
+        drain_begun,
+        quiet,
+        closed_busy
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n) drain_finish |-> holding && drain_begun)
+  else $error("rpt drain ended with no drain begun");
+
+  // Place each synchronization beat by its frame, and hold one of the coming frame
+  wire [7:0] coming_age = head_frame - current;
+  wire [7:0] open_age = head_frame - open_first;
+  wire [7:0] open_span = current - open_first;
+  wire [7:0] closed_age = head_frame - closed_first;
+  wire [7:0] closed_span = closed_last - closed_first;
+  wire head_sync = head_type == 2'd2;
+  wire coming = started && coming_age == 8'd1;
+  wire in_open = started && open_age <= open_span;
+  wire in_closed = holding && !drain_begun && closed_age <= closed_span;
+
+  assert property (@(posedge clk) disable iff (!rst_n) meas_pop && head_sync |-> !coming)
+  else $error("rpt took a beat of frame %0d before its frame start", head_frame);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   meas_pop && head_sync |-> take_late == (!in_open && !in_closed))
+  else
+    $error(
+        "rpt late %0d for a beat of frame %0d, frame in progress %0d",
+        take_late,
+        head_frame,
+        current
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   take_sync |-> target_bank == (in_open ? open_bank : closed_bank))
+  else $error("rpt placed a beat of frame %0d in bank %0d", head_frame, target_bank);
 
   // Track the entries that are not zero
   bit nonzero[2][4096];
@@ -122,9 +215,9 @@ module bmcd_rpt_checker #(
         nonzero[work_bank_reg][work_terminal_reg] <= 1'b1;
         nonzero_count[work_bank_reg] <= nonzero_count[work_bank_reg] + 1;
       end
-      if (drain_active_reg && entry_valid_reg && nonzero[drain_bank_reg][entry_terminal_reg]) begin
-        nonzero[drain_bank_reg][entry_terminal_reg] <= 1'b0;
-        nonzero_count[drain_bank_reg] <= nonzero_count[drain_bank_reg] - 1;
+      if (drain_active_reg && entry_valid_reg && nonzero[closed_bank][entry_terminal_reg]) begin
+        nonzero[closed_bank][entry_terminal_reg] <= 1'b0;
+        nonzero_count[closed_bank] <= nonzero_count[closed_bank] - 1;
       end
     end
   end
@@ -142,12 +235,12 @@ module bmcd_rpt_checker #(
 
   // A drain leaves its bank all zero
   assert property (@(posedge clk) disable iff (!rst_n)
-                   drain_finish |-> nonzero_count[drain_bank_reg] == 0)
+                   drain_finish |-> nonzero_count[closed_bank] == 0)
   else
     $error(
         "rpt drain of bank %0d left %0d entries outside its list",
-        drain_bank_reg,
-        nonzero_count[drain_bank_reg]
+        closed_bank,
+        nonzero_count[closed_bank]
     );
 
   // Nothing is taken before the sweep ends
@@ -265,7 +358,6 @@ bind bmcd_rpt bmcd_rpt_checker #(
     .state_reg         (state_reg),
     .work_bank_reg     (work_bank_reg),
     .drain_active_reg  (drain_active_reg),
-    .drain_bank_reg    (drain_bank_reg),
     .sweep_reg         (sweep_reg),
     .meas_pop          (meas_pop),
     .m_report_tvalid   (m_report_tvalid),
@@ -283,8 +375,14 @@ bind bmcd_rpt bmcd_rpt_checker #(
     .take_sync         (take_sync),
     .target_bank       (target_bank),
     .drain_start       (drain_start),
-    .start_bank        (start_bank),
     .drain_finish      (drain_finish),
+    .take_late         (take_late),
+    .head_type         (head_type),
+    .head_frame        (head_frame),
+    .frame_start       (frame_start),
+    .frame_number      (frame_number),
+    .cfg_period_frames (cfg_period_frames),
+    .plan_erasing      (plan_erasing),
     .work_terminal_reg (work_terminal_reg),
     .work_new_reg      (work_new_reg),
     .entry_valid_reg   (entry_valid_reg),

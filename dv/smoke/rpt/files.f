@@ -1,4 +1,3 @@
-+incdir+dv/model/mon
 rtl/common/bmcd_clock_gate.v
 rtl/common/bmcd_ram_sp.v
 rtl/common/bmcd_ram_sp_tile.v
@@ -23,5 +22,4 @@ rtl/common/bmcd_counter.v
 rtl/rpt/bmcd_rpt_drain.v
 rtl/rpt/bmcd_rpt.v
 dv/checkers/bmcd_rpt_checker.sv
-dv/model/mon/bmcd_mon_pkg.sv
 dv/smoke/rpt/tb_rpt.sv

@@ -4,11 +4,10 @@
 
 module tb_rpt;
 
-  import bmcd_mon_pkg::*;
-
   `include "bmcd_defs.vh"
 
   localparam int DRAIN_DELAY = 8192;
+  localparam int INPUT_DEPTH = 32;
   localparam int FIRST_FRAME = 250;
   localparam int TERMINALS = 24;
   localparam int WATCHDOG = 2_000_000;
@@ -34,6 +33,7 @@ module tb_rpt;
   logic [15:0] meas_frequency;
   logic        frame_start = 0;
   logic [ 7:0] frame_number = 0;
+  logic        plan_erasing = 0;
   logic        tready = 1;
   wire         tvalid;
   wire  [63:0] tdata;
@@ -60,6 +60,7 @@ module tb_rpt;
       .frame_start       (frame_start),
       .frame_number      (frame_number),
       .cfg_period_frames (8'(period_frames)),
+      .plan_erasing      (plan_erasing),
       .m_report_tvalid   (tvalid),
       .m_report_tready   (tready),
       .m_report_tdata    (tdata),
@@ -141,6 +142,19 @@ module tb_rpt;
   bit period_opened = 0;
   int held_ends = 0;
 
+  // Erasure runs as first and last cycle of plan_erasing high
+  int erase_first[$];
+  int erase_last[$];
+
+  // First cycle in which the bank of a closed period is ready for its drain
+  function automatic int drain_ready(int period);
+    int from = period_close_cycle[period];
+    foreach (erase_last[index])
+    if (erase_last[index] > from && erase_first[index] <= from + DRAIN_DELAY)
+      from = erase_last[index];
+    return from + DRAIN_DELAY + 1;
+  endfunction
+
   // Latest cycle in which the drain of a period can end, or -1 while it is not yet closed
   function automatic int latest_drain_end(int period);
     int ready;
@@ -149,7 +163,7 @@ module tb_rpt;
     if (period < 0) return 0;
     if (!period_close_cycle.exists(period)) return -1;
     if (period_drain_end.exists(period)) return period_drain_end[period];
-    ready = period_close_cycle[period] + DRAIN_DELAY + 1;
+    ready = drain_ready(period);
     start = ready;
     if (period > 0 && latest_drain_end(period - 1) + 1 > start)
       start = latest_drain_end(period - 1) + 1;
@@ -162,8 +176,7 @@ module tb_rpt;
     int earliest;
     int latest;
     if (period < 0) return 1;
-    earliest = period_close_cycle[period] + DRAIN_DELAY + 1 +
-        (order[period].size() == 0 ? 1 : 2 * order[period].size() + 2);
+    earliest = drain_ready(period) + (order[period].size() == 0 ? 1 : 2 * order[period].size() + 2);
     if (cycle <= earliest) return 0;
     latest = latest_drain_end(period);
     if (cycle > latest) begin
@@ -176,13 +189,13 @@ module tb_rpt;
     return 1;
   endfunction
 
-  // A frame start ends the open period once it has run its frames and its bank is free
+  // A frame start ends the open period once it has run its frames and the other bank is drained
   function automatic void frame_started(int cycle);
     period_opened = 0;
     if (frame_index == 0) begin
       period_first[0] = 0;
       open_frames = 1;
-    end else if (open_frames >= period_frames && drain_ended(open_period - 2, cycle)) begin
+    end else if (open_frames >= period_frames && drain_ended(open_period - 1, cycle)) begin
       period_close_cycle[open_period] = cycle;
       open_period++;
       period_first[open_period] = frame_index;
@@ -192,8 +205,8 @@ module tb_rpt;
     end else begin
       if (open_frames >= period_frames) begin
         held_ends++;
-        $display("INFO period %0d runs on into frame %0d, its bank is still busy", open_period,
-                 frame_index);
+        $display("INFO period %0d runs on into frame %0d, the other bank is not drained",
+                 open_period, frame_index);
       end
       open_frames++;
     end
@@ -288,6 +301,15 @@ module tb_rpt;
     end
   endtask
 
+  // Whether a beat of this frame sent now is late, with a margin for the drain start
+  function automatic bit surely_late(int frame);
+    int period;
+    if (!frame_period.exists(frame)) return 1;
+    period = frame_period[frame];
+    if (period < open_period - 1) return 1;
+    return period == open_period - 1 && cycles > drain_ready(period) + 10;
+  endfunction
+
   // Frame strobes and traffic
   task automatic run_frame(int late_beats, bit very_late);
     frame_index++;
@@ -309,7 +331,9 @@ module tb_rpt;
         repeat (2) @(posedge clk);
       end
       repeat (96) @(posedge clk);
-      if (very_late && cycle == 4000 && frame_index >= period_frames) begin
+      if (very_late && cycle == 4000 && frame_index >= period_frames && surely_late(
+              frame_index - period_frames - 1
+          )) begin
         very_late = 0;
         expected_late++;
         send(BMCD_TYPE_SYNC, 0, terminal_list[0],
@@ -342,7 +366,7 @@ module tb_rpt;
       failures++;
       return;
     end
-    if (cycles < period_close_cycle[period] + DRAIN_DELAY) begin
+    if (cycles < drain_ready(period)) begin
       $display("ERROR report of period %0d at cycle %0d, before its drain could start", period,
                cycles);
       failures++;
@@ -373,30 +397,16 @@ module tb_rpt;
   logic [127:0] record;
   bit second_beat = 0;
 
-  // Records on the port with their edges, for the tests run against the report model
-  bmcd_rpt_model model;
-  bmcd_report port_records[$];
-  int first_edge;
-
   always @(posedge clk) begin
     if (rst_n && stat_drop_event) drop_events++;
     if (rst_n && tvalid && tready) begin
       if (!second_beat) begin
         record[63:0] = tdata;
-        first_edge   = cycles;
         second_beat  = 1;
       end else begin
         record[127:64] = tdata;
         second_beat = 0;
-        if (model != null) begin
-          bmcd_report seen;
-          seen = new();
-          seen.beats = '{record[63:0], record[127:64]};
-          seen.first_edge = first_edge;
-          seen.arrival = cycles;
-          seen.decode();
-          port_records.push_back(seen);
-        end else if (record[1:0] == 2'd2) begin
+        if (record[1:0] == 2'd2) begin
           logic [127:0] expected;
           expected = expected_acquisitions.pop_front();
           while (!strict && record !== expected && expected_acquisitions.size() > 0) begin
@@ -468,8 +478,6 @@ module tb_rpt;
     frame_start <= 0;
     frame_start_cycle.push_back(cycles);
     frame_started(cycles);
-    if (model != null)
-      model.add_frame_start(cycles, FIRST_FRAME + frame_index, 0, clamp_frames(period_frames));
   endtask
 
   // Queue levels seen while the worst case runs
@@ -559,7 +567,183 @@ module tb_rpt;
     end
   endtask
 
-  // Frame starts that come while a bank still holds an undrained period, one in mid-drain
+  // Erasure run of plan, high from the cycle after first to the cycle after last
+  task automatic erasure_run(int first, int last);
+    erase_first.push_back(first);
+    erase_last.push_back(last + 1);
+    fork
+      begin
+        wait_until(first);
+        plan_erasing <= 1;
+        wait_until(last);
+        plan_erasing <= 0;
+      end
+    join_none
+  endtask
+
+  // Misses of the coming frame wait at the head, then join the period of their frame
+  task automatic run_coming();
+    int start;
+    int waiting;
+    tready <= 1;
+
+    // Period 0 of frames 0 and 1
+    strobe_now();
+    start = frame_start_cycle[0];
+    frame_beats(0, 6);
+
+    // A miss of frame 1, and beats of frame 0 behind it
+    wait_until(start + frame_cycles - 8000);
+    worst_beat(BMCD_TYPE_SYNC, BMCD_CAUSE_PLAN_ERROR, 3000, 0, 1);
+    for (int index = 0; index < 6; index++) begin
+      pause(20);
+      worst_beat(index == 3 ? BMCD_TYPE_ACQ : BMCD_TYPE_SYNC, 0, 3100 + index, 0, 0);
+    end
+    pause(1);
+    wait_until(start + frame_cycles - 10);
+    waiting = int'(dut.meas_count);
+    $display("MEASURE coming frame: %0d beats wait before frame 1, late %0d", waiting, stat_late);
+    if (waiting != 7) begin
+      $display("ERROR %0d beats wait at the frame start, expected 7", waiting);
+      failures++;
+    end
+
+    // Frame 1 is one more frame of period 0
+    wait_until(start + frame_cycles);
+    strobe_now();
+    frame_beats(1, 4);
+
+    // A miss of frame 2 waits until frame 2 opens period 1, a beat of frame 1 behind it
+    wait_until(start + 2 * frame_cycles - 6000);
+    worst_beat(BMCD_TYPE_SYNC, BMCD_CAUSE_PLAN_ERROR, 3000, 1, 2);
+    pause(30);
+    worst_beat(BMCD_TYPE_SYNC, 0, 3200, 0, 1);
+    pause(1);
+    wait_until(start + 2 * frame_cycles);
+    strobe_now();
+    if (!period_opened) $fatal(1, "bench: frame 2 was meant to open period 1");
+    close_period(0);
+    frame_beats(2, 4);
+
+    // Frame 3 is the second frame of period 1, and frame 4 closes it
+    wait_until(start + 3 * frame_cycles);
+    strobe_now();
+    frame_beats(3, 4);
+    wait_until(start + 4 * frame_cycles - 5000);
+    worst_beat(BMCD_TYPE_SYNC, BMCD_CAUSE_PLAN_ERROR, 3001, 2, 4);
+    pause(1);
+    wait_until(start + 4 * frame_cycles);
+    strobe_now();
+    close_period(1);
+    frame_beats(4, 2);
+    wait_until(start + 4 * frame_cycles + DRAIN_DELAY + 1000);
+    $display("MEASURE coming frame: late %0d, lost %0d", stat_late, stat_lost);
+  endtask
+
+  // An early frame start while the other bank waits for its drain runs the open period on
+  task automatic run_on();
+    int start;
+    int relock;
+    tready <= 1;
+
+    // Period 0 in bank 0, closed on time by frame 1
+    strobe_now();
+    start = frame_start_cycle[0];
+    frame_beats(0, 10);
+    wait_until(start + frame_cycles);
+    strobe_now();
+    frame_beats(1, 6);
+
+    // Early frame start 882 cycles into frame 1, before the drain of period 0
+    wait_until(start + frame_cycles + 882);
+    strobe_now();
+    relock = frame_start_cycle[2];
+    if (period_opened) $fatal(1, "bench: the early frame start was meant to run period 1 on");
+
+    // Results of frame 0 come 3,100 cycles after it and still reach period 0
+    wait_until(relock + 3100);
+    for (int index = 0; index < 3; index++) begin
+      worst_beat(BMCD_TYPE_SYNC, 0, 3000 + index, 0, 0);
+      pause(40);
+    end
+    close_period(0);
+    frame_beats(2, 6);
+
+    // Frame 3 ends period 1 of frames 1 and 2
+    wait_until(relock + frame_cycles);
+    strobe_now();
+    if (!period_opened) $fatal(1, "bench: frame 3 was meant to end period 1");
+    frame_beats(2, 2);
+    close_period(1);
+    frame_beats(3, 4);
+    wait_until(relock + 2 * frame_cycles);
+    strobe_now();
+    close_period(2);
+    wait_until(relock + 2 * frame_cycles + DRAIN_DELAY + 1000);
+    $display("MEASURE run on: period ends held %0d, late %0d", held_ends, stat_late);
+    if (held_ends != 1) begin
+      $display("ERROR %0d period ends held, the run was meant to hold 1", held_ends);
+      failures++;
+    end
+  endtask
+
+  // Erasure runs hold back the drain of the closed bank
+  task automatic run_erasure();
+    int start;
+    int close;
+    tready <= 1;
+
+    // Period 0 of frame 0, closed by frame 1
+    strobe_now();
+    start = frame_start_cycle[0];
+    frame_beats(0, 8);
+    wait_until(start + frame_cycles);
+    strobe_now();
+    close = frame_start_cycle[1];
+
+    // A run of 14,500 cycles sends misses of frame 0 one in 200 cycles, among beats of frame 1
+    erasure_run(close + 5, close + 14_505);
+    for (int index = 0; index < 72; index++) begin
+      wait_until(close + 100 + 200 * index);
+      worst_beat(BMCD_TYPE_SYNC, BMCD_CAUSE_RELOCK, 3000 + index, 0, 0);
+      pause(1);
+      if (index % 8 == 4) begin
+        pause(50);
+        send_random(1);
+      end
+    end
+    close_period(0);
+    $display("INFO last miss of the run in cycle %0d, %0d cycles after the frame start", cycles,
+             cycles - close);
+
+    // A short run 1,000 cycles into frame 2 delays the drain of period 1 by as much
+    wait_until(start + 2 * frame_cycles);
+    strobe_now();
+    close = frame_start_cycle[2];
+    erasure_run(close + 1000, close + 1100);
+    frame_beats(2, 4);
+    wait_until(close + DRAIN_DELAY + 600);
+    worst_beat(BMCD_TYPE_SYNC, 0, 3100, 1, 1);
+    pause(1);
+    close_period(1);
+    frame_beats(2, 4);
+    wait_until(start + 3 * frame_cycles);
+    strobe_now();
+    close_period(2);
+    wait_until(start + 3 * frame_cycles + DRAIN_DELAY + 1000);
+    $display("MEASURE erasure: late %0d, lost %0d", stat_late, stat_lost);
+  endtask
+
+  // Frame start in a given cycle, then beats of the frame before and of the new frame
+  task automatic frame_at(int cycle, int previous, int current);
+    wait_until(cycle);
+    strobe_now();
+    frame_beats(frame_index - 1, previous);
+    if (period_opened) close_period(open_period - 1);
+    frame_beats(frame_index, current);
+  endtask
+
+  // Frame starts that come while the other bank waits for its drain, one in mid-drain
   task automatic run_early();
     int start;
     int drainers;
@@ -574,111 +758,32 @@ module tb_rpt;
       pause(3);
     end
 
-    // Period 1 in bank 1
-    wait_until(start + 6080);
-    strobe_now();
-    close_period(0);
-    frame_beats(1, 10);
+    // Period 1 opens on time, then runs on before and during the drain of period 0
+    frame_at(start + 6080, 0, 10);
+    frame_at(start + 12160, 4, 12);
+    frame_at(start + 6080 + DRAIN_DELAY + drainers, 0, 8);
+    $display("INFO frame start at cycle %0d, drain running: %0d", frame_start_cycle[3],
+             dut.drain_active_reg);
 
-    // Period 2 opens in bank 0 before the drain of period 0, so its beats wait
-    wait_until(start + 12160);
-    strobe_now();
-    frame_beats(1, 4);
-    close_period(1);
-    frame_beats(2, 12);
+    // Period 2 opens after that drain and runs on twice while period 1 waits
+    frame_at(start + 17500, 4, 6);
+    frame_at(start + 19500, 0, 6);
+    frame_at(start + 23000, 4, 10);
 
-    // Early frame start in mid-drain, period 2 runs on
-    wait_until(start + 6080 + DRAIN_DELAY + drainers);
-    $display("INFO early frame start at cycle %0d, drain running: %0d, input queue %0d", cycles,
-             dut.drain_active_reg, dut.meas_count);
-    strobe_now();
-    frame_beats(3, 8);
-
-    // After the drain period 2 ends, and period 3 waits for the drain of period 1
-    wait_until(start + 17500);
-    strobe_now();
-    frame_beats(3, 4);
-    close_period(2);
-    frame_beats(4, 6);
-
-    // Early frame start before that drain, period 3 runs on
-    wait_until(start + 19500);
-    strobe_now();
-    frame_beats(5, 6);
-
-    // Frame starts on time from here
-    wait_until(start + 23000);
-    strobe_now();
-    frame_beats(5, 4);
-    close_period(3);
-    frame_beats(6, 10);
-    wait_until(start + 29080);
-    strobe_now();
-    frame_beats(6, 4);
-    close_period(4);
-    frame_beats(7, 10);
-    wait_until(start + 35160);
-    strobe_now();
-    frame_beats(7, 4);
-    close_period(5);
-    frame_beats(8, 6);
+    // Period 3 opens on time and runs on once
+    frame_at(start + 29080, 4, 10);
+    frame_at(start + 35160, 4, 6);
     wait_until(start + 35160 + DRAIN_DELAY + 1000);
     $display("MEASURE period ends held %0d, input queue level at most %0d of 32", held_ends,
              input_level_max);
-    if (held_ends != 2) begin
-      $display("ERROR %0d period ends held, the run was meant to hold 2", held_ends);
+    if (held_ends != 5) begin
+      $display("ERROR %0d period ends held, the run was meant to hold 5", held_ends);
       failures++;
     end
   endtask
 
-  function automatic int clamp_frames(int value);
-    return bmcd_rpt_model::clamp_frames(value);
-  endfunction
-
-  // Cycle of the last beat shown to the report model
-  int last_beat_cycle;
-
-  // One beat for the coming cycle, shown to the report model in that cycle
-  task automatic model_beat(int kind, int cause, int terminal, int frame);
-    model_present(kind, cause, terminal, frame);
-    @(posedge clk);
-    meas_valid <= 0;
-  endtask
-
-  // Put a beat on the input for the coming cycle and show it to the report model
-  task automatic model_present(int kind, int cause, int terminal, int frame);
-    bmcd_mon_meas meas = new();
-    int fraction = $urandom_range(0, 65535);
-    int frequency = $urandom_range(0, 2000) - 1000;
-    @(posedge clk);
-    present(kind, cause, terminal, (FIRST_FRAME + frame) % 256, fraction, frequency);
-    meas.kind = kind;
-    meas.cause = cause;
-    meas.terminal = terminal;
-    meas.frame = (FIRST_FRAME + frame) % 256;
-    meas.slot = terminal % 64;
-    meas.time_slot = terminal % 32;
-    meas.offset = kind == BMCD_TYPE_ACQ ? terminal % 17 - 8 : 0;
-    meas.fraction = kind == BMCD_TYPE_ACQ || cause == 0 ? fraction : 0;
-    meas.frequency = kind == BMCD_TYPE_ACQ || cause == 0 ? frequency : 0;
-    if (meas.fraction >= 32768) meas.fraction -= 65536;
-    model.add_beat(meas, 0, cycles + 1);
-    last_beat_cycle = cycles + 1;
-  endtask
-
-  // Beats of a frame, a given number of cycles apart, one in ten an acquisition beat
-  task automatic model_beats(int frame, int count, int spacing);
-    repeat (count) begin
-      int roll = $urandom_range(0, 9);
-      int cause = (roll == 1) ? BMCD_CAUSE_NO_SIGNAL : (roll == 2) ? BMCD_CAUSE_RELOCK : 0;
-      int terminal = 64 * $urandom_range(0, 63) + frame;
-      model_beat(roll == 0 ? BMCD_TYPE_ACQ : BMCD_TYPE_SYNC, cause, terminal, frame);
-      repeat (spacing - 2) @(posedge clk);
-    end
-  endtask
-
-  // Cycles in which stat_lost has grown by one, as the model lists them
-  longint lost_seen_cycles[$];
+  // Cycles in which stat_lost has grown by one
+  int lost_seen_cycles[$];
   logic [31:0] lost_seen = 0;
 
   always @(posedge clk) begin
@@ -692,207 +797,92 @@ module tb_rpt;
     end
   end
 
-  // A period of one frame opens in a bank whose drain is still pending, and its beats fill the
-  // input queue while they wait
+  // One beat of the flood, counted in its period only when the queue has room for it
+  task automatic flood_beat(int kind, int terminal, int period, int frame, bit kept);
+    int fraction = $urandom_range(0, 65535);
+    int frequency = $urandom_range(0, 2000) - 1000;
+    if (kept && kind == BMCD_TYPE_ACQ)
+      expected_acquisitions.push_back(acquisition_record(
+                                      terminal, (FIRST_FRAME + frame) % 256, fraction, frequency));
+    else if (kept) accumulate(period, terminal, 0, fraction, frequency);
+    present(kind, 0, terminal, (FIRST_FRAME + frame) % 256, fraction, frequency);
+  endtask
+
+  // A miss of the coming frame waits at the head while the beats behind it fill the input queue
   task automatic run_queue_full();
     int start;
-    int drainers;
     int flood;
-    int flood_end;
-    int drain_earliest;
-    int first_lost_cycle;
-    int stated_lost;
-    int exact;
-    int timing;
     int take_beats;
     int take_cycle;
-    int take_lost;
-    int take_stated;
-    bmcd_report want[$];
-    if (!$value$plusargs("drainers=%d", drainers)) drainers = 1000;
-    if (!$value$plusargs("flood=%d", flood)) flood = 44;
+    int stated_lost;
+    int first_lost_cycle;
+    if (!$value$plusargs("flood=%d", flood)) flood = 43;
     if (!$value$plusargs("take_beats=%d", take_beats)) take_beats = 0;
-    model = new();
     tready <= 1;
 
-    // Period 0 touches many terminals, so its drain is long
+    // Period 0 of frame 0
     strobe_now();
     start = frame_start_cycle[0];
-    for (int index = 0; index < drainers; index++) begin
-      model_beat(BMCD_TYPE_SYNC, index % 7 == 0 ? BMCD_CAUSE_NO_SIGNAL : 0, 2048 + index, 0);
-      pause(2);
-    end
+    frame_beats(0, 10);
 
-    // Period 1 in bank 1
-    wait_until(start + frame_cycles);
-    strobe_now();
-    model_beats(1, 10, 20);
-
-    // Period 2 opens in bank 0 before the drain of period 0 has started, so its first beat waits
-    // at the head. A sync beat of period 1 and two acquisition beats are among the flood.
-    wait_until(start + 2 * frame_cycles);
-    strobe_now();
-    wait_until(start + 2 * frame_cycles + 100);
+    // The miss of frame 1 holds the head, 31 beats of frame 0 fill the queue behind it, and the
+    // rest are lost, an acquisition beat among them
+    wait_until(start + frame_cycles - 1000);
+    worst_beat(BMCD_TYPE_SYNC, BMCD_CAUSE_PLAN_ERROR, 3000, 1, 1);
+    pause(10);
     $display("INFO flood of %0d beats from cycle %0d", flood, cycles);
     for (int index = 0; index < flood; index++) begin
-      if (index == 20 || index == 40) model_beat(BMCD_TYPE_ACQ, 0, 3000 + index, 2);
-      else if (index == 36) model_beat(BMCD_TYPE_SYNC, 0, 3000 + index, 1);
-      else model_beat(BMCD_TYPE_SYNC, index % 5 == 3 ? BMCD_CAUSE_RELOCK : 0, 3000 + index, 2);
-      if (index == 32) first_lost_cycle = last_beat_cycle;
-      repeat (8) @(posedge clk);
-    end
-    flood_end = cycles;
-
-    // The drain of period 0 cannot end before it has read every terminal, two cycles each, so
-    // the first 32 beats are held and every later one is lost
-    drain_earliest = frame_start_cycle[1] + DRAIN_DELAY + 2 * drainers;
-    if (flood_end >= drain_earliest) $fatal(1, "bench: flood ends after the drain could end");
-    stated_lost = flood - 32;
-    $display("INFO flood sent by cycle %0d, input queue %0d, drain of period 0 ends after %0d",
-             flood_end, dut.meas_count, drain_earliest);
-
-    // Beats back to back from the cycle in which the first beat is taken from the full queue,
-    // which is the cycle after the drain of period 0 ends. Sync heads are taken every third
-    // cycle, so the queue is full again at the start of every cycle but the one after a take,
-    // and only the beats in those cycles are kept.
-    take_cycle  = -1;
-    take_stated = 0;
-    if (take_beats > 0) begin
-      while (model.periods.size() == 0 || model.periods[0].drain_end < 0) begin
-        @(posedge clk);
-        model.run(cycles - 1);
-      end
-      take_cycle = int'(model.periods[0].drain_end) + 1;
-      if (cycles > take_cycle - 2) $fatal(1, "bench: drain end of period 0 known too late");
-      wait_until(take_cycle - 2);
-      for (int index = 0; index < take_beats; index++) begin
-        model_present(BMCD_TYPE_SYNC, 0, 3100 + index, 2);
-        if (index == 0 && last_beat_cycle != take_cycle)
-          $fatal(
-              1, "bench: beat in cycle %0d, not in the take cycle %0d", last_beat_cycle, take_cycle
-          );
-        if (index % 3 != 1) take_stated++;
-      end
       @(posedge clk);
-      meas_valid <= 0;
-      $display("INFO %0d beats from cycle %0d, the first take from the full queue", take_beats,
-               take_cycle);
+      flood_beat(index == 20 || index == 25 || index == 40 ? BMCD_TYPE_ACQ : BMCD_TYPE_SYNC,
+                 3001 + index, 0, 0, index < INPUT_DEPTH - 1);
+      if (index == INPUT_DEPTH - 1) first_lost_cycle = cycles + 1;
+      pause(9);
     end
+    stated_lost = flood - (INPUT_DEPTH - 1);
+    $display("INFO flood sent by cycle %0d, input queue %0d", cycles, dut.meas_count);
 
-    // Beats after the drain are taken again
-    wait_until(drain_earliest + 1000);
-    $display("INFO input queue %0d at cycle %0d", dut.meas_count, cycles);
-    model_beats(2, 12, 20);
+    // Frame 1 ends period 0, and the head is taken in the cycle after. Beats back to back from
+    // that cycle find the queue full in every cycle but the one after each take, because sync
+    // heads are taken every third cycle.
+    wait_until(start + frame_cycles);
+    strobe_now();
+    take_cycle = cycles + 1;
+    for (int index = 0; index < take_beats; index++) begin
+      flood_beat(BMCD_TYPE_SYNC, 3100 + index, 1, 1, index % 3 == 1);
+      if (index % 3 != 1) stated_lost++;
+      @(posedge clk);
+    end
+    meas_valid <= 0;
+    close_period(0);
+    if (take_beats > 0)
+      $display(
+          "INFO %0d beats from cycle %0d, the first take from the full queue",
+          take_beats,
+          take_cycle
+      );
 
-    // Periods on time from here
-    wait_until(start + 3 * frame_cycles);
-    strobe_now();
-    wait_until(start + 3 * frame_cycles + 3000);
-    model_beats(3, 12, 20);
-    wait_until(start + 4 * frame_cycles);
-    strobe_now();
-    model_beats(4, 12, 20);
-    wait_until(start + 5 * frame_cycles);
-    strobe_now();
-    wait_until(start + 5 * frame_cycles + DRAIN_DELAY + 2000);
-
-    // Every record against the report model, with its edges
-    model.run(cycles);
-    take_lost = 0;
-    foreach (model.lost_cycles[index])
-      if (take_cycle >= 0 && model.lost_cycles[index] > take_cycle &&
-        model.lost_cycles[index] <= take_cycle + take_beats)
-        take_lost++;
-    if (take_beats > 0) begin
-      bit head_taken = 0;
-      bit first_lost = 0;
-      foreach (model.take_cycles[index]) if (model.take_cycles[index] == take_cycle) head_taken = 1;
-      foreach (model.lost_cycles[index])
-      if (model.lost_cycles[index] == take_cycle + 1) first_lost = 1;
-      $display("MEASURE input queue full: head taken in cycle %0d %0d, beat lost there %0d",
-               take_cycle, head_taken, first_lost);
-      $display("MEASURE input queue full: %0d of %0d beats from the take lost, stated %0d",
-               take_lost, take_beats, take_stated);
-      if (!head_taken) $fatal(1, "bench: the model takes no beat in cycle %0d", take_cycle);
-      if (!first_lost || take_lost != take_stated) begin
-        $display("ERROR model loses %0d of the beats from the take, the first %0d, stated %0d",
-                 take_lost, first_lost, take_stated);
-        failures++;
-      end
-      stated_lost += take_stated;
-    end
-    foreach (model.records[index])
-      if (!model.records[index].dropped) want.push_back(model.records[index]);
-    exact  = 0;
-    timing = 0;
-    foreach (port_records[index]) begin
-      if (index >= want.size()) begin
-        $display("ERROR record %s beyond the %0d of the model", port_records[index].show(),
-                 want.size());
-        failures++;
-        continue;
-      end
-      if (port_records[index].beats != want[index].beats) begin
-        $display("ERROR record %0d\n  seen %s\n  want %s", index, port_records[index].show(),
-                 want[index].show());
-        failures++;
-      end else if (port_records[index].first_edge == want[index].first_edge &&
-                   port_records[index].arrival == want[index].arrival) begin
-        exact++;
-      end
-      if (port_records[index].first_edge != want[index].first_edge ||
-          port_records[index].arrival != want[index].arrival) begin
-        if (timing < 10)
-          $display(
-              "ERROR record %0d at edges %0d and %0d, model %0d and %0d",
-              index,
-              port_records[index].first_edge,
-              port_records[index].arrival,
-              want[index].first_edge,
-              want[index].arrival
-          );
-        timing++;
-        failures++;
-      end
-    end
-    if (port_records.size() != want.size()) begin
-      $display("ERROR %0d records, model %0d", port_records.size(), want.size());
-      failures++;
-    end
-    $display("MEASURE input queue full: %0d of %0d records bit exact at the model's edges", exact,
-             want.size());
-    $display("MEASURE input queue full: lost %0d, stated %0d, model %0d, queue at most %0d of 32",
-             stat_lost, stated_lost, model.lost, input_level_max);
+    // Periods on time from here, once the queue has emptied
+    wait_until(take_cycle + 200);
+    frame_beats(1, 12);
+    frame_at(start + 2 * frame_cycles, 0, 12);
+    frame_at(start + 3 * frame_cycles, 0, 4);
+    wait_until(start + 3 * frame_cycles + DRAIN_DELAY + 1000);
+    $display("MEASURE input queue full: lost %0d, stated %0d, queue at most %0d of 32", stat_lost,
+             stated_lost, input_level_max);
     $display("MEASURE input queue full: first lost beat in cycle %0d, stat_lost from cycle %0d",
              first_lost_cycle, lost_seen_cycles.size() > 0 ? lost_seen_cycles[0] : -1);
-    if (lost_seen_cycles != model.lost_cycles) begin
-      $display("ERROR stat_lost grew in %0d cycles, the model loses %0d beats",
-               lost_seen_cycles.size(), model.lost_cycles.size());
-      foreach (lost_seen_cycles[index])
-      if (index < model.lost_cycles.size() && lost_seen_cycles[index] != model.lost_cycles[index]) begin
-        $display("ERROR stat_lost count %0d in cycle %0d, model %0d", index + 1,
-                 lost_seen_cycles[index], model.lost_cycles[index]);
-        break;
-      end
+    if (stat_lost != stated_lost || lost_seen_cycles.size() != stated_lost) begin
+      $display("ERROR %0d beats lost, stated %0d", stat_lost, stated_lost);
       failures++;
     end
-    $display("MEASURE input queue full: late %0d, model %0d, dropped %0d, model %0d", stat_late,
-             model.late_cycles.size(), stat_dropped, model.drop_cycles.size());
-    if (stat_lost != stated_lost || model.lost != stated_lost) begin
-      $display("ERROR %0d beats lost, model %0d, stated %0d", stat_lost, model.lost, stated_lost);
+    if (lost_seen_cycles.size() == 0 || lost_seen_cycles[0] != first_lost_cycle + 1) begin
+      $display("ERROR stat_lost does not count the first lost beat from the cycle after it");
       failures++;
     end
-    if (stat_late != model.late_cycles.size() || stat_dropped != model.drop_cycles.size()) begin
-      $display("ERROR late or dropped counts differ from the model");
-      failures++;
-    end
-    if (input_level_max != 32) begin
+    if (input_level_max != INPUT_DEPTH) begin
       $display("ERROR input queue reached %0d, not 32", input_level_max);
       failures++;
     end
-    if (failures != 0) $fatal(1, "%0d failures", failures);
-    $display("TEST PASSED");
-    $finish;
   endtask
 
   initial begin
@@ -928,7 +918,8 @@ module tb_rpt;
       forever begin
         @(posedge clk);
         if (test == "stall") tready <= (frame_index % period_frames == 1) ? 1'b0 : 1'b1;
-        else if (test == "burst" || test == "early_strobe" || test == "input_queue_full")
+        else if (test == "burst" || test == "early_strobe" || test == "input_queue_full" ||
+                 test == "coming_frame" || test == "run_on" || test == "erasure")
           tready <= 1'b1;
         else tready <= ($urandom_range(0, 9) < 7);
       end
@@ -939,6 +930,12 @@ module tb_rpt;
       run_early();
     end else if (test == "input_queue_full") begin
       run_queue_full();
+    end else if (test == "coming_frame") begin
+      run_coming();
+    end else if (test == "run_on") begin
+      run_on();
+    end else if (test == "erasure") begin
+      run_erasure();
     end else begin
       for (int period = 0; period < count; period++) begin
         for (int frame = 0; frame < period_frames; frame++) begin
@@ -982,7 +979,7 @@ module tb_rpt;
       $display("ERROR %0d late beats counted, %0d sent", stat_late, expected_late);
       failures++;
     end
-    if (stat_lost != 0 || drop_events != stat_dropped) failures++;
+    if ((test != "input_queue_full" && stat_lost != 0) || drop_events != stat_dropped) failures++;
     if (strict && (stat_dropped != 0 || received_reports != expected_total)) begin
       $display("ERROR reports missing");
       failures++;
