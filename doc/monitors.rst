@@ -618,7 +618,7 @@ The job gate is held open for 20 cycles after the last job, which covers the two
 Verification
 ------------
 
-The designer smoke benches drive the units from behavioural code written from this page. Run them with ``scripts/run_tests.sh smoke/tmon smoke/rpt``. The checkers ``bmcd_tmon_checker`` and ``bmcd_rpt_checker`` are bound in both. They assert that a miss is lost exactly when it finds the miss queue full as `Measurement stream`_ states, lane 0 first, that ``stat_lost`` of ``bmcd_tmon`` counts it from cycle ``m + 2``, and that the queue releases its misses in order and at most one in four cycles. They assert that a report beat is lost exactly when the input queue holds 32 beats at the start of its cycle, whether or not the head is taken in that cycle, that every other beat stays in the queue until it is taken, and that ``stat_lost`` of ``bmcd_rpt`` counts a beat lost in cycle ``m`` from cycle ``m + 1`` and counts nothing else. They also assert that a record is dropped only within six cycles of ``m_report_tready`` low, and that after a cycle with ``m_report_tready`` high a new record waits exactly while the queue lacks room for it and for the drain's records in flight. The checker counts those records itself, from the list reads of the drain to the records that reach the queue. It also asserts that a period ends only in a bank that holds no earlier period, that a beat of the open period is never taken for a bank that holds one, that a beat of the closed period is never taken after its drain has started, and that no bank is updated while it is drained. It keeps its own map of the entries that are not zero, asserts that an entry joins its list exactly when it stops being zero, and asserts that every drain leaves its bank all zero. The worst case of a re-lock is run on the monitor bench as ``unit/tmon`` ``relock_erase_all`` and on the report bench as ``smoke/rpt`` ``burst``, the offsets around the window edge as ``unit/tmon`` ``acquisition_grid``, a full miss queue as ``unit/tmon`` ``miss_queue_full``, and a full report input queue as ``smoke/rpt`` ``input_queue_full`` and ``input_queue_full_take``.
+The designer smoke benches drive the units from behavioural code written from this page. Run them with ``scripts/run_tests.sh smoke/tmon smoke/rpt``. The checkers ``bmcd_tmon_checker`` and ``bmcd_rpt_checker`` are bound in both. They assert that a miss is lost exactly when it finds the miss queue full as `Measurement stream`_ states, lane 0 first, that ``stat_lost`` of ``bmcd_tmon`` counts it from cycle ``m + 2``, and that the queue releases its misses in order and at most one in four cycles. They assert that a report beat is lost exactly when the input queue holds 32 beats at the start of its cycle, whether or not the head is taken in that cycle, that every other beat stays in the queue until it is taken, and that ``stat_lost`` of ``bmcd_rpt`` counts a beat lost in cycle ``m`` from cycle ``m + 1`` and counts nothing else. They also assert that a record is dropped only within six cycles of ``m_report_tready`` low, and that after a cycle with ``m_report_tready`` high a new record waits exactly while the queue lacks room for it and for the drain's records in flight. The checker counts those records itself, from the list reads of the drain to the records that reach the queue. It also follows the periods from ``frame_start``, ``frame_number``, ``cfg_period_frames`` and ``plan_erasing``. It asserts that a period ends exactly when it has run its frames and the other bank has been drained, that a drain starts exactly in the cycle that `Record timing`_ gives, that no beat of the coming frame is taken, that every other synchronization beat is placed in the period that has run its frame or counted late, and that no bank is updated while it is drained. It keeps its own map of the entries that are not zero, asserts that an entry joins its list exactly when it stops being zero, and asserts that every drain leaves its bank all zero. The worst case of a re-lock is run on the monitor bench as ``unit/tmon`` ``relock_erase_all`` and on the report bench as ``smoke/rpt`` ``burst``, the offsets around the window edge as ``unit/tmon`` ``acquisition_grid``, a full miss queue as ``unit/tmon`` ``miss_queue_full``, a full report input queue as ``smoke/rpt`` ``input_queue_full`` and ``input_queue_full_take``, and the wait for the coming frame, the run-on and the drain after an erasure run as ``smoke/rpt`` ``coming_frame``, ``run_on`` and ``erasure``.
 
 .. list-table::
    :header-rows: 1
@@ -657,17 +657,26 @@ The designer smoke benches drive the units from behavioural code written from th
      - A drain of 1,000 terminals meets, with ``tready`` high, 8 relock beats back to back, 64 relock misses one in four cycles with 16 acquisition beats among them, and 8 more beats back to back
      - 1,076 of 1,076 reports and 20 acquisition records bit exact, none dropped or lost, input queue at most 7 of 32, record queue at most 3 of 16
    * - ``smoke/rpt/short_period``
-     - Periods of one frame of 6,080 cycles, so every period opens in a bank that still holds the period before the closed one, random causes, random ``tready``
-     - 162 of 162 reports bit exact with the first frame of their own period, 5 late beats counted
+     - Periods of one frame of 6,080 cycles, so every period runs on for a second frame while the other bank waits for its drain, random causes, random ``tready``
+     - 91 of 91 reports bit exact with the first frame of their own period, 3 late beats counted
    * - ``smoke/rpt/early_strobe``
-     - Periods of one frame, a first period of 600 terminals, one frame start in the middle of its drain and one before the next drain starts, so two periods run on for a second frame while their beats wait, ``tready`` high
-     - 656 of 656 reports and 7 acquisition records bit exact, both periods held as stated, input queue at most 20 of 32
+     - Periods of one frame, a first period of 600 terminals, and frame starts before, during and after the drains, one of them in the middle of the drain of 600 terminals, ``tready`` high
+     - 633 of 633 reports and 7 acquisition records bit exact, five period ends held as stated, no beat late
    * - ``smoke/rpt/input_queue_full``
-     - Periods of one frame of 6,080 cycles and a first period of 1,000 terminals. The third period opens in bank 0 before that drain, and 44 beats come 10 cycles apart while its first beat waits at the head, among them two acquisition beats and a beat of the closed period. Then 12 beats after the drain and three more periods, ``tready`` high. Every record and its edges are compared with the report model
-     - 1,075 of 1,075 records bit exact at the model's edges, the first 32 beats of the flood queued and the other 12 lost (an acquisition beat and the beat of the closed period among them), ``stat_lost`` equal to the model in every cycle and 12 from the cycle after the first lost beat, input queue at most 32 of 32
+     - Periods of one frame of 6,080 cycles. A miss of the coming frame waits at the head, and 43 beats come 10 cycles apart behind it, among them three acquisition beats. Then more periods, ``tready`` high
+     - 54 of 54 reports bit exact, the first 31 beats of the flood queued and the other 12 lost (an acquisition beat among them), ``stat_lost`` 12 from the cycle after the first lost beat, input queue at most 32 of 32
    * - ``smoke/rpt/input_queue_full_take``
-     - The same, and 8 synchronization beats back to back from the cycle after that drain ends, in which the first beat is taken from the full queue. The queue is full at the start of every one of these cycles except the one after each take
-     - 1,077 of 1,077 records bit exact at the model's edges, the beat in the take cycle lost, 5 of the 8 lost as stated and 17 in all, ``stat_lost`` equal to the model in every cycle
+     - The same, and 8 synchronization beats back to back from the cycle after the frame start, in which the waiting miss is taken from the full queue. The queue is full at the start of every one of these cycles except the one after each take
+     - 53 of 53 reports bit exact, the beat in the take cycle lost, 5 of the 8 lost as stated and 17 in all
+   * - ``smoke/rpt/coming_frame``
+     - Periods of two frames of 20,000 cycles. Misses of the next frame come 8,000 and 6,000 cycles before its start, with beats of the frame in progress behind them, once when the next frame is one more frame of the open period and twice when it opens the next period
+     - 22 of 22 reports bit exact, 7 beats waiting at the frame start, no beat late
+   * - ``smoke/rpt/run_on``
+     - Periods of one frame of 20,000 cycles. A frame start 882 cycles into a frame runs the open period on, and three results of the frame before arrive 3,100 cycles after it
+     - 22 of 22 reports bit exact, one period end held, no beat late
+   * - ``smoke/rpt/erasure``
+     - Periods of one frame of 40,000 cycles. An erasure run of 14,500 cycles after a frame start carries 72 misses of the closed period, and a run of 100 cycles 1,000 cycles into a later frame is followed by a beat of the closed period 8,792 cycles after that frame start
+     - 95 of 95 reports bit exact, no report before its drain may start, no beat late
 
 The time-out is run on the monitor bench as ``unit/tmon`` ``stopped_stream`` and ``stopped_acquisition``, where two contexts lose their streams after the opening marker, and ``paused_stream_1023`` and ``paused_stream_1024``, where a context receives a data marker and two samples of its slot after gaps of 1,000, 1,023 or 1,024, and 1,000 cycles and then closes on its last sample.
 
