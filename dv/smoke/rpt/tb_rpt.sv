@@ -734,6 +734,40 @@ module tb_rpt;
     $display("MEASURE erasure: late %0d, lost %0d", stat_late, stat_lost);
   endtask
 
+  // A miss of the coming frame issued early in a long last time slot holds back results of the
+  // frame before, which belong to the closed period, past the start of its drain
+  task automatic run_wait_past_drain();
+    int start;
+    tready <= 1;
+
+    // Period 0 of frame 0, closed by frame 1
+    strobe_now();
+    start = frame_start_cycle[0];
+    frame_beats(0, 6);
+    wait_until(start + frame_cycles);
+    strobe_now();
+
+    // The miss of frame 2 comes at the issue point of frame 1, and results of frame 0 follow
+    wait_until(start + frame_cycles + 400);
+    worst_beat(BMCD_TYPE_SYNC, BMCD_CAUSE_PLAN_ERROR, 3000, 2, 2);
+    pause(1);
+    wait_until(start + frame_cycles + 4000);
+    for (int index = 0; index < 3; index++) begin
+      worst_beat(BMCD_TYPE_SYNC, 0, 3100 + index, 0, 0);
+      pause(40);
+    end
+    close_period(0);
+    frame_beats(1, 4);
+    wait_until(start + 2 * frame_cycles);
+    strobe_now();
+    close_period(1);
+    wait_until(start + 3 * frame_cycles);
+    strobe_now();
+    close_period(2);
+    wait_until(start + 3 * frame_cycles + DRAIN_DELAY + 1000);
+    $display("MEASURE wait past drain: late %0d", stat_late);
+  endtask
+
   // Frame start in a given cycle, then beats of the frame before and of the new frame
   task automatic frame_at(int cycle, int previous, int current);
     wait_until(cycle);
@@ -919,7 +953,8 @@ module tb_rpt;
         @(posedge clk);
         if (test == "stall") tready <= (frame_index % period_frames == 1) ? 1'b0 : 1'b1;
         else if (test == "burst" || test == "early_strobe" || test == "input_queue_full" ||
-                 test == "coming_frame" || test == "run_on" || test == "erasure")
+                 test == "coming_frame" || test == "run_on" || test == "erasure" ||
+                 test == "wait_past_drain")
           tready <= 1'b1;
         else tready <= ($urandom_range(0, 9) < 7);
       end
@@ -936,6 +971,8 @@ module tb_rpt;
       run_on();
     end else if (test == "erasure") begin
       run_erasure();
+    end else if (test == "wait_past_drain") begin
+      run_wait_past_drain();
     end else begin
       for (int period = 0; period < count; period++) begin
         for (int frame = 0; frame < period_frames; frame++) begin
