@@ -325,7 +325,7 @@ Reports
 
 The frame in progress is the frame of the latest ``frame_start``. The open period has run the frames from its first frame up to and including the frame in progress, and a closed period the frames from its first frame up to its last. A synchronization beat of frame ``n`` goes to the bank of the period that has run that frame. It is placed in the open period when ``(n - first) mod 256 <= (p - first) mod 256``, with ``first`` the open period's first frame and ``p`` the frame in progress. Otherwise it is placed in the closed period under the same rule with that period's first and last frames, as long as its drain has not started.
 
-A synchronization beat of the frame after the frame in progress (``(n - p) mod 256 = 1``) is not placed on arrival. It waits at the head of the input queue, and every beat behind it waits as well, until the next ``frame_start`` has counted. It is then placed by the rule above, with the new frame in progress counted. It therefore goes to the open period when the new frame is one more frame of it, and to the period that the new frame opens otherwise. Plan issues time slot 0 of a frame during the last time slot of the frame before, so the misses of those bursts that are reported at once arrive ahead of their frame. Acquisition beats never wait for a frame.
+A synchronization beat of the frame after the frame in progress (``(n - p) mod 256 = 1``) is not placed on arrival. It waits at the head of the input queue, and every beat behind it waits as well, until the next ``frame_start`` has counted. It is then placed by the rule above, with the new frame in progress counted. It therefore goes to the open period when the new frame is one more frame of it, and to the period that the new frame opens otherwise. Plan issues time slot 0 of a frame during the last time slot of the frame before, so the misses of those bursts that are reported at once arrive ahead of their frame. An acquisition beat is never held for its own frame, but it waits like any other beat behind one that is.
 
 Any other synchronization beat is late, and so is every synchronization beat before the first ``frame_start`` after reset. A late beat is dropped and counted in ``stat_late``. Each placed beat costs one read-modify-write of its terminal's entry:
 
@@ -336,7 +336,7 @@ Any other synchronization beat is late, and so is every synchronization beat bef
    measured, count = 255:       no change
    missed:                      missed = min(missed + 1, 255), cause = the beat's cause
 
-An entry found with zero counts is new in the period, and its terminal is appended to the bank's touched list (4,096 words of 12 bits behind ``bmcd_ram_sp``). Beats wait in an input queue of 32. A synchronization beat takes three cycles and an acquisition beat one. ``bmcd_tmon`` sends misses no faster than one in four cycles, so on top of them the queue has to hold the eight context results that can arrive back to back and the beats that arrive while a beat of the next frame waits at its head. These come from the last time slot of a frame and time slot 0 of the next, which the monitor check of the plan limits to eight bursts, so the queue does not fill under an accepted plan. A beat that finds it full is lost and counted in ``stat_lost``, by the rule of `Record timing`_.
+An entry found with zero counts is new in the period, and its terminal is appended to the bank's touched list (4,096 words of 12 bits behind ``bmcd_ram_sp``). Beats wait in an input queue of 32. A synchronization beat takes three cycles and an acquisition beat one. ``bmcd_tmon`` sends misses no faster than one in four cycles, so on top of them the queue has to hold the eight context results that can arrive back to back and the beats that arrive while a beat of the next frame waits at its head. These are the beats of the last two time slots of a frame and of time slot 0 of the next, which the monitor check of the plan limits to 16 bursts, so the queue does not fill under an accepted plan. A beat that finds it full is lost and counted in ``stat_lost``, by the rule of `Record timing`_.
 
 Drain
 -----
@@ -350,7 +350,7 @@ The closed bank is drained from the 8,193rd cycle after the later of the ``frame
 
 A terminal with only misses is reported with count 0, fraction 0 and frequency 0. The drain then empties the list, and the bank is ready for its next period.
 
-A period that has run its frames ends only when the other bank has been drained. Otherwise it runs on and takes the following frames as well, up to the first ``frame_start`` after that drain has ended. No beat ever waits for a drain, and each report carries the first frame of its own period. The drain of a full bank of 4,096 terminals ends 8,194 cycles after its start at the earliest, which is 16,387 cycles after the later of the ``frame_start`` that closed its period and the last cycle of an erasure run before the start. A period therefore never runs on when its closing ``frame_start`` comes at least 16,388 cycles after the later of its opening ``frame_start`` and the last cycle of an erasure run before the drain of the other bank starts. Add two cycles for every acquisition record taken during that drain, the cycles in which the hold rule stops it, and up to three cycles for each beat of the closed period that meets its start. Without a re-lock three frames of the shortest length (18,240 cycles) are enough. Early strobes and long erasure runs make periods run on, and `Record timing`_ gives the cycles.
+A period that has run its frames ends only when the other bank has been drained. Otherwise it runs on and takes the following frames as well, and it ends at the first ``frame_start`` after that drain has ended. No beat ever waits for a drain, and each report carries the first frame of its own period. The drain of a full bank of 4,096 terminals ends 8,194 cycles after its start at the earliest, which is 16,387 cycles after the later of the ``frame_start`` that closed its period and the last cycle of an erasure run before the start. A period therefore never runs on when its closing ``frame_start`` comes at least 16,388 cycles after the later of its opening ``frame_start`` and the last cycle of an erasure run before the drain of the other bank starts. Add two cycles for every acquisition record taken during that drain, the cycles in which the hold rule stops it, and up to three cycles for each beat of the closed period that meets its start. Without a re-lock three frames of the shortest length (18,240 cycles) are enough. Early strobes and long erasure runs make periods run on, and `Record timing`_ gives the cycles.
 
 After reset ``bmcd_rpt`` writes zero to every entry of both banks, which takes 4,096 cycles. Beats wait in the input queue until the sweep has ended. The plan is empty after reset, so no burst can be measured that early.
 
