@@ -325,7 +325,7 @@ Reports
 
 The frame in progress is the frame of the latest ``frame_start``. The open period has run the frames from its first frame up to and including the frame in progress, and a closed period the frames from its first frame up to its last. A synchronization beat of frame ``n`` goes to the bank of the period that has run that frame. It is placed in the open period when ``(n - first) mod 256 <= (p - first) mod 256``, with ``first`` the open period's first frame and ``p`` the frame in progress. Otherwise it is placed in the closed period under the same rule with that period's first and last frames, as long as its drain has not started.
 
-A synchronization beat of the frame after the frame in progress (``(n - p) mod 256 = 1``) is not placed on arrival. It waits at the head of the input queue, and every beat behind it waits as well, until the next ``frame_start`` has counted. It is then placed by the rule above, with the new frame in progress counted. It therefore goes to the open period when the new frame is one more frame of it, and to the period that the new frame opens otherwise. Plan issues time slot 0 of a frame during the last time slot of the frame before, so the misses of those bursts that are reported at once arrive ahead of their frame. An acquisition beat is never held for its own frame, but it waits like any other beat behind one that is.
+A synchronization beat of the frame after the frame in progress (``(n - p) mod 256 = 1``) is not placed on arrival. When it reaches the head of the input queue it is moved, without an entry access, to a next-frame queue of 8 beats, and the input queue moves on. Once the next ``frame_start`` has counted, the beats of the next-frame queue are placed ahead of the head of the input queue, oldest first, by the rule above with the new frame in progress counted. Each therefore goes to the open period when the new frame is one more frame of it, and to the period that the new frame opens otherwise. Plan issues time slot 0 of a frame during the last time slot of the frame before, so the misses of those bursts that are reported at once arrive ahead of their frame. Every beat of the next frame is the outcome of a synchronization burst of time slot 0 of that frame, and the monitor check of the plan allows at most eight of those, so the next-frame queue does not fill under an accepted plan. When it is full, a beat of the next frame waits at the head of the input queue, and every beat behind it waits as well, until the queue has room. Acquisition beats are never moved.
 
 Any other synchronization beat is late, and so is every synchronization beat before the first ``frame_start`` after reset. A late beat is dropped and counted in ``stat_late``. Each placed beat costs one read-modify-write of its terminal's entry:
 
@@ -336,7 +336,7 @@ Any other synchronization beat is late, and so is every synchronization beat bef
    measured, count = 255:       no change
    missed:                      missed = min(missed + 1, 255), cause = the beat's cause
 
-An entry found with zero counts is new in the period, and its terminal is appended to the bank's touched list (4,096 words of 12 bits behind ``bmcd_ram_sp``). Beats wait in an input queue of 32. A synchronization beat takes three cycles and an acquisition beat one. ``bmcd_tmon`` sends misses no faster than one in four cycles, so on top of them the queue has to hold the eight context results that can arrive back to back and the beats that arrive while a beat of the next frame waits at its head. These are the beats of the last two time slots of a frame and of time slot 0 of the next, which the monitor check of the plan limits to 16 bursts, so the queue does not fill under an accepted plan. A beat that finds it full is lost and counted in ``stat_lost``, by the rule of `Record timing`_.
+An entry found with zero counts is new in the period, and its terminal is appended to the bank's touched list (4,096 words of 12 bits behind ``bmcd_ram_sp``). Beats wait in an input queue of 32. A synchronization beat takes three cycles and an acquisition beat one. ``bmcd_tmon`` sends misses no faster than one in four cycles, so on top of them the queue only has to hold the eight context results that can arrive back to back, and it does not fill under an accepted plan. A beat that finds it full is lost and counted in ``stat_lost``, by the rule of `Record timing`_.
 
 Drain
 -----
@@ -416,7 +416,7 @@ Record timing
 
 The cycle in which a record is offered to the record queue, and whether it is dropped, follow from the beats on ``s_meas_*``, the ``frame_start`` pulses and ``m_report_tready`` by the rules below. A beat on ``s_meas_*`` in cycle *m* is in the input queue from cycle *m* + 1 unless the queue holds 32 beats at the start of cycle *m*. In that case the beat is lost, also when the head is taken in cycle *m*, because the room is judged before the take. A lost beat changes no entry and gives no record, and ``stat_lost`` counts it from cycle *m* + 1.
 
-The head of the input queue is taken in cycle *c* when the reset sweep has ended, no synchronization beat was taken in cycle *c* - 1 or *c* - 2, and the condition of its kind holds:
+The head of the input queue is taken in cycle *c* when the reset sweep has ended, no synchronization beat was taken in cycle *c* - 1 or *c* - 2, the next-frame queue holds no due beat at the start of *c*, and the condition of its kind holds:
 
 .. list-table::
    :header-rows: 1
@@ -428,8 +428,8 @@ The head of the input queue is taken in cycle *c* when the reset sweep has ended
      - No timing report is offered in *c*, no acquisition beat was taken in *c* - 1, and the hold rule below does not apply in *c*
      - Its record is offered in *c*
    * - Synchronization, of the next frame
-     - Never
-     - Waits at the head
+     - The next-frame queue holds fewer than 8 beats at the start of *c*
+     - Moved to the next-frame queue in *c*, no entry access
    * - Synchronization, late
      - Always
      - Counted in ``stat_late`` from *c* + 1
@@ -437,7 +437,9 @@ The head of the input queue is taken in cycle *c* when the reset sweep has ended
      - Always
      - Its entry is read in *c* and written in *c* + 2
 
-The bank, the lateness and the wait of a beat are decided from the period state at the start of cycle *c*. A ``frame_start`` or a drain start in cycle *c* counts from cycle *c* + 1. A beat of the next frame at the head therefore waits up to and including the cycle *f* of the next ``frame_start``, and is placed or counted late from cycle *f* + 1 on.
+The bank, the lateness and the frame of a beat are decided from the period state at the start of cycle *c*. A ``frame_start`` or a drain start in cycle *c* counts from cycle *c* + 1. A move takes only its own cycle, like a late beat, so the next head can be taken in *c* + 1.
+
+A beat moved in cycle *m* is due from cycle *f* + 1, where *f* is the cycle of the first ``frame_start`` in *m* or later. In a cycle *c* in which the next-frame queue holds a due beat, its oldest beat is taken instead of the head of the input queue when no synchronization beat was taken in *c* - 1 or *c* - 2, and it is placed or counted late by the rows of a synchronization beat above. No beat is moved while a due beat waits, so the queue never holds due beats and beats that are not due at once. Beats of the next-frame queue never go to the closed bank, so they do not affect a drain except through the cycles in which they are taken.
 
 The ``frame_start`` in cycle *f* ends the open period when the period has run at least its ``cfg_period_frames`` frames and the other bank holds no period whose drain ends in *f* or later. Otherwise the frame that starts in *f* is one more frame of the open period. A bank holds its period from the ``frame_start`` that ends it until the end cycle *e* of its drain.
 
