@@ -68,6 +68,8 @@ module bmcd_rpt (
   localparam integer MEAS_W = BMCD_MEAS_W;
   localparam integer INPUT_DEPTH = 32;
   localparam integer INPUT_COUNT_W = $clog2(INPUT_DEPTH + 1);
+  localparam integer NEXT_DEPTH = 8;
+  localparam integer NEXT_COUNT_W = $clog2(NEXT_DEPTH + 1);
   localparam integer RECORD_DEPTH = 16;
   localparam integer RECORD_COUNT_W = $clog2(RECORD_DEPTH + 1);
   localparam integer DELAY_W = 14;
@@ -116,16 +118,64 @@ module bmcd_rpt (
       .count(meas_count)
   );
 
-  wire [BMCD_TYPE_W-1:0] head_type = meas_head[BMCD_MEAS_TYPE_LSB+:BMCD_TYPE_W];
-  wire [BMCD_CAUSE_W-1:0] head_cause = meas_head[BMCD_MEAS_CAUSE_LSB+:BMCD_CAUSE_W];
-  wire head_outside = meas_head[BMCD_MEAS_OUTSIDE_LSB];
-  wire [BMCD_TERMINAL_W-1:0] head_terminal = meas_head[BMCD_MEAS_TERMINAL_LSB+:BMCD_TERMINAL_W];
-  wire [BMCD_FRAME_W-1:0] head_frame = meas_head[BMCD_MEAS_FRAME_LSB+:BMCD_FRAME_W];
-  wire [BMCD_SLOT_W-1:0] head_slot = meas_head[BMCD_MEAS_SLOT_LSB+:BMCD_SLOT_W];
-  wire [BMCD_TS_W-1:0] head_time_slot = meas_head[BMCD_MEAS_TS_LSB+:BMCD_TS_W];
-  wire [BMCD_OFFSET_W-1:0] head_offset = meas_head[BMCD_MEAS_OFFSET_LSB+:BMCD_OFFSET_W];
-  wire [BMCD_FRACTION_W-1:0] head_fraction = meas_head[BMCD_MEAS_FRACTION_LSB+:BMCD_FRACTION_W];
-  wire [BMCD_MEAS_FREQ_W-1:0] head_frequency = meas_head[BMCD_MEAS_FREQ_LSB+:BMCD_MEAS_FREQ_W];
+  // Next-frame queue, for beats of the coming frame that would otherwise hold the input queue
+  wire [      MEAS_W-1:0] next_head;
+  wire                    next_empty;
+  wire                    next_full;
+  wire                    next_pop;
+  wire [NEXT_COUNT_W-1:0] next_count;
+  wire                    take_move;
+  reg                     next_due_reg;
+  wire                    next_clk;
+
+  bmcd_clock_gate next_gate (
+      .clk        (clk),
+      .enable     (~rst_n | frame_start | take_move | next_pop),
+      .test_enable(1'b0),
+      .gated_clk  (next_clk)
+  );
+
+  bmcd_fifo #(
+      .WIDTH(MEAS_W),
+      .DEPTH(NEXT_DEPTH)
+  ) next_queue (
+      .clk      (next_clk),
+      .rst_n    (rst_n),
+      .push     (take_move),
+      .push_data(meas_head),
+      .pop      (next_pop),
+      .head     (next_head),
+      .empty    (next_empty),
+      .full     (next_full),
+      .count    (next_count)
+  );
+
+  // Make the queued beats due at the next frame start. No beat is moved while one is due, so a
+  // move clears the flag left by a frame start that found the queue empty.
+  always @(posedge next_clk) begin
+    if (!rst_n) begin
+      next_due_reg <= 1'b0;
+    end else if (frame_start) begin
+      next_due_reg <= 1'b1;
+    end else if (take_move) begin
+      next_due_reg <= 1'b0;
+    end
+  end
+
+  // Due beats go ahead of the input queue
+  wire use_next = next_due_reg && !next_empty;
+  wire [MEAS_W-1:0] beat = use_next ? next_head : meas_head;
+
+  wire [BMCD_TYPE_W-1:0] head_type = beat[BMCD_MEAS_TYPE_LSB+:BMCD_TYPE_W];
+  wire [BMCD_CAUSE_W-1:0] head_cause = beat[BMCD_MEAS_CAUSE_LSB+:BMCD_CAUSE_W];
+  wire head_outside = beat[BMCD_MEAS_OUTSIDE_LSB];
+  wire [BMCD_TERMINAL_W-1:0] head_terminal = beat[BMCD_MEAS_TERMINAL_LSB+:BMCD_TERMINAL_W];
+  wire [BMCD_FRAME_W-1:0] head_frame = beat[BMCD_MEAS_FRAME_LSB+:BMCD_FRAME_W];
+  wire [BMCD_SLOT_W-1:0] head_slot = beat[BMCD_MEAS_SLOT_LSB+:BMCD_SLOT_W];
+  wire [BMCD_TS_W-1:0] head_time_slot = beat[BMCD_MEAS_TS_LSB+:BMCD_TS_W];
+  wire [BMCD_OFFSET_W-1:0] head_offset = beat[BMCD_MEAS_OFFSET_LSB+:BMCD_OFFSET_W];
+  wire [BMCD_FRACTION_W-1:0] head_fraction = beat[BMCD_MEAS_FRACTION_LSB+:BMCD_FRACTION_W];
+  wire [BMCD_MEAS_FREQ_W-1:0] head_frequency = beat[BMCD_MEAS_FREQ_LSB+:BMCD_MEAS_FREQ_W];
 
   // Correction periods
   reg started_reg;
@@ -239,7 +289,7 @@ module bmcd_rpt (
   wire in_closed = closed_reg && (closed_age <= closed_span);
   wire target_bank = in_open ? open_bank : closed_bank;
 
-  // Hold a beat of the coming frame at the head until its frame_start has counted
+  // Keep a beat of the coming frame until its frame_start has counted
   wire head_coming = started_reg && (coming_age == FRAME_NEXT);
   wire head_late = !in_open && !in_closed && !head_coming;
 
@@ -304,14 +354,16 @@ module bmcd_rpt (
   reg acquisition_taken_reg;
   wire hold_records;
 
-  wire engine_ready = !sweep_reg && state_reg == STATE_IDLE && !meas_empty;
+  wire engine_ready = !sweep_reg && state_reg == STATE_IDLE && (use_next || !meas_empty);
   wire head_acquisition = (head_type == BMCD_TYPE_ACQ);
   wire take_acquisition = engine_ready && head_acquisition && !drain_record_valid &&
                           !acquisition_taken_reg && !hold_records;
   wire take_late = engine_ready && !head_acquisition && head_late;
   wire take_sync = engine_ready && !head_acquisition && !head_late && !head_coming;
 
-  assign meas_pop = take_acquisition || take_late || take_sync;
+  assign take_move = engine_ready && !head_acquisition && head_coming && !next_full;
+  assign meas_pop  = !use_next && (take_acquisition || take_late || take_sync || take_move);
+  assign next_pop  = use_next && (take_late || take_sync);
 
   // Clock the engine only while it works on a beat
   wire engine_busy = take_sync || take_acquisition || acquisition_taken_reg ||
@@ -613,7 +665,7 @@ module bmcd_rpt (
 
   // Queue levels are watched by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused = ^{meas_count, record_count};
+  wire unused = ^{meas_count, next_count, record_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Counters, clocked only on a count or a clear
