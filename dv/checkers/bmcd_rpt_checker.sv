@@ -174,7 +174,7 @@ module bmcd_rpt_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) drain_finish |-> holding && drain_begun)
   else $error("rpt drain ended with no drain begun");
 
-  // Place each synchronization beat by its frame, and hold one of the coming frame
+  // Place each synchronization beat by its frame, and move one of the coming frame aside
   wire [7:0] coming_age = head_frame - current;
   wire [7:0] open_age = head_frame - open_first;
   wire [7:0] open_span = current - open_first;
@@ -185,11 +185,11 @@ module bmcd_rpt_checker #(
   wire in_open = started && open_age <= open_span;
   wire in_closed = holding && !drain_begun && closed_age <= closed_span;
 
-  assert property (@(posedge clk) disable iff (!rst_n) meas_pop && head_sync |-> !coming)
-  else $error("rpt took a beat of frame %0d before its frame start", head_frame);
+  assert property (@(posedge clk) disable iff (!rst_n) take_sync || take_late |-> !coming)
+  else $error("rpt placed a beat of frame %0d before its frame start", head_frame);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   meas_pop && head_sync |-> take_late == (!in_open && !in_closed))
+                   take_sync || take_late |-> take_late == (!in_open && !in_closed))
   else
     $error(
         "rpt late %0d for a beat of frame %0d, frame in progress %0d",
@@ -201,6 +201,45 @@ module bmcd_rpt_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    take_sync |-> target_bank == (in_open ? open_bank : closed_bank))
   else $error("rpt placed a beat of frame %0d in bank %0d", head_frame, target_bank);
+
+  // Follow the next-frame queue by the frames of its beats
+  localparam int NEXT_DEPTH = 8;
+
+  logic [7:0] moved                                                    [$];
+  wire        move = meas_pop && head_sync && coming;
+  wire        due = moved.size() > 0 && 8'(moved[0] - current) != 8'd1;
+  wire        idle = !sweep_reg && state_reg == 2'd0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      moved.delete();
+    end else if (move) begin
+      moved.push_back(head_frame);
+    end else if ((take_sync || take_late) && due) begin
+      void'(moved.pop_front());
+    end
+  end
+
+  // Moves go to a queue with room, and every beat of the coming frame at the head is moved
+  assert property (@(posedge clk) disable iff (!rst_n) move |-> moved.size() < NEXT_DEPTH && !due)
+  else $error("rpt moved a beat of frame %0d with %0d beats queued", head_frame, moved.size());
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   idle && !due && meas_count != 0 && head_sync && coming &&
+                   moved.size() < NEXT_DEPTH |-> meas_pop)
+  else $error("rpt left a beat of frame %0d at the head with room to move it", head_frame);
+
+  // Due beats are placed first, oldest first, and only once their frame has started
+  assert property (@(posedge clk) disable iff (!rst_n) due |-> !meas_pop)
+  else $error("rpt took from the input queue while a beat of the next-frame queue was due");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   due && idle |-> (take_sync || take_late) && head_frame == moved[0])
+  else $error("rpt did not place the due beat of frame %0d", moved[0]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (take_sync || take_late) && !due |-> meas_pop)
+  else $error("rpt placed a beat from the next-frame queue before its frame start");
 
   // Track the entries that are not zero
   bit nonzero[2][4096];

@@ -8,6 +8,7 @@ module tb_rpt;
 
   localparam int DRAIN_DELAY = 8192;
   localparam int INPUT_DEPTH = 32;
+  localparam int NEXT_DEPTH = 8;
   localparam int FIRST_FRAME = 250;
   localparam int TERMINALS = 24;
   localparam int WATCHDOG = 2_000_000;
@@ -585,6 +586,7 @@ module tb_rpt;
   task automatic run_coming();
     int start;
     int waiting;
+    int moved;
     tready <= 1;
 
     // Period 0 of frames 0 and 1
@@ -592,9 +594,10 @@ module tb_rpt;
     start = frame_start_cycle[0];
     frame_beats(0, 6);
 
-    // A miss of frame 1, and beats of frame 0 behind it
+    // A miss of frame 1 is moved aside, and beats of frame 0 behind it go on
     wait_until(start + frame_cycles - 8000);
-    worst_beat(BMCD_TYPE_SYNC, BMCD_CAUSE_PLAN_ERROR, 3000, 0, 1);
+    @(posedge clk);
+    present(BMCD_TYPE_SYNC, BMCD_CAUSE_PLAN_ERROR, 3000, (FIRST_FRAME + 1) % 256, 0, 0);
     for (int index = 0; index < 6; index++) begin
       pause(20);
       worst_beat(index == 3 ? BMCD_TYPE_ACQ : BMCD_TYPE_SYNC, 0, 3100 + index, 0, 0);
@@ -602,15 +605,20 @@ module tb_rpt;
     pause(1);
     wait_until(start + frame_cycles - 10);
     waiting = int'(dut.meas_count);
-    $display("MEASURE coming frame: %0d beats wait before frame 1, late %0d", waiting, stat_late);
-    if (waiting != 7) begin
-      $display("ERROR %0d beats wait at the frame start, expected 7", waiting);
+    moved   = int'(dut.next_count);
+    $display(
+        "MEASURE coming frame: before frame 1, %0d beats in the input queue, %0d moved, late %0d",
+        waiting, moved, stat_late);
+    if (waiting != 0 || moved != 1) begin
+      $display("ERROR %0d beats wait and %0d are moved at the frame start, expected 0 and 1",
+               waiting, moved);
       failures++;
     end
 
-    // Frame 1 is one more frame of period 0
+    // Frame 1 is one more frame of period 0, and the moved miss is placed first
     wait_until(start + frame_cycles);
     strobe_now();
+    accumulate(0, 3000, BMCD_CAUSE_PLAN_ERROR, 0, 0);
     frame_beats(1, 4);
 
     // A miss of frame 2 waits until frame 2 opens period 1, a beat of frame 1 behind it
@@ -734,8 +742,8 @@ module tb_rpt;
     $display("MEASURE erasure: late %0d, lost %0d", stat_late, stat_lost);
   endtask
 
-  // A miss of the coming frame issued early in a long last time slot holds back results of the
-  // frame before, which belong to the closed period, past the start of its drain
+  // A miss of the coming frame issued early in a long last time slot is moved aside, so results
+  // of the frame before behind it still reach the closed period before its drain
   task automatic run_wait_past_drain();
     int start;
     tready <= 1;
@@ -859,11 +867,14 @@ module tb_rpt;
     start = frame_start_cycle[0];
     frame_beats(0, 10);
 
-    // The miss of frame 1 holds the head, 31 beats of frame 0 fill the queue behind it, and the
-    // rest are lost, an acquisition beat among them
-    wait_until(start + frame_cycles - 1000);
-    worst_beat(BMCD_TYPE_SYNC, BMCD_CAUSE_PLAN_ERROR, 3000, 1, 1);
-    pause(10);
+    // Eight misses of frame 1 fill the next-frame queue and the ninth holds the head. 31 beats of
+    // frame 0 fill the input queue behind it, and the rest are lost, an acquisition beat among
+    // them.
+    wait_until(start + frame_cycles - 1200);
+    for (int index = 0; index < NEXT_DEPTH + 1; index++) begin
+      worst_beat(BMCD_TYPE_SYNC, BMCD_CAUSE_PLAN_ERROR, 3000 + 64 * index, 1, 1);
+      pause(10);
+    end
     $display("INFO flood of %0d beats from cycle %0d", flood, cycles);
     for (int index = 0; index < flood; index++) begin
       @(posedge clk);
@@ -875,11 +886,13 @@ module tb_rpt;
     stated_lost = flood - (INPUT_DEPTH - 1);
     $display("INFO flood sent by cycle %0d, input queue %0d", cycles, dut.meas_count);
 
-    // Frame 1 ends period 0, and the head is taken in the cycle after. Beats back to back from
-    // that cycle find the queue full in every cycle but the one after each take, because sync
-    // heads are taken every third cycle.
+    // Frame 1 ends period 0. The eight moved misses are placed from the cycle after, one in three
+    // cycles, and the head is taken three cycles after the last. Beats back to back from that
+    // cycle find the queue full in every cycle but the one after each take, because sync heads
+    // are taken every third cycle.
     wait_until(start + frame_cycles);
     strobe_now();
+    repeat (3 * NEXT_DEPTH) @(posedge clk);
     take_cycle = cycles + 1;
     for (int index = 0; index < take_beats; index++) begin
       flood_beat(BMCD_TYPE_SYNC, 3100 + index, 1, 1, index % 3 == 1);
