@@ -620,7 +620,7 @@ The job gate is held open for 20 cycles after the last job, which covers the two
 Verification
 ------------
 
-The designer smoke benches drive the units from behavioural code written from this page. Run them with ``scripts/run_tests.sh smoke/tmon smoke/rpt``. The checkers ``bmcd_tmon_checker`` and ``bmcd_rpt_checker`` are bound in both. They assert that a miss is lost exactly when it finds the miss queue full as `Measurement stream`_ states, lane 0 first, that ``stat_lost`` of ``bmcd_tmon`` counts it from cycle ``m + 2``, and that the queue releases its misses in order and at most one in four cycles. They assert that a report beat is lost exactly when the input queue holds 32 beats at the start of its cycle, whether or not the head is taken in that cycle, that every other beat stays in the queue until it is taken, and that ``stat_lost`` of ``bmcd_rpt`` counts a beat lost in cycle ``m`` from cycle ``m + 1`` and counts nothing else. They also assert that a record is dropped only within six cycles of ``m_report_tready`` low, and that after a cycle with ``m_report_tready`` high a new record waits exactly while the queue lacks room for it and for the drain's records in flight. The checker counts those records itself, from the list reads of the drain to the records that reach the queue. It also follows the periods from ``frame_start``, ``frame_number``, ``cfg_period_frames`` and ``plan_erasing``. It asserts that a period ends exactly when it has run its frames and the other bank has been drained, that a drain starts exactly in the cycle that `Record timing`_ gives, that no beat of the coming frame is taken, that every other synchronization beat is placed in the period that has run its frame or counted late, and that no bank is updated while it is drained. It keeps its own map of the entries that are not zero, asserts that an entry joins its list exactly when it stops being zero, and asserts that every drain leaves its bank all zero. The worst case of a re-lock is run on the monitor bench as ``unit/tmon`` ``relock_erase_all`` and on the report bench as ``smoke/rpt`` ``burst``, the offsets around the window edge as ``unit/tmon`` ``acquisition_grid``, a full miss queue as ``unit/tmon`` ``miss_queue_full``, a full report input queue as ``smoke/rpt`` ``input_queue_full`` and ``input_queue_full_take``, and the wait for the coming frame, the run-on and the drain after an erasure run as ``smoke/rpt`` ``coming_frame``, ``run_on`` and ``erasure``.
+The designer smoke benches drive the units from behavioural code written from this page. Run them with ``scripts/run_tests.sh smoke/tmon smoke/rpt``. The checkers ``bmcd_tmon_checker`` and ``bmcd_rpt_checker`` are bound in both. They assert that a miss is lost exactly when it finds the miss queue full as `Measurement stream`_ states, lane 0 first, that ``stat_lost`` of ``bmcd_tmon`` counts it from cycle ``m + 2``, and that the queue releases its misses in order and at most one in four cycles. They assert that a report beat is lost exactly when the input queue holds 32 beats at the start of its cycle, whether or not the head is taken in that cycle, that every other beat stays in the queue until it is taken, and that ``stat_lost`` of ``bmcd_rpt`` counts a beat lost in cycle ``m`` from cycle ``m + 1`` and counts nothing else. They also assert that a record is dropped only within six cycles of ``m_report_tready`` low, and that after a cycle with ``m_report_tready`` high a new record waits exactly while the queue lacks room for it and for the drain's records in flight. The checker counts those records itself, from the list reads of the drain to the records that reach the queue. It also follows the periods from ``frame_start``, ``frame_number``, ``cfg_period_frames`` and ``plan_erasing``. It asserts that a period ends exactly when it has run its frames and the other bank has been drained, that a drain starts exactly in the cycle that `Record timing`_ gives, that a beat of the coming frame at the head is moved exactly when the next-frame queue has room and holds no due beat, that due beats are placed first and oldest first, that no beat is placed before its frame has started, that every placed synchronization beat goes to the period that has run its frame or is counted late, and that no bank is updated while it is drained. It keeps its own map of the entries that are not zero, asserts that an entry joins its list exactly when it stops being zero, and asserts that every drain leaves its bank all zero. The worst case of a re-lock is run on the monitor bench as ``unit/tmon`` ``relock_erase_all`` and on the report bench as ``smoke/rpt`` ``burst``, the offsets around the window edge as ``unit/tmon`` ``acquisition_grid``, a full miss queue as ``unit/tmon`` ``miss_queue_full``, a full report input queue as ``smoke/rpt`` ``input_queue_full`` and ``input_queue_full_take``, and the next-frame queue, the run-on and the drain after an erasure run as ``smoke/rpt`` ``coming_frame``, ``wait_past_drain``, ``run_on`` and ``erasure``.
 
 .. list-table::
    :header-rows: 1
@@ -665,14 +665,17 @@ The designer smoke benches drive the units from behavioural code written from th
      - Periods of one frame, a first period of 600 terminals, and frame starts before, during and after the drains, one of them in the middle of the drain of 600 terminals, ``tready`` high
      - 633 of 633 reports and 7 acquisition records bit exact, five period ends held as stated, no beat late
    * - ``smoke/rpt/input_queue_full``
-     - Periods of one frame of 6,080 cycles. A miss of the coming frame waits at the head, and 43 beats come 10 cycles apart behind it, among them three acquisition beats. Then more periods, ``tready`` high
-     - 54 of 54 reports bit exact, the first 31 beats of the flood queued and the other 12 lost (an acquisition beat among them), ``stat_lost`` 12 from the cycle after the first lost beat, input queue at most 32 of 32
+     - Periods of one frame of 6,080 cycles. Nine misses of the coming frame fill the next-frame queue and hold the head, and 43 beats come 10 cycles apart behind them, among them three acquisition beats. Then more periods, ``tready`` high
+     - 60 of 60 reports bit exact, the first 31 beats of the flood queued and the other 12 lost (an acquisition beat among them), ``stat_lost`` 12 from the cycle after the first lost beat, input queue at most 32 of 32
    * - ``smoke/rpt/input_queue_full_take``
-     - The same, and 8 synchronization beats back to back from the cycle after the frame start, in which the waiting miss is taken from the full queue. The queue is full at the start of every one of these cycles except the one after each take
-     - 53 of 53 reports bit exact, the beat in the take cycle lost, 5 of the 8 lost as stated and 17 in all
+     - The same, and 8 synchronization beats back to back from the cycle in which the ninth miss is taken from the full queue, after the eight queued misses. The queue is full at the start of every one of these cycles except the one after each take
+     - 61 of 61 reports bit exact, the beat in the take cycle lost, 5 of the 8 lost as stated and 17 in all
    * - ``smoke/rpt/coming_frame``
      - Periods of two frames of 20,000 cycles. Misses of the next frame come 8,000 and 6,000 cycles before its start, with beats of the frame in progress behind them, once when the next frame is one more frame of the open period and twice when it opens the next period
-     - 22 of 22 reports bit exact, 7 beats waiting at the frame start, no beat late
+     - 20 of 20 reports bit exact, the beats behind a miss placed at once and the miss at the frame start, no beat late
+   * - ``smoke/rpt/wait_past_drain``
+     - Periods of one frame of 12,160 cycles (``N_TS`` 1, ``L_TS`` 38). A plan-error miss of the next frame comes 400 cycles into a frame, and three results of the frame before come 4,000 cycles into it
+     - 13 of 13 reports bit exact, the results placed before the drain of their period, no beat late
    * - ``smoke/rpt/run_on``
      - Periods of one frame of 20,000 cycles. A frame start 882 cycles into a frame runs the open period on, and three results of the frame before arrive 3,100 cycles after it
      - 22 of 22 reports bit exact, one period end held, no beat late
