@@ -305,7 +305,7 @@ A miss enters the queue in the cycle ``m + 1`` in which its marker is evaluated 
 Reports
 -------
 
-``bmcd_rpt`` keeps two banks of 4,096 accumulator entries, one entry per terminal, each behind ``bmcd_ram_sp``. The banks alternate by correction period. The first ``frame_start`` after reset opens a period in bank 0. A period holds ``cfg_period_frames`` frames (0 reads as 1 and values above 128 as 128, sampled when the period opens), and the ``frame_start`` after its last frame opens the next period in the other bank. Only a period whose own bank has not yet been drained of the period before runs longer, as `Drain`_ describes.
+``bmcd_rpt`` keeps two banks of 4,096 accumulator entries, one entry per terminal, each behind ``bmcd_ram_sp``. The banks alternate by correction period. The first ``frame_start`` after reset opens a period in bank 0. A period holds ``cfg_period_frames`` frames (0 reads as 1 and values above 128 as 128, sampled when the period opens), and the ``frame_start`` after its last frame closes it and opens the next period in the other bank. A closed period stays in its bank until the bank has been drained. The open period runs on into more frames only while the other bank still holds a period that has not been drained, as `Drain`_ describes. A period therefore always opens in an empty bank, and at most one bank holds a closed period.
 
 .. list-table:: Accumulator entry
    :header-rows: 1
@@ -325,7 +325,11 @@ Reports
    * - 82:80
      - Cause of the last miss
 
-A synchronization beat goes to the bank whose period holds its own frame: the open period when ``(frame - first) mod 256`` does not exceed the frames it has run, else the closed period under the same rule, as long as its drain has not started. Any other beat is late. It is dropped and counted in ``stat_late``. Each beat costs one read-modify-write of its terminal's entry:
+The frame in progress is the frame of the latest ``frame_start``. The open period has run the frames from its first frame up to and including the frame in progress, and a closed period the frames from its first frame up to its last. A synchronization beat of frame ``n`` goes to the bank of the period that has run that frame. It is placed in the open period when ``(n - first) mod 256 <= (p - first) mod 256``, with ``first`` the open period's first frame and ``p`` the frame in progress. Otherwise it is placed in the closed period under the same rule with that period's first and last frames, as long as its drain has not started.
+
+A synchronization beat of the frame after the frame in progress (``(n - p) mod 256 = 1``) is not placed on arrival. When it reaches the head of the input queue it is moved, without an entry access, to a next-frame queue of 8 beats, and the input queue moves on. Once the next ``frame_start`` has counted, the beats of the next-frame queue are placed ahead of the head of the input queue, oldest first, by the rule above with the new frame in progress counted. Each therefore goes to the open period when the new frame is one more frame of it, and to the period that the new frame opens otherwise. Plan issues time slot 0 of a frame during the last time slot of the frame before, so the misses of those bursts that are reported at once arrive ahead of their frame. Every beat of the next frame is the outcome of a synchronization burst of time slot 0 of that frame, and the monitor check of the plan allows at most eight of those, so the next-frame queue does not fill under an accepted plan. When it is full, a beat of the next frame waits at the head of the input queue, and every beat behind it waits as well, until the queue has room. Acquisition beats are never moved.
+
+Any other synchronization beat is late, and so is every synchronization beat before the first ``frame_start`` after reset. A late beat is dropped and counted in ``stat_late``. Each placed beat costs one read-modify-write of its terminal's entry:
 
 .. code-block:: text
 
@@ -334,21 +338,21 @@ A synchronization beat goes to the bank whose period holds its own frame: the op
    measured, count = 255:       no change
    missed:                      missed = min(missed + 1, 255), cause = the beat's cause
 
-An entry found with zero counts is new in the period, and its terminal is appended to the bank's touched list (4,096 words of 12 bits behind ``bmcd_ram_sp``). Beats wait in an input queue of 32, and beats for a bank that still holds an undrained period wait at its head. A synchronization beat takes three cycles and an acquisition beat one. ``bmcd_tmon`` sends misses no faster than one in four cycles, so on top of them the queue only has to hold the eight context results that can arrive back to back, and it never fills while the period and sweep rules below are kept. A beat that finds it full is lost and counted in ``stat_lost``, by the rule of `Record timing`_.
+An entry found with zero counts is new in the period, and its terminal is appended to the bank's touched list (4,096 words of 12 bits behind ``bmcd_ram_sp``). Beats wait in an input queue of 32. A synchronization beat takes three cycles and an acquisition beat one. ``bmcd_tmon`` sends misses no faster than one in four cycles, so on top of them the queue only has to hold the eight context results that can arrive back to back, and it does not fill under an accepted plan. A beat that finds it full is lost and counted in ``stat_lost``, by the rule of `Record timing`_.
 
 Drain
 -----
 
-The closed bank is drained from the 8,193rd cycle after the ``frame_start`` that closed its period (see `Record timing`_), so every synchronization measurement must reach ``bmcd_rpt`` within 8,192 cycles after its period ends. The drain reads the touched list in order, two cycles per terminal, and each acquisition record taken while it runs delays it by two more cycles. For each terminal it reads the entry, writes it back as zero and forms the averages with a reciprocal table ``Rc(c) = round(65536 / c)`` for ``c`` from 1 to 255:
+The closed bank is drained from the 8,193rd cycle after the later of the ``frame_start`` that closed its period and the last cycle of an erasure run of ``bmcd_plan`` (``plan_erasing``, see `Record timing`_). Every synchronization beat must therefore reach the head of the input queue within 8,192 cycles after the later of the two. The erasure run that follows a re-lock sends its misses one per 8 cycles of planned entries and can last far longer than that. The drain reads the touched list in order, two cycles per terminal, and each acquisition record taken while it runs delays it by two more cycles. For each terminal it reads the entry, writes it back as zero and forms the averages with a reciprocal table ``Rc(c) = round(65536 / c)`` for ``c`` from 1 to 255:
 
 .. code-block:: text
 
    fraction  = wrap16(first + ((sum_d * Rc(count) + 32768) >> 16))
    frequency = sat16((sum_f * Rc(count) + 32768) >> 16)
 
-A terminal with only misses is reported with count 0, fraction 0 and frequency 0. The drain then empties the list, and the bank is ready for its next period. A period that lasts at least 16,448 cycles, plus two cycles for every acquisition record taken during the drain, never waits for a drain (three frames of the shortest length are enough).
+A terminal with only misses is reported with count 0, fraction 0 and frequency 0. The drain then empties the list, and the bank is ready for its next period.
 
-A shorter period opens on time in a bank that still holds the period before the closed one, pending or being drained. That bank takes no beat until its drain has ended. The synchronization beats of the new period wait at the head of the input queue, and every beat behind them waits as well. A beat that finds the queue full meanwhile is lost and counted in ``stat_lost``. Each report still carries the first frame of its own period, and a beat of the older period is late once the new period has opened. If a period has run its frames while its own bank is still pending or being drained, which only early strobes can cause, it does not end. It takes the following frames until the first ``frame_start`` after that drain has ended, so a bank never holds two ended periods. `Record timing`_ gives the cycles.
+A period that has run its frames ends only when the other bank has been drained. Otherwise it runs on and takes the following frames as well, and it ends at the first ``frame_start`` after that drain has ended. No beat ever waits for a drain, and each report carries the first frame of its own period. The drain of a full bank of 4,096 terminals ends 8,194 cycles after its start at the earliest, which is 16,387 cycles after the later of the ``frame_start`` that closed its period and the last cycle of an erasure run before the start. A period therefore never runs on when its closing ``frame_start`` comes at least 16,388 cycles after the later of its opening ``frame_start`` and the last cycle of an erasure run before the drain of the other bank starts. Add two cycles for every acquisition record taken during that drain, the cycles in which the hold rule stops it, and up to three cycles for each beat of the closed period that meets its start. Without a re-lock three frames of the shortest length (18,240 cycles) are enough. Early strobes and long erasure runs make periods run on, and `Record timing`_ gives the cycles.
 
 After reset ``bmcd_rpt`` writes zero to every entry of both banks, which takes 4,096 cycles. Beats wait in the input queue until the sweep has ended. The plan is empty after reset, so no burst can be measured that early.
 
@@ -414,7 +418,7 @@ Record timing
 
 The cycle in which a record is offered to the record queue, and whether it is dropped, follow from the beats on ``s_meas_*``, the ``frame_start`` pulses and ``m_report_tready`` by the rules below. A beat on ``s_meas_*`` in cycle *m* is in the input queue from cycle *m* + 1 unless the queue holds 32 beats at the start of cycle *m*. In that case the beat is lost, also when the head is taken in cycle *m*, because the room is judged before the take. A lost beat changes no entry and gives no record, and ``stat_lost`` counts it from cycle *m* + 1.
 
-The head of the input queue is taken in cycle *c* when the reset sweep has ended, no synchronization beat was taken in cycle *c* - 1 or *c* - 2, and the condition of its kind holds:
+The head of the input queue is taken in cycle *c* when the reset sweep has ended, no synchronization beat was taken in cycle *c* - 1 or *c* - 2, the next-frame queue holds no due beat at the start of *c*, and the condition of its kind holds:
 
 .. list-table::
    :header-rows: 1
@@ -425,18 +429,23 @@ The head of the input queue is taken in cycle *c* when the reset sweep has ended
    * - Acquisition
      - No timing report is offered in *c*, no acquisition beat was taken in *c* - 1, and the hold rule below does not apply in *c*
      - Its record is offered in *c*
+   * - Synchronization, of the next frame
+     - The next-frame queue holds fewer than 8 beats at the start of *c*
+     - Moved to the next-frame queue in *c*, no entry access
    * - Synchronization, late
      - Always
      - Counted in ``stat_late`` from *c* + 1
    * - Synchronization, in a period
-     - Unless its period is the open one and the open bank holds a period whose drain ends in *c* or later
+     - Always
      - Its entry is read in *c* and written in *c* + 2
 
-The bank and the lateness of a beat are decided from the period state at the start of cycle *c*. A ``frame_start`` or a drain start in cycle *c* counts from cycle *c* + 1.
+The bank, the lateness and the frame of a beat are decided from the period state at the start of cycle *c*. A ``frame_start`` or a drain start in cycle *c* counts from cycle *c* + 1. A move takes only its own cycle, like a late beat, so the next head can be taken in *c* + 1.
 
-The ``frame_start`` in cycle *f* ends the open period when the period has run at least its ``cfg_period_frames`` frames and its bank holds no earlier period whose drain ends in *f* or later. Otherwise the frame that starts in *f* is one more frame of the open period. A bank holds its period from the ``frame_start`` that ends it until the end cycle *e* of its drain. When a period opens in cycle *f* in a bank that holds an earlier period, its first beat at the head waits from cycle *f* + 1, or from the cycle in which it reaches the head, and can be taken from *e* + 1 on.
+A beat moved in cycle *m* is due from cycle *f* + 1, where *f* is the cycle of the first ``frame_start`` in *m* or later. In a cycle *c* in which the next-frame queue holds a due beat, its oldest beat is taken instead of the head of the input queue when no synchronization beat was taken in *c* - 1 or *c* - 2, and it is placed or counted late by the rows of a synchronization beat above. No beat is moved while a due beat waits, so the queue never holds due beats and beats that are not due at once. Beats of the next-frame queue never go to the closed bank, so they do not affect a drain except through the cycles in which they are taken.
 
-The ``frame_start`` in cycle *f* that ends a period makes its bank ready for the drain from cycle *f* + 8,193. The drain starts in the first cycle *s* from then on in which no other drain runs, no synchronization beat taken in *s* - 2 or *s* - 1 is written to that bank and none is taken for it in *s*. Bank 0 goes first when both banks are ready. The touched list is read only in cycles *s* + 1, *s* + 3, *s* + 5 and so on. The next terminal is read in the first of these cycles in which no acquisition beat is taken, none was taken in the cycle before, and the hold rule does not apply. The terminal read in cycle *i* gives a timing report offered in cycle *i* + 5. A drain runs from its start cycle *s* to its end cycle *e*, both included, and ends 3 cycles after its last read. A period in which no beat reached its bank leaves an empty list, and its drain reads nothing, offers no record and ends in *s* + 1. From *e* + 1 on the bank's list is empty, its drain counts as ended, and the other bank's drain can start. The least period length of `Drain`_ makes every drain end before the ``frame_start`` that opens the next period in its bank, so that no beat waits for a drain.
+The ``frame_start`` in cycle *f* ends the open period when the period has run at least its ``cfg_period_frames`` frames and the other bank holds no period whose drain ends in *f* or later. Otherwise the frame that starts in *f* is one more frame of the open period. A bank holds its period from the ``frame_start`` that ends it until the end cycle *e* of its drain.
+
+The closed bank is ready for its drain in cycle *c* when *c* is *f* + 8,193 or later, with *f* the ``frame_start`` that ended its period, and ``plan_erasing`` was low in each cycle from *c* - 8,192 to *c* - 1. A bank is thus ready from cycle *r* + 8,193, where *r* is the later of *f* and the last cycle before the drain starts in which ``plan_erasing`` is high. The drain starts in the first cycle *s* in which the bank is ready, no synchronization beat taken in *s* - 2 or *s* - 1 is written to that bank and none is taken for it in *s*. ``plan_erasing`` high in *s* or later does not affect a drain that has started. The touched list is read only in cycles *s* + 1, *s* + 3, *s* + 5 and so on. The next terminal is read in the first of these cycles in which no acquisition beat is taken, none was taken in the cycle before, and the hold rule does not apply. The terminal read in cycle *i* gives a timing report offered in cycle *i* + 5. A drain runs from its start cycle *s* to its end cycle *e*, both included, and ends 3 cycles after its last read. A period in which no beat reached its bank leaves an empty list, and its drain reads nothing, offers no record and ends in *s* + 1. From *e* + 1 on the bank's list is empty, its drain counts as ended, and a ``frame_start`` can end the open period. The least period length of `Drain`_ makes every drain end before the ``frame_start`` that would end the next period, so that no period runs on.
 
 Hold rule. In cycle *c*, if ``m_report_tready`` was high in cycle *c* - 1 and the records held in the queue at the start of *c*, plus the timing reports read before *c* and not yet offered, number 16 or more, no terminal is read and no acquisition beat is taken in *c*.
 
@@ -485,6 +494,7 @@ Ports
      input                    frame_start                 one-cycle pulse at every frame start, re-locks included
      input  [7:0]             frame_number                number of the frame that starts, with frame_start
      input  [7:0]             cfg_period_frames
+     input                    plan_erasing                status_erasing of bmcd_plan, high while an erasure run is active
      output                   m_report_tvalid
      input                    m_report_tready
      output [63:0]            m_report_tdata
@@ -513,7 +523,7 @@ Ports
    * - ``stat_late``
      - Synchronization beats that found no open or undrained period
    * - ``stat_lost`` (rpt)
-     - Beats lost because the input queue was full, only when a period is shorter than the drain rule
+     - Beats lost because the input queue was full, never under an accepted plan
 
 Counters are 32 bits, stop at their maximum, and a clear pulse in the same cycle as an increment leaves the counter at 1.
 
@@ -612,7 +622,7 @@ The job gate is held open for 20 cycles after the last job, which covers the two
 Verification
 ------------
 
-The designer smoke benches drive the units from behavioural code written from this page. Run them with ``scripts/run_tests.sh smoke/tmon smoke/rpt``. The checkers ``bmcd_tmon_checker`` and ``bmcd_rpt_checker`` are bound in both. They assert that a miss is lost exactly when it finds the miss queue full as `Measurement stream`_ states, lane 0 first, that ``stat_lost`` of ``bmcd_tmon`` counts it from cycle ``m + 2``, and that the queue releases its misses in order and at most one in four cycles. They assert that a report beat is lost exactly when the input queue holds 32 beats at the start of its cycle, whether or not the head is taken in that cycle, that every other beat stays in the queue until it is taken, and that ``stat_lost`` of ``bmcd_rpt`` counts a beat lost in cycle ``m`` from cycle ``m + 1`` and counts nothing else. They also assert that a record is dropped only within six cycles of ``m_report_tready`` low, and that after a cycle with ``m_report_tready`` high a new record waits exactly while the queue lacks room for it and for the drain's records in flight. The checker counts those records itself, from the list reads of the drain to the records that reach the queue. It also asserts that a period ends only in a bank that holds no earlier period, that a beat of the open period is never taken for a bank that holds one, that a beat of the closed period is never taken after its drain has started, and that no bank is updated while it is drained. It keeps its own map of the entries that are not zero, asserts that an entry joins its list exactly when it stops being zero, and asserts that every drain leaves its bank all zero. The worst case of a re-lock is run on the monitor bench as ``unit/tmon`` ``relock_erase_all`` and on the report bench as ``smoke/rpt`` ``burst``, the offsets around the window edge as ``unit/tmon`` ``acquisition_grid``, a full miss queue as ``unit/tmon`` ``miss_queue_full``, and a full report input queue as ``smoke/rpt`` ``input_queue_full`` and ``input_queue_full_take``.
+The designer smoke benches drive the units from behavioural code written from this page. Run them with ``scripts/run_tests.sh smoke/tmon smoke/rpt``. The checkers ``bmcd_tmon_checker`` and ``bmcd_rpt_checker`` are bound in both. They assert that a miss is lost exactly when it finds the miss queue full as `Measurement stream`_ states, lane 0 first, that ``stat_lost`` of ``bmcd_tmon`` counts it from cycle ``m + 2``, and that the queue releases its misses in order and at most one in four cycles. They assert that a report beat is lost exactly when the input queue holds 32 beats at the start of its cycle, whether or not the head is taken in that cycle, that every other beat stays in the queue until it is taken, and that ``stat_lost`` of ``bmcd_rpt`` counts a beat lost in cycle ``m`` from cycle ``m + 1`` and counts nothing else. They also assert that a record is dropped only within six cycles of ``m_report_tready`` low, and that after a cycle with ``m_report_tready`` high a new record waits exactly while the queue lacks room for it and for the drain's records in flight. The checker counts those records itself, from the list reads of the drain to the records that reach the queue. It also follows the periods from ``frame_start``, ``frame_number``, ``cfg_period_frames`` and ``plan_erasing``. It asserts that a period ends exactly when it has run its frames and the other bank has been drained, that a drain starts exactly in the cycle that `Record timing`_ gives, that a beat of the coming frame at the head is moved exactly when the next-frame queue has room and holds no due beat, that due beats are placed first and oldest first, that no beat is placed before its frame has started, that every placed synchronization beat goes to the period that has run its frame or is counted late, and that no bank is updated while it is drained. It keeps its own map of the entries that are not zero, asserts that an entry joins its list exactly when it stops being zero, and asserts that every drain leaves its bank all zero. The worst case of a re-lock is run on the monitor bench as ``unit/tmon`` ``relock_erase_all`` and on the report bench as ``smoke/rpt`` ``burst``, the offsets around the window edge as ``unit/tmon`` ``acquisition_grid``, a full miss queue as ``unit/tmon`` ``miss_queue_full``, a full report input queue as ``smoke/rpt`` ``input_queue_full`` and ``input_queue_full_take``, and the next-frame queue, the run-on and the drain after an erasure run as ``smoke/rpt`` ``coming_frame``, ``wait_past_drain``, ``run_on`` and ``erasure``.
 
 .. list-table::
    :header-rows: 1
@@ -651,17 +661,29 @@ The designer smoke benches drive the units from behavioural code written from th
      - A drain of 1,000 terminals meets, with ``tready`` high, 8 relock beats back to back, 64 relock misses one in four cycles with 16 acquisition beats among them, and 8 more beats back to back
      - 1,076 of 1,076 reports and 20 acquisition records bit exact, none dropped or lost, input queue at most 7 of 32, record queue at most 3 of 16
    * - ``smoke/rpt/short_period``
-     - Periods of one frame of 6,080 cycles, so every period opens in a bank that still holds the period before the closed one, random causes, random ``tready``
-     - 162 of 162 reports bit exact with the first frame of their own period, 5 late beats counted
+     - Periods of one frame of 6,080 cycles, so every period runs on for a second frame while the other bank waits for its drain, random causes, random ``tready``
+     - 91 of 91 reports bit exact with the first frame of their own period, 3 late beats counted
    * - ``smoke/rpt/early_strobe``
-     - Periods of one frame, a first period of 600 terminals, one frame start in the middle of its drain and one before the next drain starts, so two periods run on for a second frame while their beats wait, ``tready`` high
-     - 656 of 656 reports and 7 acquisition records bit exact, both periods held as stated, input queue at most 20 of 32
+     - Periods of one frame, a first period of 600 terminals, and frame starts before, during and after the drains, one of them in the middle of the drain of 600 terminals, ``tready`` high
+     - 633 of 633 reports and 7 acquisition records bit exact, five period ends held as stated, no beat late
    * - ``smoke/rpt/input_queue_full``
-     - Periods of one frame of 6,080 cycles and a first period of 1,000 terminals. The third period opens in bank 0 before that drain, and 44 beats come 10 cycles apart while its first beat waits at the head, among them two acquisition beats and a beat of the closed period. Then 12 beats after the drain and three more periods, ``tready`` high. Every record and its edges are compared with the report model
-     - 1,075 of 1,075 records bit exact at the model's edges, the first 32 beats of the flood queued and the other 12 lost (an acquisition beat and the beat of the closed period among them), ``stat_lost`` equal to the model in every cycle and 12 from the cycle after the first lost beat, input queue at most 32 of 32
+     - Periods of one frame of 6,080 cycles. Nine misses of the coming frame fill the next-frame queue and hold the head, and 43 beats come 10 cycles apart behind them, among them three acquisition beats. Then more periods, ``tready`` high
+     - 60 of 60 reports bit exact, the first 31 beats of the flood queued and the other 12 lost (an acquisition beat among them), ``stat_lost`` 12 from the cycle after the first lost beat, input queue at most 32 of 32
    * - ``smoke/rpt/input_queue_full_take``
-     - The same, and 8 synchronization beats back to back from the cycle after that drain ends, in which the first beat is taken from the full queue. The queue is full at the start of every one of these cycles except the one after each take
-     - 1,077 of 1,077 records bit exact at the model's edges, the beat in the take cycle lost, 5 of the 8 lost as stated and 17 in all, ``stat_lost`` equal to the model in every cycle
+     - The same, and 8 synchronization beats back to back from the cycle in which the ninth miss is taken from the full queue, after the eight queued misses. The queue is full at the start of every one of these cycles except the one after each take
+     - 61 of 61 reports bit exact, the beat in the take cycle lost, 5 of the 8 lost as stated and 17 in all
+   * - ``smoke/rpt/coming_frame``
+     - Periods of two frames of 20,000 cycles. Misses of the next frame come 8,000 and 6,000 cycles before its start, with beats of the frame in progress behind them, once when the next frame is one more frame of the open period and twice when it opens the next period
+     - 20 of 20 reports bit exact, the beats behind a miss placed at once and the miss at the frame start, no beat late
+   * - ``smoke/rpt/wait_past_drain``
+     - Periods of one frame of 12,160 cycles (``N_TS`` 1, ``L_TS`` 38). A plan-error miss of the next frame comes 400 cycles into a frame, and three results of the frame before come 4,000 cycles into it
+     - 13 of 13 reports bit exact, the results placed before the drain of their period, no beat late
+   * - ``smoke/rpt/run_on``
+     - Periods of one frame of 20,000 cycles. A frame start 882 cycles into a frame runs the open period on, and three results of the frame before arrive 3,100 cycles after it
+     - 22 of 22 reports bit exact, one period end held, no beat late
+   * - ``smoke/rpt/erasure``
+     - Periods of one frame of 40,000 cycles. An erasure run of 14,500 cycles after a frame start carries 72 misses of the closed period, and a run of 100 cycles 1,000 cycles into a later frame is followed by a beat of the closed period 8,792 cycles after that frame start
+     - 95 of 95 reports bit exact, no report before its drain may start, no beat late
 
 The time-out is run on the monitor bench as ``unit/tmon`` ``stopped_stream`` and ``stopped_acquisition``, where two contexts lose their streams after the opening marker, and ``paused_stream_1023`` and ``paused_stream_1024``, where a context receives a data marker and two samples of its slot after gaps of 1,000, 1,023 or 1,024, and 1,000 cycles and then closes on its last sample.
 
