@@ -136,6 +136,7 @@ class bmcd_rpt_period;
   int first_number;
   int frames;
   int frames_run;
+  int last_frame;
   // frame_start pulses that opened and closed the period, and the drain
   longint open_edge;
   longint close_edge;
@@ -152,6 +153,7 @@ class bmcd_rpt_period;
     this.frames = frames;
     this.open_edge = open_edge;
     frames_run = 1;
+    last_frame = -1;
     close_edge = -1;
     drain_start = -1;
     drain_end = -1;
@@ -159,11 +161,6 @@ class bmcd_rpt_period;
 
   function bit holds(int frame);
     return ((frame - first_frame + 256) % 256) < frames_run;
-  endfunction
-
-  // First cycle of the drain rule, -1 while the period is open
-  function longint drain_edge();
-    return (close_edge < 0) ? -1 : close_edge + bmcd_rpt_model::DRAIN_READY;
   endfunction
 endclass
 
@@ -179,8 +176,8 @@ endclass
 
 // Report unit to the cycle: input queue, periods, drains, the record queue and its output
 class bmcd_rpt_model;
-  // A bank is ready from the 8,193rd cycle after the frame_start pulse, and a drain's first
-  // report is on the port 7 cycles after the drain starts when nothing holds it
+  // A bank is ready from the 8,193rd cycle after the frame_start pulse at the earliest, and a
+  // drain's first report is on the port 7 cycles after the drain starts when nothing holds it
   static int DRAIN_READY = 8193;
   static int REPORT_LATENCY = 7;
   static int INPUT_QUEUE = 32;
@@ -202,6 +199,13 @@ class bmcd_rpt_model;
   longint acq_taken;
   longint input_taken;
   longint take_cycles[$];
+
+  // Frame in progress, -1 before the first frame_start
+  int frame_now;
+
+  // Erasure runs of plan by first and last active cycle, in order
+  longint erasing_first[$];
+  longint erasing_last[$];
 
   // Periods, and the drain that runs
   bmcd_rpt_period periods[$];
@@ -235,6 +239,7 @@ class bmcd_rpt_model;
     next_event = 0;
     now = 0;
     epoch = 0;
+    frame_now = -1;
     sync_taken = -10;
     sync_bank = 0;
     acq_taken = -10;
@@ -293,6 +298,44 @@ class bmcd_rpt_model;
     add(item);
   endfunction
 
+  function void add_erasure_run(longint first, longint last);
+    int at;
+    at = erasing_first.size();
+    while (at > 0 && erasing_first[at-1] > first) at--;
+    erasing_first.insert(at, first);
+    erasing_last.insert(at, last);
+  endfunction
+
+  // Whether plan_erasing is high in any cycle from first to last
+  function bit erasing_between(longint first, longint last);
+    foreach (erasing_first[i]) if (erasing_first[i] <= last && erasing_last[i] >= first) return 1;
+    return 0;
+  endfunction
+
+  // A closed bank is ready once 8,193 cycles have passed since its closing frame_start and
+  // 8,192 cycles of plan_erasing low lie right before the cycle
+  function bit ready_in(bmcd_rpt_period period, longint c);
+    return period.close_edge >= 0 && c >= period.close_edge + DRAIN_READY &&
+        !erasing_between(c - DRAIN_READY + 1, c - 1);
+  endfunction
+
+  // First cycle from a given one in which a closed bank is ready, -1 while its period is open
+  function longint drain_edge(bmcd_rpt_period period, longint from = 0);
+    longint c;
+    bit moved;
+    if (period.close_edge < 0) return -1;
+    c = (from > period.close_edge + DRAIN_READY) ? from : period.close_edge + DRAIN_READY;
+    do begin
+      moved = 0;
+      foreach (erasing_first[i])
+      if (erasing_first[i] <= c - 1 && erasing_last[i] >= c - DRAIN_READY + 1) begin
+        c = erasing_last[i] + DRAIN_READY;
+        moved = 1;
+      end
+    end while (moved);
+    return c;
+  endfunction
+
   // m_report_tready as sampled at an edge
   function bit ready(longint cycle);
     int low;
@@ -345,16 +388,21 @@ class bmcd_rpt_model;
     return 0;
   endfunction
 
-  // Period of a synchronization beat's own frame at the start of a cycle, null when late.
-  // wait_drain is set when the period is open and its bank still holds an earlier period.
-  function bmcd_rpt_period find(int frame, output bit wait_drain);
-    wait_drain = 0;
-    if (open != null && open.holds(frame)) begin
-      wait_drain = bank_held(open.bank);
+  // Period of a synchronization beat's own frame at the start of a cycle, null when late. The
+  // open period has run the frames up to the one in progress, a closed one up to its last.
+  function bmcd_rpt_period find(int frame);
+    if (open != null && (frame - open.first_frame + 256) % 256 <=
+        (frame_now - open.first_frame + 256) % 256)
       return open;
-    end
-    if (closed != null && closed.drain_start < 0 && closed.holds(frame)) return closed;
+    if (closed != null && closed.drain_start < 0 && (frame - closed.first_frame + 256) % 256 <=
+        (closed.last_frame - closed.first_frame + 256) % 256)
+      return closed;
     return null;
+  endfunction
+
+  // A beat of the frame after the one in progress waits at the head for its frame_start
+  function bit coming(int frame);
+    return frame_now >= 0 && (frame - frame_now + 256) % 256 == 1;
   endfunction
 
   // Drain start and end cycles of a period, -1 where not reached yet
@@ -387,6 +435,7 @@ class bmcd_rpt_model;
     reads.delete();
     queue.delete();
     head_sent = 0;
+    frame_now = -1;
     open = null;
     closed = null;
     waiting.delete();
@@ -395,16 +444,20 @@ class bmcd_rpt_model;
     epoch = new_epoch;
   endfunction
 
-  // A period that has run its frames while its bank still holds an earlier period runs on, so
-  // that a bank never holds two ended periods
+  // A period that has run its frames runs on while the other bank still holds a period, so that
+  // every period opens in a drained bank
   function void frame_start(bmcd_rpt_event item);
     bmcd_rpt_period period;
-    if (open != null && (open.frames_run < open.frames || bank_held(open.bank))) begin
+    int last_frame;
+    last_frame = frame_now;
+    frame_now  = item.number % 256;
+    if (open != null && (open.frames_run < open.frames || bank_held(1 - open.bank))) begin
       open.frames_run++;
       return;
     end
     if (open != null) begin
       open.close_edge = item.cycle;
+      open.last_frame = last_frame;
       waiting.push_back(open);
       closed = open;
     end
@@ -470,7 +523,7 @@ class bmcd_rpt_model;
     longint next;
     if (queue.size() > 0 || held.size() > 0 || reads.size() > 0 || draining != null) return from;
     next = (next_event < events.size()) ? events[next_event].cycle + 1 : longint'(1) << 62;
-    foreach (waiting[i]) if (waiting[i].drain_edge() < next) next = waiting[i].drain_edge();
+    foreach (waiting[i]) if (drain_edge(waiting[i], from) < next) next = drain_edge(waiting[i], from);
     return (next > from) ? next : from;
   endfunction
 
@@ -481,7 +534,6 @@ class bmcd_rpt_model;
     bmcd_rpt_period chosen;
     bit hold;
     bit acq_now;
-    bit wait_drain;
     int in_flight;
     int occupancy;
 
@@ -509,15 +561,15 @@ class bmcd_rpt_model;
           acq_now   = 1;
           taken(c);
         end
-      end else begin
-        period = find(queue[0].meas.frame, wait_drain);
+      end else if (!coming(queue[0].meas.frame)) begin
+        period = find(queue[0].meas.frame);
         if (period == null) begin
           late_beats.push_back(queue.pop_front());
           late_cycles.push_back(c + 1);
           sync_taken = c;
           sync_bank  = -1;
           taken(c);
-        end else if (!wait_drain) begin
+        end else begin
           accumulate(period, queue.pop_front().meas);
           sync_taken = c;
           sync_bank  = period.bank;
@@ -542,7 +594,7 @@ class bmcd_rpt_model;
       chosen = null;
       foreach (waiting[i]) begin
         period = waiting[i];
-        if (c < period.drain_edge()) continue;
+        if (!ready_in(period, c)) continue;
         if ((c - sync_taken <= 2) && sync_bank == period.bank) continue;
         if (chosen == null || period.bank == 0) chosen = period;
       end

@@ -104,6 +104,8 @@ class bmcd_chain;
   // Erasure run: cycle of its next read, and cycle in which its last read is answered
   longint run_next_read;
   longint run_end;
+  // First active cycle of the current run
+  longint run_start;
   // Entries issued by an erasure run, keyed as the scoreboard keys records
   bit run_keys[string];
   int run_erasures;
@@ -591,6 +593,7 @@ class bmcd_chain;
       read += RUN_SPACING;
     end
     run_next_read = read;
+    if (monitors != null) monitors.erasure_run(run_start, run_end);
     issued_frame = frame_number;
     issued_slot = t;
     last_plan = plan;
@@ -628,6 +631,7 @@ class bmcd_chain;
     // A re-lock during a run extends it. An issue in progress goes on reading without a break,
     // and its entries from the one presented in the pulse cycle on belong to the run.
     if (edge_index > run_end) begin
+      run_start = edge_index;
       run_next_read = edge_index;
       run_emit_positions.delete();
       run_emit_reads.delete();

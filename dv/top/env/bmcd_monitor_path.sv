@@ -28,6 +28,9 @@ class bmcd_monitor_path;
   int setting_values[$];
   // Edge of the reset that ended each epoch
   longint epoch_end[int];
+  // Erasure runs of plan, first and last active cycle
+  longint run_first[$];
+  longint run_last[$];
   // Outcomes per burst key, for the one-outcome rule
   int outcome_count[string];
   // Lane beats without a leave cycle, and beats that came after the model had passed their cycle
@@ -75,6 +78,15 @@ class bmcd_monitor_path;
     contexts = new(contexts.frame_ticks, signal_level, uw_threshold);
     setting_edges.push_back(edge_index);
     setting_values.push_back(4);
+  endfunction
+
+  // Erasure run begun or extended, by its first and its last active cycle so far
+  function void erasure_run(longint first, longint last);
+    if (run_first.size() > 0 && run_first[$] == first) run_last[$] = last;
+    else begin
+      run_first.push_back(first);
+      run_last.push_back(last);
+    end
   endfunction
 
   // Frame starts of the current epoch up to an edge
@@ -179,12 +191,13 @@ class bmcd_monitor_path;
   endfunction
 
   // Report model fed with the outcomes at their cycles, the frame_start pulses one cycle after
-  // each frame start, and the resets
+  // each frame start, the erasure runs and the resets
   function bmcd_rpt_model report_model();
     bmcd_rpt_model model;
     longint cycle;
     model = new();
     foreach (epoch_end[e]) model.add_reset(epoch_end[e], e + 1);
+    foreach (run_first[i]) model.add_erasure_run(run_first[i], run_last[i]);
     foreach (schedule.frames[i])
     model.add_frame_start(schedule.frames[i].start + 1, schedule.frames[i].number,
                           schedule.frames[i].epoch, period_setting(schedule.frames[i].start));

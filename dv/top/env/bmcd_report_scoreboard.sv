@@ -129,9 +129,9 @@ class bmcd_report_scoreboard;
     late_total = 0;
     foreach (model.periods[p]) begin
       period = model.periods[p];
-      if (period.close_edge < 0 || period.drain_edge() > end_edge - REPORT_DRAIN_ALLOWANCE)
+      if (period.close_edge < 0 || model.drain_edge(period) > end_edge - REPORT_DRAIN_ALLOWANCE)
         continue;
-      if (cut_by_reset(period.epoch, period.drain_edge() + REPORT_DRAIN_ALLOWANCE)) continue;
+      if (cut_by_reset(period.epoch, model.drain_edge(period) + REPORT_DRAIN_ALLOWANCE)) continue;
       for (int i = 0; i < 4096; i++) begin
         planned = planned_sync(period, i);
         if (planned == 0) continue;

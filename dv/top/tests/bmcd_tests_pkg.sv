@@ -29,6 +29,7 @@ package bmcd_tests_pkg;
   `include "bmcd_test_plan_upsets.sv"
   `include "bmcd_test_drain_edges.sv"
   `include "bmcd_test_interface.sv"
+  `include "bmcd_test_report_rules.sv"
 
   // Test by name
   function automatic bmcd_test create(string name, bmcd_env env);
@@ -79,6 +80,9 @@ package bmcd_tests_pkg;
     bmcd_test_iface_phase iface_phase;
     bmcd_test_plan_upset_triple plan_upset_triple;
     bmcd_test_plan_upset_relock plan_upset_relock;
+    bmcd_test_report_plan_error report_plan_error;
+    bmcd_test_report_long_run report_long_run;
+    bmcd_test_report_relock_edge report_relock_edge;
     case (name)
       "full_load": begin
         full_load = new(env);
@@ -267,6 +271,18 @@ package bmcd_tests_pkg;
       "plan_upset_relock": begin
         plan_upset_relock = new(env);
         return plan_upset_relock;
+      end
+      "report_plan_error": begin
+        report_plan_error = new(env);
+        return report_plan_error;
+      end
+      "report_long_run": begin
+        report_long_run = new(env);
+        return report_long_run;
+      end
+      "report_relock_edge": begin
+        report_relock_edge = new(env);
+        return report_relock_edge;
       end
       default: $fatal(1, "tests: unknown test %s", name);
     endcase
