@@ -25,7 +25,8 @@ module bmcd_monitor_checker (
     input logic [11:0] meas_terminal,
     input logic [ 7:0] meas_frame,
     input logic        stat_rpt_drop_event,
-    input logic [31:0] stat_rpt_late
+    input logic [31:0] stat_rpt_late,
+    input logic        status_erasing
 );
 
   `include "bmcd_defs.vh"
@@ -36,9 +37,11 @@ module bmcd_monitor_checker (
   localparam longint ACQ_DUE = 120000;
   localparam longint REPORT_DUE = 60000;
   // Allowances of this checker. The input queue of 32 beats empties within QUEUE_ALLOWANCE
-  // cycles unless its head waits for a drain, and acquisition records and the hold rule stretch
-  // a drain by less than DRAIN_ALLOWANCE. A value too small shows up as a false error.
+  // cycles once its head may be taken, beats taken for a ready bank delay its drain start by less
+  // than START_ALLOWANCE, and acquisition records and the hold rule stretch a drain by less than
+  // DRAIN_ALLOWANCE. A value too small shows up as a false error.
   localparam longint QUEUE_ALLOWANCE = 1000;
+  localparam longint START_ALLOWANCE = 100;
   localparam longint DRAIN_ALLOWANCE = 2000;
   localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
 
@@ -55,15 +58,21 @@ module bmcd_monitor_checker (
   int period_run[$];
   int period_length[$];
   longint period_close[$];
-  longint period_first_beat[$];
   int period_terminals[$];
   bit period_terminal_seen[longint];
-  // Synchronization beats on their way to the report unit
+  // Earliest and latest first cycle of the drain rule, moved on by plan_erasing
+  longint period_ready[$];
+  longint period_ready_most[$];
+  // Frame in progress, -1 before the first frame_start
+  int frame_now = -1;
+  // Synchronization beats on their way to the report unit. A beat of the coming frame has no
+  // period until that frame starts, and the beats from waiting_from on wait behind it.
   longint beat_cycle[$];
   int beat_terminal[$];
+  int beat_frame[$];
   int beat_period[$];
   longint beat_unblock[$];
-  longint unblock;
+  int waiting_from = -1;
   // Synchronization bursts by frame and terminal, acquisition bursts by burst key
   int sync_planned[int];
   longint acq_pending[int];
@@ -126,16 +135,21 @@ module bmcd_monitor_checker (
 
   // First cycle from which a period's bank can be drained
   function automatic longint ready(int p);
-    return period_close[p] < 0 ? NEVER : period_close[p] + DRAIN_READY;
+    return period_close[p] < 0 ? NEVER : period_ready[p];
   endfunction
 
-  // A beat of a period is late from the cycle after the next period ends
+  // Latest cycle in which the drain of a period can start
+  function automatic longint start_most(int p);
+    return period_close[p] < 0 ? NEVER : period_ready_most[p] + START_ALLOWANCE;
+  endfunction
+
+  // A beat of a period is surely late once the next period has ended
   function automatic longint next_close(int p);
     if (p + 1 >= period_close.size() || period_close[p+1] < 0) return NEVER;
     return period_close[p+1];
   endfunction
 
-  // Surely taken before its period's drain starts and before the next period ends
+  // Surely taken before its period's drain starts
   function automatic bit in_time(int i);
     int p;
     longint latest;
@@ -143,51 +157,57 @@ module bmcd_monitor_checker (
     if (p < 0) return 0;
     latest = (beat_cycle[i] > beat_unblock[i] ? beat_cycle[i] : beat_unblock[i]) + 1 +
         QUEUE_ALLOWANCE;
-    return latest <= earliest(ready(p), next_close(p));
+    return latest <= ready(p);
   endfunction
 
   // Earliest end of a drain, two cycles per terminal surely in its bank
   function automatic longint drain_end_least(int p);
     bit seen[int];
+    if (period_close[p] < 0) return NEVER;
     foreach (beat_period[i]) if (beat_period[i] == p && in_time(i)) seen[beat_terminal[i]] = 1;
     return ready(p) + (seen.size() == 0 ? 1 : 2 * seen.size() + 2);
   endfunction
 
-  // Latest end of a drain, which waits for the drain of the period before. A period without
-  // beats drains in two cycles, since no beat can delay its start.
+  // Latest end of a drain
   function automatic longint drain_end_most(int p);
-    longint start;
-    longint previous_end;
-    start = ready(p);
-    if (p > 0) begin
-      previous_end = drain_end_most(p - 1);
-      if (previous_end + 1 > start) start = previous_end + 1;
-    end
-    if (period_terminals[p] == 0) return start + 1;
-    return start + 2 * period_terminals[p] + 2 + DRAIN_ALLOWANCE;
+    if (period_close[p] < 0) return NEVER;
+    if (period_terminals[p] == 0) return start_most(p) + 1;
+    return start_most(p) + 2 * period_terminals[p] + 2 + DRAIN_ALLOWANCE;
   endfunction
 
-  // A beat of the closed period that arrives behind a beat of the open one is taken after the
-  // drain of the period before has ended. If the closed bank is ready by then, its own drain has
-  // started and the beat is late.
-  function automatic bit late(int i, ref longint least_end[$]);
+  // Surely late: of no period, after the next period has ended, or after the drain has started.
+  // A beat still waiting for its frame at the end is left undecided.
+  function automatic bit late(int i);
     int p;
-    bit behind_open;
     p = beat_period[i];
+    if (p == -2) return 0;
     if (p < 0 || beat_cycle[i] >= next_close(p)) return 1;
-    if (p < 1 || p + 1 >= period_first_beat.size()) return 0;
-    behind_open = period_first_beat[p+1] >= 0 && period_first_beat[p+1] < beat_cycle[i];
-    return behind_open && ready(p) <= least_end[p-1] + 1;
+    return beat_cycle[i] > start_most(p);
   endfunction
 
-  // A period that has run its frames runs on while its bank holds an undrained period
+  // A period that has run its frames runs on while the other bank holds an undrained period
   function automatic bit runs_on(int p, longint now);
-    if (p < 2) return 0;
-    if (drain_end_least(p - 2) >= now) return 1;
-    if (drain_end_most(p - 2) < now) return 0;
+    if (p < 1) return 0;
+    if (drain_end_least(p - 1) >= now) return 1;
+    if (drain_end_most(p - 1) < now) return 0;
     $error("monitor checker: cannot tell whether the period of frame %0d runs on at edge %0d",
            period_first[p], now);
     return 0;
+  endfunction
+
+  // Latest period that holds a frame, -1 for none
+  function automatic int period_of(int frame);
+    int p;
+    p = period_first.size() - 1;
+    while (p >= 0 && !holds(p, frame)) p--;
+    return p;
+  endfunction
+
+  // Note a beat in its period's count of terminals
+  function automatic void count_terminal(int p, int terminal);
+    if (p < 0 || period_terminal_seen.exists(longint'(p) * 4096 + longint'(terminal))) return;
+    period_terminal_seen[longint'(p)*4096+longint'(terminal)] = 1;
+    period_terminals[p]++;
   endfunction
 
   // One record off the report port
@@ -235,14 +255,17 @@ module bmcd_monitor_checker (
       period_run.delete();
       period_length.delete();
       period_close.delete();
-      period_first_beat.delete();
       period_terminals.delete();
       period_terminal_seen.delete();
+      period_ready.delete();
+      period_ready_most.delete();
+      frame_now = -1;
       beat_cycle.delete();
       beat_terminal.delete();
+      beat_frame.delete();
       beat_period.delete();
       beat_unblock.delete();
-      unblock = 0;
+      waiting_from = -1;
       late_counted = 0;
       late_previous = 0;
       sync_planned.delete();
@@ -262,17 +285,43 @@ module bmcd_monitor_checker (
       // Open and close periods
       if (frame_start) begin
         last = period_first.size() - 1;
+        frame_now = int'(frame_number);
         if (last >= 0 && (period_run[last] < period_length[last] || runs_on(last, edge_count)))
           period_run[last]++;
         else begin
-          if (last >= 0) period_close[last] = edge_count;
+          if (last >= 0) begin
+            period_close[last] = edge_count;
+            period_ready[last] = edge_count + DRAIN_READY;
+            period_ready_most[last] = edge_count + DRAIN_READY;
+          end
           period_first.push_back(int'(frame_number));
           period_run.push_back(1);
           period_length.push_back(clamp_frames(period_setting));
           period_close.push_back(-1);
-          period_first_beat.push_back(-1);
           period_terminals.push_back(0);
+          period_ready.push_back(NEVER);
+          period_ready_most.push_back(NEVER);
         end
+
+        // Place the beats of the frame that starts, and release the beats behind them
+        if (waiting_from >= 0) begin
+          for (int i = waiting_from; i < beat_cycle.size(); i++) begin
+            if (beat_unblock[i] < edge_count) beat_unblock[i] = edge_count;
+            if (beat_period[i] == -2) begin
+              beat_period[i] = period_of(beat_frame[i]);
+              count_terminal(beat_period[i], beat_terminal[i]);
+            end
+          end
+          waiting_from = -1;
+        end
+      end
+
+      // Erasure runs hold back the drain of the closed bank
+      if (status_erasing && period_close.size() >= 2) begin
+        last = period_close.size() - 2;
+        if (edge_count < period_ready[last]) period_ready[last] = edge_count + DRAIN_READY;
+        if (edge_count < period_ready_most[last] + START_ALLOWANCE)
+          period_ready_most[last] = edge_count + DRAIN_READY;
       end
 
       // Planned monitor bursts as plan issues them
@@ -306,30 +355,21 @@ module bmcd_monitor_checker (
             acq_bursts
         );
 
-      // Note synchronization beats by period
+      // Note synchronization beats by period. A beat of the coming frame gets its period when
+      // that frame starts.
       if (meas_valid && meas_type == BMCD_TYPE_SYNC) begin
-        p = period_first.size() - 1;
-        while (p >= 0 && !holds(p, int'(meas_frame))) p--;
-        if (p >= 0) begin
-          if (period_first_beat[p] < 0) period_first_beat[p] = edge_count;
-          if (!period_terminal_seen.exists(longint'(p) * 4096 + longint'(meas_terminal))) begin
-            period_terminal_seen[longint'(p)*4096+longint'(meas_terminal)] = 1;
-            period_terminals[p]++;
-          end
+        if (frame_now >= 0 && (int'(meas_frame) - frame_now + 256) % 256 == 1) begin
+          p = -2;
+          if (waiting_from < 0) waiting_from = beat_cycle.size();
+        end else begin
+          p = period_of(int'(meas_frame));
+          count_terminal(p, int'(meas_terminal));
         end
-
-        // A beat of the open period waits while its bank holds the period before the closed one
-        if (p >= 2 && p == period_first.size() - 1 && edge_count <= drain_end_most(
-                p - 2
-            ) && unblock <= drain_end_most(
-                p - 2
-            ))
-          unblock = drain_end_most(p - 2) + 1;
-
         beat_cycle.push_back(edge_count);
         beat_terminal.push_back(int'(meas_terminal));
+        beat_frame.push_back(int'(meas_frame));
         beat_period.push_back(p);
-        beat_unblock.push_back(unblock);
+        beat_unblock.push_back(0);
       end
 
       // Count late beats and drops
@@ -349,7 +389,6 @@ module bmcd_monitor_checker (
 
   // Outcomes that are due by the end of the run
   final begin
-    longint least_end[$];
     int late_of[string];
     int undecided_of[string];
     int overdue;
@@ -365,13 +404,12 @@ module bmcd_monitor_checker (
     string name;
 
     // Judge every synchronization beat
-    foreach (period_first[p]) least_end.push_back(drain_end_least(p));
     sure_late = 0;
     undecided = 0;
     expected_late = 0;
     foreach (beat_cycle[i]) begin
       name = $sformatf("%0d/%0d", beat_period[i], beat_terminal[i]);
-      if (late(i, least_end)) begin
+      if (late(i)) begin
         late_of[name] = late_of.exists(name) ? late_of[name] + 1 : 1;
         sure_late++;
         if (beat_cycle[i] + 1 + QUEUE_ALLOWANCE < edge_count) expected_late++;
