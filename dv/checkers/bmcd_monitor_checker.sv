@@ -265,8 +265,8 @@ module bmcd_monitor_checker (
       beat_frame.delete();
       beat_period.delete();
       beat_unblock.delete();
-      waiting_from = -1;
-      late_counted = 0;
+      waiting_from  = -1;
+      late_counted  = 0;
       late_previous = 0;
       sync_planned.delete();
       acq_pending.delete();

@@ -523,7 +523,8 @@ class bmcd_rpt_model;
     longint next;
     if (queue.size() > 0 || held.size() > 0 || reads.size() > 0 || draining != null) return from;
     next = (next_event < events.size()) ? events[next_event].cycle + 1 : longint'(1) << 62;
-    foreach (waiting[i]) if (drain_edge(waiting[i], from) < next) next = drain_edge(waiting[i], from);
+    foreach (waiting[i])
+    if (drain_edge(waiting[i], from) < next) next = drain_edge(waiting[i], from);
     return (next > from) ? next : from;
   endfunction
 

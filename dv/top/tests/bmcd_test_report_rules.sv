@@ -73,21 +73,29 @@ class bmcd_test_report_base extends bmcd_test_monitor_base;
     reports = 0;
     bursts  = 0;
     foreach (checked[p])
-    for (int terminal = 0; terminal < 4096; terminal++) begin
-      planned = env.report_scoreboard.planned_sync(checked[p], terminal);
-      if (planned == 0) continue;
-      record = report_of(checked[p].first_number, terminal);
-      if (record == null) begin
-        fail($sformatf("no report of terminal %0d for the period of frame %0d, %0d planned",
-                       terminal, checked[p].first_number, planned));
-        continue;
+      for (int terminal = 0; terminal < 4096; terminal++) begin
+        planned = env.report_scoreboard.planned_sync(checked[p], terminal);
+        if (planned == 0) continue;
+        record = report_of(checked[p].first_number, terminal);
+        if (record == null) begin
+          fail($sformatf(
+               "no report of terminal %0d for the period of frame %0d, %0d planned",
+               terminal,
+               checked[p].first_number,
+               planned
+               ));
+          continue;
+        end
+        reports++;
+        bursts += record.count() + record.missed();
+        if (record.count() + record.missed() != planned)
+          fail($sformatf(
+               "%s holds %0d bursts, %0d planned",
+               record.show(),
+               record.count() + record.missed(),
+               planned
+               ));
       end
-      reports++;
-      bursts += record.count() + record.missed();
-      if (record.count() + record.missed() != planned)
-        fail($sformatf("%s holds %0d bursts, %0d planned", record.show(),
-                       record.count() + record.missed(), planned));
-    end
     $display("MEASURE %s_reports %0d bursts %0d over %0d periods of frames %0d to %0d", name,
              reports, bursts, checked.size(), first, last);
     if (env.report_scoreboard.total_uncompared() != 0)
@@ -99,8 +107,8 @@ class bmcd_test_report_base extends bmcd_test_monitor_base;
     bmcd_report record;
     record = report_of(first_frame, terminal);
     if (record == null) begin
-      fail($sformatf("no report of terminal %0d for the period of frame %0d", terminal,
-                     first_frame));
+      fail($sformatf("no report of terminal %0d for the period of frame %0d", terminal, first_frame
+           ));
       return;
     end
     $display("INFO %s", record.show());
@@ -113,15 +121,15 @@ class bmcd_test_report_base extends bmcd_test_monitor_base;
     bmcd_report record;
     record = report_of(first_frame, terminal);
     if (record == null) begin
-      fail($sformatf("no report of terminal %0d for the period of frame %0d", terminal,
-                     first_frame));
+      fail($sformatf("no report of terminal %0d for the period of frame %0d", terminal, first_frame
+           ));
       return;
     end
     $display("INFO %s", record.show());
     if (record.count() != count || record.missed() != missed ||
         int'(record.beats[0][24:22]) != cause)
-      fail($sformatf("%s, expected count %0d missed %0d cause %0d", record.show(), count, missed,
-                     cause));
+      fail($sformatf(
+           "%s, expected count %0d missed %0d cause %0d", record.show(), count, missed, cause));
   endfunction
 endclass
 
@@ -219,8 +227,9 @@ class bmcd_test_report_long_run extends bmcd_test_report_base;
     while (env.chain.now < from + 4000 || env.chain.run_end > env.chain.now - 100)
       @(posedge env.vif.clk);
     run_last = env.chain.run_end;
-    $display("MEASURE %s_run %0d erasures so far, last read answered at edge %0d, %0d cycles after the cut",
-             name, env.chain.run_erasures, run_last, run_last - from);
+    $display(
+        "MEASURE %s_run %0d erasures so far, last read answered at edge %0d, %0d cycles after the cut",
+        name, env.chain.run_erasures, run_last, run_last - from);
   endtask
 
   virtual task body();
@@ -237,8 +246,8 @@ class bmcd_test_report_long_run extends bmcd_test_report_base;
     plan = rules_plan();
     planned = 0;
     for (int t = 0; t < plan.n_ts; t++)
-    for (int s = 0; s < BMCD_SLOTS; s++)
-    if (bmcd_entry::kind(plan.entry[t][s]) != BMCD_TYPE_EMPTY) planned++;
+      for (int s = 0; s < BMCD_SLOTS; s++)
+        if (bmcd_entry::kind(plan.entry[t][s]) != BMCD_TYPE_EMPTY) planned++;
     $display("INFO %s, %0d planned entries, frames 2 and 3 strobed %0d and %0d cycles in",
              plan.describe(), planned, cut, second_cut);
 
@@ -271,8 +280,7 @@ class bmcd_test_report_long_run extends bmcd_test_report_base;
     end
 
     // Every synchronization burst of both frames missed with cause relock
-    for (int k = 0; k < 64; k++)
-      expect_report(1, FIRST_TERMINAL + k, 0, 2, BMCD_CAUSE_RELOCK);
+    for (int k = 0; k < 64; k++) expect_report(1, FIRST_TERMINAL + k, 0, 2, BMCD_CAUSE_RELOCK);
     check_every_burst(1, 2);
   endtask
 endclass
