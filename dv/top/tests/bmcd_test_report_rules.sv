@@ -203,11 +203,14 @@ class bmcd_test_report_long_run extends bmcd_test_report_base;
   endfunction
 
   // Four synchronization bursts in each of time slots 16 to 31 and data in about four entries
-  // of five elsewhere
+  // of five elsewhere. Build A keeps the frame length and shortens the data bursts, so that each
+  // fits its preamble and the gap after it.
   function bmcd_plan_bank rules_plan();
     bmcd_plan_bank plan;
     int terminal;
-    plan = new(32, slot_units(19));
+    int length;
+    plan = new(32, 19);
+    length = BUILD_A ? 8 : 40;
     terminal = FIRST_TERMINAL;
     for (int t = 0; t < 32; t++)
     for (int s = 0; s < BMCD_SLOTS; s++) begin
@@ -215,7 +218,7 @@ class bmcd_test_report_long_run extends bmcd_test_report_base;
         plan.entry[t][s] = bmcd_entry::pack(BMCD_TYPE_SYNC, 0, BMCD_MOD_QPSK, 20, terminal);
         terminal++;
       end else if ((t + s) % 5 != 0) begin
-        plan.entry[t][s] = bmcd_entry::pack(BMCD_TYPE_DATA, 0, BMCD_MOD_QPSK, 40, 0);
+        plan.entry[t][s] = bmcd_entry::pack(BMCD_TYPE_DATA, 0, BMCD_MOD_QPSK, length, 0);
       end
     end
     return accepted(plan, "report long run");
