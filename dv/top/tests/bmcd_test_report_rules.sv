@@ -339,3 +339,50 @@ class bmcd_test_report_relock_edge extends bmcd_test_report_base;
     check_every_burst(1, frames - 1);
   endtask
 endclass
+
+// One time slot a frame, so that a plan-error miss of the next frame arrives early in the frame
+// and the results of the frame before, which arrive later, wait behind it
+class bmcd_test_report_wait_past_drain extends bmcd_test_report_base;
+  static int TERMINAL = 3;
+  static int SLOT = 24;
+  static int SLOTS[3] = '{12, 33, 51};
+  static int FIRST_TERMINAL = 200;
+  int frames;
+
+  function new(bmcd_env env);
+    super.new(env, "report_wait_past_drain");
+    if (!$value$plusargs("frames=%d", frames)) frames = 7;
+  endfunction
+
+  // Slot 24 measured, and three bursts that fill the time slot
+  function bmcd_plan_bank rules_plan();
+    bmcd_plan_bank plan;
+    plan = new(1, slot_units(38));
+    plan.entry[0][SLOT] = bmcd_entry::pack(BMCD_TYPE_SYNC, 0, BMCD_MOD_QPSK, 64, TERMINAL);
+    foreach (SLOTS[k])
+    plan.entry[0][SLOTS[k]] =
+        bmcd_entry::pack(BMCD_TYPE_SYNC, 2, BMCD_MOD_QPSK, 38, FIRST_TERMINAL + k);
+    return accepted(plan, "report wait past drain");
+  endfunction
+
+  virtual task body();
+    bmcd_plan_bank plan;
+    bmcd_frame frame_2;
+    env.settings.noise_rms = 10.0;
+    env.settings.esn0_db = 20.0;
+    env.beam.noise_rms = env.settings.noise_rms;
+    if (env.report_period_frames != 1) $fatal(1, "%s: needs periods of one frame", name);
+    plan = rules_plan();
+    $display("INFO %s, %0d frames", plan.describe(), frames);
+    start_traffic(plan);
+    while (env.schedule.current.number < 2) next_frame();
+
+    // Upset slot 24 beyond correction after frame 3's issue
+    frame_2 = frame_of(2);
+    env.plan_upset(0, SLOT, 32'h8, 7'h20, 0, frame_2.start + 2000);
+    $display("INFO entry %0d upset at edge %0d", SLOT, frame_2.start + 2000);
+    while (env.schedule.current.number < frames) next_frame();
+    env.finish(env.schedule.current.start, 1);
+    check_every_burst(1, frames - 1);
+  endtask
+endclass

@@ -83,6 +83,7 @@ package bmcd_tests_pkg;
     bmcd_test_report_plan_error report_plan_error;
     bmcd_test_report_long_run report_long_run;
     bmcd_test_report_relock_edge report_relock_edge;
+    bmcd_test_report_wait_past_drain report_wait_past_drain;
     case (name)
       "full_load": begin
         full_load = new(env);
@@ -283,6 +284,10 @@ package bmcd_tests_pkg;
       "report_relock_edge": begin
         report_relock_edge = new(env);
         return report_relock_edge;
+      end
+      "report_wait_past_drain": begin
+        report_wait_past_drain = new(env);
+        return report_wait_past_drain;
       end
       default: $fatal(1, "tests: unknown test %s", name);
     endcase
