@@ -345,7 +345,7 @@ endclass
 class bmcd_test_report_wait_past_drain extends bmcd_test_report_base;
   static int TERMINAL = 3;
   static int SLOT = 24;
-  static int SLOTS[3] = '{12, 33, 51};
+  static int SLOTS[2] = '{12, 51};
   static int FIRST_TERMINAL = 200;
   int frames;
 
@@ -354,14 +354,14 @@ class bmcd_test_report_wait_past_drain extends bmcd_test_report_base;
     if (!$value$plusargs("frames=%d", frames)) frames = 7;
   endfunction
 
-  // Slot 24 measured, and three bursts that fill the time slot
+  // Slot 24 measured, and two bursts that end 8 symbols before the frame does
   function bmcd_plan_bank rules_plan();
     bmcd_plan_bank plan;
     plan = new(1, slot_units(38));
     plan.entry[0][SLOT] = bmcd_entry::pack(BMCD_TYPE_SYNC, 0, BMCD_MOD_QPSK, 64, TERMINAL);
     foreach (SLOTS[k])
     plan.entry[0][SLOTS[k]] =
-        bmcd_entry::pack(BMCD_TYPE_SYNC, 2, BMCD_MOD_QPSK, 38, FIRST_TERMINAL + k);
+        bmcd_entry::pack(BMCD_TYPE_SYNC, 2, BMCD_MOD_QPSK, 30, FIRST_TERMINAL + k);
     return accepted(plan, "report wait past drain");
   endfunction
 
