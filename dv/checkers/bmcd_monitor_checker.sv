@@ -66,7 +66,7 @@ module bmcd_monitor_checker (
   // Frame in progress, -1 before the first frame_start
   int frame_now = -1;
   // Synchronization beats on their way to the report unit. A beat of the coming frame has no
-  // period until that frame starts, and the beats from waiting_from on wait behind it.
+  // period until that frame starts, and waiting_from is the first such beat.
   longint beat_cycle[$];
   int beat_terminal[$];
   int beat_frame[$];
@@ -303,14 +303,13 @@ module bmcd_monitor_checker (
           period_ready_most.push_back(NEVER);
         end
 
-        // Place the beats of the frame that starts, and release the beats behind them
+        // Place the beats of the frame that starts
         if (waiting_from >= 0) begin
-          for (int i = waiting_from; i < beat_cycle.size(); i++) begin
-            if (beat_unblock[i] < edge_count) beat_unblock[i] = edge_count;
-            if (beat_period[i] == -2) begin
-              beat_period[i] = period_of(beat_frame[i]);
-              count_terminal(beat_period[i], beat_terminal[i]);
-            end
+          for (int i = waiting_from; i < beat_cycle.size(); i++)
+          if (beat_period[i] == -2) begin
+            beat_unblock[i] = edge_count;
+            beat_period[i]  = period_of(beat_frame[i]);
+            count_terminal(beat_period[i], beat_terminal[i]);
           end
           waiting_from = -1;
         end

@@ -182,6 +182,7 @@ class bmcd_rpt_model;
   static int REPORT_LATENCY = 7;
   static int INPUT_QUEUE = 32;
   static int RECORD_QUEUE = 16;
+  static int NEXT_QUEUE = 8;
   static int READ_TO_OFFER = 5;
   static int EVENT_BEAT = 0;
   static int EVENT_FRAME = 1;
@@ -194,6 +195,9 @@ class bmcd_rpt_model;
 
   // Input queue, with the last synchronization, acquisition and any take
   bmcd_rpt_event queue[$];
+  // Beats of the next frame moved aside, each due from the cycle after the next frame_start
+  bmcd_rpt_event next_queue[$];
+  longint next_due[$];
   longint sync_taken;
   int sync_bank;
   longint acq_taken;
@@ -400,7 +404,7 @@ class bmcd_rpt_model;
     return null;
   endfunction
 
-  // A beat of the frame after the one in progress waits at the head for its frame_start
+  // A beat of the frame after the one in progress, which is moved to the next-frame queue
   function bit coming(int frame);
     return frame_now >= 0 && (frame - frame_now + 256) % 256 == 1;
   endfunction
@@ -434,6 +438,8 @@ class bmcd_rpt_model;
     held.delete();
     reads.delete();
     queue.delete();
+    next_queue.delete();
+    next_due.delete();
     head_sent = 0;
     frame_now = -1;
     open = null;
@@ -451,6 +457,7 @@ class bmcd_rpt_model;
     int last_frame;
     last_frame = frame_now;
     frame_now  = item.number % 256;
+    foreach (next_due[i]) if (next_due[i] < 0) next_due[i] = item.cycle + 1;
     if (open != null && (open.frames_run < open.frames || bank_held(1 - open.bank))) begin
       open.frames_run++;
       return;
@@ -521,7 +528,9 @@ class bmcd_rpt_model;
   // First cycle from a given one in which something can happen
   function longint next_busy(longint from);
     longint next;
-    if (queue.size() > 0 || held.size() > 0 || reads.size() > 0 || draining != null) return from;
+    if (queue.size() > 0 || next_queue.size() > 0 || held.size() > 0 || reads.size() > 0 ||
+        draining != null)
+      return from;
     next = (next_event < events.size()) ? events[next_event].cycle + 1 : longint'(1) << 62;
     foreach (waiting[i])
     if (drain_edge(waiting[i], from) < next) next = drain_edge(waiting[i], from);
@@ -552,9 +561,26 @@ class bmcd_rpt_model;
     hold = ready(c - 1) && occupancy + in_flight >= RECORD_QUEUE;
     if (hold && draining != null && drain_next < draining.order.size()) holds++;
 
-    // Head of the input queue
+    // Due beats of the next-frame queue go ahead of the input queue, oldest first
     acq_now = 0;
-    if (queue.size() > 0 && c - sync_taken > 2) begin
+    if (next_queue.size() > 0 && next_due[0] >= 0 && next_due[0] <= c) begin
+      if (c - sync_taken > 2) begin
+        period = find(next_queue[0].meas.frame);
+        if (period == null) begin
+          late_beats.push_back(next_queue[0]);
+          late_cycles.push_back(c + 1);
+          sync_bank = -1;
+        end else begin
+          accumulate(period, next_queue[0].meas);
+          sync_bank = period.bank;
+        end
+        sync_taken = c;
+        void'(next_queue.pop_front());
+        void'(next_due.pop_front());
+      end
+
+      // Head of the input queue
+    end else if (queue.size() > 0 && c - sync_taken > 2) begin
       if (queue[0].meas.kind == BMCD_TYPE_ACQ) begin
         if (offered == null && acq_taken != c - 1 && !hold) begin
           offered   = bmcd_rpt_model::acquisition_record(queue.pop_front().meas, epoch);
@@ -562,7 +588,15 @@ class bmcd_rpt_model;
           acq_now   = 1;
           taken(c);
         end
-      end else if (!coming(queue[0].meas.frame)) begin
+      end else if (coming(queue[0].meas.frame)) begin
+        // Move a beat of the next frame aside without an entry access. It takes only its own
+        // cycle, so the next head can be taken in the cycle after.
+        if (next_queue.size() < NEXT_QUEUE) begin
+          next_queue.push_back(queue.pop_front());
+          next_due.push_back(-1);
+          taken(c);
+        end
+      end else begin
         period = find(queue[0].meas.frame);
         if (period == null) begin
           late_beats.push_back(queue.pop_front());
