@@ -340,8 +340,8 @@ class bmcd_test_report_relock_edge extends bmcd_test_report_base;
   endtask
 endclass
 
-// One time slot a frame, so that a plan-error miss of the next frame arrives early in the frame
-// and the results of the frame before, which arrive later, wait behind it
+// One time slot a frame, so that a plan-error miss of the next frame arrives early in the frame,
+// ahead of the results of the frame before
 class bmcd_test_report_wait_past_drain extends bmcd_test_report_base;
   static int TERMINAL = 3;
   static int SLOT = 24;
