@@ -34,6 +34,7 @@ package bmcd_tests_pkg;
   `include "bmcd_test_idle_frames.sv"
   `include "bmcd_test_force_marker.sv"
   `include "bmcd_test_frame_length.sv"
+  `include "bmcd_test_report_rules.sv"
 
   // Test by name
   function automatic bmcd_test create(string name, bmcd_env env);
@@ -89,6 +90,10 @@ package bmcd_tests_pkg;
     bmcd_test_zero_sum zero_sum;
     bmcd_test_reset_edges reset_edges;
     bmcd_test_idle_frames idle_frames;
+    bmcd_test_report_plan_error report_plan_error;
+    bmcd_test_report_long_run report_long_run;
+    bmcd_test_report_relock_edge report_relock_edge;
+    bmcd_test_report_wait_past_drain report_wait_past_drain;
     case (name)
       "full_load": begin
         full_load = new(env);
@@ -297,6 +302,22 @@ package bmcd_tests_pkg;
       "frame_length": begin
         frame_length = new(env);
         return frame_length;
+      end
+      "report_plan_error": begin
+        report_plan_error = new(env);
+        return report_plan_error;
+      end
+      "report_long_run": begin
+        report_long_run = new(env);
+        return report_long_run;
+      end
+      "report_relock_edge": begin
+        report_relock_edge = new(env);
+        return report_relock_edge;
+      end
+      "report_wait_past_drain": begin
+        report_wait_past_drain = new(env);
+        return report_wait_past_drain;
       end
       default: $fatal(1, "tests: unknown test %s", name);
     endcase
