@@ -506,7 +506,7 @@ These registers drive ``bmcd_tmon`` and ``bmcd_rpt``, whose measurement and repo
      - 0
      - Measurements lost because the report input queue was full
 
-``RPT_PERIOD_FRAMES`` is sampled when a period opens, so a write takes effect from the next period. A period shorter than 16,448 cycles makes measurements wait for the drain of the bank it opens in, and they can then be lost (``RPT_LOST``), as the monitor description states.
+``RPT_PERIOD_FRAMES`` is sampled when a period opens, so a write takes effect from the next period. A period that has run its frames while the other bank has not yet been drained runs on into the following frames until that drain has ended (monitor description, section Drain).
 
 The counters of the two sections above are kept in the units, like those of ``bmcd_in``. A write to one of them sends a one-cycle clear pulse in the cycle after the access, and the clear-versus-event rule of the event counters applies to that pulse. A read returns the count that the unit holds in the setup cycle of the transfer, so it includes every event that the unit counts from that cycle or earlier. The monitor description gives the cycle from which ``bmcd_tmon`` and ``bmcd_rpt`` count each event.
 
@@ -537,7 +537,7 @@ Slot enables
      - 0
      - The ``slot_enable`` vector as it is driven now
 
-``slot_enable`` is ``(plan_slot_enable | SLOT_FORCE_ON) & ~SLOT_FORCE_OFF``, registered once, so it lags the plan's vector by one cycle. Force off wins. ``bmcd_csr`` also drives ``slot_idle``, which is ``~(plan_slot_enable_early | SLOT_FORCE_ON)`` registered once, to ``bmcd_fft``. Force off does not enter it, and the slot processing description, section Idle slots in the front end, gives the reason. A burst planned in a slot that stays forced off from its switch to its start still gets one record, a header-only erasure with cause plan error, or one missed report (slot processing description, section Descriptors that never switch).
+``slot_enable`` is ``(plan_slot_enable | SLOT_FORCE_ON) & ~SLOT_FORCE_OFF``, registered once, so it lags the plan's vector by one cycle. Force off wins. ``bmcd_csr`` also drives ``slot_idle``, which is ``~(plan_slot_enable_early | SLOT_FORCE_ON)`` registered once, to ``bmcd_fft``. Force off does not enter it, and the slot processing description, section Idle slots in the front end, gives the reason. A burst keeps its own record only when its descriptor was not replaced and its slot is enabled in every unit from the one holding its start to the one holding its marker. Any other planned burst of a forced-off slot still gets one record, a header-only erasure with cause plan error, or one missed report (slot processing description, sections Descriptors that never switch and Erase blocks).
 
 Tables
 ------
