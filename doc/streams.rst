@@ -206,9 +206,9 @@ Post marks every slot that holds a current or a pending next descriptor and flus
 
 The abort marker travels in the slot's lane behind every beat that post sent for the slot before it, so it never overtakes the burst's opening marker. A relock record is made by ``bmcd_soft`` from the erase beat. If the erase beat names a burst that ``bmcd_soft`` holds open, ``bmcd_soft`` releases the burst's buffer words and packing register and queues only the header-only record with cause relock.
 
-Descriptors that arrive with ``ERASE`` set (erasure runs after a re-lock and uncorrectable plan entries) are never stored as a slot's next descriptor. Post queues them per lane, up to 33, together with the pending descriptors that a new descriptor replaces or that expire in a slot that gets no block, which get ``ERASE`` added (see the slot processing description, section Descriptors that never switch). It sends each as a marker in a later cycle in which its lane has no other beat, by the rule of the slot processing description, section Bursts. These markers carry the descriptor unchanged apart from that flag and may arrive at any point of a slot's stream.
+Descriptors that arrive with ``ERASE`` set (erasure runs after a re-lock and uncorrectable plan entries) are never stored as a slot's next descriptor. Post queues them per lane, up to 33, together with the pending descriptors that a new descriptor replaces or that expire in a slot that gets no block, which get ``ERASE`` added (see the slot processing description, section Descriptors that never switch). It sends each as a marker in a later cycle in which its lane has no other beat, by the rule of the slot processing description, section Bursts. These markers carry the descriptor unchanged apart from that flag and may arrive at any point of a slot's stream. The marker of a burst that has switched in a slot forced off before its opening marker does not enter the queue, and leaves with ``ERASE`` added as a lane beat of an erase block (see the slot processing description, section Erase blocks).
 
-Each descriptor puts at most one entry in the queue. Plan issues at most 32 descriptors per lane per time slot, one per cycle, and a lane sends at most 288 beats per 320-cycle unit and none for a slot that is idle or forced off, so the entries of one issue have left long before the next. Expiry checks wait while the queue holds an entry, so they add at most one more, and the queue holds 33 entries for that reason. An issue in which every descriptor of a lane carries ``ERASE`` (all 32 plan entries of the lane and time slot uncorrectable) while the lane sends a beat in every cycle, after one expiry that has not yet left, fills it exactly. During an erasure run the descriptors come at least 8 cycles apart, and the flush closes every slot, forced-on slots as well, after which the lane sends only flush markers and the queue drains faster than it fills. No plan and no setting of the force registers therefore overflows the queue.
+Each descriptor puts at most one entry in the queue. Plan issues at most 32 descriptors per lane per time slot, one per cycle, and a lane sends at most 288 beats per 320-cycle unit and none for a slot that is idle or forced off apart from the marker of an erase block, so the entries of one issue have left long before the next. Expiry checks wait while the queue holds an entry, so they add at most one more, and the queue holds 33 entries for that reason. An issue in which every descriptor of a lane carries ``ERASE`` (all 32 plan entries of the lane and time slot uncorrectable) while the lane sends a beat in every cycle, after one expiry that has not yet left, fills it exactly. During an erasure run the descriptors come at least 8 cycles apart, and the flush closes every slot, forced-on slots as well, after which the lane sends only flush markers and the queue drains faster than it fills. No plan and no setting of the force registers therefore overflows the queue.
 
 Coefficient row port
 --------------------
