@@ -326,8 +326,8 @@ Outputs
    * - ``m_report_tready`` low and report records offered
      - A record that finds 16 records queued and not completed is dropped and counted. While ``m_report_tready`` was high in the cycle before, records wait for room instead
      - Monitor description, section Record timing
-   * - A correction period shorter than its drain, set by ``RPT_PERIOD_FRAMES`` or by early strobes, and the drain of the bank it opens in
-     - The period's measurements wait until the drain has ended, and a measurement that finds the report input queue full is lost and counted. A period that has run its frames while its bank is still pending or being drained runs on until the first frame start after that drain
+   * - A correction period that has run its frames before the other bank has been drained, after a short ``RPT_PERIOD_FRAMES``, early strobes or a long erasure run
+     - The period runs on into the following frames and ends at the first frame start after that drain has ended. No measurement waits for a drain
      - Monitor description, sections Drain and Record timing
 
 Reset
