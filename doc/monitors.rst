@@ -580,12 +580,15 @@ Most of the monitor flops are idle while no context is open, so they sit behind 
    * - Report record queue (``bmcd_rpt``)
      - 2,061
      - Push, pop and reset
+   * - Next-frame queue (``bmcd_rpt``)
+     - 603
+     - Moves, pops of due beats, frame starts and reset
    * - Period registers (``bmcd_rpt``)
-     - 54
+     - 52
      - Frame starts, start and end of a drain, and reset
-   * - Drain delay counters (``bmcd_rpt``)
-     - 28
-     - From a period end until both counters are zero, and reset
+   * - Drain delay counter (``bmcd_rpt``)
+     - 14
+     - From a period end, and from every cycle of an erasure run while a closed bank waits, until the counter is zero, and reset
    * - Reset sweep (``bmcd_rpt``)
      - 13
      - Reset and the sweep
@@ -596,7 +599,7 @@ Most of the monitor flops are idle while no context is open, so they sit behind 
      - 48 and 84
      - The cycle a synchronization beat is taken, and its read cycle
    * - Drain control (``bmcd_rpt``)
-     - 51
+     - 42
      - Start of a drain until its end, and reset
    * - Averaging stages (``bmcd_rpt``)
      - 191, 141 and 128
@@ -611,9 +614,9 @@ Most of the monitor flops are idle while no context is open, so they sit behind 
      - 3 x 32
      - Their own increment or clear, and reset
 
-Of the 16,043 flops of ``bmcd_tmon``, 376 are clocked in every cycle: the context control (busy, done, aborted, time-out count), the scheduler, the output register, the counters and the gate timer. In ``bmcd_rpt`` only the four row registers of the RAM wrappers are clocked in every cycle. The accumulator banks and the touched lists of ``bmcd_rpt`` are macros behind ``bmcd_ram_sp``, which gates their clocks itself, so they are clocked only when accessed. The flop counts were read from Yosys after ``proc`` and ``memory_map`` of each unit alone, and the saving has not yet been measured with ``make power``.
+Of the 16,043 flops of ``bmcd_tmon``, 376 are clocked in every cycle: the context control (busy, done, aborted, time-out count), the scheduler, the output register, the counters and the gate timer. In ``bmcd_rpt`` only the four row registers of the RAM wrappers are clocked in every cycle. The accumulator banks and the touched lists of ``bmcd_rpt`` are macros behind ``bmcd_ram_sp``, which gates their clocks itself, so they are clocked only when accessed. The flop counts were read from Yosys after ``proc`` and ``memory_map`` of each unit alone, except those of the next-frame queue, the period registers, the drain delay counter and the drain control of ``bmcd_rpt``, which are counted from the RTL. The saving has not yet been measured with ``make power``.
 
-With these gates, ``scripts/synth.sh rtl/bmcd_s.f bmcd_rpt`` (slow corner, data pins timed) gives 30,872 cells, 57,565 um^2 with 16 macros and a worst setup slack of +883 ps, against 31,596 cells, 57,639 um^2 and +841 ps before. The worst path runs from an accumulator macro into the averaging stage in both.
+With these gates, ``scripts/synth.sh rtl/bmcd_s.f bmcd_rpt`` (slow corner, data pins timed) gives 30,872 cells, 57,565 um^2 with 16 macros and a worst setup slack of +883 ps, against 31,596 cells, 57,639 um^2 and +841 ps before. The worst path runs from an accumulator macro into the averaging stage in both. These figures were taken before the next-frame queue and the present period and drain rules, so they do not include them.
 
 A gate that clocks registers with a reset is also open while ``rst_n`` is low, so reset clears them as before. A gate opens in each cycle in which one of its registers takes a new value, which leaves the outputs of ``bmcd_rpt`` unchanged in value and in timing.
 
