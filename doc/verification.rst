@@ -82,9 +82,9 @@ The top-level bench also follows every synchronization and acquisition burst to 
    * - Class
      - Contents
    * - ``bmcd_monitor_path`` (``dv/top/env``)
-     - Feeds the lanes of each unit to ``bmcd_mon_model`` in the cycles of the lane schedule, passes ``frame_relock`` to it, follows the frame starts of the schedule and the writes of ``RPT_PERIOD_FRAMES``, takes each burst outcome with its cycle on ``s_meas_*``, and builds the report model from the outcomes, the frame starts and the resets
+     - Feeds the lanes of each unit to ``bmcd_mon_model`` in the cycles of the lane schedule, passes ``frame_relock`` to it, follows the frame starts of the schedule, the erasure runs of the chain's plan model and the writes of ``RPT_PERIOD_FRAMES``, takes each burst outcome with its cycle on ``s_meas_*``, and builds the report model from the outcomes, the frame starts, the erasure runs and the resets
    * - ``bmcd_rpt_model`` (``dv/model/mon``)
-     - The report unit cycle by cycle: the input queue with the beats that wait at its head for a bank that still holds an earlier period, correction periods opened and closed at ``frame_start`` and run on while their bank still holds an earlier period, the bank or lateness of each beat, the accumulator entry of each terminal, drains under the hold rule with their start and end cycles, the averages with ``Rc(c)``, acquisition records, the record queue with its drops and its output on ``m_report_tready``, and the bits of both record formats
+     - The report unit cycle by cycle: the input queue, the next-frame queue of 8 beats, correction periods opened and closed at ``frame_start`` and run on while the other bank still holds a period that has not been drained, the bank or lateness of each beat, the accumulator entry of each terminal, drains under the hold rule with their start and end cycles, the averages with ``Rc(c)``, acquisition records, the record queue with its drops and its output on ``m_report_tready``, and the bits of both record formats
    * - ``bmcd_report_port``
      - Formatter model on ``m_report_tready`` (always ready, random or stalled) and the record monitor, which checks the two-beat framing and the reserved bits
    * - ``bmcd_report_scoreboard``
@@ -94,82 +94,48 @@ The top-level bench also follows every synchronization and acquisition burst to 
 
 Timing reports are matched by terminal and first frame of the period, and acquisition records by frame, time slot and slot. A timing report must carry as many measured and missed bursts as the plans of its period hold for the terminal, less the beats that the report model finds late, and a terminal whose beats of a period are all late must get no report. Every planned acquisition burst must give one record. At the end of a run the environment reads ``TMON_MEASURED``, ``TMON_NO_MONITOR``, ``TMON_NO_SIGNAL``, ``TMON_OUTSIDE``, ``TMON_LOST``, ``RPT_LATE``, ``RPT_LOST`` and ``RPT_DROPPED``. Each read must return the model's count in its setup cycle, that is the events that the monitor description counts from that cycle or earlier since the last reset. The model gives every beat its cycle on ``m_meas_*``, every marker without a context and every lost miss its evaluation cycle, and every late beat, lost beat and dropped record of ``bmcd_rpt`` its cycle. ``TMON_LOST`` and ``RPT_LOST`` must also be 0, and ``RPT_DROPPED`` must be 0 unless the test lets the formatter stall. The ``REPORT_DROPPED`` and ``RECORD_DROPPED`` bits of ``INT_STATUS`` must be set exactly when ``RPT_DROPPED`` and ``SOFT_DROPPED`` are above 0.
 
-A test run with ``+poll_counters=1`` also polls the monitor counters while the traffic runs on, during the wait of about 20,000 cycles before the model is drained. The reads are back to back. ``TMON_MEASURED`` takes every other read, and ``TMON_NO_SIGNAL``, ``TMON_OUTSIDE`` and ``TMON_NO_MONITOR`` take the others in turn. A gap of one cycle after every seventh read moves the reads across every phase of the lane schedule. Every read is scored in the same way once the model has run past it. A read is decisive when the model's count changes in the cycle before or after its setup cycle, so that a counter one cycle early or late fails it, and a polling run with no decisive read fails. The run prints the reads, the decisive reads and the wrong reads as ``counter_reads``. ``timing_sweep_rate0``, ``acquisition`` and ``full_load`` poll, and in their last runs 4, 3 and 2 of 10,275 reads were decisive and none was wrong. ``monitor_count``, ``drain_edge_ts0``, ``report_stall`` (``RPT_DROPPED`` 25) and ``bad_input`` (``RPT_DROPPED`` 4, ``TMON_NO_SIGNAL`` 7) pass with the eight end reads scored in the same way. The other top-level tests have not been run with this check.
+A test run with ``+poll_counters=1`` also polls the monitor counters while the traffic runs on, during the wait of about 20,000 cycles before the model is drained. The reads are back to back. ``TMON_MEASURED`` takes every other read, and ``TMON_NO_SIGNAL``, ``TMON_OUTSIDE`` and ``TMON_NO_MONITOR`` take the others in turn. A gap of one cycle after every seventh read moves the reads across every phase of the lane schedule. Every read is scored in the same way once the model has run past it. A read is decisive when the model's count changes in the cycle before or after its setup cycle, so that a counter one cycle early or late fails it, and a polling run with no decisive read fails. The run prints the reads, the decisive reads and the wrong reads as ``counter_reads``. ``timing_sweep_rate0``, ``acquisition`` and ``full_load`` poll. Every ``top_s`` and ``top_a`` test scores the eight end reads in the same way. This page records no polling or end-read result with the present report model.
 
 The soft-output description gives no cycle in which a record is counted. The tests therefore compare the ``SOFT_*`` counters with the records received only at points where no record of the counted cause can be on its way, and ``bad_input`` reads ``SOFT_RECORDS`` after the output has drained.
 
-The report model follows the record timing of the monitor description to the cycle. It takes the beats on ``s_meas_*`` in the cycles that the monitor model gives them, the ``frame_start`` pulse one cycle after each frame start of the schedule, and ``m_report_tready`` as the formatter model drove it. From these it takes each beat from the input queue, decides its bank or lateness, starts each drain, reads the touched list under the hold rule and offers every record in its own cycle. A record offered while 16 records are held is dropped. Every other record is queued, and its two beats leave in the first cycles with ``m_report_tready`` high from the cycle after. The scoreboard then checks each record against the port:
+The report model follows the record timing of the monitor description to the cycle. It takes the beats on ``s_meas_*`` in the cycles that the monitor model gives them, the ``frame_start`` pulse one cycle after each frame start of the schedule, the first and last cycle of every erasure run of the chain's plan model, and ``m_report_tready`` as the formatter model drove it. From these it takes each beat from the input queue or the next-frame queue, decides its bank or lateness, starts each drain, reads the touched list under the hold rule and offers every record in its own cycle. A record offered while 16 records are held is dropped. Every other record is queued, and its two beats leave in the first cycles with ``m_report_tready`` high from the cycle after. The scoreboard then checks each record against the port:
 
 - A record the model sends must arrive with the model's fields, its first beat and its ``tlast`` beat in the model's cycles.
 - A record the model drops, or that a reset cuts from the queue, must never arrive.
 - A record the model still holds at the end must not have arrived.
 - ``RPT_DROPPED`` must equal the model's drops, and ``RPT_LATE`` its late beats, in the setup cycle of each read.
 
-The monitor model is the one of the monitor bench (see `Monitor bench`_). It runs the jobs and latency rules of the monitor description cycle by cycle and gives every beat on ``s_meas_*`` its cycle, and the report model runs once on these cycles. Every lane beat enters the monitor model in the leave cycle that the post model gives it, an erasure marker from post's erasure queue included, which is the input cycle that the demodulator schedules use as well. Every record is therefore judged to the cycle: its fate, its fields and its first and ``tlast`` cycles must equal the model's. A lane beat without a leave cycle is an error. Only two kinds of record are not compared with a record on the port. A record that a reset cuts from the record queue is counted in ``report_uncompared`` with that reason, and a record that the model still holds at the end is counted in ``not_due``. Both must not have arrived. Each test prints how many records it compared and dropped and how many it did not judge, with the reason (``report_uncompared``). With this model ``top_s`` ``full_load``, ``timing_sweep_rate0``, ``timing_wrap``, ``period_edge``, ``acquisition``, ``strobe_monitors``, ``monitor_count``, ``drain_edge``, ``drain_edge_ts0``, ``drain_edge_late`` and ``report_stall`` and ``top_a`` ``forced_off`` and ``reset_traffic`` pass with ``report_uncompared`` 0 and every record they receive compared to the cycle. The other top-level tests have not been run with it.
+The monitor model is the one of the monitor bench (see `Monitor bench`_). It runs the jobs and latency rules of the monitor description cycle by cycle and gives every beat on ``s_meas_*`` its cycle, and the report model runs once on these cycles. Every lane beat enters the monitor model in the leave cycle that the post model gives it, an erasure marker from post's erasure queue included, which is the input cycle that the demodulator schedules use as well. Every record is therefore judged to the cycle: its fate, its fields and its first and ``tlast`` cycles must equal the model's. A lane beat without a leave cycle is an error. Only two kinds of record are not compared with a record on the port. A record that a reset cuts from the record queue is counted in ``report_uncompared`` with that reason, and a record that the model still holds at the end is counted in ``not_due``. Both must not have arrived. Each test prints how many records it compared and dropped and how many it did not judge, with the reason (``report_uncompared``). Every ``top_s`` and ``top_a`` test ends through the finish step of ``bmcd_env``, which runs this model and compares every record with it. This page records no run with the present model, which has the next-frame queue and delays drains past erasure runs.
 
 The monitor path passes each lane beat to the monitor model in the order of its cycle on the lane output, which the lane schedule of the post model gives, lane 0 first within a cycle. ``frame_relock`` in cycle ``R`` goes in after every beat up to ``R - 1``, and the model closes the contexts by the re-lock rules of the monitor description, so a burst whose closing sample leaves in ``R - 2`` keeps its outcome and one whose closing sample leaves in ``R - 1`` is missed with cause relock. A context that sees no beat of its slot for 1,024 cycles is closed with cause relock, as in the block. A lane beat that reaches the path after the model has run past its cycle is an error. Each outcome carries the cycle of its beat, which the counter checks above use. A synchronization beat is late or in time by the period state in the cycle in which the report model takes it.
 
-The report model follows the run-on rule and the waiting beats of the record timing rules. At a ``frame_start`` that would end the open period, the period runs on while its bank still holds an earlier period, pending or being drained, whose drain ends in that cycle or later. A synchronization beat of the open period then waits at the head of the input queue, with every beat behind it, until the cycle after that drain ends, and a beat that finds the queue full meanwhile is lost. The model judges the room of the queue by the beats held at the start of a beat's cycle, so a beat that arrives in the cycle in which the head is taken from a full queue is lost as well, and it gives every lost beat the cycle from which ``stat_lost`` counts it. Each period keeps the start and end cycles of its drain as the model ran it, so they include the delays of beats, acquisition records and the hold rule. ``drain_edge``, ``drain_edge_ts0`` and ``drain_edge_late`` read them, and the first report beat of a period, from the report model.
+The report model follows the period and drain rules of the record timing. At a ``frame_start`` that would end the open period, the period runs on while the other bank still holds a period whose drain ends in that cycle or later. A closed bank is ready for its drain from the 8,193rd cycle after the later of its closing ``frame_start`` and the last cycle of an erasure run of the plan model before the drain starts. A synchronization beat of the frame after the frame in progress is moved from the head of the input queue to the next-frame queue in one cycle, and the queued beats are placed ahead of the input queue, oldest first, from the cycle after the next ``frame_start``. No beat waits for a drain, and only a full next-frame queue holds a beat at the head of the input queue. The model judges the room of the queue by the beats held at the start of a beat's cycle, so a beat that arrives in the cycle in which the head is taken from a full queue is lost as well, and it gives every lost beat the cycle from which ``stat_lost`` counts it. Each period keeps the start and end cycles of its drain as the model ran it, so they include the delays of beats, acquisition records and the hold rule. ``drain_edge``, ``drain_edge_ts0`` and ``drain_edge_late`` read them, and the first report beat of a period, from the report model.
 
 No top-level run reaches a marker that finds all eight contexts busy, and the cover point ``acquisition_with_monitors_busy`` stays unhit there. The plan checker counts every monitor window in each time slot it touches, its own and the one before, so the windows open at any moment belong to at most two neighbouring time slots and number at most eight (plan description, monitor demand). An early or late strobe does not change this, because ``frame_relock`` closes every open context, the erased markers of the new frame take none, and the only markers that can arrive before the closed contexts are free again belong to the time slot after the closed bursts, which the same count covers (monitor description, contexts). The behaviour is run at unit level by ``unit/tmon`` ``contexts`` and ``smoke/tmon`` ``rules``, and ``scripts/coverage.sh`` counts this point and ``sync_burst_missed_no_monitor`` as covered at unit level when ``contexts`` passes in the same coverage run (see `Coverage`_).
 
-The checker ``bmcd_monitor_checker`` is bound into ``bmcd_top`` beside ``bmcd_top_checker``. It takes the descriptors that plan issues, the frame starts with their frame numbers, the measurement stream of ``bmcd_tmon``, ``stat_late`` of ``bmcd_rpt`` and the report port, and it follows ``RPT_PERIOD_FRAMES`` from the APB writes. It checks that a measurement beat names a monitor burst with a legal cause, that no more beats than planned bursts appear, that every timing report holds the synchronization bursts planned for its terminal in its period less the late ones, and that every acquisition burst gives exactly one record. At the end of the run an outcome still missing after 60,000 cycles (timing reports) or 120,000 cycles (acquisition records) is an error unless a report was dropped.
+The checker ``bmcd_monitor_checker`` is bound into ``bmcd_top`` beside ``bmcd_top_checker``. It takes the descriptors that plan issues, the frame starts with their frame numbers, ``status_erasing`` of plan, the measurement stream of ``bmcd_tmon``, ``stat_late`` of ``bmcd_rpt`` and the report port, and it follows ``RPT_PERIOD_FRAMES`` from the APB writes. It checks that a measurement beat names a monitor burst with a legal cause, that no more beats than planned bursts appear, that every timing report holds the synchronization bursts planned for its terminal in its period less the late ones, and that every acquisition burst gives exactly one record. At the end of the run an outcome still missing after 60,000 cycles (timing reports) or 120,000 cycles (acquisition records) is an error unless a report was dropped.
 
-The checker follows the periods and drains of the report description from these ports alone, without a cycle model of the input queue, the drains or the hold rule. A period that has run its frames runs on at a frame start while its own bank still holds the period before the closed one, and every synchronization beat is placed in the period that holds its frame. Each beat is then judged as follows:
+The checker follows the periods and drains of the report description from these ports alone, without a cycle model of the input queue, the next-frame queue, the drains or the hold rule. A period that has run its frames runs on at a frame start while the other bank still holds a period that has not been drained. A closed bank is ready 8,193 cycles after its closing frame start at the earliest. Every cycle with ``status_erasing`` high before that cycle moves it to 8,193 cycles after the erasure cycle, and the latest ready cycle moves in the same way for every erasure cycle up to 100 cycles after it. The latest start of a drain is its latest ready cycle plus 100 cycles, which covers the beats taken for the bank as it becomes ready. A synchronization beat of the frame after the frame in progress gets its period at the next frame start, which then counts as its arrival, and every other synchronization beat belongs to the latest period that holds its frame. Each beat is then judged as follows:
 
 .. list-table::
    :header-rows: 1
 
    * - Synchronization beat
      - Judged
-   * - Reaches ``bmcd_rpt`` after the period that follows its own has ended
+   * - Belongs to no period, or reaches ``bmcd_rpt`` in or after the cycle of the frame start that ends the period after its own
      - Late
-   * - Belongs to the closed period and reaches ``bmcd_rpt`` behind a beat of the open period, and the closed bank is ready no later than one cycle after the earliest end of the drain before it
-     - Late, because the beat of the open period waits at the head of the input queue until that drain has ended, and by then the drain of the closed bank has started
-   * - Must be taken before its own bank is ready and before the next period ends, allowing 1,000 cycles after its arrival, or after the latest end of a drain that holds the input queue
+   * - Reaches ``bmcd_rpt`` after the latest start of its period's drain
+     - Late
+   * - Arrives at least 1,001 cycles before the earliest ready cycle of its period's bank, which leaves 1,000 cycles for the input queue
      - In time
-   * - Any other
+   * - Belongs to a frame that has not started by the end of the run, or any other
      - Undecided
 
-A timing report must hold the planned bursts less the late ones, and it may lack any of the undecided ones. ``stat_late`` must have counted every late beat that arrived more than 1,000 cycles before the end, and no more than the late and undecided beats together. The earliest end of a drain counts two cycles per terminal with a beat in time, or one cycle for an empty bank. The latest end allows 2,000 cycles for acquisition records and the hold rule, except in a bank without beats, and a drain waits for the latest end of the drain before it. A frame start at which the checker cannot tell whether the period runs on is an error. The allowances belong to the checker, and one that is too small gives a false error rather than a missed one. The report scoreboard still judges every beat to the cycle against the report model.
+A timing report must hold the planned bursts less the late ones, and it may lack any of the undecided ones. ``stat_late`` must have counted every late beat that arrived more than 1,000 cycles before the end, and no more than the late and undecided beats together. The earliest end of a drain is its earliest ready cycle plus two cycles per terminal with a beat in time and two more, or plus one cycle for a bank without such a beat. The latest end is the latest start plus two cycles per terminal with a beat, two more and 2,000 cycles for acquisition records and the hold rule, or plus one cycle for a bank without beats. A frame start at which the checker cannot tell whether the period runs on is an error. The allowances belong to the checker, and one that is too small gives a false error rather than a missed one. The report scoreboard still judges every beat to the cycle against the report model.
 
-The following tests were run with this checker (``scripts/run_tests.sh top_s`` and ``top_a`` with ``TEST_ONLY``), and all pass. The other ``top_s`` and ``top_a`` tests have not been run with it.
+The checker is bound in every ``top_s`` and ``top_a`` build, and each run prints the late beats it expects, the beats it leaves undecided and the ``RPT_LATE`` count (``INFO monitor checker expects``). This page records no run with its present rules.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Timing reports checked
-     - Late
-     - Undecided
-     - ``stat_late`` count
-   * - ``top_s`` ``drain_edge_ts0``
-     - 0
-     - 4
-     - 0
-     - 4
-   * - ``top_s`` ``drain_edge_late``
-     - 12
-     - 4
-     - 0
-     - 4
-   * - ``top_s`` ``report_stall``
-     - 71, and 25 dropped
-     - 0
-     - 0
-     - 0
-   * - ``top_s`` ``full_load``, ``timing_sweep_rate0``, ``acquisition``, ``monitor_count``, ``drain_edge``, ``min_slot``, ``plan_rewrite``, ``rate_edge``, ``reset_traffic``, ``coef_error_monitors``, ``strobe_monitors``, ``strobe_faults``, ``relock_long`` and ``force_relock``
-     - 24, 32, 0, 104, 4, 63, 38, 22, 4, 25, 15, 0, 0 and 0
-     - 0
-     - 0
-     - 0
-   * - ``top_a`` ``forced_off`` and ``reset_traffic``
-     - 25 and 0
-     - 0
-     - 0
-     - 0
-
-Every unit checker of build S is bound in ``top_s`` as well. ``dv/top_s/bmcd_top_s_binds.sv`` binds the CSR and plan checkers, and ``dv/top_s/files.f`` adds the checkers of ``bmcd_in``, ``bmcd_pfb``, ``bmcd_fft``, ``bmcd_post``, ``bmcd_vv`` and its context memory, ``bmcd_soft``, ``bmcd_tmon`` and ``bmcd_rpt``, which carry their own bind statements, beside the top and monitor checkers. All 36 ``top_s`` tests pass with these checkers bound, and none of their assertions fires (``JOBS=2 PARALLEL=2 scripts/run_tests.sh top_s``, 2 hours 25 minutes of test time on the shared machine). ``bmcd_monitor_checker`` has followed late beats and the run-on rule since that run, and only the tests listed under `Monitor and report model`_ have run with it. The full-queue assertions of ``bmcd_tmon_checker`` and ``bmcd_rpt_checker`` were changed after that run, from forbidding a loss to checking the loss that the monitor description specifies, and ``smoke/top``, ``top_s`` and ``top_a`` have not been run with them. ``top_loop`` builds from the same file list, and its closed loop has not been run with them.
+Every unit checker of build S is bound in ``top_s`` as well. ``dv/top_s/bmcd_top_s_binds.sv`` binds the CSR and plan checkers, and ``dv/top_s/files.f`` adds the checkers of ``bmcd_in``, ``bmcd_pfb``, ``bmcd_fft``, ``bmcd_post``, ``bmcd_vv`` and its context memory, ``bmcd_soft``, ``bmcd_tmon`` and ``bmcd_rpt``, which carry their own bind statements, beside the top and monitor checkers. All 36 ``top_s`` tests pass with these checkers bound, and none of their assertions fires (``JOBS=2 PARALLEL=2 scripts/run_tests.sh top_s``, 2 hours 25 minutes of test time on the shared machine). ``bmcd_monitor_checker`` has changed its period and lateness rules since that run, and this page records no top-level run with its present rules. The full-queue assertions of ``bmcd_tmon_checker`` and ``bmcd_rpt_checker`` were changed after that run, from forbidding a loss to checking the loss that the monitor description specifies, and ``smoke/top``, ``top_s`` and ``top_a`` have not been run with them. ``top_loop`` builds from the same file list, and its closed loop has not been run with them.
 
 Monitor runs
 ^^^^^^^^^^^^
