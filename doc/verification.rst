@@ -115,7 +115,7 @@ No top-level run reaches a marker that finds all eight contexts busy, and the co
 
 The checker ``bmcd_monitor_checker`` is bound into ``bmcd_top`` beside ``bmcd_top_checker``. It takes the descriptors that plan issues, the frame starts with their frame numbers, ``status_erasing`` of plan, the measurement stream of ``bmcd_tmon``, ``stat_late`` of ``bmcd_rpt`` and the report port, and it follows ``RPT_PERIOD_FRAMES`` from the APB writes. It checks that a measurement beat names a monitor burst with a legal cause, that no more beats than planned bursts appear, that every timing report holds the synchronization bursts planned for its terminal in its period less the late ones, and that every acquisition burst gives exactly one record. At the end of the run an outcome still missing after 60,000 cycles (timing reports) or 120,000 cycles (acquisition records) is an error unless a report was dropped.
 
-The checker follows the periods and drains of the report description from these ports alone, without a cycle model of the input queue, the next-frame queue, the drains or the hold rule. A period that has run its frames runs on at a frame start while the other bank still holds a period that has not been drained. A closed bank is ready 8,193 cycles after its closing frame start at the earliest. Every cycle with ``status_erasing`` high before that cycle moves it to 8,193 cycles after the erasure cycle, and the latest ready cycle moves in the same way for every erasure cycle up to 100 cycles after it. The latest start of a drain is its latest ready cycle plus 100 cycles, which covers the beats taken for the bank as it becomes ready. A synchronization beat of the frame after the frame in progress gets its period at the next frame start, which then counts as its arrival, and every other synchronization beat belongs to the latest period that holds its frame. Each beat is then judged as follows:
+The checker follows the periods and drains of the report description from these ports alone, without a cycle model of the input queue, the next-frame queue, the drains or the hold rule. A period that has run its frames runs on at a frame start while the other bank still holds a period that has not been drained. A closed bank is ready 8,193 cycles after its closing frame start at the earliest, and its drain starts at the latest 100 cycles after its latest ready cycle, which covers the beats taken for the bank as it becomes ready. Every cycle with ``status_erasing`` high before the earliest ready cycle moves that cycle to 8,193 cycles after the erasure cycle, and every such cycle before the latest start moves the latest ready cycle in the same way. A synchronization beat of the frame after the frame in progress gets its period at the next frame start, which then counts as its arrival, and every other synchronization beat belongs to the latest period that holds its frame. Each beat is then judged as follows:
 
 .. list-table::
    :header-rows: 1
