@@ -17,26 +17,16 @@ Targets not yet measured or not met
    * - Target
      - Status
    * - Netlist checks (``make gate``)
-     - The reset check passed on the whole netlists of builds S and A of this release (``RESET_ONLY=1 make gate``, commit ``c633830``). The traffic check runs unit by unit inside the RTL top level, through ``make power``. Every unit of build S passed it on this release's RTL: ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_rpt``, ``bmcd_soft`` and ``bmcd_vv`` on commit ``40d1b44``, ``bmcd_csr``, ``bmcd_tmon``, ``bmcd_pfb`` and ``bmcd_post`` on commit ``aa6c0f0``. The later changes of ``bmcd_rpt`` (``m_report_tvalid`` held low in reset) and ``bmcd_post`` (flush debt) have not run as netlists. ``bmcd_pre`` of build A has not run as a netlist (``POWER_BUILD=a`` was not run), because its bench build is a heavy job of its own (that of ``bmcd_post``, of similar size, took 2 hours 8 minutes). The whole netlist has never been simulated in one traffic run, because a Verilator build of it does not fit in memory (implementation notes).
+     - The reset check runs on the whole netlists of builds S and A, and the traffic check unit by unit inside the RTL top level through ``make power``. Results on the final RTL of this release are in the implementation notes (Gate-level checks). ``bmcd_pre`` of build A passed the traffic check on this release's RTL (``POWER_BUILD=a make power``, 120 and 30 records compared). Of build S, ``bmcd_in``, ``bmcd_pfb``, ``bmcd_fft``, ``bmcd_soft`` and ``bmcd_csr`` are unchanged since their traffic runs on commits ``40d1b44`` and ``aa6c0f0``. ``bmcd_plan``, ``bmcd_post``, ``bmcd_tmon``, ``bmcd_vv`` and ``bmcd_rpt`` changed in this release and have not run as netlists since. The whole netlist has never been simulated in one traffic run, because a Verilator build of it does not fit in memory (implementation notes).
    * - Unit layouts (``make pnr``)
-     - Only ``bmcd_in`` has been laid out, on an earlier release's RTL, and it passes. ``bmcd_csr`` (33,337 cells in ``make synth``) ran on this release's RTL through placement, clock tree and global routing, with no overflow on any layer and 9% of the routing resources used, and into detailed routing. There 12,781 violations remained after the first iteration, most of them on M2 at cell pins (end-of-line keep-out 4,311, shorts 1,294, spacing and end-of-line 1,235), and 2,823 after the second, at a peak of 20.1 GB. The run was stopped in the third iteration, first so that the CI run had the machine and then at the end of the working time, so it gives no routed figure. ``bmcd_rpt`` (30,840 cells) stopped in the flow's synthesis at its first start, because the flow counted the drain's reciprocal table as a 4,352-bit memory. The limit is now raised for that unit (implementation notes, Layout), and it has not run since. ``bmcd_fft`` (44,115) and ``bmcd_plan`` (35,744) pass the flow's synthesis and memory check and were not laid out in this release. The earlier run of ``bmcd_plan`` stopped in detailed routing after 2 hours 20 minutes with about 1,900 violations left, and its reports were not kept. The violations of ``bmcd_csr`` point at pin access on M2 in densely placed logic rather than at global congestion or the macros, so cell padding in placement (``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT`` and ``CELL_PAD_IN_SITES_DETAIL_PLACEMENT``) or a lower placement density is the change to make before the second attempt at ``bmcd_plan``. Six units are above 60,000 cells in ``make synth`` and do not fit the machine's memory, since the flow needs about 18 GB for 60,000 cells on ASAP7 (the detailed routing of ``bmcd_csr`` alone reached 20.1 GB): ``bmcd_post`` (218,597), ``bmcd_pre`` (207,539), ``bmcd_pfb`` (206,380), ``bmcd_tmon`` (164,086), ``bmcd_vv`` (152,318) and ``bmcd_soft`` (65,471).
+     - No layout ran in this release. Only ``bmcd_in`` has been laid out, on an earlier release's RTL, and it passes. ``bmcd_csr`` and ``bmcd_fft`` are unchanged in this release, so their state below holds for it. ``bmcd_csr`` (33,337 cells in ``make synth``) ran on this release's RTL through placement, clock tree and global routing, with no overflow on any layer and 9% of the routing resources used, and into detailed routing. There 12,781 violations remained after the first iteration, most of them on M2 at cell pins (end-of-line keep-out 4,311, shorts 1,294, spacing and end-of-line 1,235), and 2,823 after the second, at a peak of 20.1 GB. The run was stopped in the third iteration, first so that the CI run had the machine and then at the end of the working time, so it gives no routed figure. ``bmcd_rpt`` (30,840 cells before this release's changes) stopped in the flow's synthesis at its first start, because the flow counted the drain's reciprocal table as a 4,352-bit memory. The limit is now raised for that unit (implementation notes, Layout), and it has not run since. ``bmcd_fft`` (44,115) and ``bmcd_plan`` (35,744) pass the flow's synthesis and memory check and were not laid out in this release. The earlier run of ``bmcd_plan`` stopped in detailed routing after 2 hours 20 minutes with about 1,900 violations left, and its reports were not kept. The violations of ``bmcd_csr`` point at pin access on M2 in densely placed logic rather than at global congestion or the macros, so cell padding in placement (``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT`` and ``CELL_PAD_IN_SITES_DETAIL_PLACEMENT``) or a lower placement density is the change to make before the second attempt at ``bmcd_plan``. Six units are above 60,000 cells in ``make synth`` and do not fit the machine's memory, since the flow needs about 18 GB for 60,000 cells on ASAP7 (the detailed routing of ``bmcd_csr`` alone reached 20.1 GB): ``bmcd_post`` (218,597), ``bmcd_pre`` (207,539), ``bmcd_pfb`` (206,380), ``bmcd_tmon`` (164,086), ``bmcd_vv`` (152,318) and ``bmcd_soft`` (65,471).
    * - CI time (``.ci/run``)
      - The aim is about 30 minutes on 8 cores. The run of commit ``038bf3f`` took 44 minutes on this machine with nothing else running, 23.5 in the test stage and 19 in the mutant stage (implementation notes, Continuous integration). Most of the rest is the tests of ``top_s`` and ``top_a`` and the first build of each bench in the mutant stage.
 
 Failing tests
 -------------
 
-The tests below fail as listed. Each is named ``known_*``, so the suite reports it without failing. ``top_s`` ``soft_overflow`` passes now that the model follows the beat schedule of the demodulator description, and ``top_s`` ``plan_upset_dense`` passes since the soft record queue takes a record from each lane in one cycle.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``top_s`` ``known_reject_lock_cycle``
-     - The interface description has a rejected commit clear ``LOCKED`` in the cycle in which ``COMMIT_REJECTED`` is raised. With the commit's PREADY in cycle ``C``, a read of ``PLAN_STATUS`` set up in ``C + 74`` already shows ``LOCKED`` and ``PENDING`` clear and the reject cause, while ``INT_STATUS`` shows ``COMMIT_REJECTED`` only from a read set up in ``C + 75``. A shadow write set up in ``C + 74`` is therefore accepted, one cycle before software can see the rejection. The check has ended by then, so the early write corrupts no plan.
-   * - ``top_s`` ``known_frame_length_change``
-     - Plans whose ``N_TS`` and ``L_TS`` change the frame length are swapped in traffic (``L_TS`` 19 with ``N_TS`` 2, 3 and 2). At the frame start that shortens the frame, ``bmcd_post_checker`` ``lane1_tag_range`` fails, because an output of the longer frame leaves post after ``cfg_frame_ticks`` has taken the new length. The slot-processing description wraps corrected tags with ``cfg_frame_ticks`` alone and does not say which length applies to the outputs and switch times of bursts on either side of such a frame edge. The chain model does the same, so the records are not checked independently there either. Changes of ``N_TS`` that keep the frame length pass (``top_s`` ``iface_cutoff``, ``iface_swap``).
+No test fails as listed.
 
 Limitations
 -----------
@@ -58,12 +48,16 @@ Limitations
      - They cannot be reached with a legal plan. The checker keeps the monitor windows of neighbouring time slots to eight, across the frame edge too, and a re-lock closes every context. ``unit/tmon`` ``contexts`` covers both, and ``scripts/coverage.sh`` counts them at unit level from ``dv/coverage/unit_level.txt`` when that test passes in the same run.
    * - Whether a silence token of ``bmcd_vv`` or ``bmcd_pre`` is dropped depends on the load of its lane, and a dropped token leaves its bursts to the slot's later beats. A re-lock abort can then turn a burst that waited only for its lag symbols into an erasure, and in build A a burst that had taken every pair of its span closes with its full record instead of a relock erasure.
      - The token waits for a free input cycle and is dropped by the next beat of its slot (demodulator descriptions, section Silent slots). Both outcomes need a slot that a force or a re-lock has cut off, and the first also needs the re-lock's abort marker to arrive while the token waits. The model follows both to the cycle. ``top_s`` and ``top_a`` ``silence_abort`` make the first case. In ``top_s`` 142 silence tokens are dropped and 166 of the 256 stopped bursts lose their full record to the abort, in ``top_a`` 126 tokens are dropped, and every record is as the model gives it. No test sets out to make the second case.
-   * - ``bmcd_monitor_checker`` leaves a synchronization beat undecided when its lateness depends on the cycles of the input queue or of a drain, and it fails a run at a frame start where it cannot tell whether the period runs on.
-     - The checker works from the ports of ``bmcd_top`` without a cycle model of ``bmcd_rpt``, with allowances of 1,000 cycles for the input queue and 2,000 cycles for a drain (verification description, section Monitor and report model). The report scoreboard judges every beat to the cycle against the report model and ``RPT_LATE``. No beat was left undecided in the 17 ``top_s`` and 2 ``top_a`` tests run with the checker, and ``drain_edge_late`` has its four frame 1 misses judged late.
-   * - When a normal issue point joins an erasure run that has made its last read but still has reads in flight, and the run's last entry was empty, ``bmcd_plan`` may make the first read of the joining time slot one cycle later than the plan description allows.
-     - Found by reading ``bmcd_plan_issue`` while the upset model was written, and not shown by a test. It moves read cycles within the run and not record contents, and the model follows the plan description (section Re-lock).
-   * - The figure of use case 4 (40.5%, ``make power``) is the sum of two runs on RTL that differs in one line of ``bmcd_csr``, and it is for build S only. ``bmcd_rpt`` and ``bmcd_post`` changed slightly after the runs, and ``bmcd_pre`` of build A has never been measured.
-     - ``make power`` sums one build folder, and the bench builds of the three largest units take 30 minutes to over 2 hours each, so the units ran in two sets of runs. ``bmcd_csr`` gave the same figure in both. The later changes add a few gates (implementation notes, Power of this release). ``POWER_BUILD=a`` builds the bench of ``bmcd_pre``, which was not run.
+   * - ``bmcd_monitor_checker`` bounds the start of a drain by its ready cycle plus 100 cycles and its end by an allowance of 2,000 cycles, and it leaves a synchronization beat undecided where its lateness falls between those bounds.
+     - The checker works from the ports of ``bmcd_top`` without a cycle model of ``bmcd_rpt`` (verification description, section Monitor and report model). The report scoreboard judges every beat to the cycle against the report model and ``RPT_LATE``.
+   * - If re-locks come faster than each erasure run ends, the closed bank of ``bmcd_rpt`` is never drained and the open period runs on. After 256 frames the 8-bit frame span of the period wraps, and beats could be placed in the wrong period.
+     - Found by reading ``bmcd_rpt`` and not shown by a test. It needs a strobe fault in every frame for 256 frames, and every burst of those frames is erased.
+   * - ``bmcd_plan`` keeps the lengths of four frames (``frame_lengths``, by frame number modulo 4). Re-locks that follow each other within four frames while the frame length changes would give a frame the length of another.
+     - Every burst of a frame cut by a re-lock is erased, so no record uses the aliased length. Not shown by a test.
+   * - ``PLAN_STATUS`` ``REJECT_ENTRY`` can name the next slot's time-slot-0 entry instead of the first entry at fault, when that entry is malformed or uncorrectable and the previous slot's rate-guard pair across the frame edge is the first fault.
+     - Found by reading ``bmcd_plan_check``, in which an entry fault and a frame-edge pair fault of the previous slot are flagged in the same cycle and the entry fault wins. The reject cause is right. Not shown by a test.
+   * - The figure of use case 4 (40.5%, ``make power``) is for build S, summed over two runs on earlier commits (``40d1b44`` and ``aa6c0f0``). ``bmcd_plan``, ``bmcd_post``, ``bmcd_tmon``, ``bmcd_vv`` and ``bmcd_rpt`` changed in this release and were not measured again.
+     - ``make power`` sums one build folder, and the bench builds of the three largest units take 30 minutes to over 2 hours each, so one session runs only part of them. This release ran ``POWER_BUILD=a`` (``bmcd_pre`` alone). The changes of this release add a next-frame queue of 603 flops to ``bmcd_rpt``, a table of four frame lengths to ``bmcd_plan`` and the erase-block logic to ``bmcd_post`` (implementation notes, Power of this release).
 
 Model limits
 ------------
@@ -79,3 +73,5 @@ The reference model follows the specification to the cycle where the specificati
      - No test can pass unchecked on such a misread. ``top_s`` ``plan_upset_triple`` and ``plan_upset_relock`` draw their misreads in the terminal field.
    * - The chain model filters every slot that is not forced off, also while it is idle, whereas post leaves the filter histories of an idle slot alone. A record depends on ticks before its switch only when its slot gets its first block after the switch tick, which only a force write can cause.
      - ``top_s`` ``iface_force`` releases a slot after its switch tick and keeps that slot forced off from reset, so that the block and the model both start it from zero histories. Without that its first record differed from the model in one LLR.
+   * - The report model takes an erasure run of ``bmcd_plan`` as active from the ``frame_relock`` cycle, because the plan description gives the cycle in which a run ends but not the one in which ``plan_erasing`` rises.
+     - The difference can matter only when a run starts while a closed bank of ``bmcd_rpt`` is waiting for its drain with fewer cycles left than the gap. No test makes that case.
