@@ -125,10 +125,40 @@ The architecture was reviewed before design work by working concrete cases throu
    * - 23
      - A correction period shorter than its drain, from ``RPT_PERIOD_FRAMES`` or from early strobes, reopened a bank that still held an undrained period. The drain reported the new period's first frame, and a period that ended before its bank was drained wrote into the bank during the drain, merged with the period before and left entries that were on no list.
      - high
-     - Each bank keeps the first frame of its ended period until its drain. Beats of a period that opens in such a bank wait in the input queue until the drain has ended, and a period that has run its frames while its own bank still holds the period before runs on until the first frame start after that drain.
+     - Each bank keeps the first frame of its ended period until its drain. A period that has run its frames runs on while the other bank still holds an undrained period, so a new period always opens in a drained bank (row 25).
      - ``smoke/rpt`` ``short_period`` (fails on the earlier logic with wrong first frames) and ``early_strobe`` (fails with a bank updated during its drain when the period end is not held), the bound checker's bank and list assertions
    * - 24
      - A scrubber or APB read of an uncorrectable entry in the shadow bank asserted ``check_error``, and the flag then stayed high until the next decoded read of that bank. Plan samples it only in the cycle in which its own read returns, so no commit was decided wrongly, but a checker that took the flag in any other cycle would reject a sound plan.
      - low
      - ``check_error`` is asserted only for a checker read, in the cycle its data reaches the checker port, as ``issue_error`` is for issue reads.
      - ``smoke/csr`` ``check_error_scrub`` (fails on the earlier logic with the flag high in 1 cycle of a scrubber pass and 7 cycles after one APB read)
+   * - 25
+     - ``bmcd_rpt`` lost synchronization outcomes as late in three legal cases. A plan-error miss of a time-slot-0 entry reached it before its own frame started. A re-lock's erasure run outlasted the drain deadline of 8,192 cycles after the frame start. A re-lock opened the next period in the bank that still held the period before the cut one, and that period's results arrived after it.
+     - high
+     - A beat of the coming frame goes to a next-frame queue of 8 and is placed once its frame has started. A period runs on while the other bank still holds an undrained period. A closed bank is drained 8,193 cycles after the later of its closing frame start and the end of the erasure run (monitor description, Reports and Drain).
+     - ``top_s`` ``report_plan_error``, ``report_plan_error_1``, ``report_long_run``, ``report_relock_edge``, ``report_wait_past_drain``, ``top_a`` ``report_long_run``, ``smoke/rpt`` ``coming_frame``, ``run_on``, ``erasure``, ``wait_past_drain`` (each fails on the earlier logic)
+   * - 26
+     - A burst whose slot was forced off between its switch and its opening marker had been made current with its marker owed, and nothing ended it, so it got no record and a synchronization burst no report.
+     - high
+     - A slot that owes an opening marker and is left out of a unit gets an erase block, which sends the burst as an ``ERASE`` marker once the unit holding its start has come (slot processing description, Erase blocks).
+     - ``unit/post`` and ``unit/post/lead4`` ``forced_switched``, ``top_s`` and ``top_a`` ``force_marker``, ``force_relock``
+   * - 27
+     - Build S ran a zero window sum through the CORDIC, so a window whose M-th power vectors cancelled gave an angle of about 25 degrees instead of ``A_k = 0``.
+     - medium
+     - The angle is 0 when the CORDIC magnitude is 0, which it is exactly for a zero sum.
+     - ``top_s`` ``zero_sum``
+   * - 28
+     - A change of the frame length at a swap wrapped the tags and times of the other frame with the new length, so outputs after the frame edge were misplaced, the post checker fired, and acquisition contexts timed out as relock.
+     - high
+     - Plan keeps the lengths of the frames in flight (``frame_lengths``), and post, the monitors and the checker wrap every tag and time with the length of the frame it belongs to (slot processing description and time base, Frame length).
+     - ``top_s`` ``frame_length``, ``frame_length_change``, ``smoke/post`` ``frame_shorter``, ``frame_longer``, ``smoke/tmon`` ``acquisition_frame_lengths``, ``sweep_frame_lengths``
+   * - 29
+     - Bound checkers compared with ``$past`` values from before a one-edge reset and fired on legal input, and the issue-order assertion of the plan checker allowed at most three idle frames between descriptors.
+     - low
+     - Each property with a history waits until the history lies after reset, and issue order is checked by counting frame starts. The post checker forgets a slot's last sample after 64 frames.
+     - ``top_s`` and ``top_a`` ``reset_edges_1`` to ``reset_edges_3b``, ``idle_frames``, ``top_s`` ``idle_frames_long``
+   * - 30
+     - A rejected commit cleared ``LOCKED`` one cycle before ``COMMIT_REJECTED`` was raised, and the first read of a time slot that joined an erasure run after a read of an empty entry came one cycle late.
+     - low
+     - The rejection event comes from the checker's result at the edge that clears ``LOCKED``, and a joining issue point reads in the cycle it takes effect.
+     - ``top_s`` ``reject_lock_cycle``, ``smoke/plan`` ``relock_join``, ``relock_after_run``

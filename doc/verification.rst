@@ -587,7 +587,7 @@ In ``top_a`` (``L_TS`` 88 and 83) all three pass with the seeds of its ``tests.t
 Request clashes
 ---------------
 
-The interface description gives, for requests that meet on one register, memory or burst, the cycle on which the outcome changes. The ``top_s`` tests below drive each such clash from the ports on the last cycle that gives one outcome and on the first cycle that gives the other. Where the description leaves cycles between the two bounds free, they drive the cycle just outside each bound. The expected outcome comes from the description and the model, and every record is also compared with the model bit for bit. The tests are in ``dv/top/tests/bmcd_test_interface.sv``. Each uses one plan or a pair of plans with few time slots, places every transfer with its setup phase on a chosen edge, and fails when a transfer does not start or end on the edge that the rule needs. The two tests named ``known_*`` fail and are listed in the known issues.
+The interface description gives, for requests that meet on one register, memory or burst, the cycle on which the outcome changes. The ``top_s`` tests below drive each such clash from the ports on the last cycle that gives one outcome and on the first cycle that gives the other. Where the description leaves cycles between the two bounds free, they drive the cycle just outside each bound. The expected outcome comes from the description and the model, and every record is also compared with the model bit for bit. The tests are in ``dv/top/tests/bmcd_test_interface.sv``. Each uses one plan or a pair of plans with few time slots, places every transfer with its setup phase on a chosen edge, and fails when a transfer does not start or end on the edge that the rule needs.
 
 Model
 ^^^^^
@@ -614,7 +614,7 @@ Tests
    * - ``iface_swap``
      - Two plans, ``N_TS`` 1 with ``L_TS`` 38 and ``N_TS`` 2 with ``L_TS`` 19, swapped at every frame start for nine frames by committing the shadow right after each swap. Each swap gets one set of probes.
      - ``FRAME_ACTIVE`` old in ``F - 1`` and new in ``F + 1``. ``LOCKED`` and ``TAKEN`` set and ``ACTIVE_BANK`` old in ``F + 1``, all changed in ``F + 2``. ``COMMIT_DONE`` and ``CNT_COMMIT_DONE`` unchanged in ``F + 2`` and changed in ``F + 3``. Writes to the shadow bank, ``FRAME_CFG`` and ``PLAN_COMMIT`` set up in ``F + 1`` refused with no effect, and a shadow write set up in ``F + 2`` accepted into the new shadow bank
-   * - ``known_reject_lock_cycle``
+   * - ``reject_lock_cycle``
      - A shadow with reserved bits set in entry 0, committed six times in one frame away from issue and the cutoff, with the scrubber stopped
      - The first setup cycle in which ``COMMIT_REJECTED`` is seen and the first in which ``LOCKED`` reads clear, each found from two commits polled on opposite cycles, must be the same cycle after the commit. ``PENDING``, ``REJECT_CAUSE`` and ``REJECT_ENTRY`` in that read. A shadow write set up one cycle earlier is refused and one set up in that cycle is accepted
    * - ``iface_force``
@@ -626,7 +626,7 @@ Tests
    * - ``iface_phase``
      - ``N_TS`` 2 and ``L_TS`` 19 with a 40-symbol burst at rate code 0 in slot 9 of time slot 0 and slot 41 of time slot 1. The phase word of slot 41 is written with ``C`` one cycle before its switch tick reaches the beam port, and that of slot 9 with ``C`` 1,280 cycles after the newest raw tick that its record uses (``e + 16 T + D_0``)
      - Both bursts of that frame clean, bit exact with the new word for slot 41 and the old word for slot 9
-   * - ``known_frame_length_change``
+   * - ``frame_length_change``
      - ``iface_cutoff`` with ``L_TS`` 19 for all three plans, so the frame length changes at both swaps while bursts run across the frame edges
      - As ``iface_cutoff``
 
@@ -645,18 +645,18 @@ These results come from one run of each test with the seed in ``tests.txt`` (``T
      - Passes. The commit with ``C + 192 = K`` shows ``TAKEN`` clear and ``LOCKED`` and ``PENDING`` set after ``K``, and is taken at the next cutoff. The commit with ``C + 128 + 160 = K - 1`` is taken. ``FRAME_ACTIVE`` follows the plans, 212 records all compared. 27 s.
    * - ``iface_swap`` (42)
      - Passes. All nine sets of probes give the outcome of the interface description, among them ``ACTIVE_BANK`` old in ``F + 1`` and new in ``F + 2``, ``CNT_COMMIT_DONE`` without the swap in ``F + 2`` and with it in ``F + 3``, and the shadow entry unchanged after the refused write. ``CNT_COMMIT_DONE`` 11, 372 records all compared. 28 s.
-   * - ``known_reject_lock_cycle`` (43)
-     - Fails as listed. ``LOCKED`` reads clear from ``C + 74`` and ``COMMIT_REJECTED`` from ``C + 75``, each found the same in two commits. The read that first shows ``LOCKED`` clear also shows ``PENDING`` clear, cause malformed and entry 0. Shadow writes set up in ``C + 74`` and ``C + 75`` are both accepted. 10 s.
+   * - ``reject_lock_cycle`` (43)
+     - Passes. ``COMMIT_REJECTED`` and ``LOCKED`` clear are first seen in the same read, 75 and 74 cycles after the commit in the two commits polled on opposite cycles. That read shows ``PENDING`` clear, cause malformed and entry 0. A shadow write set up one cycle earlier is refused and one set up in that cycle is accepted. 4 s.
    * - ``iface_force`` (44)
      - Passes. Slot 5 gets a relock record with the write at ``start(14) + 115`` and a clean record at ``+ 116``. Slot 40 gets a clean record with the release at ``start(20) + 115`` and a plan-error record at ``+ 116``, which the model gives as an expiry. 11 records all compared. 10 s.
    * - ``iface_terminal`` (45)
      - Passes. A terminal write takes 2 wait states when idle. The write ending on ``p + 8 + s`` is used. The write set up one cycle later ends on ``p + 10 + s`` with 3 wait states, because the lookup holds it, and is not used. 10 records all compared, no symbol error in 150 symbols. 12 s.
    * - ``iface_phase`` (46)
      - Passes. Both phase writes end on the edges aimed at (2 wait states). 11 records all compared, no symbol error in 429 symbols. 11 s.
-   * - ``known_frame_length_change`` (41)
-     - Fails as listed. ``lane1_tag_range`` of ``bmcd_post_checker`` fails at the frame start that shortens the frame from 57 to 38 units. The cutoff checks before it pass. 7 s.
+   * - ``frame_length_change`` (41)
+     - Passes. The frame length changes at both swaps, every tag and time is wrapped with its own frame's length, and 262 records are all compared with the model. 12 s.
 
-``bmcd_top_checker`` compares every ``ACTIVE_BANK`` read with the swaps of the schedule. It counted every frame start up to the read's PREADY, so ``iface_swap`` first stopped at its read set up in ``F + 1``, which shows the old bank as the interface description gives. The checker now counts the frame starts up to three cycles before PREADY. With that change ``iface_swap`` passes, the other four passing tests above pass again when run directly on the bench binary, the two ``known_*`` tests fail as before, and ``plan_rewrite`` (94 s) and ``checker_rules`` (76 s) pass. ``top_a``, which binds the same checker, was not run.
+``bmcd_top_checker`` compares every ``ACTIVE_BANK`` read with the swaps of the schedule. It counted every frame start up to the read's PREADY, so ``iface_swap`` first stopped at its read set up in ``F + 1``, which shows the old bank as the interface description gives. The checker now counts the frame starts up to three cycles before PREADY. With that change ``iface_swap`` passes, the other four passing tests above pass again when run directly on the bench binary, and ``plan_rewrite`` (94 s) and ``checker_rules`` (76 s) pass. ``top_a``, which binds the same checker, was not run.
 
 Test plan
 ---------
@@ -827,7 +827,7 @@ Invariants and corner cases
      - Commits around the cutoff, reads and writes around the swap, a rejected commit, force writes and terminal and phase table writes, each on the cycles next to the bounds of the interface description
      - The outcome on each side of every bound, every record bit exact
      - Registers, records
-     - Passing (``top_s`` ``iface_cutoff``, ``iface_swap``, ``iface_force``, ``iface_terminal``, ``iface_phase``). Failing (``known_reject_lock_cycle``, ``known_frame_length_change``)
+     - Passing (``top_s`` ``iface_cutoff``, ``iface_swap``, ``iface_force``, ``iface_terminal``, ``iface_phase``, ``reject_lock_cycle``, ``frame_length_change``)
 
 Design review rows
 ^^^^^^^^^^^^^^^^^^
@@ -910,6 +910,9 @@ Test list
      - ``rejection_1``, ``rejection_2``
      - As above, and adjacent-slot rejection of at least 50 dB
    * - ``unit/post``, ``unit/post/lead4``
+     - ``forced_switched``
+     - A data burst forced off after its switch and a rate-2 synchronization burst forced off after its start each leave one erasure in the unit that the enables give, and a burst forced off only before its start keeps its full record, against the model
+   * - ``unit/post``, ``unit/post/lead4``
      - Every test (see `Post unit bench`_)
      - Every lane beat against ``bmcd_post_model`` in its field values and its cycle, one marker and all on-time samples per planned burst
    * - ``smoke/in``
@@ -927,6 +930,9 @@ Test list
    * - ``smoke/fft``
      - ``reset_mid``
      - The same with a reset in mid-traffic
+   * - ``smoke/post``
+     - ``frame_shorter``, ``frame_longer``
+     - A frame-length change from 256 to 160 and to 384 ticks in traffic, every output tag and sample against the bench model
    * - ``smoke/post``
      - ``full_load``, ``partial_load``
      - Every lane beat of ``bmcd_post`` against the bench expectation, one marker and all on-time samples per burst
@@ -964,6 +970,9 @@ Test list
      - ``relock``, ``relock_untimed``, ``relock_spaced``
      - The same with re-locks, bursts given up by time and bursts ended by silence
    * - ``smoke/plan``
+     - ``relock_join``, ``relock_after_run``
+     - An issue point that takes effect 3 cycles after a run's last read of an empty entry, and a normal issue 4 cycles after a run's last read of a planned entry. Every read, erasure descriptor and erasure event and the fall of ``ERASING`` to the cycle of the plan description
+   * - ``smoke/plan``
      - ``smoke``
      - Descriptors of every frame against its plan, commit after the cutoff, checker verdicts against the rule model (overload, malformed entry, rate guard, cross-edge overload), an early strobe
    * - ``smoke/plan``
@@ -997,6 +1006,9 @@ Test list
      - ``scrub_race``, ``issue_error_scrub``, ``check_error_scrub``
      - No APB write lost to a scrubber write-back, and ``issue_error`` and ``check_error`` asserted only for their own reads
    * - ``smoke/tmon``
+     - ``acquisition_frame_lengths``, ``sweep_frame_lengths``
+     - Monitor bursts in frames of two lengths, every third ending on its frame's last symbols, every outcome against the bench model
+   * - ``smoke/tmon``
      - ``sweep``, ``sweep_rate1``
      - Timing RMS of ``bmcd_tmon`` at most 1% of a symbol
    * - ``smoke/tmon``
@@ -1014,6 +1026,9 @@ Test list
    * - ``smoke/rpt``
      - ``stall``, ``burst``, ``early_strobe``
      - Report drops in a formatter stall, a long drain that meets the beats of a re-lock, and frame starts that come while a bank still holds an undrained period
+   * - ``smoke/rpt``
+     - ``coming_frame``, ``run_on``, ``erasure``, ``wait_past_drain``
+     - A beat of the coming frame moved to the next-frame queue and placed in the open and in the next period, a period that runs on while the other bank is pending, a drain held back by an erasure run, and results behind a miss of the next frame, each with no late beat
    * - ``smoke/rpt``
      - ``input_queue_full``, ``input_queue_full_take``
      - The beats lost at a full input queue and ``stat_lost`` in every cycle
@@ -1086,6 +1101,33 @@ Test list
    * - ``top_s``
      - ``plan_upset_corrected``, ``plan_upset_erasure``, ``plan_upset_stall``, ``plan_upset_dense``
      - Plan single-bit and double-bit upsets in traffic: corrected reads, plan-error erasures, counters and no drop in a stall
+   * - ``top_s``
+     - ``report_plan_error``, ``report_plan_error_1``
+     - A plan-error miss of a synchronization burst in time slot 0, which reaches ``bmcd_rpt`` before its frame starts, counted once in the report of its own period, with periods of 2 and 1 frames, ``RPT_LATE`` 0
+   * - ``top_s``, ``top_a``
+     - ``report_long_run``
+     - A re-lock erasure run of about 1,700 entries in 194,560-cycle frames, then a second re-lock that closes the period, every synchronization miss counted once, ``RPT_LATE`` 0
+   * - ``top_s``
+     - ``report_relock_edge``, ``report_wait_past_drain``
+     - Results of the frame before a frame cut by a re-lock counted in their own period, and results of a frame that reach ``bmcd_rpt`` behind a miss of the next frame (``N_TS`` 1), ``RPT_LATE`` 0
+   * - ``top_s``
+     - ``zero_sum``
+     - Eight time slots of 19 units with a 2- to 6-symbol QPSK or 8PSK burst in every slot and time slot at 0 dB and a half window of 1, so that window sums at burst edges cancel exactly. Every record against the model
+   * - ``top_s``
+     - ``reject_lock_cycle``, ``frame_length_change``
+     - See `Request clashes`_
+   * - ``top_s``
+     - ``frame_length``
+     - The frame shortens and lengthens with data, synchronization and acquisition bursts ending on the frame's last symbols, every record and report against the model
+   * - ``top_s``, ``top_a``
+     - ``force_marker``
+     - Data, synchronization and acquisition bursts forced off between their switch and their opening marker, each with one plan-error erasure or one missed report
+   * - ``top_s``, ``top_a``
+     - ``reset_edges_1`` to ``reset_edges_3b``
+     - Power-up and mid-traffic resets of exactly 1, 2 or 3 edges from random initial state, with every checker on from the first cycle after reset, an ID read in that cycle, and every record against the model
+   * - ``top_s``, ``top_a``
+     - ``idle_frames``, ``idle_frames_long`` (``top_s`` only)
+     - ``N_TS`` 1 with a one-burst plan that returns after 3 to 8 idle frames and after 250 idle frames cut short by early strobes, or after 140 whole idle frames, every record against the model
    * - ``top_a``
      - ``full_load``, ``preamble_ser``, ``early_late``, ``frequency_release``
      - Build A records against the model, symbol errors of clean bursts, and loss at most 2.0 and 2.5 dB (see `Build A at the top level`_)
