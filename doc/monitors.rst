@@ -338,7 +338,7 @@ Any other synchronization beat is late, and so is every synchronization beat bef
    measured, count = 255:       no change
    missed:                      missed = min(missed + 1, 255), cause = the beat's cause
 
-An entry found with zero counts is new in the period, and its terminal is appended to the bank's touched list (4,096 words of 12 bits behind ``bmcd_ram_sp``). Beats wait in an input queue of 32. A synchronization beat takes three cycles and an acquisition beat one. ``bmcd_tmon`` sends misses no faster than one in four cycles, so on top of them the queue only has to hold the eight context results that can arrive back to back, and it does not fill under an accepted plan. A beat that finds it full is lost and counted in ``stat_lost``, by the rule of `Record timing`_.
+An entry found with zero counts is new in the period, and its terminal is appended to the bank's touched list (4,096 words of 12 bits behind ``bmcd_ram_sp``). Beats wait in an input queue of 32. A placed synchronization beat takes three cycles, and any other beat takes one. ``bmcd_tmon`` sends misses no faster than one in four cycles, so on top of them the queue only has to hold the eight context results that can arrive back to back, and it does not fill under an accepted plan. A beat that finds it full is lost and counted in ``stat_lost``, by the rule of `Record timing`_.
 
 Drain
 -----
@@ -418,7 +418,7 @@ Record timing
 
 The cycle in which a record is offered to the record queue, and whether it is dropped, follow from the beats on ``s_meas_*``, the ``frame_start`` pulses and ``m_report_tready`` by the rules below. A beat on ``s_meas_*`` in cycle *m* is in the input queue from cycle *m* + 1 unless the queue holds 32 beats at the start of cycle *m*. In that case the beat is lost, also when the head is taken in cycle *m*, because the room is judged before the take. A lost beat changes no entry and gives no record, and ``stat_lost`` counts it from cycle *m* + 1.
 
-The head of the input queue is taken in cycle *c* when the reset sweep has ended, no synchronization beat was taken in cycle *c* - 1 or *c* - 2, the next-frame queue holds no due beat at the start of *c*, and the condition of its kind holds:
+The head of the input queue is taken in cycle *c* when the reset sweep has ended, no synchronization beat was placed in cycle *c* - 1 or *c* - 2, the next-frame queue holds no due beat at the start of *c*, and the condition of its kind holds:
 
 .. list-table::
    :header-rows: 1
@@ -439,13 +439,13 @@ The head of the input queue is taken in cycle *c* when the reset sweep has ended
      - Always
      - Its entry is read in *c* and written in *c* + 2
 
-The bank, the lateness and the frame of a beat are decided from the period state at the start of cycle *c*. A ``frame_start`` or a drain start in cycle *c* counts from cycle *c* + 1. A move takes only its own cycle, like a late beat, so the next head can be taken in *c* + 1.
+The bank, the lateness and the frame of a beat are decided from the period state at the start of cycle *c*. A ``frame_start`` or a drain start in cycle *c* counts from cycle *c* + 1. A move and a late beat touch no entry and take only their own cycle, so the next head can be taken in *c* + 1.
 
-A beat moved in cycle *m* is due from cycle *f* + 1, where *f* is the cycle of the first ``frame_start`` in *m* or later. In a cycle *c* in which the next-frame queue holds a due beat, its oldest beat is taken instead of the head of the input queue when no synchronization beat was taken in *c* - 1 or *c* - 2, and it is placed or counted late by the rows of a synchronization beat above. No beat is moved while a due beat waits, so the queue never holds due beats and beats that are not due at once. Beats of the next-frame queue never go to the closed bank, so they do not affect a drain except through the cycles in which they are taken.
+A beat moved in cycle *m* is due from cycle *f* + 1, where *f* is the cycle of the first ``frame_start`` in *m* or later. In a cycle *c* in which the next-frame queue holds a due beat, its oldest beat is taken instead of the head of the input queue when no synchronization beat was placed in *c* - 1 or *c* - 2, and it is placed or counted late by the rows of a synchronization beat above. No beat is moved while a due beat waits, so the queue never holds due beats and beats that are not due at once. Beats of the next-frame queue never go to the closed bank, so they do not affect a drain except through the cycles in which they are taken.
 
 The ``frame_start`` in cycle *f* ends the open period when the period has run at least its ``cfg_period_frames`` frames and the other bank holds no period whose drain ends in *f* or later. Otherwise the frame that starts in *f* is one more frame of the open period. A bank holds its period from the ``frame_start`` that ends it until the end cycle *e* of its drain.
 
-The closed bank is ready for its drain in cycle *c* when *c* is *f* + 8,193 or later, with *f* the ``frame_start`` that ended its period, and ``plan_erasing`` was low in each cycle from *c* - 8,192 to *c* - 1. A bank is thus ready from cycle *r* + 8,193, where *r* is the later of *f* and the last cycle before the drain starts in which ``plan_erasing`` is high. The drain starts in the first cycle *s* in which the bank is ready, no synchronization beat taken in *s* - 2 or *s* - 1 is written to that bank and none is taken for it in *s*. ``plan_erasing`` high in *s* or later does not affect a drain that has started. The touched list is read only in cycles *s* + 1, *s* + 3, *s* + 5 and so on. The next terminal is read in the first of these cycles in which no acquisition beat is taken, none was taken in the cycle before, and the hold rule does not apply. The terminal read in cycle *i* gives a timing report offered in cycle *i* + 5. A drain runs from its start cycle *s* to its end cycle *e*, both included, and ends 3 cycles after its last read. A period in which no beat reached its bank leaves an empty list, and its drain reads nothing, offers no record and ends in *s* + 1. From *e* + 1 on the bank's list is empty, its drain counts as ended, and a ``frame_start`` can end the open period. The least period length of `Drain`_ makes every drain end before the ``frame_start`` that would end the next period, so that no period runs on.
+The closed bank is ready for its drain in cycle *c* when *c* is *f* + 8,193 or later, with *f* the ``frame_start`` that ended its period, and ``plan_erasing`` was low in each cycle from *c* - 8,192 to *c* - 1. A bank is thus ready from cycle *r* + 8,193, where *r* is the later of *f* and the last cycle before the drain starts in which ``plan_erasing`` is high. The drain starts in the first cycle *s* in which the bank is ready, no synchronization beat placed in *s* - 2 or *s* - 1 is written to that bank and none is placed in it in *s*. ``plan_erasing`` high in *s* or later does not affect a drain that has started. The touched list is read only in cycles *s* + 1, *s* + 3, *s* + 5 and so on. The next terminal is read in the first of these cycles in which no acquisition beat is taken, none was taken in the cycle before, and the hold rule does not apply. The terminal read in cycle *i* gives a timing report offered in cycle *i* + 5. A drain runs from its start cycle *s* to its end cycle *e*, both included, and ends 3 cycles after its last read. A period in which no beat reached its bank leaves an empty list, and its drain reads nothing, offers no record and ends in *s* + 1. From *e* + 1 on the bank's list is empty, its drain counts as ended, and a ``frame_start`` can end the open period. The least period length of `Drain`_ makes every drain end before the ``frame_start`` that would end the next period, so that no period runs on.
 
 Hold rule. In cycle *c*, if ``m_report_tready`` was high in cycle *c* - 1 and the records held in the queue at the start of *c*, plus the timing reports read before *c* and not yet offered, number 16 or more, no terminal is read and no acquisition beat is taken in *c*.
 

@@ -193,12 +193,12 @@ class bmcd_rpt_model;
   longint now;
   int epoch;
 
-  // Input queue, with the last synchronization, acquisition and any take
+  // Input queue, with the last placed synchronization beat, acquisition and any take
   bmcd_rpt_event queue[$];
   // Beats of the next frame moved aside, each due from the cycle after the next frame_start
   bmcd_rpt_event next_queue[$];
   longint next_due[$];
-  longint sync_taken;
+  longint sync_placed;
   int sync_bank;
   longint acq_taken;
   longint input_taken;
@@ -244,7 +244,7 @@ class bmcd_rpt_model;
     now = 0;
     epoch = 0;
     frame_now = -1;
-    sync_taken = -10;
+    sync_placed = -10;
     sync_bank = 0;
     acq_taken = -10;
     input_taken = -10;
@@ -561,26 +561,26 @@ class bmcd_rpt_model;
     hold = ready(c - 1) && occupancy + in_flight >= RECORD_QUEUE;
     if (hold && draining != null && drain_next < draining.order.size()) holds++;
 
-    // Due beats of the next-frame queue go ahead of the input queue, oldest first
+    // Due beats of the next-frame queue go ahead of the input queue, oldest first. Only a placed
+    // beat blocks the two cycles after it, because a late beat touches no entry.
     acq_now = 0;
     if (next_queue.size() > 0 && next_due[0] >= 0 && next_due[0] <= c) begin
-      if (c - sync_taken > 2) begin
+      if (c - sync_placed > 2) begin
         period = find(next_queue[0].meas.frame);
         if (period == null) begin
           late_beats.push_back(next_queue[0]);
           late_cycles.push_back(c + 1);
-          sync_bank = -1;
         end else begin
           accumulate(period, next_queue[0].meas);
-          sync_bank = period.bank;
+          sync_placed = c;
+          sync_bank   = period.bank;
         end
-        sync_taken = c;
         void'(next_queue.pop_front());
         void'(next_due.pop_front());
       end
 
       // Head of the input queue
-    end else if (queue.size() > 0 && c - sync_taken > 2) begin
+    end else if (queue.size() > 0 && c - sync_placed > 2) begin
       if (queue[0].meas.kind == BMCD_TYPE_ACQ) begin
         if (offered == null && acq_taken != c - 1 && !hold) begin
           offered   = bmcd_rpt_model::acquisition_record(queue.pop_front().meas, epoch);
@@ -601,13 +601,11 @@ class bmcd_rpt_model;
         if (period == null) begin
           late_beats.push_back(queue.pop_front());
           late_cycles.push_back(c + 1);
-          sync_taken = c;
-          sync_bank  = -1;
           taken(c);
         end else begin
           accumulate(period, queue.pop_front().meas);
-          sync_taken = c;
-          sync_bank  = period.bank;
+          sync_placed = c;
+          sync_bank   = period.bank;
           taken(c);
         end
       end
@@ -630,7 +628,7 @@ class bmcd_rpt_model;
       foreach (waiting[i]) begin
         period = waiting[i];
         if (!ready_in(period, c)) continue;
-        if ((c - sync_taken <= 2) && sync_bank == period.bank) continue;
+        if ((c - sync_placed <= 2) && sync_bank == period.bank) continue;
         if (chosen == null || period.bank == 0) chosen = period;
       end
       if (chosen != null) begin
