@@ -186,6 +186,7 @@ class bmcd_test_drain_edge extends bmcd_test_monitor_base;
     bmcd_report record;
     longint seen_edge;
     int reports;
+    int beats;
     int late;
     seen_edge = -1;
     reports   = 0;
@@ -194,14 +195,13 @@ class bmcd_test_drain_edge extends bmcd_test_monitor_base;
       if (record.kind != 1 || record.epoch != env.monitor_path.epoch || record.frame != 1) continue;
       reports++;
       if (seen_edge < 0 || record.first_edge < seen_edge) seen_edge = record.first_edge;
-      if (record.count() + record.missed() != stated_beats(record.terminal))
+      beats = stated_beats(record.terminal);
+      if (record.count() + record.missed() != beats)
         fail($sformatf(
              "%s counts %0d beats, stated %0d",
              record.show(),
              record.count() + record.missed(),
-             stated_beats(
-                 record.terminal
-             )
+             beats
              ));
     end
     env.regs.read_counter(REG_RPT_LATE, late);
