@@ -137,7 +137,6 @@ class bmcd_test_drain_edge extends bmcd_test_monitor_base;
 
     // Check that frame 1's period runs on and takes every beat
     model_late = model.late_cycles.size();
-    foreach (SLOTS[k]) model_late += model.late_of(model.periods[period], 1000 + k);
     $display("INFO model period 1: bank %0d, closed at edge %0d after %0d frames, %0d terminals",
              model.periods[period].bank, model.periods[period].close_edge,
              model.periods[period].frames_run, model.periods[period].order.size());
