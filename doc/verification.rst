@@ -179,14 +179,14 @@ The monitor tests are part of ``top_s`` (``BUILD_DIR=build JOBS=2 scripts/run_te
      - Plans of ``L_TS`` 40 with synchronization bursts at rate code 0, each after a plan without monitors: nine and then eight bursts of 16 symbols at ``N_TS`` 1, nine (4 and 5) and then eight (4 and 4) bursts of 158 symbols that spill at ``N_TS`` 2, and the same in time slots 1 and 2 at ``N_TS`` 3. Each accepted plan runs for three or four frames, ``m_report_tready`` high 70% of the cycles.
      - Every nine rejected for monitor overload and every eight accepted, as the model gives. 104 of 104 timing reports bit exact, ``TMON_MEASURED`` 104 and ``TMON_NO_MONITOR`` 0
    * - ``drain_edge``
-     - ``N_TS`` 2 and ``L_TS`` 40 with four synchronization bursts of 128 symbols in time slot 1, active from frame 1, so the period of frame 0 is empty. The strobe of frame 2 comes one cycle after that of frame 1, which erases the bursts of frame 1 and closes its period one cycle after the empty one. ``m_report_tready`` is always high
-     - The first report of frame 1's period must be on ``m_report_*`` 8,203 cycles after the strobe of frame 1, that is 7 cycles after its drain starts two cycles after the empty drain. A start one cycle earlier (an empty drain ending in its start cycle) or later (an empty drain taking the 3 cycles of a read) moves it, and the report model must give the same drain start and report cycle
+     - ``N_TS`` 2 and ``L_TS`` 40 with four synchronization bursts of 128 symbols in time slot 1, active from frame 1, so the period of frame 0 is empty. The strobe of frame 2 comes one cycle after that of frame 1, which erases the bursts of frame 1. Bank 0 is not yet drained, so the period of frame 1 runs on into frame 2 and closes at frame 3. ``m_report_tready`` is always high
+     - Every expected cycle is worked out in the test from the record timing rules, the frame starts of the schedule and the erasure runs of the plan model: the empty drain of bank 0 8,193 cycles after the later of its closing frame start and the erasure run, the close of period 1 after exactly two frames, its drain start and its first report 7 cycles later. Four reports of period 1, each counting both beats of its terminal, ``RPT_LATE`` 0, and the report model must give the same cycles
    * - ``drain_edge_ts0``
-     - As ``drain_edge`` with the four bursts in time slot 0. The erasure misses of frame 2 can then reach ``bmcd_rpt`` ahead of the re-lock misses of frame 1 and wait at the head of the input queue for the empty drain of bank 0. The drain of bank 1 starts before the frame 1 misses behind them are taken, so these misses are late. The test fails unless at least one is
-     - The first frame 2 miss reached ``bmcd_rpt`` 86 cycles after the strobe of frame 2 and the four frame 1 misses 159 to 171 cycles after it, so all four are late. ``RPT_LATE`` 4 as the model gives, bank 1 left empty and drained from the cycle that ``drain_edge`` states to one cycle later, and no report of frame 1's period on ``m_report_*``
+     - As ``drain_edge`` with the four bursts in time slot 0, so that erasure misses of frame 2 reach ``bmcd_rpt`` ahead of re-lock misses of frame 1
+     - As ``drain_edge``, and at least one frame 1 beat must reach ``bmcd_rpt`` behind a frame 2 beat
    * - ``drain_edge_late``
-     - As ``drain_edge_ts0``, run for three more frames, so that the reports of frame 1's period are due more than 60,000 cycles before the end. ``bmcd_monitor_checker`` must judge the four frame 1 misses late, because they reach ``bmcd_rpt`` behind a frame 2 miss while bank 1 is ready one cycle after the earliest end of the empty drain, and ``stat_late`` must count them
-     - The checker judges 4 beats late and leaves none undecided, ``RPT_LATE`` 4, and 12 timing reports of the periods of frames 2 to 4 are bit exact. With the checker of the previous release the test fails with 4 planned outcomes that never reached the report port
+     - As ``drain_edge_ts0``, run for three more frames
+     - Every beat of frames 1 and 2 counted exactly once, ``RPT_LATE`` 0. The earlier rules dropped the four frame 1 misses as late, and the test fails on them
    * - ``report_stall``
      - 32 synchronization bursts of 128 symbols a frame at rate code 0, each from its own terminal, for three frames of one-frame periods, ``m_report_tready`` high 25% of the cycles. The test fails unless the hold rule stops a drain, a report is dropped and every record is judged
      - 96 timing reports, of which 71 sent and 25 dropped exactly as the report model gives, every sent report in its first and ``tlast`` cycles, the hold rule active in 22 cycles, none left open
@@ -1096,8 +1096,8 @@ Test list
      - ``acquisition``, ``monitor_count``
      - Acquisition offsets inside ±8 symbols in the right whole symbol and outside flagged, and eight monitor windows accepted and nine rejected
    * - ``top_s``
-     - ``drain_edge``, ``drain_edge_ts0``, ``report_stall``
-     - Drain start and report cycles at a short period, late beats, and report drops under the hold rule
+     - ``drain_edge``, ``drain_edge_ts0``, ``drain_edge_late``, ``report_stall``
+     - Drain start and report cycles at a period that runs on, beats at the edge of a period counted once, and report drops under the hold rule
    * - ``top_s``
      - ``plan_upset_corrected``, ``plan_upset_erasure``, ``plan_upset_stall``, ``plan_upset_dense``
      - Plan single-bit and double-bit upsets in traffic: corrected reads, plan-error erasures, counters and no drop in a stall
