@@ -94,7 +94,7 @@ The ``make power`` figures below were not rerun with this change.
 Results
 -------
 
-Synthesis of builds S and A (``make synth``, slow corner, 3,051 ps, data pins only) ran side by side on the final RTL of this release (commit ``c633830``), with nothing else heavy on the machine. Cells include the macros, and area includes the macro area. Yosys took 25 minutes for build S and 27 for build A, OpenSTA one minute each, and the largest process peaked at 3.1 GB.
+Synthesis of builds S and A (``make synth``, slow corner, 3,051 ps, data pins only) ran side by side on the final RTL of this release (commit ``30c31c2``), while tests and a CI run shared the machine. Cells include the macros, and area includes the macro area. Yosys took 22 minutes for build S and 24 for build A, OpenSTA one minute each, the pair 26 minutes, and the largest process peaked at 3.1 GB.
 
 .. list-table::
    :header-rows: 2
@@ -127,14 +127,14 @@ Synthesis of builds S and A (``make synth``, slow corner, 3,051 ps, data pins on
      - 0
      - +792.1
    * - ``bmcd_pfb``
-     - 206,380
-     - 28,395
+     - 202,564
+     - 28,099
      - 0
-     - +1,354.0
-     - 206,071
-     - 28,372
+     - +1,350.4
+     - 202,354
+     - 28,088
      - 0
-     - +1,354.0
+     - +1,350.4
    * - ``bmcd_fft``
      - 44,115
      - 5,662
@@ -145,79 +145,79 @@ Synthesis of builds S and A (``make synth``, slow corner, 3,051 ps, data pins on
      - 0
      - +1,047.5
    * - ``bmcd_post``
-     - 218,597
-     - 39,699
+     - 220,492
+     - 39,876
      - 104
      - +1,203.6
-     - 218,475
-     - 39,713
+     - 220,274
+     - 39,867
      - 104
-     - +1,206.0
+     - +1,210.7
    * - ``bmcd_vv`` / ``bmcd_pre``
-     - 152,318
-     - 24,421
+     - 151,924
+     - 24,417
      - 72
-     - +1,150.8
-     - 207,539
-     - 31,582
+     - +1,156.6
+     - 207,272
+     - 31,552
      - 70
-     - +513.6
+     - +631.7
    * - ``bmcd_tmon``
-     - 164,086
-     - 18,725
+     - 163,306
+     - 18,778
      - 0
      - +771.5
-     - 164,222
-     - 18,725
+     - 164,636
+     - 18,878
      - 0
      - +771.5
    * - ``bmcd_soft``
-     - 65,471
-     - 64,848
+     - 65,339
+     - 64,849
      - 32
-     - +1,348.4
-     - 65,369
-     - 64,848
+     - +1,302.7
+     - 65,477
+     - 64,869
      - 32
-     - +1,336.6
+     - +1,350.1
    * - ``bmcd_rpt``
-     - 30,840
-     - 57,513
+     - 33,816
+     - 57,882
      - 16
-     - +844.6
-     - 30,840
-     - 57,513
+     - +686.7
+     - 33,816
+     - 57,882
      - 16
-     - +844.6
+     - +686.7
    * - ``bmcd_plan``
-     - 35,744
-     - 4,696
+     - 36,195
+     - 4,746
      - 0
-     - +1,621.0
-     - 35,758
-     - 4,707
+     - +1,545.4
+     - 36,663
+     - 4,786
      - 0
-     - +1,626.0
+     - +1,545.4
    * - ``bmcd_csr``
-     - 33,337
-     - 19,316
+     - 33,281
+     - 19,302
      - 5
      - +1,430.2
-     - 33,337
-     - 19,316
+     - 33,281
+     - 19,302
      - 5
      - +1,430.2
    * - Block
-     - 959,112
-     - 264,441
+     - 959,256
+     - 264,782
      - 229
-     - +771.5
-     - 1,013,950
-     - 271,599
+     - +686.7
+     - 1,016,112
+     - 271,992
      - 227
-     - +513.6
+     - +631.7
 
-No endpoint fails in either build, and the total negative slack is 0 in both. The worst path of build S lies inside ``bmcd_tmon``, from its job sequencer into the CORDIC (``tmon/jobs/_8476_`` to ``tmon/jobs/cordic/_17621_``), and that of build A in lane 1 of ``bmcd_pre``, from its beat queue into its front end. Against the previous release, the clock gates of ``bmcd_pre`` and their enables took its slack from +717.6 to +513.6 ps. The window context RAM controls of ``bmcd_vv`` come from flops, as those of ``bmcd_pre`` do, which took ``bmcd_vv`` from -236.9 ps before the stage to +1,150.8 ps. The stage costs one cycle at each slot change, and the demodulator description gives the beat schedule that follows. The figures of ``bmcd_soft`` include its record queue of 384 places in two banks, and those of ``bmcd_post`` its erasure path for descriptors of slots forced off.
+No endpoint fails in either build, and the total negative slack is 0 in both. The worst path of build S lies inside ``bmcd_rpt``, in the averaging of its drain (``rpt/_5497_`` to ``rpt/averaging/_9064_``), and that of build A in the back end of lane 1 of ``bmcd_pre`` (``demod/lane1/back/_8885_`` to ``demod/lane1/back/_8830_``). The next-frame queue of ``bmcd_rpt`` puts a select between its head and the input queue's head in front of the frame comparisons, and the unit's slack fell from +844.6 to +686.7 ps. ``bmcd_pre`` did not change in this release, and its figure moved from +513.6 to +631.7 ps with the rest of the netlist. The window context RAM controls of ``bmcd_vv`` come from flops, as those of ``bmcd_pre`` do, which took ``bmcd_vv`` from -236.9 ps before that stage to its present slack. The figures of ``bmcd_soft`` include its record queue of 384 places in two banks, and those of ``bmcd_post`` its erase blocks and its erasure path for descriptors of slots forced off.
 
 Layout results (``make pnr``) are given per unit. Runtime is wall time on a shared machine. The table holds the units that reached a routed result.
 
@@ -499,7 +499,23 @@ The block draws 65.413 mW at full load and 26.493 mW at 25% occupancy, a ratio o
 Most of the saving at 25% occupancy comes from the clock gates. ``bmcd_post`` fell from 9.958 to 6.560 mW with its flops from 3.641 to 1.393 mW and its macros from 5.108 to 4.056 mW, since the corner turn now skips idle slots. ``bmcd_vv`` fell from 11.632 to 5.270 mW and ``bmcd_csr`` from 6.100 to 1.454 mW. The operand holds of ``bmcd_pfb`` saved 0.12 mW at both loads. The context macros of ``bmcd_post`` and ``bmcd_vv`` (4.06 and 3.44 mW at 25% occupancy) and the front end (11.73 mW) are now most of the 25% figure.
 
 
-Since these runs the RTL changed in three places. ``bmcd_rpt`` gates ``m_report_tvalid`` with ``rst_n`` (one AND gate), ``bmcd_post`` ends a slot's flush debt at its flush block (a few gates per lane and a 64-bit term in the debt register's enable), and ``bmcd_pre`` of build A has clock gates. None of the build S changes was measured again. ``bmcd_pre`` has never been measured, because ``POWER_BUILD=a`` was not run, so the block figure is for build S. The bench builds took 2 hours 8 minutes for ``bmcd_post``, 39 minutes for ``bmcd_tmon`` with ``bmcd_csr`` and 27 minutes for ``bmcd_pfb`` in Verilator, and each pair of runs 4 to 7 minutes.
+Since these runs the RTL of ``bmcd_rpt``, ``bmcd_post``, ``bmcd_plan``, ``bmcd_tmon`` and ``bmcd_vv`` changed: ``m_report_tvalid`` gated with ``rst_n``, the flush debt and the erase blocks of ``bmcd_post``, the next-frame queue of ``bmcd_rpt`` (603 flops behind their own clock gate), the table of four frame lengths in the time base of ``bmcd_plan`` (72 flops behind a gate that opens at frame starts and swaps), the lookups of those lengths in ``bmcd_post`` and ``bmcd_tmon``, and the zero-sum select of ``bmcd_vv``. None of these units was measured again, so the block figure above is for build S on the two earlier commits. The bench builds took 2 hours 8 minutes for ``bmcd_post``, 39 minutes for ``bmcd_tmon`` with ``bmcd_csr`` and 27 minutes for ``bmcd_pfb`` in Verilator, and each pair of runs 4 to 7 minutes.
+
+``bmcd_pre`` of build A ran as a netlist inside the RTL top level of build A (``POWER_BUILD=a make power``) on commit ``baf3d28``, whose ``bmcd_pre`` is the same as that of the final RTL. Its time slots are 100 units long, because a preamble burst at rate code 2 needs more than the 24 units of build S, so its frames are four times as long and its plan differs from that of the build S runs. The unit alone synthesized to a worst slack of +662.3 ps. Its bench build took 36 minutes and 5.1 GB in Verilator, each run 3 minutes, and both runs passed with 120 and 30 records compared with the model.
+
+.. list-table:: ``bmcd_pre``, dynamic power from ``POWER_BUILD=a make power``
+   :header-rows: 1
+
+   * - Unit
+     - Full load (mW)
+     - 25% occupancy (mW)
+     - Ratio
+   * - ``bmcd_pre``
+     - 15.629
+     - 3.975
+     - 0.254
+
+``bmcd_pre`` draws less than ``bmcd_vv`` at both loads (21.082 and 5.270 mW in the table above), on a different plan, so the two are not a like-for-like comparison. ``make power`` gives no block figure for build A, because it sums the units of build S only.
 
 Continuous integration
 ^^^^^^^^^^^^^^^^^^^^^^
