@@ -252,9 +252,9 @@ The layout of ``bmcd_csr`` on this release's RTL (``make pnr`` with ``PNR_UNITS=
 Gate-level simulation
 ^^^^^^^^^^^^^^^^^^^^^
 
-The reset check of ``make gate`` passed on the build S netlist of the synthesis above (``RESET_ONLY=1 make gate``, 959,112 cells), with nothing else heavy on the machine. Every control output was known and low at the end of reset and known in every later cycle, and ``ID`` read 0x424D4344 without PSLVERR. The Icarus compile and run took 4 minutes 17 seconds and peaked at 10.2 GB. The macro models warn at the first clock edge, before reset has reached their enables, that their contents are lost, which is expected from an unknown start. The same check passed on the build A netlist (``GATE_BUILD=a RESET_ONLY=1 make gate``, 1,013,950 cells) in 4 minutes 49 seconds at 10.8 GB.
+The reset check of ``make gate`` passed on the build S netlist of the synthesis above (``RESET_ONLY=1 make gate``, 959,256 cells, commit ``30c31c2``). Every control output was known and low at the end of reset and known in every later cycle, and ``ID`` read 0x424D4344 without PSLVERR. The Icarus compile and run took 2 minutes 32 seconds and peaked at 10.2 GB. The macro models warn at the first clock edge, before reset has reached their enables, that their contents are lost, which is expected from an unknown start. The same check passed on the build A netlist (``GATE_BUILD=a RESET_ONLY=1 make gate``, 1,016,112 cells) in 2 minutes 53 seconds at 10.8 GB.
 
-The whole netlist has never been simulated in one traffic run. Verilator parses every module of the files it is given, so a build of the 112 MB netlist takes more than 6 GB before it elaborates the smallest unit, and a build of one unit with a netlist of 200,000 cells takes up to 6 GB and 40 to 130 minutes. The traffic check is therefore run unit by unit, by the runs of ``make power``: each unit of build S runs as its own netlist inside the RTL top level, at 64 and at 16 busy slots, and the bench compares the records that are complete at the end of the activity window with the reference model. All ten units of build S have passed such a run on this release's RTL, in the runs of `Power of this release`_: ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_rpt``, ``bmcd_soft`` and ``bmcd_vv`` on commit ``40d1b44`` (98 records compared at full load and 22 at 25% occupancy), ``bmcd_csr``, ``bmcd_tmon``, ``bmcd_pfb`` and ``bmcd_post`` on commit ``aa6c0f0`` (62 and 15, with the bench of that commit). The changes after these commits in ``bmcd_rpt`` and ``bmcd_post`` have not run as netlists. ``bmcd_pre`` of build A has not run as a netlist either, because ``POWER_BUILD=a`` was not run.
+The whole netlist has never been simulated in one traffic run. Verilator parses every module of the files it is given, so a build of the 112 MB netlist takes more than 6 GB before it elaborates the smallest unit, and a build of one unit with a netlist of 200,000 cells takes up to 6 GB and 40 to 130 minutes. The traffic check is therefore run unit by unit, by the runs of ``make power``: each unit of build S runs as its own netlist inside the RTL top level, at 64 and at 16 busy slots, and the bench compares the records that are complete at the end of the activity window with the reference model. All ten units of build S have passed such a run, in the runs of `Power of this release`_: ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_rpt``, ``bmcd_soft`` and ``bmcd_vv`` on commit ``40d1b44`` (98 records compared at full load and 22 at 25% occupancy), ``bmcd_csr``, ``bmcd_tmon``, ``bmcd_pfb`` and ``bmcd_post`` on commit ``aa6c0f0`` (62 and 15, with the bench of that commit). ``bmcd_in``, ``bmcd_pfb``, ``bmcd_fft``, ``bmcd_soft`` and ``bmcd_csr`` have not changed since. ``bmcd_plan``, ``bmcd_post``, ``bmcd_tmon``, ``bmcd_vv`` and ``bmcd_rpt`` changed in this release and have not run as netlists since. ``bmcd_pre`` of build A passed on this release's RTL (``POWER_BUILD=a make power``, 120 and 30 records).
 
 Power
 ^^^^^

@@ -21,7 +21,7 @@ APB4 --> bmcd_csr (registers, counters, interrupts, plan, coefficient and termin
 | `bmcd_plan`, `bmcd_csr` | Built, designer benches and top-level tests | `dv/smoke/plan`, `dv/smoke/csr`, `dv/top_s`, `dv/top_a` |
 | `bmcd_top` | Builds S and A lint and elaborate clean and run their top-level tests in one class-based environment | `dv/smoke/top`, `dv/top_s`, `dv/top_a`, `dv/top_loop` |
 
-Everything that is not yet built, not yet measured or not yet meeting its figure is listed in [doc/known_issues.rst](doc/known_issues.rst). Most of the unit layouts and a netlist traffic run of `bmcd_pre` are among them.
+Everything that is not yet built, not yet measured or not yet meeting its figure is listed in [doc/known_issues.rst](doc/known_issues.rst). Most of the unit layouts, and the netlist and power runs of the units changed in this release, are among them.
 
 ## Features
 
@@ -58,14 +58,14 @@ Targets are the requirements' figures. Each figure names the make target and the
 | Test-plan cover points bound to the top level | every point | 30 of 32 hit at the top level; `acquisition_with_monitors_busy` and `sync_burst_missed_no_monitor` cannot be reached with a legal plan and are counted from `unit/tmon` `contexts` in the same run, with the reason in `dv/coverage/unit_level.txt`. `plan_error_on_issue` and `plan_error_erasure` are now hit through the plan upset injection | `make coverage` |
 | Formal proofs (FIFO order and loss, monitor ownership, plan swaps, soft output) | every proof closes | 6 of 6 by k-induction | `make formal` |
 | Mutants killed or proved equivalent | 30, at most two waived | 90 rows, among them one per clock gate of `bmcd_pre` (rows 81 to 89), the `issue_error` and `check_error` rules, the erasure queue at 32 entries, the `bmcd_rpt` period hold, the losses at the full `bmcd_rpt` input queue and `bmcd_tmon` miss queue, and a miscount of `stat_measured` caught by the exact counter reads (row 94). Each new row was killed by its test when it was added. The CI run of commit `038bf3f` killed 85 rows and proved 3 equivalent, with rows 22 and 28 surviving as waived with reasons | `make mutants` |
-| Worst setup slack at 3,051 ps, slow corner, data pins only, per unit in the whole-block runs, final RTL of this release (commit `c633830`) | at least 0 | build S: `bmcd_in` +792.1, `bmcd_pfb` +1,354.0, `bmcd_fft` +1,047.5, `bmcd_post` +1,203.6, `bmcd_vv` +1,150.8, `bmcd_tmon` +771.5, `bmcd_soft` +1,348.4, `bmcd_rpt` +844.6, `bmcd_plan` +1,621.0, `bmcd_csr` +1,430.2 ps. Build A: `bmcd_pre` +513.6, the other units within 12 ps of build S | `make synth` |
-| Worst setup slack of the whole block, same conditions and RTL | at least 0 | build S +771.5 ps, build A +513.6 ps, no failing endpoint and total negative slack 0 in either | `make synth` |
-| Cells, area and macros of the whole block, same RTL | none set | build S 959,112 cells, 264,441 um2, 229 macros; build A 1,013,950 cells, 271,599 um2, 227 macros | `make synth` |
+| Worst setup slack at 3,051 ps, slow corner, data pins only, per unit in the whole-block runs, final RTL of this release (commit `30c31c2`) | at least 0 | build S: `bmcd_in` +792.1, `bmcd_pfb` +1,350.4, `bmcd_fft` +1,047.5, `bmcd_post` +1,203.6, `bmcd_vv` +1,156.6, `bmcd_tmon` +771.5, `bmcd_soft` +1,302.7, `bmcd_rpt` +686.7, `bmcd_plan` +1,545.4, `bmcd_csr` +1,430.2 ps. Build A: `bmcd_pre` +631.7, the other units within 48 ps of build S | `make synth` |
+| Worst setup slack of the whole block, same conditions and RTL | at least 0 | build S +686.7 ps (`bmcd_rpt` drain), build A +631.7 ps (`bmcd_pre`), no failing endpoint and total negative slack 0 in either | `make synth` |
+| Cells, area and macros of the whole block, same RTL | none set | build S 959,256 cells, 264,782 um2, 229 macros; build A 1,016,112 cells, 271,992 um2, 227 macros | `make synth` |
 | Front-end dynamic power at full load, estimate with activity on ports and clock gates only | none set alone; the architecture budgets the front end at about 27% of the block | `bmcd_in` 5.0, `bmcd_pfb` 35.1, `bmcd_fft` 36.1, together 76.2 mW, against 117.3 mW before the previous release's front-end changes, and not rerun since. OpenSTA propagates the activity of every other net, so only the relative cut is meaningful. The gate-level figures below are far lower | `make synth-frontend` |
-| Unit layout, every net routed, no DRC, no negative slack at WC and BC | every unit | `bmcd_in` only (previous release): 9,291 cells, setup +1,482.5 / +2,104.5 ps and hold +32.2 / +20.2 ps at WC / BC, no violation. `bmcd_csr` on this release's RTL reached detailed routing with 2,823 violations left after two iterations and was stopped, with no routed figure. `bmcd_plan` stopped in detailed routing in an earlier release after 2 hours 20 minutes with about 1,900 violations left. `bmcd_rpt` and `bmcd_fft` not laid out | `make pnr` |
-| Netlist from unknown state in Icarus, whole block, netlists of the `make synth` runs above | every control output known and low at the end of reset, `ID` read back | builds S and A pass (959,112 and 1,013,950 cells, under 5 minutes and 11 GB each) | `make gate` with `RESET_ONLY=1`, and `GATE_BUILD=a` |
-| One top-level test on the synthesized netlist | passes | each unit of build S as its own netlist inside the RTL top level, at 64 and 16 busy slots, with the records complete at the end of the activity window compared with the model: `bmcd_in`, `bmcd_fft`, `bmcd_plan`, `bmcd_rpt`, `bmcd_soft` and `bmcd_vv` on the RTL of commit `40d1b44`, `bmcd_csr`, `bmcd_tmon`, `bmcd_pfb` and `bmcd_post` on that of commit `aa6c0f0`; the later small changes of `bmcd_rpt` and `bmcd_post` and `bmcd_pre` of build A not run; the whole netlist does not fit one Verilator build | `make power` |
-| Dynamic power at 25% slot occupancy against full load, activity from gate-level runs of each unit inside an RTL top level | at most 45% | 40.5%: 65.413 mW at full load, 26.493 mW at 25% occupancy, build S, summed over two runs (`bmcd_in`, `bmcd_fft`, `bmcd_plan`, `bmcd_rpt`, `bmcd_soft`, `bmcd_vv` on commit `40d1b44`; `bmcd_csr`, `bmcd_tmon`, `bmcd_pfb`, `bmcd_post` on commit `aa6c0f0`). Front end 11.844 mW, 18.1% of full load. Per-unit table and the small RTL changes since in the implementation notes | `make power` |
+| Unit layout, every net routed, no DRC, no negative slack at WC and BC | every unit | not run in this release. `bmcd_in` only (previous release): 9,291 cells, setup +1,482.5 / +2,104.5 ps and hold +32.2 / +20.2 ps at WC / BC, no violation. `bmcd_csr` (unchanged in this release) reached detailed routing with 2,823 violations left after two iterations and was stopped, with no routed figure. `bmcd_plan` stopped in detailed routing in an earlier release after 2 hours 20 minutes with about 1,900 violations left. `bmcd_rpt` and `bmcd_fft` not laid out | `make pnr` |
+| Netlist from unknown state in Icarus, whole block, netlists of the `make synth` runs above | every control output known and low at the end of reset, `ID` read back | builds S and A pass (959,256 and 1,016,112 cells, 2.5 and 2.9 minutes, 10.2 and 10.8 GB) | `make gate` with `RESET_ONLY=1`, and `GATE_BUILD=a` |
+| One top-level test on the synthesized netlist | passes | each unit as its own netlist inside the RTL top level, at 64 and 16 busy slots, with the records complete at the end of the activity window compared with the model: `bmcd_pre` of build A on this release's RTL (commit `baf3d28`, 120 and 30 records); of build S `bmcd_in`, `bmcd_fft`, `bmcd_soft` on the RTL of commit `40d1b44` and `bmcd_csr`, `bmcd_pfb` on that of commit `aa6c0f0`, unchanged since. `bmcd_plan`, `bmcd_post`, `bmcd_tmon`, `bmcd_vv` and `bmcd_rpt` changed in this release and have not run as netlists since; the whole netlist does not fit one Verilator build | `make power`, `POWER_BUILD=a make power` |
+| Dynamic power at 25% slot occupancy against full load, activity from gate-level runs of each unit inside an RTL top level | at most 45% | build S 40.5%: 65.413 mW at full load, 26.493 mW at 25% occupancy, summed over two runs on earlier commits (`bmcd_in`, `bmcd_fft`, `bmcd_plan`, `bmcd_rpt`, `bmcd_soft`, `bmcd_vv` on `40d1b44`; `bmcd_csr`, `bmcd_tmon`, `bmcd_pfb`, `bmcd_post` on `aa6c0f0`), not rerun on this release's changes of five units. Front end 11.844 mW, 18.1% of full load. `bmcd_pre` of build A alone: 15.629 and 3.975 mW, 25.4%. Per-unit tables in the implementation notes | `make power`, `POWER_BUILD=a make power` |
 | CI time of `.ci/run` on 8 cores | about 30 minutes | 44 minutes on this 8-core machine with nothing else running (commit `038bf3f`): the test stage 23.5 minutes (297 passed, 0 failed, 2 `known_*` tests failing as listed), the mutants 19 minutes with the compiler cache; the stages are listed in the implementation notes | `.ci/run` |
 
 Both `make synth` runs and both reset checks used the final RTL of this release. The `bmcd_in` layout ran on the previous release's RTL. The use cases and figures that are not yet measured or not yet met are listed in [doc/known_issues.rst](doc/known_issues.rst).
