@@ -169,9 +169,10 @@ module bmcd_monitor_checker (
   endfunction
 
   // Latest end of a drain
+  // A bank that took no beat starts its drain in its ready cycle and ends it one cycle later.
   function automatic longint drain_end_most(int p);
     if (period_close[p] < 0) return NEVER;
-    if (period_terminals[p] == 0) return start_most(p) + 1;
+    if (period_terminals[p] == 0) return ready(p) + 1;
     return start_most(p) + 2 * period_terminals[p] + 2 + DRAIN_ALLOWANCE;
   endfunction
 
