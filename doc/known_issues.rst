@@ -48,7 +48,7 @@ Limitations
      - They cannot be reached with a legal plan. The checker keeps the monitor windows of neighbouring time slots to eight, across the frame edge too, and a re-lock closes every context. ``unit/tmon`` ``contexts`` covers both, and ``scripts/coverage.sh`` counts them at unit level from ``dv/coverage/unit_level.txt`` when that test passes in the same run.
    * - Whether a silence token of ``bmcd_vv`` or ``bmcd_pre`` is dropped depends on the load of its lane, and a dropped token leaves its bursts to the slot's later beats. A re-lock abort can then turn a burst that waited only for its lag symbols into an erasure, and in build A a burst that had taken every pair of its span closes with its full record instead of a relock erasure.
      - The token waits for a free input cycle and is dropped by the next beat of its slot (demodulator descriptions, section Silent slots). Both outcomes need a slot that a force or a re-lock has cut off, and the first also needs the re-lock's abort marker to arrive while the token waits. The model follows both to the cycle. ``top_s`` and ``top_a`` ``silence_abort`` make the first case. In ``top_s`` 142 silence tokens are dropped and 166 of the 256 stopped bursts lose their full record to the abort, in ``top_a`` 126 tokens are dropped, and every record is as the model gives it. No test sets out to make the second case.
-   * - ``bmcd_monitor_checker`` bounds the start of a drain by its ready cycle plus 100 cycles and its end by an allowance of 2,000 cycles, and it leaves a synchronization beat undecided where its lateness falls between those bounds.
+   * - ``bmcd_monitor_checker`` bounds the start of the drain of a bank that took beats by its ready cycle plus 100 cycles and its end by an allowance of 2,000 cycles, and it leaves a synchronization beat undecided where its lateness falls between those bounds.
      - The checker works from the ports of ``bmcd_top`` without a cycle model of ``bmcd_rpt`` (verification description, section Monitor and report model). The report scoreboard judges every beat to the cycle against the report model and ``RPT_LATE``.
    * - If re-locks come faster than each erasure run ends, the closed bank of ``bmcd_rpt`` is never drained and the open period runs on. After 256 frames the 8-bit frame span of the period wraps, and beats could be placed in the wrong period.
      - Found by reading ``bmcd_rpt`` and not shown by a test. It needs a strobe fault in every frame for 256 frames, and every burst of those frames is erased.

@@ -131,7 +131,7 @@ The checker follows the periods and drains of the report description from these 
    * - Belongs to a frame that has not started by the end of the run, or any other
      - Undecided
 
-A timing report must hold the planned bursts less the late ones, and it may lack any of the undecided ones. ``stat_late`` must have counted every late beat that arrived more than 1,000 cycles before the end, and no more than the late and undecided beats together. The earliest end of a drain is its earliest ready cycle plus two cycles per terminal with a beat in time and two more, or plus one cycle for a bank without such a beat. The latest end is the latest start plus two cycles per terminal with a beat, two more and 2,000 cycles for acquisition records and the hold rule, or plus one cycle for a bank without beats. A frame start at which the checker cannot tell whether the period runs on is an error. The allowances belong to the checker, and one that is too small gives a false error rather than a missed one. The report scoreboard still judges every beat to the cycle against the report model.
+A timing report must hold the planned bursts less the late ones, and it may lack any of the undecided ones. ``stat_late`` must have counted every late beat that arrived more than 1,000 cycles before the end, and no more than the late and undecided beats together. The earliest end of a drain is its earliest ready cycle plus two cycles per terminal with a beat in time and two more, or plus one cycle for a bank without such a beat. The latest end is the latest start plus two cycles per terminal with a beat, two more and 2,000 cycles for acquisition records and the hold rule, or, for a bank that took no beat, its ready cycle plus one, because such a drain starts in its ready cycle. A frame start at which the checker cannot tell whether the period runs on is an error. The allowances belong to the checker, and one that is too small gives a false error rather than a missed one. The report scoreboard still judges every beat to the cycle against the report model.
 
 The checker is bound in every ``top_s`` and ``top_a`` build, and each run prints the late beats it expects, the beats it leaves undecided and the ``RPT_LATE`` count (``INFO monitor checker expects``). This page records no run with its present rules.
 
