@@ -520,7 +520,7 @@ Since these runs the RTL of ``bmcd_rpt``, ``bmcd_post``, ``bmcd_plan``, ``bmcd_t
 Continuous integration
 ^^^^^^^^^^^^^^^^^^^^^^
 
-``.ci/run`` installs its packages and a Python environment, then runs ``make lint elab test formal coverage mutants`` in one call. The stages below were timed on a clean clone of commit ``038bf3f`` with an empty ``HOME`` and the default ``PARALLEL`` of 8, on this 8-core machine with no other job running. The whole run took 44 minutes and passed. Stage times are read from the log and the times of the files each stage wrote, to about 30 s.
+``.ci/run`` installs its packages and a Python environment, then runs ``make lint elab test formal coverage mutants`` in one call. The stages below were timed on a clean clone of commit ``7e856c8`` with an empty ``HOME`` and the default ``PARALLEL`` of 8, on this 8-core machine, while a ``make power`` bench build ran beside it at lower priority (``nice``). The whole run took 28 minutes and passed. Stage times are read from the log and the times of the files each stage wrote, to about 30 s.
 
 .. list-table:: Stages of one ``.ci/run``
    :header-rows: 1
@@ -528,20 +528,19 @@ Continuous integration
    * - Stage
      - Time
      - Result
-   * - Packages, Python environment, ``make lint``, ``make elab`` and the fixed-point model and table checks
-     - 1.5 min
-     - Clean, passed
-   * - ``make test``, built with coverage for ``make coverage``
-     - 23.5 min
-     - 297 passed, 0 failed, and the two ``known_*`` tests of the known issues failed as listed
+   * - Packages, Python environment, ``make lint``, ``make elab``, the fixed-point model and table checks, and ``make test``, built with coverage for ``make coverage``
+     - 15 min
+     - 336 passed, 0 failed
    * - ``make formal`` and ``make coverage`` (merge and report)
      - under 1 min
-     - 6 of 6 proofs, 99.42% lines, 98.65% branches, 30 of 32 cover points and 2 at unit level
+     - 6 of 6 proofs, 99.50% lines, 98.65% branches, 30 of 32 cover points and 2 at unit level
    * - ``make mutants`` (90 rows, 8 at a time, with the compiler cache)
-     - 19 min
+     - 12 min
      - 85 killed, 3 proved equivalent by eqy, rows 22 and 28 survived as waived
 
-The run before the compiler cache (commit ``4b02604``, 89 rows) took 52 minutes, of which 22 in the test stage and 28 in the mutant stage. The 30-minute aim is not yet met, and nearly all of the remaining time is the tests of ``top_s`` and ``top_a`` and the mutant rows that build a whole bench for the first time.
+The run of commit ``038bf3f`` took 44 minutes, 23.5 in the test stage and 19 in the mutant stage, with nothing else running. The difference has not been traced to one change, so treat the 28 minutes as one reading rather than a settled figure.
+
+The run before the compiler cache (commit ``4b02604``, 89 rows) took 52 minutes, of which 22 in the test stage and 28 in the mutant stage. Nearly all of the time is the tests of ``top_s`` and ``top_a`` and the mutant rows that build a whole bench for the first time.
 
 ``scripts/run_tests.sh`` stops a test after ``TEST_TIMEOUT`` seconds (3,600 by default). This limit only guards against a hung process, because every testbench ends on its own cycle watchdog, and it was raised from 1,200 s after ``top_a`` ``bad_input`` reached 1,200 s on a heavily loaded machine. In the run above the longest test took 324 s (``top_a`` ``bad_input``).
 

@@ -54,10 +54,10 @@ Targets are the requirements' figures. Each figure names the make target and the
 | Build A, preamble bursts at -4 to +4 symbols, symbol error rate near 1e-2 | DE-QPSK within 2.0 dB, DE-8PSK within 2.5 dB of theory | DE-QPSK 0.41, 0.38, 0.44 dB; DE-8PSK 0.64, 0.71, 0.98 dB at rate codes 0, 1, 2 | `make test`, `top_a` `preamble_ser` |
 | Build A full load, 200,000 cycles | every record bit exact, none missing | 594 records bit exact, none missing | `make test`, `top_a` `full_load` |
 | LLR buffer, every slot ending a 256-symbol 8PSK burst in one block | no overflow erasure with the decoder ready | peak 127 of 256 words; 255 words after a 27,000-cycle stall | `make test`, `smoke/soft` `full_load`, `full_load_stall` |
-| RTL line and branch coverage, exclusions with reasons in `dv/coverage/exclusions.txt` | at least 90% each | 99.42% lines, 98.65% branches (commit `038bf3f`) | `make coverage` |
+| RTL line and branch coverage, exclusions with reasons in `dv/coverage/exclusions.txt` | at least 90% each | 99.50% lines, 98.65% branches (commit `7e856c8`) | `make coverage` |
 | Test-plan cover points bound to the top level | every point | 30 of 32 hit at the top level; `acquisition_with_monitors_busy` and `sync_burst_missed_no_monitor` cannot be reached with a legal plan and are counted from `unit/tmon` `contexts` in the same run, with the reason in `dv/coverage/unit_level.txt`. `plan_error_on_issue` and `plan_error_erasure` are now hit through the plan upset injection | `make coverage` |
 | Formal proofs (FIFO order and loss, monitor ownership, plan swaps, soft output) | every proof closes | 6 of 6 by k-induction | `make formal` |
-| Mutants killed or proved equivalent | 30, at most two waived | 90 rows, among them one per clock gate of `bmcd_pre` (rows 81 to 89), the `issue_error` and `check_error` rules, the erasure queue at 32 entries, the `bmcd_rpt` period hold, the losses at the full `bmcd_rpt` input queue and `bmcd_tmon` miss queue, and a miscount of `stat_measured` caught by the exact counter reads (row 94). Each new row was killed by its test when it was added. The CI run of commit `038bf3f` killed 85 rows and proved 3 equivalent, with rows 22 and 28 surviving as waived with reasons | `make mutants` |
+| Mutants killed or proved equivalent | 30, at most two waived | 90 rows, among them one per clock gate of `bmcd_pre` (rows 81 to 89), the `issue_error` and `check_error` rules, the erasure queue at 32 entries, the drain delay of `bmcd_rpt` (row 100), the losses at the full `bmcd_rpt` input queue and `bmcd_tmon` miss queue, and a miscount of `stat_measured` caught by the exact counter reads (row 94). Each new row was killed by its test when it was added. The CI run of commit `7e856c8` killed 85 rows and proved 3 equivalent, with rows 22 and 28 surviving as waived with reasons | `make mutants` |
 | Worst setup slack at 3,051 ps, slow corner, data pins only, per unit in the whole-block runs, final RTL of this release (commit `30c31c2`) | at least 0 | build S: `bmcd_in` +792.1, `bmcd_pfb` +1,350.4, `bmcd_fft` +1,047.5, `bmcd_post` +1,203.6, `bmcd_vv` +1,156.6, `bmcd_tmon` +771.5, `bmcd_soft` +1,302.7, `bmcd_rpt` +686.7, `bmcd_plan` +1,545.4, `bmcd_csr` +1,430.2 ps. Build A: `bmcd_pre` +631.7, the other units within 48 ps of build S | `make synth` |
 | Worst setup slack of the whole block, same conditions and RTL | at least 0 | build S +686.7 ps (`bmcd_rpt` drain), build A +631.7 ps (`bmcd_pre`), no failing endpoint and total negative slack 0 in either | `make synth` |
 | Cells, area and macros of the whole block, same RTL | none set | build S 959,256 cells, 264,782 um2, 229 macros; build A 1,016,112 cells, 271,992 um2, 227 macros | `make synth` |
@@ -66,7 +66,7 @@ Targets are the requirements' figures. Each figure names the make target and the
 | Netlist from unknown state in Icarus, whole block, netlists of the `make synth` runs above | every control output known and low at the end of reset, `ID` read back | builds S and A pass (959,256 and 1,016,112 cells, 2.5 and 2.9 minutes, 10.2 and 10.8 GB) | `make gate` with `RESET_ONLY=1`, and `GATE_BUILD=a` |
 | One top-level test on the synthesized netlist | passes | each unit as its own netlist inside the RTL top level, at 64 and 16 busy slots, with the records complete at the end of the activity window compared with the model: `bmcd_pre` of build A on this release's RTL (commit `baf3d28`, 120 and 30 records); of build S `bmcd_in`, `bmcd_fft`, `bmcd_soft` on the RTL of commit `40d1b44` and `bmcd_csr`, `bmcd_pfb` on that of commit `aa6c0f0`, unchanged since. `bmcd_plan`, `bmcd_post`, `bmcd_tmon`, `bmcd_vv` and `bmcd_rpt` changed in this release and have not run as netlists since; the whole netlist does not fit one Verilator build | `make power`, `POWER_BUILD=a make power` |
 | Dynamic power at 25% slot occupancy against full load, activity from gate-level runs of each unit inside an RTL top level | at most 45% | build S 40.5%: 65.413 mW at full load, 26.493 mW at 25% occupancy, summed over two runs on earlier commits (`bmcd_in`, `bmcd_fft`, `bmcd_plan`, `bmcd_rpt`, `bmcd_soft`, `bmcd_vv` on `40d1b44`; `bmcd_csr`, `bmcd_tmon`, `bmcd_pfb`, `bmcd_post` on `aa6c0f0`), not rerun on this release's changes of five units. Front end 11.844 mW, 18.1% of full load. `bmcd_pre` of build A alone: 15.629 and 3.975 mW, 25.4%. Per-unit tables in the implementation notes | `make power`, `POWER_BUILD=a make power` |
-| CI time of `.ci/run` on 8 cores | about 30 minutes | 44 minutes on this 8-core machine with nothing else running (commit `038bf3f`): the test stage 23.5 minutes (297 passed, 0 failed, 2 `known_*` tests failing as listed), the mutants 19 minutes with the compiler cache; the stages are listed in the implementation notes | `.ci/run` |
+| CI time of `.ci/run` on 8 cores | about 30 minutes | 28 minutes on this 8-core machine (commit `7e856c8`, a netlist power build running beside it at lower priority): the test stage 15 minutes (336 passed, 0 failed), the mutants 12 minutes; the stages are listed in the implementation notes | `.ci/run` |
 
 Both `make synth` runs and both reset checks used the final RTL of this release. The `bmcd_in` layout ran on the previous release's RTL. The use cases and figures that are not yet measured or not yet met are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
