@@ -254,7 +254,7 @@ Gate-level simulation
 
 The reset check of ``make gate`` passed on the build S netlist of the synthesis above (``RESET_ONLY=1 make gate``, 959,256 cells, commit ``30c31c2``). Every control output was known and low at the end of reset and known in every later cycle, and ``ID`` read 0x424D4344 without PSLVERR. The Icarus compile and run took 2 minutes 32 seconds and peaked at 10.2 GB. The macro models warn at the first clock edge, before reset has reached their enables, that their contents are lost, which is expected from an unknown start. The same check passed on the build A netlist (``GATE_BUILD=a RESET_ONLY=1 make gate``, 1,016,112 cells) in 2 minutes 53 seconds at 10.8 GB.
 
-The whole netlist has never been simulated in one traffic run. Verilator parses every module of the files it is given, so a build of the 112 MB netlist takes more than 6 GB before it elaborates the smallest unit, and a build of one unit with a netlist of 200,000 cells takes up to 6 GB and 40 to 130 minutes. The traffic check is therefore run unit by unit, by the runs of ``make power``: each unit of build S runs as its own netlist inside the RTL top level, at 64 and at 16 busy slots, and the bench compares the records that are complete at the end of the activity window with the reference model. All ten units of build S have passed such a run, in the runs of `Power of this release`_: ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_rpt``, ``bmcd_soft`` and ``bmcd_vv`` on commit ``40d1b44`` (98 records compared at full load and 22 at 25% occupancy), ``bmcd_csr``, ``bmcd_tmon``, ``bmcd_pfb`` and ``bmcd_post`` on commit ``aa6c0f0`` (62 and 15, with the bench of that commit). ``bmcd_in``, ``bmcd_pfb``, ``bmcd_fft``, ``bmcd_soft`` and ``bmcd_csr`` have not changed since. ``bmcd_plan``, ``bmcd_post``, ``bmcd_tmon``, ``bmcd_vv`` and ``bmcd_rpt`` changed in this release and have not run as netlists since. ``bmcd_pre`` of build A passed on this release's RTL (``POWER_BUILD=a make power``, 120 and 30 records).
+The whole netlist has never been simulated in one traffic run. Verilator parses every module of the files it is given, so a build of the 112 MB netlist takes more than 6 GB before it elaborates the smallest unit, and a build of one unit with a netlist of 200,000 cells takes up to 6 GB and 40 to 130 minutes. The traffic check is therefore run unit by unit, by the runs of ``make power``: each unit of build S runs as its own netlist inside the RTL top level, at 64 and at 16 busy slots, and the bench compares the records that are complete at the end of the activity window with the reference model. All ten units of build S have passed such a run, in the runs of `Power of this release`_: ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_rpt``, ``bmcd_soft`` and ``bmcd_vv`` on commit ``40d1b44`` (98 records compared at full load and 22 at 25% occupancy), ``bmcd_csr``, ``bmcd_tmon``, ``bmcd_pfb`` and ``bmcd_post`` on commit ``aa6c0f0`` (62 and 15, with the bench of that commit). ``bmcd_in``, ``bmcd_pfb``, ``bmcd_fft``, ``bmcd_soft`` and ``bmcd_csr`` have not changed since. ``bmcd_plan`` and ``bmcd_rpt`` changed in this release and passed again on its final RTL (62 and 15 records, `Power of this release`_). ``bmcd_post``, ``bmcd_tmon`` and ``bmcd_vv`` changed and have not run as netlists since. ``bmcd_pre`` of build A passed on this release's RTL (``POWER_BUILD=a make power``, 120 and 30 records).
 
 Power
 ^^^^^
@@ -499,7 +499,33 @@ The block draws 65.413 mW at full load and 26.493 mW at 25% occupancy, a ratio o
 Most of the saving at 25% occupancy comes from the clock gates. ``bmcd_post`` fell from 9.958 to 6.560 mW with its flops from 3.641 to 1.393 mW and its macros from 5.108 to 4.056 mW, since the corner turn now skips idle slots. ``bmcd_vv`` fell from 11.632 to 5.270 mW and ``bmcd_csr`` from 6.100 to 1.454 mW. The operand holds of ``bmcd_pfb`` saved 0.12 mW at both loads. The context macros of ``bmcd_post`` and ``bmcd_vv`` (4.06 and 3.44 mW at 25% occupancy) and the front end (11.73 mW) are now most of the 25% figure.
 
 
-Since these runs the RTL of ``bmcd_rpt``, ``bmcd_post``, ``bmcd_plan``, ``bmcd_tmon`` and ``bmcd_vv`` changed: ``m_report_tvalid`` gated with ``rst_n``, the flush debt and the erase blocks of ``bmcd_post``, the next-frame queue of ``bmcd_rpt`` (603 flops behind their own clock gate), the table of four frame lengths in the time base of ``bmcd_plan`` (72 flops behind a gate that opens at frame starts and swaps), the lookups of those lengths in ``bmcd_post`` and ``bmcd_tmon``, and the zero-sum select of ``bmcd_vv``. None of these units was measured again, so the block figure above is for build S on the two earlier commits. The bench builds took 2 hours 8 minutes for ``bmcd_post``, 39 minutes for ``bmcd_tmon`` with ``bmcd_csr`` and 27 minutes for ``bmcd_pfb`` in Verilator, and each pair of runs 4 to 7 minutes.
+Since these runs the RTL of ``bmcd_rpt``, ``bmcd_post``, ``bmcd_plan``, ``bmcd_tmon`` and ``bmcd_vv`` changed: ``m_report_tvalid`` gated with ``rst_n``, the flush debt and the erase blocks of ``bmcd_post``, the next-frame queue of ``bmcd_rpt`` (603 flops behind their own clock gate), the table of four frame lengths in the time base of ``bmcd_plan`` (72 flops behind a gate that opens at frame starts and swaps), the lookups of those lengths in ``bmcd_post`` and ``bmcd_tmon``, and the zero-sum select of ``bmcd_vv``. These units were not measured again in the runs above, so the block figure above is for build S on the two earlier commits. The next paragraph gives a later run of five units. The bench builds took 2 hours 8 minutes for ``bmcd_post``, 39 minutes for ``bmcd_tmon`` with ``bmcd_csr`` and 27 minutes for ``bmcd_pfb`` in Verilator, and each pair of runs 4 to 7 minutes.
+
+The group of ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr`` and ``bmcd_rpt`` ran again on the final RTL of this release (``POWER_GROUPS="in,fft,plan,csr,rpt" make power``, commit ``30c31c2``), with the build S plan of the runs above. Both runs passed with 62 and 15 records compared with the model. ``make power`` then stopped at the block sum, because the build folder held no figures of the other units, as it must. The bench build took 22 minutes and 4.0 GB beside a CI run.
+
+.. list-table:: Group of five on the final RTL, dynamic power from ``make power``
+   :header-rows: 1
+
+   * - Unit
+     - Full load (mW)
+     - 25% occupancy (mW)
+   * - ``bmcd_in``
+     - 0.537
+     - 0.525
+   * - ``bmcd_fft``
+     - 3.046
+     - 2.972
+   * - ``bmcd_plan``
+     - 0.052
+     - 0.052
+   * - ``bmcd_csr``
+     - 1.485
+     - 1.454
+   * - ``bmcd_rpt``
+     - 0.018
+     - 0.011
+
+``bmcd_in``, ``bmcd_fft`` and ``bmcd_csr`` give the figures of the earlier run to the microwatt. The frame-length table of ``bmcd_plan`` and the next-frame queue of ``bmcd_rpt`` are clocked only at frame starts and on their own events, and both units draw a few microwatts less than before. With these five figures and the earlier ones of the other units, of which ``bmcd_post``, ``bmcd_tmon`` and ``bmcd_vv`` changed and were not run again, the block draws 65.404 mW at full load and 26.485 mW at 25% occupancy, a ratio of 0.405.
 
 ``bmcd_pre`` of build A ran as a netlist inside the RTL top level of build A (``POWER_BUILD=a make power``) on commit ``baf3d28``, whose ``bmcd_pre`` is the same as that of the final RTL. Its time slots are 100 units long, because a preamble burst at rate code 2 needs more than the 24 units of build S, so its frames are four times as long and its plan differs from that of the build S runs. The unit alone synthesized to a worst slack of +662.3 ps. Its bench build took 36 minutes and 5.1 GB in Verilator, each run 3 minutes, and both runs passed with 120 and 30 records compared with the model.
 

@@ -64,8 +64,8 @@ Targets are the requirements' figures. Each figure names the make target and the
 | Front-end dynamic power at full load, estimate with activity on ports and clock gates only | none set alone; the architecture budgets the front end at about 27% of the block | `bmcd_in` 5.0, `bmcd_pfb` 35.1, `bmcd_fft` 36.1, together 76.2 mW, against 117.3 mW before the previous release's front-end changes, and not rerun since. OpenSTA propagates the activity of every other net, so only the relative cut is meaningful. The gate-level figures below are far lower | `make synth-frontend` |
 | Unit layout, every net routed, no DRC, no negative slack at WC and BC | every unit | not run in this release. `bmcd_in` only (previous release): 9,291 cells, setup +1,482.5 / +2,104.5 ps and hold +32.2 / +20.2 ps at WC / BC, no violation. `bmcd_csr` (unchanged in this release) reached detailed routing with 2,823 violations left after two iterations and was stopped, with no routed figure. `bmcd_plan` stopped in detailed routing in an earlier release after 2 hours 20 minutes with about 1,900 violations left. `bmcd_rpt` and `bmcd_fft` not laid out | `make pnr` |
 | Netlist from unknown state in Icarus, whole block, netlists of the `make synth` runs above | every control output known and low at the end of reset, `ID` read back | builds S and A pass (959,256 and 1,016,112 cells, 2.5 and 2.9 minutes, 10.2 and 10.8 GB) | `make gate` with `RESET_ONLY=1`, and `GATE_BUILD=a` |
-| One top-level test on the synthesized netlist | passes | each unit as its own netlist inside the RTL top level, at 64 and 16 busy slots, with the records complete at the end of the activity window compared with the model: `bmcd_pre` of build A on this release's RTL (commit `baf3d28`, 120 and 30 records); of build S `bmcd_in`, `bmcd_fft`, `bmcd_soft` on the RTL of commit `40d1b44` and `bmcd_csr`, `bmcd_pfb` on that of commit `aa6c0f0`, unchanged since. `bmcd_plan`, `bmcd_post`, `bmcd_tmon`, `bmcd_vv` and `bmcd_rpt` changed in this release and have not run as netlists since; the whole netlist does not fit one Verilator build | `make power`, `POWER_BUILD=a make power` |
-| Dynamic power at 25% slot occupancy against full load, activity from gate-level runs of each unit inside an RTL top level | at most 45% | build S 40.5%: 65.413 mW at full load, 26.493 mW at 25% occupancy, summed over two runs on earlier commits (`bmcd_in`, `bmcd_fft`, `bmcd_plan`, `bmcd_rpt`, `bmcd_soft`, `bmcd_vv` on `40d1b44`; `bmcd_csr`, `bmcd_tmon`, `bmcd_pfb`, `bmcd_post` on `aa6c0f0`), not rerun on this release's changes of five units. Front end 11.844 mW, 18.1% of full load. `bmcd_pre` of build A alone: 15.629 and 3.975 mW, 25.4%. Per-unit tables in the implementation notes | `make power`, `POWER_BUILD=a make power` |
+| One top-level test on the synthesized netlist | passes | each unit as its own netlist inside the RTL top level, at 64 and 16 busy slots, with the records complete at the end of the activity window compared with the model: on this release's final RTL `bmcd_in`, `bmcd_fft`, `bmcd_plan`, `bmcd_csr` and `bmcd_rpt` (commit `30c31c2`, 62 and 15 records) and `bmcd_pre` of build A (120 and 30 records); `bmcd_pfb` and `bmcd_soft` on earlier commits and unchanged since. `bmcd_post`, `bmcd_tmon` and `bmcd_vv` changed in this release and have not run as netlists since; the whole netlist does not fit one Verilator build | `make power`, `POWER_BUILD=a make power` |
+| Dynamic power at 25% slot occupancy against full load, activity from gate-level runs of each unit inside an RTL top level | at most 45% | build S 40.5%: 65.404 mW at full load, 26.485 mW at 25% occupancy, summed by hand over `bmcd_in`, `bmcd_fft`, `bmcd_plan`, `bmcd_csr` and `bmcd_rpt` on the final RTL and the other units on commits `40d1b44` and `aa6c0f0`; `bmcd_post`, `bmcd_tmon` and `bmcd_vv` changed in this release and were not rerun. Front end 11.844 mW, 18.1% of full load. `bmcd_pre` of build A alone: 15.629 and 3.975 mW, 25.4%. Per-unit tables in the implementation notes | `make power`, `POWER_BUILD=a make power` |
 | CI time of `.ci/run` on 8 cores | about 30 minutes | 28 minutes on this 8-core machine (commit `7e856c8`, a netlist power build running beside it at lower priority): the test stage 15 minutes (336 passed, 0 failed), the mutants 12 minutes; the stages are listed in the implementation notes | `.ci/run` |
 
 Both `make synth` runs and both reset checks used the final RTL of this release. The `bmcd_in` layout ran on the previous release's RTL. The use cases and figures that are not yet measured or not yet met are listed in [doc/known_issues.rst](doc/known_issues.rst).
