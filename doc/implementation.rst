@@ -247,7 +247,7 @@ Layout results (``make pnr``) are given per unit. Runtime is wall time on a shar
 
 The other units have not been laid out yet. The flow needs about 18 GB for 60,000 cells on ASAP7, so ``bmcd_soft``, ``bmcd_tmon``, ``bmcd_vv``, ``bmcd_pre``, ``bmcd_post`` and ``bmcd_pfb`` need a machine with more memory or a layout at reduced sizes.
 
-The layout of ``bmcd_csr`` on this release's RTL (``make pnr`` with ``PNR_UNITS=bmcd_csr`` and ``NUM_CORES`` at 4, on a copy of commit ``c633830``) took 25 minutes to global routing, which left no overflow on any layer and used 9% of the routing resources (M2 15%, M3 16%). Detailed routing then ran its first iteration in 50 minutes at a peak of 16.3 GB and left 12,781 violations, most of them on M2 at cell pins: 4,311 end-of-line keep-out, 1,294 shorts, 1,235 spacing and end-of-line, and 1,434 to recheck. The run was stopped in its second iteration so that the CI run had the machine, and resumed from global routing with ``NUM_CORES`` at 8 and nothing else running. The first iteration then took 22 minutes and the second 22 minutes, leaving 2,823 violations at a peak of 20.1 GB, and the run was stopped in the third iteration at the end of the working time. The falling count suggests that the router converges, but no routed figure exists. ``bmcd_rpt`` stopped in the flow's synthesis at its first start, before the memory check was raised for it, and ``bmcd_fft`` and ``bmcd_plan`` were not run.
+The layout of ``bmcd_csr`` (``make pnr`` with ``PNR_UNITS=bmcd_csr`` and ``NUM_CORES`` at 4, on a copy of commit ``c633830``, whose ``bmcd_csr`` is that of the final RTL) took 25 minutes to global routing, which left no overflow on any layer and used 9% of the routing resources (M2 15%, M3 16%). Detailed routing then ran its first iteration in 50 minutes at a peak of 16.3 GB and left 12,781 violations, most of them on M2 at cell pins: 4,311 end-of-line keep-out, 1,294 shorts, 1,235 spacing and end-of-line, and 1,434 to recheck. The run was stopped in its second iteration so that the CI run had the machine, and resumed from global routing with ``NUM_CORES`` at 8 and nothing else running. The first iteration then took 22 minutes and the second 22 minutes, leaving 2,823 violations at a peak of 20.1 GB, and the run was stopped in the third iteration at the end of the working time. The falling count suggests that the router converges, but no routed figure exists. ``bmcd_rpt`` stopped in the flow's synthesis at its first start, before the memory check was raised for it, and ``bmcd_fft`` and ``bmcd_plan`` were not run.
 
 Gate-level simulation
 ^^^^^^^^^^^^^^^^^^^^^
