@@ -198,7 +198,15 @@ class bmcd_plan_rules;
     return found;
   endfunction
 
+  // Keep the entry at fault that comes first in reading order, slot by slot
+  function void note_fault(inout int first_entry, input int ts, input int slot);
+    if (first_entry < 0 || slot * 32 + ts < (first_entry % 64) * 32 + first_entry / 64)
+      first_entry = ts * 64 + slot;
+  endfunction
+
   // Commit check from the plan description
+  // A pair fault names its later burst, or the slot's entry in the last time
+  // slot for a pair across the frame edge. A monitor overload alone names entry 0.
   function bit [4:0] model_check(bmcd_plan_image p, bmcd_plan_image active, output int first_entry);
     bit [4:0] cause;
     int n;
@@ -213,6 +221,7 @@ class bmcd_plan_rules;
     int active_reach;
     int active_spill_only;
     int active_reach_only;
+    bit [4:0] pair;
     cause = 5'd0;
     first_entry = -1;
     n = p.n_ts;
@@ -225,12 +234,12 @@ class bmcd_plan_rules;
       e = p.entry[t*64+s];
       if (p.bad[t*64+s]) begin
         cause[1] = 1'b1;
-        if (first_entry < 0) first_entry = t * 64 + s;
+        note_fault(first_entry, t, s);
       end else if (e[31:26] != 0 || (e[1:0] != 0 && (e[3:2] == 2'd3 || e[5:4] > 2'd1 || fit_ticks(
               e
           ) > ts_ticks))) begin
         cause[0] = 1'b1;
-        if (first_entry < 0) first_entry = t * 64 + s;
+        note_fault(first_entry, t, s);
       end
     end
 
@@ -252,19 +261,22 @@ class bmcd_plan_rules;
       previous = -1;
       for (int t = 0; t < n; t++) begin
         if (!usable(p, t, s)) continue;
-        if (previous >= 0)
-          cause |= pair_fault(
+        if (previous >= 0) begin
+          pair = pair_fault(
               p.entry[previous*64+s],
               p.entry[t*64+s],
               t * ts_ticks - (previous * ts_ticks + air_ticks(
                   p.entry[previous*64+s]))
           );
+          cause |= pair;
+          if (pair != 0) note_fault(first_entry, t, s);
+        end
         previous = t;
       end
       first = slot_burst(p, s, 0);
       last  = slot_burst(p, s, 1);
       if (first < 0) continue;
-      cause |= pair_fault(
+      pair = pair_fault(
           p.entry[last*64+s],
           p.entry[first*64+s],
           n * ts_ticks - (last * ts_ticks + air_ticks(
@@ -274,14 +286,17 @@ class bmcd_plan_rules;
         int active_last;
         active_last = slot_burst(active, s, 1);
         if (active_last >= 0)
-          cause |= pair_fault(
+          pair |= pair_fault(
               active.entry[active_last*64+s],
               p.entry[first*64+s],
               8 * active.l_ts * (active.n_ts - active_last) - air_ticks(
                   active.entry[active_last*64+s]) + first * ts_ticks
           );
       end
+      cause |= pair;
+      if (pair != 0) note_fault(first_entry, n - 1, s);
     end
+    if (first_entry < 0) first_entry = 0;
     return cause;
   endfunction
 
@@ -352,54 +367,54 @@ module tb_bmcd_plan #(
   bmcd_plan #(
       .BUILD_A(BUILD_A)
   ) dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .frame_strobe         (frame_strobe),
-      .tick_last            (tick_last),
-      .tick_tag             (tick_tag),
-      .desc_valid           (desc_valid),
-      .desc                 (desc),
-      .frame_relock         (frame_relock),
-      .frame_start          (frame_start),
-      .frame_number         (frame_number),
-      .unit_start           (),
-      .frame_lengths        (frame_lengths),
-      .plan_slot_enable     (plan_slot_enable),
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .frame_strobe          (frame_strobe),
+      .tick_last             (tick_last),
+      .tick_tag              (tick_tag),
+      .desc_valid            (desc_valid),
+      .desc                  (desc),
+      .frame_relock          (frame_relock),
+      .frame_start           (frame_start),
+      .frame_number          (frame_number),
+      .unit_start            (),
+      .frame_lengths         (frame_lengths),
+      .plan_slot_enable      (plan_slot_enable),
       .plan_slot_enable_early(plan_slot_enable_early),
-      .cfg_n_ts             (cfg_n_ts),
-      .cfg_l_ts             (cfg_l_ts),
-      .commit_request       (commit_request),
-      .shadow_bank          (shadow_bank),
-      .issue_bank           (issue_bank),
-      .issue_req            (issue_req),
-      .issue_address        (issue_address),
-      .issue_data           (issue_data),
-      .issue_error          (issue_error),
-      .check_req            (check_req),
-      .check_address        (check_address),
-      .check_grant          (check_grant),
-      .check_data           (check_data),
-      .check_error          (check_error),
-      .status_pending       (status_pending),
-      .status_passed        (status_passed),
-      .status_locked        (status_locked),
-      .status_taken         (status_taken),
-      .status_erasing       (status_erasing),
-      .status_time_locked   (status_time_locked),
-      .status_missed        (status_missed),
-      .status_frame         (status_frame),
-      .status_ts            (status_ts),
-      .status_n_ts          (status_n_ts),
-      .status_l_ts          (status_l_ts),
-      .status_reject_cause  (status_reject_cause),
-      .status_reject_entry  (status_reject_entry),
-      .event_missing        (event_missing),
-      .event_early          (event_early),
-      .event_late           (event_late),
-      .event_commit_done    (event_commit_done),
-      .event_commit_rejected(event_commit_rejected),
-      .event_descriptor     (event_descriptor),
-      .event_erasure        (event_erasure)
+      .cfg_n_ts              (cfg_n_ts),
+      .cfg_l_ts              (cfg_l_ts),
+      .commit_request        (commit_request),
+      .shadow_bank           (shadow_bank),
+      .issue_bank            (issue_bank),
+      .issue_req             (issue_req),
+      .issue_address         (issue_address),
+      .issue_data            (issue_data),
+      .issue_error           (issue_error),
+      .check_req             (check_req),
+      .check_address         (check_address),
+      .check_grant           (check_grant),
+      .check_data            (check_data),
+      .check_error           (check_error),
+      .status_pending        (status_pending),
+      .status_passed         (status_passed),
+      .status_locked         (status_locked),
+      .status_taken          (status_taken),
+      .status_erasing        (status_erasing),
+      .status_time_locked    (status_time_locked),
+      .status_missed         (status_missed),
+      .status_frame          (status_frame),
+      .status_ts             (status_ts),
+      .status_n_ts           (status_n_ts),
+      .status_l_ts           (status_l_ts),
+      .status_reject_cause   (status_reject_cause),
+      .status_reject_entry   (status_reject_entry),
+      .event_missing         (event_missing),
+      .event_early           (event_early),
+      .event_late            (event_late),
+      .event_commit_done     (event_commit_done),
+      .event_commit_rejected (event_commit_rejected),
+      .event_descriptor      (event_descriptor),
+      .event_erasure         (event_erasure)
   );
 
   // Plan banks with a three-cycle read
@@ -893,8 +908,7 @@ module tb_bmcd_plan #(
     await_verdict(passed, cause, entry_at, passed_cycle);
     if (passed != (expected == 0) || (!passed && cause != expected)) begin
       error($sformatf("%s: passed %0d cause %b, model gives %b", what, passed, cause, expected));
-    end else if (!passed && (expected == 5'b00001 || expected == 5'b00010) &&
-                 entry_at != first_entry) begin
+    end else if (!passed && entry_at != first_entry) begin
       error($sformatf("%s: entry at fault %0d, model gives %0d", what, entry_at, first_entry));
     end else begin
       if (passed) $display("INFO: %s passes", what);
@@ -1185,11 +1199,11 @@ module tb_bmcd_plan #(
   endtask
 
   // Issue trace around a re-lock, by cycle
-  bit            trace_on = 0;
-  logic   [10:0] read_log        [longint];
-  logic   [67:0] desc_log        [longint];
-  bit            erasure_log     [longint];
-  bit            erasing_log     [longint];
+  bit          trace_on = 0;
+  logic [10:0] read_log     [longint];
+  logic [67:0] desc_log     [longint];
+  bit          erasure_log  [longint];
+  bit          erasing_log  [longint];
 
   always @(negedge clk) begin
     if (trace_on) begin
@@ -1208,7 +1222,7 @@ module tb_bmcd_plan #(
     bit erased;
   } expected_read_t;
 
-  expected_read_t expected_reads[$];
+  expected_read_t expected_reads         [$];
   longint         expected_run_end;
   longint         expected_effect;
   longint         expected_last_run_read;
@@ -1276,9 +1290,17 @@ module tb_bmcd_plan #(
       e = expected_reads[i];
       if (!read_log.exists(e.read) || read_log[e.read] != 11'(e.ts * 64 + e.slot)) begin
         wrong_reads++;
-        error($sformatf("ts %0d slot %0d not read in cycle %0d (%s)", e.ts, e.slot, e.read,
-                        read_log.exists(e.read) ? $sformatf("read %h", read_log[e.read]) :
-                                                  "no read"));
+        error($sformatf(
+              "ts %0d slot %0d not read in cycle %0d (%s)",
+              e.ts,
+              e.slot,
+              e.read,
+              read_log.exists(
+                  e.read
+              ) ? $sformatf(
+                  "read %h", read_log[e.read]
+              ) : "no read"
+              ));
       end
       if (!planned(p, e.ts, e.slot)) continue;
       present = e.read + 4;
@@ -1294,8 +1316,14 @@ module tb_bmcd_plan #(
           d[BMCD_DESC_FLAGS_LSB+BMCD_FLAG_RELOCK] != e.erased ||
           erasure_log[present] != e.erased) begin
         wrong_desc++;
-        error($sformatf("ts %0d slot %0d descriptor %h erasure event %b in cycle %0d", e.ts, e.slot,
-                        d, erasure_log[present], present));
+        error($sformatf(
+              "ts %0d slot %0d descriptor %h erasure event %b in cycle %0d",
+              e.ts,
+              e.slot,
+              d,
+              erasure_log[present],
+              present
+              ));
       end
     end
 
@@ -1312,8 +1340,10 @@ module tb_bmcd_plan #(
     // ERASING holds until the last read of the run is answered
     for (longint c = from_cycle; c < expected_run_end + 16; c++)
     if (erasing_log[c] != (c <= expected_run_end)) begin
-      error($sformatf("ERASING %b in cycle %0d, the run ends in cycle %0d", erasing_log[c], c,
-                      expected_run_end));
+      error(
+          $sformatf(
+          "ERASING %b in cycle %0d, the run ends in cycle %0d", erasing_log[c], c, expected_run_end
+          ));
       break;
     end
     for (longint c = from_cycle; c < end_cycle; c++)
@@ -1470,8 +1500,12 @@ module tb_bmcd_plan #(
         if (plan_slot_enable_early !== expected) begin
           early_mismatches++;
           if (early_mismatches < 10)
-            error($sformatf("block %0d early enables %h, expected %h", block + 1,
-                            plan_slot_enable_early, expected));
+            error($sformatf(
+                  "block %0d early enables %h, expected %h",
+                  block + 1,
+                  plan_slot_enable_early,
+                  expected
+                  ));
         end
       end
     end
@@ -1981,6 +2015,216 @@ module tb_bmcd_plan #(
     wait_frames(2);
   endtask
 
+  // Commit that must be rejected with this cause and entry, which the model must give too
+  task automatic commit_reject(bmcd_plan_image p, string what, logic [4:0] expected_cause,
+                               int expected_entry);
+    logic [4:0] cause;
+    logic [4:0] model_cause;
+    int model_entry;
+    int entry_at;
+    longint passed_cycle;
+    bit passed;
+    model_cause = rules.model_check(p, model_taken, model_entry);
+    if (model_cause != expected_cause || model_entry != expected_entry)
+      error($sformatf(
+            "%s: model gives cause %b entry %0d, the rule %b entry %0d",
+            what,
+            model_cause,
+            model_entry,
+            expected_cause,
+            expected_entry
+            ));
+    request_commit(p, -1);
+    await_verdict(passed, cause, entry_at, passed_cycle);
+    if (passed) begin
+      error($sformatf("%s: passed", what));
+      if (model_locked) wait_swap();
+      return;
+    end
+    rejects++;
+    if (cause != expected_cause || entry_at != expected_entry)
+      error($sformatf(
+            "%s: cause %b entry %0d, expected cause %b entry %0d",
+            what,
+            cause,
+            entry_at,
+            expected_cause,
+            expected_entry
+            ));
+    else $display("INFO: %s rejected, cause %b entry %0d", what, cause, entry_at);
+  endtask
+
+  // Rate-2 synchronization burst of one symbol in time slot 0 of slot s, and a rate-0 data
+  // burst in its last time slot that ends too close to that burst of the next frame
+  function automatic bmcd_plan_image edge_pair_plan(int n, int slot);
+    bmcd_plan_image p;
+    p = new(n, 38);
+    p.set(0, slot, entry(BMCD_TYPE_SYNC, 2, 0, 1, slot));
+    p.set(n - 1, slot, entry(BMCD_TYPE_DATA, 0, 0, BUILD_A != 0 ? 80 : 100, slot));
+    return p;
+  endfunction
+
+  function automatic string fault_name(bit uncorrectable);
+    return uncorrectable ? "uncorrectable" : "malformed";
+  endfunction
+
+  // Entry fault in time slot 0 of a slot, malformed by rate code 3 or uncorrectable
+  function automatic void break_entry(bmcd_plan_image p, int slot, bit uncorrectable);
+    if (uncorrectable) begin
+      p.set(0, slot, entry(BMCD_TYPE_DATA, 0, 0, 10, slot));
+      p.bad[slot] = 1'b1;
+    end else begin
+      p.set(0, slot, entry(BMCD_TYPE_DATA, 3, 0, 10, slot));
+    end
+  endfunction
+
+  // Frame-edge pair fault of slot s with an entry fault in time slot 0 of slot s + 1,
+  // which the checker judges in the cycle that flags the pair
+  task automatic test_reject_entry_edge();
+    localparam logic [4:0] GUARD = 5'b01000;
+    int slots[3];
+    bmcd_plan_image p;
+    bmcd_plan_image active;
+    slots = '{9, 0, 62};
+
+    // Active plan empty after reset, every read granted, then three in four
+    foreach (slots[i]) begin
+      int s;
+      s = slots[i];
+      for (int n = 2; n <= 3; n++) begin
+        grant_mode = 1;
+        p = edge_pair_plan(n, s);
+        commit_reject(p, $sformatf("N_TS %0d slot %0d edge pair alone", n, s), GUARD,
+                      64 * (n - 1) + s);
+        for (int uncorrectable = 0; uncorrectable <= 1; uncorrectable++) begin
+          logic [4:0] field;
+          field = uncorrectable ? 5'b00010 : 5'b00001;
+          p = new(n, 38);
+          break_entry(p, s + 1, uncorrectable);
+          commit_reject(p, $sformatf("N_TS %0d slot %0d entry fault alone", n, s + 1), field,
+                        s + 1);
+          for (int mode = 1; mode >= 0; mode--) begin
+            grant_mode = mode;
+            p = edge_pair_plan(n, s);
+            break_entry(p, s + 1, uncorrectable);
+            commit_reject(p, $sformatf(
+                          "N_TS %0d slot %0d edge pair, slot %0d %s, grant mode %0d",
+                          n,
+                          s,
+                          s + 1,
+                          fault_name(
+                              uncorrectable
+                          ),
+                          mode
+                          ), GUARD | field, 64 * (n - 1) + s);
+          end
+        end
+      end
+    end
+    grant_mode = 0;
+
+    // Active plan ends the slots with rate-0 data, the new plan starts them at rate code 2
+    active = new(3, 38);
+    foreach (slots[i])
+      active.set(2, slots[i], entry(BMCD_TYPE_DATA, 0, 0, BUILD_A != 0 ? 80 : 100, slots[i]));
+    start_with(active);
+    foreach (slots[i]) begin
+      int s;
+      s = slots[i];
+      for (int n = 2; n <= 3; n++)
+      for (int uncorrectable = 0; uncorrectable <= 1; uncorrectable++) begin
+        grant_mode = 1;
+        p = new(n, 38);
+        p.set(0, s, entry(BMCD_TYPE_SYNC, 2, 0, 1, s));
+        break_entry(p, s + 1, uncorrectable);
+        commit_reject(p, $sformatf(
+                      "N_TS %0d slot %0d after the active tail, slot %0d %s",
+                      n,
+                      s,
+                      s + 1,
+                      fault_name(
+                          uncorrectable
+                      )
+                      ), GUARD | (uncorrectable ? 5'b00010 : 5'b00001), 64 * (n - 1) + s);
+      end
+    end
+    grant_mode = 0;
+    wait_frames(2);
+  endtask
+
+  // Random entry of a slot at one rate code, or at any for -1, or empty
+  function automatic logic [31:0] random_entry(int l, int slot, int plan_rate, inout int monitors);
+    int kind;
+    int rate;
+    int capacity;
+    kind = $urandom_range(9);
+    if (kind < 5) return 32'h0;
+    kind = (kind < 8) ? BMCD_TYPE_DATA : (kind == 8) ? BMCD_TYPE_SYNC : BMCD_TYPE_ACQ;
+    if (kind != BMCD_TYPE_DATA && monitors >= 3) kind = BMCD_TYPE_DATA;
+    if (kind != BMCD_TYPE_DATA) monitors++;
+    rate = (plan_rate < 0) ? $urandom_range(2) : plan_rate;
+    capacity = (8 * l) / period(rate) - ((BUILD_A != 0 && kind == BMCD_TYPE_DATA) ? 60 : 0);
+    if (capacity < 1) return entry(BMCD_TYPE_SYNC, rate, 0, 1, slot);
+    return entry(
+        kind, rate, $urandom_range(1), $urandom_range(1, capacity > 256 ? 256 : capacity), slot
+    );
+  endfunction
+
+  // Break one entry, possibly beyond N_TS
+  function automatic void random_fault(bmcd_plan_image p);
+    int t;
+    int s;
+    int kind;
+    t = $urandom_range(p.n_ts);
+    s = $urandom_range(63);
+    kind = $urandom_range(4);
+    case (kind)
+      0: p.set(t, s, entry(BMCD_TYPE_DATA, 3, 0, 10, s));
+      1: p.set(t, s, entry(BMCD_TYPE_SYNC, 0, 2 + $urandom_range(1), 10, s));
+      2: p.set(t, s, entry(BMCD_TYPE_DATA, 2, 0, 256, s));
+      3: p.set(t, s, 32'h0400_0000 << $urandom_range(5));
+      default: p.bad[t*64+s] = 1'b1;
+    endcase
+  endfunction
+
+  // Random plans with field faults, uncorrectable entries and rate changes, committed with
+  // random grants, each verdict and entry at fault against the model
+  task automatic test_reject_entry_random();
+    localparam int COMMITS = 160;
+    bmcd_plan_image p;
+    bit passed;
+    int passes;
+    passes = 0;
+    p = new(2, 19);
+    start_with(p);
+    for (int commit = 0; commit < COMMITS; commit++) begin
+      int n;
+      int l;
+      int plan_rate;
+      int faults;
+      n = $urandom_range(1, 4);
+      l = $urandom_range(19, 48);
+      plan_rate = ($urandom_range(3) == 0) ? -1 : $urandom_range(2);
+      p = new(n, l);
+      for (int t = 0; t < n; t++) begin
+        int monitors;
+        monitors = 0;
+        for (int s = 0; s < 64; s++)
+        if (s % 3 != 0) p.set(t, s, random_entry(l, s, plan_rate, monitors));
+      end
+
+      // No fault in about half the plans
+      faults = $urandom_range(2) * $urandom_range(2);
+      repeat (faults) random_fault(p);
+      grant_mode = $urandom_range(1);
+      commit_expect(p, $sformatf("random plan %0d, N_TS %0d L_TS %0d", commit, n, l), passed);
+      if (passed) passes++;
+    end
+    grant_mode = 0;
+    $display("MEASURE random_commits %0d passed %0d", COMMITS, passes);
+    wait_frames(2);
+  endtask
+
   string test_name;
 
   initial begin
@@ -2014,6 +2258,8 @@ module tb_bmcd_plan #(
       "cutoff_commits": test_cutoff_commits();
       "reset_events": test_reset_events();
       "reset_active_plan": test_reset_active_plan();
+      "reject_entry_edge": test_reject_entry_edge();
+      "reject_entry_random": test_reject_entry_random();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 
