@@ -554,12 +554,15 @@ module bmcd_plan_check #(
         location_reg <= 11'd0;
       end else begin
         fault_reg <= fault_reg | entry_fault | slot_fault;
-        if (!fault_seen_reg && |entry_fault) begin
-          fault_seen_reg <= 1'b1;
-          location_reg   <= {entry_ts, entry_slot};
-        end else if (!fault_seen_reg && |slot_fault) begin
+
+        // Take the slot fault first. It is flagged a cycle after the slot's last
+        // entry, when the entry judged alongside it may already be the next slot's.
+        if (!fault_seen_reg && |slot_fault) begin
           fault_seen_reg <= 1'b1;
           location_reg   <= {slot_ts_reg, slot_reg};
+        end else if (!fault_seen_reg && |entry_fault) begin
+          fault_seen_reg <= 1'b1;
+          location_reg   <= {entry_ts, entry_slot};
         end
       end
       if (state_reg == STATE_FINAL) begin
