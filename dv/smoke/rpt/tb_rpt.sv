@@ -345,11 +345,13 @@ module tb_rpt;
   endtask
 
   int cycles = 0;
+  int record_cycle = 0;
   always @(posedge clk) cycles <= cycles + 1;
 
   // Period of a report, from its first frame, against the frame starts
   int frame_start_cycle[$];
   int period_reports[int];
+  int period_first_report[int];
   bit period_terminals[int][int];
   int last_report_period = 0;
 
@@ -390,11 +392,14 @@ module tb_rpt;
     end
     period_terminals[period][terminal] = 1;
     last_report_period = period;
-    if (!period_reports.exists(period)) period_reports[period] = 0;
+    if (!period_reports.exists(period)) begin
+      period_reports[period] = 0;
+      period_first_report[period] = record_cycle;
+    end
     period_reports[period]++;
   endfunction
 
-  // Collect records
+  // Collect records, each with the cycle of its first beat
   logic [127:0] record;
   bit second_beat = 0;
 
@@ -403,6 +408,7 @@ module tb_rpt;
     if (rst_n && tvalid && tready) begin
       if (!second_beat) begin
         record[63:0] = tdata;
+        record_cycle = cycles;
         second_beat  = 1;
       end else begin
         record[127:64] = tdata;
@@ -932,6 +938,245 @@ module tb_rpt;
     end
   endtask
 
+  // Period of a synchronization beat of a frame by its age in frame starts, -1 when the beat is
+  // late and -2 when it is of the coming frame
+  function automatic int age_period(int frame);
+    int age = ((frame_index - frame) % 256 + 256) % 256;
+    int opened = frame_index - period_first[open_period];
+    int near;
+    int far;
+    int ready;
+    if (frame_index < 0) return -1;
+    if (age == 255) return -2;
+    if (age <= (opened > 255 ? 255 : opened)) return open_period;
+    if (open_period == 0) return -1;
+    ready = drain_ready(open_period - 1);
+    if (cycles >= ready - 20 && cycles <= ready + 20)
+      $fatal(
+          1,
+          "bench: beat of frame %0d too near the drain start of period %0d",
+          frame,
+          open_period - 1
+      );
+    if (cycles > ready) return -1;
+    near = frame_index - period_first[open_period] + 1;
+    far  = frame_index - period_first[open_period-1];
+    if (near > 255) near = 255;
+    if (far > 255) far = 255;
+    return (age >= near && age <= far) ? open_period - 1 : -1;
+  endfunction
+
+  // Beats of the coming frame, placed once their frame has started
+  int coming_cause[$];
+  int coming_terminal[$];
+  int coming_frame[$];
+  int coming_fraction[$];
+  int coming_frequency[$];
+  int age_placed[int];
+
+  // Count a placed beat in its period
+  function automatic void age_place(int period, int cause, int terminal, int fraction,
+                                    int frequency);
+    accumulate(period, terminal, cause, cause == 0 ? fraction : 0, frequency);
+    if (!age_placed.exists(period)) age_placed[period] = 0;
+    age_placed[period]++;
+  endfunction
+
+  // One synchronization beat of a frame, placed by the age rule
+  task automatic age_beat(int cause, int terminal, int frame);
+    int period = age_period(frame);
+    int fraction = $urandom_range(0, 65535);
+    int frequency = cause == 0 ? $urandom_range(0, 2000) - 1000 : 0;
+    @(posedge clk);
+    if (period == -1) begin
+      expected_late++;
+    end else if (period == -2) begin
+      coming_cause.push_back(cause);
+      coming_terminal.push_back(terminal);
+      coming_frame.push_back(frame);
+      coming_fraction.push_back(fraction);
+      coming_frequency.push_back(frequency);
+    end else begin
+      age_place(period, cause, terminal, fraction, frequency);
+    end
+    present(BMCD_TYPE_SYNC, cause, terminal, (FIRST_FRAME + frame) % 256, fraction, frequency);
+    pause(4);
+  endtask
+
+  // Place the moved beats after the frame start, ahead of any new beat
+  function automatic void place_coming();
+    while (coming_frame.size() > 0) begin
+      int period = age_period(coming_frame.pop_front());
+      if (period < 0) $fatal(1, "bench: a moved beat is in no period after its frame start");
+      age_place(period, coming_cause.pop_front(), coming_terminal.pop_front(),
+                coming_fraction.pop_front(), coming_frequency.pop_front());
+    end
+  endfunction
+
+  // Last cycle with plan_erasing high
+  int erasing_last = -1;
+
+  always @(posedge clk) if (rst_n && plan_erasing) erasing_last = cycles;
+
+  // Beats of one frame of the storm, by the frame in progress
+  task automatic storm_beats();
+    int frame = frame_index;
+    int ages[6] = '{0, 1, 7, 50, 99, 100};
+
+    // Closed period of frame 2 at ages up to 254
+    if (frame inside {4, 40, 120, 200, 250, 256}) begin
+      age_beat(0, 3000, 2);
+      age_beat(BMCD_CAUSE_RELOCK, 3001, 2);
+    end
+
+    // Frames before the closed period are late
+    if (frame inside {10, 100, 200, 254, 255}) begin
+      age_beat(BMCD_CAUSE_RELOCK, 3010, 1);
+      if (frame < 255) age_beat(0, 3010, 0);
+    end
+
+    // Open period before its count stops at 255
+    if (frame inside {3, 60, 150, 240}) begin
+      age_beat(0, 3000, frame);
+      age_beat(BMCD_CAUSE_RELOCK, 3002, frame - 1);
+      age_beat(0, 3003, frame - (frame - 3 < 40 ? frame - 3 : 40));
+    end
+
+    // Frame 258 carries the number of frame 2 and is first the coming frame
+    if (frame == 257) age_beat(BMCD_CAUSE_RELOCK, 3001, 258);
+
+    // Open period past 256 frames at ages 0 to 100, and frame 258 again
+    if (frame inside {259, 262, 270, 285, 300}) begin
+      foreach (ages[index])
+      age_beat(index % 2 ? BMCD_CAUSE_RELOCK : 0, 3000 + index % 4, frame - ages[index]);
+      age_beat(0, 3003, 258);
+      age_beat(BMCD_CAUSE_RELOCK, 3001, 258);
+    end
+  endtask
+
+  // Re-locks every few hundred cycles keep an erasure run going, so the closed period waits for
+  // its drain while the open period runs on past 256 frames
+  task automatic run_long_on();
+    int start;
+    int storm_start;
+    int storm_frames;
+    int storm_gap;
+    int erase_pulse;
+    int last_strobe;
+    int closing;
+    int expected_cycle;
+    if (!$value$plusargs("storm_frames=%d", storm_frames)) storm_frames = 300;
+    if (!$value$plusargs("storm_gap=%d", storm_gap)) storm_gap = 600;
+    if (!$value$plusargs("erase_pulse=%d", erase_pulse)) erase_pulse = 0;
+    tready <= 1;
+
+    // Periods 0, 1 and 2 of one frame each, on time
+    strobe_now();
+    start = frame_start_cycle[0];
+    frame_beats(0, 6);
+    for (int frame = 1; frame < 3; frame++) begin
+      wait_until(start + frame * frame_cycles);
+      strobe_now();
+      close_period(frame - 1);
+      frame_beats(frame, 6);
+    end
+    age_beat(0, 3000, 2);
+    age_beat(BMCD_CAUSE_NO_SIGNAL, 3001, 2);
+
+    // Frame 3 closes period 2, and an erasure run holds its drain back from 100 cycles later
+    wait_until(start + 3 * frame_cycles);
+    strobe_now();
+    if (!period_opened) $fatal(1, "bench: frame 3 was meant to open period 3");
+    storm_start = frame_start_cycle[3];
+    if (erase_pulse == 0)
+      erasure_run(storm_start + 100, storm_start + storm_frames * storm_gap + 300);
+    else erasure_run(storm_start + 100, storm_start + 100 + erase_pulse);
+    wait_until(storm_start + 250);
+    storm_beats();
+
+    // Frame starts every storm_gap cycles run period 3 on
+    $display("INFO %0d frame starts %0d cycles apart from cycle %0d, erasure pulses of %0d cycles",
+             storm_frames, storm_gap, storm_start, erase_pulse);
+    for (int index = 1; index <= storm_frames; index++) begin
+      wait_until(storm_start + index * storm_gap);
+      strobe_now();
+      if (period_opened) $fatal(1, "bench: frame %0d was meant to run period 3 on", frame_index);
+      place_coming();
+      if (erase_pulse != 0)
+        erasure_run(frame_start_cycle[frame_index] + 100,
+                    frame_start_cycle[frame_index] + 100 + erase_pulse);
+      wait_until(frame_start_cycle[frame_index] + 250);
+      storm_beats();
+      if (index % 50 == 0)
+        $display(
+            "INFO frame %0d, period 3 has run %0d frames, late %0d",
+            frame_index,
+            frame_index - 2,
+            stat_late
+        );
+    end
+    close_period(2);
+    last_strobe = frame_start_cycle[frame_index];
+
+    // An on-time frame start after the drain of period 2 closes period 3, and the next one
+    // closes period 4
+    wait_until(last_strobe + frame_cycles);
+    strobe_now();
+    if (!period_opened) $fatal(1, "bench: frame %0d was meant to close period 3", frame_index);
+    closing = frame_start_cycle[frame_index];
+    close_period(3);
+    frame_beats(frame_index, 4);
+    wait_until(last_strobe + 2 * frame_cycles);
+    strobe_now();
+    close_period(4);
+    wait_until(last_strobe + 2 * frame_cycles + DRAIN_DELAY + 1000);
+
+    // Each drain starts 8,193 cycles after the later of its closing frame start and the last
+    // cycle of the erasure run, and its first report is on the port 7 cycles after that
+    $display("MEASURE long run on: %0d period ends held, late %0d of %0d stated, lost %0d",
+             held_ends, stat_late, expected_late, stat_lost);
+    $display(
+        "MEASURE long run on: beats placed in periods 2 and 3: %0d and %0d, reports %0d and %0d",
+        age_placed.exists(2) ? age_placed[2] : 0, age_placed.exists(3) ? age_placed[3] : 0,
+        order[2].size(), order[3].size());
+    foreach (order[2][index])
+      $display(
+          "MEASURE period 2 terminal %0d: count %0d, missed %0d",
+          order[2][index],
+          periods[2][order[2][index]].count,
+          periods[2][order[2][index]].missed
+      );
+    foreach (order[3][index])
+      if (order[3][index] >= 3000)
+        $display(
+            "MEASURE period 3 terminal %0d: count %0d, missed %0d",
+            order[3][index],
+            periods[3][order[3][index]].count,
+            periods[3][order[3][index]].missed
+        );
+    if (held_ends != storm_frames) begin
+      $display("ERROR %0d period ends held, the storm was meant to hold %0d", held_ends,
+               storm_frames);
+      failures++;
+    end
+    expected_cycle = erasing_last + DRAIN_DELAY + 8;
+    $display(
+        "MEASURE long run on: plan_erasing last high in cycle %0d, first report of period 2 in cycle %0d, stated %0d",
+        erasing_last, period_first_report.exists(2) ? period_first_report[2] : -1, expected_cycle);
+    if (!period_first_report.exists(2) || period_first_report[2] != expected_cycle) begin
+      $display("ERROR period 2 not drained 8,193 cycles after the end of the erasure run");
+      failures++;
+    end
+    expected_cycle = closing + DRAIN_DELAY + 8;
+    $display(
+        "MEASURE long run on: period 3 closed in cycle %0d, first report in cycle %0d, stated %0d",
+        closing, period_first_report.exists(3) ? period_first_report[3] : -1, expected_cycle);
+    if (!period_first_report.exists(3) || period_first_report[3] != expected_cycle) begin
+      $display("ERROR period 3 not drained 8,193 cycles after its closing frame start");
+      failures++;
+    end
+  endtask
+
   initial begin
     repeat (WATCHDOG) @(posedge clk);
     $fatal(1, "watchdog expired");
@@ -967,7 +1212,7 @@ module tb_rpt;
         if (test == "stall") tready <= (frame_index % period_frames == 1) ? 1'b0 : 1'b1;
         else if (test == "burst" || test == "early_strobe" || test == "input_queue_full" ||
                  test == "coming_frame" || test == "run_on" || test == "erasure" ||
-                 test == "wait_past_drain")
+                 test == "wait_past_drain" || test == "long_run_on")
           tready <= 1'b1;
         else tready <= ($urandom_range(0, 9) < 7);
       end
@@ -986,6 +1231,8 @@ module tb_rpt;
       run_erasure();
     end else if (test == "wait_past_drain") begin
       run_wait_past_drain();
+    end else if (test == "long_run_on") begin
+      run_long_on();
     end else begin
       for (int period = 0; period < count; period++) begin
         for (int frame = 0; frame < period_frames; frame++) begin
