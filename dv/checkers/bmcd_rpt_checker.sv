@@ -81,10 +81,10 @@ module bmcd_rpt_checker #(
 
   logic       started;
   logic       open_bank;
-  logic [7:0] open_first;
   logic [7:0] current;
-  logic [7:0] closed_first;
-  logic [7:0] closed_last;
+  logic [7:0] open_starts;
+  logic [7:0] closed_near;
+  logic [7:0] closed_far;
   int         frames_run;
   int         frames_due;
   logic       holding;
@@ -100,6 +100,11 @@ module bmcd_rpt_checker #(
     return value == 0 ? 1 : value > 128 ? 128 : int'(value);
   endfunction
 
+  // Count one more frame start, stopping at 255
+  function automatic logic [7:0] one_more(logic [7:0] count);
+    return count == 8'd255 ? count : count + 8'd1;
+  endfunction
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       started     <= 1'b0;
@@ -111,24 +116,27 @@ module bmcd_rpt_checker #(
       quiet       <= 0;
     end else begin
       if (frame_start && !started) begin
-        started    <= 1'b1;
-        open_first <= frame_number;
-        current    <= frame_number;
-        frames_run <= 1;
-        frames_due <= clamp_frames(cfg_period_frames);
+        started     <= 1'b1;
+        current     <= frame_number;
+        open_starts <= 8'd0;
+        frames_run  <= 1;
+        frames_due  <= clamp_frames(cfg_period_frames);
       end else if (ends_now) begin
-        open_bank    <= closed_bank;
-        closed_first <= open_first;
-        closed_last  <= current;
-        open_first   <= frame_number;
-        current      <= frame_number;
-        frames_run   <= 1;
-        frames_due   <= clamp_frames(cfg_period_frames);
-        holding      <= 1'b1;
-        drain_begun  <= 1'b0;
+        open_bank   <= closed_bank;
+        current     <= frame_number;
+        open_starts <= 8'd0;
+        closed_near <= 8'd1;
+        closed_far  <= one_more(open_starts);
+        frames_run  <= 1;
+        frames_due  <= clamp_frames(cfg_period_frames);
+        holding     <= 1'b1;
+        drain_begun <= 1'b0;
       end else if (frame_start) begin
-        current    <= frame_number;
-        frames_run <= frames_run + 1;
+        current     <= frame_number;
+        open_starts <= one_more(open_starts);
+        closed_near <= one_more(closed_near);
+        closed_far  <= one_more(closed_far);
+        frames_run  <= frames_run + 1;
       end
       if (drain_start) drain_begun <= 1'b1;
       if (drain_finish) holding <= 1'b0;
@@ -174,16 +182,14 @@ module bmcd_rpt_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) drain_finish |-> holding && drain_begun)
   else $error("rpt drain ended with no drain begun");
 
-  // Place each synchronization beat by its frame, and move one of the coming frame aside
-  wire [7:0] coming_age = head_frame - current;
-  wire [7:0] open_age = head_frame - open_first;
-  wire [7:0] open_span = current - open_first;
-  wire [7:0] closed_age = head_frame - closed_first;
-  wire [7:0] closed_span = closed_last - closed_first;
+  // Place each synchronization beat by its age in frame starts, and move one of the coming frame
+  // aside. Ages 0 to 254 go to the open period when within its frame starts, else to the closed
+  // period when within the frame starts since its last and its first frame.
+  wire [7:0] age = current - head_frame;
   wire head_sync = head_type == 2'd2;
-  wire coming = started && coming_age == 8'd1;
-  wire in_open = started && open_age <= open_span;
-  wire in_closed = holding && !drain_begun && closed_age <= closed_span;
+  wire coming = started && age == 8'd255;
+  wire in_open = started && age <= open_starts;
+  wire in_closed = holding && !drain_begun && age >= closed_near && age <= closed_far;
 
   assert property (@(posedge clk) disable iff (!rst_n) take_sync || take_late |-> !coming)
   else $error("rpt placed a beat of frame %0d before its frame start", head_frame);
@@ -200,7 +206,15 @@ module bmcd_rpt_checker #(
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    take_sync |-> target_bank == (in_open ? open_bank : closed_bank))
-  else $error("rpt placed a beat of frame %0d in bank %0d", head_frame, target_bank);
+  else
+    $error(
+        "rpt placed a beat of age %0d in bank %0d, open period %0d frame starts, closed %0d to %0d",
+        age,
+        target_bank,
+        open_starts,
+        closed_near,
+        closed_far
+    );
 
   // Follow the next-frame queue by the frames of its beats
   localparam int NEXT_DEPTH = 8;

@@ -183,7 +183,8 @@ module bmcd_rpt (
   reg [BMCD_PERIOD_W-1:0] frames_reg;
   reg [BMCD_PERIOD_W-1:0] period_frames_reg;
   reg [BMCD_FRAME_W-1:0] first_frame_reg[0:1];
-  reg [BMCD_FRAME_W-1:0] last_frame_reg[0:1];
+  reg [BMCD_FRAME_W-1:0] current_frame_reg;
+  reg [BMCD_PERIOD_W-1:0] closed_frames_reg;
   reg closed_reg;
   reg pending_reg;
   reg [DELAY_W-1:0] delay_reg;
@@ -191,7 +192,7 @@ module bmcd_rpt (
   localparam [BMCD_PERIOD_W-1:0] PERIOD_MAX = 128;
   localparam [BMCD_PERIOD_W-1:0] PERIOD_ONE = 1;
   localparam [BMCD_PERIOD_W-1:0] FRAMES_MAX = {BMCD_PERIOD_W{1'b1}};
-  localparam [BMCD_FRAME_W-1:0] FRAME_NEXT = 1;
+  localparam [BMCD_FRAME_W-1:0] AGE_COMING = {BMCD_FRAME_W{1'b1}};
 
   wire [BMCD_PERIOD_W-1:0] period_frames = (cfg_period_frames == {BMCD_PERIOD_W{1'b0}}) ? PERIOD_ONE :
                                            (cfg_period_frames > PERIOD_MAX) ? PERIOD_MAX :
@@ -237,29 +238,31 @@ module bmcd_rpt (
       pending_reg        <= 1'b0;
       first_frame_reg[0] <= {BMCD_FRAME_W{1'b0}};
       first_frame_reg[1] <= {BMCD_FRAME_W{1'b0}};
-      last_frame_reg[0]  <= {BMCD_FRAME_W{1'b0}};
-      last_frame_reg[1]  <= {BMCD_FRAME_W{1'b0}};
+      current_frame_reg  <= {BMCD_FRAME_W{1'b0}};
+      closed_frames_reg  <= {BMCD_PERIOD_W{1'b0}};
     end else begin
+      if (frame_start) current_frame_reg <= frame_number;
       if (frame_start && !started_reg) begin
         started_reg <= 1'b1;
         fill_bank_reg <= 1'b0;
         frames_reg <= PERIOD_ONE;
         period_frames_reg <= period_frames;
         first_frame_reg[0] <= frame_number;
-        last_frame_reg[0] <= frame_number;
       end else if (period_end) begin
         fill_bank_reg <= closed_bank;
         frames_reg <= PERIOD_ONE;
         period_frames_reg <= period_frames;
         first_frame_reg[closed_bank] <= frame_number;
-        last_frame_reg[closed_bank] <= frame_number;
+        closed_frames_reg <= frames_reg;
         closed_reg <= 1'b1;
         pending_reg <= 1'b1;
       end else if (frame_start) begin
         if (frames_reg != FRAMES_MAX) begin
           frames_reg <= frames_reg + 8'd1;
         end
-        last_frame_reg[open_bank] <= frame_number;
+        if (closed_frames_reg != FRAMES_MAX) begin
+          closed_frames_reg <= closed_frames_reg + 8'd1;
+        end
       end
       if (drain_start) closed_reg <= 1'b0;
       if (drain_finish) pending_reg <= 1'b0;
@@ -278,19 +281,17 @@ module bmcd_rpt (
     end
   end
 
-  // Bank of the head beat
-  wire [BMCD_FRAME_W-1:0] current_frame = last_frame_reg[open_bank];
-  wire [BMCD_FRAME_W-1:0] coming_age = head_frame - current_frame;
-  wire [BMCD_FRAME_W-1:0] open_age = head_frame - first_frame_reg[open_bank];
-  wire [BMCD_FRAME_W-1:0] open_span = current_frame - first_frame_reg[open_bank];
-  wire [BMCD_FRAME_W-1:0] closed_age = head_frame - first_frame_reg[closed_bank];
-  wire [BMCD_FRAME_W-1:0] closed_span = last_frame_reg[closed_bank] - first_frame_reg[closed_bank];
-  wire in_open = started_reg && (open_age <= open_span);
-  wire in_closed = closed_reg && (closed_age <= closed_span);
+  // Bank of the head beat, from its age in frame starts. frames_reg holds the frames run by the
+  // open period and closed_frames_reg the frame starts since the closed period's first frame,
+  // both stopping at 255. A beat that fails the open test is at least as old as the closed
+  // period's last frame, so the closed test needs no lower bound.
+  wire [BMCD_FRAME_W-1:0] head_age = current_frame_reg - head_frame;
+  wire in_open = started_reg && (head_age < frames_reg);
+  wire in_closed = closed_reg && (head_age <= closed_frames_reg);
   wire target_bank = in_open ? open_bank : closed_bank;
 
   // Keep a beat of the coming frame until its frame_start has counted
-  wire head_coming = started_reg && (coming_age == FRAME_NEXT);
+  wire head_coming = started_reg && (head_age == AGE_COMING);
   wire head_late = !in_open && !in_closed && !head_coming;
 
   // Reset sweep of both banks
