@@ -325,9 +325,15 @@ Reports
    * - 82:80
      - Cause of the last miss
 
-The frame in progress is the frame of the latest ``frame_start``. The open period has run the frames from its first frame up to and including the frame in progress, and a closed period the frames from its first frame up to its last. A synchronization beat of frame ``n`` goes to the bank of the period that has run that frame. It is placed in the open period when ``(n - first) mod 256 <= (p - first) mod 256``, with ``first`` the open period's first frame and ``p`` the frame in progress. Otherwise it is placed in the closed period under the same rule with that period's first and last frames, as long as its drain has not started.
+The frame in progress is the frame of the latest ``frame_start``. Frame numbers have 8 bits and advance by one at every ``frame_start``, re-locks included. A synchronization beat of frame ``n`` goes to the bank of the period that has run that frame, and ``bmcd_rpt`` finds that period from the beat's age ``k = (p - n) mod 256``, where ``p`` is the number of the frame in progress. A beat of age 0 to 254 is read as the frame that started ``k`` frame starts before the frame in progress, that is, the latest started frame with that number. The periods are measured in frame starts by three counters that stop at 255:
 
-A synchronization beat of the frame after the frame in progress (``(n - p) mod 256 = 1``) is not placed on arrival. When it reaches the head of the input queue it is moved, without an entry access, to a next-frame queue of 8 beats, and the input queue moves on. Once the next ``frame_start`` has counted, the beats of the next-frame queue are placed ahead of the head of the input queue, oldest first, by the rule above with the new frame in progress counted. Each therefore goes to the open period when the new frame is one more frame of it, and to the period that the new frame opens otherwise. Plan issues time slot 0 of a frame during the last time slot of the frame before, so the misses of those bursts that are reported at once arrive ahead of their frame. Every beat of the next frame is the outcome of a synchronization burst of time slot 0 of that frame, and the monitor check of the plan allows at most eight of those, so the next-frame queue does not fill under an accepted plan. When it is full, a beat of the next frame waits at the head of the input queue, and every beat behind it waits as well, until the queue has room. Acquisition beats are never moved.
+- ``O``, the frame starts since the ``frame_start`` that opened the open period (0 in its first frame)
+- ``N``, the frame starts since the closed period's last frame started (1 in the frame that its closing ``frame_start`` starts)
+- ``F``, the frame starts since the closed period's first frame started
+
+The beat is placed in the open period when ``k <= O``. Otherwise it is placed in the closed period when ``N <= k <= F``, as long as that period's drain has not started. A period that has run 255 frames or more therefore takes every beat of age 0 to 254. A beat is read as its own frame when it reaches the head of the input queue, or becomes due in the next-frame queue, less than 255 frame starts after its own frame started.
+
+A synchronization beat of age 255, which is of the frame after the frame in progress, is not placed on arrival. When it reaches the head of the input queue it is moved, without an entry access, to a next-frame queue of 8 beats, and the input queue moves on. Once the next ``frame_start`` has counted, the beats of the next-frame queue are placed ahead of the head of the input queue, oldest first, by the rule above with the new frame in progress counted. Each therefore goes to the open period when the new frame is one more frame of it, and to the period that the new frame opens otherwise. Plan issues time slot 0 of a frame during the last time slot of the frame before, so the misses of those bursts that are reported at once arrive ahead of their frame. Every beat of the next frame is the outcome of a synchronization burst of time slot 0 of that frame, and the monitor check of the plan allows at most eight of those, so the next-frame queue does not fill under an accepted plan. When it is full, a beat of the next frame waits at the head of the input queue, and every beat behind it waits as well, until the queue has room. Acquisition beats are never moved.
 
 Any other synchronization beat is late, and so is every synchronization beat before the first ``frame_start`` after reset. A late beat is dropped and counted in ``stat_late``. Each placed beat costs one read-modify-write of its terminal's entry:
 
@@ -343,7 +349,7 @@ An entry found with zero counts is new in the period, and its terminal is append
 Drain
 -----
 
-The closed bank is drained from the 8,193rd cycle after the later of the ``frame_start`` that closed its period and the last cycle of an erasure run of ``bmcd_plan`` (``plan_erasing``, see `Record timing`_). Every synchronization beat must therefore reach the head of the input queue within 8,192 cycles after the later of the two. The erasure run that follows a re-lock sends its misses one per 8 cycles of planned entries and can last far longer than that. The drain reads the touched list in order, two cycles per terminal, and each acquisition record taken while it runs delays it by two more cycles. For each terminal it reads the entry, writes it back as zero and forms the averages with a reciprocal table ``Rc(c) = round(65536 / c)`` for ``c`` from 1 to 255:
+The closed bank is drained from the 8,193rd cycle after the later of the ``frame_start`` that closed its period and the last cycle of an erasure run of ``bmcd_plan`` (``plan_erasing``, see `Record timing`_). Every synchronization beat must therefore reach the head of the input queue within 8,192 cycles after the later of the two. The erasure run that follows a re-lock sends its misses one per 8 cycles of planned entries and can last far longer than that. Re-locks that come before the run of the one before has ended keep the run going, and the closed bank waits for as long as they do. The drain reads the touched list in order, two cycles per terminal, and each acquisition record taken while it runs delays it by two more cycles. For each terminal it reads the entry, writes it back as zero and forms the averages with a reciprocal table ``Rc(c) = round(65536 / c)`` for ``c`` from 1 to 255:
 
 .. code-block:: text
 
@@ -352,7 +358,7 @@ The closed bank is drained from the 8,193rd cycle after the later of the ``frame
 
 A terminal with only misses is reported with count 0, fraction 0 and frequency 0. The drain then empties the list, and the bank is ready for its next period.
 
-A period that has run its frames ends only when the other bank has been drained. Otherwise it runs on and takes the following frames as well, and it ends at the first ``frame_start`` after that drain has ended. No beat ever waits for a drain, and each report carries the first frame of its own period. The drain of a full bank of 4,096 terminals ends 8,194 cycles after its start at the earliest, which is 16,387 cycles after the later of the ``frame_start`` that closed its period and the last cycle of an erasure run before the start. A period therefore never runs on when its closing ``frame_start`` comes at least 16,388 cycles after the later of its opening ``frame_start`` and the last cycle of an erasure run before the drain of the other bank starts. Add two cycles for every acquisition record taken during that drain, the cycles in which the hold rule stops it, and up to three cycles for each beat of the closed period that meets its start. Without a re-lock three frames of the shortest length (18,240 cycles) are enough. Early strobes and long erasure runs make periods run on, and `Record timing`_ gives the cycles.
+A period that has run its frames ends only when the other bank has been drained. Otherwise it runs on and takes the following frames as well, and it ends at the first ``frame_start`` after that drain has ended. No beat ever waits for a drain, and each report carries the first frame of its own period. The drain of a full bank of 4,096 terminals ends 8,194 cycles after its start at the earliest, which is 16,387 cycles after the later of the ``frame_start`` that closed its period and the last cycle of an erasure run before the start. A period therefore never runs on when its closing ``frame_start`` comes at least 16,388 cycles after the later of its opening ``frame_start`` and the last cycle of an erasure run before the drain of the other bank starts. Add two cycles for every acquisition record taken during that drain, the cycles in which the hold rule stops it, and up to three cycles for each beat of the closed period that meets its start. Without a re-lock three frames of the shortest length (18,240 cycles) are enough. Early strobes and long erasure runs make periods run on, and `Record timing`_ gives the cycles. A period runs on for as long as re-locks keep an erasure run going, with no bound on its frames, and its beats are placed by the ages of `Reports`_.
 
 After reset ``bmcd_rpt`` writes zero to every entry of both banks, which takes 4,096 cycles. Beats wait in the input queue until the sweep has ended. The plan is empty after reset, so no burst can be measured that early.
 
@@ -439,7 +445,7 @@ The head of the input queue is taken in cycle *c* when the reset sweep has ended
      - Always
      - Its entry is read in *c* and written in *c* + 2
 
-The bank, the lateness and the frame of a beat are decided from the period state at the start of cycle *c*. A ``frame_start`` or a drain start in cycle *c* counts from cycle *c* + 1. A move and a late beat touch no entry and take only their own cycle, so the next head can be taken in *c* + 1.
+The bank, the lateness and the frame of a beat are decided from the frame in progress and the counters of `Reports`_ at the start of cycle *c*. A ``frame_start`` or a drain start in cycle *c* counts from cycle *c* + 1. A move and a late beat touch no entry and take only their own cycle, so the next head can be taken in *c* + 1.
 
 A beat moved in cycle *m* is due from cycle *f* + 1, where *f* is the cycle of the first ``frame_start`` in *m* or later. In a cycle *c* in which the next-frame queue holds a due beat, its oldest beat is taken instead of the head of the input queue when no synchronization beat was placed in *c* - 1 or *c* - 2, and it is placed or counted late by the rows of a synchronization beat above. No beat is moved while a due beat waits, so the queue never holds due beats and beats that are not due at once. Beats of the next-frame queue never go to the closed bank, so they do not affect a drain except through the cycles in which they are taken.
 
@@ -625,7 +631,7 @@ The job gate is held open for 20 cycles after the last job, which covers the two
 Verification
 ------------
 
-The designer smoke benches drive the units from behavioural code written from this page. Run them with ``scripts/run_tests.sh smoke/tmon smoke/rpt``. The checkers ``bmcd_tmon_checker`` and ``bmcd_rpt_checker`` are bound in both. They assert that a miss is lost exactly when it finds the miss queue full as `Measurement stream`_ states, lane 0 first, that ``stat_lost`` of ``bmcd_tmon`` counts it from cycle ``m + 2``, and that the queue releases its misses in order and at most one in four cycles. They assert that a report beat is lost exactly when the input queue holds 32 beats at the start of its cycle, whether or not the head is taken in that cycle, that every other beat stays in the queue until it is taken, and that ``stat_lost`` of ``bmcd_rpt`` counts a beat lost in cycle ``m`` from cycle ``m + 1`` and counts nothing else. They also assert that a record is dropped only within six cycles of ``m_report_tready`` low, and that after a cycle with ``m_report_tready`` high a new record waits exactly while the queue lacks room for it and for the drain's records in flight. The checker counts those records itself, from the list reads of the drain to the records that reach the queue. It also follows the periods from ``frame_start``, ``frame_number``, ``cfg_period_frames`` and ``plan_erasing``. It asserts that a period ends exactly when it has run its frames and the other bank has been drained, that a drain starts exactly in the cycle that `Record timing`_ gives, that a beat of the coming frame at the head is moved exactly when the next-frame queue has room and holds no due beat, that due beats are placed first and oldest first, that no beat is placed before its frame has started, that every placed synchronization beat goes to the period that has run its frame or is counted late, and that no bank is updated while it is drained. It keeps its own map of the entries that are not zero, asserts that an entry joins its list exactly when it stops being zero, and asserts that every drain leaves its bank all zero. The worst case of a re-lock is run on the monitor bench as ``unit/tmon`` ``relock_erase_all`` and on the report bench as ``smoke/rpt`` ``burst``, the offsets around the window edge as ``unit/tmon`` ``acquisition_grid``, a full miss queue as ``unit/tmon`` ``miss_queue_full``, a full report input queue as ``smoke/rpt`` ``input_queue_full`` and ``input_queue_full_take``, and the next-frame queue, the run-on and the drain after an erasure run as ``smoke/rpt`` ``coming_frame``, ``wait_past_drain``, ``run_on`` and ``erasure``.
+The designer smoke benches drive the units from behavioural code written from this page. Run them with ``scripts/run_tests.sh smoke/tmon smoke/rpt``. The checkers ``bmcd_tmon_checker`` and ``bmcd_rpt_checker`` are bound in both. They assert that a miss is lost exactly when it finds the miss queue full as `Measurement stream`_ states, lane 0 first, that ``stat_lost`` of ``bmcd_tmon`` counts it from cycle ``m + 2``, and that the queue releases its misses in order and at most one in four cycles. They assert that a report beat is lost exactly when the input queue holds 32 beats at the start of its cycle, whether or not the head is taken in that cycle, that every other beat stays in the queue until it is taken, and that ``stat_lost`` of ``bmcd_rpt`` counts a beat lost in cycle ``m`` from cycle ``m + 1`` and counts nothing else. They also assert that a record is dropped only within six cycles of ``m_report_tready`` low, and that after a cycle with ``m_report_tready`` high a new record waits exactly while the queue lacks room for it and for the drain's records in flight. The checker counts those records itself, from the list reads of the drain to the records that reach the queue. It also follows the periods from ``frame_start``, ``frame_number``, ``cfg_period_frames`` and ``plan_erasing``. It asserts that a period ends exactly when it has run its frames and the other bank has been drained, that a drain starts exactly in the cycle that `Record timing`_ gives, that a beat of the coming frame at the head is moved exactly when the next-frame queue has room and holds no due beat, that due beats are placed first and oldest first, that no beat is placed before its frame has started, that every synchronization beat is placed or counted late by its age as `Reports`_ states, with counters of its own that stop at 255, and that no bank is updated while it is drained. It keeps its own map of the entries that are not zero, asserts that an entry joins its list exactly when it stops being zero, and asserts that every drain leaves its bank all zero. The worst case of a re-lock is run on the monitor bench as ``unit/tmon`` ``relock_erase_all`` and on the report bench as ``smoke/rpt`` ``burst``, the offsets around the window edge as ``unit/tmon`` ``acquisition_grid``, a full miss queue as ``unit/tmon`` ``miss_queue_full``, a full report input queue as ``smoke/rpt`` ``input_queue_full`` and ``input_queue_full_take``, the next-frame queue, the run-on and the drain after an erasure run as ``smoke/rpt`` ``coming_frame``, ``wait_past_drain``, ``run_on`` and ``erasure``, and a period that runs on past 256 frames while re-locks hold the closed bank as ``smoke/rpt`` ``long_run_on`` and ``long_run_on_pulsed``.
 
 .. list-table::
    :header-rows: 1
@@ -687,6 +693,9 @@ The designer smoke benches drive the units from behavioural code written from th
    * - ``smoke/rpt/erasure``
      - Periods of one frame of 40,000 cycles. An erasure run of 14,500 cycles after a frame start carries 72 misses of the closed period, and a run of 100 cycles 1,000 cycles into a later frame is followed by a beat of the closed period 8,792 cycles after that frame start
      - 95 of 95 reports bit exact, no report before its drain may start, no beat late
+   * - ``smoke/rpt/long_run_on``, ``long_run_on_pulsed``
+     - Periods of one frame of 12,160 cycles. From frame 3 on, 300 frame starts come 600 cycles apart, with ``plan_erasing`` held high or high for 200 cycles after each, so the period of frame 2 waits for its drain and the period of frame 3 runs on. Beats of frame 2 at ages up to 254, of frames 0 and 1, of the open period at ages 0 to 100 once it has run more than 256 frames, and of frame 258, whose number is that of frame 2, each placed in the bench by the age rule
+     - 28 of 28 and 25 of 25 reports bit exact with the first frame of their own period, 300 period ends held, 9 late beats counted, the first report of each drain 8,200 cycles after the last cycle of ``plan_erasing`` high or after the closing frame start
 
 The time-out is run on the monitor bench as ``unit/tmon`` ``stopped_stream`` and ``stopped_acquisition``, where two contexts lose their streams after the opening marker, and ``paused_stream_1023`` and ``paused_stream_1024``, where a context receives a data marker and two samples of its slot after gaps of 1,000, 1,023 or 1,024, and 1,000 cycles and then closes on its last sample.
 
