@@ -1065,6 +1065,7 @@ module tb_rpt;
     int last_strobe;
     int closing;
     int expected_cycle;
+    int closed_ages[4] = '{1, 60, 150, 254};
     if (!$value$plusargs("storm_frames=%d", storm_frames)) storm_frames = 300;
     if (!$value$plusargs("storm_gap=%d", storm_gap)) storm_gap = 600;
     if (!$value$plusargs("erase_pulse=%d", erase_pulse)) erase_pulse = 0;
@@ -1124,8 +1125,12 @@ module tb_rpt;
     strobe_now();
     if (!period_opened) $fatal(1, "bench: frame %0d was meant to close period 3", frame_index);
     closing = frame_start_cycle[frame_index];
-    close_period(3);
     frame_beats(frame_index, 4);
+
+    // Send beats of period 3 after its close, from a span of more than 255 frame starts
+    foreach (closed_ages[index])
+      age_beat(index % 2 ? BMCD_CAUSE_RELOCK : 0, 3004, frame_index - closed_ages[index]);
+    close_period(3);
     wait_until(last_strobe + 2 * frame_cycles);
     strobe_now();
     close_period(4);
