@@ -694,8 +694,8 @@ The designer smoke benches drive the units from behavioural code written from th
      - Periods of one frame of 40,000 cycles. An erasure run of 14,500 cycles after a frame start carries 72 misses of the closed period, and a run of 100 cycles 1,000 cycles into a later frame is followed by a beat of the closed period 8,792 cycles after that frame start
      - 95 of 95 reports bit exact, no report before its drain may start, no beat late
    * - ``smoke/rpt/long_run_on``, ``long_run_on_pulsed``
-     - Periods of one frame of 12,160 cycles. From frame 3 on, 300 frame starts come 600 cycles apart, with ``plan_erasing`` held high or high for 200 cycles after each, so the period of frame 2 waits for its drain and the period of frame 3 runs on. Beats of frame 2 at ages up to 254, of frames 0 and 1, of the open period at ages 0 to 100 once it has run more than 256 frames, and of frame 258, whose number is that of frame 2, each placed in the bench by the age rule
-     - 28 of 28 and 25 of 25 reports bit exact with the first frame of their own period, 300 period ends held, 9 late beats counted, the first report of each drain 8,200 cycles after the last cycle of ``plan_erasing`` high or after the closing frame start
+     - Periods of one frame of 12,160 cycles. From frame 3 on, 300 frame starts come 600 cycles apart, with ``plan_erasing`` held high or high for 200 cycles after each, so the period of frame 2 waits for its drain and the period of frame 3 runs on. Beats of frame 2 at ages up to 254, of frames 0 and 1, of the open period at ages 0 to 100 once it has run more than 256 frames, of frame 258, whose number is that of frame 2, and of the closed period of 301 frames at ages 1 to 254 once it has closed, each placed in the bench by the age rule
+     - 29 of 29 and 26 of 26 reports bit exact with the first frame of their own period, 300 period ends held, 9 late beats counted, the first report of each drain 8,200 cycles after the last cycle of ``plan_erasing`` high or after the closing frame start
 
 The time-out is run on the monitor bench as ``unit/tmon`` ``stopped_stream`` and ``stopped_acquisition``, where two contexts lose their streams after the opening marker, and ``paused_stream_1023`` and ``paused_stream_1024``, where a context receives a data marker and two samples of its slot after gaps of 1,000, 1,023 or 1,024, and 1,000 cycles and then closes on its last sample.
 
@@ -712,6 +712,8 @@ The design relies on the following, which plan and post guarantee:
 - A lane carries at most one opening marker in any 8 cycles. Erased and abort markers can come in every cycle.
 - A slot's stream never pauses for more than 1,000 cycles while one of its bursts has a context.
 - At most two contexts hold bursts of one slot, and no sample lies in the measured regions or unique-word windows of two of them.
+
+The age rule of `Reports`_ also needs every synchronization beat to reach ``bmcd_rpt`` less than 255 frame starts after its own frame started. This holds while the erasure run stays less than 255 frames behind the frame in progress and a tick is taken at least once in any 255 frame starts. Early strobes that come faster than the erasure run of a frame for several hundred frames, or less than 32 cycles apart for 255 frames, can break it.
 
 Reset
 -----
