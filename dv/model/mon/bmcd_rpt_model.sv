@@ -136,7 +136,8 @@ class bmcd_rpt_period;
   int first_number;
   int frames;
   int frames_run;
-  int last_frame;
+  // Frame start of the epoch that opened the period, counted from 0
+  int open_start;
   // frame_start pulses that opened and closed the period, and the drain
   longint open_edge;
   longint close_edge;
@@ -145,22 +146,35 @@ class bmcd_rpt_period;
   bmcd_rpt_entry entries[int];
   int order[$];
 
-  function new(int epoch, int bank, int first_number, int frames, longint open_edge);
+  function new(int epoch, int bank, int first_number, int frames, int open_start,
+               longint open_edge);
     this.epoch = epoch;
     this.bank = bank;
     this.first_number = first_number;
     first_frame = first_number % 256;
     this.frames = frames;
+    this.open_start = open_start;
     this.open_edge = open_edge;
     frames_run = 1;
-    last_frame = -1;
     close_edge = -1;
     drain_start = -1;
     drain_end = -1;
   endfunction
 
-  function bit holds(int frame);
-    return ((frame - first_frame + 256) % 256) < frames_run;
+  // Frame starts since the period's first and last frames started, saturating at 255
+  function int since_first(int latest_start);
+    return (latest_start - open_start > 255) ? 255 : latest_start - open_start;
+  endfunction
+
+  function int since_last(int latest_start);
+    int count;
+    count = latest_start - (open_start + frames_run - 1);
+    return (count > 255) ? 255 : count;
+  endfunction
+
+  // Whether the frame of a frame start lies in the period
+  function bit holds(int start);
+    return start >= open_start && start < open_start + frames_run;
   endfunction
 endclass
 
@@ -172,6 +186,8 @@ class bmcd_rpt_event;
   bmcd_mon_meas meas;
   int number;
   int setting;
+  // Frame start that a late beat's frame is read as, -1 before the first
+  int start;
 endclass
 
 // Report unit to the cycle: input queue, periods, drains, the record queue and its output
@@ -204,8 +220,9 @@ class bmcd_rpt_model;
   longint input_taken;
   longint take_cycles[$];
 
-  // Frame in progress, -1 before the first frame_start
+  // Frame in progress and the count of frame starts before it, -1 before the first frame_start
   int frame_now;
+  int latest_start;
 
   // Erasure runs of plan by first and last active cycle, in order
   longint erasing_first[$];
@@ -244,6 +261,7 @@ class bmcd_rpt_model;
     now = 0;
     epoch = 0;
     frame_now = -1;
+    latest_start = -1;
     sync_placed = -10;
     sync_bank = 0;
     acq_taken = -10;
@@ -374,7 +392,7 @@ class bmcd_rpt_model;
     foreach (late_beats[i])
     if (late_beats[i].epoch == period.epoch && late_beats[i].meas.terminal == terminal &&
           period.holds(
-            late_beats[i].meas.frame
+            late_beats[i].start
         ))
       total++;
     return total;
@@ -392,21 +410,35 @@ class bmcd_rpt_model;
     return 0;
   endfunction
 
-  // Period of a synchronization beat's own frame at the start of a cycle, null when late. The
-  // open period has run the frames up to the one in progress, a closed one up to its last.
+  // Age of a beat's frame in frame starts, the latest started frame of that number
+  function int age(int frame);
+    return (frame_now - frame + 256) % 256;
+  endfunction
+
+  // Period of a synchronization beat's own frame at the start of a cycle, null when late. Ages
+  // are compared with counts of frame starts that saturate at 255, so a period that runs on for
+  // any number of frames takes every beat of ages 0 to 254.
   function bmcd_rpt_period find(int frame);
-    if (open != null && (frame - open.first_frame + 256) % 256 <=
-        (frame_now - open.first_frame + 256) % 256)
-      return open;
-    if (closed != null && closed.drain_start < 0 && (frame - closed.first_frame + 256) % 256 <=
-        (closed.last_frame - closed.first_frame + 256) % 256)
+    int beat_age;
+    if (frame_now < 0) return null;
+    beat_age = age(frame);
+    if (open != null && beat_age <= open.since_first(latest_start)) return open;
+    if (closed == null || closed.drain_start >= 0) return null;
+    if (beat_age >= closed.since_last(latest_start) && beat_age <= closed.since_first(latest_start))
       return closed;
     return null;
   endfunction
 
+  // Late beat, with the frame start its frame is read as
+  function void drop_late(bmcd_rpt_event item, longint c);
+    item.start = (frame_now < 0) ? -1 : latest_start - age(item.meas.frame);
+    late_beats.push_back(item);
+    late_cycles.push_back(c + 1);
+  endfunction
+
   // A beat of the frame after the one in progress, which is moved to the next-frame queue
   function bit coming(int frame);
-    return frame_now >= 0 && (frame - frame_now + 256) % 256 == 1;
+    return frame_now >= 0 && age(frame) == 255;
   endfunction
 
   // Drain start and end cycles of a period, -1 where not reached yet
@@ -442,6 +474,7 @@ class bmcd_rpt_model;
     next_due.delete();
     head_sent = 0;
     frame_now = -1;
+    latest_start = -1;
     open = null;
     closed = null;
     waiting.delete();
@@ -454,9 +487,8 @@ class bmcd_rpt_model;
   // every period opens in a drained bank
   function void frame_start(bmcd_rpt_event item);
     bmcd_rpt_period period;
-    int last_frame;
-    last_frame = frame_now;
-    frame_now  = item.number % 256;
+    frame_now = item.number % 256;
+    latest_start++;
     foreach (next_due[i]) if (next_due[i] < 0) next_due[i] = item.cycle + 1;
     if (open != null && (open.frames_run < open.frames || bank_held(1 - open.bank))) begin
       open.frames_run++;
@@ -464,7 +496,6 @@ class bmcd_rpt_model;
     end
     if (open != null) begin
       open.close_edge = item.cycle;
-      open.last_frame = last_frame;
       waiting.push_back(open);
       closed = open;
     end
@@ -475,6 +506,7 @@ class bmcd_rpt_model;
         clamp_frames(
             item.setting
         ),
+        latest_start,
         item.cycle
     );
     periods.push_back(period);
@@ -568,8 +600,7 @@ class bmcd_rpt_model;
       if (c - sync_placed > 2) begin
         period = find(next_queue[0].meas.frame);
         if (period == null) begin
-          late_beats.push_back(next_queue[0]);
-          late_cycles.push_back(c + 1);
+          drop_late(next_queue[0], c);
         end else begin
           accumulate(period, next_queue[0].meas);
           sync_placed = c;
@@ -599,8 +630,7 @@ class bmcd_rpt_model;
       end else begin
         period = find(queue[0].meas.frame);
         if (period == null) begin
-          late_beats.push_back(queue.pop_front());
-          late_cycles.push_back(c + 1);
+          drop_late(queue.pop_front(), c);
           taken(c);
         end else begin
           accumulate(period, queue.pop_front().meas);
