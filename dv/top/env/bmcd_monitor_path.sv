@@ -31,7 +31,7 @@ class bmcd_monitor_path;
   // Erasure runs of plan, first and last active cycle
   longint run_first[$];
   longint run_last[$];
-  // Outcomes per burst key, for the one-outcome rule
+  // Outcomes per burst key with the whole frame number, for the one-outcome rule
   int outcome_count[string];
   // Lane beats without a leave cycle, and beats that came after the model had passed their cycle
   int untimed_inputs;
@@ -101,6 +101,18 @@ class bmcd_monitor_path;
     end
   endfunction
 
+  // Whole frame number of a beat's 8-bit frame, read by its age from the latest frame started by
+  // the beat's cycle. Age 255 is the next frame, whose time slot 0 is issued ahead of its start.
+  function int whole_frame(int frame, longint cycle);
+    int age;
+    for (int i = schedule.frames.size() - 1; i >= 0; i--) begin
+      if (schedule.frames[i].epoch != epoch || schedule.frames[i].start > cycle) continue;
+      age = (schedule.frames[i].number - frame + 256) % 256;
+      return (age == 255) ? schedule.frames[i].number + 1 : schedule.frames[i].number - age;
+    end
+    return frame;
+  endfunction
+
   // Take every beat the model has put on the stream up to the cycle it has run to, in cycle
   // order. A result is due from its pick on, but it leaves and frees its context only in its
   // own cycle.
@@ -109,6 +121,7 @@ class bmcd_monitor_path;
     bmcd_mon_meas meas;
     bmcd_monitor_outcome outcome;
     string key;
+    int number;
     foreach (contexts.due[cycle]) if (cycle <= contexts.now) cycles.push_back(cycle);
     foreach (cycles[i]) begin
       meas = contexts.due_at(cycles[i]);
@@ -119,7 +132,8 @@ class bmcd_monitor_path;
       outcome.meas = meas;
       outcome.time_stamp = meas.beat_cycle;
       outcomes.push_back(outcome);
-      key = $sformatf("%0d:%0d/%0d/%0d", epoch, meas.frame, meas.time_slot, meas.slot);
+      number = whole_frame(meas.frame, meas.beat_cycle);
+      key = $sformatf("%0d:%0d/%0d/%0d", epoch, number, meas.time_slot, meas.slot);
       outcome_count[key] = outcome_count.exists(key) ? outcome_count[key] + 1 : 1;
     end
   endfunction
@@ -212,7 +226,7 @@ class bmcd_monitor_path;
   // Outcomes of one burst, 0 when none was made
   function int outcomes_of(int for_epoch, int frame, int time_slot, int slot);
     string key;
-    key = $sformatf("%0d:%0d/%0d/%0d", for_epoch, frame % 256, time_slot, slot);
+    key = $sformatf("%0d:%0d/%0d/%0d", for_epoch, frame, time_slot, slot);
     return outcome_count.exists(key) ? outcome_count[key] : 0;
   endfunction
 

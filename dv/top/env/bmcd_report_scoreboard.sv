@@ -124,6 +124,7 @@ class bmcd_report_scoreboard;
     int terminal;
     int late;
     int late_total;
+    bit saturated;
     longint finish;
     unmet = 0;
     late_total = 0;
@@ -146,7 +147,10 @@ class bmcd_report_scoreboard;
           continue;
         end
         record = received[key];
-        if (record.count() + record.missed() != planned - late)
+        // Counts stop at 255, so a saturated report holds fewer bursts than were placed
+        saturated = record.count() == 255 || record.missed() == 255;
+        if (record.count() + record.missed() != planned - late &&
+            !(saturated && record.count() + record.missed() < planned - late))
           error($sformatf(
                 "%s holds %0d bursts, %0d planned and %0d late",
                 record.show(),
