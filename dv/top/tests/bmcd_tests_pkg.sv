@@ -35,6 +35,7 @@ package bmcd_tests_pkg;
   `include "bmcd_test_force_marker.sv"
   `include "bmcd_test_frame_length.sv"
   `include "bmcd_test_report_rules.sv"
+  `include "bmcd_test_relock_storm.sv"
 
   // Test by name
   function automatic bmcd_test create(string name, bmcd_env env);
@@ -94,6 +95,8 @@ package bmcd_tests_pkg;
     bmcd_test_report_long_run report_long_run;
     bmcd_test_report_relock_edge report_relock_edge;
     bmcd_test_report_wait_past_drain report_wait_past_drain;
+    bmcd_test_relock_storm report_relock_storm;
+    bmcd_test_relock_storm_slow report_relock_storm_slow;
     case (name)
       "full_load": begin
         full_load = new(env);
@@ -318,6 +321,14 @@ package bmcd_tests_pkg;
       "report_wait_past_drain": begin
         report_wait_past_drain = new(env);
         return report_wait_past_drain;
+      end
+      "report_relock_storm": begin
+        report_relock_storm = new(env);
+        return report_relock_storm;
+      end
+      "report_relock_storm_slow": begin
+        report_relock_storm_slow = new(env);
+        return report_relock_storm_slow;
       end
       default: $fatal(1, "tests: unknown test %s", name);
     endcase
