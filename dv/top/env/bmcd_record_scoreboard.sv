@@ -278,13 +278,29 @@ class bmcd_scoreboard;
     return lookup(record.epoch, record.frame, record.time_slot, record.slot, edge_index);
   endfunction
 
-  function bmcd_expect lookup(int epoch, int tag_frame, int t, int s, longint edge_index);
+  // The 8-bit tag repeats every 256 frames, and a burst can be held that long when re-locks keep
+  // its slot from falling silent. Of the frames with the tag that started by the edge, take the
+  // newest whose burst still lacks a record (or a model record), and the newest otherwise.
+  function bmcd_expect lookup(int epoch, int tag_frame, int t, int s, longint edge_index,
+                              bit for_model = 0);
     bmcd_frame frame;
+    bmcd_expect newest;
+    bmcd_expect item;
     string key;
-    frame = schedule.find(epoch, tag_frame, edge_index);
-    if (frame == null) return null;
-    key = key_of(epoch, frame.number, t, s);
-    return expects.exists(key) ? expects[key] : null;
+    bit first;
+    newest = null;
+    first  = 1;
+    for (int i = schedule.frames.size() - 1; i >= 0; i--) begin
+      frame = schedule.frames[i];
+      if (frame.epoch != epoch || frame.tag_frame() != tag_frame) continue;
+      if (edge_index >= 0 && frame.start > edge_index) continue;
+      key  = key_of(epoch, frame.number, t, s);
+      item = expects.exists(key) ? expects[key] : null;
+      if (first) newest = item;
+      first = 0;
+      if (item != null && (for_model ? item.model == null : item.count == 0)) return item;
+    end
+    return newest;
   endfunction
 
   // A record from the block
@@ -360,7 +376,8 @@ class bmcd_scoreboard;
   // A record from the reference chain
   function void put_model(bmcd_model_record model);
     bmcd_expect item;
-    item = lookup(model.epoch, model.record.frame, model.record.time_slot, model.record.slot, -1);
+    item =
+        lookup(model.epoch, model.record.frame, model.record.time_slot, model.record.slot, -1, 1);
     if (item == null && model.record.cause == BMCD_CAUSE_PLAN_ERROR) begin
       orphans[model.key()] = model;
       return;
