@@ -85,6 +85,7 @@ class bmcd_test_relock_storm extends bmcd_test_report_base;
   // Synchronization bursts of a terminal planned in frames first to last, by whole frame number
   function int planned_between(int terminal, int first, int last);
     bmcd_frame frame;
+    bit [31:0] word;
     int count;
     count = 0;
     foreach (env.schedule.frames[i]) begin
@@ -92,13 +93,11 @@ class bmcd_test_relock_storm extends bmcd_test_report_base;
       if (frame.epoch != env.monitor_path.epoch || frame.number < first || frame.number > last)
         continue;
       for (int t = 0; t < frame.plan.n_ts; t++)
-      for (int s = 0; s < BMCD_SLOTS; s++)
-      if (bmcd_entry::kind(
-              frame.plan.entry[t][s]
-          ) == BMCD_TYPE_SYNC && bmcd_entry::terminal(
-              frame.plan.entry[t][s]
-          ) == terminal)
-        count++;
+      for (int s = 0; s < BMCD_SLOTS; s++) begin
+        word = frame.plan.entry[t][s];
+        if (bmcd_entry::kind(word) == BMCD_TYPE_SYNC && bmcd_entry::terminal(word) == terminal)
+          count++;
+      end
     end
     return count;
   endfunction
