@@ -53,8 +53,10 @@ module bmcd_monitor_checker (
 
   longint edge_count = 0;
   int period_setting = 4;
-  // Correction periods since reset, in order, so period p lies in bank p mod 2
+  // Correction periods since reset, in order, so period p lies in bank p mod 2. A period's
+  // frames are also counted by their frame starts since reset (period_start).
   int period_first[$];
+  int period_start[$];
   int period_run[$];
   int period_length[$];
   longint period_close[$];
@@ -63,8 +65,9 @@ module bmcd_monitor_checker (
   // Earliest and latest first cycle of the drain rule, moved on by plan_erasing
   longint period_ready[$];
   longint period_ready_most[$];
-  // Frame in progress, -1 before the first frame_start
+  // Frame in progress by number and by frame starts since reset, -1 before the first frame_start
   int frame_now = -1;
+  int frame_index = -1;
   // Synchronization beats on their way to the report unit. A beat of the coming frame has no
   // period until that frame starts, and waiting_from is the first such beat.
   longint beat_cycle[$];
@@ -73,10 +76,11 @@ module bmcd_monitor_checker (
   int beat_period[$];
   longint beat_unblock[$];
   int waiting_from = -1;
-  // Synchronization bursts by frame and terminal, acquisition bursts by burst key
-  int sync_planned[int];
+  // Synchronization bursts by frame index and terminal, acquisition bursts by burst key
+  int sync_planned[longint];
   longint acq_pending[int];
   int reported[string];
+  bit saturated[string];
   longint sync_bursts = 0;
   longint acq_bursts = 0;
   longint sync_beats = 0;
@@ -117,17 +121,30 @@ module bmcd_monitor_checker (
     return a < b ? a : b;
   endfunction
 
-  function automatic bit holds(int p, int frame);
-    return (frame - period_first[p] + 256) % 256 < period_run[p];
+  function automatic int saturate(int count);
+    return count > 255 ? 255 : count;
+  endfunction
+
+  // Frame starts back from the frame in progress to the latest frame of a number, 255 for the
+  // coming frame
+  function automatic int age_of(int frame);
+    return (frame_now - frame + 256) % 256;
+  endfunction
+
+  // Frame index that a frame number stands for
+  function automatic int index_of(int frame);
+    int age;
+    age = age_of(frame);
+    return age == 255 ? frame_index + 1 : frame_index - age;
   endfunction
 
   // Planned synchronization bursts of a terminal over the frames of a period
   function automatic int planned(int p, int terminal);
+    longint key;
     int count;
-    int key;
     count = 0;
     for (int k = 0; k < period_run[p]; k++) begin
-      key = ((period_first[p] + k) % 256) * 4096 + terminal;
+      key = longint'(period_start[p] + k) * 4096 + longint'(terminal);
       if (sync_planned.exists(key)) count += sync_planned[key];
     end
     return count;
@@ -196,12 +213,36 @@ module bmcd_monitor_checker (
     return 0;
   endfunction
 
-  // Latest period that holds a frame, -1 for none
+  // Period of a synchronization beat by the frame starts since its frame started. The open
+  // period takes ages up to its own count of frame starts and the closed period those from its
+  // count since its last frame started to its count since its first. Any other beat is late, and
+  // it is noted in the older period that ran its frame, -1 for none.
   function automatic int period_of(int frame);
+    int last;
+    int age;
+    int open_count;
+    int since_last;
+    int since_first;
+    int index;
     int p;
-    p = period_first.size() - 1;
-    while (p >= 0 && !holds(p, frame)) p--;
-    return p;
+    last = period_first.size() - 1;
+    if (last < 0 || frame_index < 0) return -1;
+    age = age_of(frame);
+
+    // Open and closed period by their saturating counts
+    open_count = saturate(frame_index - period_start[last]);
+    if (age <= open_count) return last;
+    if (last >= 1) begin
+      since_last  = saturate(frame_index - period_start[last] + 1);
+      since_first = saturate(frame_index - period_start[last-1]);
+      if (age >= since_last && age <= since_first) return last - 1;
+    end
+
+    // Find the older period of a late beat
+    index = frame_index - age;
+    p = last - 2;
+    while (p >= 0 && period_start[p] > index) p--;
+    return (p >= 0 && index < period_start[p] + period_run[p]) ? p : -1;
   endfunction
 
   // Note a beat in its period's count of terminals
@@ -233,26 +274,31 @@ module bmcd_monitor_checker (
       acq_checked++;
       return;
     end
+    // Take the latest closed period of that first frame whose drain can have started
     index = -1;
     for (int i = period_first.size() - 1; i >= 0 && index < 0; i--)
-    if (period_close[i] >= 0 && period_first[i] == frame) index = i;
+    if (period_close[i] >= 0 && period_ready[i] <= edge_count && period_first[i] == frame)
+      index = i;
     if (index < 0) begin
       $error("monitor checker: timing report for frame %0d, no closed period starts there", frame);
       return;
     end
     name = $sformatf("%0d/%0d", index, terminal);
     if (reported.exists(name)) $error("monitor checker: second timing report %s", name);
-    reported[name] = int'(beat0[39:32]) + int'(beat0[47:40]);
+    reported[name]  = int'(beat0[39:32]) + int'(beat0[47:40]);
+    saturated[name] = beat0[39:32] == 8'hFF || beat0[47:40] == 8'hFF;
     timing_checked++;
   endfunction
 
   always @(posedge clk) begin
+    longint frame_key;
     int key;
     int last;
     int p;
     if (!rst_n) begin
       period_setting = 4;
       period_first.delete();
+      period_start.delete();
       period_run.delete();
       period_length.delete();
       period_close.delete();
@@ -260,7 +306,8 @@ module bmcd_monitor_checker (
       period_terminal_seen.delete();
       period_ready.delete();
       period_ready_most.delete();
-      frame_now = -1;
+      frame_now   = -1;
+      frame_index = -1;
       beat_cycle.delete();
       beat_terminal.delete();
       beat_frame.delete();
@@ -272,6 +319,7 @@ module bmcd_monitor_checker (
       sync_planned.delete();
       acq_pending.delete();
       reported.delete();
+      saturated.delete();
       sync_bursts = 0;
       acq_bursts  = 0;
       sync_beats  = 0;
@@ -287,6 +335,7 @@ module bmcd_monitor_checker (
       if (frame_start) begin
         last = period_first.size() - 1;
         frame_now = int'(frame_number);
+        frame_index++;
         if (last >= 0 && (period_run[last] < period_length[last] || runs_on(last, edge_count)))
           period_run[last]++;
         else begin
@@ -296,6 +345,7 @@ module bmcd_monitor_checker (
             period_ready_most[last] = edge_count + DRAIN_READY;
           end
           period_first.push_back(int'(frame_number));
+          period_start.push_back(frame_index);
           period_run.push_back(1);
           period_length.push_back(clamp_frames(period_setting));
           period_close.push_back(-1);
@@ -326,8 +376,8 @@ module bmcd_monitor_checker (
 
       // Planned monitor bursts as plan issues them
       if (desc_valid && desc_type == BMCD_TYPE_SYNC) begin
-        key = int'(desc_frame) * 4096 + int'(desc_terminal);
-        sync_planned[key] = sync_planned.exists(key) ? sync_planned[key] + 1 : 1;
+        frame_key = longint'(index_of(int'(desc_frame))) * 4096 + longint'(desc_terminal);
+        sync_planned[frame_key] = sync_planned.exists(frame_key) ? sync_planned[frame_key] + 1 : 1;
         sync_bursts++;
       end
       if (desc_valid && desc_type == BMCD_TYPE_ACQ) begin
@@ -358,7 +408,7 @@ module bmcd_monitor_checker (
       // Note synchronization beats by period. A beat of the coming frame gets its period when
       // that frame starts.
       if (meas_valid && meas_type == BMCD_TYPE_SYNC) begin
-        if (frame_now >= 0 && (int'(meas_frame) - frame_now + 256) % 256 == 1) begin
+        if (frame_now >= 0 && age_of(int'(meas_frame)) == 255) begin
           p = -2;
           if (waiting_from < 0) waiting_from = beat_cycle.size();
         end else begin
@@ -432,9 +482,11 @@ module bmcd_monitor_checker (
         undecided_bursts = undecided_of.exists(name) ? undecided_of[name] : 0;
         most = bursts - late_bursts;
         least = most - undecided_bursts;
+        // A count stopped at 255 hides further bursts, so such a report is held to the upper
+        // bound only
         if (!reported.exists(name)) begin
           if (least > 0) due++;
-        end else if (reported[name] < least || reported[name] > most)
+        end else if ((reported[name] < least && !saturated[name]) || reported[name] > most)
           $error(
               "monitor checker: terminal %0d reports %0d bursts of the period of frame %0d, %0d planned, %0d late, %0d undecided",
               terminal,
