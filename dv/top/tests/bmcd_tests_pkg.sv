@@ -35,6 +35,7 @@ package bmcd_tests_pkg;
   `include "bmcd_test_force_marker.sv"
   `include "bmcd_test_frame_length.sv"
   `include "bmcd_test_report_rules.sv"
+  `include "bmcd_test_storm_lag.sv"
 
   // Test by name
   function automatic bmcd_test create(string name, bmcd_env env);
@@ -94,6 +95,7 @@ package bmcd_tests_pkg;
     bmcd_test_report_long_run report_long_run;
     bmcd_test_report_relock_edge report_relock_edge;
     bmcd_test_report_wait_past_drain report_wait_past_drain;
+    bmcd_test_storm_lag relock_storm_lag;
     case (name)
       "full_load": begin
         full_load = new(env);
@@ -318,6 +320,10 @@ package bmcd_tests_pkg;
       "report_wait_past_drain": begin
         report_wait_past_drain = new(env);
         return report_wait_past_drain;
+      end
+      "relock_storm_lag": begin
+        relock_storm_lag = new(env);
+        return relock_storm_lag;
       end
       default: $fatal(1, "tests: unknown test %s", name);
     endcase
