@@ -13,6 +13,8 @@ class bmcd_test_storm_lag extends bmcd_test_report_base;
   int strobes;
   int sample_every;
   int planned_entries;
+  int issued_before_cut;
+  int least_lag;
   int max_lag;
   int passed_128;
   int passed_256;
@@ -23,6 +25,7 @@ class bmcd_test_storm_lag extends bmcd_test_report_base;
     if (!$value$plusargs("spacing=%d", spacing)) spacing = 600;
     if (!$value$plusargs("strobes=%d", strobes)) strobes = 360;
     if (!$value$plusargs("sample_every=%d", sample_every)) sample_every = 1000;
+    if (!$value$plusargs("least_lag=%d", least_lag)) least_lag = 257;
     max_lag = 0;
     passed_128 = -1;
     passed_256 = -1;
@@ -42,15 +45,15 @@ class bmcd_test_storm_lag extends bmcd_test_report_base;
     return accepted(plan, "storm lag");
   endfunction
 
-  // Frames the run lags behind the frame in progress, to within one, from the erasures that plan
-  // has issued. The run erases the first cut frame from its first time slot not yet issued on,
-  // then every later frame whole.
+  // Frames the run lags behind the frame in progress, from the erasures that plan has issued. The
+  // run erases the first cut frame from its first time slot not yet issued on, then every later
+  // frame whole.
   task sample_lag();
     int erasures;
     int erased_frame;
     int lag;
     env.regs.read_counter(REG_CNT_RELOCK_ERASURES, erasures);
-    erased_frame = FIRST_CUT + (erasures + PER_TIME_SLOT) / planned_entries;
+    erased_frame = FIRST_CUT + (erasures + issued_before_cut) / planned_entries;
     lag = env.schedule.current.number - erased_frame;
     lag_values.push_back(lag);
     if (lag > max_lag) max_lag = lag;
@@ -129,6 +132,13 @@ class bmcd_test_storm_lag extends bmcd_test_report_base;
     for (int t = 0; t < plan.n_ts; t++)
       for (int s = 0; s < BMCD_SLOTS; s++)
         if (bmcd_entry::kind(plan.entry[t][s]) != BMCD_TYPE_EMPTY) planned_entries++;
+
+    // Count the entries that the first cut frame issues before its cut, time slot 0 ahead of the
+    // frame and each later time slot whose issue has ended by then
+    issued_before_cut = PER_TIME_SLOT;
+    for (int t = 1; t < plan.n_ts; t++)
+      if (((t - 1) * plan.l_ts + ISSUE_OFFSET) * BMCD_UNIT_CYCLES + 2 * BMCD_SLOTS < spacing)
+        issued_before_cut += PER_TIME_SLOT;
     $display(
         "INFO %s, %0d planned entries, run pace %0d cycles a frame, %0d strobes %0d cycles apart from frame %0d",
         plan.describe(), planned_entries, PLAN_TIME_SLOTS * BMCD_SLOTS + 7 * planned_entries,
@@ -190,7 +200,8 @@ class bmcd_test_storm_lag extends bmcd_test_report_base;
     end
     $display("MEASURE %s_lag most %0d frames, past 128 in frame %0d, past 256 in frame %0d", name,
              max_lag, passed_128, passed_256);
-    if (max_lag <= 256) fail($sformatf("the run lagged at most %0d frames, not past 256", max_lag));
+    if (max_lag < least_lag)
+      fail($sformatf("the run lagged at most %0d frames, not %0d", max_lag, least_lag));
 
     // Let the period of the storm close and drain, then the next one
     next_frame();
@@ -210,7 +221,14 @@ class bmcd_test_storm_lag extends bmcd_test_report_base;
            "%0d erasure descriptors, the model's run erased %0d", erasures, env.chain.run_erasures
            ));
 
-    // Count late beats
+    // Count late and lost beats
+    if (env.report_scoreboard.model.lost_cycles.size() > 0)
+      $display(
+          "MEASURE %s_lost model %0d beats from edge %0d",
+          name,
+          env.report_scoreboard.model.lost_cycles.size(),
+          env.report_scoreboard.model.lost_cycles[0]
+      );
     late = env.report_scoreboard.model.late_cycles.size();
     env.regs.read_counter(REG_RPT_LATE, value);
     $display("MEASURE %s_late model %0d RPT_LATE %0d", name, late, value);
