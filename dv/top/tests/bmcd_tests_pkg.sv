@@ -36,6 +36,7 @@ package bmcd_tests_pkg;
   `include "bmcd_test_frame_length.sv"
   `include "bmcd_test_report_rules.sv"
   `include "bmcd_test_relock_storm.sv"
+  `include "bmcd_test_storm_lag.sv"
 
   // Test by name
   function automatic bmcd_test create(string name, bmcd_env env);
@@ -97,6 +98,7 @@ package bmcd_tests_pkg;
     bmcd_test_report_wait_past_drain report_wait_past_drain;
     bmcd_test_relock_storm report_relock_storm;
     bmcd_test_relock_storm_slow report_relock_storm_slow;
+    bmcd_test_storm_lag relock_storm_lag;
     case (name)
       "full_load": begin
         full_load = new(env);
@@ -329,6 +331,10 @@ package bmcd_tests_pkg;
       "report_relock_storm_slow": begin
         report_relock_storm_slow = new(env);
         return report_relock_storm_slow;
+      end
+      "relock_storm_lag": begin
+        relock_storm_lag = new(env);
+        return relock_storm_lag;
       end
       default: $fatal(1, "tests: unknown test %s", name);
     endcase
