@@ -93,13 +93,27 @@ module bmcd_top_checker
       if (!in_record) begin
         epoch = bmcd_top_expect::epoch();
 
-        // Key by the newest frame of the tag, because the 8-bit tag repeats every 256 frames
+        // Key by the newest frame of the tag whose burst has no record yet. The 8-bit tag repeats
+        // every 256 frames, and re-locks can hold a burst's record back that long.
         number = int'(m_soft_tdata[31:24]);
-        if (bmcd_top_expect::schedule != null) begin
-          frame = bmcd_top_expect::schedule.find(epoch, number, edge_count + 1);
-          if (frame != null) number = frame.number;
-        end
         key = $sformatf("%0d:%0d/%0d/%0d", epoch, number, m_soft_tdata[23:19], m_soft_tdata[5:0]);
+        if (bmcd_top_expect::schedule != null) begin
+          bit first = 1;
+          for (int i = bmcd_top_expect::schedule.frames.size() - 1; i >= 0; i--) begin
+            string candidate;
+            frame = bmcd_top_expect::schedule.frames[i];
+            if (frame.epoch != epoch || frame.tag_frame() != number) continue;
+            if (frame.start > edge_count + 1) continue;
+            candidate = $sformatf("%0d:%0d/%0d/%0d", epoch, frame.number, m_soft_tdata[23:19],
+                                  m_soft_tdata[5:0]);
+            if (first) key = candidate;
+            first = 0;
+            if (!records_of.exists(candidate)) begin
+              key = candidate;
+              break;
+            end
+          end
+        end
         planned = bmcd_top_expect::planned(epoch, int'(m_soft_tdata[31:24]),
                                            int'(m_soft_tdata[23:19]), int'(m_soft_tdata[5:0]),
                                            edge_count + 1);
