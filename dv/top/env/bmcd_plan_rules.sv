@@ -148,12 +148,17 @@ endclass
 class bmcd_check_result;
   int causes;
   int first_entry;
+  // Cause of the first entry at fault, and whether a pair across the frame edge named it
+  int first_cause;
+  bit first_edge;
   // Rate guards between the two readings of the guard rule
   bit doubtful;
 
   function new();
     causes = 0;
     first_entry = -1;
+    first_cause = -1;
+    first_edge = 0;
     doubtful = 0;
   endfunction
 
@@ -174,13 +179,19 @@ class bmcd_plan_checker;
     int kind;
   } burst_span_t;
 
-  static function void fault(bmcd_check_result result, int cause, int address);
+  static function void fault(bmcd_check_result result, int cause, int address, bit across_edge = 0);
     result.causes |= 1 << cause;
+    // A monitor overload belongs to a time slot and names no entry
+    if (cause == CAUSE_MONITOR) return;
+
     // The checker reads slot by slot, so the first fault is the first in that order
     if (result.first_entry < 0 ||
         read_order(address / 64, address % 64) < read_order(result.first_entry / 64,
-                                                            result.first_entry % 64))
+                                                            result.first_entry % 64)) begin
       result.first_entry = address;
+      result.first_cause = cause;
+      result.first_edge = across_edge;
+    end
   endfunction
 
   // Entry address in checker read order, slot by slot
@@ -211,6 +222,7 @@ class bmcd_plan_checker;
     for (int t = 0; t < plan.n_ts; t++) begin
       e = plan.entry[t][s];
       if (bmcd_entry::kind(e) == BMCD_TYPE_EMPTY || plan.broken[t][s]) continue;
+      if (malformed(plan, t, s)) continue;
       span.time_slot = t;
       span.start = t * plan.slot_ticks();
       span.rate = bmcd_entry::rate(e);
@@ -382,7 +394,9 @@ class bmcd_plan_checker;
     if (active_count[active_last] - active_wrap_back + first_all > MONITOR_CONTEXTS)
       fault(result, CAUSE_MONITOR, 64 * last);
 
-    // Rate guard inside the plan, across its own wrap and after the active plan
+    // Rate guard inside the plan, across its own wrap and after the active plan. A pair across
+    // the frame edge is placed at the slot's entry in the last time slot, where the checker ends
+    // the slot.
     for (int s = 0; s < BMCD_SLOTS; s++) begin
       spans(shadow, s, list);
       if (list.size() == 0) continue;
@@ -395,15 +409,21 @@ class bmcd_plan_checker;
       previous = list[list.size()-1];
       gap = shadow.frame_ticks() - previous.stop + list[0].start;
       verdict = guard_verdict(previous, list[0], gap);
-      if (verdict == 1) fault(result, guard_cause(previous, list[0]), 64 * list[0].time_slot + s);
+      if (verdict == 1) fault(result, guard_cause(previous, list[0]), 64 * last + s, 1);
       if (verdict == 2) result.doubtful = 1;
       spans(active, s, old_list);
       if (old_list.size() == 0) continue;
       previous = old_list[old_list.size()-1];
       gap = active.frame_ticks() - previous.stop + list[0].start;
       verdict = guard_verdict(previous, list[0], gap);
-      if (verdict == 1) fault(result, guard_cause(previous, list[0]), 64 * list[0].time_slot + s);
+      if (verdict == 1) fault(result, guard_cause(previous, list[0]), 64 * last + s, 1);
       if (verdict == 2) result.doubtful = 1;
+    end
+
+    // A monitor overload alone names entry 0
+    if (!result.passed() && result.first_entry < 0) begin
+      result.first_entry = 0;
+      result.first_cause = CAUSE_MONITOR;
     end
     return result;
   endfunction
