@@ -129,6 +129,9 @@ class bmcd_env;
   longint bursts_sent;
   longint boundary_bursts;
   longint crossing_bursts;
+  // PLAN_STATUS at the end of the last check, and the reject entries compared with the model
+  bit [31:0] verdict_status;
+  int entries_compared;
 
   function new(virtual bmcd_top_if vif, int lag, int half_window, int llr_scale,
                int esn0_threshold, int sat_threshold);
@@ -171,6 +174,8 @@ class bmcd_env;
     bursts_sent = 0;
     boundary_bursts = 0;
     crossing_bursts = 0;
+    verdict_status = '0;
+    entries_compared = 0;
     forced_words = '{0, 0, 0, 0};
     forced_any = 0;
     if (!$value$plusargs("poll_counters=%d", poll_counters)) poll_counters = 0;
@@ -548,12 +553,16 @@ class bmcd_env;
                  status[12:8], result.causes[4:0]);
         errors++;
       end
-      if (result.causes == (1 << CAUSE_MALFORMED) && int'(status[26:16]) != result.first_entry) begin
-        $display("ERROR: plan %0d first faulty entry %0d, model gives %0d", plan.generation,
-                 status[26:16], result.first_entry);
-        errors++;
+      if (!result.doubtful) begin
+        entries_compared++;
+        if (int'(status[26:16]) != result.first_entry) begin
+          $display("ERROR: plan %0d causes %05b REJECT_ENTRY %0d, model gives %0d", plan.generation,
+                   status[12:8], status[26:16], result.first_entry);
+          errors++;
+        end
       end
     end
+    verdict_status = status;
   endtask
 
   // Read PLAN_STATUS after the cutoff and settle the commit decision
