@@ -35,6 +35,7 @@ package bmcd_tests_pkg;
   `include "bmcd_test_force_marker.sv"
   `include "bmcd_test_frame_length.sv"
   `include "bmcd_test_report_rules.sv"
+  `include "bmcd_test_reject_entry.sv"
 
   // Test by name
   function automatic bmcd_test create(string name, bmcd_env env);
@@ -94,6 +95,8 @@ package bmcd_tests_pkg;
     bmcd_test_report_long_run report_long_run;
     bmcd_test_report_relock_edge report_relock_edge;
     bmcd_test_report_wait_past_drain report_wait_past_drain;
+    bmcd_test_reject_entry_edge reject_entry_edge;
+    bmcd_test_reject_entry_random reject_entry_random;
     case (name)
       "full_load": begin
         full_load = new(env);
@@ -318,6 +321,14 @@ package bmcd_tests_pkg;
       "report_wait_past_drain": begin
         report_wait_past_drain = new(env);
         return report_wait_past_drain;
+      end
+      "reject_entry_edge": begin
+        reject_entry_edge = new(env);
+        return reject_entry_edge;
+      end
+      "reject_entry_random": begin
+        reject_entry_random = new(env);
+        return reject_entry_random;
       end
       default: $fatal(1, "tests: unknown test %s", name);
     endcase
