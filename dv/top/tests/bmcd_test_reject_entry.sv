@@ -22,13 +22,15 @@ class bmcd_reject_entry_test extends bmcd_test;
     super.new(env, name);
   endfunction
 
-  // Write the shadow, and make sure an entry written with an error is written again later
+  // Write the shadow. The image keeps no error flag, so an entry written with an error is marked
+  // as differing from every plan, and the next write of the shadow replaces it.
   task write_plan(bmcd_plan_bank plan);
     write_shadow(plan);
     foreach (plan.broken[t, s]) if (plan.broken[t][s]) shadow_image.entry[t][s] = ~plan.entry[t][s];
   endtask
 
-  // Wait past the cutoff when a commit could still be checked there
+  // Wait past the cutoff when a commit could still be under check there, because the schedule
+  // model cannot tell whether a passing commit is taken in that window
   task clear_of_cutoff(bmcd_plan_bank plan);
     longint cutoff;
     if (env.schedule.current == null) return;
@@ -237,10 +239,10 @@ class bmcd_test_reject_entry_random extends bmcd_reject_entry_test;
         end
       end
       FAULT_GUARD: begin
-        t = $urandom % (plan.n_ts - 1);
+        t = (plan.n_ts > 1) ? $urandom % (plan.n_ts - 1) : 0;
         rate = slot_rate(plan, s);
         plan.entry[t][s] = data(plan, rate, plan.data_capacity(rate));
-        plan.entry[t+1][s] = data(plan, other_rate(rate), 4);
+        plan.entry[(t+1)%plan.n_ts][s] = data(plan, other_rate(rate), 4);
       end
       FAULT_GUARD_WRAP: begin
         rate = slot_rate(plan, s);
@@ -299,7 +301,7 @@ class bmcd_test_reject_entry_random extends bmcd_reject_entry_test;
 
   // Next base plan, at the rates of the active plan
   function bmcd_plan_bank next_base(bmcd_plan_bank active);
-    return env.generator.valid_plan(active, 2 + $urandom % 2, l_ts, 30, 0, 1, 0);
+    return env.generator.valid_plan(active, 1 + $urandom % 3, l_ts, 30, 0, 1, 0);
   endfunction
 
   function void tally(bmcd_check_result result);
