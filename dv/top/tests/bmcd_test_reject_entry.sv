@@ -299,9 +299,9 @@ class bmcd_test_reject_entry_random extends bmcd_reject_entry_test;
     return null;
   endfunction
 
-  // Next base plan, at the rates of the active plan
-  function bmcd_plan_bank next_base(bmcd_plan_bank active);
-    return env.generator.valid_plan(active, 1 + $urandom % 3, l_ts, 30, 0, 1, 0);
+  // Base plan at the rates of the active plan, with N_TS taking 1, 2 and 3 in turn
+  function bmcd_plan_bank next_base(bmcd_plan_bank active, int number);
+    return env.generator.valid_plan(active, 1 + number % 3, l_ts, 30, 0, 1, 0);
   endfunction
 
   function void tally(bmcd_check_result result);
@@ -333,7 +333,7 @@ class bmcd_test_reject_entry_random extends bmcd_reject_entry_test;
     for (int i = 0; i < commits; i++) begin
       // A fresh base now and then, so that the active plan changes under the edge pairs
       if (i % 40 == 39) begin
-        base = next_base(env.schedule.active);
+        base = next_base(env.schedule.active, i / 40);
         plan = base;
       end else begin
         plan = faulty_plan(base, env.schedule.active);
