@@ -37,6 +37,7 @@ package bmcd_tests_pkg;
   `include "bmcd_test_report_rules.sv"
   `include "bmcd_test_relock_storm.sv"
   `include "bmcd_test_storm_lag.sv"
+  `include "bmcd_test_reject_entry.sv"
 
   // Test by name
   function automatic bmcd_test create(string name, bmcd_env env);
@@ -99,6 +100,8 @@ package bmcd_tests_pkg;
     bmcd_test_relock_storm report_relock_storm;
     bmcd_test_relock_storm_slow report_relock_storm_slow;
     bmcd_test_storm_lag relock_storm_lag;
+    bmcd_test_reject_entry_edge reject_entry_edge;
+    bmcd_test_reject_entry_random reject_entry_random;
     case (name)
       "full_load": begin
         full_load = new(env);
@@ -335,6 +338,14 @@ package bmcd_tests_pkg;
       "relock_storm_lag": begin
         relock_storm_lag = new(env);
         return relock_storm_lag;
+      end
+      "reject_entry_edge": begin
+        reject_entry_edge = new(env);
+        return reject_entry_edge;
+      end
+      "reject_entry_random": begin
+        reject_entry_random = new(env);
+        return reject_entry_random;
       end
       default: $fatal(1, "tests: unknown test %s", name);
     endcase
