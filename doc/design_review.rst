@@ -162,3 +162,13 @@ The architecture was reviewed before design work by working concrete cases throu
      - low
      - The rejection event comes from the checker's result at the edge that clears ``LOCKED``, and a joining issue point reads in the cycle it takes effect.
      - ``top_s`` ``reject_lock_cycle``, ``smoke/plan`` ``relock_join``, ``relock_after_run``
+   * - 31
+     - ``PLAN_STATUS`` ``REJECT_ENTRY`` named the next slot's time-slot-0 entry when that entry was malformed or uncorrectable and the slot before had a rate-guard or gap pair fault across the frame edge, because both faults were flagged in one cycle and the entry fault took the location.
+     - low
+     - The slot's frame-edge fault takes the location first. It is flagged in the cycle after the slot's last entry, so any entry judged with it comes later in reading order (plan description, Commit and cutoff).
+     - ``smoke/plan`` and ``smoke/plan/build_a`` ``reject_entry_edge``, ``reject_entry_random``, ``top_s`` and ``top_a`` ``reject_entry_edge``, ``reject_entry_random``
+   * - 32
+     - A correction period that ran on for more than 256 frames, while re-locks kept an erasure run going and the closed bank waited for its drain, placed beats by an 8-bit frame span that wrapped. Beats of its early frames were counted late or placed in the closed period.
+     - high
+     - ``bmcd_rpt`` reads each beat's frame by its age from the frame in progress and places it with counts of frame starts that stop at 255 (monitor description, Reports). A period can run on for any number of frames.
+     - ``smoke/rpt`` ``long_run_on``, ``long_run_on_pulsed``, ``top_s`` and ``top_a`` ``report_relock_storm``, ``report_relock_storm_slow``

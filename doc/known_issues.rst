@@ -24,7 +24,15 @@ Targets not yet measured or not met
 Failing tests
 -------------
 
-No test fails as listed.
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Failure
+   * - ``top_s`` ``known_relock_storm_lag``
+     - ``bmcd_plan`` ends the erasure run when it is 256 frames behind the frame in progress, and the bursts of those 256 frames get no record (Limitations below).
+   * - ``top_s`` ``known_relock_storm_lag_255``
+     - At a run lag of 255 frames the next-frame queue of ``bmcd_rpt`` fills with misses of the oldest frame, and 16,863 beats are lost, in the model as in the block (Limitations below).
 
 Limitations
 -----------
@@ -46,14 +54,12 @@ Limitations
      - They cannot be reached with a legal plan. The checker keeps the monitor windows of neighbouring time slots to eight, across the frame edge too, and a re-lock closes every context. ``unit/tmon`` ``contexts`` covers both, and ``scripts/coverage.sh`` counts them at unit level from ``dv/coverage/unit_level.txt`` when that test passes in the same run.
    * - Whether a silence token of ``bmcd_vv`` or ``bmcd_pre`` is dropped depends on the load of its lane, and a dropped token leaves its bursts to the slot's later beats. A re-lock abort can then turn a burst that waited only for its lag symbols into an erasure, and in build A a burst that had taken every pair of its span closes with its full record instead of a relock erasure.
      - The token waits for a free input cycle and is dropped by the next beat of its slot (demodulator descriptions, section Silent slots). Both outcomes need a slot that a force or a re-lock has cut off, and the first also needs the re-lock's abort marker to arrive while the token waits. The model follows both to the cycle. ``top_s`` and ``top_a`` ``silence_abort`` make the first case. In ``top_s`` 142 silence tokens are dropped and 166 of the 256 stopped bursts lose their full record to the abort, in ``top_a`` 126 tokens are dropped, and every record is as the model gives it. No test sets out to make the second case.
-   * - ``bmcd_monitor_checker`` bounds the start of the drain of a bank that took beats by its ready cycle plus 100 cycles and its end by an allowance of 2,000 cycles, and it leaves a synchronization beat undecided where its lateness falls between those bounds.
-     - The checker works from the ports of ``bmcd_top`` without a cycle model of ``bmcd_rpt`` (verification description, section Monitor and report model). The report scoreboard judges every beat to the cycle against the report model and ``RPT_LATE``.
-   * - If re-locks come faster than each erasure run ends, the closed bank of ``bmcd_rpt`` is never drained and the open period runs on. After 256 frames the 8-bit frame span of the period wraps, and beats could be placed in the wrong period.
-     - Found by reading ``bmcd_rpt`` and not shown by a test. It needs a strobe fault in every frame for 256 frames, and every burst of those frames is erased.
+   * - ``bmcd_monitor_checker`` bounds the start of the drain of a bank that took beats by its ready cycle plus 100 cycles and its end by an allowance of 2,000 cycles, and it leaves a synchronization beat undecided where its lateness falls between those bounds. A ``frame_start`` that falls inside the allowance, when the period before it has run its frames, raises the error "cannot tell whether the period runs on", although the input is legal.
+     - The checker works from the ports of ``bmcd_top`` without a cycle model of ``bmcd_rpt`` (verification description, section Monitor and report model). The report scoreboard judges every beat to the cycle against the report model and ``RPT_LATE``. Tests keep their frame starts out of that allowance.
+   * - Early strobes that come faster than the erasure run of a frame make the run fall behind the frame in progress without bound, and every place that reads a frame by its 8-bit number then fails once the run is 255 or 256 frames behind. At a lag of 256 frames ``bmcd_plan`` ends the run, because it compares 8-bit frame numbers with its stop point, so the entries of 256 frames get no record. At a lag of exactly 255 frames the misses of the oldest frame read as the coming frame in ``bmcd_rpt``, fill the next-frame queue and hold the input queue until the next frame start, so beats are lost. A beat of a closed period that reaches ``bmcd_rpt`` 255 or more frame starts after its frame started goes to the open period. Strobes less than 32 cycles apart take no tick, so post's flush of a pending burst waits for the end of such a storm and can arrive that late. In build A a soft record can then leave more than 256 frames after its frame, so its 8-bit frame tag is ambiguous to the decoder.
+     - ``top_s`` ``known_relock_storm_lag`` (``N_TS`` 32, four synchronization bursts per time slot, 360 strobes 600 cycles apart, run 287 frames behind) ends the run after 13,372 of the 46,640 erasures that the model makes. ``known_relock_storm_lag_255`` (319 strobes, run exactly 255 frames behind) loses 16,863 beats in the block and in the model alike. At a lag of 232 frames (290 strobes) every check passes. The closed-period case was found by reading, with the arrival age of such a beat (271 frame starts, strobes 20 cycles apart) shown by a probe outside the project. No frame number of fixed width can follow a backlog without bound, so the specification needs a bound first, for example a least spacing of strobes that re-lock, or a run that skips whole frames beyond a set lag and counts them.
    * - ``bmcd_plan`` keeps the lengths of four frames (``frame_lengths``, by frame number modulo 4). Re-locks that follow each other within four frames while the frame length changes would give a frame the length of another.
      - Every burst of a frame cut by a re-lock is erased, so no record uses the aliased length. Not shown by a test.
-   * - ``PLAN_STATUS`` ``REJECT_ENTRY`` can name the next slot's time-slot-0 entry instead of the first entry at fault, when that entry is malformed or uncorrectable and the previous slot's rate-guard pair across the frame edge is the first fault.
-     - Found by reading ``bmcd_plan_check``, in which an entry fault and a frame-edge pair fault of the previous slot are flagged in the same cycle and the entry fault wins. The reject cause is right. Not shown by a test.
    * - The figure of use case 4 (40.5%, ``make power``) is for build S, summed by hand over runs of different commits: ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr`` and ``bmcd_rpt`` on the final RTL, the other units on commits ``40d1b44`` and ``aa6c0f0``. ``bmcd_post``, ``bmcd_tmon`` and ``bmcd_vv`` changed in this release and were not measured again.
      - ``make power`` sums one build folder, and the bench builds of the three largest units take 30 minutes to over 2 hours each, so one session runs only part of them. This release ran ``POWER_BUILD=a`` (``bmcd_pre`` alone) and the group of ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr`` and ``bmcd_rpt``. The changes of this release add a next-frame queue of 603 flops to ``bmcd_rpt``, a table of four frame lengths to ``bmcd_plan`` and the erase-block logic to ``bmcd_post`` (implementation notes, Power of this release).
 

@@ -109,13 +109,13 @@ The monitor model is the one of the monitor bench (see `Monitor bench`_). It run
 
 The monitor path passes each lane beat to the monitor model in the order of its cycle on the lane output, which the lane schedule of the post model gives, lane 0 first within a cycle. ``frame_relock`` in cycle ``R`` goes in after every beat up to ``R - 1``, and the model closes the contexts by the re-lock rules of the monitor description, so a burst whose closing sample leaves in ``R - 2`` keeps its outcome and one whose closing sample leaves in ``R - 1`` is missed with cause relock. A context that sees no beat of its slot for 1,024 cycles is closed with cause relock, as in the block. A lane beat that reaches the path after the model has run past its cycle is an error. Each outcome carries the cycle of its beat, which the counter checks above use. A synchronization beat is late or in time by the period state in the cycle in which the report model takes it.
 
-The report model follows the period and drain rules of the record timing. At a ``frame_start`` that would end the open period, the period runs on while the other bank still holds a period whose drain ends in that cycle or later. A closed bank is ready for its drain from the 8,193rd cycle after the later of its closing ``frame_start`` and the last cycle of an erasure run of the plan model before the drain starts. A synchronization beat of the frame after the frame in progress is moved from the head of the input queue to the next-frame queue in one cycle, and the queued beats are placed ahead of the input queue, oldest first, from the cycle after the next ``frame_start``. No beat waits for a drain, and only a full next-frame queue holds a beat at the head of the input queue. The model judges the room of the queue by the beats held at the start of a beat's cycle, so a beat that arrives in the cycle in which the head is taken from a full queue is lost as well, and it gives every lost beat the cycle from which ``stat_lost`` counts it. Each period keeps the start and end cycles of its drain as the model ran it, so they include the delays of beats, acquisition records and the hold rule. ``drain_edge``, ``drain_edge_ts0`` and ``drain_edge_late`` read them, and the first report beat of a period, from the report model.
+The report model follows the period and drain rules of the record timing. At a ``frame_start`` that would end the open period, the period runs on while the other bank still holds a period whose drain ends in that cycle or later. A closed bank is ready for its drain from the 8,193rd cycle after the later of its closing ``frame_start`` and the last cycle of an erasure run of the plan model before the drain starts. A synchronization beat of the frame after the frame in progress is moved from the head of the input queue to the next-frame queue in one cycle, and the queued beats are placed ahead of the input queue, oldest first, from the cycle after the next ``frame_start``. No beat waits for a drain, and only a full next-frame queue holds a beat at the head of the input queue. The model places each synchronization beat by its age in frame starts with counts that stop at 255, as the monitor description gives, so periods that run on past 256 frames are followed exactly. The model judges the room of the queue by the beats held at the start of a beat's cycle, so a beat that arrives in the cycle in which the head is taken from a full queue is lost as well, and it gives every lost beat the cycle from which ``stat_lost`` counts it. Each period keeps the start and end cycles of its drain as the model ran it, so they include the delays of beats, acquisition records and the hold rule. ``drain_edge``, ``drain_edge_ts0`` and ``drain_edge_late`` read them, and the first report beat of a period, from the report model.
 
 No top-level run reaches a marker that finds all eight contexts busy, and the cover point ``acquisition_with_monitors_busy`` stays unhit there. The plan checker counts every monitor window in each time slot it touches, its own and the one before, so the windows open at any moment belong to at most two neighbouring time slots and number at most eight (plan description, monitor demand). An early or late strobe does not change this, because ``frame_relock`` closes every open context, the erased markers of the new frame take none, and the only markers that can arrive before the closed contexts are free again belong to the time slot after the closed bursts, which the same count covers (monitor description, contexts). The behaviour is run at unit level by ``unit/tmon`` ``contexts`` and ``smoke/tmon`` ``rules``, and ``scripts/coverage.sh`` counts this point and ``sync_burst_missed_no_monitor`` as covered at unit level when ``contexts`` passes in the same coverage run (see `Coverage`_).
 
 The checker ``bmcd_monitor_checker`` is bound into ``bmcd_top`` beside ``bmcd_top_checker``. It takes the descriptors that plan issues, the frame starts with their frame numbers, ``status_erasing`` of plan, the measurement stream of ``bmcd_tmon``, ``stat_late`` of ``bmcd_rpt`` and the report port, and it follows ``RPT_PERIOD_FRAMES`` from the APB writes. It checks that a measurement beat names a monitor burst with a legal cause, that no more beats than planned bursts appear, that every timing report holds the synchronization bursts planned for its terminal in its period less the late ones, and that every acquisition burst gives exactly one record. At the end of the run an outcome still missing after 60,000 cycles (timing reports) or 120,000 cycles (acquisition records) is an error unless a report was dropped.
 
-The checker follows the periods and drains of the report description from these ports alone, without a cycle model of the input queue, the next-frame queue, the drains or the hold rule. A period that has run its frames runs on at a frame start while the other bank still holds a period that has not been drained. A closed bank is ready 8,193 cycles after its closing frame start at the earliest, and its drain starts at the latest 100 cycles after its latest ready cycle, which covers the beats taken for the bank as it becomes ready. Every cycle with ``status_erasing`` high before the earliest ready cycle moves that cycle to 8,193 cycles after the erasure cycle, and every such cycle before the latest start moves the latest ready cycle in the same way. A synchronization beat of the frame after the frame in progress gets its period at the next frame start, which then counts as its arrival, and every other synchronization beat belongs to the latest period that holds its frame. Each beat is then judged as follows:
+The checker follows the periods and drains of the report description from these ports alone, without a cycle model of the input queue, the next-frame queue, the drains or the hold rule. A period that has run its frames runs on at a frame start while the other bank still holds a period that has not been drained. A closed bank is ready 8,193 cycles after its closing frame start at the earliest, and its drain starts at the latest 100 cycles after its latest ready cycle, which covers the beats taken for the bank as it becomes ready. Every cycle with ``status_erasing`` high before the earliest ready cycle moves that cycle to 8,193 cycles after the erasure cycle, and every such cycle before the latest start moves the latest ready cycle in the same way. A synchronization beat of the frame after the frame in progress gets its period at the next frame start, which then counts as its arrival, and every other synchronization beat is placed by its age, the frame starts since its frame started, as the monitor description gives. The open period takes the ages up to its count of frame starts and the closed period those from its count since its last frame started to its count since its first, each count stopping at 255, and a beat of any other age is noted in the older period that ran its frame. Planned bursts are counted from the descriptors by the same rule, and a report with a count of 255 is held only to the upper bound of its bursts. Each beat is then judged as follows:
 
 .. list-table::
    :header-rows: 1
@@ -969,6 +969,9 @@ Test list
    * - ``smoke/pre``
      - ``relock``, ``relock_untimed``, ``relock_spaced``
      - The same with re-locks, bursts given up by time and bursts ended by silence
+   * - ``smoke/plan``, ``smoke/plan/build_a``
+     - ``reject_entry_edge``, ``reject_entry_random``
+     - ``REJECT_ENTRY`` of a frame-edge pair fault met by a fault of the next slot's time-slot-0 entry, worked out from the register description, and of 160 random plans with field, SECDED and pair faults, every rejection compared with the bench's rule model
    * - ``smoke/plan``
      - ``relock_join``, ``relock_after_run``
      - An issue point that takes effect 3 cycles after a run's last read of an empty entry, and a normal issue 4 cycles after a run's last read of a planned entry. Every read, erasure descriptor and erasure event and the fall of ``ERASING`` to the cycle of the plan description
@@ -1110,6 +1113,15 @@ Test list
    * - ``top_s``
      - ``report_relock_edge``, ``report_wait_past_drain``
      - Results of the frame before a frame cut by a re-lock counted in their own period, and results of a frame that reach ``bmcd_rpt`` behind a miss of the next frame (``N_TS`` 1), ``RPT_LATE`` 0
+   * - ``top_s``, ``top_a``
+     - ``report_relock_storm``, ``report_relock_storm_slow``
+     - ``N_TS`` 2 (``L_TS`` 19, build A 22) with one synchronization burst of each of two terminals, about 90 data bursts and no signal, ``RPT_PERIOD_FRAMES`` 1, and 270 early strobes 600 or 900 cycles apart from frame 3 on. The period of frame 2 waits for its drain until the erasure run ends and the period of frame 3 runs on through the storm. ``RPT_LATE`` 0, one miss per terminal in the report of frame 2, 255 misses (saturated) in the period that ran on, every record and report against the model
+   * - ``top_s``
+     - ``known_relock_storm_lag``, ``known_relock_storm_lag_255``
+     - Probes, listed in the known issues. ``N_TS`` 32 and ``L_TS`` 19 with four synchronization bursts in every time slot and early strobes 600 cycles apart, so that the erasure run falls 287 frames (360 strobes) or exactly 255 frames (319 strobes) behind the frame in progress
+   * - ``top_s``, ``top_a``
+     - ``reject_entry_edge``, ``reject_entry_random``
+     - ``REJECT_CAUSE`` and ``REJECT_ENTRY`` of a rate-guard pair across the frame edge together with a malformed or uncorrectable entry of the next slot's time slot 0 (``N_TS`` 2 and 3, several slots), and of random plans with 0 to 3 faults of 11 kinds (300 commits in ``top_s``, 150 in ``top_a``), against the model and the register description
    * - ``top_s``
      - ``zero_sum``
      - Eight time slots of 19 units with a 2- to 6-symbol QPSK or 8PSK burst in every slot and time slot at 0 dB and a half window of 1, so that window sums at burst edges cancel exactly. Every record against the model
@@ -1135,7 +1147,7 @@ Test list
      - ``plan_rewrite``, ``rate_edge``, ``min_slot``, ``coef_error``, ``reset_traffic``, ``bad_input``, ``silence``, ``forced_off``, ``force_relock``, ``plan_upset_corrected``, ``plan_upset_erasure``, ``plan_upset_stall``
      - As the ``top_s`` tests of the same names, with build A bursts
 
-Every ``top_s`` and ``top_a`` test also compares every soft record and every timing report with the model, and runs with the bound checkers of every unit.
+Every ``top_s`` and ``top_a`` test also compares every soft record and every timing report with the model, compares ``REJECT_CAUSE`` and ``REJECT_ENTRY`` of every rejected commit with the plan rule model, and runs with the bound checkers of every unit.
 
 Post unit bench
 ---------------
