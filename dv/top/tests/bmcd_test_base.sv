@@ -78,9 +78,9 @@ class bmcd_test;
     end
     for (int t = 0; t < PLAN_TIME_SLOTS; t++)
       for (int s = 0; s < BMCD_SLOTS; s++) begin
-        // An entry upset while its bank was active is written again whatever it holds
+        // Write an entry again after an upset of its bank or an uncorrectable write
         if (plan.entry[t][s] == shadow_image.entry[t][s] && !plan.broken[t][s] &&
-            env.shadow_upset(t, s) == 0)
+            !shadow_image.broken[t][s] && env.shadow_upset(t, s) == 0)
           continue;
         if (plan.broken[t][s]) env.apb.write(REG_ECC_INJECT, 32'h3);
         env.regs.write_plan_entry(t, s, plan.entry[t][s], rejected);
@@ -88,6 +88,7 @@ class bmcd_test;
         if (rejected) refused++;
         else begin
           shadow_image.entry[t][s] = plan.entry[t][s];
+          shadow_image.broken[t][s] = plan.broken[t][s];
           env.plan_entry_written(t, s);
         end
       end
