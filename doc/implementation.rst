@@ -94,7 +94,7 @@ The ``make power`` figures below were not rerun with this change.
 Results
 -------
 
-Synthesis of builds S and A (``make synth``, slow corner, 3,051 ps, data pins only) ran side by side on the final RTL of this release (commit ``30c31c2``), while tests and a CI run shared the machine. Cells include the macros, and area includes the macro area. Yosys took 22 minutes for build S and 24 for build A, OpenSTA one minute each, the pair 26 minutes, and the largest process peaked at 3.1 GB.
+Synthesis of builds S and A (``make synth``, slow corner, 3,051 ps, data pins only) ran side by side on the final RTL of this release (commit ``1588ddc``) with nothing else on the machine. Cells include the macros, and area includes the macro area. Yosys took 16 minutes for build S and 17 for build A, OpenSTA one minute or less, and the pair 18 minutes.
 
 .. list-table::
    :header-rows: 2
@@ -127,14 +127,14 @@ Synthesis of builds S and A (``make synth``, slow corner, 3,051 ps, data pins on
      - 0
      - +792.1
    * - ``bmcd_pfb``
-     - 202,564
-     - 28,099
+     - 205,651
+     - 28,302
      - 0
-     - +1,350.4
-     - 202,354
-     - 28,088
+     - +1,336.4
+     - 205,496
+     - 28,301
      - 0
-     - +1,350.4
+     - +1,336.4
    * - ``bmcd_fft``
      - 44,115
      - 5,662
@@ -145,79 +145,79 @@ Synthesis of builds S and A (``make synth``, slow corner, 3,051 ps, data pins on
      - 0
      - +1,047.5
    * - ``bmcd_post``
-     - 220,492
-     - 39,876
+     - 219,954
+     - 39,857
      - 104
      - +1,203.6
-     - 220,274
-     - 39,867
+     - 219,994
+     - 39,858
      - 104
-     - +1,210.7
+     - +1,205.0
    * - ``bmcd_vv`` / ``bmcd_pre``
-     - 151,924
-     - 24,417
+     - 151,824
+     - 24,445
      - 72
      - +1,156.6
-     - 207,272
-     - 31,552
+     - 207,407
+     - 31,571
      - 70
      - +631.7
    * - ``bmcd_tmon``
-     - 163,306
-     - 18,778
-     - 0
-     - +771.5
-     - 164,636
+     - 164,653
      - 18,878
      - 0
-     - +771.5
-   * - ``bmcd_soft``
-     - 65,339
-     - 64,849
-     - 32
-     - +1,302.7
-     - 65,477
-     - 64,869
-     - 32
-     - +1,350.1
-   * - ``bmcd_rpt``
-     - 33,816
-     - 57,882
-     - 16
-     - +686.7
-     - 33,816
-     - 57,882
-     - 16
-     - +686.7
-   * - ``bmcd_plan``
-     - 36,195
-     - 4,746
+     - +771.6
+     - 163,956
+     - 18,778
      - 0
-     - +1,545.4
-     - 36,663
+     - +771.6
+   * - ``bmcd_soft``
+     - 65,225
+     - 64,829
+     - 32
+     - +1,336.9
+     - 65,365
+     - 64,829
+     - 32
+     - +1,315.5
+   * - ``bmcd_rpt``
+     - 33,678
+     - 57,866
+     - 16
+     - +844.2
+     - 33,678
+     - 57,866
+     - 16
+     - +844.2
+   * - ``bmcd_plan``
+     - 36,045
+     - 4,732
+     - 0
+     - +1,545.5
+     - 36,494
      - 4,786
      - 0
-     - +1,545.4
+     - +1,545.5
    * - ``bmcd_csr``
-     - 33,281
+     - 33,250
      - 19,302
      - 5
      - +1,430.2
-     - 33,281
+     - 33,250
      - 19,302
      - 5
      - +1,430.2
    * - Block
-     - 959,256
-     - 264,782
+     - 962,619
+     - 264,964
      - 229
-     - +686.7
-     - 1,016,112
-     - 271,992
+     - +771.6
+     - 1,017,979
+     - 272,108
      - 227
      - +631.7
 
-No endpoint fails in either build, and the total negative slack is 0 in both. The worst path of build S lies inside ``bmcd_rpt``, in the averaging of its drain (``rpt/_5497_`` to ``rpt/averaging/_9064_``), and that of build A in the back end of lane 1 of ``bmcd_pre`` (``demod/lane1/back/_8885_`` to ``demod/lane1/back/_8830_``). The next-frame queue of ``bmcd_rpt`` puts a select between its head and the input queue's head in front of the frame comparisons, and the unit's slack fell from +844.6 to +686.7 ps. ``bmcd_pre`` did not change in this release, and its figure moved from +513.6 to +631.7 ps with the rest of the netlist. The window context RAM controls of ``bmcd_vv`` come from flops, as those of ``bmcd_pre`` do, which took ``bmcd_vv`` from -236.9 ps before that stage to its present slack. The figures of ``bmcd_soft`` include its record queue of 384 places in two banks, and those of ``bmcd_post`` its erase blocks and its erasure path for descriptors of slots forced off.
+No endpoint fails in either build, and the total negative slack is 0 in both. The worst path of build S lies inside ``bmcd_tmon``, from its job stage into the CORDIC (``tmon/jobs/_8476_`` to ``tmon/jobs/cordic/_17651_``), and that of build A in the back end of lane 1 of ``bmcd_pre`` (``demod/lane1/back/_8885_`` to ``demod/lane1/back/_8830_``), as before. ``bmcd_rpt`` now decides a beat's bank from its age with one subtraction and two compares against its counters of frame starts, instead of five subtractions of frame numbers, and its slack rose from +686.7 to +844.2 ps, so it no longer holds the worst path of build S. The slot fault of ``bmcd_plan_check`` taking the location first changes no path of note. The window context RAM controls of ``bmcd_vv`` come from flops, as those of ``bmcd_pre`` do, which took ``bmcd_vv`` from -236.9 ps before that stage to its present slack. The figures of ``bmcd_soft`` include its record queue of 384 places in two banks, and those of ``bmcd_post`` its erase blocks and its erasure path for descriptors of slots forced off.
 
 Layout results (``make pnr``) are given per unit. Runtime is wall time on a shared machine. The table holds the units that reached a routed result.
 

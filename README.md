@@ -58,9 +58,9 @@ Targets are the requirements' figures. Each figure names the make target and the
 | Test-plan cover points bound to the top level | every point | 30 of 32 hit at the top level; `acquisition_with_monitors_busy` and `sync_burst_missed_no_monitor` cannot be reached with a legal plan and are counted from `unit/tmon` `contexts` in the same run, with the reason in `dv/coverage/unit_level.txt`. `plan_error_on_issue` and `plan_error_erasure` are now hit through the plan upset injection | `make coverage` |
 | Formal proofs (FIFO order and loss, monitor ownership, plan swaps, soft output) | every proof closes | 6 of 6 by k-induction | `make formal` |
 | Mutants killed or proved equivalent | 30, at most two waived | 90 rows, among them one per clock gate of `bmcd_pre` (rows 81 to 89), the `issue_error` and `check_error` rules, the erasure queue at 32 entries, the drain delay of `bmcd_rpt` (row 100), the losses at the full `bmcd_rpt` input queue and `bmcd_tmon` miss queue, and a miscount of `stat_measured` caught by the exact counter reads (row 94). Each new row was killed by its test when it was added. The CI run of commit `7e856c8` killed 85 rows and proved 3 equivalent, with rows 22 and 28 surviving as waived with reasons | `make mutants` |
-| Worst setup slack at 3,051 ps, slow corner, data pins only, per unit in the whole-block runs, final RTL of this release (commit `30c31c2`) | at least 0 | build S: `bmcd_in` +792.1, `bmcd_pfb` +1,350.4, `bmcd_fft` +1,047.5, `bmcd_post` +1,203.6, `bmcd_vv` +1,156.6, `bmcd_tmon` +771.5, `bmcd_soft` +1,302.7, `bmcd_rpt` +686.7, `bmcd_plan` +1,545.4, `bmcd_csr` +1,430.2 ps. Build A: `bmcd_pre` +631.7, the other units within 48 ps of build S | `make synth` |
-| Worst setup slack of the whole block, same conditions and RTL | at least 0 | build S +686.7 ps (`bmcd_rpt` drain), build A +631.7 ps (`bmcd_pre`), no failing endpoint and total negative slack 0 in either | `make synth` |
-| Cells, area and macros of the whole block, same RTL | none set | build S 959,256 cells, 264,782 um2, 229 macros; build A 1,016,112 cells, 271,992 um2, 227 macros | `make synth` |
+| Worst setup slack at 3,051 ps, slow corner, data pins only, per unit in the whole-block runs, final RTL of this release (commit `1588ddc`) | at least 0 | build S: `bmcd_in` +792.1, `bmcd_pfb` +1,336.4, `bmcd_fft` +1,047.5, `bmcd_post` +1,203.6, `bmcd_vv` +1,156.6, `bmcd_tmon` +771.6, `bmcd_soft` +1,336.9, `bmcd_rpt` +844.2, `bmcd_plan` +1,545.5, `bmcd_csr` +1,430.2 ps. Build A: `bmcd_pre` +631.7, the other units within 22 ps of build S | `make synth` |
+| Worst setup slack of the whole block, same conditions and RTL | at least 0 | build S +771.6 ps (`bmcd_tmon` job stage into the CORDIC), build A +631.7 ps (`bmcd_pre`), no failing endpoint and total negative slack 0 in either | `make synth` |
+| Cells, area and macros of the whole block, same RTL | none set | build S 962,619 cells, 264,964 um2, 229 macros; build A 1,017,979 cells, 272,108 um2, 227 macros | `make synth` |
 | Front-end dynamic power at full load, estimate with activity on ports and clock gates only | none set alone; the architecture budgets the front end at about 27% of the block | `bmcd_in` 5.0, `bmcd_pfb` 35.1, `bmcd_fft` 36.1, together 76.2 mW, against 117.3 mW before the previous release's front-end changes, and not rerun since. OpenSTA propagates the activity of every other net, so only the relative cut is meaningful. The gate-level figures below are far lower | `make synth-frontend` |
 | Unit layout, every net routed, no DRC, no negative slack at WC and BC | every unit | not run in this release. `bmcd_in` only (previous release): 9,291 cells, setup +1,482.5 / +2,104.5 ps and hold +32.2 / +20.2 ps at WC / BC, no violation. `bmcd_csr` (unchanged in this release) reached detailed routing with 2,823 violations left after two iterations and was stopped, with no routed figure. `bmcd_plan` stopped in detailed routing in an earlier release after 2 hours 20 minutes with about 1,900 violations left. `bmcd_rpt` and `bmcd_fft` not laid out | `make pnr` |
 | Netlist from unknown state in Icarus, whole block, netlists of the `make synth` runs above | every control output known and low at the end of reset, `ID` read back | builds S and A pass (959,256 and 1,016,112 cells, 2.5 and 2.9 minutes, 10.2 and 10.8 GB) | `make gate` with `RESET_ONLY=1`, and `GATE_BUILD=a` |
