@@ -252,9 +252,9 @@ The layout of ``bmcd_csr`` (``make pnr`` with ``PNR_UNITS=bmcd_csr`` and ``NUM_C
 Gate-level simulation
 ^^^^^^^^^^^^^^^^^^^^^
 
-The reset check of ``make gate`` passed on the build S netlist of the synthesis above (``RESET_ONLY=1 make gate``, 959,256 cells, commit ``30c31c2``). Every control output was known and low at the end of reset and known in every later cycle, and ``ID`` read 0x424D4344 without PSLVERR. The Icarus compile and run took 2 minutes 32 seconds and peaked at 10.2 GB. The macro models warn at the first clock edge, before reset has reached their enables, that their contents are lost, which is expected from an unknown start. The same check passed on the build A netlist (``GATE_BUILD=a RESET_ONLY=1 make gate``, 1,016,112 cells) in 2 minutes 53 seconds at 10.8 GB.
+The reset check of ``make gate`` passed on the build S netlist of the synthesis above (``RESET_ONLY=1 make gate``, 962,619 cells, commit ``1588ddc``). Every control output was known and low at the end of reset and known in every later cycle, and ``ID`` read 0x424D4344 without PSLVERR. The Icarus compile and run took 2 minutes 0 seconds and peaked at 10.2 GB. The macro models warn at the first clock edge, before reset has reached their enables, that their contents are lost, which is expected from an unknown start. The same check passed on the build A netlist (``GATE_BUILD=a RESET_ONLY=1 make gate``, 1,017,979 cells) in 2 minutes 22 seconds at 10.9 GB.
 
-The whole netlist has never been simulated in one traffic run. Verilator parses every module of the files it is given, so a build of the 112 MB netlist takes more than 6 GB before it elaborates the smallest unit, and a build of one unit with a netlist of 200,000 cells takes up to 6 GB and 40 to 130 minutes. The traffic check is therefore run unit by unit, by the runs of ``make power``: each unit of build S runs as its own netlist inside the RTL top level, at 64 and at 16 busy slots, and the bench compares the records that are complete at the end of the activity window with the reference model. All ten units of build S have passed such a run, in the runs of `Power of this release`_: ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_rpt``, ``bmcd_soft`` and ``bmcd_vv`` on commit ``40d1b44`` (98 records compared at full load and 22 at 25% occupancy), ``bmcd_csr``, ``bmcd_tmon``, ``bmcd_pfb`` and ``bmcd_post`` on commit ``aa6c0f0`` (62 and 15, with the bench of that commit). ``bmcd_in``, ``bmcd_pfb``, ``bmcd_fft``, ``bmcd_soft`` and ``bmcd_csr`` have not changed since. ``bmcd_plan`` and ``bmcd_rpt`` changed in this release and passed again on its final RTL (62 and 15 records, `Power of this release`_). ``bmcd_post``, ``bmcd_tmon`` and ``bmcd_vv`` changed and have not run as netlists since. ``bmcd_pre`` of build A passed on this release's RTL (``POWER_BUILD=a make power``, 120 and 30 records).
+The whole netlist has never been simulated in one traffic run. Verilator parses every module of the files it is given, so a build of the 112 MB netlist takes more than 6 GB before it elaborates the smallest unit, and a build of one unit with a netlist of 200,000 cells takes up to 6 GB and 45 to 60 minutes. The traffic check is therefore run unit by unit, by the runs of ``make power``: each unit of build S runs as its own netlist inside the RTL top level, at 64 and at 16 busy slots, and the bench compares the records that are complete at the end of the activity window with the reference model. All ten units of build S passed such a run on the final RTL of this release, with 62 records compared at full load and 15 at 25% occupancy in every run (`Power of this release`_). ``bmcd_pre`` of build A passed on RTL equal to the final one (``POWER_BUILD=a make power``, 120 and 30 records).
 
 Power
 ^^^^^
@@ -393,139 +393,80 @@ Since these runs, the flop banks of ``bmcd_post`` and ``bmcd_soft`` that were cl
 Power of this release
 ^^^^^^^^^^^^^^^^^^^^^
 
+The figures of this release come from one ``make power`` build folder, and every unit in it is a netlist of the final RTL. ``POWER_GROUPS="post tmon vv" make power`` ran first, on a copy of commit ``3a98fa9``, whose ``bmcd_post``, ``bmcd_tmon`` and ``bmcd_vv`` are those of the final RTL, while tests of other work shared the machine. The copy was then brought to commit ``1588ddc``, and ``POWER_GROUPS="in,fft,plan,csr,rpt soft pfb" make power`` ran in the same folder, beside a CI run at lower priority, and printed the block sum over all ten units. The setup is the one described above, with seed 21. Every run passed its top-level test with its unit as a netlist and compared 62 records with the model at full load and 15 at 25% occupancy. With ``JOBS`` at 5 or 6 the bench builds took 56 minutes for ``bmcd_post``, 45 for ``bmcd_vv``, 15 for ``bmcd_pfb``, 10 for the group of five, 9 for ``bmcd_tmon`` and 6 for ``bmcd_soft``, and each pair of runs 1 to 3 minutes. Figures are dynamic power in mW.
 
-The figures of this release come from two ``make power`` runs on RTL that differs only where the last column says. The first ran ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr`` and ``bmcd_rpt`` as one group, ``bmcd_soft`` alone and ``bmcd_vv`` alone on the RTL of commit ``40d1b44``, side by side with other work. The second ran ``bmcd_tmon`` and ``bmcd_csr`` as one group, then ``bmcd_pfb`` alone, on a copy of commit ``aa6c0f0``, and ``bmcd_post`` alone on a second copy beside it (``POWER_GROUPS``, separate ``BUILD_DIR``), with test runs of other work on the machine. The RTL of these units did not change between the two commits, except one line of ``bmcd_csr`` (``check_error`` for checker reads only), and ``bmcd_csr`` gave the same figures in both runs (1.485 / 1.454 mW). The setup is the one described above, with seed 21, and every run passed its top-level test with the unit as a netlist. The runs of the second set compared 62 records with the model at full load and 15 at 25% occupancy, and each stopped at the end of the activity window without a drain. Figures are dynamic power in mW.
-
-
-.. list-table:: Dynamic power per unit, ``make power``
+.. list-table:: Dynamic power per unit, ``make power``, final RTL
    :header-rows: 1
-
 
    * - Unit
      - Full load
      - 25% occupancy
      - Ratio
      - 25%: sequential, combinational, clock, macro
-     - RTL of commit
-
    * - ``bmcd_in``
      - 0.537
      - 0.525
-     - 0.98
+     - 0.978
      - 0.240, 0.285, 0.000, 0.000
-     - ``40d1b44``
-
    * - ``bmcd_pfb``
      - 8.261
      - 8.235
-     - 1.00
+     - 0.997
      - 1.780, 6.146, 0.310, 0.000
-     - ``aa6c0f0``
-
    * - ``bmcd_fft``
      - 3.046
      - 2.972
-     - 0.98
+     - 0.976
      - 0.752, 2.129, 0.091, 0.000
-     - ``40d1b44``
-
    * - ``bmcd_post``
-     - 25.726
-     - 6.560
-     - 0.26
-     - 1.393, 0.876, 0.237, 4.056
-     - ``aa6c0f0``
-
+     - 25.735
+     - 6.562
+     - 0.255
+     - 1.393, 0.877, 0.237, 4.056
    * - ``bmcd_vv``
      - 21.082
      - 5.270
-     - 0.25
+     - 0.250
      - 1.115, 0.507, 0.208, 3.441
-     - ``40d1b44``
-
    * - ``bmcd_soft``
      - 4.896
      - 1.197
-     - 0.24
+     - 0.245
      - 0.154, 0.170, 0.039, 0.835
-     - ``40d1b44``
-
    * - ``bmcd_tmon``
      - 0.301
      - 0.208
-     - 0.69
+     - 0.693
      - 0.146, 0.056, 0.006, 0.000
-     - ``aa6c0f0``
-
-   * - ``bmcd_rpt``
-     - 0.022
-     - 0.015
-     - 0.67
-     - 0.010, 0.001, 0.004, 0.000
-     - ``40d1b44``
-
-   * - ``bmcd_plan``
-     - 0.057
-     - 0.056
-     - 0.99
-     - 0.031, 0.004, 0.021, 0.000
-     - ``40d1b44``
-
-   * - ``bmcd_csr``
-     - 1.485
-     - 1.454
-     - 0.98
-     - 0.366, 0.337, 0.032, 0.720
-     - ``aa6c0f0``
-
-   * - Block
-     - 65.413
-     - 26.493
-     - 0.405
-     -
-     -
-
-   * - Front end (``bmcd_in``, ``bmcd_pfb``, ``bmcd_fft``)
-     - 11.844
-     - 11.732
-     - 0.99
-     -
-     -
-
-
-The block draws 65.413 mW at full load and 26.493 mW at 25% occupancy, a ratio of 0.405, so use case 4 meets its target of 0.45. The sum is taken by hand from the table, because ``make power`` sums only the units of one build folder, and the two runs used three. The front end draws 11.844 mW, 18.1% of full load, within the architecture's budget of 27%, and does not follow occupancy. Against the previous block figure (commit ``c95830f``, 79.141 / 43.747 mW, 0.553) the block lost 13.7 mW at full load and 17.3 mW at 25% occupancy.
-
-
-Most of the saving at 25% occupancy comes from the clock gates. ``bmcd_post`` fell from 9.958 to 6.560 mW with its flops from 3.641 to 1.393 mW and its macros from 5.108 to 4.056 mW, since the corner turn now skips idle slots. ``bmcd_vv`` fell from 11.632 to 5.270 mW and ``bmcd_csr`` from 6.100 to 1.454 mW. The operand holds of ``bmcd_pfb`` saved 0.12 mW at both loads. The context macros of ``bmcd_post`` and ``bmcd_vv`` (4.06 and 3.44 mW at 25% occupancy) and the front end (11.73 mW) are now most of the 25% figure.
-
-
-Since these runs the RTL of ``bmcd_rpt``, ``bmcd_post``, ``bmcd_plan``, ``bmcd_tmon`` and ``bmcd_vv`` changed: ``m_report_tvalid`` gated with ``rst_n``, the flush debt and the erase blocks of ``bmcd_post``, the next-frame queue of ``bmcd_rpt`` (603 flops behind their own clock gate), the table of four frame lengths in the time base of ``bmcd_plan`` (72 flops behind a gate that opens at frame starts and swaps), the lookups of those lengths in ``bmcd_post`` and ``bmcd_tmon``, and the zero-sum select of ``bmcd_vv``. These units were not measured again in the runs above, so the block figure above is for build S on the two earlier commits. The next paragraph gives a later run of five units. The bench builds took 2 hours 8 minutes for ``bmcd_post``, 39 minutes for ``bmcd_tmon`` with ``bmcd_csr`` and 27 minutes for ``bmcd_pfb`` in Verilator, and each pair of runs 4 to 7 minutes.
-
-The group of ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr`` and ``bmcd_rpt`` ran again on the final RTL of this release (``POWER_GROUPS="in,fft,plan,csr,rpt" make power``, commit ``30c31c2``), with the build S plan of the runs above. Both runs passed with 62 and 15 records compared with the model. ``make power`` then stopped at the block sum, because the build folder held no figures of the other units, as it must. The bench build took 22 minutes and 4.0 GB beside a CI run.
-
-.. list-table:: Group of five on the final RTL, dynamic power from ``make power``
-   :header-rows: 1
-
-   * - Unit
-     - Full load (mW)
-     - 25% occupancy (mW)
-   * - ``bmcd_in``
-     - 0.537
-     - 0.525
-   * - ``bmcd_fft``
-     - 3.046
-     - 2.972
-   * - ``bmcd_plan``
-     - 0.052
-     - 0.052
-   * - ``bmcd_csr``
-     - 1.485
-     - 1.454
    * - ``bmcd_rpt``
      - 0.018
      - 0.011
+     - 0.590
+     - 0.006, 0.001, 0.004, 0.000
+   * - ``bmcd_plan``
+     - 0.052
+     - 0.052
+     - 0.991
+     - 0.026, 0.004, 0.021, 0.000
+   * - ``bmcd_csr``
+     - 1.485
+     - 1.454
+     - 0.980
+     - 0.366, 0.337, 0.032, 0.720
+   * - Block
+     - 65.412
+     - 26.487
+     - 0.405
+     -
+   * - Front end (``bmcd_in``, ``bmcd_pfb``, ``bmcd_fft``)
+     - 11.844
+     - 11.732
+     - 0.991
+     -
 
-``bmcd_in``, ``bmcd_fft`` and ``bmcd_csr`` give the figures of the earlier run to the microwatt. The frame-length table of ``bmcd_plan`` and the next-frame queue of ``bmcd_rpt`` are clocked only at frame starts and on their own events, and both units draw a few microwatts less than before. With these five figures and the earlier ones of the other units, of which ``bmcd_post``, ``bmcd_tmon`` and ``bmcd_vv`` changed and were not run again, the block draws 65.404 mW at full load and 26.485 mW at 25% occupancy, a ratio of 0.405.
+The block draws 65.412 mW at full load and 26.487 mW at 25% occupancy, a ratio of 0.405, so use case 4 meets its target of 0.45. The front end draws 11.844 mW, 18.1% of full load, within the architecture's budget of 27%, and does not follow occupancy. Every unit gives the figure of its last run on an earlier commit (``40d1b44``, ``aa6c0f0`` or ``30c31c2``) to within 0.01 mW, so the erase blocks of ``bmcd_post``, the frame-length lookups of ``bmcd_post`` and ``bmcd_tmon``, the zero-sum select of ``bmcd_vv`` and the age rule of ``bmcd_rpt`` add no measurable power at this activity. Against the run that led to the clock gates (commit ``c95830f``, 79.141 / 43.747 mW, 0.553) the block draws 13.7 mW less at full load and 17.3 mW less at 25% occupancy.
+
+Most of that saving at 25% occupancy comes from the clock gates. ``bmcd_post`` fell from 9.958 to 6.562 mW with its flops from 3.641 to 1.393 mW and its macros from 5.108 to 4.056 mW, since the corner turn now skips idle slots. ``bmcd_vv`` fell from 11.632 to 5.270 mW and ``bmcd_csr`` from 6.100 to 1.454 mW. The operand holds of ``bmcd_pfb`` saved 0.12 mW at both loads. The context macros of ``bmcd_post`` and ``bmcd_vv`` (4.06 and 3.44 mW at 25% occupancy) and the front end (11.73 mW) are now most of the 25% figure.
 
 ``bmcd_pre`` of build A ran as a netlist inside the RTL top level of build A (``POWER_BUILD=a make power``) on commit ``baf3d28``, whose ``bmcd_pre`` is the same as that of the final RTL. Its time slots are 100 units long, because a preamble burst at rate code 2 needs more than the 24 units of build S, so its frames are four times as long and its plan differs from that of the build S runs. The unit alone synthesized to a worst slack of +662.3 ps. Its bench build took 36 minutes and 5.1 GB in Verilator, each run 3 minutes, and both runs passed with 120 and 30 records compared with the model.
 
@@ -546,7 +487,7 @@ The group of ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr`` and ``bmcd_r
 Continuous integration
 ^^^^^^^^^^^^^^^^^^^^^^
 
-``.ci/run`` installs its packages and a Python environment, then runs ``make lint elab test formal coverage mutants`` in one call. The stages below were timed on a clean clone of commit ``7e856c8`` with an empty ``HOME`` and the default ``PARALLEL`` of 8, on this 8-core machine, while a ``make power`` bench build ran beside it at lower priority (``nice``). The whole run took 28 minutes and passed. Stage times are read from the log and the times of the files each stage wrote, to about 30 s.
+``.ci/run`` installs its packages and a Python environment, then runs ``make lint elab test formal coverage mutants`` in one call. The stages below were timed on a clean clone of commit ``b0a915c`` with an empty ``HOME`` and the default ``PARALLEL`` of 8, on this 8-core machine, at lower priority (``nice``) beside the ``make power`` bench builds and runs of ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr``, ``bmcd_rpt``, ``bmcd_soft`` and ``bmcd_pfb``. The whole run took 43 minutes and passed. Stage times are read from the log and the times of the files each stage wrote, to about 30 s. The commits after ``b0a915c`` change documents only.
 
 .. list-table:: Stages of one ``.ci/run``
    :header-rows: 1
@@ -555,20 +496,20 @@ Continuous integration
      - Time
      - Result
    * - Packages, Python environment, ``make lint``, ``make elab``, the fixed-point model and table checks, and ``make test``, built with coverage for ``make coverage``
-     - 15 min
-     - 336 passed, 0 failed
+     - 24 min
+     - 350 passed, 0 failed, and the two ``known_`` probes failed as listed
    * - ``make formal`` and ``make coverage`` (merge and report)
      - under 1 min
-     - 6 of 6 proofs, 99.50% lines, 98.65% branches, 30 of 32 cover points and 2 at unit level
-   * - ``make mutants`` (90 rows, 8 at a time, with the compiler cache)
-     - 12 min
-     - 85 killed, 3 proved equivalent by eqy, rows 22 and 28 survived as waived
+     - 6 of 6 proofs, 99.50% lines, 98.76% branches, 31 of 33 cover points hit and 2 at unit level
+   * - ``make mutants`` (92 rows, 8 at a time, with the compiler cache)
+     - 18 min
+     - 87 killed, 3 proved equivalent by eqy, rows 22 and 28 survived as waived
 
-The run of commit ``038bf3f`` took 44 minutes, 23.5 in the test stage and 19 in the mutant stage, with nothing else running. The difference has not been traced to one change, so treat the 28 minutes as one reading rather than a settled figure.
+The run of commit ``7e856c8`` took 28 minutes, 15 in the test stage and 12 in the mutant stage, beside one ``make power`` bench build. The run of commit ``038bf3f`` took 44 minutes, 23.5 in the test stage and 19 in the mutant stage, with nothing else running. The difference has not been traced to one change, so treat the 28 minutes as one reading rather than a settled figure.
 
 The run before the compiler cache (commit ``4b02604``, 89 rows) took 52 minutes, of which 22 in the test stage and 28 in the mutant stage. Nearly all of the time is the tests of ``top_s`` and ``top_a`` and the mutant rows that build a whole bench for the first time.
 
-``scripts/run_tests.sh`` stops a test after ``TEST_TIMEOUT`` seconds (3,600 by default). This limit only guards against a hung process, because every testbench ends on its own cycle watchdog, and it was raised from 1,200 s after ``top_a`` ``bad_input`` reached 1,200 s on a heavily loaded machine. In the run above the longest test took 324 s (``top_a`` ``bad_input``).
+``scripts/run_tests.sh`` stops a test after ``TEST_TIMEOUT`` seconds (3,600 by default). This limit only guards against a hung process, because every testbench ends on its own cycle watchdog, and it was raised from 1,200 s after ``top_a`` ``bad_input`` reached 1,200 s on a heavily loaded machine. In the run above the longest test took 309 s (``top_s`` ``known_relock_storm_lag``), and the longest that must pass 304 s (``top_a`` ``reject_entry_random``).
 
 Nearly all of the test stage is spent in the tests of ``top_s`` and ``top_a``. A ``perf record`` profile of ``top_s`` ``full_load`` on a build without coverage put about 38% of the run in the evaluation of the RTL and its checkers, 19% in the trigger evaluation of the Verilator scheduler and 15% to 20% in the beam model of the testbench, which took about a quarter of ``top_a`` ``full_load``. The reference model, the scoreboards and the drivers took a few percent together, spread over many functions, none above 0.4%. The beam model summed the pulses of every active burst in every cycle, reading the taps and symbols from dynamic arrays, which Verilator keeps in a deque, through a class handle that it copies at every access. Each burst now copies its taps and symbols into fixed arrays when it goes on the beam (``bmcd_voice``), and the sum runs over them with the same products in the same order, so every beam sample is unchanged.
 

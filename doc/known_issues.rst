@@ -17,7 +17,7 @@ Targets not yet measured or not met
    * - Target
      - Status
    * - Netlist checks (``make gate``)
-     - The reset check runs on the whole netlists of builds S and A, and the traffic check unit by unit inside the RTL top level through ``make power``. Results on the final RTL of this release are in the implementation notes (Gate-level checks). ``bmcd_pre`` of build A passed the traffic check on this release's RTL (``POWER_BUILD=a make power``, 120 and 30 records compared). Of build S, ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr`` and ``bmcd_rpt`` passed it on the final RTL (62 and 15 records), and ``bmcd_pfb`` and ``bmcd_soft`` are unchanged since their runs on commits ``40d1b44`` and ``aa6c0f0``. ``bmcd_post``, ``bmcd_tmon`` and ``bmcd_vv`` changed in this release and have not run as netlists since. The whole netlist has never been simulated in one traffic run, because a Verilator build of it does not fit in memory (implementation notes).
+     - The reset check runs on the whole netlists of builds S and A, and the traffic check unit by unit inside the RTL top level through ``make power``. On the final RTL of this release both reset checks pass, every unit of build S passed the traffic check (62 and 15 records), and ``bmcd_pre`` of build A passed it on RTL equal to the final one (120 and 30 records), as the implementation notes give (Gate-level simulation). The whole netlist has never been simulated in one traffic run, because a Verilator build of it does not fit in memory (implementation notes).
    * - Unit layouts (``make pnr``)
      - No layout ran in this release. Only ``bmcd_in`` has been laid out, on an earlier release's RTL, and it passes. ``bmcd_csr`` and ``bmcd_fft`` are unchanged in this release, so their state below holds for it. ``bmcd_csr`` (33,337 cells in ``make synth``) ran on this release's RTL through placement, clock tree and global routing, with no overflow on any layer and 9% of the routing resources used, and into detailed routing. There 12,781 violations remained after the first iteration, most of them on M2 at cell pins (end-of-line keep-out 4,311, shorts 1,294, spacing and end-of-line 1,235), and 2,823 after the second, at a peak of 20.1 GB. The run was stopped in the third iteration, first so that the CI run had the machine and then at the end of the working time, so it gives no routed figure. ``bmcd_rpt`` (30,840 cells before this release's changes) stopped in the flow's synthesis at its first start, because the flow counted the drain's reciprocal table as a 4,352-bit memory. The limit is now raised for that unit (implementation notes, Layout), and it has not run since. ``bmcd_fft`` (44,115) and ``bmcd_plan`` (35,744) pass the flow's synthesis and memory check and were not laid out in this release. The earlier run of ``bmcd_plan`` stopped in detailed routing after 2 hours 20 minutes with about 1,900 violations left, and its reports were not kept. The violations of ``bmcd_csr`` point at pin access on M2 in densely placed logic rather than at global congestion or the macros, so cell padding in placement (``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT`` and ``CELL_PAD_IN_SITES_DETAIL_PLACEMENT``) or a lower placement density is the change to make before the second attempt at ``bmcd_plan``. Six units are above 60,000 cells in ``make synth`` and do not fit the machine's memory, since the flow needs about 18 GB for 60,000 cells on ASAP7 (the detailed routing of ``bmcd_csr`` alone reached 20.1 GB): ``bmcd_post`` (218,597), ``bmcd_pre`` (207,539), ``bmcd_pfb`` (206,380), ``bmcd_tmon`` (164,086), ``bmcd_vv`` (152,318) and ``bmcd_soft`` (65,471).
 
@@ -60,8 +60,6 @@ Limitations
      - ``top_s`` ``known_relock_storm_lag`` (``N_TS`` 32, four synchronization bursts per time slot, 360 strobes 600 cycles apart, run 287 frames behind) ends the run after 13,372 of the 46,640 erasures that the model makes. ``known_relock_storm_lag_255`` (319 strobes, run exactly 255 frames behind) loses 16,863 beats in the block and in the model alike. At a lag of 232 frames (290 strobes) every check passes. The closed-period case was found by reading, with the arrival age of such a beat (271 frame starts, strobes 20 cycles apart) shown by a probe outside the project. No frame number of fixed width can follow a backlog without bound, so the specification needs a bound first, for example a least spacing of strobes that re-lock, or a run that skips whole frames beyond a set lag and counts them.
    * - ``bmcd_plan`` keeps the lengths of four frames (``frame_lengths``, by frame number modulo 4). Re-locks that follow each other within four frames while the frame length changes would give a frame the length of another.
      - Every burst of a frame cut by a re-lock is erased, so no record uses the aliased length. Not shown by a test.
-   * - The figure of use case 4 (40.5%, ``make power``) is for build S, summed by hand over runs of different commits: ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr`` and ``bmcd_rpt`` on the final RTL, the other units on commits ``40d1b44`` and ``aa6c0f0``. ``bmcd_post``, ``bmcd_tmon`` and ``bmcd_vv`` changed in this release and were not measured again.
-     - ``make power`` sums one build folder, and the bench builds of the three largest units take 30 minutes to over 2 hours each, so one session runs only part of them. This release ran ``POWER_BUILD=a`` (``bmcd_pre`` alone) and the group of ``bmcd_in``, ``bmcd_fft``, ``bmcd_plan``, ``bmcd_csr`` and ``bmcd_rpt``. The changes of this release add a next-frame queue of 603 flops to ``bmcd_rpt``, a table of four frame lengths to ``bmcd_plan`` and the erase-block logic to ``bmcd_post`` (implementation notes, Power of this release).
 
 Model limits
 ------------

@@ -620,9 +620,9 @@ Most of the monitor flops are idle while no context is open, so they sit behind 
      - 3 x 32
      - Their own increment or clear, and reset
 
-Of the 16,043 flops of ``bmcd_tmon``, 376 are clocked in every cycle: the context control (busy, done, aborted, time-out count), the scheduler, the output register, the counters and the gate timer. In ``bmcd_rpt`` only the four row registers of the RAM wrappers are clocked in every cycle. The accumulator banks and the touched lists of ``bmcd_rpt`` are macros behind ``bmcd_ram_sp``, which gates their clocks itself, so they are clocked only when accessed. The flop counts were read from Yosys after ``proc`` and ``memory_map`` of each unit alone, except those of the next-frame queue, the period registers, the drain delay counter and the drain control of ``bmcd_rpt``, which are counted from the RTL. The saving has not yet been measured with ``make power``.
+Of the 16,043 flops of ``bmcd_tmon``, 376 are clocked in every cycle: the context control (busy, done, aborted, time-out count), the scheduler, the output register, the counters and the gate timer. In ``bmcd_rpt`` only the four row registers of the RAM wrappers are clocked in every cycle. The accumulator banks and the touched lists of ``bmcd_rpt`` are macros behind ``bmcd_ram_sp``, which gates their clocks itself, so they are clocked only when accessed. The flop counts were read from Yosys after ``proc`` and ``memory_map`` of each unit alone, except those of the next-frame queue, the period registers, the drain delay counter and the drain control of ``bmcd_rpt``, which are counted from the RTL. ``make power`` gives ``bmcd_tmon`` 0.301 mW at full load and 0.208 mW at 25% occupancy, and ``bmcd_rpt`` 0.018 and 0.011 mW (implementation notes, Power of this release).
 
-With these gates, ``scripts/synth.sh rtl/bmcd_s.f bmcd_rpt`` (slow corner, data pins timed) gives 30,872 cells, 57,565 um^2 with 16 macros and a worst setup slack of +883 ps, against 31,596 cells, 57,639 um^2 and +841 ps before. The worst path runs from an accumulator macro into the averaging stage in both. These figures were taken before the next-frame queue and the present period and drain rules, so they do not include them.
+In the ``make synth`` run of the final RTL, ``bmcd_rpt`` has 33,678 cells and 57,867 um^2 with 16 macros and a worst setup slack of +844.2 ps, and ``bmcd_tmon`` 164,653 cells, 18,878 um^2 and +771.6 ps (build S, implementation notes, Results).
 
 A gate that clocks registers with a reset is also open while ``rst_n`` is low, so reset clears them as before. A gate opens in each cycle in which one of its registers takes a new value, which leaves the outputs of ``bmcd_rpt`` unchanged in value and in timing.
 

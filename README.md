@@ -21,7 +21,7 @@ APB4 --> bmcd_csr (registers, counters, interrupts, plan, coefficient and termin
 | `bmcd_plan`, `bmcd_csr` | Built, designer benches and top-level tests | `dv/smoke/plan`, `dv/smoke/csr`, `dv/top_s`, `dv/top_a` |
 | `bmcd_top` | Builds S and A lint and elaborate clean and run their top-level tests in one class-based environment | `dv/smoke/top`, `dv/top_s`, `dv/top_a`, `dv/top_loop` |
 
-Everything that is not yet built, not yet measured or not yet meeting its figure is listed in [doc/known_issues.rst](doc/known_issues.rst). Most of the unit layouts, and the netlist and power runs of the units changed in this release, are among them.
+Everything that is not yet built, not yet measured or not yet meeting its figure is listed in [doc/known_issues.rst](doc/known_issues.rst). Most of the unit layouts are among them, and so are re-lock storms that leave the erasure run 255 or more frames behind the frame in progress.
 
 ## Features
 
@@ -54,21 +54,21 @@ Targets are the requirements' figures. Each figure names the make target and the
 | Build A, preamble bursts at -4 to +4 symbols, symbol error rate near 1e-2 | DE-QPSK within 2.0 dB, DE-8PSK within 2.5 dB of theory | DE-QPSK 0.41, 0.38, 0.44 dB; DE-8PSK 0.64, 0.71, 0.98 dB at rate codes 0, 1, 2 | `make test`, `top_a` `preamble_ser` |
 | Build A full load, 200,000 cycles | every record bit exact, none missing | 594 records bit exact, none missing | `make test`, `top_a` `full_load` |
 | LLR buffer, every slot ending a 256-symbol 8PSK burst in one block | no overflow erasure with the decoder ready | peak 127 of 256 words; 255 words after a 27,000-cycle stall | `make test`, `smoke/soft` `full_load`, `full_load_stall` |
-| RTL line and branch coverage, exclusions with reasons in `dv/coverage/exclusions.txt` | at least 90% each | 99.50% lines, 98.65% branches (commit `7e856c8`) | `make coverage` |
-| Test-plan cover points bound to the top level | every point | 30 of 32 hit at the top level; `acquisition_with_monitors_busy` and `sync_burst_missed_no_monitor` cannot be reached with a legal plan and are counted from `unit/tmon` `contexts` in the same run, with the reason in `dv/coverage/unit_level.txt`. `plan_error_on_issue` and `plan_error_erasure` are now hit through the plan upset injection | `make coverage` |
+| RTL line and branch coverage, exclusions with reasons in `dv/coverage/exclusions.txt` | at least 90% each | 99.50% lines, 98.76% branches (commit `b0a915c`) | `make coverage` |
+| Test-plan cover points bound to the top level | every point | 31 of 33 hit at the top level; `acquisition_with_monitors_busy` and `sync_burst_missed_no_monitor` cannot be reached with a legal plan and are counted from `unit/tmon` `contexts` in the same run, with the reason in `dv/coverage/unit_level.txt` | `make coverage` |
 | Formal proofs (FIFO order and loss, monitor ownership, plan swaps, soft output) | every proof closes | 6 of 6 by k-induction | `make formal` |
-| Mutants killed or proved equivalent | 30, at most two waived | 90 rows, among them one per clock gate of `bmcd_pre` (rows 81 to 89), the `issue_error` and `check_error` rules, the erasure queue at 32 entries, the drain delay of `bmcd_rpt` (row 100), the losses at the full `bmcd_rpt` input queue and `bmcd_tmon` miss queue, and a miscount of `stat_measured` caught by the exact counter reads (row 94). Each new row was killed by its test when it was added. The CI run of commit `7e856c8` killed 85 rows and proved 3 equivalent, with rows 22 and 28 surviving as waived with reasons | `make mutants` |
+| Mutants killed or proved equivalent | 30, at most two waived | 92 rows, among them one per clock gate of `bmcd_pre` (rows 81 to 89), the `issue_error` and `check_error` rules, the erasure queue at 32 entries, the drain delay of `bmcd_rpt` (row 100), the location of a frame-edge fault in `bmcd_plan_check` (row 101), the saturating frame count of a `bmcd_rpt` period (row 102), the losses at the full `bmcd_rpt` input queue and `bmcd_tmon` miss queue, and a miscount of `stat_measured` caught by the exact counter reads (row 94). Each new row was killed by its test when it was added. The CI run of commit `b0a915c` killed 87 rows and proved 3 equivalent, with rows 22 and 28 surviving as waived with reasons | `make mutants` |
 | Worst setup slack at 3,051 ps, slow corner, data pins only, per unit in the whole-block runs, final RTL of this release (commit `1588ddc`) | at least 0 | build S: `bmcd_in` +792.1, `bmcd_pfb` +1,336.4, `bmcd_fft` +1,047.5, `bmcd_post` +1,203.6, `bmcd_vv` +1,156.6, `bmcd_tmon` +771.6, `bmcd_soft` +1,336.9, `bmcd_rpt` +844.2, `bmcd_plan` +1,545.5, `bmcd_csr` +1,430.2 ps. Build A: `bmcd_pre` +631.7, the other units within 22 ps of build S | `make synth` |
 | Worst setup slack of the whole block, same conditions and RTL | at least 0 | build S +771.6 ps (`bmcd_tmon` job stage into the CORDIC), build A +631.7 ps (`bmcd_pre`), no failing endpoint and total negative slack 0 in either | `make synth` |
 | Cells, area and macros of the whole block, same RTL | none set | build S 962,619 cells, 264,964 um2, 229 macros; build A 1,017,979 cells, 272,108 um2, 227 macros | `make synth` |
 | Front-end dynamic power at full load, estimate with activity on ports and clock gates only | none set alone; the architecture budgets the front end at about 27% of the block | `bmcd_in` 5.0, `bmcd_pfb` 35.1, `bmcd_fft` 36.1, together 76.2 mW, against 117.3 mW before the previous release's front-end changes, and not rerun since. OpenSTA propagates the activity of every other net, so only the relative cut is meaningful. The gate-level figures below are far lower | `make synth-frontend` |
-| Unit layout, every net routed, no DRC, no negative slack at WC and BC | every unit | not run in this release. `bmcd_in` only (previous release): 9,291 cells, setup +1,482.5 / +2,104.5 ps and hold +32.2 / +20.2 ps at WC / BC, no violation. `bmcd_csr` (unchanged in this release) reached detailed routing with 2,823 violations left after two iterations and was stopped, with no routed figure. `bmcd_plan` stopped in detailed routing in an earlier release after 2 hours 20 minutes with about 1,900 violations left. `bmcd_rpt` and `bmcd_fft` not laid out | `make pnr` |
-| Netlist from unknown state in Icarus, whole block, netlists of the `make synth` runs above | every control output known and low at the end of reset, `ID` read back | builds S and A pass (959,256 and 1,016,112 cells, 2.5 and 2.9 minutes, 10.2 and 10.8 GB) | `make gate` with `RESET_ONLY=1`, and `GATE_BUILD=a` |
-| One top-level test on the synthesized netlist | passes | each unit as its own netlist inside the RTL top level, at 64 and 16 busy slots, with the records complete at the end of the activity window compared with the model: on this release's final RTL `bmcd_in`, `bmcd_fft`, `bmcd_plan`, `bmcd_csr` and `bmcd_rpt` (commit `30c31c2`, 62 and 15 records) and `bmcd_pre` of build A (120 and 30 records); `bmcd_pfb` and `bmcd_soft` on earlier commits and unchanged since. `bmcd_post`, `bmcd_tmon` and `bmcd_vv` changed in this release and have not run as netlists since; the whole netlist does not fit one Verilator build | `make power`, `POWER_BUILD=a make power` |
-| Dynamic power at 25% slot occupancy against full load, activity from gate-level runs of each unit inside an RTL top level | at most 45% | build S 40.5%: 65.404 mW at full load, 26.485 mW at 25% occupancy, summed by hand over `bmcd_in`, `bmcd_fft`, `bmcd_plan`, `bmcd_csr` and `bmcd_rpt` on the final RTL and the other units on commits `40d1b44` and `aa6c0f0`; `bmcd_post`, `bmcd_tmon` and `bmcd_vv` changed in this release and were not rerun. Front end 11.844 mW, 18.1% of full load. `bmcd_pre` of build A alone: 15.629 and 3.975 mW, 25.4%. Per-unit tables in the implementation notes | `make power`, `POWER_BUILD=a make power` |
-| CI time of `.ci/run` on 8 cores | about 30 minutes | 28 minutes on this 8-core machine (commit `7e856c8`, a netlist power build running beside it at lower priority): the test stage 15 minutes (336 passed, 0 failed), the mutants 12 minutes; the stages are listed in the implementation notes | `.ci/run` |
+| Unit layout, every net routed, no DRC, no negative slack at WC and BC | every unit | not run in this release. `bmcd_in` only (an earlier release): 9,291 cells, setup +1,482.5 / +2,104.5 ps and hold +32.2 / +20.2 ps at WC / BC, no violation. `bmcd_csr` (unchanged in this release) reached detailed routing with 2,823 violations left after two iterations and was stopped, with no routed figure. `bmcd_plan` stopped in detailed routing in an earlier release after 2 hours 20 minutes with about 1,900 violations left. `bmcd_rpt` and `bmcd_fft` not laid out | `make pnr` |
+| Netlist from unknown state in Icarus, whole block, netlists of the `make synth` runs above | every control output known and low at the end of reset, `ID` read back | builds S and A pass (962,619 and 1,017,979 cells, 2.0 and 2.4 minutes, 10.2 and 10.9 GB) | `make gate` with `RESET_ONLY=1`, and `GATE_BUILD=a` |
+| One top-level test on the synthesized netlist | passes | each unit as its own netlist inside the RTL top level, at 64 and 16 busy slots, with the records complete at the end of the activity window compared with the model: all ten units of build S on the final RTL (62 and 15 records each), and `bmcd_pre` of build A on RTL equal to the final one (120 and 30 records); the whole netlist does not fit one Verilator build | `make power`, `POWER_BUILD=a make power` |
+| Dynamic power at 25% slot occupancy against full load, activity from gate-level runs of each unit inside an RTL top level | at most 45% | build S 40.5%: 65.412 mW at full load, 26.487 mW at 25% occupancy, every unit on the final RTL in one build folder. Front end 11.844 mW, 18.1% of full load. `bmcd_pre` of build A alone: 15.629 and 3.975 mW, 25.4%. Per-unit tables in the implementation notes | `make power`, `POWER_BUILD=a make power` |
+| CI time of `.ci/run` on 8 cores | about 30 minutes | 43 minutes on this 8-core machine (commit `b0a915c`, at lower priority beside `make power` bench builds): the test stage 24 minutes (350 passed, 0 failed, two `known_` probes failed as listed), the mutants 18 minutes; 28 minutes for commit `7e856c8` beside one bench build. The stages are listed in the implementation notes | `.ci/run` |
 
-Both `make synth` runs and both reset checks used the final RTL of this release. The `bmcd_in` layout ran on the previous release's RTL. The use cases and figures that are not yet measured or not yet met are listed in [doc/known_issues.rst](doc/known_issues.rst).
+Both `make synth` runs, both reset checks and every `make power` run of build S used the final RTL of this release. The `bmcd_in` layout ran on an earlier release's RTL. The use cases and figures that are not yet measured or not yet met are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Running
 
