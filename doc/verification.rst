@@ -2154,4 +2154,4 @@ Rows 85 and 88 each fault one gate of a generated array, so the gate of the acti
 
 Row 93, added by hand, takes the flush block out of the rule that ends a post slot's flush debt, so that only a block that takes a pending descriptor ends it. ``smoke/post`` ``forced_expire_relock`` keeps slot 1 forced off with every other slot idle and pulses ``frame_relock`` in the cycle in which the slot's first expiry enters the erasure queue. It then checks that both descriptors of the slot leave as expiry markers in the cycle that the expiry rules give, eight cycles after the first bin pair of the unit after the one holding the start. The bench has no post model with expiry cycles, so these cycles are written into the test from the slot processing description (section Expiry). The post checker assertion ``owed_while_marked`` also fails a run in which a slot owes a flush after its flush mark has gone. ``scripts/mutants.py run 93`` reports the row killed. The same test run on the RTL before the fix stops at that assertion after the flush block of slot 1, and with the assertion left out it fails because the second descriptor never expires.
 
-Rows 101 and 102, added by hand, undo the two repairs of the last fixes in the plan checker and the report unit. Row 101 lets an entry fault judged in the same cycle as a slot's frame-edge fault take the location again, and runs against ``smoke/plan`` ``reject_entry_edge``. Row 102 lets the frame count of the open period of ``bmcd_rpt`` wrap past 255, and runs against ``smoke/rpt`` ``long_run_on``. ``MUTANT_JOBS=1 python3 scripts/mutants.py run 101`` and ``run 102`` report both killed.
+Rows 101 and 102 were added by hand. Row 101 lets an entry fault judged in the same cycle as a slot's frame-edge fault take the location again, and runs against ``smoke/plan`` ``reject_entry_edge``. Row 102 lets the frame count of the open period of ``bmcd_rpt`` wrap past 255, and runs against ``smoke/rpt`` ``long_run_on``. ``MUTANT_JOBS=1 python3 scripts/mutants.py run 101`` and ``run 102`` report both killed.
