@@ -178,7 +178,7 @@ Records
 
 The soft-burst record format, its erasure causes and the longest decoder stall that loses no record are given in the soft-output description. The timing-report record format is given in the monitor description.
 
-A started data burst whose slot stops delivering samples, after a re-lock flush or when its slot is forced off, still gets exactly one record. Once the slot has been silent for 16 units of the time base, a build A burst that is still open gets a header-only record with cause relock. A build S burst gets the same record if it has not yet taken all its symbols, and otherwise its normal record, because its remaining decisions need no further samples. In both builds the record leaves within 17 units (5,440 cycles) of the slot's last sample or marker, plus 64 cycles for every other slot of the same lane that falls silent at the same time, and plus the time the record waits in the record queue. The demodulator descriptions give the details.
+A started data burst whose slot stops delivering samples, after a re-lock flush or when its slot is forced off, still gets exactly one record. Once the slot has been silent for 16 units of the time base, a build A burst that is still open gets a header-only record with cause relock. A build S burst gets the same record if it has not yet taken all its symbols, and otherwise its normal record, because its remaining decisions need no further samples. In both builds the record leaves within 17 units (5,440 cycles) of the slot's last sample or marker, plus 64 cycles for every other slot of the same lane that falls silent at the same time, and plus the time the record waits in the record queue. Every erasure marker of the slot restarts that count, so re-locks that keep an erasure run going hold such a burst for as long as they go on, also within the limit of early strobes of the time base description. Its record can then leave 255 or more frames after its own frame, when its 8-bit frame number no longer names one frame. After 128 frame starts or more the demodulators can also read a later sample of the slot as an earlier one, because they read the frame difference as a signed 8-bit number (demodulator descriptions, section Bursts that never start), so a burst cut short can take the slot's next samples as its own symbols. The demodulator descriptions give the details.
 
 Requests that meet
 ------------------
@@ -247,6 +247,9 @@ Plan and frame
      - Time base description, section Frame-start strobe
    * - ``frame_strobe`` high for more than one cycle
      - Every cycle counts as a strobe, so each cycle after the first re-locks early
+     - Time base description, section Frame-start strobe
+   * - Early strobes beyond the limit of the time base description
+     - The records and timing reports of the frames from the first one that they cut to the one in which ``ERASING`` clears are free. Frames that start after ``ERASING`` has cleared, and correction periods that open after that, are served as usual
      - Time base description, section Frame-start strobe
    * - Re-lock strobe and synchronization or acquisition bursts
      - A burst whose window has closed in ``bmcd_tmon`` before the re-lock pulse reaches it is measured. Every other burst in flight is reported missed with cause relock

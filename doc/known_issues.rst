@@ -30,9 +30,9 @@ Failing tests
    * - Test
      - Failure
    * - ``top_s`` ``known_relock_storm_lag``
-     - ``bmcd_plan`` ends the erasure run when it is 256 frames behind the frame in progress, and the bursts of those 256 frames get no record (Limitations below).
+     - The probe's early strobes go beyond the limit of the time base description (section Frame-start strobe), while it expects a record for every planned burst. ``bmcd_plan`` ends the erasure run when it is 256 frames behind the frame in progress, after 13,372 of the 46,640 erasures that the model makes.
    * - ``top_s`` ``known_relock_storm_lag_255``
-     - At a run lag of 255 frames the next-frame queue of ``bmcd_rpt`` fills with misses of the oldest frame, and 16,863 beats are lost, in the model as in the block (Limitations below).
+     - Beyond the same limit. At a run lag of 255 frames the next-frame queue of ``bmcd_rpt`` fills with misses of the oldest frame, and 16,863 beats are lost, in the model as in the block.
 
 Limitations
 -----------
@@ -56,8 +56,8 @@ Limitations
      - The token waits for a free input cycle and is dropped by the next beat of its slot (demodulator descriptions, section Silent slots). Both outcomes need a slot that a force or a re-lock has cut off, and the first also needs the re-lock's abort marker to arrive while the token waits. The model follows both to the cycle. ``top_s`` and ``top_a`` ``silence_abort`` make the first case. In ``top_s`` 142 silence tokens are dropped and 166 of the 256 stopped bursts lose their full record to the abort, in ``top_a`` 126 tokens are dropped, and every record is as the model gives it. No test sets out to make the second case.
    * - ``bmcd_monitor_checker`` bounds the start of the drain of a bank that took beats by its ready cycle plus 100 cycles and its end by an allowance of 2,000 cycles, and it leaves a synchronization beat undecided where its lateness falls between those bounds. A ``frame_start`` that falls inside the allowance, when the period before it has run its frames, raises the error "cannot tell whether the period runs on", although the input is legal.
      - The checker works from the ports of ``bmcd_top`` without a cycle model of ``bmcd_rpt`` (verification description, section Monitor and report model). The report scoreboard judges every beat to the cycle against the report model and ``RPT_LATE``. Tests keep their frame starts out of that allowance.
-   * - Early strobes that come faster than the erasure run of a frame make the run fall behind the frame in progress without bound, and every place that reads a frame by its 8-bit number then fails once the run is 255 or 256 frames behind. At a lag of 256 frames ``bmcd_plan`` ends the run, because it compares 8-bit frame numbers with its stop point, so the entries of 256 frames get no record. At a lag of exactly 255 frames the misses of the oldest frame read as the coming frame in ``bmcd_rpt``, fill the next-frame queue and hold the input queue until the next frame start, so beats are lost. A beat of a closed period that reaches ``bmcd_rpt`` 255 or more frame starts after its frame started goes to the open period. Strobes less than 32 cycles apart take no tick, so post's flush of a pending burst waits for the end of such a storm and can arrive that late. In build A a soft record can then leave more than 256 frames after its frame, so its 8-bit frame tag is ambiguous to the decoder.
-     - ``top_s`` ``known_relock_storm_lag`` (``N_TS`` 32, four synchronization bursts per time slot, 360 strobes 600 cycles apart, run 287 frames behind) ends the run after 13,372 of the 46,640 erasures that the model makes. ``known_relock_storm_lag_255`` (319 strobes, run exactly 255 frames behind) loses 16,863 beats in the block and in the model alike. At a lag of 232 frames (290 strobes) every check passes. The closed-period case was found by reading, with the arrival age of such a beat (271 frame starts, strobes 20 cycles apart) shown by a probe outside the project. No frame number of fixed width can follow a backlog without bound, so the specification needs a bound first, for example a least spacing of strobes that re-lock, or a run that skips whole frames beyond a set lag and counts them.
+   * - A data burst that re-locks hold for 128 frame starts or more can take later samples of its slot as its own symbols (interface description, Records).
+     - The demodulators read frame differences as signed 8-bit numbers, and within the limit of early strobes nothing bounds how long the erasure markers of a run keep a slot from falling silent. Found by reading the demodulator descriptions, ``bmcd_vv_front`` and ``bmcd_pre_front``, and not shown by a test.
    * - ``bmcd_plan`` keeps the lengths of four frames (``frame_lengths``, by frame number modulo 4). Re-locks that follow each other within four frames while the frame length changes would give a frame the length of another.
      - Every burst of a frame cut by a re-lock is erased, so no record uses the aliased length. Not shown by a test.
 

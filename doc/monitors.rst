@@ -713,7 +713,7 @@ The design relies on the following, which plan and post guarantee:
 - A slot's stream never pauses for more than 1,000 cycles while one of its bursts has a context.
 - At most two contexts hold bursts of one slot, and no sample lies in the measured regions or unique-word windows of two of them.
 
-The age rule of `Reports`_ also needs every synchronization beat to reach ``bmcd_rpt`` less than 255 frame starts after its own frame started. This holds while the erasure run stays less than 255 frames behind the frame in progress and a tick is taken at least once in any 255 frame starts. Early strobes that come faster than the erasure run of a frame for several hundred frames, or less than 32 cycles apart for 255 frames, can break it.
+The age rule of `Reports`_ also needs every synchronization beat to reach ``bmcd_rpt`` less than 255 frame starts after its own frame started, which holds within the limit of early strobes of the time base description, section Frame-start strobe.
 
 Reset
 -----

@@ -218,7 +218,7 @@ A descriptor must reach post, and its interval must be in the enable state, befo
 Re-lock
 -------
 
-A re-lock cuts the current frame and starts a new frame with the next frame number. Plan then issues erasure-only descriptors (flags ``RELOCK`` and ``ERASE``) for every entry of the cut frame that was not yet issued and for every entry of the new frame's time slot 0, so every planned burst still gets exactly one record. This erasure run reads the bank in force one entry per cycle, in issue order, starting from the first entry not yet issued, and issues a descriptor for every entry that is not empty (with ``PLAN_ERROR`` as well for an uncorrectable one). Entries that were in the read pipeline at the re-lock are issued as erasures too.
+A re-lock cuts the current frame and starts a new frame with the next frame number. Plan then issues erasure-only descriptors (flags ``RELOCK`` and ``ERASE``) for every entry of the cut frame that was not yet issued and for every entry of the new frame's time slot 0, so every planned burst still gets exactly one record within the limit of the time base description, section Frame-start strobe. This erasure run reads the bank in force one entry per cycle, in issue order, starting from the first entry not yet issued, and issues a descriptor for every entry that is not empty (with ``PLAN_ERROR`` as well for an uncorrectable one). Entries that were in the read pipeline at the re-lock are issued as erasures too.
 
 ``frame_relock`` pulses two cycles after the strobe that re-locks. Descriptors presented before that cycle belong to bursts in flight, and the downstream units give those an erasure record when they see ``frame_relock``. Every descriptor of the cut frame or of the new frame's time slot 0 presented from that cycle on is an erasure. So an issue that the re-lock interrupts presents its entries up to the one due in the cycle before ``frame_relock``, and the run starts with the next one. If the re-lock falls after the cutoff, the new frame's time slot 0 was already issued under the new frame number, and those descriptors are treated as bursts in flight in the same way.
 

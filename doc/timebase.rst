@@ -88,4 +88,8 @@ The on-board symbol epoch is -0.5 cycle. A terminal is perfectly timed when symb
 Frame-start strobe
 ------------------
 
-The strobe is expected exactly one frame length after the previous frame start. A strobe in that cycle is on time. If the expected cycle passes without a strobe, the missing strobe is counted and the counters run on as if it had come. A strobe in any other cycle cuts the current frame and starts a new frame, with a new frame number, in that cycle. This is a re-lock, and it is counted as early if the previous expected strobe came and as late if it was missing. A re-lock that comes before the first expected strobe cycle after an earlier re-lock is counted as early. A tick of the cut frame whose sample ``m_n`` arrives in the strobe's cycle is not taken. The FFT needs its ticks at least 40 cycles apart, so tick 0 of the new frame is not taken either when the strobe comes within 8 cycles after the previous tick. Its tag never appears, and post processes its position as absent. The first strobe after reset starts frame 0 and is neither counted nor treated as a re-lock. Until it arrives no tick is taken and no burst is planned.
+The strobe is expected exactly one frame length after the previous frame start. A strobe in that cycle is on time. If the expected cycle passes without a strobe, the missing strobe is counted and the counters run on as if it had come. A strobe in any other cycle cuts the current frame and starts a new frame, with a new frame number, in that cycle. This is a re-lock, and it is counted as early if the previous expected strobe came and as late if it was missing. A re-lock that comes before the first expected strobe cycle after an earlier re-lock is counted as early.
+
+The re-lock rules of this page and of the plan and monitor descriptions hold while every erasure run stays less than 240 frames behind the frame in progress (a run takes ``R + 7 E`` cycles for the entries of a frame, plan description, section Re-lock), and while fewer than 240 frame starts come from any strobe that re-locks to the 2,048th cycle after the first tick taken after that strobe. Strobes less than 32 cycles apart take no tick, so a train of them counts whole. The margin below 255 covers the frame starts that can come while a synchronization beat is on its way to ``bmcd_rpt``, which must take it less than 255 frame starts after its frame started (monitor description, section Reports). Beyond either bound, the records and timing reports of the frames from the first one that the early strobes cut to the one in which ``ERASING`` in ``PLAN_STATUS`` clears are free, and their beats can be counted in ``RPT_LATE`` or ``RPT_LOST``. Every frame that starts after ``ERASING`` has cleared gets its records, and every correction period that opens after that gets its reports, as usual.
+
+A tick of the cut frame whose sample ``m_n`` arrives in the strobe's cycle is not taken. The FFT needs its ticks at least 40 cycles apart, so tick 0 of the new frame is not taken either when the strobe comes within 8 cycles after the previous tick. Its tag never appears, and post processes its position as absent. The first strobe after reset starts frame 0 and is neither counted nor treated as a re-lock. Until it arrives no tick is taken and no burst is planned.

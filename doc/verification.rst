@@ -1118,7 +1118,7 @@ Test list
      - ``N_TS`` 2 (``L_TS`` 19, build A 22) with one synchronization burst of each of two terminals, about 90 data bursts and no signal, ``RPT_PERIOD_FRAMES`` 1, and 270 early strobes 600 or 900 cycles apart from frame 3 on. The period of frame 2 waits for its drain until the erasure run ends and the period of frame 3 runs on through the storm. ``RPT_LATE`` 0, one miss per terminal in the report of frame 2, 255 misses (saturated) in the period that ran on, every record and report against the model
    * - ``top_s``
      - ``known_relock_storm_lag``, ``known_relock_storm_lag_255``
-     - Probes, listed in the known issues. ``N_TS`` 32 and ``L_TS`` 19 with four synchronization bursts in every time slot and early strobes 600 cycles apart, so that the erasure run falls 287 frames (360 strobes) or exactly 255 frames (319 strobes) behind the frame in progress
+     - Probes of early strobes beyond the limit of the time base description (section Frame-start strobe), listed in the known issues. ``N_TS`` 32 and ``L_TS`` 19 with four synchronization bursts in every time slot and early strobes 600 cycles apart, so that the erasure run falls 287 frames (360 strobes) or exactly 255 frames (319 strobes) behind the frame in progress
    * - ``top_s``, ``top_a``
      - ``reject_entry_edge``, ``reject_entry_random``
      - ``REJECT_CAUSE`` and ``REJECT_ENTRY`` of a rate-guard pair across the frame edge together with a malformed or uncorrectable entry of the next slot's time slot 0 (``N_TS`` 2 and 3, several slots), and of random plans with 0 to 3 faults of 11 kinds (300 commits in ``top_s``, 150 in ``top_a``), against the model and the register description

@@ -21,7 +21,7 @@ APB4 --> bmcd_csr (registers, counters, interrupts, plan, coefficient and termin
 | `bmcd_plan`, `bmcd_csr` | Built, designer benches and top-level tests | `dv/smoke/plan`, `dv/smoke/csr`, `dv/top_s`, `dv/top_a` |
 | `bmcd_top` | Builds S and A lint and elaborate clean and run their top-level tests in one class-based environment | `dv/smoke/top`, `dv/top_s`, `dv/top_a`, `dv/top_loop` |
 
-Everything that is not yet built, not yet measured or not yet meeting its figure is listed in [doc/known_issues.rst](doc/known_issues.rst). Most of the unit layouts are among them, and so are re-lock storms that leave the erasure run 255 or more frames behind the frame in progress.
+Everything that is not yet built, not yet measured or not yet meeting its figure is listed in [doc/known_issues.rst](doc/known_issues.rst). Most of the unit layouts are among them.
 
 ## Features
 
