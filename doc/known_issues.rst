@@ -75,5 +75,7 @@ The reference model follows the specification to the cycle where the specificati
      - No test can pass unchecked on such a misread. ``top_s`` ``plan_upset_triple`` and ``plan_upset_relock`` draw their misreads in the terminal field.
    * - The chain model filters every slot that is not forced off, also while it is idle, whereas post leaves the filter histories of an idle slot alone. A record depends on ticks before its switch only when its slot gets its first block after the switch tick, which only a force write can cause.
      - ``top_s`` ``iface_force`` releases a slot after its switch tick and keeps that slot forced off from reset, so that the block and the model both start it from zero histories. Without that its first record differed from the model in one LLR.
+   * - The chain model acts on the re-lock pulse of a strobe, two cycles after it, only when that strobe's frame is still in progress then. It loses the re-lock of every strobe that another strobe follows within two cycles, and then makes no erasure run for the frames they cut.
+     - No test of the lists drives re-locks less than 3 cycles apart. Probes outside the project with ``top_s`` ``relock_storm_lag`` and early strobes 1 and 2 cycles apart (235 and 50 strobes) found no erasure in the model, while the block erased 30,544 and 6,500 entries, so the checks that use the model's run failed. The same probe passes with strobes 3 cycles apart.
    * - The report model takes an erasure run of ``bmcd_plan`` as active from the ``frame_relock`` cycle, because the plan description gives the cycle in which a run ends but not the one in which ``plan_erasing`` rises.
      - The difference can matter only when a run starts while a closed bank of ``bmcd_rpt`` is waiting for its drain with fewer cycles left than the gap. No test makes that case.
